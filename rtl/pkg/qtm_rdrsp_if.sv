@@ -1,0 +1,15 @@
+// Outcome of the pending PIO remote read
+
+interface qtm_rdrsp_if;
+  import qtm_pkg::*;
+
+  logic valid;
+  logic [NodeWidth-1:0] node;  // source of the packet
+  logic [SeqWidth-1:0] seq;  // request sequence echoed in the response
+  logic [TagWidth-1:0] tag;
+  logic [PioDataWidth-1:0] data;
+  logic err;
+
+  modport src(output valid, node, seq, tag, data, err);
+  modport dst(input valid, node, seq, tag, data, err);
+endinterface
