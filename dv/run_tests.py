@@ -55,6 +55,9 @@ def run(test, simulator, timeout):
 
 def main():
     names = [word for word in sys.argv[1:] if not word.startswith("-")]
+    if "--dpi-only" in sys.argv:
+        build_dpi()
+        return 0
     simulator = os.environ.get("QTM_SIM", os.path.join(ROOT, "tools", "sim.sh"))
     timeout = int(os.environ.get("QTM_TEST_TIMEOUT", "600"))
     tests = load(os.path.join(ROOT, "dv", "tests.list"))
