@@ -1,0 +1,772 @@
+Registers
+=========
+
+The hub has two register spaces. The service processor reaches the first through the APB4 port. The slices reach the second through programmed I/O in the local region of their address map, where every access is voted like any other PIO operation. The constants for both spaces are defined once in the register package (``qtm_reg_pkg``), and the C header ``include/qtm_regs.h`` is generated from it by ``scripts/gen_regs.py``. Use the header names in software rather than the numbers below.
+
+APB access
+----------
+
+Every APB register is 32 bits wide at a byte offset that is a multiple of four, and ``apb_paddr`` is 16 bits. Each access takes one wait state: ``apb_pready`` is low in the first cycle of the access phase and high in the second. A write takes effect at the end of the cycle in which ``apb_pready`` is high. Byte lanes whose ``apb_pstrb`` bit is low are not written, and a command bit in such a lane has no effect. ``apb_pprot`` is ignored.
+
+An access to an offset that is not listed below, or that is not a multiple of four, completes with ``apb_pslverr`` high. A read then returns zero and a write changes nothing. A write to a read-only register, or to a read-only field, is ignored without an error. The APB port stays available while the hub is halted, so you can read the error log after a halt.
+
+Bits not listed in a register read as zero, and you should write them as zero.
+
+Setting up the hub
+------------------
+
+After reset the hub is disabled and no slice is live. To start it, you write ``NODE_ID``, ``INC_BASE`` and ``LIVE``, adjust the limits if the reset values do not suit the system, program the access table, and then set ``CTRL.ENABLE``. ``NODE_ID``, ``INC_BASE`` and ``LIVE`` can only be written while ``CTRL.ENABLE`` is clear, and a write to them while the hub is enabled is ignored. ``INC_BASE`` must be newer than every incarnation this node has used since the other nodes last reset, because the other nodes compare it modulo 256 over half the space.
+
+The limit registers count clock cycles (2.222 ns at 450 MHz). A write that would leave a limit at zero is ignored, so every limit stays nonzero. The reset values are chosen to be safe rather than fast.
+
+APB register map
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 58
+
+   * - Offset
+     - Register
+     - Access
+     - Use
+   * - 0x000
+     - ``ID``
+     - RO
+     - Block identification and version
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - Enable and simplex policy
+   * - 0x008
+     - ``NODE_ID``
+     - RW
+     - This node's fabric ID, writable while disabled
+   * - 0x00C
+     - ``INC_BASE``
+     - RW
+     - First incarnation for every destination, writable while disabled
+   * - 0x010
+     - ``LIVE``
+     - RW
+     - Live mask, writable while disabled
+   * - 0x014
+     - ``PROBATION``
+     - RW
+     - Probation vector
+   * - 0x018
+     - ``JOINING``
+     - RO
+     - Joining mask, reserved for the join sequence, reads zero
+   * - 0x01C
+     - ``STATUS``
+     - RO
+     - Membership, mode, enable and halt
+   * - 0x020
+     - ``SKEW_LIMIT``
+     - RW
+     - PIO voter skew limit
+   * - 0x024
+     - ``MEM_READ_TIMEOUT``
+     - RW
+     - Slice memory read timeout
+   * - 0x028
+     - ``MEM_WRITE_TIMEOUT``
+     - RW
+     - Slice memory write timeout
+   * - 0x02C
+     - ``PIO_READ_TIMEOUT``
+     - RW
+     - Response timer of a remote read issued for a PIO read
+   * - 0x030
+     - ``ACK_TIMEOUT``
+     - RW
+     - Transmitter acknowledgment timeout
+   * - 0x034
+     - ``RETRY_LIMITS``
+     - RW
+     - Retries on the bound port and on the other port
+   * - 0x038
+     - ``LINK_STALL_LIMIT``
+     - RW
+     - Cycles of ``tready`` low before a transmit port is marked down
+   * - 0x03C
+     - ``HALT_CAUSE``
+     - RO
+     - Halt state and the first fatal event
+   * - 0x040
+     - ``HALT_INFO``
+     - RO
+     - Information word of the first fatal event
+   * - 0x044
+     - ``SLICE_CTL``
+     - RW
+     - Soft reset, force-clear and vote-out per slice
+   * - 0x048
+     - ``DEST_CMD``
+     - RW
+     - Destination reset and port binding
+   * - 0x04C
+     - ``TEST``
+     - RW
+     - Parity injection into the configuration registers
+   * - 0x050
+     - ``ACC_INDEX``
+     - RW
+     - Access table window index
+   * - 0x054
+     - ``ACC_FLAGS``
+     - RW
+     - Staged window flags and source match
+   * - 0x058
+     - ``ACC_BASE_LO``
+     - RW
+     - Staged slice base address, bits [31:0]
+   * - 0x05C
+     - ``ACC_BASE_HI``
+     - RW
+     - Staged slice base address, bits [39:32]
+   * - 0x060
+     - ``ACC_SIZE``
+     - RW
+     - Staged window size in bytes
+   * - 0x064
+     - ``ACC_CMD``
+     - RW
+     - Access table commit, read-back and status
+   * - 0x070
+     - ``FIRST_ERR``
+     - RW
+     - First error: code, source and flags
+   * - 0x074
+     - ``FIRST_ERR_INFO``
+     - RO
+     - Information word of the first error
+   * - 0x078
+     - ``FIRST_ERR_MASK``
+     - RW
+     - Event codes that count as errors
+   * - 0x080
+     - ``EVT_INDEX``
+     - RW
+     - Event code selected for ``EVT_COUNT``
+   * - 0x084
+     - ``EVT_COUNT``
+     - RW
+     - Counter of the selected event code
+   * - 0x088
+     - ``EVT_CLEAR``
+     - WO
+     - Clears every event counter
+   * - 0x100 to 0x17C
+     - ``EVT_COUNTS``
+     - RW
+     - Counter of event code n at 0x100 + 4n
+
+Register fields
+---------------
+
+In the tables below, W1 marks a command bit that acts when written as one and reads as zero, and W1C a bit that is cleared by writing one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 8 8 12 36
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - ``ID``
+     - ``MINOR``
+     - 7:0
+     - RO
+     - 0x00
+     - Minor version
+   * -
+     - ``MAJOR``
+     - 15:8
+     - RO
+     - 0x01
+     - Major version
+   * -
+     - ``CODE``
+     - 31:16
+     - RO
+     - 0x5154
+     - Block code
+   * - ``CTRL``
+     - ``ENABLE``
+     - 0
+     - RW
+     - 0
+     - The hub answers on the fabric and votes PIO operations
+   * -
+     - ``ALLOW_SIMPLEX``
+     - 1
+     - RW
+     - 0
+     - A vote-out may leave one live slice instead of halting
+   * - ``NODE_ID``
+     - ``NODE``
+     - 7:0
+     - RW
+     - 0x00
+     - Fabric node ID of this hub
+   * - ``INC_BASE``
+     - ``INC``
+     - 7:0
+     - RW
+     - 0x00
+     - Incarnation from which every destination starts
+   * - ``LIVE``
+     - ``MASK``
+     - 2:0
+     - RW
+     - 0
+     - Reads the live mask. A write while disabled sets it.
+   * - ``PROBATION``
+     - ``MASK``
+     - 2:0
+     - RW
+     - 0
+     - Reads and sets the probation vector
+   * - ``JOINING``
+     - ``MASK``
+     - 2:0
+     - RO
+     - 0
+     - Reserved for the join sequence, reads zero
+   * - ``STATUS``
+     - ``LIVE``
+     - 2:0
+     - RO
+     - 0
+     - Live mask
+   * -
+     - ``JOINING``
+     - 6:4
+     - RO
+     - 0
+     - Joining mask
+   * -
+     - ``PROBATION``
+     - 10:8
+     - RO
+     - 0
+     - Probation vector
+   * -
+     - ``MODE``
+     - 13:12
+     - RO
+     - 0
+     - Number of live slices (3 is TMR, 2 DMR, 1 simplex)
+   * -
+     - ``ENABLE``
+     - 15
+     - RO
+     - 0
+     - Copy of ``CTRL.ENABLE``
+   * -
+     - ``HALT``
+     - 16
+     - RO
+     - 0
+     - The hub is halted (``halt_o``)
+   * - ``SKEW_LIMIT``
+     - ``VALUE``
+     - 19:0
+     - RW
+     - 0x6DDD0
+     - 450,000 cycles (1 ms)
+   * - ``MEM_READ_TIMEOUT``
+     - ``VALUE``
+     - 19:0
+     - RW
+     - 0x10000
+     - 65,536 cycles (146 µs)
+   * - ``MEM_WRITE_TIMEOUT``
+     - ``VALUE``
+     - 19:0
+     - RW
+     - 0x10000
+     - 65,536 cycles (146 µs)
+   * - ``PIO_READ_TIMEOUT``
+     - ``VALUE``
+     - 19:0
+     - RW
+     - 0x80000
+     - 524,288 cycles (1.17 ms)
+   * - ``ACK_TIMEOUT``
+     - ``VALUE``
+     - 19:0
+     - RW
+     - 0x01000
+     - 4,096 cycles (9.1 µs)
+   * - ``RETRY_LIMITS``
+     - ``SAME``
+     - 3:0
+     - RW
+     - 3
+     - Retries on the bound port before failover
+   * -
+     - ``OTHER``
+     - 11:8
+     - RW
+     - 3
+     - Retries on the other port before the destination goes down
+   * - ``LINK_STALL_LIMIT``
+     - ``VALUE``
+     - 19:0
+     - RW
+     - 0x01000
+     - 4,096 cycles (9.1 µs)
+   * - ``HALT_CAUSE``
+     - ``HALTED``
+     - 0
+     - RO
+     - 0
+     - The hub is halted
+   * -
+     - ``MEMBER``
+     - 1
+     - RO
+     - 0
+     - Membership asked for a halt, sticky until reset
+   * -
+     - ``FATAL``
+     - 2
+     - RO
+     - 0
+     - A fatal event was captured in ``CODE``, ``SOURCE`` and ``HALT_INFO``, sticky until reset
+   * -
+     - ``CFG_PARITY``
+     - 3
+     - RO
+     - 0
+     - A configuration register failed its parity check, sticky until reset
+   * -
+     - ``CODE``
+     - 12:8
+     - RO
+     - 0
+     - Event code of the first fatal event
+   * -
+     - ``SOURCE``
+     - 23:16
+     - RO
+     - 0
+     - Event source that reported it
+   * - ``HALT_INFO``
+     - ``INFO``
+     - 23:0
+     - RO
+     - 0
+     - Information word of the first fatal event
+   * - ``SLICE_CTL``
+     - ``SOFT_RESET``
+     - 8s+0
+     - RW
+     - 0
+     - Write 1 to request a soft reset of slice port s. Reads 1 until the reset has taken effect.
+   * -
+     - ``FORCE_CLEAR``
+     - 8s+1
+     - W1
+     - 0
+     - Force-clear slice port s
+   * -
+     - ``VOTE_OUT``
+     - 8s+2
+     - W1
+     - 0
+     - Ask membership to vote slice s out
+   * -
+     - ``IN_RESET``
+     - 8s+4
+     - RO
+     - 0
+     - Slice port s is in soft reset
+   * -
+     - ``BUSY``
+     - 8s+5
+     - RO
+     - 0
+     - Slice port s has memory transactions outstanding
+   * - ``DEST_CMD``
+     - ``NODE``
+     - 7:0
+     - RW
+     - 0x00
+     - Destination node of the command
+   * -
+     - ``PORT``
+     - 8
+     - RW
+     - 0
+     - Port to bind the destination to
+   * -
+     - ``RESET``
+     - 9
+     - RW
+     - 0
+     - 1 resets the destination, 0 rebinds it to ``PORT``
+   * -
+     - ``BUSY``
+     - 31
+     - RO
+     - 0
+     - The command has not yet been taken by the destination table
+   * - ``TEST``
+     - ``CFG_PARITY_INJECT``
+     - 0
+     - RW
+     - 0
+     - The next accepted write to a parity-protected register stores the wrong parity
+   * - ``ACC_INDEX``
+     - ``INDEX``
+     - 8:0
+     - RW
+     - 0
+     - Window addressed by commit and read-back
+   * - ``ACC_FLAGS``
+     - ``VALID``
+     - 0
+     - RW
+     - 0
+     - Window valid
+   * -
+     - ``READ``
+     - 1
+     - RW
+     - 0
+     - Reads (READ_REQ) allowed
+   * -
+     - ``WRITE``
+     - 2
+     - RW
+     - 0
+     - Writes and interrupts allowed
+   * -
+     - ``SRC_NODE``
+     - 15:8
+     - RW
+     - 0x00
+     - Source node to match
+   * -
+     - ``SRC_MASK``
+     - 23:16
+     - RW
+     - 0x00
+     - Source bits that must match ``SRC_NODE``
+   * - ``ACC_BASE_LO``
+     - ``BASE``
+     - 31:0
+     - RW
+     - 0
+     - Slice address of the window, bits [31:0]
+   * - ``ACC_BASE_HI``
+     - ``BASE``
+     - 7:0
+     - RW
+     - 0
+     - Slice address of the window, bits [39:32]
+   * - ``ACC_SIZE``
+     - ``SIZE``
+     - 23:0
+     - RW
+     - 0
+     - Window size in bytes, at most 8 MB (0x800000)
+   * - ``ACC_CMD``
+     - ``COMMIT``
+     - 0
+     - W1
+     - 0
+     - Write the staged window into entry ``INDEX``
+   * -
+     - ``READ``
+     - 1
+     - W1
+     - 0
+     - Load entry ``INDEX`` into the staging registers
+   * -
+     - ``INJECT_PARITY``
+     - 2
+     - RW
+     - 0
+     - The next commit stores the wrong parity. Cleared by that commit.
+   * -
+     - ``BUSY``
+     - 8
+     - RO
+     - 0
+     - A commit or read-back is in progress
+   * -
+     - ``PARITY_ERR``
+     - 9
+     - RO
+     - 0
+     - The last read-back found a parity error
+   * - ``FIRST_ERR``
+     - ``CODE``
+     - 4:0
+     - RO
+     - 0
+     - Event code of the first error
+   * -
+     - ``SOURCE``
+     - 15:8
+     - RO
+     - 0
+     - Event source that reported it
+   * -
+     - ``MORE``
+     - 30
+     - RO
+     - 0
+     - Another error arrived while ``VALID`` was set
+   * -
+     - ``VALID``
+     - 31
+     - W1C
+     - 0
+     - An error is captured. Writing 1 clears it and ``MORE``.
+   * - ``FIRST_ERR_INFO``
+     - ``INFO``
+     - 23:0
+     - RO
+     - 0
+     - Information word of the first error
+   * - ``FIRST_ERR_MASK``
+     - ``MASK``
+     - 31:0
+     - RW
+     - 0x0DFFF30E
+     - Bit n set makes event code n an error
+   * - ``EVT_INDEX``
+     - ``INDEX``
+     - 4:0
+     - RW
+     - 0
+     - Event code read through ``EVT_COUNT``
+   * - ``EVT_COUNT``
+     - ``COUNT``
+     - 15:0
+     - RW
+     - 0
+     - Counter of code ``EVT_INDEX``. Any write clears it.
+   * - ``EVT_CLEAR``
+     - ``ALL``
+     - 0
+     - W1
+     - 0
+     - Clear every event counter
+   * - ``EVT_COUNTS``
+     - ``COUNT``
+     - 15:0
+     - RW
+     - 0
+     - Counter of code n at 0x100 + 4n. Any write clears it.
+
+Slice port control
+------------------
+
+``SLICE_CTL`` has one byte per slice, slice s in bits [8s+7:8s]. A soft reset request and a force-clear are accepted only while slice s is neither live nor joining, and are ignored otherwise. A soft reset request stays pending, and ``SOFT_RESET`` reads 1, until the slice port reports that the reset took effect, which it does only once its memory manager has no transaction outstanding. If the slice's link controller never returns its responses, you hold that link controller in reset and write ``FORCE_CLEAR``. The slice port then drops its outstanding counts and pending AXI outputs and completes the soft reset at once. ``VOTE_OUT`` passes a software vote-out of slice s to membership, which applies it like any other vote-out.
+
+Destination commands
+--------------------
+
+A write to ``DEST_CMD`` while ``BUSY`` is clear stores ``NODE``, ``PORT`` and ``RESET``, sets ``BUSY`` and passes the command to the destination table. ``BUSY`` clears when the table takes the command. A write while ``BUSY`` is set is ignored. A reset starts a new incarnation for the destination, marks it up and makes its next packet a sync packet. A rebind moves the destination to ``PORT`` for its later packets.
+
+Access table programming
+------------------------
+
+You program one window at a time through the staging registers. Write ``ACC_INDEX``, ``ACC_FLAGS``, ``ACC_BASE_LO``, ``ACC_BASE_HI`` and ``ACC_SIZE`` in any order, then write ``ACC_CMD.COMMIT``, and poll ``ACC_CMD.BUSY`` until it clears. The new window applies to packets accepted after the commit. To read an entry, write ``ACC_INDEX`` and ``ACC_CMD.READ``, wait for ``BUSY`` to clear, and read the staging registers, which now hold the entry, and ``ACC_CMD.PARITY_ERR``. Because read-back loads the staging registers, writing ``COMMIT`` straight after a read-back rewrites the entry with good parity, which is how you repair an entry after an access table parity error.
+
+While ``BUSY`` is set, writes to ``ACC_INDEX``, the staging registers and the ``COMMIT`` and ``READ`` bits are ignored. If ``COMMIT`` and ``READ`` are written together, only the commit is done. To test the parity check, set ``INJECT_PARITY`` before a commit. That commit stores the entry with its parity inverted, and the bit clears.
+
+Event counters and first-error capture
+--------------------------------------
+
+Each unit reports events to the register block, one per cycle per source, with an event code and a 24-bit information word. The register block keeps one 16-bit counter per event code, which stops at 0xFFFF. Several sources can report the same code in one cycle, and each report is counted. You read a counter either in the block at 0x100 + 4n or by writing n to ``EVT_INDEX`` and reading ``EVT_COUNT``. A write to either location clears that counter, and ``EVT_CLEAR.ALL`` clears them all. A counter includes an event two cycles after the event was reported. A clear keeps the events reported in the cycle before the clear write completes and later, and discards those reported earlier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 10 58
+
+   * - Code
+     - Event
+     - Error
+     - Meaning
+   * - 1
+     - ``EVT_CRC``
+     - yes
+     - Packet dropped for a CRC error
+   * - 2
+     - ``EVT_BAD_DST``
+     - yes
+     - Packet for another node dropped
+   * - 3
+     - ``EVT_MALFORMED``
+     - yes
+     - Malformed header dropped
+   * - 4
+     - ``EVT_DUPLICATE``
+     - no
+     - Duplicate acknowledged again
+   * - 5
+     - ``EVT_OUT_OF_WINDOW``
+     - no
+     - Sequence number out of window, dropped
+   * - 6
+     - ``EVT_NO_RESOURCE``
+     - no
+     - Dropped for lack of a hardware resource
+   * - 7
+     - ``EVT_RESYNC_SENT``
+     - no
+     - RESYNC sent
+   * - 8
+     - ``EVT_DENIED_SENT``
+     - yes
+     - DENIED sent
+   * - 9
+     - ``EVT_ACC_PARITY``
+     - yes
+     - Access table parity error
+   * - 10
+     - ``EVT_STALE_ACK``
+     - no
+     - Stale ACK dropped
+   * - 11
+     - ``EVT_RETRY``
+     - no
+     - Packet retried
+   * - 12
+     - ``EVT_FAILOVER``
+     - yes
+     - Destination moved to the other port
+   * - 13
+     - ``EVT_DEST_DOWN``
+     - yes
+     - Destination marked down
+   * - 14
+     - ``EVT_LINK_STALL``
+     - yes
+     - Transmit port marked down after a stall
+   * - 15
+     - ``EVT_VOTE_OUT``
+     - yes
+     - Slice voted out
+   * - 16
+     - ``EVT_MISCOMPARE``
+     - yes
+     - Slices disagreed
+   * - 17
+     - ``EVT_SKEW_TIMEOUT``
+     - yes
+     - Slice missed the skew limit
+   * - 18
+     - ``EVT_MEM_TIMEOUT``
+     - yes
+     - Slice memory timeout
+   * - 19
+     - ``EVT_MEM_ERROR``
+     - yes
+     - Slice memory error response
+   * - 20
+     - ``EVT_ECC_CORRECTED``
+     - yes
+     - Buffer ECC corrected
+   * - 21
+     - ``EVT_ECC_FATAL``
+     - yes
+     - Uncorrectable buffer ECC error (fatal)
+   * - 22
+     - ``EVT_PARITY_FATAL``
+     - yes
+     - Parity error in control state (fatal)
+   * - 23
+     - ``EVT_TWORAIL``
+     - yes
+     - Two-rail checker disagreement (fatal)
+   * - 24
+     - ``EVT_PIO_READ_FAIL``
+     - yes
+     - PIO read answered SLVERR
+   * - 25
+     - ``EVT_RX_DROP``
+     - no
+     - Receiver dropped a packet it could not place
+   * - 26
+     - ``EVT_RING_OVERFLOW``
+     - yes
+     - Interrupt ring entry dropped
+   * - 27
+     - ``EVT_HALT``
+     - yes
+     - Hub halted (fatal)
+
+Codes 0 and 28 to 31 are never counted and their counters read zero. The Error column gives the reset value of ``FIRST_ERR_MASK``, and you can change which codes are errors by rewriting it.
+
+The first event whose code has its bit set in ``FIRST_ERR_MASK`` is captured in ``FIRST_ERR`` and ``FIRST_ERR_INFO``, and stays there until you write 1 to ``FIRST_ERR.VALID``. If several sources report an error in the same cycle, the lowest-numbered source is captured. An error that arrives while ``VALID`` is set only sets ``MORE``. An error reported in the cycle before the clear write completes is captured after the clear.
+
+The fatal codes (21, 22, 23 and 27) are also captured in ``HALT_CAUSE`` and ``HALT_INFO`` whatever ``FIRST_ERR_MASK`` holds. That capture is cleared only by reset.
+
+Configuration parity
+--------------------
+
+``CTRL``, ``NODE_ID``, ``INC_BASE``, the seven limit registers, ``RETRY_LIMITS`` and ``FIRST_ERR_MASK`` each store a parity bit, which is checked every cycle. A mismatch is reported to self-check as a fatal error, which halts the hub, sets ``HALT_CAUSE.CFG_PARITY`` and reports ``EVT_PARITY_FATAL`` with a mask of the failing registers in its information word. Rewriting the register clears the mismatch, but the halt stays until reset. To test the check, set ``TEST.CFG_PARITY_INJECT``. The next accepted write to one of these registers stores the wrong parity, and the bit clears.
+
+Slice-visible registers
+-----------------------
+
+A slice reaches these registers through PIO in the local region (address bits [47:46] zero), at the 12-bit offset in address bits [11:0]. Each register is 64 bits wide at an offset that is a multiple of eight. Offset bits [2:0] and the strobes select the bytes, a read returns the whole register, and a write changes only the strobed bytes. Because every access is a voted PIO operation, a write stores the majority copy of the data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 10 10 48
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Meaning
+   * - 0x000
+     - ``HUB_ID``
+     - 31:0
+     - RO
+     - Same value as the APB ``ID`` register
+   * -
+     -
+     - 39:32
+     - RO
+     - ``NODE_ID``
+   * -
+     -
+     - 50:48
+     - RO
+     - Live mask
+   * - 0x008
+     - ``SCRATCH``
+     - 63:0
+     - RW
+     - Scratch register, reset to zero
+   * - 0x010
+     - ``JOIN``
+     - 63:0
+     - reserved
+     - Join register, reads zero, writes ignored
+   * - 0x018
+     - ``RING_CONSUMER``
+     - 63:0
+     - reserved
+     - Interrupt ring consumer index, reads zero, writes ignored
+   * - 0x100 to 0x1F8
+     - ``RENDEZVOUS``
+     - 63:0
+     - reserved
+     - Rendezvous registers, read zero, writes ignored
+
+The reserved registers belong to the join sequence, the interrupt ring and the rendezvous registers, which are not built in this version of the hub. An access to an offset in the local region that is not listed above is answered with SLVERR. A write to ``HUB_ID`` is ignored without an error.
