@@ -1,0 +1,1348 @@
+Qomolangma-TMR interface specification
+======================================
+
+Qomolangma-TMR joins three loosely synchronized compute slices into one
+self-checked logical processor. Each slice reaches the hub through its link
+controller, which presents a PIO subordinate and a memory manager port. The
+hub votes every PIO operation of the three slices before anything leaves on
+the fabric, and it writes every inbound operation to every live slice in one
+order. Two redundant fabric ports carry a packet protocol with CRC, positive
+acknowledgment and retry. A service processor programs the hub over APB.
+
+This document specifies what you see at the ports and registers. It is
+written so that you can build a transaction-level reference model and its
+tests from it without reading the RTL. Where this document and the RTL
+disagree, this document decides.
+
+All numbers are decimal unless written with ``0x``. Byte 0 of any multi-byte
+field is its least significant byte. A cycle is one period of ``clk_i``
+(450 MHz, 2.222 ns).
+
+
+Concepts
+--------
+
+Slice
+   One of three replicas, numbered 0 to 2. Slice *s* uses the ports
+   ``s<s>_pio_*`` and ``s<s>_mem_*``.
+
+Live, joining, probation
+   The membership state holds three masks. A live slice is voted. A joining
+   slice receives every inbound write but is not voted until its join
+   commits. The probation vector is set by software and settles an ambiguous
+   two-slice miscompare.
+
+Mode
+   The number of live slices: TMR (3), DMR (2) or simplex (1).
+
+Op
+   One captured PIO access of one slice. The voter matches the *n*-th op of
+   every live slice with each other.
+
+Node
+   An 8-bit fabric node ID. The hub's own ID is programmed over APB.
+
+Inbound order
+   The single order in which accepted inbound operations (remote writes,
+   remote reads, read values, interrupt entries, rendezvous reflections and
+   hub events) reach every live and joining slice.
+
+
+Clock, reset and enable
+-----------------------
+
+The hub has one clock, ``clk_i``, and one synchronous active-low reset,
+``rst_ni``. The integrator synchronizes the release of ``rst_ni`` to
+``clk_i``. The hub holds no state across a reset.
+
+While ``rst_ni`` is low, every output valid, ready and interrupt signal of the
+hub is low (``halt_o`` and ``irq_o`` too), so no port accepts a transfer. The
+table below lists each port in reset and after it.
+
+In the first cycle in which ``rst_ni`` is sampled high, every port may accept
+a transfer. A transfer that is presented in that cycle is handled like any
+later one. The hub comes out of reset disabled:
+
+* no slice is live or joining, the probation vector is clear and the hub is
+  not halted;
+* every PIO access is accepted and answered ``SLVERR`` without a vote;
+* the memory managers issue nothing;
+* the fabric receivers keep ``tready`` high and discard every packet without
+  an ACK and without counting it;
+* the fabric transmitters keep ``tvalid`` low;
+* APB is fully available.
+
+The service processor then programs the node ID, the incarnation base, the
+timers, the retry limits, the access table, the live mask and the probation
+vector, and sets the enable bit. The live mask can be written only while the
+hub is disabled. Once enabled, the hub votes PIO ops of live slices and
+answers on the fabric.
+
+.. list-table:: Port behavior around the global reset
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Port
+     - While ``rst_ni`` is low
+     - After reset, hub disabled
+   * - ``s<s>_pio_*``
+     - ``awready``, ``wready``, ``arready``, ``bvalid``, ``rvalid`` low
+     - accepts every access, answers ``SLVERR``, votes nothing
+   * - ``s<s>_mem_*``
+     - ``awvalid``, ``wvalid``, ``arvalid``, ``bready``, ``rready`` low
+     - issues no transaction
+   * - ``f<f>_tx_*``
+     - ``tvalid`` low
+     - ``tvalid`` low
+   * - ``f<f>_rx_*``
+     - ``tready`` low
+     - ``tready`` high, every packet discarded
+   * - ``apb_*``
+     - ``pready`` low
+     - served normally
+   * - ``halt_o``, ``irq_o``
+     - low
+     - low
+
+Slice-port soft reset and force-clear are described in `Slice port soft
+reset`_.
+
+
+Top-level ports
+---------------
+
+The top module is ``qtm_top``. Every AXI4 and AXI4-Stream port follows its
+protocol (a valid signal, once high, stays high with stable payload until its
+handshake), with the single exception of a halt, described in `Halt`_.
+
+Clock, reset and status
+~~~~~~~~~~~~~~~~~~~~~~~
+
+========== ===== ========= ===========================================
+Port       Width Direction Use
+========== ===== ========= ===========================================
+clk_i      1     in        clock, 450 MHz
+rst_ni     1     in        synchronous reset, active low
+halt_o     1     out       the hub has halted, sticky until reset
+irq_o      3     out       ``irq_o[s]``: slice *s* has unread ring entries
+========== ===== ========= ===========================================
+
+Slice PIO subordinate
+~~~~~~~~~~~~~~~~~~~~~
+
+Per slice *s* (0 to 2), a 64-bit AXI4 subordinate with a 48-bit address and a
+4-bit ID. The hub echoes the ID of every request on its response. It never
+returns ``EXOKAY`` or ``DECERR``; ``xRESP`` is ``OKAY`` (0) or ``SLVERR`` (2).
+
+================== ===== === ====================================================
+Port               Width Dir Use
+================== ===== === ====================================================
+s<s>_pio_awvalid   1     in  write address valid
+s<s>_pio_awready   1     out write address ready
+s<s>_pio_awid      4     in  write ID, echoed on ``bid``
+s<s>_pio_awaddr    48    in  write address, see `PIO address map`_
+s<s>_pio_awlen     8     in  must be 0 for a valid access
+s<s>_pio_awsize    3     in  must be at most 3 for a valid access
+s<s>_pio_awburst   2     in  ignored
+s<s>_pio_wvalid    1     in  write data valid
+s<s>_pio_wready    1     out write data ready
+s<s>_pio_wdata     64    in  write data
+s<s>_pio_wstrb     8     in  byte strobes
+s<s>_pio_wlast     1     in  ignored, the beat count comes from ``awlen``
+s<s>_pio_bvalid    1     out write response valid
+s<s>_pio_bready    1     in  write response ready
+s<s>_pio_bid       4     out write response ID
+s<s>_pio_bresp     2     out ``OKAY`` or ``SLVERR``
+s<s>_pio_arvalid   1     in  read address valid
+s<s>_pio_arready   1     out read address ready
+s<s>_pio_arid      4     in  read ID, echoed on ``rid``
+s<s>_pio_araddr    48    in  read address
+s<s>_pio_arlen     8     in  must be 0 for a valid access
+s<s>_pio_arsize    3     in  must be at most 3 for a valid access
+s<s>_pio_arburst   2     in  ignored
+s<s>_pio_rvalid    1     out read data valid
+s<s>_pio_rready    1     in  read data ready
+s<s>_pio_rid       4     out read ID
+s<s>_pio_rdata     64    out read data
+s<s>_pio_rresp     2     out ``OKAY`` or ``SLVERR``
+s<s>_pio_rlast     1     out high on the last beat of a response
+================== ===== === ====================================================
+
+Slice memory manager
+~~~~~~~~~~~~~~~~~~~~
+
+Per slice *s*, a 256-bit AXI4 manager into the slice's memory with a 40-bit
+address and a 4-bit ID. Replicated writes use ``awid`` 0 and reads use
+``arid`` 1. The hub expects each ID to return in order, as AXI4 requires.
+Every transaction is an ``INCR`` burst of 32-byte beats (``axsize`` 5) that
+never crosses a 4 KB boundary of the slice address.
+
+================== ===== === ====================================================
+Port               Width Dir Use
+================== ===== === ====================================================
+s<s>_mem_awvalid   1     out write address valid
+s<s>_mem_awready   1     in  write address ready
+s<s>_mem_awid      4     out always 0
+s<s>_mem_awaddr    40    out 32-byte aligned slice address
+s<s>_mem_awlen     8     out beats minus one
+s<s>_mem_awsize    3     out always 5
+s<s>_mem_awburst   2     out always ``INCR`` (1)
+s<s>_mem_wvalid    1     out write data valid
+s<s>_mem_wready    1     in  write data ready
+s<s>_mem_wdata     256   out write data, byte *i* on ``wdata[8i+7:8i]``
+s<s>_mem_wstrb     32    out byte strobes, low outside the written range
+s<s>_mem_wlast     1     out last beat of the burst
+s<s>_mem_bvalid    1     in  write response valid
+s<s>_mem_bready    1     out write response ready
+s<s>_mem_bid       4     in  write response ID, expected 0
+s<s>_mem_bresp     2     in  anything but ``OKAY`` is a slice error
+s<s>_mem_arvalid   1     out read address valid
+s<s>_mem_arready   1     in  read address ready
+s<s>_mem_arid      4     out always 1
+s<s>_mem_araddr    40    out 32-byte aligned slice address
+s<s>_mem_arlen     8     out beats minus one
+s<s>_mem_arsize    3     out always 5
+s<s>_mem_arburst   2     out always ``INCR`` (1)
+s<s>_mem_rvalid    1     in  read data valid
+s<s>_mem_rready    1     out read data ready
+s<s>_mem_rid       4     in  read ID, expected 1
+s<s>_mem_rdata     256   in  read data
+s<s>_mem_rresp     2     in  anything but ``OKAY`` is a slice error
+s<s>_mem_rlast     1     in  last beat of the burst
+================== ===== === ====================================================
+
+The hub keeps up to 32 reads outstanding per slice. A B or R beat whose ID is
+not the expected one, or that arrives with nothing outstanding on that ID, is
+a slice error.
+
+Fabric ports
+~~~~~~~~~~~~
+
+Per fabric port *f* (0 or 1), a 128-bit AXI4-Stream transmit channel and a
+128-bit AXI4-Stream receive channel. There is no ``tid``, ``tdest``,
+``tuser`` or ``tstrb``. Byte *i* of a beat is ``tdata[8i+7:8i]``.
+
+================ ===== === =========================================================
+Port             Width Dir Use
+================ ===== === =========================================================
+f<f>_tx_tvalid   1     out beat valid
+f<f>_tx_tready   1     in  beat ready
+f<f>_tx_tdata    128   out packet bytes
+f<f>_tx_tkeep    16    out valid bytes, all ones except on a short last beat
+f<f>_tx_tlast    1     out last beat of a packet
+f<f>_rx_tvalid   1     in  beat valid
+f<f>_rx_tready   1     out beat ready
+f<f>_rx_tdata    128   in  packet bytes
+f<f>_rx_tkeep    16    in  valid bytes
+f<f>_rx_tlast    1     in  last beat of a packet
+================ ===== === =========================================================
+
+A receiver holds ``tready`` low only while its own input FIFO is full (and in
+reset). It never waits on a slice or on a transmitter.
+
+APB
+~~~
+
+A 32-bit APB4 subordinate with a 16-bit byte address. The registers are
+listed in `Registers`_.
+
+=============== ===== === ==================================================
+Port            Width Dir Use
+=============== ===== === ==================================================
+apb_psel        1     in  select
+apb_penable     1     in  access phase
+apb_pwrite      1     in  write
+apb_paddr       16    in  byte address
+apb_pwdata      32    in  write data
+apb_pstrb       4     in  write byte strobes
+apb_pprot       3     in  ignored
+apb_pready      1     out transfer done
+apb_prdata      32    out read data
+apb_pslverr     1     out error, see `Registers`_
+=============== ===== === ==================================================
+
+
+Fabric packets
+--------------
+
+Layout
+~~~~~~
+
+A packet is a 12-byte header, 0 to 512 payload bytes and a 4-byte CRC. The
+payload follows the header directly and the CRC follows the last payload
+byte directly. The bytes are packed in order into 128-bit beats, 16 bytes a
+beat, so packet byte *k* is byte *k* mod 16 of beat *k* / 16. A packet of *P*
+payload bytes takes ceil((16 + *P*) / 16) beats. Every beat but the last has
+``tkeep`` all ones. The last beat has ``tkeep`` set for its low
+((16 + *P*) mod 16) bytes, or all 16 when that is zero, and has ``tlast``
+high. The bytes of a beat that ``tkeep`` does not mark are sent as zero and
+ignored on receipt. Packets are never interleaved on a stream.
+
+.. list-table:: Header
+   :header-rows: 1
+   :widths: 12 14 18 56
+
+   * - Byte
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [7:0]
+     - dst
+     - destination node
+   * - 1
+     - [7:0]
+     - src
+     - source node
+   * - 2
+     - [2:0]
+     - type
+     - packet type, see below
+   * - 2
+     - [3]
+     - sync
+     - first packet of a stream, see `Incarnation and sync`_
+   * - 2
+     - [7:4]
+     - reserved
+     - sent as zero, ignored on receipt
+   * - 3
+     - [7:0]
+     - inc
+     - the sender's incarnation for this node pair
+   * - 4 to 5
+     - [15:0]
+     - seq
+     - sequence number, byte 4 is bits [7:0]
+   * - 6 to 7
+     - [5:0]
+     - tag
+     - the sender's outstanding-table entry, echoed in the ACK
+   * - 6 to 7
+     - [15:6]
+     - len
+     - payload bytes (``READ_REQ``: bytes requested)
+   * - 8 to 11
+     - [31:0]
+     - address
+     - meaning depends on the type, byte 8 is bits [7:0]
+
+Bytes 6 and 7 form one little-endian 16-bit word whose bits [5:0] are the tag
+and bits [15:6] the length. The CRC is the CRC-32 that zlib's ``crc32``
+returns over the header and payload bytes (Ethernet polynomial, reflected,
+initial and final value ``0xFFFFFFFF``). It is sent least significant byte
+first.
+
+The tag is opaque to the receiver, which only echoes it. The hub sets bit 5
+to the transmitter whose outstanding table holds the packet and bits [4:0] to
+the entry. A packet keeps its tag when it is retried on the other port.
+
+As an example, a sync ``WRITE`` from node 0x05 to node 0x21, incarnation
+0x40, sequence 0, tag 3, of the 8 bytes 0x11 to 0x18 to window 1 offset 0x10,
+is the 24 bytes below, in two beats (``tkeep`` 0xFFFF, then 0x00FF).
+
+.. code-block:: text
+
+   header   21 05 09 40 00 00 03 02 10 00 80 00
+   payload  11 12 13 14 15 16 17 18
+   CRC      84 ed 50 24
+
+   beat 0   tdata = 0x14131211_00800010_02030000_40090521
+   beat 1   tdata = 0x00000000_00000000_2450ed84_18171615
+
+Types
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 14 64
+
+   * - Type
+     - Code
+     - Payload
+     - Address field
+   * - ``WRITE``
+     - 1
+     - 1 to 512
+     - window index [31:23], byte offset [22:0]
+   * - ``READ_REQ``
+     - 2
+     - none (len is the read length, 1 to 512)
+     - window index [31:23], byte offset [22:0]
+   * - ``READ_RSP``
+     - 3
+     - the requested bytes, or none with the error flag
+     - [15:0] the request's seq, [21:16] the request's tag, [30:22] zero,
+       [31] error flag
+   * - ``INTERRUPT``
+     - 4
+     - 1 to 8
+     - window index [31:23], byte offset [22:0] (the offset is carried but
+       not used)
+   * - ``ACK``
+     - 5
+     - none
+     - [1:0] status, [31:2] zero
+
+Codes 0, 6 and 7 are malformed. An ``ACK`` carries the acknowledged packet's
+``seq``, ``inc`` and ``tag``, has ``dst`` set to that packet's ``src``,
+``src`` set to the hub's own node, ``sync`` 0 and ``len`` 0. It is 16 bytes,
+so one beat with ``tkeep`` all ones. A successful ``READ_RSP`` has ``len``
+equal to the request's ``len``. An error ``READ_RSP`` has ``len`` 0.
+
+============ ===== =================================================
+ACK status   Code  Meaning
+============ ===== =================================================
+``OK``       0     accepted, or a duplicate of an accepted packet
+``DENIED``   1     refused by the access table, see `Denial`_
+``RESYNC``   2     stream not synchronized, see `Incarnation and sync`_
+(reserved)   3     malformed
+============ ===== =================================================
+
+Receive checks
+~~~~~~~~~~~~~~
+
+A receiver checks each packet in the order below and drops it at the first
+check it fails, counting one event on the port it arrived on. A dropped
+packet is not acknowledged and changes no state.
+
+#. Framing (``EVT_MALFORMED``): ``tlast`` on beat ceil((16 + *P*) / 16),
+   where *P* is the payload length that the type and ``len`` imply, and
+   ``tkeep`` as described in `Layout`_. A packet that has no ``tlast`` by
+   its 33rd beat is discarded up to and including its ``tlast``.
+#. CRC (``EVT_CRC``).
+#. Type and length (``EVT_MALFORMED``): a code of 0, 6 or 7, a length outside
+   the range in the table above, or an ``ACK`` with status 3.
+#. Destination (``EVT_BAD_DST``): ``dst`` differs from the hub's node ID.
+
+A packet that passes goes to acceptance, described in `Acceptance`_. A
+receiver that cannot place a packet (its FIFO or a buffer slot for a payload
+of more than 16 bytes) drops it without an ACK and counts ``EVT_RX_DROP``.
+
+
+Link protocol
+-------------
+
+The acknowledgment, retry and resynchronization rules below were model
+checked, together with the acceptance pipeline, as described in *Protocol
+models*. The decisions that the models forced are included here.
+
+Sequence numbers
+~~~~~~~~~~~~~~~~
+
+Every packet except an ``ACK`` carries a 16-bit sequence number. Sequence
+numbers are kept per ordered node pair and shared by both fabric ports, so a
+packet retried on the other port keeps its number. A sender starts every
+incarnation of a stream at sequence 0 and increments by one per packet,
+modulo 65536.
+
+The receiver keeps, per source node, a record of {synchronized, denied,
+incarnation, expected sequence}. For a packet from the recorded incarnation:
+
+* the expected number is accepted (if the later checks pass) and advances
+  the expected number by one;
+* a number in the 32768 numbers behind the expected one, that is
+  (expected - seq) mod 65536 in 1 to 32768, is a duplicate. It is
+  acknowledged ``OK`` again and not delivered (``EVT_DUPLICATE``);
+* any other number is dropped without an ACK (``EVT_OUT_OF_WINDOW``).
+
+This is go-back-N. Every packet from one source is delivered once and in
+sequence order.
+
+Incarnation and sync
+~~~~~~~~~~~~~~~~~~~~
+
+Each stream has an 8-bit incarnation. After a global reset every receive
+record is unsynchronized, and every destination's transmit incarnation is the
+incarnation base programmed over APB. Software must choose a base that is
+newer than any incarnation used by this node before the reset.
+
+The first packet that the hub sends to a destination after that
+destination's incarnation changes carries ``sync`` 1, and so do that packet's
+retransmissions. Until that sync packet is acknowledged ``OK``, the hub sends
+no other packet to that destination; later packets wait in order behind it.
+A lost sync packet is therefore recovered by retry, and never answered
+``RESYNC``.
+
+An incarnation *a* is newer than *b* when (*a* - *b*) mod 256 is in 1 to
+127. On receipt:
+
+#. A packet with ``sync`` 1 whose incarnation is newer than the recorded one,
+   or that reaches an unsynchronized record, starts the stream. The record
+   takes the packet's incarnation, its expected number becomes the packet's
+   ``seq``, and the denied state is cleared. The packet then goes on through
+   the sequence and later checks.
+#. A packet whose incarnation equals the recorded one, with ``sync`` 0 or 1,
+   is sequenced as above.
+#. Any other packet (unsynchronized record without ``sync``, an older
+   incarnation, a newer one without ``sync``) is answered ``RESYNC`` and not
+   delivered (``EVT_RESYNC_SENT``).
+
+Denial
+~~~~~~
+
+A packet that the access table refuses (see `Access windows`_) is accepted
+as far as sequencing goes: its number is consumed, it is answered
+``DENIED`` (``EVT_DENIED_SENT``) and it never reaches a slice. Its source's
+record enters the denied state. From then on every packet of that
+incarnation from that source, duplicates and out-of-window numbers included,
+is answered ``DENIED`` and not delivered. Only a sync packet of a newer
+incarnation leaves the denied state. A lost ``DENIED`` ACK therefore never
+turns into success on retry.
+
+A denied ``READ_REQ`` gets only the ``DENIED`` ACK and no ``READ_RSP``.
+
+Acceptance
+~~~~~~~~~~
+
+Both receivers feed one acceptance point, which handles one packet a cycle.
+A packet is accepted when it passes the checks below, in this order. The
+order in which packets from the two ports reach acceptance in the same cycle
+is free, but the resulting order is the one every slice sees.
+
+#. Incarnation and sync, as above (``RESYNC``).
+#. Denied state (``DENIED``).
+#. Sequence (duplicate ``OK`` again, or dropped when out of window).
+#. Access window, for ``WRITE``, ``READ_REQ`` and ``INTERRUPT``. A parity
+   error in the window entry drops the packet without an ACK
+   (``EVT_ACC_PARITY``) and queues an error entry. A refusal answers
+   ``DENIED``.
+#. Resources. Every packet that gets an answer needs a free entry in the ACK
+   queue of the port it arrived on. An accepted ``WRITE``, ``INTERRUPT`` or
+   ``READ_RSP`` needs an entry in the inbound queue. An accepted
+   ``READ_REQ`` needs a free buffer slot, an inbound queue entry and an
+   entry in the outstanding table of the transmitter bound to the requester.
+   A packet that lacks any of these is dropped without an ACK and without a
+   state change (``EVT_NO_RESOURCE``).
+
+An accepted packet advances the expected number, has its ``ACK OK`` queued
+and has its operation appended to the inbound order, all in one step. An
+``ACK`` is never accepted this way. It is routed as described in
+`Acknowledgment`_.
+
+No resource that only software frees holds back acceptance. A full
+interrupt ring accepts the ``INTERRUPT`` (see `Interrupt ring`_).
+
+A ``READ_RSP`` that matches no pending hub read (for example a response that
+arrives after the read timed out) is accepted, acknowledged ``OK`` and
+discarded (``EVT_RX_DROP``).
+
+Acknowledgment
+~~~~~~~~~~~~~~
+
+The receiver sends its ACK on the transmit channel of the port on which the
+packet arrived, at the next packet boundary. A received ``ACK`` is routed by
+its tag to the outstanding-table entry, whichever port it arrived on. An
+``ACK`` whose source, sequence and incarnation do not match that entry is
+stale, and is counted (``EVT_STALE_ACK``) and dropped. An ``ACK OK`` frees the
+entry. An ``ACK DENIED`` or ``ACK RESYNC`` takes the destination down, see
+`Destination down`_.
+
+Port binding, retry and failover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every destination is bound to one fabric port, and every packet to it leaves
+on that port, so its packets stay in order. After a global reset, node *n* is
+bound to port *n* [0]. Failover and software change the binding.
+
+Each sent packet waits for its ACK for the ACK timeout, counted from its last
+beat. When the oldest unacknowledged packet to a destination times out, the
+hub resends it and every later packet to that destination that it has sent,
+in sequence order, on the bound port (``EVT_RETRY``). This is one retry
+round. After the same-port retry limit of rounds, the destination is rebound
+to the other port (``EVT_FAILOVER``) and the rounds continue there up to the
+other-port retry limit. When that runs out, the destination goes down. The
+retry count of a destination is cleared when its oldest packet is
+acknowledged ``OK``.
+
+A retried ``WRITE`` or ``INTERRUPT`` carries the same payload. A retried
+``READ_RSP`` is fetched from slice memory again and voted again, see
+`Replayed read responses`_.
+
+Destination down
+~~~~~~~~~~~~~~~~
+
+A destination goes down when its retries run out or an ``ACK DENIED`` or
+``ACK RESYNC`` arrives for it (``EVT_DEST_DOWN``). The hub then fails every
+unacknowledged and queued packet to it:
+
+* a PIO remote read to it returns ``SLVERR`` to every live slice;
+* PIO writes and interrupts to it are discarded (their B was already
+  ``OKAY``);
+* read responses to it are discarded and their slots freed;
+* one hub event entry (transmit failure, with the node) is queued to the
+  interrupt rings.
+
+While the destination is down, every new packet to it is failed the same way
+at once. Software resets the destination over APB. The reset advances its
+transmit incarnation by one, restarts its sequence at 0, marks it up with a
+sync pending and leaves its binding unchanged.
+
+Link stall
+~~~~~~~~~~
+
+A transmitter whose ``tready`` stays low for more than the link stall limit
+while it has a beat valid marks its port down (``EVT_LINK_STALL``). Every
+destination bound to that port is rebound to the other port. Packets to them
+that were queued but not started leave on the other port, and sent packets
+that are still unacknowledged are retried there when their ACK timeout runs
+out. The stalled beat stays valid, as the stream protocol requires, and the
+rest of that packet is sent if the link resumes. A copy that then arrives
+twice is acknowledged as a duplicate.
+
+The stalled port still sends the ACKs for packets received on it. Software
+can bind destinations back to it with a rebind command (see `Registers`_)
+once the link works again. If the other port stalls too, every destination
+is rebound back, and packets are then failed only by their retry limits.
+
+
+PIO access
+----------
+
+PIO address map
+~~~~~~~~~~~~~~~
+
+A slice addresses the hub with a 48-bit address. Bits [47:46] select the
+region.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - [47:46]
+     - Region
+     - Fields
+   * - 00
+     - hub registers
+     - [11:0] register offset, [45:12] must be zero
+   * - 01
+     - invalid
+     - every access is invalid
+   * - 10
+     - remote memory
+     - [39:32] destination node, [31:23] window index, [22:0] byte offset,
+       [45:40] must be zero
+   * - 11
+     - remote interrupt
+     - [39:32] destination node, [31:23] window index, [22:0] byte offset,
+       [45:40] must be zero, write only
+
+The remote address of a packet is bits [31:0] of the slice address.
+
+Valid accesses
+~~~~~~~~~~~~~~
+
+A write is valid when all of these hold:
+
+* ``awlen`` is 0 and ``awsize`` is at most 3;
+* ``wstrb`` is a contiguous run of 1, 2, 4 or 8 set bits that starts at a
+  byte lane that is a multiple of the run length;
+* the address lies in a region and obeys its field rules, and the region is
+  not 01.
+
+``awaddr[2:0]`` and ``awburst`` are ignored for a write. The written bytes are
+the strobed ones, and the address of the access is ``awaddr`` with bits [2:0]
+replaced by the lane of the lowest strobe.
+
+A read is valid when ``arlen`` is 0, ``arsize`` is at most 3, ``araddr`` is a
+multiple of 2^``arsize``, and the address obeys its region's rules with a
+region of 00 or 10. Its length is 2^``arsize`` bytes. A read of region 11 is
+invalid.
+
+A hub register access must also name an existing register and have the right
+direction (see `Registers`_). Otherwise it is invalid, but this is found
+when the op executes, not at capture.
+
+Op ordering rule
+~~~~~~~~~~~~~~~~
+
+Each slice port turns its PIO reads and writes into one ordered op stream,
+ordered by the cycle of the address handshake, with a write ahead of a read
+in the same cycle. A write enters the op queue when both its AW and its W
+beat have been received. Every slice's link controller must keep these
+rules, so that all slices present the same op stream:
+
+* it presents no read (``arvalid``) while one of its writes has no B;
+* it presents no write (``awvalid``) while one of its reads has no R.
+
+Several writes, or several reads, may be outstanding at once. The hub returns
+B responses in write order and R responses in read order, whatever their
+IDs. A link controller that breaks the rule can present differently ordered
+streams, which the voter treats as a miscompare.
+
+The op queue holds 16 ops per slice. When it is full, ``awready`` and
+``arready`` stay low.
+
+Responses
+~~~~~~~~~
+
+Writes are posted. The B response is sent when the write enters the op queue:
+
+* ``OKAY`` for a valid write from a live slice of an enabled, unhalted hub;
+* ``SLVERR`` otherwise (invalid write, slice not live, slice joining, hub
+  disabled or halted).
+
+The write itself executes later, after the vote. A write's B is never
+changed by its vote, by a miscompare or by a transmit failure.
+
+A read's R response (one beat, ``rlast`` 1) is sent after the vote with the
+read value, see `The read value`_. For a remote read of fewer than 8 bytes
+the value is placed on the byte lanes that ``araddr[2:0]`` selects and the
+other lanes are zero. A hub register read returns the whole 64-bit register.
+``SLVERR`` carries ``rdata`` 0.
+
+An access with ``awlen`` or ``arlen`` above 0 is answered as AXI4 requires:
+all ``awlen`` + 1 W beats are taken and one B is returned, and ``arlen`` + 1 R
+beats are returned, each ``SLVERR`` with ``rdata`` 0 and ``rlast`` on the
+last. Such an access is one op.
+
+.. list-table:: Invalid and refused accesses
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Response
+   * - burst, size above 3, bad strobes or misaligned read, region 01,
+       non-zero must-be-zero bits, read of region 11
+     - captured as an op with the error flag, voted like any op, not
+       executed. Write: B ``SLVERR`` at queue entry. Read: R ``SLVERR``
+       after the vote
+   * - unknown hub register or wrong direction
+     - voted, then ``SLVERR`` (write: B is already ``OKAY``, the write has
+       no effect)
+   * - slice not live (including joining before its marker), hub disabled
+     - not voted, discarded, ``SLVERR``
+   * - hub halted
+     - ``SLVERR``
+   * - remote read that fails (timeout, error ``READ_RSP``, destination
+       down)
+     - R ``SLVERR`` to every live slice
+
+The error flag is part of the compared op. Three slices that present the same
+invalid access agree, and the op is answered ``SLVERR`` and not executed. A
+slice whose copy differs from the majority in validity is a dissenter.
+
+
+Voting
+------
+
+What is compared
+~~~~~~~~~~~~~~~~
+
+The voter matches the *n*-th op of every live slice. Two copies agree when
+these fields are equal:
+
+* the write flag and the error flag;
+* the 48-bit address as presented on AW or AR;
+* ``axsize``;
+* for a write, ``wstrb`` and the strobed bytes of ``wdata`` (for a burst, the
+  first W beat).
+
+The ID and the unstrobed data bytes are not compared. A write to the
+rendezvous registers is compared on address and strobes only, because each
+slice writes its own proposal.
+
+Skew limit
+~~~~~~~~~~
+
+The voter keeps the leading slice's copy of each op. A copy enters the voter
+a fixed number of cycles after its slice's address handshake (a write: the
+later of its AW and W handshakes), the same for every slice. The skew limit
+is programmed in cycles, up to 1 ms (450,000 cycles).
+
+A copy that enters the voter at most the skew limit after the first copy of
+that op is always compared. A live slice whose copy has not entered the
+voter the skew limit plus 2 cycles after the first copy has timed out. In the
+two cycles between, either outcome is allowed. The leader can run at most 16
+ops ahead of the slowest live slice, after which its queue fills.
+
+Outcome table
+~~~~~~~~~~~~~
+
+An op takes effect once, and only when every live slice has presented it or
+has been voted out. "Absent" below means timed out at the skew limit.
+
+.. list-table:: Three live slices
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Copies
+     - Outcome
+   * - all three agree
+     - execute
+   * - two agree, the third differs
+     - execute the majority copy, vote out the third (miscompare)
+   * - two agree, the third absent
+     - execute the majority copy, vote out the third (skew)
+   * - all three differ
+     - halt
+   * - two differ, the third absent
+     - vote out the absent slice (skew), then apply the two-live rule to the
+       two copies
+   * - one presented, two absent
+     - vote out the presenter (skew) and discard the op; the two absent
+       slices stay live
+
+.. list-table:: Two live slices
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Copies
+     - Outcome
+   * - both agree
+     - execute
+   * - they differ, exactly one has the probation bit
+     - vote out the probation slice, execute the other copy
+   * - they differ, neither or both have the probation bit
+     - halt
+   * - one absent, and the absent one alone has the probation bit
+     - vote out the absent slice, execute the presented copy
+   * - one absent, and the presenter alone has the probation bit
+     - vote out the presenter, discard the op
+   * - one absent, neither or both have the probation bit
+     - halt
+
+With one live slice, every op executes without comparison and no skew timer
+runs.
+
+A vote-out that would leave fewer live slices than the policy allows halts
+the hub instead. The policy allows simplex only when the allow-simplex bit is
+set, so without it any vote-out in DMR halts. A vote-out of the last live
+slice always halts.
+
+A discarded op is answered as follows: a read of the voted-out presenter gets
+``SLVERR``, its write already had its B.
+
+Probation
+~~~~~~~~~
+
+Only software writes the probation vector. The hub never sets or clears a
+probation bit, also not at a vote-out or a join. A probation bit of a slice
+that is not live has no effect.
+
+What a vote-out does
+~~~~~~~~~~~~~~~~~~~~
+
+A vote-out clears the slice's live bit, or its joining bit, and every unit
+sees the new mask in the same cycle. It records ``EVT_VOTE_OUT`` with the
+reason, captures the first error if none is captured, and queues a hub event
+entry to the interrupt rings of the remaining slices.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Effect on the voted-out slice
+   * - PIO voter
+     - its held copies are dropped; ops waiting only for it execute; its
+       later ops are answered ``SLVERR`` and discarded, and its reads still
+       waiting for a value get ``SLVERR``
+   * - memory manager
+     - issues nothing new to it; outstanding transactions are drained with
+       ``bready`` and ``rready`` high and their data and responses ignored
+   * - read comparator
+     - its copies no longer count; a reference that is voted out is replaced
+       (see `Remote reads`_)
+   * - replicator
+     - its writer stops; inbound ops no longer wait for its B
+   * - rendezvous
+     - the rendezvous no longer waits for its final word
+   * - interrupts
+     - ``irq_o[s]`` goes low and stays low while the slice is neither live
+       nor joining
+
+Reasons, as recorded: miscompare (0), skew (1), memory timeout (2), memory
+error (3), software (4), join failure (5). Software can vote a slice out over
+APB.
+
+Two vote-outs in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Vote-out requests from the voter, the read comparator, the replicator, the
+slice ports and APB that arrive in one cycle are applied together, slice 0
+first, then 1, then 2. A request for a slice that is already out is ignored.
+If applying one of them would break the policy, the hub halts at that point,
+and the live mask keeps the slices removed before it. The recorded reason of
+a slice is that of the first requester in the order voter, read comparator,
+replicator, slice port, APB.
+
+
+Outbound operations
+-------------------
+
+An executed PIO op becomes one of the following.
+
+* Remote memory write: a ``WRITE`` packet to the destination node with the
+  strobed bytes as payload (1 to 8 bytes) and the remote address of the first
+  strobed byte.
+* Remote interrupt: an ``INTERRUPT`` packet, built the same way.
+* Remote memory read: a ``READ_REQ`` with ``len`` 2^``arsize`` and the
+  remote address. The op stream of every slice waits until the read value is
+  known.
+* Hub register access: executed in the hub, see
+  `Registers`_. A register read also blocks the op stream
+  until its value is taken.
+
+Packets to one destination leave in op order. Nothing stops a destination
+equal to the hub's own node ID. Such a packet is sent on the fabric like any
+other.
+
+The read value
+~~~~~~~~~~~~~~
+
+Every PIO read value (from a ``READ_RSP``, a hub register, or a failure) is
+appended to the inbound order as a read-value entry. Slice *s* gets its R
+response only when its writer reaches that entry, that is, after slice *s*
+has the B of every inbound write accepted before the value was taken. All
+live slices get the same value and response. A slice's R can therefore be
+later than another's, but never before its earlier inbound writes.
+
+A remote PIO read fails with ``SLVERR`` when no matching ``READ_RSP`` is
+accepted within the PIO read timeout after the ``READ_REQ`` is first sent
+(``EVT_PIO_READ_FAIL``), when the ``READ_RSP`` has its error flag set, or
+when the destination goes down. The hub has one PIO remote read pending at a
+time. It matches a ``READ_RSP`` by source node, the echoed sequence number
+and the echoed tag.
+
+
+Inbound operations
+------------------
+
+Access windows
+~~~~~~~~~~~~~~
+
+The access table holds 512 windows. Each has a valid bit, read and write
+rights, a source node and source mask, a 40-bit slice base address and a size
+in bytes (up to 8 MB). A packet names a window with address bits [31:23] and
+an offset with bits [22:0]. A ``WRITE`` or ``READ_REQ`` of *L* bytes is
+allowed when all of these hold:
+
+* the window is valid;
+* it grants write (``WRITE``) or read (``READ_REQ``);
+* (``src`` XOR source node) AND source mask is zero;
+* offset + *L* is at most the size.
+
+An ``INTERRUPT`` is allowed when the window is valid, grants write and the
+source matches. Its offset and length are not checked. The slice address of a
+byte is base + offset, modulo 2^40.
+
+The check is made once per packet at acceptance and covers the whole range
+before any slice access. An APB change to a window takes effect in one
+cycle, for packets accepted after it. A packet accepted before it keeps its
+result, even if its slice writes are still in progress.
+
+A parity error in the entry read for a packet drops the packet without an
+ACK, records ``EVT_ACC_PARITY`` with the window, and queues a hub event entry
+so that software can rewrite the entry. Later packets from the same source
+then wait behind it (they are out of window), and other sources are not
+affected. Once the entry is rewritten, the sender's retry is accepted.
+
+Inbound writes
+~~~~~~~~~~~~~~
+
+An accepted ``WRITE`` is written to every live and joining slice at its
+slice address. The write is split at 4 KB boundaries of the slice address.
+Each burst covers the 32-byte words that hold the range, and ``wstrb`` marks
+exactly the written bytes. Every live and joining slice gets the same bursts.
+Each slice has its own writer, which walks the inbound order at its own pace,
+so a slow slice holds buffer slots but does not stall the others. An inbound
+op is retired when every slice that was live or joining when it reached that
+op has its B.
+
+Write timeout: a slice whose oldest outstanding write has waited more than the
+memory write timeout for its B is voted out (memory timeout), or dropped
+from the join if it is joining. A B with a response other than ``OKAY`` votes
+the slice out (memory error).
+
+Ordering per slice
+~~~~~~~~~~~~~~~~~~
+
+Inbound reads and writes reach each slice in the inbound order:
+
+* a read is not issued to slice *s* until every earlier write has its B from
+  slice *s*;
+* a write is not issued to slice *s* until every earlier read has its last R
+  beat from slice *s*.
+
+Reads may overlap other reads and writes may overlap other writes.
+
+Remote reads
+~~~~~~~~~~~~
+
+An accepted ``READ_REQ`` of *L* bytes holds a buffer slot and a transmitter
+table entry from acceptance. It is fetched from every live slice, at its
+place in the inbound order, as reads split at 4 KB boundaries. Every slice
+returns its reads in order on ``arid`` 1.
+
+The first slice to return a slot's first beat is its reference. The
+reference's bytes are stored, and the other slices' bytes are compared with
+them word by word. A read timer runs for a slice only while it owes data and
+the hub is not holding its ``rready`` low. A slice whose timer passes the
+memory read timeout is voted out (memory timeout). An R beat with a response
+other than ``OKAY`` votes out its own slice (memory error).
+
+If the reference is voted out while the slot is open, a live slice that has
+matched every stored word so far becomes the reference and its later beats
+fill the slot.
+
+.. list-table:: Verdict of a first fetch
+   :header-rows: 1
+   :widths: 12 38 50
+
+   * - Live
+     - Result
+     - Action
+   * - 3
+     - reference and both others match
+     - release
+   * - 3
+     - reference and one other match
+     - release, vote out the dissenter (miscompare)
+   * - 3
+     - neither other matches the reference
+     - vote out the reference (miscompare), fetch again from the other two
+   * - 2
+     - match
+     - release
+   * - 2
+     - mismatch, exactly one probation bit
+     - vote out the probation slice, then release if the survivor wrote or
+       matched every stored word, otherwise fetch again
+   * - 2
+     - mismatch, neither or both probation bits
+     - halt
+   * - 1
+     -
+     - release if the survivor wrote or matched every stored word, otherwise
+       fetch again
+
+A released slot is sent as a ``READ_RSP`` of *L* bytes. Released slots of one
+transmitter leave in acceptance order. The slot is freed when its last word
+has been sent.
+
+Repeated fetches
+~~~~~~~~~~~~~~~~
+
+A repeated fetch, after a reference vote-out or for a replay, is appended to
+the inbound order as a new read. It therefore falls between the same writes
+on every live slice. Every open slot holds one inbound queue entry in
+reserve, so a repeated fetch never waits for queue space.
+
+Replayed read responses
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``READ_RSP`` that must be retried is fetched again from every live slice as
+a repeated fetch. Its data may therefore include writes accepted after the
+original request. A mismatch on a replay never votes out a slice and never
+halts. The replay sends the majority data if at least two live slices agree,
+or the one copy in simplex. Otherwise it sends a ``READ_RSP`` with the error
+flag and no payload. The retried packet keeps its sequence number and tag.
+
+Timeouts and AXI errors during a replay are slice faults as in a first fetch.
+
+
+Membership changes
+------------------
+
+Join
+~~~~
+
+.. note::
+
+   Joins are specified here for the next release. In this release the
+   joining mask is reserved and reads zero, and the join register ignores
+   writes, so no slice can join a running hub.
+
+Software starts a join by setting a slice's joining bit over APB. The slice
+must be neither live nor joining, its soft reset must be done, and the hub
+must be enabled. Otherwise the write is ignored.
+
+#. The join starts at an op boundary. The joining slice's writer starts at
+   the first inbound op that no writer has begun. From then on the slice gets
+   every inbound write, reflection and ring entry.
+#. The join-started status bit is set once every inbound op before that
+   point has its B from every live slice. Software copies memory to the
+   joining slice only after that, so the copy includes every op that the
+   joining slice did not receive.
+#. Until its marker, the joining slice's PIO ops are answered ``SLVERR`` and
+   discarded.
+#. The live slices commit the join with a voted write to the join register.
+   The joining slice writes the same register as its alignment marker. The
+   marker is answered ``OKAY``. The joining slice's ops after its marker wait
+   in its queue.
+#. When both the commit and the marker are in, the slice becomes live and
+   its joining bit clears. Its first op after the marker is compared with the
+   live slices' first op after the commit.
+#. If the commit and the marker are more than the skew limit apart, in
+   either order, the join fails and the slice is dropped (join failure).
+
+A joining slice that times out on a replicated write or returns an error
+response is dropped from the join, with the same reasons as a vote-out.
+
+Slice port soft reset
+~~~~~~~~~~~~~~~~~~~~~
+
+Software can reset one slice port over APB, only while that slice is neither
+live nor joining; otherwise the command is ignored. The port then stops
+accepting PIO addresses and data and issues no new memory transactions. The
+reset takes effect once no memory transaction is outstanding and no PIO
+response is waiting for its handshake. It clears the op queue, the manager
+state and the timers in one cycle, and the soft-reset bit then reads 0. A
+late B or R can therefore never be matched to a new transaction. While the
+port is in soft reset its PIO channels accept nothing, and its manager
+drains with ``bready`` and ``rready`` high.
+
+A slice whose link controller died with transactions outstanding would never
+finish its soft reset. The force-clear command completes it at once. It is
+allowed only while the slice is neither live nor joining, and software must
+hold that slice's link controller in reset while it issues it. It clears the
+outstanding counts, drops every pending AXI output of the port (valid signals
+go low, the single allowed break of the AXI rule besides halt), clears the op
+queue and timers, and completes the soft reset.
+
+An access presented in the first cycle after a soft reset completes is
+handled like any other: the slice is not live, so it is answered ``SLVERR``.
+
+
+Rendezvous and interrupts
+-------------------------
+
+.. note::
+
+   The rendezvous and interrupt unit is specified here for the next release.
+   In this release an inbound ``INTERRUPT`` is dropped at acceptance without
+   an ACK (``EVT_NO_RESOURCE``), no ring entry or reflection is written,
+   ``irq_o`` stays low, and the join, ring consumer and rendezvous registers
+   read zero and ignore writes.
+
+Hub registers for slices
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Region 00 of the PIO map holds the slice-visible registers listed in
+`Registers`_. Every access to them is a voted op. The join register, the ring
+consumer index and the rendezvous registers are reserved in this release.
+The next release uses them as described below and adds four registers to the
+map: the ring base and the ring size (*N* entries) and the rendezvous block
+address on APB, and a read-only ring producer index for the slices.
+
+Rendezvous
+~~~~~~~~~~
+
+Each slice writes its own 32-byte proposal to the first four words of
+``RENDEZVOUS`` (offsets 0x100 to 0x118). These writes are compared on
+address and strobes only, and each slice's data goes to its own register.
+The word at 0x118 is the final word. When every live slice has written its
+final word, the hub appends a reflection
+to the inbound order. It writes a 128-byte block to the rendezvous block
+address (an APB register, 128-byte aligned) of every live and joining slice,
+followed by a rendezvous-done ring entry. The "written" flags then clear for
+the next round.
+
+=========== ====================================================
+Bytes       Contents
+=========== ====================================================
+0 to 31     slice 0's proposal (zero if slice 0 is not live)
+32 to 63    slice 1's proposal (zero if not live)
+64 to 95    slice 2's proposal (zero if not live)
+96 to 99    reflection sequence number, 1 for the first after reset
+100         live mask at the reflection
+101 to 127  zero
+=========== ====================================================
+
+Interrupt ring
+~~~~~~~~~~~~~~
+
+Each slice's memory holds a ring of *N* 16-byte entries at the ring base
+address, where base and *N* are APB registers (*N* a power of two, base
+aligned to 16 bytes). Entry *i* lies at base + 16 (*i* mod *N*). The producer
+index counts entries appended to the inbound order and the consumer index is
+written by software, both modulo 65536. Interrupts are queued in arrival
+order, never prioritized.
+
+=========== ===================================================================
+Bytes       Contents
+=========== ===================================================================
+0 to 7      ``INTERRUPT``: payload bytes, zero-filled. Hub event: bytes 0 to 2
+            the event info, the rest zero
+8           kind: 1 ``INTERRUPT``, 2 hub event, 3 overflow, 4 rendezvous done
+9           ``INTERRUPT``: payload length; otherwise 0
+10 to 11    ``INTERRUPT``: window index; hub event: event code; otherwise 0
+12          ``INTERRUPT``: source node; otherwise the hub's own node
+13          zero
+14 to 15    the entry's producer index
+=========== ===================================================================
+
+Hub events carry these codes and info: vote-out (15, info [2:0] the slice as
+a one-hot mask, [6:4] the reason), destination down (13, info [7:0] the
+node), access table parity (9, info [8:0] the window). A rendezvous-done
+entry carries the reflection sequence number in bytes 0 to 3.
+
+The last free entry is kept for an overflow entry. An ``INTERRUPT`` that
+arrives when *N* - 1 entries are in use is still accepted and acknowledged,
+its entry is dropped and counted (``EVT_RING_OVERFLOW``), and an overflow
+entry is written in the last entry if it is free. The overflow entry tells
+software to poll its sources. Hub events and rendezvous-done entries wait in a
+small queue until fewer than *N* - 1 entries are in use.
+
+Software reads the producer index (a voted read, so every slice gets the
+same value, and only after its own entries up to that value are written),
+processes the entries up to it and then writes ``RING_CONSUMER``. A write to
+``RING_CONSUMER`` that would move the consumer index beyond the producer
+index is answered ``SLVERR`` and ignored.
+
+``irq_o[s]`` is high while slice *s* is live or joining and has entries whose
+writes have their B and that lie beyond the consumer index. It rises only
+after the entry's own B, and falls within two cycles of the consumer write
+that makes the consumer index equal to slice *s*'s completed entries.
+Before writing an interrupt entry, the writer of slice *s* waits for the B
+of every earlier write to that slice, so an interrupt never overtakes the
+data it announces.
+
+
+Halt
+----
+
+The hub halts on any condition listed as halt in `Error outcomes`_ and on
+the voting outcomes above. Halt is sticky until the global reset. Within two
+cycles of the error:
+
+* both fabric transmit channels drop ``tvalid``, even in the middle of a
+  packet (a deliberate break of the stream protocol, so the far end discards
+  a truncated packet);
+* ``halt_o`` rises.
+
+After that the memory managers issue no new transactions, every PIO access is
+answered ``SLVERR``, the receivers keep ``tready`` high and discard every
+packet without an ACK, and APB stays available so that software can read the
+error log.
+
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - two sources write one window
+     - order free between sources; each source's packets in sequence order;
+       every slice sees the acceptance order
+   * - packets from both ports reach acceptance in one cycle
+     - order free; every slice sees the same order
+   * - APB writes a window that packets are using
+     - packets accepted before the commit keep the old result, later ones get
+       the new one
+   * - inbound read and write to the same bytes
+     - the later accepted sees the earlier on every slice
+   * - replayed read after a later write to the same bytes
+     - the replay includes the write on every slice
+   * - PIO read value and earlier inbound write to its bytes
+     - every slice has the write before it gets the value
+   * - two vote-outs in one cycle
+     - applied together, slice 0 first, see `Two vote-outs in one cycle`_
+   * - vote-out of the reference during a slot
+     - promotion or repeated fetch, see `Remote reads`_
+   * - vote-out during a replicated write
+     - the slice's writer stops; the op retires without its B
+   * - vote-out during a held PIO op
+     - the op executes if every other live slice has presented it
+   * - join during inbound traffic
+     - the joining writer starts at the first op no writer has begun; earlier
+       ops come from software's memory copy
+   * - ``INTERRUPT`` and the data it announces
+     - the entry is written after the B of every earlier write to that slice
+   * - two slices' rendezvous words
+     - each goes to its own register; the reflection waits for every live
+       slice's final word
+   * - retry on the other port while the original arrives late
+     - the later of the two is a duplicate, acknowledged ``OK`` again and not
+       delivered
+   * - ACK of an entry already freed or reused
+     - stale, counted and dropped
+   * - software reset of a destination with packets outstanding
+     - outstanding packets are failed, ACKs for them are stale
+
+
+Error outcomes
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Outcome
+   * - two-rail checker disagreement, uncorrectable buffer ECC, parity error
+       in control state, illegal state encoding, byte parity error at an
+       output
+     - halt (``EVT_TWORAIL``, ``EVT_ECC_FATAL`` or ``EVT_PARITY_FATAL``)
+   * - correctable buffer ECC
+     - corrected, counted and logged (``EVT_ECC_CORRECTED``)
+   * - access table parity
+     - packet dropped without ACK, logged (``EVT_ACC_PARITY``), hub event entry
+   * - CRC error, wrong destination, malformed packet
+     - dropped, counted per port (``EVT_CRC``, ``EVT_BAD_DST``,
+       ``EVT_MALFORMED``)
+   * - duplicate sequence
+     - acknowledged again, not delivered (``EVT_DUPLICATE``)
+   * - out-of-window sequence
+     - dropped without ACK (``EVT_OUT_OF_WINDOW``)
+   * - no hardware resource
+     - dropped without ACK (``EVT_NO_RESOURCE`` or ``EVT_RX_DROP``)
+   * - unsynchronized source or old incarnation
+     - ``RESYNC``, not delivered (``EVT_RESYNC_SENT``)
+   * - access denied
+     - ``DENIED``, source record in the denied state (``EVT_DENIED_SENT``)
+   * - retry limits exhausted, ``RESYNC`` or ``DENIED`` received
+     - destination down, hub event entry, a pending PIO read returns
+       ``SLVERR`` (``EVT_DEST_DOWN``)
+   * - link stall
+     - port down, traffic moves to the other port (``EVT_LINK_STALL``)
+   * - stale ACK
+     - dropped (``EVT_STALE_ACK``)
+   * - interrupt ring full
+     - accepted, entry dropped and counted, overflow entry
+       (``EVT_RING_OVERFLOW``)
+   * - slice timeout or AXI error
+     - vote-out (``EVT_MEM_TIMEOUT`` or ``EVT_MEM_ERROR``, then
+       ``EVT_VOTE_OUT``)
+   * - PIO miscompare or skew timeout
+     - per the outcome table (``EVT_MISCOMPARE`` or ``EVT_SKEW_TIMEOUT``)
+   * - PIO remote read timeout
+     - ``SLVERR`` to every live slice (``EVT_PIO_READ_FAIL``)
+
+
+Limits
+------
+
+============================================== ================================
+Limit                                          Value
+============================================== ================================
+PIO op queue per slice                         16 ops
+voter lead                                     16 ops
+skew limit                                     up to 450,000 cycles (1 ms)
+payload per packet                             512 bytes
+remote reads in flight (buffer slots)          32
+reads outstanding per slice memory port        32
+unacknowledged packets per transmitter         32, of which 4 kept for PIO
+nodes                                          256
+access windows                                 512
+============================================== ================================
+
+Latency. From the W handshake of the last live slice's copy of a PIO write
+(or its AW handshake, if that is later) to the first beat of the resulting
+packet on ``f<f>_tx_tvalid`` is at most 12 cycles when the bound port is
+idle (no packet in progress, ``tready`` high). On a busy port the packet can
+wait at most 34 beats more (the packet in progress and one ACK), with
+``tready`` high.
+
+Throughput. With 512-byte remote reads, requesters bound to both ports, both
+ports busy and a slice memory latency of 200 cycles, each transmit port must
+carry ``READ_RSP`` payload at no less than 90% of 7.2 GB/s, that is 14.4
+payload bytes per cycle averaged over the measurement.
+
+
+.. include:: registers.rst
