@@ -1,0 +1,225 @@
+Design review
+=============
+
+The plan of the hub was reviewed before any design work, against the
+requirements only, by working concrete cases through it: operations that
+meet on the same state, full queues, errors and resets in mid-operation, and
+the budgets recomputed. Each fault below was shown with its failing case, and
+the plan was fixed before the RTL was started. Rows 15 to 19 come from a
+second review of the fixed plan. The rules that the fixes introduced are
+stated in the interface specification.
+
+"Not yet written" means that no test or run covers the case yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 31 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - In TMR, slice 2 lags by 300 µs. Slices 0 and 1 present a doorbell or a
+       ring consumer write, the op runs at majority, and memory that slice 2
+       is still reading changes under it. Slice 2 diverges and is voted out
+       although healthy.
+     - critical
+     - An op executes only once every live slice has presented it or has
+       been voted out. PIO latency is counted from the last live slice's W
+       handshake.
+     - not yet written (top-level test: slice lagging within the skew limit,
+       then a remote read of the buffer it was writing)
+   * - 2
+     - The interrupt ring is full, so an ``INTERRUPT`` is refused without an
+       ACK. The sender's next packet, the response to a pending PIO read, is
+       then out of order and dropped. The slices wait on that read forever,
+       never free the ring, and the sender takes the path down.
+     - critical
+     - Acceptance never waits for a resource that only software frees. A full
+       ring accepts the ``INTERRUPT``, drops and counts its entry and leaves
+       an overflow entry in the reserved last slot. A PIO remote read has a
+       response timer that ends in ``SLVERR``.
+     - not yet written (top-level test: ring full with a PIO remote read
+       pending)
+   * - 3
+     - The reference slice stalls while the other two, ahead of it, wait with
+       ``rready`` low, so all three read timers expire together and TMR
+       halts. Also, after a reference vote-out followed by a probation
+       vote-out, a slot was released with data that the only live slice had
+       not matched.
+     - critical
+     - A read timer runs only while its slice owes data. A live slice that
+       matched every stored word replaces a reference that leaves. A slot is
+       released only if every surviving slice wrote or matched every stored
+       word, otherwise it is fetched again.
+     - not yet written (comparator unit test and top-level test: reference
+       stall; reference voted out mid-slot, then a mismatch with probation)
+   * - 4
+     - A ``READ_REQ`` is denied and the ``DENIED`` ACK is lost. The retry is a
+       duplicate and is acknowledged as delivered, so the PIO read never gets
+       a response, or a denied ``WRITE`` looks delivered.
+     - critical
+     - A denial puts the source's receive record in a denied state that
+       answers every later packet of that incarnation, duplicates included,
+       with ``DENIED``. The sender takes the destination down and fails its
+       packets with an error entry.
+     - not yet written (top-level test: denial with the ACK dropped by the
+       peer model)
+   * - 5
+     - One end is reset while the other keeps sending from sequence 40000.
+       The reset end expects 0, treats the packets as duplicates and
+       acknowledges them without delivering them. After a destination goes
+       down there is also no way to agree on a sequence number again.
+     - critical
+     - Streams carry an 8-bit incarnation and a sync flag. A sync packet of a
+       newer incarnation, or one reaching an unsynchronized record, starts
+       the stream. Any other mismatch is answered ``RESYNC`` and the sender
+       goes down until software resets the destination.
+     - not yet written (protocol model; top-level test: hub reset in
+       mid-traffic with a peer that keeps sending)
+   * - 6
+     - A ``READ_REQ`` is accepted one cycle before a ``WRITE`` to the same
+       bytes. Slice 0 serves the read first and slice 1 the write first, so
+       the copies differ and a healthy slice is voted out or the hub halts.
+     - critical
+     - Inbound reads and writes reach each slice in acceptance order in both
+       directions. A retried read response may include later writes.
+     - not yet written (top-level test: read then write to one address from
+       two sources)
+   * - 7
+     - A node writes 64 bytes and then returns a PIO read value. Slice 0 has
+       the write's B and slice 1 does not when both get the value, so their
+       next reads of those bytes differ.
+     - critical
+     - A read value reaches a slice only after that slice has completed every
+       inbound op accepted before the value was taken.
+     - not yet written (top-level test: inbound write then PIO read response
+       with one slice's B delayed)
+   * - 8
+     - A join starts after a slot was freed whose write some live slice has
+       not finished, so the joining slice gets another packet's data or
+       misses the op. A joining slice that presents its marker early lost its
+       next ops, and a stalled joining slice stopped the replicator for all.
+     - major
+     - Joins start at an op boundary and software copies memory only after
+       the join is reported started. Ops after the marker wait for the
+       commit. Each slice has its own writer, so a slow slice only holds
+       slots.
+     - not yet written (top-level test: join under inbound traffic; joining
+       slice stalls on a replicated write)
+   * - 9
+     - An access-table parity error drops the packet without an ACK. The bad
+       bit stays, so every retry fails and later packets from that source
+       wait behind it.
+     - major
+     - The parity error also queues an error entry so that software rewrites
+       the window and the retry succeeds. Only that source waits.
+     - not yet written (top-level test: parity error in the window of a
+       multi-beat ``WRITE`` mid-burst, then the entry rewritten)
+   * - 10
+     - A slice-port soft reset is taken with AXI transactions outstanding,
+       and stale B and R responses are matched to the rejoining slice's new
+       transactions.
+     - major
+     - The soft reset takes effect only when the manager has no transaction
+       outstanding.
+     - not yet written (top-level test: soft reset after a timeout vote-out
+       with responses still in flight)
+   * - 11
+     - With one buffer port per client group the comparator gets one access
+       per cycle where it needs 2.7, and a shared drain port gives about 0.89
+       words per cycle where 0.90 are needed.
+     - critical
+     - Seven client ports: one per slice for the comparator, one drain port
+       per transmitter, one for receive staging, one for the replicator.
+     - not yet written (top-level throughput test)
+   * - 12
+     - Destination and sequence tables in single-port RAM need two cycles per
+       read-modify-write. An ACK ahead of a PIO allocation lengthens the
+       12-cycle path, and acceptance runs at half a header per cycle with no
+       bypass for back-to-back headers from one source.
+     - critical
+     - Both tables are one-read, one-write register files with masked writes,
+       two nodes a word, pipelined with a same-node bypass. PIO allocation
+       has priority.
+     - not yet written (latency test; acceptance pipeline model;
+       back-to-back headers from one source)
+   * - 13
+     - A PIO packet on a port busy with a 33-beat read response waits for
+       it, and if read reservations hold all 32 table entries it waits about
+       230 cycles.
+     - major
+     - Four table entries per transmitter are kept for PIO packets, which go
+       first at a packet boundary. Packets are not interleaved. The 12-cycle
+       limit applies to an idle bound port, and a busy one adds at most 34
+       beats.
+     - not yet written (latency test on an idle port and under read load)
+   * - 14
+     - A requester that sends reads on both ports gets every response on its
+       bound port, so the other port carries only ACKs.
+     - minor
+     - One port per node pair keeps the order. The throughput target is
+       measured with requesters bound to both ports, and the specification
+       states this.
+     - not yet written (top-level throughput test)
+   * - 15
+     - In TMR a faulty slice presents an extra PIO op and the two healthy
+       slices present nothing. At the skew limit both healthy slices would be
+       voted out as laggards.
+     - critical
+     - With three live slices, a lone presenter at the skew limit is voted
+       out and its op discarded. With two live, a lone presenter with the
+       probation bit is voted out and its op discarded, an absent slice with
+       the probation bit is voted out and the op executes, and otherwise the
+       hub halts.
+     - not yet written (voter unit test and top-level test: extra op on one
+       slice in TMR; lone presenter in DMR with each probation setting)
+   * - 16
+     - The ACK of a ``READ_RSP`` is lost. The replay fetches the range again
+       after the slices reused those buffers, the copies differ, and a
+       healthy slice is voted out or DMR halts.
+     - critical
+     - A mismatch on a replay never votes out a slice or halts. The replay
+       sends the majority data, or an error ``READ_RSP`` without payload if
+       there is no majority.
+     - not yet written (top-level test: lost ACK of a ``READ_RSP`` with the
+       range rewritten differently before the replay, in TMR and DMR)
+   * - 17
+     - After a reference vote-out the repeated fetch has no place in the
+       inbound order, so a later write to the same bytes lands between the
+       two fetches on one slice only.
+     - critical
+     - Every repeated fetch is appended to the inbound order as a new read,
+       with a queue entry kept in reserve for it, so it falls between the
+       same writes on every live slice.
+     - not yet written (top-level test: reference voted out mid-slot with a
+       write to the same bytes accepted just after)
+   * - 18
+     - A slice dies with memory transactions outstanding. Its soft reset
+       waits for them and never completes, so the slice can never rejoin.
+     - major
+     - A force-clear command, allowed only while the slice is neither live
+       nor joining and its link controller is held in reset, clears the
+       outstanding counts and pending AXI outputs and completes the soft
+       reset at once.
+     - not yet written (slice port test: soft reset with responses that
+       never return, then force-clear)
+   * - 19
+     - The first packet of a stream, the sync packet, is lost. The next
+       packet arrives without the sync flag at an unsynchronized record, is
+       answered ``RESYNC``, and the destination goes down.
+     - major
+     - After an incarnation change the sender sends only the sync packet to
+       that destination and holds every later one until the sync packet is
+       acknowledged ``OK``, so the loss is recovered by retry.
+     - not yet written (protocol model; top-level test: sync packet dropped
+       by the peer model)
+
+The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
+macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
+at the throughput target, 0.90 to 0.94 slice R beats per cycle, and the
+per-stage rules for the clock. No fault-coverage shortfall could be shown.
+The platform's register-file models cannot be used in simulation, so the RAM
+wrapper carries its own models.
