@@ -72,11 +72,20 @@ later one. The hub comes out of reset disabled:
 * the fabric transmitters keep ``tvalid`` low;
 * APB is fully available.
 
+After reset the hub initializes its tables in the background: every access
+window becomes invalid, every receive record unsynchronized, and every
+destination up, at sequence 0, with a sync pending and bound to its initial
+port. This takes at most 1,024 cycles. Access table commits wait for it
+(``ACC_CMD.BUSY`` stays set), and you must not set the enable bit before it
+has passed.
+
 The service processor then programs the node ID, the incarnation base, the
 timers, the retry limits, the access table, the live mask and the probation
-vector, and sets the enable bit. The live mask can be written only while the
-hub is disabled. Once enabled, the hub votes PIO ops of live slices and
-answers on the fabric.
+vector, and sets the enable bit. The node ID, the incarnation base and the
+live mask can be written only while the hub is disabled. Once enabled, the
+hub votes PIO ops of live slices and answers on the fabric. Clearing the
+enable bit of a running hub is not a supported way to stop it, and its
+outcome is not specified. Use the global reset.
 
 .. list-table:: Port behavior around the global reset
    :header-rows: 1
@@ -113,7 +122,8 @@ Top-level ports
 
 The top module is ``qtm_top``. Every AXI4 and AXI4-Stream port follows its
 protocol (a valid signal, once high, stays high with stable payload until its
-handshake), with the single exception of a halt, described in `Halt`_.
+handshake). The exceptions are a halt, described in `Halt`_, and a slice-port
+soft reset or force-clear, described in `Slice port soft reset`_.
 
 Clock, reset and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -305,7 +315,7 @@ ignored on receipt. Packets are never interleaved on a stream.
    * - 2
      - [7:4]
      - reserved
-     - sent as zero, ignored on receipt
+     - must be zero, or the packet is malformed
    * - 3
      - [7:0]
      - inc
@@ -406,13 +416,14 @@ A receiver checks each packet in the order below and drops it at the first
 check it fails, counting one event on the port it arrived on. A dropped
 packet is not acknowledged and changes no state.
 
-#. Framing (``EVT_MALFORMED``): ``tlast`` on beat ceil((16 + *P*) / 16),
-   where *P* is the payload length that the type and ``len`` imply, and
-   ``tkeep`` as described in `Layout`_. A packet that has no ``tlast`` by
-   its 33rd beat is discarded up to and including its ``tlast``.
-#. CRC (``EVT_CRC``).
-#. Type and length (``EVT_MALFORMED``): a code of 0, 6 or 7, a length outside
-   the range in the table above, or an ``ACK`` with status 3.
+#. CRC (``EVT_CRC``), computed over every byte that ``tkeep`` marks up to
+   ``tlast``.
+#. Form (``EVT_MALFORMED``): a type code of 0, 6 or 7, non-zero reserved
+   bits, a length outside the range in the table above, an ``ACK`` with
+   status 3, ``tlast`` on another beat than ceil((16 + *P*) / 16), where *P*
+   is the payload length that the type and ``len`` imply, or ``tkeep``
+   other than described in `Layout`_. A packet without ``tlast`` is taken in
+   until its ``tlast``, however long.
 #. Destination (``EVT_BAD_DST``): ``dst`` differs from the hub's node ID.
 
 A packet that passes goes to acceptance, described in `Acceptance`_. A
@@ -515,8 +526,10 @@ is free, but the resulting order is the one every slice sees.
    A packet that lacks any of these is dropped without an ACK and without a
    state change (``EVT_NO_RESOURCE``).
 
-An accepted packet advances the expected number, has its ``ACK OK`` queued
-and has its operation appended to the inbound order, all in one step. An
+A packet dropped at any of these steps changes no state, not even the
+start of a stream in step 1. An accepted packet advances the expected
+number, has its ``ACK OK`` queued and has its operation appended to the
+inbound order, all in one step. An
 ``ACK`` is never accepted this way. It is routed as described in
 `Acknowledgment`_.
 
@@ -546,14 +559,19 @@ on that port, so its packets stay in order. After a global reset, node *n* is
 bound to port *n* [0]. Failover and software change the binding.
 
 Each sent packet waits for its ACK for the ACK timeout, counted from its last
-beat. When the oldest unacknowledged packet to a destination times out, the
-hub resends it and every later packet to that destination that it has sent,
-in sequence order, on the bound port (``EVT_RETRY``). This is one retry
-round. After the same-port retry limit of rounds, the destination is rebound
-to the other port (``EVT_FAILOVER``) and the rounds continue there up to the
-other-port retry limit. When that runs out, the destination goes down. The
-retry count of a destination is cleared when its oldest packet is
-acknowledged ``OK``.
+beat, and counts its own timeouts. When the timeout runs out, the packet is
+sent again (``EVT_RETRY``):
+
+#. up to the same-port retry limit, on the port it was first sent on;
+#. then its destination is rebound to the other port, unless that has
+   already happened (``EVT_FAILOVER``), and the packet is sent up to the
+   other-port retry limit on the other port;
+#. at the next timeout the destination goes down.
+
+A packet is therefore sent at most 1 + same-port limit + other-port limit
+times. Because the receiver accepts only the expected number, the later
+packets to the same destination time out behind a lost one and are resent
+in sequence order. Packets first sent after a rebinding use the new port.
 
 A retried ``WRITE`` or ``INTERRUPT`` carries the same payload. A retried
 ``READ_RSP`` is fetched from slice memory again and voted again, see
@@ -634,24 +652,25 @@ Valid accesses
 
 A write is valid when all of these hold:
 
-* ``awlen`` is 0 and ``awsize`` is at most 3;
+* ``awlen`` is 0, ``awsize`` is at most 3 and ``awburst`` is not the reserved
+  value 3;
 * ``wstrb`` is a contiguous run of 1, 2, 4 or 8 set bits that starts at a
   byte lane that is a multiple of the run length;
-* the address lies in a region and obeys its field rules, and the region is
-  not 01.
+* every strobed lane lies in the 2^``awsize`` bytes, aligned to their size,
+  that hold ``awaddr`` (a run shorter than 2^``awsize`` is allowed);
+* the address obeys its region's field rules, and the region is not 01.
 
-``awaddr[2:0]`` and ``awburst`` are ignored for a write. The written bytes are
-the strobed ones, and the address of the access is ``awaddr`` with bits [2:0]
-replaced by the lane of the lowest strobe.
+The written bytes are the strobed ones, and the address of the access is
+``awaddr`` with bits [2:0] replaced by the lane of the lowest strobe.
 
-A read is valid when ``arlen`` is 0, ``arsize`` is at most 3, ``araddr`` is a
-multiple of 2^``arsize``, and the address obeys its region's rules with a
-region of 00 or 10. Its length is 2^``arsize`` bytes. A read of region 11 is
-invalid.
+A read is valid when ``arlen`` is 0, ``arsize`` is at most 3, ``arburst`` is
+not 3, ``araddr`` is a multiple of 2^``arsize``, and the address obeys its
+region's field rules with a region of 00 or 10. Its length is 2^``arsize``
+bytes. A read of region 11 is invalid.
 
-A hub register access must also name an existing register and have the right
-direction (see `Registers`_). Otherwise it is invalid, but this is found
-when the op executes, not at capture.
+A hub register access must also name a listed register (see
+`Registers`_). An unlisted offset is found when the op executes, not at
+capture, so it is not an invalid access in the sense below.
 
 Op ordering rule
 ~~~~~~~~~~~~~~~~
@@ -702,14 +721,14 @@ last. Such an access is one op.
 
    * - Case
      - Response
-   * - burst, size above 3, bad strobes or misaligned read, region 01,
-       non-zero must-be-zero bits, read of region 11
+   * - burst, size above 3, reserved burst type, bad strobes, misaligned
+       read, region 01, non-zero must-be-zero bits, read of region 11
      - captured as an op with the error flag, voted like any op, not
        executed. Write: B ``SLVERR`` at queue entry. Read: R ``SLVERR``
        after the vote
-   * - unknown hub register or wrong direction
-     - voted, then ``SLVERR`` (write: B is already ``OKAY``, the write has
-       no effect)
+   * - hub register offset that `Registers`_ does not list
+     - voted, then a read gets ``SLVERR``. A write already had its B
+       ``OKAY`` (writes are posted) and has no effect
    * - slice not live (including joining before its marker), hub disabled
      - not voted, discarded, ``SLVERR``
    * - hub halted
@@ -735,26 +754,28 @@ these fields are equal:
 * the write flag and the error flag;
 * the 48-bit address as presented on AW or AR;
 * ``axsize``;
-* for a write, ``wstrb`` and the strobed bytes of ``wdata`` (for a burst, the
-  first W beat).
+* for a valid write, ``wstrb`` and the strobed bytes of ``wdata``.
 
-The ID and the unstrobed data bytes are not compared. A write to the
+The ID, the unstrobed data bytes and the data and strobes of an invalid
+write are not compared. A write to the
 rendezvous registers is compared on address and strobes only, because each
 slice writes its own proposal.
 
 Skew limit
 ~~~~~~~~~~
 
-The voter keeps the leading slice's copy of each op. A copy enters the voter
-a fixed number of cycles after its slice's address handshake (a write: the
-later of its AW and W handshakes), the same for every slice. The skew limit
-is programmed in cycles, up to 1 ms (450,000 cycles).
+The voter keeps the leading slice's copy of each op. The skew of a copy is
+counted from the cycle in which the first copy of the op enters the voter.
+A copy enters the voter a fixed number of cycles after its slice's address
+handshake (a write: the later of its AW and W handshakes), the same for
+every slice, unless earlier ops of that slice are still queued. The skew
+limit is programmed in cycles, up to 1 ms (450,000 cycles).
 
-A copy that enters the voter at most the skew limit after the first copy of
-that op is always compared. A live slice whose copy has not entered the
-voter the skew limit plus 2 cycles after the first copy has timed out. In the
-two cycles between, either outcome is allowed. The leader can run at most 16
-ops ahead of the slowest live slice, after which its queue fills.
+A copy that enters the voter at most the skew limit after the first copy is
+always compared. A live slice whose copy has not entered the voter by the
+skew limit plus 2 cycles has timed out. In the two cycles between, either
+outcome is allowed. The leader can run at most 16 ops ahead of the slowest
+live slice, after which its queue fills.
 
 Outcome table
 ~~~~~~~~~~~~~
@@ -898,10 +919,10 @@ has the B of every inbound write accepted before the value was taken. All
 live slices get the same value and response. A slice's R can therefore be
 later than another's, but never before its earlier inbound writes.
 
-A remote PIO read fails with ``SLVERR`` when no matching ``READ_RSP`` is
-accepted within the PIO read timeout after the ``READ_REQ`` is first sent
-(``EVT_PIO_READ_FAIL``), when the ``READ_RSP`` has its error flag set, or
-when the destination goes down. The hub has one PIO remote read pending at a
+A remote PIO read fails with ``SLVERR`` (``EVT_PIO_READ_FAIL``) when no
+matching ``READ_RSP`` is accepted within the PIO read timeout after the
+``READ_REQ`` is first sent, when the ``READ_RSP`` has its error flag set or a
+length other than the request's, or when the destination goes down. The hub has one PIO remote read pending at a
 time. It matches a ``READ_RSP`` by source node, the echoed sequence number
 and the echoed tag.
 
@@ -928,9 +949,10 @@ source matches. Its offset and length are not checked. The slice address of a
 byte is base + offset, modulo 2^40.
 
 The check is made once per packet at acceptance and covers the whole range
-before any slice access. An APB change to a window takes effect in one
-cycle, for packets accepted after it. A packet accepted before it keeps its
-result, even if its slice writes are still in progress.
+before any slice access. An APB commit of a window (see `Registers`_) is
+written in one step. Lookups pause while a commit is pending, so packets
+checked after it see the new entry, and a packet checked before it keeps
+its result, even if its slice writes are still in progress.
 
 A parity error in the entry read for a packet drops the packet without an
 ACK, records ``EVT_ACC_PARITY`` with the window, and queues a hub event entry
@@ -947,13 +969,14 @@ Each burst covers the 32-byte words that hold the range, and ``wstrb`` marks
 exactly the written bytes. Every live and joining slice gets the same bursts.
 Each slice has its own writer, which walks the inbound order at its own pace,
 so a slow slice holds buffer slots but does not stall the others. An inbound
-op is retired when every slice that was live or joining when it reached that
-op has its B.
+op retires, and frees its slot, when every live and joining slice has its B.
+A slice that leaves no longer counts.
 
-Write timeout: a slice whose oldest outstanding write has waited more than the
-memory write timeout for its B is voted out (memory timeout), or dropped
-from the join if it is joining. A B with a response other than ``OKAY`` votes
-the slice out (memory error).
+A slice that has writes outstanding and returns no B for more than the
+memory write timeout is voted out (memory timeout), or dropped from the join
+if it is joining. The count restarts at every B and pauses while the hub
+holds ``bready`` low. A B with a response other than ``OKAY`` votes the slice
+out (memory error).
 
 Ordering per slice
 ~~~~~~~~~~~~~~~~~~
@@ -977,9 +1000,10 @@ returns its reads in order on ``arid`` 1.
 
 The first slice to return a slot's first beat is its reference. The
 reference's bytes are stored, and the other slices' bytes are compared with
-them word by word. A read timer runs for a slice only while it owes data and
-the hub is not holding its ``rready`` low. A slice whose timer passes the
-memory read timeout is voted out (memory timeout). An R beat with a response
+them word by word. A slice that owes read data and returns no R beat for
+more than the memory read timeout is voted out (memory timeout). The count
+restarts at every R beat and pauses while the hub holds ``rready`` low, so a
+slice that is ahead and waiting is never timed out. An R beat with a response
 other than ``OKAY`` votes out its own slice (memory error).
 
 If the reference is voted out while the slot is open, a live slice that has
@@ -1055,8 +1079,9 @@ Join
    writes, so no slice can join a running hub.
 
 Software starts a join by setting a slice's joining bit over APB. The slice
-must be neither live nor joining, its soft reset must be done, and the hub
-must be enabled. Otherwise the write is ignored.
+must be neither live nor joining, its soft reset must be done (``SOFT_RESET``
+reads 0 after a request), no other slice may be joining, and the hub must be
+enabled. Otherwise the write is ignored.
 
 #. The join starts at an op boundary. The joining slice's writer starts at
    the first inbound op that no writer has begun. From then on the slice gets
@@ -1084,22 +1109,25 @@ Slice port soft reset
 ~~~~~~~~~~~~~~~~~~~~~
 
 Software can reset one slice port over APB, only while that slice is neither
-live nor joining; otherwise the command is ignored. The port then stops
-accepting PIO addresses and data and issues no new memory transactions. The
-reset takes effect once no memory transaction is outstanding and no PIO
-response is waiting for its handshake. It clears the op queue, the manager
-state and the timers in one cycle, and the soft-reset bit then reads 0. A
-late B or R can therefore never be matched to a new transaction. While the
-port is in soft reset its PIO channels accept nothing, and its manager
-drains with ``bready`` and ``rready`` high.
+live nor joining. Otherwise the command is ignored. You must keep the slice's
+link controller idle or in reset from the command until the reset is done.
+
+From the command on, the port's PIO channels accept nothing and present no
+response, and its manager issues no new transaction. Outstanding memory
+transactions drain with ``bready`` and ``rready`` high and their responses
+are ignored. The reset takes effect once no memory transaction is
+outstanding. It then clears the op queue, the PIO responses not yet taken,
+the manager state and the timers in one cycle, and ``SOFT_RESET`` reads 0
+from then on. A late B or R can therefore never be matched to a new
+transaction.
 
 A slice whose link controller died with transactions outstanding would never
 finish its soft reset. The force-clear command completes it at once. It is
 allowed only while the slice is neither live nor joining, and software must
 hold that slice's link controller in reset while it issues it. It clears the
 outstanding counts, drops every pending AXI output of the port (valid signals
-go low, the single allowed break of the AXI rule besides halt), clears the op
-queue and timers, and completes the soft reset.
+go low, which the AXI rules would not allow a running link controller to
+see), clears the op queue and timers, and completes the soft reset.
 
 An access presented in the first cycle after a soft reset completes is
 handled like any other: the slice is not live, so it is answered ``SLVERR``.
@@ -1263,7 +1291,32 @@ Where requests meet
    * - ACK of an entry already freed or reused
      - stale, counted and dropped
    * - software reset of a destination with packets outstanding
-     - outstanding packets are failed, ACKs for them are stale
+     - its unacknowledged and queued packets are failed as at a destination
+       down, then the new incarnation starts; ACKs for the failed packets
+       are stale
+   * - software rebind of a destination with packets outstanding
+     - packets first sent after the rebind use the new port; sent packets
+       follow their own retry rule
+   * - APB write of the probation vector while a vote is pending
+     - the verdict uses the vector of the cycle in which it is made; the
+       order of the two is free
+   * - software vote-out and a hardware vote-out of the same slice in one
+       cycle
+     - one vote-out, with the hardware requester's reason
+   * - soft reset or force-clear of a slice that is voted out in the same
+       cycle
+     - the command sees the slice as still live and is ignored
+   * - halt and a vote-out in the same cycle
+     - the hub halts; the live mask after a halt is informative only
+   * - copies of one op from two slices enter the voter in the same cycle
+     - the outcome is the same in either order
+   * - ``RING_CONSUMER`` write and a new ring entry in the same cycle
+     - order free; ``irq_o`` follows the resulting indices
+   * - second joining request while a slice is joining
+     - ignored; one slice joins at a time
+   * - PIO read value and a later inbound write to its bytes
+     - order free; the later write can reach a slice's memory before that
+       slice takes its R
 
 
 Error outcomes
