@@ -64,12 +64,12 @@ a transfer. A transfer that is presented in that cycle is handled like any
 later one. The hub comes out of reset disabled:
 
 * no slice is live or joining, the probation vector is clear and the hub is
-  not halted;
-* every PIO access is accepted and answered ``SLVERR`` without a vote;
-* the memory managers issue nothing;
+  not halted
+* every PIO access is accepted and answered ``SLVERR`` without a vote
+* the memory managers issue nothing
 * the fabric receivers keep ``tready`` high and discard every packet without
-  an ACK and without counting it;
-* the fabric transmitters keep ``tvalid`` low;
+  an ACK and without counting it
+* the fabric transmitters keep ``tvalid`` low
 * APB is fully available.
 
 After reset the hub initializes its tables in the background: every access
@@ -142,7 +142,7 @@ Slice PIO subordinate
 
 Per slice *s* (0 to 2), a 64-bit AXI4 subordinate with a 48-bit address and a
 4-bit ID. The hub echoes the ID of every request on its response. It never
-returns ``EXOKAY`` or ``DECERR``; ``xRESP`` is ``OKAY`` (0) or ``SLVERR`` (2).
+returns ``EXOKAY`` or ``DECERR``, so ``xRESP`` is ``OKAY`` (0) or ``SLVERR`` (2).
 
 ================== ===== === ====================================================
 Port               Width Dir Use
@@ -451,10 +451,10 @@ The receiver keeps, per source node, a record of {synchronized, denied,
 incarnation, expected sequence}. For a packet from the recorded incarnation:
 
 * the expected number is accepted (if the later checks pass) and advances
-  the expected number by one;
+  the expected number by one
 * a number in the 32768 numbers behind the expected one, that is
   (expected - seq) mod 65536 in 1 to 32768, is a duplicate. It is
-  acknowledged ``OK`` again and not delivered (``EVT_DUPLICATE``);
+  acknowledged ``OK`` again and not delivered (``EVT_DUPLICATE``)
 * any other number is dropped without an ACK (``EVT_OUT_OF_WINDOW``).
 
 This is go-back-N. Every packet from one source is delivered once and in
@@ -471,7 +471,7 @@ newer than any incarnation used by this node before the reset.
 The first packet that the hub sends to a destination after that
 destination's incarnation changes carries ``sync`` 1, and so do that packet's
 retransmissions. Until that sync packet is acknowledged ``OK``, the hub sends
-no other packet to that destination; later packets wait in order behind it.
+no other packet to that destination. Later packets wait in order behind it.
 A lost sync packet is therefore recovered by retry, and never answered
 ``RESYNC``.
 
@@ -562,10 +562,10 @@ Each sent packet waits for its ACK for the ACK timeout, counted from its last
 beat, and counts its own timeouts. When the timeout runs out, the packet is
 sent again (``EVT_RETRY``):
 
-#. up to the same-port retry limit, on the port it was first sent on;
+#. up to the same-port retry limit, on the port it was first sent on
 #. then its destination is rebound to the other port, unless that has
    already happened (``EVT_FAILOVER``), and the packet is sent up to the
-   other-port retry limit on the other port;
+   other-port retry limit on the other port
 #. at the next timeout the destination goes down.
 
 A packet is therefore sent at most 1 + same-port limit + other-port limit
@@ -584,10 +584,10 @@ A destination goes down when its retries run out or an ``ACK DENIED`` or
 ``ACK RESYNC`` arrives for it (``EVT_DEST_DOWN``). The hub then fails every
 unacknowledged and queued packet to it:
 
-* a PIO remote read to it returns ``SLVERR`` to every live slice;
+* a PIO remote read to it returns ``SLVERR`` to every live slice
 * PIO writes and interrupts to it are discarded (their B was already
-  ``OKAY``);
-* read responses to it are discarded and their slots freed;
+  ``OKAY``)
+* read responses to it are discarded and their slots freed
 * one hub event entry (transmit failure, with the node) is queued to the
   interrupt rings.
 
@@ -653,11 +653,11 @@ Valid accesses
 A write is valid when all of these hold:
 
 * ``awlen`` is 0, ``awsize`` is at most 3 and ``awburst`` is not the reserved
-  value 3;
+  value 3
 * ``wstrb`` is a contiguous run of 1, 2, 4 or 8 set bits that starts at a
-  byte lane that is a multiple of the run length;
+  byte lane that is a multiple of the run length
 * every strobed lane lies in the 2^``awsize`` bytes, aligned to their size,
-  that hold ``awaddr`` (a run shorter than 2^``awsize`` is allowed);
+  that hold ``awaddr`` (a run shorter than 2^``awsize`` is allowed)
 * the address obeys its region's field rules, and the region is not 01.
 
 The written bytes are the strobed ones, and the address of the access is
@@ -681,7 +681,7 @@ in the same cycle. A write enters the op queue when both its AW and its W
 beat have been received. Every slice's link controller must keep these
 rules, so that all slices present the same op stream:
 
-* it presents no read (``arvalid``) while one of its writes has no B;
+* it presents no read (``arvalid``) while one of its writes has no B
 * it presents no write (``awvalid``) while one of its reads has no R.
 
 Several writes, or several reads, may be outstanding at once. The hub returns
@@ -697,7 +697,7 @@ Responses
 
 Writes are posted. The B response is sent when the write enters the op queue:
 
-* ``OKAY`` for a valid write from a live slice of an enabled, unhalted hub;
+* ``OKAY`` for a valid write from a live slice of an enabled, unhalted hub
 * ``SLVERR`` otherwise (invalid write, slice not live, slice joining, hub
   disabled or halted).
 
@@ -751,9 +751,9 @@ What is compared
 The voter matches the *n*-th op of every live slice. Two copies agree when
 these fields are equal:
 
-* the write flag and the error flag;
-* the 48-bit address as presented on AW or AR;
-* ``axsize``;
+* the write flag and the error flag
+* the 48-bit address as presented on AW or AR
+* ``axsize``
 * for a valid write, ``wstrb`` and the strobed bytes of ``wdata``.
 
 The ID, the unstrobed data bytes and the data and strobes of an invalid
@@ -801,7 +801,7 @@ has been voted out. "Absent" below means timed out at the skew limit.
      - vote out the absent slice (skew), then apply the two-live rule to the
        two copies
    * - one presented, two absent
-     - vote out the presenter (skew) and discard the op; the two absent
+     - vote out the presenter (skew) and discard the op. The two absent
        slices stay live
 
 .. list-table:: Two live slices
@@ -856,17 +856,17 @@ entry to the interrupt rings of the remaining slices.
    * - Unit
      - Effect on the voted-out slice
    * - PIO voter
-     - its held copies are dropped; ops waiting only for it execute; its
+     - its held copies are dropped. Ops waiting only for it execute. Its
        later ops are answered ``SLVERR`` and discarded, and its reads still
        waiting for a value get ``SLVERR``
    * - memory manager
-     - issues nothing new to it; outstanding transactions are drained with
+     - issues nothing new to it. Outstanding transactions are drained with
        ``bready`` and ``rready`` high and their data and responses ignored
    * - read comparator
-     - its copies no longer count; a reference that is voted out is replaced
+     - its copies no longer count. A reference that is voted out is replaced
        (see `Remote reads`_)
    * - replicator
-     - its writer stops; inbound ops no longer wait for its B
+     - its writer stops. Inbound ops no longer wait for its B
    * - rendezvous
      - the rendezvous no longer waits for its final word
    * - interrupts
@@ -939,9 +939,9 @@ in bytes (up to 8 MB). A packet names a window with address bits [31:23] and
 an offset with bits [22:0]. A ``WRITE`` or ``READ_REQ`` of *L* bytes is
 allowed when all of these hold:
 
-* the window is valid;
-* it grants write (``WRITE``) or read (``READ_REQ``);
-* (``src`` XOR source node) AND source mask is zero;
+* the window is valid
+* it grants write (``WRITE``) or read (``READ_REQ``)
+* (``src`` XOR source node) AND source mask is zero
 * offset + *L* is at most the size.
 
 An ``INTERRUPT`` is allowed when the window is valid, grants write and the
@@ -984,7 +984,7 @@ Ordering per slice
 Inbound reads and writes reach each slice in the inbound order:
 
 * a read is not issued to slice *s* until every earlier write has its B from
-  slice *s*;
+  slice *s*
 * a write is not issued to slice *s* until every earlier read has its last R
   beat from slice *s*.
 
@@ -992,6 +992,13 @@ Reads may overlap other reads and writes may overlap other writes.
 
 Remote reads
 ~~~~~~~~~~~~
+
+.. note::
+
+   Remote reads served from slice memory are specified here for the next
+   release. In this release an inbound ``READ_REQ`` is dropped at acceptance
+   without an ACK (``EVT_NO_RESOURCE``), so its sender's retries run out and
+   it takes this node down.
 
 An accepted ``READ_REQ`` of *L* bytes holds a buffer slot and a transmitter
 table entry from acceptance. It is fetched from every live slice, at its
@@ -1194,9 +1201,9 @@ Bytes       Contents
 0 to 7      ``INTERRUPT``: payload bytes, zero-filled. Hub event: bytes 0 to 2
             the event info, the rest zero
 8           kind: 1 ``INTERRUPT``, 2 hub event, 3 overflow, 4 rendezvous done
-9           ``INTERRUPT``: payload length; otherwise 0
-10 to 11    ``INTERRUPT``: window index; hub event: event code; otherwise 0
-12          ``INTERRUPT``: source node; otherwise the hub's own node
+9           ``INTERRUPT``: payload length. Otherwise 0
+10 to 11    ``INTERRUPT``: window index. Hub event: event code. Otherwise 0
+12          ``INTERRUPT``: source node. Otherwise the hub's own node
 13          zero
 14 to 15    the entry's producer index
 =========== ===================================================================
@@ -1237,7 +1244,7 @@ cycles of the error:
 
 * both fabric transmit channels drop ``tvalid``, even in the middle of a
   packet (a deliberate break of the stream protocol, so the far end discards
-  a truncated packet);
+  a truncated packet)
 * ``halt_o`` rises.
 
 After that the memory managers issue no new transactions, every PIO access is
@@ -1256,10 +1263,10 @@ Where requests meet
    * - Case
      - Outcome
    * - two sources write one window
-     - order free between sources; each source's packets in sequence order;
-       every slice sees the acceptance order
+     - the order between sources is free. Each source's packets stay in sequence order.
+       Every slice sees the acceptance order
    * - packets from both ports reach acceptance in one cycle
-     - order free; every slice sees the same order
+     - order free. Every slice sees the same order
    * - APB writes a window that packets are using
      - packets accepted before the commit keep the old result, later ones get
        the new one
@@ -1274,16 +1281,16 @@ Where requests meet
    * - vote-out of the reference during a slot
      - promotion or repeated fetch, see `Remote reads`_
    * - vote-out during a replicated write
-     - the slice's writer stops; the op retires without its B
+     - the slice's writer stops. The op retires without its B
    * - vote-out during a held PIO op
      - the op executes if every other live slice has presented it
    * - join during inbound traffic
-     - the joining writer starts at the first op no writer has begun; earlier
+     - the joining writer starts at the first op no writer has begun. Earlier
        ops come from software's memory copy
    * - ``INTERRUPT`` and the data it announces
      - the entry is written after the B of every earlier write to that slice
    * - two slices' rendezvous words
-     - each goes to its own register; the reflection waits for every live
+     - each goes to its own register. The reflection waits for every live
        slice's final word
    * - retry on the other port while the original arrives late
      - the later of the two is a duplicate, acknowledged ``OK`` again and not
@@ -1292,13 +1299,13 @@ Where requests meet
      - stale, counted and dropped
    * - software reset of a destination with packets outstanding
      - its unacknowledged and queued packets are failed as at a destination
-       down, then the new incarnation starts; ACKs for the failed packets
+       down, then the new incarnation starts. ACKs for the failed packets
        are stale
    * - software rebind of a destination with packets outstanding
-     - packets first sent after the rebind use the new port; sent packets
+     - packets first sent after the rebind use the new port. Sent packets
        follow their own retry rule
    * - APB write of the probation vector while a vote is pending
-     - the verdict uses the vector of the cycle in which it is made; the
+     - the verdict uses the vector of the cycle in which it is made. The
        order of the two is free
    * - software vote-out and a hardware vote-out of the same slice in one
        cycle
@@ -1307,15 +1314,15 @@ Where requests meet
        cycle
      - the command sees the slice as still live and is ignored
    * - halt and a vote-out in the same cycle
-     - the hub halts; the live mask after a halt is informative only
+     - the hub halts. The live mask after a halt is informative only
    * - copies of one op from two slices enter the voter in the same cycle
      - the outcome is the same in either order
    * - ``RING_CONSUMER`` write and a new ring entry in the same cycle
-     - order free; ``irq_o`` follows the resulting indices
+     - order free, and ``irq_o`` follows the resulting indices
    * - second joining request while a slice is joining
-     - ignored; one slice joins at a time
+     - ignored. One slice joins at a time
    * - PIO read value and a later inbound write to its bytes
-     - order free; the later write can reach a slice's memory before that
+     - order free. The later write can reach a slice's memory before that
        slice takes its R
 
 
