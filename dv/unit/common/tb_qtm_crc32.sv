@@ -1,0 +1,157 @@
+// CRC-32 engine testbench
+
+module tb_qtm_crc32;
+
+  import "DPI-C" function int unsigned qtm_crc32(
+    input byte unsigned bytes[],
+    input int len
+  );
+
+  localparam int unsigned NumPackets = 600;
+  localparam int unsigned MaxBytes = 528;
+  localparam int unsigned WatchdogCycles = 100000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic valid = 1'b0;
+  logic first = 1'b0;
+  logic last = 1'b0;
+  logic [127:0] data = '0;
+  logic [15:0] keep = '0;
+  logic valid_out;
+  logic [31:0] crc;
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned checked = 0;
+  int unsigned expected_crc[$];
+  int unsigned expected_cycle[$];
+
+  always #5 clk = ~clk;
+
+  qtm_crc32 u_dut (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .valid_i(valid),
+      .first_i(first),
+      .last_i (last),
+      .data_i (data),
+      .keep_i (keep),
+      .valid_o(valid_out),
+      .crc_o  (crc)
+  );
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED tb_qtm_crc32");
+      $finish;
+    end
+  end
+
+  // Check every result and its latency
+  always @(posedge clk) begin
+    if (rst_n && valid_out) begin
+      if (expected_crc.size() == 0) begin
+        $error("unexpected result %08x", crc);
+        errors++;
+      end else begin
+        int unsigned want = expected_crc.pop_front();
+        int unsigned when = expected_cycle.pop_front();
+        if (crc !== want || cycle != when) begin
+          $error("packet %0d: crc %08x at cycle %0d, expected %08x at cycle %0d", checked, crc,
+                 cycle, want, when);
+          errors++;
+        end
+        checked++;
+      end
+    end
+  end
+
+  // Drive one beat, with random idle cycles before it
+  task automatic send_beat(input logic [127:0] beat_data, input logic [15:0] beat_keep,
+                           input logic beat_first, input logic beat_last, input bit gaps);
+    if (gaps) begin
+      while ($urandom_range(3) == 0) begin
+        valid <= 1'b0;
+        data  <= {4{$urandom}};
+        keep  <= 16'($urandom);
+        first <= 1'($urandom);
+        last  <= 1'($urandom);
+        @(posedge clk);
+      end
+    end
+    valid <= 1'b1;
+    data  <= beat_data;
+    keep  <= beat_keep;
+    first <= beat_first;
+    last  <= beat_last;
+    @(posedge clk);
+  endtask
+
+  task automatic send_packet(input int unsigned length, input bit trailing_empty, input bit gaps);
+    byte unsigned bytes[];
+    int unsigned beats;
+    int unsigned total_beats;
+    bytes = new[length];
+    foreach (bytes[i]) bytes[i] = 8'($urandom);
+    beats = (length == 0) ? 1 : (length + 15) / 16;
+    total_beats = beats + (trailing_empty ? 1 : 0);
+    for (int unsigned b = 0; b < total_beats; b++) begin
+      logic [127:0] beat_data;
+      logic [ 15:0] beat_keep;
+      beat_data = {4{$urandom}};
+      beat_keep = '0;
+      for (int unsigned i = 0; i < 16; i++) begin
+        if (16 * b + i < length) begin
+          beat_data[8*i+:8] = bytes[16*b+i];
+          beat_keep[i] = 1'b1;
+        end
+      end
+      if (b == total_beats - 1) begin
+        expected_crc.push_back(qtm_crc32(bytes, int'(length)));
+      end
+      send_beat(beat_data, beat_keep, b == 0, b == total_beats - 1, gaps);
+      if (b == total_beats - 1) begin
+        expected_cycle.push_back(cycle + 2);
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned length;
+    $display("tb_qtm_crc32: reset");
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    $display("tb_qtm_crc32: directed lengths 0 to 40 and 500 to 528");
+    for (int unsigned l = 0; l <= 40; l++) send_packet(l, 1'b0, 1'b0);
+    for (int unsigned l = 500; l <= MaxBytes; l++) send_packet(l, l % 3 == 0, 1'b0);
+
+    $display("tb_qtm_crc32: %0d random packets", NumPackets);
+    for (int unsigned n = 0; n < NumPackets; n++) begin
+      length = ($urandom_range(4) == 0) ? $urandom_range(16) : $urandom_range(MaxBytes);
+      send_packet(length, $urandom_range(3) == 0, $urandom_range(1) == 0);
+      if (n % 100 == 99) $display("tb_qtm_crc32: %0d packets sent, %0d checked", n + 1, checked);
+    end
+    valid <= 1'b0;
+    repeat (6) @(posedge clk);
+
+    if (expected_crc.size() != 0) begin
+      $error("%0d results missing", expected_crc.size());
+      errors++;
+    end
+    if (errors == 0 && checked > NumPackets) begin
+      $display("tb_qtm_crc32: %0d packets checked", checked);
+      $display("TEST PASSED tb_qtm_crc32");
+    end else begin
+      $error("%0d errors, %0d checked", errors, checked);
+      $display("TEST FAILED tb_qtm_crc32");
+    end
+    $finish;
+  end
+
+endmodule
