@@ -1,0 +1,5 @@
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+-f rtl/pio_voter/pio_voter.f
+-f rtl/pio_voter/pio_voter_sva.f
+dv/unit/pio_voter/tb_pio_voter.sv

@@ -1,0 +1,1060 @@
+// PIO voter testbench
+
+module tb_pio_voter;
+  import qtm_pkg::*;
+  import qtm_pio_voter_pkg::*;
+
+  localparam longint Watchdog = 4_000_000;
+  localparam int DoneDelay = 2;
+  localparam int LocalDelay = 2;
+
+  typedef struct {
+    pio_op_t op;
+    longint at;
+    logic bad_parity;
+  } item_t;
+
+  typedef struct {
+    tx_req_t req;
+    longint at;
+  } tx_rec_t;
+
+  typedef struct {
+    logic [NumSlices-1:0] mask;
+    vo_reason_e reason;
+    longint at;
+  } vo_rec_t;
+
+  typedef struct {
+    logic write;
+    logic [PioLocalWidth-1:0] addr;
+    logic [PioDataWidth-1:0] wdata;
+    logic [NumSlices-1:0][PioDataWidth-1:0] slice_wdata;
+    logic [PioStrbWidth-1:0] strb;
+  } local_rec_t;
+
+  typedef struct {
+    inb_op_t op;
+    longint at;
+  } rdval_rec_t;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  longint cycle;
+  int errors;
+
+  // Interfaces and the unit
+  qtm_pio_op_if slice_if[NumSlices] ();
+  qtm_tx_req_if tx ();
+  qtm_local_if local_if ();
+  qtm_inb_op_if rdval ();
+  qtm_rdrsp_if fabric_rsp ();
+  qtm_rdrsp_if fail0 ();
+  qtm_rdrsp_if fail1 ();
+  qtm_member_if member ();
+  qtm_voteout_if voteout ();
+  qtm_evt_if evt ();
+  qtm_check_if #(.Rails(VoterRails)) check ();
+
+  logic halt_in;
+  logic halt_in_force;
+
+  qtm_pio_voter u_dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .cfg_i     (cfg),
+      .halt_i    (halt_in),
+      .slice0_op (slice_if[0]),
+      .slice1_op (slice_if[1]),
+      .slice2_op (slice_if[2]),
+      .tx_req    (tx),
+      .local_reg (local_if),
+      .rdval_op  (rdval),
+      .fabric_rsp(fabric_rsp),
+      .fail0     (fail0),
+      .fail1     (fail1),
+      .member    (member),
+      .voteout   (voteout),
+      .evt       (evt),
+      .check     (check)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $error("cycle watchdog expired");
+      $display("TEST FAILED tb_pio_voter");
+      $finish;
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%0d: %s", cycle, message);
+  endtask
+
+  // Slice models
+  item_t slice_queue[NumSlices][$];
+  logic [NumSlices-1:0] drive_valid;
+  pio_op_t drive_op[NumSlices];
+  logic [NumSlices-1:0] drive_bad_parity;
+  logic [NumSlices-1:0] slice_ready;
+  longint first_valid[NumSlices];
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    assign slice_if[s].valid  = drive_valid[s];
+    assign slice_if[s].op     = drive_op[s];
+    assign slice_if[s].parity = (^drive_op[s]) ^ drive_bad_parity[s];
+    assign slice_ready[s]     = slice_if[s].ready;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drive_valid <= '0;
+    end else begin
+      for (int s = 0; s < NumSlices; s++) begin
+        logic busy;
+        busy = drive_valid[s];
+        if (drive_valid[s] && slice_ready[s]) begin
+          void'(slice_queue[s].pop_front());
+          busy = 1'b0;
+        end
+        if (!busy) begin
+          if (slice_queue[s].size() > 0 && slice_queue[s][0].at <= cycle + 1) begin
+            drive_valid[s]      <= 1'b1;
+            drive_op[s]         <= slice_queue[s][0].op;
+            drive_bad_parity[s] <= slice_queue[s][0].bad_parity;
+            first_valid[s]      <= cycle + 1;
+          end else begin
+            drive_valid[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Transmit side model
+  tx_rec_t tx_log[$];
+  longint done_due[$];
+  pkt_type_e done_type[$];
+  logic [SeqWidth-1:0] next_seq;
+  logic tx_ready_random;
+  logic [SeqWidth-1:0] read_seq;
+  logic [TagWidth-1:0] read_tag;
+  logic read_allocated;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx.ready <= 1'b0;
+    end else begin
+      tx.ready <= tx_ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx.done_valid  <= 1'b0;
+      done_due.delete();
+      done_type.delete();
+      next_seq       <= 16'h1230;
+      read_allocated <= 1'b0;
+    end else begin
+      tx.done_valid <= 1'b0;
+      if (tx.valid && tx.ready) begin
+        tx_log.push_back('{req: tx.req, at: cycle});
+        done_due.push_back(cycle + DoneDelay);
+        done_type.push_back(tx.req.ptype);
+      end
+      if (done_due.size() > 0 && done_due[0] <= cycle + 1) begin
+        void'(done_due.pop_front());
+        tx.done_valid <= 1'b1;
+        tx.done_seq   <= next_seq;
+        tx.done_tag   <= TagWidth'(next_seq[4:0]);
+        next_seq      <= next_seq + 1;
+        if (done_type.pop_front() == PKT_READ_REQ) begin
+          read_seq       <= next_seq;
+          read_tag       <= TagWidth'(next_seq[4:0]);
+          read_allocated <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Responses
+  task automatic drive_response(input logic [NodeWidth-1:0] node, input logic [SeqWidth-1:0] seq,
+                                input logic [TagWidth-1:0] tag, input logic [63:0] data,
+                                input logic err);
+    @(negedge clk);
+    fabric_rsp.valid = 1'b1;
+    fabric_rsp.node  = node;
+    fabric_rsp.seq   = seq;
+    fabric_rsp.tag   = tag;
+    fabric_rsp.data  = data;
+    fabric_rsp.err   = err;
+    @(negedge clk);
+    fabric_rsp.valid = 1'b0;
+  endtask
+
+  task automatic drive_failure(input int port, input logic [SeqWidth-1:0] seq,
+                               input logic [TagWidth-1:0] tag);
+    @(negedge clk);
+    if (port == 0) begin
+      fail0.valid = 1'b1;
+      fail0.seq   = seq;
+      fail0.tag   = tag;
+    end else begin
+      fail1.valid = 1'b1;
+      fail1.seq   = seq;
+      fail1.tag   = tag;
+    end
+    @(negedge clk);
+    fail0.valid = 1'b0;
+    fail1.valid = 1'b0;
+  endtask
+
+  // Hub register model
+  local_rec_t local_log[$];
+  longint local_due[$];
+  logic local_err_due[$];
+
+  assign local_if.req_ready = rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      local_if.rsp_valid <= 1'b0;
+      local_due.delete();
+      local_err_due.delete();
+    end else begin
+      local_if.rsp_valid <= 1'b0;
+      if (local_if.req_valid && local_if.req_ready) begin
+        local_log.push_back('{write: local_if.req_write, addr: local_if.req_addr,
+                              wdata: local_if.req_wdata, slice_wdata: local_if.req_slice_wdata,
+                              strb: local_if.req_strb});
+        if (!local_if.req_write) begin
+          local_due.push_back(cycle + LocalDelay);
+          local_err_due.push_back(local_if.req_addr == 12'h800);
+        end
+      end
+      if (local_due.size() > 0 && local_due[0] <= cycle + 1) begin
+        void'(local_due.pop_front());
+        local_if.rsp_valid <= 1'b1;
+        local_if.rsp_err   <= local_err_due.pop_front();
+        local_if.rsp_rdata <= 64'h5A5A_0000_0000_0000 | 64'(cycle);
+      end
+    end
+  end
+
+  // Read value sink
+  rdval_rec_t rdval_log[$];
+
+  assign rdval.ready = rst_n;
+
+  always @(posedge clk) begin
+    if (rst_n && rdval.valid && rdval.ready) begin
+      rdval_log.push_back('{op: rdval.op, at: cycle});
+    end
+  end
+
+  // Membership model
+  logic [NumSlices-1:0] live_q;
+  logic [NumSlices-1:0] probation_q;
+  logic software_we;
+  logic [NumSlices-1:0] software_live;
+  vo_rec_t vo_log[$];
+  logic halt_seen;
+  logic halt_follow;
+  evt_t evt_log[$];
+
+  assign member.live      = live_q;
+  assign member.joining   = '0;
+  assign member.probation = probation_q;
+  assign halt_in          = (halt_follow && halt_seen) || halt_in_force;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_q    <= '0;
+      halt_seen <= 1'b0;
+    end else begin
+      if (software_we) begin
+        live_q <= software_live;
+      end else if (voteout.req != '0) begin
+        live_q <= live_q & ~voteout.req;
+      end
+      if (voteout.req != '0) begin
+        vo_log.push_back('{mask: voteout.req, reason: voteout.reason, at: cycle});
+      end
+      if (voteout.halt) begin
+        halt_seen <= 1'b1;
+      end
+      if (evt.evt.valid) begin
+        evt_log.push_back(evt.evt);
+      end
+    end
+  end
+
+  // Checker outputs
+  logic fault_expected;
+  logic fatal_expected;
+  logic [VoterRails-1:0] rail_flagged;
+  logic fatal_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rail_flagged <= '0;
+      fatal_seen   <= 1'b0;
+    end else begin
+      for (int r = 0; r < VoterRails; r++) begin
+        if (check.rails[r] == 2'b00 || check.rails[r] == 2'b11) begin
+          rail_flagged[r] <= 1'b1;
+          if (!fault_expected) begin
+            fail($sformatf("rail %0d flagged without a fault", r));
+          end
+        end
+      end
+      if (check.fatal) begin
+        fatal_seen <= 1'b1;
+        if (!fatal_expected) begin
+          fail("fatal flagged without a fault");
+        end
+      end
+    end
+  end
+
+  // Op builders
+  function automatic pio_op_t remote_write(input logic [7:0] node, input logic [31:0] address,
+                                           input logic [63:0] data, input logic [7:0] strb);
+    pio_op_t op;
+    op       = '0;
+    op.write = 1'b1;
+    op.size  = 3'd3;
+    op.addr  = {2'b10, 6'd0, node, address};
+    op.strb  = strb;
+    op.data  = data;
+    op.id    = 4'd0;
+    return op;
+  endfunction
+
+  function automatic pio_op_t remote_read(input logic [7:0] node, input logic [31:0] address,
+                                          input logic [2:0] size);
+    pio_op_t op;
+    op      = '0;
+    op.size = size;
+    op.addr = {2'b10, 6'd0, node, address};
+    op.id   = 4'd1;
+    return op;
+  endfunction
+
+  function automatic pio_op_t local_access(input logic write, input logic [11:0] offset,
+                                           input logic [63:0] data, input logic [7:0] strb);
+    pio_op_t op;
+    op       = '0;
+    op.write = write;
+    op.size  = 3'd3;
+    op.addr  = {36'd0, offset};
+    op.strb  = write ? strb : 8'h00;
+    op.data  = write ? data : 64'd0;
+    return op;
+  endfunction
+
+  function automatic pio_op_t remote_irq(input logic [7:0] node, input logic [31:0] address,
+                                         input logic [63:0] data, input logic [7:0] strb);
+    pio_op_t op;
+    op      = remote_write(node, address, data, strb);
+    op.addr = {2'b11, 6'd0, node, address};
+    return op;
+  endfunction
+
+  task automatic present(input int s, input pio_op_t op, input longint delay);
+    slice_queue[s].push_back('{op: op, at: cycle + delay, bad_parity: 1'b0});
+  endtask
+
+  task automatic present_all(input logic [NumSlices-1:0] mask, input pio_op_t op,
+                             input longint delay);
+    for (int s = 0; s < NumSlices; s++) begin
+      if (mask[s]) begin
+        present(s, op, delay);
+      end
+    end
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Start a case from reset
+  task automatic start_case(input string name, input logic [NumSlices-1:0] live,
+                            input logic [NumSlices-1:0] probation, input logic allow_simplex,
+                            input int skew);
+    $display("[%0d] case %s", cycle, name);
+    rst_n = 1'b0;
+    for (int s = 0; s < NumSlices; s++) begin
+      slice_queue[s].delete();
+    end
+    tx_log.delete();
+    vo_log.delete();
+    local_log.delete();
+    rdval_log.delete();
+    evt_log.delete();
+    cfg                  = '0;
+    cfg.skew_limit       = TimerWidth'(skew);
+    cfg.pio_read_timeout = 20'd5000;
+    cfg.allow_simplex    = allow_simplex;
+    probation_q          = probation;
+    software_we          = 1'b0;
+    fault_expected       = 1'b0;
+    fatal_expected       = 1'b0;
+    tx_ready_random      = 1'b0;
+    halt_follow          = 1'b1;
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n         = 1'b1;
+    software_we   = 1'b1;
+    software_live = live;
+    @(negedge clk);
+    software_we = 1'b0;
+    cfg.enable  = 1'b1;
+  endtask
+
+  // Checks
+  task automatic expect_tx_count(input int count);
+    if (tx_log.size() != count) begin
+      fail($sformatf("expected %0d packets, saw %0d", count, tx_log.size()));
+    end
+  endtask
+
+  task automatic expect_tx(input int index, input pkt_type_e ptype, input logic [7:0] dst,
+                           input logic [31:0] address, input int len, input logic [63:0] data);
+    tx_req_t req;
+    if (index >= tx_log.size()) begin
+      fail($sformatf("packet %0d missing", index));
+      return;
+    end
+    req = tx_log[index].req;
+    if (req.ptype != ptype || req.dst != dst || req.addr != address || req.len != LenWidth'(len) ||
+        (ptype != PKT_READ_REQ && req.data != data)) begin
+      fail($sformatf("packet %0d: type %0d dst %h addr %h len %0d data %h", index, req.ptype,
+                     req.dst, req.addr, req.len, req.data));
+    end
+  endtask
+
+  task automatic expect_voteouts(input logic [NumSlices-1:0] mask, input vo_reason_e reason);
+    logic [NumSlices-1:0] seen;
+    seen = '0;
+    foreach (vo_log[i]) begin
+      seen = seen | vo_log[i].mask;
+      if (mask != '0 && vo_log[i].reason != reason) begin
+        fail($sformatf("vote-out reason %0d, expected %0d", vo_log[i].reason, reason));
+      end
+    end
+    if (seen != mask) begin
+      fail($sformatf("vote-outs %b, expected %b", seen, mask));
+    end
+  endtask
+
+  task automatic expect_halt(input logic halted);
+    if (halt_seen != halted) begin
+      fail($sformatf("halt %0d, expected %0d", halt_seen, halted));
+    end
+  endtask
+
+  task automatic expect_idle();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (slice_queue[s].size() != 0 && member.live[s]) begin
+        fail($sformatf("slice %0d still holds %0d ops", s, slice_queue[s].size()));
+      end
+    end
+  endtask
+
+  localparam logic [63:0] DataA = 64'h0807_0605_0403_0201;
+  localparam logic [63:0] DataB = 64'h1817_1615_1413_1211;
+  localparam logic [63:0] DataC = 64'h2827_2625_2423_2221;
+
+  // Cases
+  initial begin
+    longint start;
+    longint latency;
+    pio_op_t op_a;
+    pio_op_t op_b;
+    pio_op_t op_c;
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    fabric_rsp.valid = 1'b0;
+    fail0.valid = 1'b0;
+    fail1.valid = 1'b0;
+    fail0.node = '0;
+    fail1.node = '0;
+    fail0.data = '0;
+    fail1.data = '0;
+    fail0.err = 1'b1;
+    fail1.err = 1'b1;
+    drive_bad_parity = '0;
+    halt_in_force = 1'b0;
+    local_if.rsp_err = 1'b0;
+    local_if.rsp_rdata = '0;
+
+    // Three live, all agree, and the latency
+    start_case("tmr_agree_latency", 3'b111, 3'b000, 1'b1, 64);
+    op_a = remote_write(8'h05, 32'h0080_1000, DataA, 8'hFF);
+    present_all(3'b111, op_a, 2);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h05, 32'h0080_1000, 8, DataA);
+    expect_voteouts('0, VO_MISCOMPARE);
+    expect_halt(1'b0);
+    latency = tx_log[0].at - first_valid[2];
+    $display("  voter latency %0d cycles from the last slice's op to the accepted request",
+             latency);
+    if (latency > 4) begin
+      fail($sformatf("voter latency %0d above 4", latency));
+    end
+
+    // Partial strobes, a skewed last slice, and the interrupt region
+    start_case("tmr_partial_strobes", 3'b111, 3'b000, 1'b1, 64);
+    op_a = remote_write(8'h21, 32'h0100_0000, DataA, 8'h0C);
+    op_b = remote_irq(8'h22, 32'h0180_0010, DataB, 8'hF0);
+    present(0, op_a, 1);
+    present(1, op_a, 3);
+    present(2, op_a, 9);
+    present(0, op_b, 1);
+    present(1, op_b, 3);
+    present(2, op_b, 9);
+    wait_cycles(30);
+    expect_tx_count(2);
+    expect_tx(0, PKT_WRITE, 8'h21, 32'h0100_0002, 2, DataA >> 16);
+    expect_tx(1, PKT_INTERRUPT, 8'h22, 32'h0180_0014, 4, DataB >> 32);
+    expect_voteouts('0, VO_MISCOMPARE);
+    if (tx_log.size() == 2 && tx_log[0].at - first_valid[2] > 8) begin
+      fail("second op was not held only for the lagging slice");
+    end
+
+    // Unstrobed bytes and the ID are not compared
+    start_case("tmr_unstrobed_differ", 3'b111, 3'b000, 1'b1, 64);
+    op_a = remote_write(8'h05, 32'h10, DataA, 8'h0F);
+    op_b = op_a;
+    op_b.data[63:32] = 32'hDEAD_BEEF;
+    op_b.id = 4'd9;
+    present(0, op_a, 1);
+    present(1, op_b, 1);
+    present(2, op_a, 4);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_voteouts('0, VO_MISCOMPARE);
+
+    // Three live, the third differs
+    start_case("tmr_third_differs", 3'b111, 3'b000, 1'b1, 64);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    op_b = remote_write(8'h05, 32'h1000, DataB, 8'hFF);
+    present(0, op_a, 1);
+    present(1, op_a, 1);
+    present(2, op_b, 3);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
+    expect_voteouts(3'b100, VO_MISCOMPARE);
+
+    // Three live, the leader differs and later ops continue
+    start_case("tmr_leader_differs", 3'b111, 3'b000, 1'b1, 64);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    op_b = remote_write(8'h05, 32'h1000, DataB, 8'hFF);
+    op_c = remote_write(8'h06, 32'h2000, DataC, 8'hFF);
+    present(0, op_b, 1);
+    present(0, op_c, 1);
+    present(0, op_c, 1);
+    present(1, op_a, 6);
+    present(2, op_a, 9);
+    present(1, op_c, 6);
+    present(2, op_c, 9);
+    present(1, op_c, 6);
+    present(2, op_c, 9);
+    wait_cycles(40);
+    expect_tx_count(3);
+    expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
+    expect_tx(1, PKT_WRITE, 8'h06, 32'h2000, 8, DataC);
+    expect_tx(2, PKT_WRITE, 8'h06, 32'h2000, 8, DataC);
+    expect_voteouts(3'b001, VO_MISCOMPARE);
+    expect_halt(1'b0);
+
+    // Three live, a changed strobe and a changed error flag also differ
+    start_case("tmr_fields_differ", 3'b111, 3'b000, 1'b1, 64);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    op_b = op_a;
+    op_b.err = 1'b1;
+    op_c = op_a;
+    op_c.strb = 8'h0F;
+    present(0, op_a, 1);
+    present(1, op_a, 1);
+    present(2, op_b, 1);
+    present(0, op_a, 1);
+    present(1, op_a, 1);
+    wait_cycles(20);
+    expect_voteouts(3'b100, VO_MISCOMPARE);
+    start_case("tmr_strobe_differs", 3'b111, 3'b000, 1'b1, 64);
+    present(0, op_c, 1);
+    present(1, op_a, 1);
+    present(2, op_a, 1);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_voteouts(3'b001, VO_MISCOMPARE);
+
+    // Three live, the third absent
+    start_case("tmr_third_absent", 3'b111, 3'b000, 1'b1, 50);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    present(0, op_a, 1);
+    present(1, op_a, 1);
+    wait_cycles(45);
+    expect_tx_count(0);
+    wait_cycles(30);
+    expect_tx_count(1);
+    expect_voteouts(3'b100, VO_SKEW);
+    if (tx_log.size() == 1 && (tx_log[0].at - first_valid[0] < 50 ||
+                               tx_log[0].at - first_valid[0] > 50 + 2 + 4)) begin
+      fail($sformatf("timeout execution at %0d cycles", tx_log[0].at - first_valid[0]));
+    end
+
+    // Three live, all differ
+    start_case("tmr_all_differ", 3'b111, 3'b000, 1'b1, 50);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(1, remote_write(8'h05, 32'h1000, DataB, 8'hFF), 2);
+    present(2, remote_write(8'h05, 32'h1000, DataC, 8'hFF), 3);
+    wait_cycles(20);
+    expect_tx_count(0);
+    expect_halt(1'b1);
+    expect_voteouts('0, VO_MISCOMPARE);
+
+    // Three live, two differ and the third is absent
+    start_case("tmr_two_differ_absent_probation", 3'b111, 3'b010, 1'b1, 40);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(1, remote_write(8'h05, 32'h1000, DataB, 8'hFF), 2);
+    wait_cycles(60);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
+    expect_voteouts(3'b110, VO_MISCOMPARE);
+    expect_halt(1'b0);
+
+    start_case("tmr_two_differ_absent_no_probation", 3'b111, 3'b000, 1'b1, 40);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(1, remote_write(8'h05, 32'h1000, DataB, 8'hFF), 2);
+    wait_cycles(60);
+    expect_tx_count(0);
+    expect_halt(1'b1);
+
+    // Three live, one presenter and two absent
+    start_case("tmr_one_presenter", 3'b111, 3'b000, 1'b1, 40);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    op_b = remote_write(8'h07, 32'h3000, DataB, 8'hFF);
+    present(0, op_a, 1);
+    present(0, op_b, 1);
+    wait_cycles(60);
+    expect_tx_count(0);
+    expect_voteouts(3'b001, VO_SKEW);
+    present(1, op_b, 1);
+    present(2, op_b, 5);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h07, 32'h3000, 8, DataB);
+    expect_halt(1'b0);
+
+    // Two live, agree and differ
+    start_case("dmr_agree", 3'b011, 3'b000, 1'b1, 40);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    present(0, op_a, 1);
+    present(1, op_a, 7);
+    present(2, remote_write(8'h09, 32'h1000, DataC, 8'hFF), 1);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_voteouts('0, VO_MISCOMPARE);
+    if (slice_queue[2].size() != 0) begin
+      fail("op of a slice that is not live was not taken");
+    end
+
+    start_case("dmr_differ_follower_probation", 3'b011, 3'b010, 1'b1, 40);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(1, remote_write(8'h05, 32'h1000, DataB, 8'hFF), 4);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
+    expect_voteouts(3'b010, VO_MISCOMPARE);
+
+    start_case("dmr_differ_leader_probation", 3'b011, 3'b001, 1'b1, 40);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(0, remote_write(8'h05, 32'h1008, DataA, 8'hFF), 1);
+    present(1, remote_write(8'h05, 32'h1000, DataB, 8'hFF), 4);
+    present(1, remote_write(8'h05, 32'h1010, DataC, 8'hFF), 4);
+    wait_cycles(30);
+    expect_tx_count(2);
+    expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataB);
+    expect_tx(1, PKT_WRITE, 8'h05, 32'h1010, 8, DataC);
+    expect_voteouts(3'b001, VO_MISCOMPARE);
+    expect_halt(1'b0);
+
+    start_case("dmr_differ_no_probation", 3'b011, 3'b000, 1'b1, 40);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(1, remote_write(8'h05, 32'h1000, DataB, 8'hFF), 4);
+    wait_cycles(20);
+    expect_tx_count(0);
+    expect_halt(1'b1);
+
+    start_case("dmr_differ_both_probation", 3'b110, 3'b110, 1'b1, 40);
+    present(1, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(2, remote_write(8'h05, 32'h1000, DataB, 8'hFF), 4);
+    wait_cycles(20);
+    expect_tx_count(0);
+    expect_halt(1'b1);
+
+    start_case("dmr_differ_policy", 3'b011, 3'b010, 1'b0, 40);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(1, remote_write(8'h05, 32'h1000, DataB, 8'hFF), 4);
+    wait_cycles(20);
+    expect_tx_count(0);
+    expect_halt(1'b1);
+
+    // Two live, one absent
+    start_case("dmr_absent_probation_absent", 3'b101, 3'b100, 1'b1, 40);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    wait_cycles(60);
+    expect_tx_count(1);
+    expect_voteouts(3'b100, VO_SKEW);
+
+    start_case("dmr_absent_probation_presenter", 3'b101, 3'b001, 1'b1, 40);
+    op_b = remote_write(8'h0B, 32'h4000, DataB, 8'hFF);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    wait_cycles(60);
+    expect_tx_count(0);
+    expect_voteouts(3'b001, VO_SKEW);
+    present(2, op_b, 1);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h0B, 32'h4000, 8, DataB);
+
+    start_case("dmr_absent_no_probation", 3'b101, 3'b000, 1'b1, 40);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    wait_cycles(60);
+    expect_tx_count(0);
+    expect_halt(1'b1);
+
+    // One live
+    start_case("simplex", 3'b010, 3'b000, 1'b0, 20);
+    present(1, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(1, remote_write(8'h05, 32'h1008, DataB, 8'hFF), 200);
+    present(0, remote_write(8'h05, 32'h1000, DataC, 8'hFF), 1);
+    wait_cycles(240);
+    expect_tx_count(2);
+    expect_voteouts('0, VO_MISCOMPARE);
+    expect_halt(1'b0);
+
+    // Skew up to the limit and past it
+    start_case("skew_within", 3'b111, 3'b000, 1'b1, 100);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    present(0, op_a, 1);
+    present(1, op_a, 50);
+    present(2, op_a, 1 + 100);
+    wait_cycles(130);
+    expect_tx_count(1);
+    expect_voteouts('0, VO_MISCOMPARE);
+
+    start_case("skew_past", 3'b111, 3'b000, 1'b1, 100);
+    present(0, op_a, 1);
+    present(1, op_a, 50);
+    present(2, op_a, 1 + 103);
+    wait_cycles(130);
+    expect_tx_count(1);
+    expect_voteouts(3'b100, VO_SKEW);
+
+    start_case("skew_one_ms_within", 3'b111, 3'b000, 1'b1, 450_000);
+    present(0, op_a, 1);
+    present(1, op_a, 1);
+    present(2, op_a, 1 + 450_000);
+    wait_cycles(450_020);
+    expect_tx_count(1);
+    expect_voteouts('0, VO_MISCOMPARE);
+
+    start_case("skew_one_ms_past", 3'b111, 3'b000, 1'b1, 450_000);
+    present(0, op_a, 1);
+    present(1, op_a, 1);
+    wait_cycles(449_990);
+    expect_tx_count(0);
+    wait_cycles(30);
+    expect_tx_count(1);
+    expect_voteouts(3'b100, VO_SKEW);
+
+    // Invalid ops
+    start_case("invalid_ops", 3'b111, 3'b000, 1'b1, 40);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    op_a.err = 1'b1;
+    op_b = remote_read(8'h05, 32'h1000, 3'd3);
+    op_b.err = 1'b1;
+    present_all(3'b111, op_a, 1);
+    present_all(3'b111, op_b, 1);
+    wait_cycles(20);
+    expect_tx_count(0);
+    if (rdval_log.size() != 1 || !rdval_log[0].op.err || rdval_log[0].op.kind != INB_RDVAL ||
+        rdval_log[0].op.data != '0) begin
+      fail("invalid read was not answered with an error read value");
+    end
+    expect_voteouts('0, VO_MISCOMPARE);
+
+    // Remote read with a response
+    start_case("remote_read_response", 3'b111, 3'b000, 1'b1, 40);
+    op_a = remote_read(8'h07, 32'h0000_2004, 3'd2);
+    op_b = remote_write(8'h07, 32'h0000_3000, DataB, 8'hFF);
+    present_all(3'b111, op_a, 1);
+    present_all(3'b111, op_b, 3);
+    wait_cycles(15);
+    expect_tx_count(1);
+    expect_tx(0, PKT_READ_REQ, 8'h07, 32'h0000_2004, 4, '0);
+    if (!read_allocated) begin
+      fail("read was not allocated");
+    end
+    drive_response(8'h07, read_seq + 1, read_tag, 64'h1111_2222_3333_4444, 1'b0);
+    drive_response(8'h08, read_seq, read_tag, 64'h1111_2222_3333_4444, 1'b0);
+    wait_cycles(5);
+    expect_tx_count(1);
+    if (rdval_log.size() != 0) begin
+      fail("read value pushed for a response that does not match");
+    end
+    drive_response(8'h07, read_seq, read_tag, 64'hFFFF_FFFF_DDCC_BBAA, 1'b0);
+    wait_cycles(10);
+    if (rdval_log.size() != 1 || rdval_log[0].op.err ||
+        rdval_log[0].op.data != 128'h0000_0000_0000_0000_DDCC_BBAA_0000_0000 ||
+        rdval_log[0].op.len != 10'd4) begin
+      fail("read value wrong");
+    end
+    expect_tx_count(2);
+    expect_tx(1, PKT_WRITE, 8'h07, 32'h0000_3000, 8, DataB);
+    if (tx_log.size() == 2 && rdval_log.size() == 1 && tx_log[1].at <= rdval_log[0].at) begin
+      fail("write after the read did not wait for the read value");
+    end
+
+    start_case("remote_read_failure", 3'b111, 3'b000, 1'b1, 40);
+    present_all(3'b111, op_a, 1);
+    wait_cycles(15);
+    drive_failure(1, read_seq, read_tag);
+    wait_cycles(5);
+    if (rdval_log.size() != 1 || !rdval_log[0].op.err) begin
+      fail("failed read did not give an error read value");
+    end
+
+    start_case("remote_read_error_response", 3'b111, 3'b000, 1'b1, 40);
+    present_all(3'b111, op_a, 1);
+    wait_cycles(15);
+    drive_response(8'h07, read_seq, read_tag, 64'h1234, 1'b1);
+    wait_cycles(5);
+    if (rdval_log.size() != 1 || !rdval_log[0].op.err || rdval_log[0].op.data != '0) begin
+      fail("error response did not give an error read value");
+    end
+
+    start_case("remote_read_timeout", 3'b111, 3'b000, 1'b1, 40);
+    cfg.pio_read_timeout = 20'd300;
+    present_all(3'b111, op_a, 1);
+    wait_cycles(250);
+    if (rdval_log.size() != 0) begin
+      fail("read timed out early");
+    end
+    wait_cycles(80);
+    if (rdval_log.size() != 1 || !rdval_log[0].op.err) begin
+      fail("read did not time out");
+    end
+    begin
+      bit found;
+      found = 1'b0;
+      foreach (evt_log[i]) begin
+        found |= evt_log[i].code == EVT_PIO_READ_FAIL;
+      end
+      if (!found) begin
+        fail("no read failure event");
+      end
+    end
+
+    // Hub registers
+    start_case("local_access", 3'b111, 3'b000, 1'b1, 40);
+    present_all(3'b111, local_access(1'b1, 12'h008, DataA, 8'hF0), 1);
+    present_all(3'b111, local_access(1'b0, 12'h008, '0, '0), 1);
+    present_all(3'b111, local_access(1'b0, 12'h800, '0, '0), 1);
+    wait_cycles(30);
+    expect_tx_count(0);
+    if (local_log.size() != 3 || !local_log[0].write || local_log[0].addr != 12'h008 ||
+        local_log[0].wdata != DataA || local_log[0].strb != 8'hF0 || local_log[1].write) begin
+      fail("hub register accesses wrong");
+    end
+    if (rdval_log.size() != 2 || rdval_log[0].op.err || rdval_log[0].op.data[63:48] != 16'h5A5A ||
+        !rdval_log[1].op.err) begin
+      fail("hub register read values wrong");
+    end
+
+    // Rendezvous writes with each slice's own data
+    start_case("rendezvous_write", 3'b111, 3'b000, 1'b1, 40);
+    present(0, local_access(1'b1, 12'h118, DataA, 8'hFF), 1);
+    present(1, local_access(1'b1, 12'h118, DataB, 8'hFF), 3);
+    present(2, local_access(1'b1, 12'h118, DataC, 8'hFF), 5);
+    present_all(3'b111, local_access(1'b1, 12'h008, DataA, 8'hFF), 6);
+    wait_cycles(30);
+    expect_voteouts('0, VO_MISCOMPARE);
+    if (local_log.size() != 2 || local_log[0].addr != 12'h118 ||
+        local_log[0].slice_wdata[0] != DataA || local_log[0].slice_wdata[1] != DataB ||
+        local_log[0].slice_wdata[2] != DataC) begin
+      fail("rendezvous write did not carry each slice's data");
+    end
+
+    // Back-to-back ops at full rate
+    start_case("full_rate", 3'b111, 3'b000, 1'b1, 64);
+    for (int i = 0; i < 64; i++) begin
+      present_all(3'b111, remote_write(8'h05, 32'h1000 + 32'(8 * i), 64'(i), 8'hFF), 1);
+    end
+    wait_cycles(100);
+    expect_tx_count(64);
+    for (int i = 0; i < 64 && i < tx_log.size(); i++) begin
+      expect_tx(i, PKT_WRITE, 8'h05, 32'h1000 + 32'(8 * i), 8, 64'(i));
+    end
+    if (tx_log.size() == 64) begin
+      $display("  64 ops in %0d cycles", tx_log[63].at - tx_log[0].at + 1);
+      if (tx_log[63].at - tx_log[0].at + 1 > 66) begin
+        fail("ops did not run at full rate");
+      end
+    end
+
+    // Random skew and backpressure
+    start_case("random_skew", 3'b111, 3'b000, 1'b1, 200);
+    tx_ready_random = 1'b1;
+    for (int i = 0; i < 200; i++) begin
+      for (int s = 0; s < NumSlices; s++) begin
+        present(s, remote_write(8'h05, 32'h1000 + 32'(8 * i), 64'(i * 7), 8'hFF),
+                longint'($urandom_range(0, 40) + 2 * i));
+      end
+    end
+    wait_cycles(1200);
+    expect_tx_count(200);
+    for (int i = 0; i < 200 && i < tx_log.size(); i++) begin
+      expect_tx(i, PKT_WRITE, 8'h05, 32'h1000 + 32'(8 * i), 8, 64'(i * 7));
+    end
+    expect_voteouts('0, VO_MISCOMPARE);
+
+    // A slice voted out by another unit while an op waits for it
+    start_case("voted_out_mid_op", 3'b111, 3'b000, 1'b1, 1000);
+    present(0, op_a, 1);
+    present(1, op_a, 1);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    present(0, op_a, 1);
+    present(1, op_a, 1);
+    wait_cycles(20);
+    if (rdval_log.size() != 0 || tx_log.size() != 0) begin
+      fail("op ran before the lagging slice");
+    end
+    @(negedge clk);
+    software_we   = 1'b1;
+    software_live = 3'b011;
+    @(negedge clk);
+    software_we = 1'b0;
+    wait_cycles(20);
+    drive_response(8'h07, read_seq, read_tag, 64'h0102_0304, 1'b0);
+    wait_cycles(20);
+    expect_tx_count(2);
+    expect_tx(1, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
+    expect_voteouts('0, VO_MISCOMPARE);
+
+    // The leader voted out by another unit while it runs ahead alone
+    start_case("leader_voted_out", 3'b111, 3'b000, 1'b1, 1000);
+    op_b = remote_write(8'h0A, 32'h2000, DataB, 8'hFF);
+    present(0, op_b, 1);
+    present(0, op_b, 1);
+    wait_cycles(10);
+    @(negedge clk);
+    software_we   = 1'b1;
+    software_live = 3'b110;
+    @(negedge clk);
+    software_we = 1'b0;
+    op_c = remote_write(8'h0C, 32'h3000, DataC, 8'hFF);
+    present(1, op_c, 1);
+    present(2, op_c, 3);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h0C, 32'h3000, 8, DataC);
+
+    // Disabled hub takes no op of a live slice
+    start_case("disabled", 3'b111, 3'b000, 1'b1, 40);
+    cfg.enable = 1'b0;
+    present_all(3'b111, op_b, 1);
+    wait_cycles(20);
+    if (slice_queue[0].size() != 1) begin
+      fail("op taken while disabled");
+    end
+    cfg.enable = 1'b1;
+    wait_cycles(20);
+    expect_tx_count(1);
+
+    // Halt input stops execution
+    start_case("halted", 3'b111, 3'b000, 1'b1, 40);
+    halt_follow = 1'b0;
+    halt_in_force = 1'b1;
+    present_all(3'b111, op_b, 1);
+    wait_cycles(20);
+    expect_tx_count(0);
+    halt_in_force = 1'b0;
+
+    // A forced fault in the second decision copy
+    start_case("fault_decision_copy", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    force u_dut.decision_b = '0;
+    present_all(3'b111, op_b, 1);
+    wait_cycles(3);
+    begin
+      longint executed_at;
+      executed_at = -1;
+      for (int i = 0; i < 20; i++) begin
+        @(posedge clk);
+        if (u_dut.decision_a.execute && executed_at < 0) begin
+          executed_at = cycle;
+        end
+        if (rail_flagged[1]) begin
+          break;
+        end
+      end
+      if (!rail_flagged[1]) begin
+        fail("decision rail did not flag the forced copy");
+      end else begin
+        $display("  decision rail flagged %0d cycles after the decision", cycle - executed_at);
+        if (cycle - executed_at > 2) begin
+          fail("decision rail flagged late");
+        end
+      end
+    end
+    release u_dut.decision_b;
+
+    start_case("fault_compare_copy", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    force u_dut.agree_entry_b = 3'b000;
+    present(0, op_b, 1);
+    present(1, op_b, 4);
+    present(2, op_b, 4);
+    wait_cycles(15);
+    if (!rail_flagged[0]) begin
+      fail("compare rail did not flag the forced copy");
+    end
+    release u_dut.agree_entry_b;
+
+    // Parity error on a slice op
+    start_case("op_parity", 3'b111, 3'b000, 1'b1, 40);
+    fatal_expected = 1'b1;
+    slice_queue[1].push_back('{op: op_b, at: cycle + 1, bad_parity: 1'b1});
+    wait_cycles(10);
+    if (!fatal_seen) begin
+      fail("parity error was not reported");
+    end
+
+    rst_n = 1'b0;
+    wait_cycles(2);
+    if (errors == 0) begin
+      $display("TEST PASSED tb_pio_voter");
+    end else begin
+      $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/pio_voter/qtm_pio_voter_checker.sv
+rtl/pio_voter/qtm_pio_voter_bind.sv

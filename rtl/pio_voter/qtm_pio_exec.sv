@@ -1,0 +1,308 @@
+// PIO voter execution stage
+
+module qtm_pio_exec
+  import qtm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [TimerWidth-1:0] read_timeout_i,
+    input logic op_valid_i,
+    // The ID is answered by the slice port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pio_op_t op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NumSlices-1:0][PioDataWidth-1:0] slice_data_i,
+    output logic op_ready_o,
+    qtm_tx_req_if.src tx_req,
+    qtm_local_if.mgr local_reg,
+    qtm_inb_op_if.src rdval_op,
+    qtm_rdrsp_if.dst fabric_rsp,
+    qtm_rdrsp_if.dst fail0,
+    qtm_rdrsp_if.dst fail1,
+    output logic evt_valid_o,
+    output logic [23:0] evt_info_o,
+    input logic evt_ack_i,
+    output logic fatal_o
+);
+
+  typedef enum logic [2:0] {
+    XIdle     = 3'd0,
+    XSend     = 3'd1,
+    XAlloc    = 3'd2,
+    XResponse = 3'd3,
+    XLocalReq = 3'd4,
+    XLocalRsp = 3'd5,
+    XPush     = 3'd6
+  } exec_state_e;
+
+  localparam int unsigned PendingWidth = 4;
+  localparam int unsigned LaneWidth = $clog2(PioStrbWidth);
+
+  exec_state_e state_q;
+  exec_state_e state_d;
+  logic write_q;
+  tx_req_t req_q;
+  tx_req_t req_d;
+  logic [PioLocalWidth-1:0] local_addr_q;
+  logic [PioDataWidth-1:0] local_wdata_q;
+  logic [NumSlices-1:0][PioDataWidth-1:0] local_slice_wdata_q;
+  logic [PioStrbWidth-1:0] local_strb_q;
+  logic [LaneWidth-1:0] lane_q;
+  logic [2:0] size_q;
+  logic [PioDataWidth-1:0] value_q;
+  logic value_err_q;
+  logic [PioDataWidth-1:0] value_d;
+  logic value_err_d;
+  logic [TimerWidth-1:0] timer_q;
+  logic [PendingWidth-1:0] pending_q;
+  logic [PendingWidth-1:0] skip_q;
+  logic [SeqWidth-1:0] seq_q;
+  logic [TagWidth-1:0] tag_q;
+  logic evt_valid_q;
+  logic [23:0] evt_info_q;
+  logic read_fail;
+
+  logic free;
+  logic load;
+  logic sink;
+  /* verilator lint_off UNUSEDSIGNAL */
+  pio_op_t op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic lane_found;
+  pio_region_e region;
+  logic invalid;
+  logic [LaneWidth-1:0] first_lane;
+  logic [LenWidth-1:0] write_len;
+  logic tx_fire;
+  logic timer_done;
+  logic rsp_match;
+  logic fail_match;
+  logic [PioDataWidth-1:0] length_mask;
+
+  assign op = op_i;
+  assign region = pio_region_e'(op.addr[PioRegionLsb+:2]);
+  assign invalid = op.err || (region == PIO_REGION_INVALID) ||
+      (!op.write && (region == PIO_REGION_IRQ));
+
+  // Find the first strobed lane and the byte count
+  always_comb begin
+    first_lane = '0;
+    write_len  = '0;
+    lane_found = 1'b0;
+    for (int unsigned i = 0; i < PioStrbWidth; i++) begin
+      if (op.strb[i] && !lane_found) begin
+        first_lane = LaneWidth'(i);
+        lane_found = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < PioStrbWidth; i++) begin
+      write_len = write_len + LenWidth'(op.strb[i]);
+    end
+  end
+
+  // Build the packet request
+  always_comb begin
+    req_d          = '0;
+    req_d.dst      = op.addr[PioNodeLsb+:NodeWidth];
+    req_d.has_slot = 1'b0;
+    if (op.write) begin
+      req_d.ptype = (region == PIO_REGION_IRQ) ? PKT_INTERRUPT : PKT_WRITE;
+      req_d.addr  = {op.addr[FabAddrWidth-1:LaneWidth], first_lane};
+      req_d.len   = write_len;
+      req_d.data  = op.data >> {first_lane, 3'b000};
+    end else begin
+      req_d.ptype = PKT_READ_REQ;
+      req_d.addr  = op.addr[FabAddrWidth-1:0];
+      req_d.len   = LenWidth'(1'b1) << op.size;
+    end
+  end
+
+  // Take the next op once the current one is done
+  always_comb begin
+    free = 1'b0;
+    case (state_q)
+      XIdle:                        free = 1'b1;
+      XSend:                        free = tx_req.ready && write_q;
+      XLocalReq:                    free = local_reg.req_ready && write_q;
+      XPush:                        free = rdval_op.ready;
+      XAlloc, XResponse, XLocalRsp: free = 1'b0;
+      default:                      free = 1'b0;
+    endcase
+  end
+
+  assign op_ready_o = free;
+  assign load = op_valid_i && free;
+  assign sink = load && invalid && op.write;
+  assign tx_fire = tx_req.valid && tx_req.ready;
+  assign timer_done = timer_q == '0;
+
+  assign rsp_match = fabric_rsp.valid && (fabric_rsp.node == req_q.dst) &&
+      (fabric_rsp.seq == seq_q) && (fabric_rsp.tag == tag_q);
+  assign fail_match = (fail0.valid && (fail0.seq == seq_q) && (fail0.tag == tag_q)) ||
+      (fail1.valid && (fail1.seq == seq_q) && (fail1.tag == tag_q));
+
+  always_comb begin
+    length_mask = '0;
+    for (int unsigned i = 0; i < PioStrbWidth; i++) begin
+      length_mask[8*i+:8] = {8{i < (32'd1 << size_q)}};
+    end
+  end
+
+  // Step the state
+  always_comb begin
+    state_d     = state_q;
+    value_d     = value_q;
+    value_err_d = value_err_q;
+    read_fail   = 1'b0;
+    case (state_q)
+      XIdle, XPush, XSend, XLocalReq: begin
+        if (free) begin
+          state_d = XIdle;
+        end
+        if (state_q == XSend && tx_req.ready && !write_q) begin
+          state_d = XAlloc;
+        end
+        if (state_q == XLocalReq && local_reg.req_ready && !write_q) begin
+          state_d = XLocalRsp;
+        end
+        if (load && !sink) begin
+          if (invalid) begin
+            state_d     = XPush;
+            value_d     = '0;
+            value_err_d = 1'b1;
+          end else if (region == PIO_REGION_LOCAL) begin
+            state_d = XLocalReq;
+          end else begin
+            state_d = XSend;
+          end
+        end
+      end
+      XAlloc: begin
+        if (timer_done) begin
+          state_d     = XPush;
+          value_d     = '0;
+          value_err_d = 1'b1;
+          read_fail   = 1'b1;
+        end else if (tx_req.done_valid && skip_q == '0) begin
+          state_d = XResponse;
+        end
+      end
+      XResponse: begin
+        if (rsp_match) begin
+          state_d     = XPush;
+          value_err_d = fabric_rsp.err;
+          value_d     = fabric_rsp.err ? '0 : ((fabric_rsp.data & length_mask) << {lane_q, 3'b000});
+          read_fail   = fabric_rsp.err;
+        end else if (fail_match || timer_done) begin
+          state_d     = XPush;
+          value_d     = '0;
+          value_err_d = 1'b1;
+          read_fail   = 1'b1;
+        end
+      end
+      XLocalRsp: begin
+        if (local_reg.rsp_valid) begin
+          state_d     = XPush;
+          value_err_d = local_reg.rsp_err;
+          value_d     = local_reg.rsp_err ? '0 : local_reg.rsp_rdata;
+        end
+      end
+      default: state_d = XIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q     <= XIdle;
+      value_err_q <= 1'b0;
+      fatal_o     <= 1'b0;
+    end else begin
+      state_q     <= state_d;
+      value_err_q <= value_err_d;
+      fatal_o     <= state_q > XPush;
+    end
+  end
+
+  // Hold the op being executed
+  always_ff @(posedge clk_i) begin
+    value_q <= value_d;
+    if (load && !sink) begin
+      write_q             <= op.write;
+      req_q               <= req_d;
+      local_addr_q        <= op.addr[PioLocalWidth-1:0];
+      local_wdata_q       <= op.data;
+      local_slice_wdata_q <= slice_data_i;
+      local_strb_q        <= op.strb;
+      lane_q              <= op.addr[LaneWidth-1:0];
+      size_q              <= op.size;
+    end
+    if (state_q == XAlloc && tx_req.done_valid && skip_q == '0) begin
+      seq_q <= tx_req.done_seq;
+      tag_q <= tx_req.done_tag;
+    end
+  end
+
+  // Count allocation results still owed, to find the read's own
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      skip_q    <= '0;
+    end else begin
+      pending_q <= pending_q + PendingWidth'(tx_fire) - PendingWidth'(tx_req.done_valid);
+      if (tx_fire && !write_q) begin
+        skip_q <= pending_q - PendingWidth'(tx_req.done_valid);
+      end else if (state_q == XAlloc && tx_req.done_valid && skip_q != '0) begin
+        skip_q <= skip_q - PendingWidth'(1'b1);
+      end
+    end
+  end
+
+  // Run the response timer from the request handshake
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+    end else if (tx_fire && !write_q) begin
+      timer_q <= read_timeout_i;
+    end else if (!timer_done) begin
+      timer_q <= timer_q - TimerWidth'(1'b1);
+    end
+  end
+
+  // Keep one read failure event until the voter takes it
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      evt_valid_q <= 1'b0;
+      evt_info_q  <= '0;
+    end else if (read_fail) begin
+      evt_valid_q <= 1'b1;
+      evt_info_q  <= {16'd0, req_q.dst};
+    end else if (evt_ack_i) begin
+      evt_valid_q <= 1'b0;
+    end
+  end
+
+  assign evt_valid_o               = evt_valid_q;
+  assign evt_info_o                = evt_info_q;
+
+  // Drive the outputs
+  assign tx_req.valid              = state_q == XSend;
+  assign tx_req.req                = req_q;
+  assign tx_req.pio                = 1'b1;
+
+  assign local_reg.req_valid       = state_q == XLocalReq;
+  assign local_reg.req_write       = write_q;
+  assign local_reg.req_addr        = local_addr_q;
+  assign local_reg.req_wdata       = local_wdata_q;
+  assign local_reg.req_slice_wdata = local_slice_wdata_q;
+  assign local_reg.req_strb        = local_strb_q;
+
+  always_comb begin
+    rdval_op.op      = '0;
+    rdval_op.op.kind = INB_RDVAL;
+    rdval_op.op.len  = LenWidth'(1'b1) << size_q;
+    rdval_op.op.data = {64'd0, value_q};
+    rdval_op.op.err  = value_err_q;
+    rdval_op.valid   = state_q == XPush;
+  end
+
+endmodule

@@ -1,0 +1,634 @@
+// PIO voter
+
+module qtm_pio_voter
+  import qtm_pkg::*;
+  import qtm_pio_voter_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the enable, the policy and two timers are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic halt_i,
+    qtm_pio_op_if.dst slice0_op,
+    qtm_pio_op_if.dst slice1_op,
+    qtm_pio_op_if.dst slice2_op,
+    qtm_tx_req_if.src tx_req,
+    qtm_local_if.mgr local_reg,
+    qtm_inb_op_if.src rdval_op,
+    qtm_rdrsp_if.dst fabric_rsp,
+    qtm_rdrsp_if.dst fail0,
+    qtm_rdrsp_if.dst fail1,
+    qtm_member_if.view member,
+    qtm_voteout_if.src voteout,
+    qtm_evt_if.src evt,
+    qtm_check_if.src check
+);
+
+  localparam int unsigned OpWidth = $bits(pio_op_t);
+  localparam int unsigned CompareBits = 2 * NumSlices;
+  localparam op_num_t FullCount = op_num_t'(VoterDepth);
+  localparam logic [1:0] RailGood = 2'b01;
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [TimerWidth-1:0] time_t;
+
+  // Slice ports
+  logic [NumSlices-1:0] port_valid;
+  logic [NumSlices-1:0] port_ready;
+  logic [NumSlices-1:0][OpWidth:0] port_data;
+
+  // Input stage, one per slice
+  logic [NumSlices-1:0] stage_in_valid;
+  logic [NumSlices-1:0] stage_in_ready;
+  logic [NumSlices-1:0] stage_valid;
+  logic [NumSlices-1:0] stage_ready;
+  logic [NumSlices-1:0][OpWidth:0] stage_data;
+  pio_op_t [NumSlices-1:0] stage_op;
+  logic [NumSlices-1:0] stage_parity;
+
+  // Leader FIFO
+  pio_op_t entry_op_q[VoterDepth];
+  logic [VoterDepth-1:0] entry_parity_q;
+  time_t entry_deadline_q[VoterDepth];
+  logic [VoterDepth-1:0] entry_deadline_parity_q;
+
+  // Op numbers
+  op_num_t head_q;
+  op_num_t tail_q;
+  op_num_t held;
+  op_num_t [NumSlices-1:0] done_q;
+  op_num_t [NumSlices-1:0] distance;
+  op_num_t live_max;
+
+  // Per-slice state
+  logic [NumSlices-1:0] bad_q;
+  logic [NumSlices-1:0] expired_q;
+  logic [NumSlices-1:0] rdv_valid_q;
+  op_num_t [NumSlices-1:0] rdv_num_q;
+  logic [NumSlices-1:0][PioDataWidth-1:0] rdv_data_q;
+
+  // Dissent register
+  logic dissent_valid_q;
+  op_num_t dissent_num_q;
+  logic [NumSlices-1:0] dissent_mask_q;
+  pio_op_t dissent_op_q;
+  logic dissent_parity_q;
+
+  // Membership view
+  logic [NumSlices-1:0] sent_q;
+  logic [NumSlices-1:0] live;
+  logic [NumSlices-1:0] live_prev_q;
+  logic live_changed;
+  logic flush;
+  logic halted_q;
+  logic accept;
+
+  // Timers
+  time_t now_q;
+  time_t deadline_base_q;
+  logic [NumSlices-1:0] passed;
+
+  // Comparison
+  pio_op_t [NumSlices-1:0] reference_op;
+  logic [NumSlices-1:0] reference_parity;
+  logic [NumSlices-1:0] agree_entry_a;
+  logic [NumSlices-1:0] agree_dissent_a;
+  logic [NumSlices-1:0] agree_entry_b;
+  logic [NumSlices-1:0] agree_dissent_b;
+  logic [NumSlices-1:0] compare_valid;
+  logic [NumSlices-1:0] dissent_here;
+  logic [CompareBits-1:0][1:0] compare_pairs_d;
+  logic [CompareBits-1:0][1:0] compare_pairs_q;
+  logic [1:0] compare_z;
+
+  // Recording
+  logic [NumSlices-1:0] candidate;
+  logic [NumSlices-1:0] lead;
+  logic [NumSlices-1:0] agree;
+  logic [NumSlices-1:0] join_dissent;
+  logic [NumSlices-1:0] other;
+  logic [NumSlices-1:0] allocate;
+  logic [NumSlices-1:0] record;
+  logic [NumSlices-1:0] rendezvous;
+  logic leader_taken;
+  logic [NumSlices-1:0] follow_stage;
+  logic [$clog2(NumSlices)-1:0] leader;
+  logic allocate_taken;
+  logic kill;
+
+  // Decision
+  logic go;
+  decision_t decision_a;
+  decision_t decision_b;
+  decision_t decision_a_q;
+  decision_t decision_b_q;
+  logic [DecisionWidth-1:0][1:0] decision_pairs;
+  logic [1:0] decision_z;
+  logic [VoterRails-1:0][1:0] check_rails;
+  logic settle;
+
+  // Execution
+  logic op_valid_q;
+  pio_op_t op_q;
+  logic [NumSlices-1:0][PioDataWidth-1:0] slice_data_q;
+  logic op_ready;
+  logic exec_evt_valid;
+  logic [23:0] exec_evt_info;
+  logic exec_evt_ack;
+  logic exec_fatal;
+  pio_op_t head_op;
+  logic head_parity;
+
+  // Outputs
+  logic [NumSlices-1:0] voteout_q;
+  vo_reason_e reason_q;
+  logic voteout_halt_q;
+  evt_t evt_q;
+  evt_t evt_d;
+  logic fatal_d;
+  logic fatal_q;
+
+  // Gather the slice ports
+  assign port_valid[0] = slice0_op.valid;
+  assign port_valid[1] = slice1_op.valid;
+  assign port_valid[2] = slice2_op.valid;
+  assign port_data[0] = {slice0_op.parity, slice0_op.op};
+  assign port_data[1] = {slice1_op.parity, slice1_op.op};
+  assign port_data[2] = {slice2_op.parity, slice2_op.op};
+  assign slice0_op.ready = port_ready[0];
+  assign slice1_op.ready = port_ready[1];
+  assign slice2_op.ready = port_ready[2];
+
+  // Take ops of live slices while running and drop the others
+  assign live = member.live & ~sent_q;
+  assign accept = cfg_i.enable && !halt_i && !halted_q;
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    assign stage_in_valid[s] = port_valid[s] && live[s] && accept;
+    assign port_ready[s] = rst_ni && (live[s] ? (accept && stage_in_ready[s]) : 1'b1);
+
+    qtm_reg_slice #(
+        .Width(OpWidth + 1)
+    ) u_stage (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (stage_in_valid[s]),
+        .in_ready_o (stage_in_ready[s]),
+        .in_data_i  (port_data[s]),
+        .out_valid_o(stage_valid[s]),
+        .out_ready_i(stage_ready[s]),
+        .out_data_o (stage_data[s])
+    );
+
+    assign stage_op[s] = pio_op_t'(stage_data[s][OpWidth-1:0]);
+    assign stage_parity[s] = stage_data[s][OpWidth];
+    assign stage_ready[s] = !live[s] || record[s];
+    assign distance[s] = done_q[s] - head_q;
+    assign rendezvous[s] = is_rendezvous_write(stage_op[s]);
+    assign reference_op[s] = follow_stage[s] ? stage_op[leader] : entry_op_q[index_t'(done_q[s])];
+    assign reference_parity[s] = follow_stage[s] ? stage_parity[leader] :
+        entry_parity_q[index_t'(done_q[s])];
+    assign dissent_here[s] = dissent_valid_q && (dissent_num_q == done_q[s]);
+  end
+
+  // Find how far the live slices reach
+  assign held = tail_q - head_q;
+
+  always_comb begin
+    live_max = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (live[s] && distance[s] > live_max) begin
+        live_max = distance[s];
+      end
+    end
+  end
+
+  assign live_changed = live != live_prev_q;
+  assign flush        = live_max < held;
+
+  // Compare every waiting copy twice
+  qtm_pio_vote_compare u_compare_a (
+      .copy_i         (stage_op),
+      .entry_i        (reference_op),
+      .dissent_i      (dissent_op_q),
+      .agree_entry_o  (agree_entry_a),
+      .agree_dissent_o(agree_dissent_a)
+  );
+
+  qtm_pio_vote_compare u_compare_b (
+      .copy_i         (stage_op),
+      .entry_i        (reference_op),
+      .dissent_i      (dissent_op_q),
+      .agree_entry_o  (agree_entry_b),
+      .agree_dissent_o(agree_dissent_b)
+  );
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      compare_valid[s] = stage_valid[s] && live[s] && ((distance[s] < held) || follow_stage[s]);
+      compare_pairs_d[s] = compare_valid[s] ? {agree_entry_a[s], !agree_entry_b[s]} : RailGood;
+      compare_pairs_d[NumSlices+s] = (compare_valid[s] && dissent_here[s]) ?
+          {agree_dissent_a[s], !agree_dissent_b[s]} : RailGood;
+    end
+  end
+
+  // Decide the head op twice
+  assign settle = live_changed || flush;
+  assign go = accept && !settle && (!op_valid_q || op_ready);
+
+  qtm_pio_vote_decide u_decide_a (
+      .go_i           (go),
+      .allow_simplex_i(cfg_i.allow_simplex),
+      .live_i         (live),
+      .probation_i    (member.probation),
+      .head_i         (head_q),
+      .tail_i         (tail_q),
+      .done_i         (done_q),
+      .bad_i          (bad_q),
+      .expired_i      (expired_q),
+      .dissent_valid_i(dissent_valid_q),
+      .dissent_num_i  (dissent_num_q),
+      .dissent_mask_i (dissent_mask_q),
+      .decision_o     (decision_a)
+  );
+
+  qtm_pio_vote_decide u_decide_b (
+      .go_i           (go),
+      .allow_simplex_i(cfg_i.allow_simplex),
+      .live_i         (live),
+      .probation_i    (member.probation),
+      .head_i         (head_q),
+      .tail_i         (tail_q),
+      .done_i         (done_q),
+      .bad_i          (bad_q),
+      .expired_i      (expired_q),
+      .dissent_valid_i(dissent_valid_q),
+      .dissent_num_i  (dissent_num_q),
+      .dissent_mask_i (dissent_mask_q),
+      .decision_o     (decision_b)
+  );
+
+  // Hold back every record in a cycle that changes the held ops. The leader
+  // choice and the comparison do not wait for this, to keep them off the path.
+  assign kill = settle || decision_a.discard || decision_a.halt || decision_a.use_dissent ||
+      (decision_a.voteout != '0);
+
+  // Pick the leader of a new op; later slices with it compare against its copy
+  always_comb begin
+    candidate    = '0;
+    lead         = '0;
+    follow_stage = '0;
+    leader       = '0;
+    leader_taken = 1'b0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      candidate[s] = stage_valid[s] && live[s] && !bad_q[s] && !(rendezvous[s] && rdv_valid_q[s]);
+      if (candidate[s] && distance[s] == held && held != FullCount) begin
+        if (!leader_taken) begin
+          lead[s]      = 1'b1;
+          leader       = ($clog2(NumSlices))'(s);
+          leader_taken = 1'b1;
+        end else begin
+          follow_stage[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Record each other copy as agreement or dissent
+  always_comb begin
+    agree          = '0;
+    join_dissent   = '0;
+    other          = '0;
+    allocate       = '0;
+    allocate_taken = 1'b0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (candidate[s] && (distance[s] < held || follow_stage[s])) begin
+        if (agree_entry_a[s]) begin
+          agree[s] = 1'b1;
+        end else if (dissent_here[s] && agree_dissent_a[s]) begin
+          join_dissent[s] = 1'b1;
+        end else if (dissent_valid_q) begin
+          other[s] = 1'b1;
+        end else if (!allocate_taken) begin
+          allocate[s]    = 1'b1;
+          allocate_taken = 1'b1;
+        end
+      end
+    end
+    if (kill) begin
+      agree        = '0;
+      join_dissent = '0;
+      other        = '0;
+      allocate     = '0;
+    end
+    record = (kill ? '0 : lead) | agree | join_dissent | other | allocate;
+  end
+
+  // Write the leader's copy
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (lead[s] && !kill) begin
+        entry_op_q[index_t'(done_q[s])]              <= stage_op[s];
+        entry_parity_q[index_t'(done_q[s])]          <= stage_parity[s];
+        entry_deadline_q[index_t'(done_q[s])]        <= deadline_base_q;
+        entry_deadline_parity_q[index_t'(done_q[s])] <= ^deadline_base_q;
+      end
+    end
+  end
+
+  // Keep the first disagreeing copy
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (allocate[s]) begin
+        dissent_op_q     <= stage_op[s];
+        dissent_parity_q <= stage_parity[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dissent_valid_q <= 1'b0;
+      dissent_num_q   <= '0;
+      dissent_mask_q  <= '0;
+    end else begin
+      if ((decision_a.execute || decision_a.discard) && dissent_num_q == head_q) begin
+        dissent_valid_q <= 1'b0;
+      end
+      if (flush && (((dissent_num_q - head_q) >= live_max) || (dissent_mask_q & live) == '0)) begin
+        dissent_valid_q <= 1'b0;
+      end
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        if (join_dissent[s]) begin
+          dissent_mask_q[s] <= 1'b1;
+        end
+        if (allocate[s]) begin
+          dissent_valid_q <= 1'b1;
+          dissent_num_q   <= done_q[s];
+          dissent_mask_q  <= NumSlices'(1'b1) << s;
+        end
+      end
+    end
+  end
+
+  // Advance the op numbers
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (decision_a.execute) begin
+        head_q <= head_q + op_num_t'(1);
+      end
+      if (flush) begin
+        tail_q <= head_q + live_max;
+      end else if (decision_a.discard) begin
+        tail_q <= head_q;
+      end else if (leader_taken && !kill) begin
+        tail_q <= tail_q + op_num_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      done_q      <= '0;
+      bad_q       <= '0;
+      rdv_valid_q <= '0;
+      rdv_num_q   <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        if (!live[s]) begin
+          done_q[s] <= head_q;
+        end else if (record[s]) begin
+          done_q[s] <= done_q[s] + op_num_t'(1);
+        end
+
+        if (!live[s] || ((decision_a.execute || decision_a.discard) &&
+                         distance[s] == op_num_t'(1))) begin
+          bad_q[s] <= 1'b0;
+        end else if (join_dissent[s] || other[s] || allocate[s]) begin
+          bad_q[s] <= 1'b1;
+        end
+
+        if (!live[s] || ((decision_a.execute || decision_a.discard) && rdv_num_q[s] == head_q) ||
+            (flush && (rdv_num_q[s] - head_q) >= live_max)) begin
+          rdv_valid_q[s] <= 1'b0;
+        end else if (record[s] && rendezvous[s]) begin
+          rdv_valid_q[s] <= 1'b1;
+          rdv_num_q[s]   <= done_q[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (record[s] && rendezvous[s]) begin
+        rdv_data_q[s] <= stage_op[s].data;
+      end
+    end
+  end
+
+  // Time the absent slices against the leader's deadline
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      time_t late;
+      late      = now_q - entry_deadline_q[index_t'(done_q[s])];
+      passed[s] = !late[DeadlineSign];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      now_q           <= '0;
+      deadline_base_q <= '0;
+      expired_q       <= '0;
+    end else begin
+      now_q           <= now_q + time_t'(1);
+      deadline_base_q <= now_q + time_t'(1) + cfg_i.skew_limit;
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        expired_q[s] <= live[s] && !bad_q[s] && !stage_valid[s] && (distance[s] < held) &&
+            !kill && (expired_q[s] || passed[s]);
+      end
+    end
+  end
+
+  // Track membership and own vote-outs
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sent_q      <= '0;
+      live_prev_q <= '0;
+      halted_q    <= 1'b0;
+    end else begin
+      sent_q      <= (sent_q & member.live) | decision_a.voteout;
+      live_prev_q <= live;
+      if (decision_a.halt) begin
+        halted_q <= 1'b1;
+      end
+    end
+  end
+
+  // Register the decision for execution
+  assign head_op = decision_a.use_dissent ? dissent_op_q : entry_op_q[index_t'(head_q)];
+  assign head_parity = decision_a.use_dissent ? dissent_parity_q : entry_parity_q[index_t'(head_q)];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+    end else if (decision_a.execute) begin
+      op_valid_q <= 1'b1;
+    end else if (op_ready) begin
+      op_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decision_a.execute) begin
+      op_q <= head_op;
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        slice_data_q[s] <= head_op.data;
+        if (is_rendezvous_write(head_op)) begin
+          slice_data_q[s] <= (live[s] && rdv_valid_q[s] && rdv_num_q[s] == head_q) ?
+              rdv_data_q[s] : '0;
+        end
+      end
+    end
+  end
+
+  qtm_pio_exec u_exec (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_timeout_i(cfg_i.pio_read_timeout),
+      .op_valid_i    (op_valid_q),
+      .op_i          (op_q),
+      .slice_data_i  (slice_data_q),
+      .op_ready_o    (op_ready),
+      .tx_req        (tx_req),
+      .local_reg     (local_reg),
+      .rdval_op      (rdval_op),
+      .fabric_rsp    (fabric_rsp),
+      .fail0         (fail0),
+      .fail1         (fail1),
+      .evt_valid_o   (exec_evt_valid),
+      .evt_info_o    (exec_evt_info),
+      .evt_ack_i     (exec_evt_ack),
+      .fatal_o       (exec_fatal)
+  );
+
+  // Request vote-outs and halt
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      voteout_q      <= '0;
+      reason_q       <= VO_MISCOMPARE;
+      voteout_halt_q <= 1'b0;
+    end else begin
+      voteout_q      <= decision_a.voteout;
+      reason_q       <= decision_a.skew ? VO_SKEW : VO_MISCOMPARE;
+      voteout_halt_q <= decision_a.halt;
+    end
+  end
+
+  assign voteout.req    = voteout_q;
+  assign voteout.reason = reason_q;
+  assign voteout.halt   = voteout_halt_q;
+
+  // Report outcomes, the read failure when the slot is free
+  always_comb begin
+    evt_d        = '0;
+    exec_evt_ack = 1'b0;
+    if (decision_a.voteout != '0 || decision_a.halt) begin
+      evt_d.valid = 1'b1;
+      evt_d.code = decision_a.skew ? EVT_SKEW_TIMEOUT : EVT_MISCOMPARE;
+      evt_d.info[NumSlices-1:0] = decision_a.voteout;
+      evt_d.info[4+:OpNumWidth] = head_q;
+      evt_d.info[12] = decision_a.discard;
+      evt_d.info[13] = decision_a.halt;
+    end else if (exec_evt_valid) begin
+      evt_d.valid  = 1'b1;
+      evt_d.code   = EVT_PIO_READ_FAIL;
+      evt_d.info   = exec_evt_info;
+      exec_evt_ack = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      evt_q <= '0;
+    end else begin
+      evt_q <= evt_d;
+    end
+  end
+
+  assign evt.evt = evt_q;
+
+  // Check parity of every copy read and of the deadlines
+  always_comb begin
+    fatal_d = exec_fatal;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (stage_valid[s] && live[s] && (^{stage_op[s], stage_parity[s]})) begin
+        fatal_d = 1'b1;
+      end
+      if (compare_valid[s] && (^{reference_op[s], reference_parity[s]})) begin
+        fatal_d = 1'b1;
+      end
+      if (compare_valid[s] && dissent_here[s] && (^{dissent_op_q, dissent_parity_q})) begin
+        fatal_d = 1'b1;
+      end
+      if (live[s] && (distance[s] < held) &&
+          (^{entry_deadline_q[index_t'(done_q[s])],
+             entry_deadline_parity_q[index_t'(done_q[s])]})) begin
+        fatal_d = 1'b1;
+      end
+    end
+    if (decision_a.execute && (^{head_op, head_parity})) begin
+      fatal_d = 1'b1;
+    end
+  end
+
+  // Register the rail pairs of both copies
+  always_comb begin
+    for (int unsigned i = 0; i < DecisionWidth; i++) begin
+      decision_pairs[i] = {decision_a_q[i], !decision_b_q[i]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      compare_pairs_q <= '{default: RailGood};
+      decision_a_q    <= '0;
+      decision_b_q    <= '0;
+      fatal_q         <= 1'b0;
+    end else begin
+      compare_pairs_q <= compare_pairs_d;
+      decision_a_q    <= decision_a;
+      decision_b_q    <= decision_b;
+      fatal_q         <= fatal_d;
+    end
+  end
+
+  qtm_tworail_tree #(
+      .Num(CompareBits)
+  ) u_compare_tree (
+      .rails_i(compare_pairs_q),
+      .z_o    (compare_z)
+  );
+
+  qtm_tworail_tree #(
+      .Num(DecisionWidth)
+  ) u_decision_tree (
+      .rails_i(decision_pairs),
+      .z_o    (decision_z)
+  );
+
+  always_comb begin
+    check_rails[0] = compare_z;
+    check_rails[1] = decision_z;
+  end
+
+  assign check.rails = check_rails;
+  assign check.fatal = fatal_q;
+
+endmodule

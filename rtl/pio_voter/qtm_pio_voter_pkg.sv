@@ -1,0 +1,51 @@
+// PIO voter definitions
+
+package qtm_pio_voter_pkg;
+  import qtm_pkg::*;
+
+  // Two-rail pairs on the check port: compare, then decision
+  localparam int unsigned VoterRails = 2;
+
+  // Leader FIFO
+  localparam int unsigned VoterDepth = 16;
+  localparam int unsigned IndexWidth = $clog2(VoterDepth);
+  localparam int unsigned OpNumWidth = IndexWidth + 1;
+
+  // Rendezvous registers, offsets 0x100 to 0x1F8 of the local region
+  localparam logic [PioLocalWidth-1:0] RendezvousBase = 12'h100;
+  localparam int unsigned RendezvousLsb = 8;
+
+  // Deadlines are compared modulo 2^TimerWidth over half the range
+  localparam int unsigned DeadlineSign = TimerWidth - 1;
+
+  typedef logic [OpNumWidth-1:0] op_num_t;
+
+  // Head decision
+  typedef struct packed {
+    logic execute;
+    logic use_dissent;
+    logic discard;
+    logic halt;
+    logic [NumSlices-1:0] voteout;
+    logic skew;
+  } decision_t;
+
+  localparam int unsigned DecisionWidth = $bits(decision_t);
+
+  // Only the write flag and the address take part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_rendezvous_write(input pio_op_t op);
+    return op.write && (op.addr[PioRegionLsb+:2] == PIO_REGION_LOCAL) &&
+        (op.addr[PioLocalWidth-1:RendezvousLsb] == RendezvousBase[PioLocalWidth-1:RendezvousLsb]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [PioDataWidth-1:0] strobe_mask(input logic [PioStrbWidth-1:0] strb);
+    logic [PioDataWidth-1:0] mask;
+    for (int unsigned i = 0; i < PioStrbWidth; i++) begin
+      mask[8*i+:8] = {8{strb[i]}};
+    end
+    return mask;
+  endfunction
+
+endpackage
