@@ -16,7 +16,7 @@ module tb_pio_voter;
 
   typedef struct {
     tx_req_t req;
-    longint at;
+    longint  at;
   } tx_rec_t;
 
   typedef struct {
@@ -35,7 +35,7 @@ module tb_pio_voter;
 
   typedef struct {
     inb_op_t op;
-    longint at;
+    longint  at;
   } rdval_rec_t;
 
   logic clk;
@@ -159,7 +159,7 @@ module tb_pio_voter;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tx.done_valid  <= 1'b0;
+      tx.done_valid <= 1'b0;
       done_due.delete();
       done_type.delete();
       next_seq       <= 16'h1230;
@@ -234,8 +234,8 @@ module tb_pio_voter;
       local_if.rsp_valid <= 1'b0;
       if (local_if.req_valid && local_if.req_ready) begin
         local_log.push_back('{write: local_if.req_write, addr: local_if.req_addr,
-                              wdata: local_if.req_wdata, slice_wdata: local_if.req_slice_wdata,
-                              strb: local_if.req_strb});
+                            wdata: local_if.req_wdata, slice_wdata: local_if.req_slice_wdata,
+                            strb: local_if.req_strb});
         if (!local_if.req_write) begin
           local_due.push_back(cycle + LocalDelay);
           local_err_due.push_back(local_if.req_addr == 12'h800);
@@ -438,8 +438,15 @@ module tb_pio_voter;
     req = tx_log[index].req;
     if (req.ptype != ptype || req.dst != dst || req.addr != address || req.len != LenWidth'(len) ||
         (ptype != PKT_READ_REQ && req.data != data)) begin
-      fail($sformatf("packet %0d: type %0d dst %h addr %h len %0d data %h", index, req.ptype,
-                     req.dst, req.addr, req.len, req.data));
+      fail($sformatf(
+           "packet %0d: type %0d dst %h addr %h len %0d data %h",
+           index,
+           req.ptype,
+           req.dst,
+           req.addr,
+           req.len,
+           req.data
+           ));
     end
   endtask
 
@@ -477,8 +484,8 @@ module tb_pio_voter;
 
   // Cases
   initial begin
-    longint start;
-    longint latency;
+    longint  start;
+    longint  latency;
     pio_op_t op_a;
     pio_op_t op_b;
     pio_op_t op_c;
@@ -990,7 +997,7 @@ module tb_pio_voter;
 
     // Halt input stops execution
     start_case("halted", 3'b111, 3'b000, 1'b1, 40);
-    halt_follow = 1'b0;
+    halt_follow   = 1'b0;
     halt_in_force = 1'b1;
     present_all(3'b111, op_b, 1);
     wait_cycles(20);

@@ -1,0 +1,243 @@
+// Membership controller testbench
+
+module tb_membership;
+  import qtm_pkg::*;
+
+  localparam int NumSources = 6;
+  localparam longint Watchdog = 10_000;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  longint cycle;
+  int errors;
+
+  qtm_member_ctl_if ctl ();
+  qtm_voteout_if source[NumSources] ();
+  qtm_member_if member ();
+  qtm_evt_if evt ();
+  qtm_check_if #(.Rails(1)) check ();
+
+  logic [NumSources-1:0][NumSlices-1:0] req;
+  vo_reason_e [NumSources-1:0] reason;
+  logic [NumSources-1:0] halt;
+  evt_t evt_log[$];
+  logic fault_expected;
+
+  for (genvar i = 0; i < NumSources; i++) begin : g_source
+    assign source[i].req    = req[i];
+    assign source[i].reason = reason[i];
+    assign source[i].halt   = halt[i];
+  end
+
+  // Sources: 0 voter, 1 slice 0, 2 slice 1, 3 slice 2, 4 replicator, 5 APB
+  qtm_membership u_dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cfg_i      (cfg),
+      .ctl        (ctl),
+      .from_voter (source[0]),
+      .from_slice0(source[1]),
+      .from_slice1(source[2]),
+      .from_slice2(source[3]),
+      .from_repl  (source[4]),
+      .from_csr   (source[5]),
+      .member     (member),
+      .evt        (evt),
+      .check      (check)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $error("cycle watchdog expired");
+      $display("TEST FAILED tb_membership");
+      $finish;
+    end
+    if (rst_n && evt.evt.valid) begin
+      evt_log.push_back(evt.evt);
+    end
+    if (rst_n && !fault_expected && (check.rails[0] == 2'b00 || check.rails[0] == 2'b11)) begin
+      fail("rail flagged without a fault");
+    end
+    if (rst_n && check.fatal) begin
+      fail("fatal flagged");
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%0d: %s", cycle, message);
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+  endtask
+
+  task automatic start(input string name, input logic [NumSlices-1:0] live,
+                       input logic allow_simplex);
+    $display("[%0d] case %s", cycle, name);
+    rst_n = 1'b0;
+    req = '0;
+    halt = '0;
+    reason = '{default: VO_SOFTWARE};
+    cfg = '0;
+    cfg.allow_simplex = allow_simplex;
+    ctl.live_we = 1'b0;
+    ctl.probation_we = 1'b0;
+    fault_expected = 1'b0;
+    step();
+    step();
+    rst_n = 1'b1;
+    ctl.live_we = 1'b1;
+    ctl.live_wdata = live;
+    step();
+    ctl.live_we = 1'b0;
+    cfg.enable  = 1'b1;
+    evt_log.delete();
+    if (member.live != live) begin
+      fail($sformatf("live %b after the write, expected %b", member.live, live));
+    end
+  endtask
+
+  task automatic request(input int index, input logic [NumSlices-1:0] mask, input vo_reason_e why);
+    req[index] = mask;
+    reason[index] = why;
+  endtask
+
+  task automatic apply();
+    step();
+    req  = '0;
+    halt = '0;
+  endtask
+
+  task automatic expect_state(input logic [NumSlices-1:0] live, input logic halted);
+    if (member.live != live || ctl.halt_req != halted) begin
+      fail($sformatf(
+           "live %b halt %0d, expected live %b halt %0d", member.live, ctl.halt_req, live, halted));
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    ctl.live_wdata = '0;
+    ctl.probation_wdata = '0;
+
+    // Software writes the live mask only while disabled
+    start("live_write", 3'b111, 1'b0);
+    ctl.live_we = 1'b1;
+    ctl.live_wdata = 3'b011;
+    step();
+    ctl.live_we = 1'b0;
+    expect_state(3'b111, 1'b0);
+    if (member.joining != '0) begin
+      fail("joining mask not zero");
+    end
+
+    // Probation bits follow software
+    ctl.probation_we = 1'b1;
+    ctl.probation_wdata = 3'b101;
+    step();
+    ctl.probation_we = 1'b0;
+    if (member.probation != 3'b101) begin
+      fail("probation write lost");
+    end
+
+    // One vote-out, seen in the next cycle
+    start("single_voteout", 3'b111, 1'b0);
+    request(4, 3'b010, VO_MEM_TIMEOUT);
+    expect_state(3'b111, 1'b0);
+    step();
+    req = '0;
+    expect_state(3'b101, 1'b0);
+    step();
+    step();
+    if (evt_log.size() != 1 || evt_log[0].code != EVT_VOTE_OUT || evt_log[0].info[2:0] != 3'b010 ||
+        evt_log[0].info[6:4] != VO_MEM_TIMEOUT) begin
+      fail("vote-out event wrong");
+    end
+
+    // Two in one cycle, slice 0 first, reason of the first requester
+    start("two_in_one_cycle", 3'b111, 1'b1);
+    request(5, 3'b001, VO_SOFTWARE);
+    request(0, 3'b101, VO_MISCOMPARE);
+    request(3, 3'b100, VO_MEM_ERROR);
+    apply();
+    expect_state(3'b010, 1'b0);
+    step();
+    step();
+    step();
+    if (evt_log.size() != 2 || evt_log[0].info[2:0] != 3'b001 || evt_log[1].info[2:0] != 3'b100 ||
+        evt_log[0].info[6:4] != VO_MISCOMPARE || evt_log[1].info[6:4] != VO_MISCOMPARE) begin
+      fail("events of two vote-outs wrong");
+    end
+
+    // Order within a cycle against the policy
+    start("order_policy", 3'b111, 1'b0);
+    request(2, 3'b010, VO_MEM_TIMEOUT);
+    request(1, 3'b001, VO_MEM_TIMEOUT);
+    apply();
+    expect_state(3'b110, 1'b1);
+
+    start("order_policy_high", 3'b111, 1'b0);
+    request(4, 3'b110, VO_MEM_TIMEOUT);
+    apply();
+    expect_state(3'b101, 1'b1);
+
+    // DMR falls to simplex only by policy
+    start("dmr_no_simplex", 3'b011, 1'b0);
+    request(0, 3'b001, VO_MISCOMPARE);
+    apply();
+    expect_state(3'b011, 1'b1);
+    start("dmr_simplex", 3'b011, 1'b1);
+    request(0, 3'b001, VO_MISCOMPARE);
+    apply();
+    expect_state(3'b010, 1'b0);
+    request(0, 3'b010, VO_MISCOMPARE);
+    apply();
+    expect_state(3'b010, 1'b1);
+
+    // A request for a slice that is out is ignored
+    start("not_live_ignored", 3'b011, 1'b0);
+    request(0, 3'b100, VO_MISCOMPARE);
+    apply();
+    expect_state(3'b011, 1'b0);
+
+    // A halt request halts and stays
+    start("halt_request", 3'b111, 1'b0);
+    halt[0] = 1'b1;
+    apply();
+    expect_state(3'b111, 1'b1);
+    step();
+    step();
+    expect_state(3'b111, 1'b1);
+
+    // A forced fault in the second update copy
+    start("fault_update_copy", 3'b111, 1'b1);
+    fault_expected = 1'b1;
+    force u_dut.live_b = 3'b000;
+    step();
+    step();
+    if (check.rails[0] != 2'b00 && check.rails[0] != 2'b11) begin
+      fail("rail did not flag the forced copy");
+    end
+    release u_dut.live_b;
+
+    rst_n = 1'b0;
+    step();
+    if (errors == 0) begin
+      $display("TEST PASSED tb_membership");
+    end else begin
+      $display("TEST FAILED tb_membership (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/membership/qtm_member_update.sv
+rtl/membership/qtm_membership.sv

@@ -1,0 +1,1 @@
+rtl/selfcheck/qtm_selfcheck.sv

@@ -1,0 +1,2 @@
+rtl/selfcheck/qtm_selfcheck_checker.sv
+rtl/selfcheck/qtm_selfcheck_bind.sv
