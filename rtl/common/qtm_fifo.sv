@@ -70,7 +70,7 @@ module qtm_fifo #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       count_q <= '0;
-      ready_q <= 1'b0;
+      ready_q <= 1'b1;
     end else if (clear_i) begin
       count_q <= '0;
       ready_q <= 1'b1;

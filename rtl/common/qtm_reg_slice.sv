@@ -59,7 +59,7 @@ module qtm_reg_slice #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       skid_valid_q <= 1'b0;
-      ready_q      <= 1'b0;
+      ready_q      <= 1'b1;
     end else begin
       skid_valid_q <= skid_valid_d;
       ready_q      <= !skid_valid_d;

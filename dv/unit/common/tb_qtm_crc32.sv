@@ -58,8 +58,8 @@ module tb_qtm_crc32;
         $error("unexpected result %08x", crc);
         errors++;
       end else begin
-        int unsigned want = expected_crc.pop_front();
-        int unsigned when = expected_cycle.pop_front();
+        automatic int unsigned want = expected_crc.pop_front();
+        automatic int unsigned when = expected_cycle.pop_front();
         if (crc !== want || cycle != when) begin
           $error("packet %0d: crc %08x at cycle %0d, expected %08x at cycle %0d", checked, crc,
                  cycle, want, when);
@@ -92,10 +92,10 @@ module tb_qtm_crc32;
   endtask
 
   task automatic send_packet(input int unsigned length, input bit trailing_empty, input bit gaps);
-    byte unsigned bytes[];
+    // A fixed-size array, because Verilator passes no dynamic array to an open array argument
+    byte unsigned bytes[MaxBytes];
     int unsigned beats;
     int unsigned total_beats;
-    bytes = new[length];
     foreach (bytes[i]) bytes[i] = 8'($urandom);
     beats = (length == 0) ? 1 : (length + 15) / 16;
     total_beats = beats + (trailing_empty ? 1 : 0);

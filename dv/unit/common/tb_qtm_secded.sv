@@ -79,9 +79,9 @@ module tb_qtm_secded;
         $error("unexpected decoder output");
         errors++;
       end else begin
-        expect_t item = expected.pop_front();
-        logic want_corrected = (item.outcome == EXPECT_CORRECTED);
-        logic want_uncorrectable = (item.outcome == EXPECT_UNCORRECTABLE);
+        automatic expect_t item = expected.pop_front();
+        automatic logic want_corrected = (item.outcome == EXPECT_CORRECTED);
+        automatic logic want_uncorrectable = (item.outcome == EXPECT_UNCORRECTABLE);
         if (corrected !== want_corrected || uncorrectable !== want_uncorrectable ||
             cycle != item.cycle ||
             (item.outcome != EXPECT_UNCORRECTABLE && out_data !== item.data)) begin
