@@ -1,0 +1,120 @@
+// Shared buffer bank
+
+module qtm_buf_bank
+  import qtm_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    req_valid_i,
+    input  logic                    req_write_i,
+    input  logic [BufAddrWidth-1:0] req_addr_i,
+    input  logic [MemDataWidth-1:0] req_wdata_i,
+    input  logic [MemStrbWidth-1:0] req_wpar_i,
+    output logic                    rsp_valid_o,
+    output logic [MemDataWidth-1:0] rsp_rdata_o,
+    output logic                    rsp_corrected_o,
+    output logic                    rsp_uncorrectable_o,
+    output logic [BufAddrWidth-1:0] rsp_addr_o,
+    output logic                    wpar_err_o,
+    output logic [BufAddrWidth-1:0] wpar_addr_o
+);
+
+  localparam int unsigned BankAddrWidth = $clog2(NumBanks);
+  localparam int unsigned WordWidth = BufAddrWidth - BankAddrWidth;
+  localparam int unsigned BankDepth = 1 << WordWidth;
+  localparam int unsigned CodeWidth = MemDataWidth + BufCheckWidth;
+
+  logic access_q;
+  logic write_q;
+  logic [BufAddrWidth-1:0] addr_q;
+  logic [MemDataWidth-1:0] wdata_q;
+  logic [MemStrbWidth-1:0] wpar_q;
+  logic [BufCheckWidth-1:0] check;
+  logic [CodeWidth-1:0] rdata;
+  logic read_q;
+  logic [BufAddrWidth-1:0] read_addr_q;
+  logic [BufAddrWidth-1:0] decode_addr_q;
+  logic dec_valid;
+
+  // Register the granted request
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+    end else begin
+      access_q <= req_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      write_q <= req_write_i;
+      addr_q  <= req_addr_i;
+      wdata_q <= req_wdata_i;
+      wpar_q  <= req_wpar_i;
+    end
+  end
+
+  // Encode with the word address folded in
+  qtm_secded_enc u_enc (
+      .data_i (wdata_q),
+      .addr_i (addr_q),
+      .check_o(check)
+  );
+
+  // Check the write parity
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wpar_err_o <= 1'b0;
+    end else begin
+      wpar_err_o <= access_q && write_q && (byte_parity256(wdata_q) != wpar_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wpar_addr_o <= addr_q;
+  end
+
+  // Access the array
+  qtm_ram_1p #(
+      .Width(CodeWidth),
+      .Depth(BankDepth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (access_q),
+      .we_i   (write_q),
+      .addr_i (addr_q[BufAddrWidth-1:BankAddrWidth]),
+      .wdata_i({check, wdata_q}),
+      .rdata_o(rdata)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= access_q && !write_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_addr_q   <= addr_q;
+    decode_addr_q <= read_addr_q;
+    rsp_addr_o    <= decode_addr_q;
+  end
+
+  // Correct the read word
+  qtm_secded_dec u_dec (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (read_q),
+      .data_i         (rdata[MemDataWidth-1:0]),
+      .check_i        (rdata[CodeWidth-1:MemDataWidth]),
+      .addr_i         (read_addr_q),
+      .valid_o        (dec_valid),
+      .data_o         (rsp_rdata_o),
+      .corrected_o    (rsp_corrected_o),
+      .uncorrectable_o(rsp_uncorrectable_o)
+  );
+
+  assign rsp_valid_o = dec_valid;
+
+endmodule

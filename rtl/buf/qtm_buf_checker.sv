@@ -1,0 +1,60 @@
+// Buffer port assertions
+
+module qtm_buf_checker
+  import qtm_pkg::*;
+#(
+    parameter int unsigned NumClients = 7
+) (
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic [NumClients-1:0]                   req_valid,
+    input logic [NumClients-1:0]                   req_ready,
+    input logic [NumClients-1:0]                   req_write,
+    input logic [NumClients-1:0][BufAddrWidth-1:0] req_addr,
+    input logic [NumClients-1:0][MemDataWidth-1:0] req_wdata,
+    input logic [NumClients-1:0][MemStrbWidth-1:0] req_wpar,
+    input logic [NumClients-1:0]                   rsp_valid
+);
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_client
+    // Hold a request until it is granted
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(
+        req_write[c]
+    ) && $stable(
+        req_addr[c]
+    ) && $stable(
+        req_wdata[c]
+    ) && $stable(
+        req_wpar[c]
+    ))
+    else $error("%m: client %0d changed a request before its grant", c);
+
+    // Grant only a request
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_ready[c] |-> req_valid[c])
+    else $error("%m: client %0d granted without a request", c);
+
+    // Answer each read once, at the fixed latency
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     req_valid[c] && req_ready[c] && !req_write[c] |-> ##BufReadLatency rsp_valid[c])
+    else $error("%m: client %0d read not answered after %0d cycles", c, BufReadLatency);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid[c] |-> $past(
+        req_valid[c] && req_ready[c] && !req_write[c], BufReadLatency
+    ))
+    else $error("%m: client %0d response without a read", c);
+  end
+
+  // One grant per bank
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic [NumClients-1:0] granted;
+
+    for (genvar c = 0; c < NumClients; c++) begin : g_match
+      assign granted[c] = req_valid[c] && req_ready[c] && (req_addr[c][2:0] == 3'(b));
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(granted))
+    else $error("%m: bank %0d granted %b", b, granted);
+  end
+
+endmodule
