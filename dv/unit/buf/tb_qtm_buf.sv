@@ -488,14 +488,17 @@ module tb_qtm_buf;
     end
   end
 
+  // Drive a time step after the edge, so the design samples the frees at the next edge
   task automatic free_slots(input int unsigned slots[$], input int unsigned ports[$]);
+    #1;
     for (int i = 0; i < slots.size(); i++) begin
       held[slots[i]] = 1'b0;
-      vslot[ports[i]].free_valid <= 1'b1;
-      vslot[ports[i]].free_slot  <= SlotWidth'(slots[i]);
+      vslot[ports[i]].free_valid = 1'b1;
+      vslot[ports[i]].free_slot  = SlotWidth'(slots[i]);
     end
     @(posedge clk);
-    for (int p = 0; p < NumFreePorts; p++) vslot[p].free_valid <= 1'b0;
+    #1;
+    for (int p = 0; p < NumFreePorts; p++) vslot[p].free_valid = 1'b0;
   endtask
 
   function automatic int unsigned count_held();
@@ -507,12 +510,14 @@ module tb_qtm_buf;
   task automatic take_slots(input int unsigned count);
     int unsigned start = taken;
     int unsigned waited = 0;
-    vslot[0].alloc_ready <= 1'b1;
+    #1;
+    vslot[0].alloc_ready = 1'b1;
     while (taken < start + count && waited < 200) begin
       @(posedge clk);
       waited++;
     end
-    vslot[0].alloc_ready <= 1'b0;
+    #1;
+    vslot[0].alloc_ready = 1'b0;
     @(posedge clk);
   endtask
 
@@ -558,10 +563,12 @@ module tb_qtm_buf;
           ports.push_back(p);
         end
       end
-      vslot[0].alloc_ready <= ($urandom_range(1) == 0);
+      #1;
+      vslot[0].alloc_ready = ($urandom_range(1) == 0);
       free_slots(slots, ports);
     end
-    vslot[0].alloc_ready <= 1'b0;
+    #1;
+    vslot[0].alloc_ready = 1'b0;
     repeat (2) @(posedge clk);
 
     $display("tb_qtm_buf: illegal frees");
