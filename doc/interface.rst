@@ -559,19 +559,22 @@ on that port, so its packets stay in order. After a global reset, node *n* is
 bound to port *n* [0]. Failover and software change the binding.
 
 Each sent packet waits for its ACK for the ACK timeout, counted from its last
-beat, and counts its own timeouts. When the timeout runs out, the packet is
-sent again (``EVT_RETRY``):
+beat, and counts its own retries. When the timeout runs out:
 
-#. up to the same-port retry limit, on the port it was first sent on
-#. then its destination is rebound to the other port, unless that has
-   already happened (``EVT_FAILOVER``), and the packet is sent up to the
-   other-port retry limit on the other port
-#. at the next timeout the destination goes down.
+#. while the packet's count is below the same-port retry limit, it is sent
+   again (``EVT_RETRY``);
+#. once the count reaches that limit, its destination is rebound to the other
+   port (``EVT_FAILOVER``) unless that has already happened, the count starts
+   again, and the packet is sent again up to the other-port retry limit;
+#. once that count is used up too, the destination goes down.
 
-A packet is therefore sent at most 1 + same-port limit + other-port limit
-times. Because the receiver accepts only the expected number, the later
-packets to the same destination time out behind a lost one and are resent
-in sequence order. Packets first sent after a rebinding use the new port.
+Every send, first or retry, leaves on the port that the destination is bound
+to at that moment. A packet whose destination has been rebound meanwhile (by
+another packet's failover, by software or by a link stall) counts against
+the other-port limit from then on. A packet is therefore sent at most
+1 + same-port limit + other-port limit times. Because the receiver accepts
+only the expected number, the later packets to a destination time out behind
+a lost one and are sent again in sequence order.
 
 A retried ``WRITE`` or ``INTERRUPT`` carries the same payload. A retried
 ``READ_RSP`` is fetched from slice memory again and voted again, see
@@ -599,19 +602,16 @@ sync pending and leaves its binding unchanged.
 Link stall
 ~~~~~~~~~~
 
-A transmitter whose ``tready`` stays low for more than the link stall limit
-while it has a beat valid marks its port down (``EVT_LINK_STALL``). Every
-destination bound to that port is rebound to the other port. Packets to them
-that were queued but not started leave on the other port, and sent packets
-that are still unacknowledged are retried there when their ACK timeout runs
-out. The stalled beat stays valid, as the stream protocol requires, and the
-rest of that packet is sent if the link resumes. A copy that then arrives
-twice is acknowledged as a duplicate.
-
-The stalled port still sends the ACKs for packets received on it. Software
-can bind destinations back to it with a rebind command (see `Registers`_)
-once the link works again. If the other port stalls too, every destination
-is rebound back, and packets are then failed only by their retry limits.
+A transmitter whose ``tready`` stays low for the link stall limit while it has
+a beat valid marks its port down (``EVT_LINK_STALL``). The port stays down
+until the global reset. While it is down, and the other port is up, every
+packet bound to it (queued, first sent or retried) leaves on the other port,
+and destinations whose packets time out are rebound to the other port.
+Packets already sent on the stalled port are retried on the other port when
+their ACK timeout runs out. The stalled beat stays valid, as the stream
+protocol requires, and the rest of that packet is sent if the link resumes.
+A copy that then arrives twice is acknowledged as a duplicate. If both ports
+are down, each sends its own packets.
 
 
 PIO access
@@ -920,8 +920,9 @@ live slices get the same value and response. A slice's R can therefore be
 later than another's, but never before its earlier inbound writes.
 
 A remote PIO read fails with ``SLVERR`` (``EVT_PIO_READ_FAIL``) when no
-matching ``READ_RSP`` is accepted within the PIO read timeout after the
-``READ_REQ`` is first sent, when the ``READ_RSP`` has its error flag set or a
+matching ``READ_RSP`` is accepted within the PIO read timeout, counted from
+the cycle in which the voted read is handed to the transmit side (so it
+includes any wait for the destination's sync packet), when the ``READ_RSP`` has its error flag set or a
 length other than the request's, or when the destination goes down. The hub has one PIO remote read pending at a
 time. It matches a ``READ_RSP`` by source node, the echoed sequence number
 and the echoed tag.
