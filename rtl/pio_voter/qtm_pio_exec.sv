@@ -75,6 +75,15 @@ module qtm_pio_exec
   logic [LenWidth-1:0] write_len;
   logic tx_fire;
   logic timer_done;
+  logic rsp_valid_q;
+  logic [NodeWidth-1:0] rsp_node_q;
+  logic [SeqWidth-1:0] rsp_seq_q;
+  logic [TagWidth-1:0] rsp_tag_q;
+  logic [PioDataWidth-1:0] rsp_data_q;
+  logic rsp_err_q;
+  logic [1:0] fail_valid_q;
+  logic [1:0][SeqWidth-1:0] fail_seq_q;
+  logic [1:0][TagWidth-1:0] fail_tag_q;
   logic rsp_match;
   logic fail_match;
   logic [PioDataWidth-1:0] length_mask;
@@ -136,10 +145,31 @@ module qtm_pio_exec
   assign tx_fire = tx_req.valid && tx_req.ready;
   assign timer_done = timer_q == '0;
 
-  assign rsp_match = fabric_rsp.valid && (fabric_rsp.node == req_q.dst) &&
-      (fabric_rsp.seq == seq_q) && (fabric_rsp.tag == tag_q);
-  assign fail_match = (fail0.valid && (fail0.seq == seq_q) && (fail0.tag == tag_q)) ||
-      (fail1.valid && (fail1.seq == seq_q) && (fail1.tag == tag_q));
+  // Register the responses before matching them
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rsp_valid_q  <= 1'b0;
+      fail_valid_q <= 2'b00;
+    end else begin
+      rsp_valid_q  <= fabric_rsp.valid;
+      fail_valid_q <= {fail1.valid, fail0.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_node_q <= fabric_rsp.node;
+    rsp_seq_q  <= fabric_rsp.seq;
+    rsp_tag_q  <= fabric_rsp.tag;
+    rsp_data_q <= fabric_rsp.data;
+    rsp_err_q  <= fabric_rsp.err;
+    fail_seq_q <= {fail1.seq, fail0.seq};
+    fail_tag_q <= {fail1.tag, fail0.tag};
+  end
+
+  assign rsp_match = rsp_valid_q && (rsp_node_q == req_q.dst) && (rsp_seq_q == seq_q) &&
+      (rsp_tag_q == tag_q);
+  assign fail_match = (fail_valid_q[0] && (fail_seq_q[0] == seq_q) && (fail_tag_q[0] == tag_q)) ||
+      (fail_valid_q[1] && (fail_seq_q[1] == seq_q) && (fail_tag_q[1] == tag_q));
 
   always_comb begin
     length_mask = '0;
@@ -190,9 +220,9 @@ module qtm_pio_exec
       XResponse: begin
         if (rsp_match) begin
           state_d     = XPush;
-          value_err_d = fabric_rsp.err;
-          value_d     = fabric_rsp.err ? '0 : ((fabric_rsp.data & length_mask) << {lane_q, 3'b000});
-          read_fail   = fabric_rsp.err;
+          value_err_d = rsp_err_q;
+          value_d     = rsp_err_q ? '0 : ((rsp_data_q & length_mask) << {lane_q, 3'b000});
+          read_fail   = rsp_err_q;
         end else if (fail_match || timer_done) begin
           state_d     = XPush;
           value_d     = '0;

@@ -56,11 +56,13 @@ module qtm_pio_voter
 
   // Op numbers
   op_num_t head_q;
+  op_num_t head_next_q;
   op_num_t tail_q;
   op_num_t held;
   op_num_t [NumSlices-1:0] done_q;
   op_num_t [NumSlices-1:0] distance;
   op_num_t live_max;
+  op_num_t live_max_q;
 
   // Per-slice state
   logic [NumSlices-1:0] bad_q;
@@ -81,6 +83,7 @@ module qtm_pio_voter
   logic [NumSlices-1:0] live;
   logic [NumSlices-1:0] live_prev_q;
   logic live_changed;
+  logic live_changed_q;
   logic flush;
   logic halted_q;
   logic accept;
@@ -110,6 +113,7 @@ module qtm_pio_voter
   logic [NumSlices-1:0] join_dissent;
   logic [NumSlices-1:0] other;
   logic [NumSlices-1:0] allocate;
+  logic [NumSlices-1:0] allocate_early;
   logic [NumSlices-1:0] record;
   logic [NumSlices-1:0] rendezvous;
   logic leader_taken;
@@ -130,9 +134,15 @@ module qtm_pio_voter
   logic settle;
 
   // Execution
+  typedef struct packed {
+    pio_op_t op;
+    logic [NumSlices-1:0][PioDataWidth-1:0] slice_data;
+  } exec_entry_t;
+
+  exec_entry_t exec_in;
+  exec_entry_t exec_out;
+  logic exec_in_ready;
   logic op_valid_q;
-  pio_op_t op_q;
-  logic [NumSlices-1:0][PioDataWidth-1:0] slice_data_q;
   logic op_ready;
   logic exec_evt_valid;
   logic [23:0] exec_evt_info;
@@ -166,7 +176,7 @@ module qtm_pio_voter
   assign accept = cfg_i.enable && !halt_i && !halted_q;
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
-    assign stage_in_valid[s] = port_valid[s] && live[s] && accept;
+    assign stage_in_valid[s] = port_valid[s] && accept;
     assign port_ready[s] = rst_ni && (live[s] ? (accept && stage_in_ready[s]) : 1'b1);
 
     qtm_reg_slice #(
@@ -184,7 +194,7 @@ module qtm_pio_voter
 
     assign stage_op[s] = pio_op_t'(stage_data[s][OpWidth-1:0]);
     assign stage_parity[s] = stage_data[s][OpWidth];
-    assign stage_ready[s] = !live[s] || record[s];
+    assign stage_ready[s] = !live_prev_q[s] || record[s];
     assign distance[s] = done_q[s] - head_q;
     assign rendezvous[s] = is_rendezvous_write(stage_op[s]);
     assign reference_op[s] = follow_stage[s] ? stage_op[leader] : entry_op_q[index_t'(done_q[s])];
@@ -196,6 +206,8 @@ module qtm_pio_voter
   // Find how far the live slices reach
   assign held = tail_q - head_q;
 
+  // Drop the ops that no live slice presented, a cycle after the mask changed.
+  // The op numbers stand still meanwhile, so the reach can be registered.
   always_comb begin
     live_max = '0;
     for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -205,8 +217,16 @@ module qtm_pio_voter
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_max_q <= '0;
+    end else begin
+      live_max_q <= live_max;
+    end
+  end
+
   assign live_changed = live != live_prev_q;
-  assign flush        = live_max < held;
+  assign flush        = live_changed_q && (live_max_q < held);
 
   // Compare every waiting copy twice
   qtm_pio_vote_compare u_compare_a (
@@ -235,8 +255,9 @@ module qtm_pio_voter
   end
 
   // Decide the head op twice
-  assign settle = live_changed || flush;
-  assign go = accept && !settle && (!op_valid_q || op_ready);
+  // Hold records and decisions for two cycles after a change of the live mask
+  assign settle = live_changed || live_changed_q;
+  assign go     = accept && !settle && exec_in_ready;
 
   qtm_pio_vote_decide u_decide_a (
       .go_i           (go),
@@ -244,6 +265,7 @@ module qtm_pio_voter
       .live_i         (live),
       .probation_i    (member.probation),
       .head_i         (head_q),
+      .head_next_i    (head_next_q),
       .tail_i         (tail_q),
       .done_i         (done_q),
       .bad_i          (bad_q),
@@ -260,6 +282,7 @@ module qtm_pio_voter
       .live_i         (live),
       .probation_i    (member.probation),
       .head_i         (head_q),
+      .head_next_i    (head_next_q),
       .tail_i         (tail_q),
       .done_i         (done_q),
       .bad_i          (bad_q),
@@ -275,7 +298,9 @@ module qtm_pio_voter
   assign kill = settle || decision_a.discard || decision_a.halt || decision_a.use_dissent ||
       (decision_a.voteout != '0);
 
-  // Pick the leader of a new op; later slices with it compare against its copy
+  // Pick the leader of a new op; later slices with it compare against its copy.
+  // This uses last cycle's live mask to stay off the membership path, which is
+  // safe because a change of the mask holds back every record.
   always_comb begin
     candidate    = '0;
     lead         = '0;
@@ -283,7 +308,8 @@ module qtm_pio_voter
     leader       = '0;
     leader_taken = 1'b0;
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      candidate[s] = stage_valid[s] && live[s] && !bad_q[s] && !(rendezvous[s] && rdv_valid_q[s]);
+      candidate[s] = stage_valid[s] && live_prev_q[s] && !bad_q[s] &&
+          !(rendezvous[s] && rdv_valid_q[s]);
       if (candidate[s] && distance[s] == held && held != FullCount) begin
         if (!leader_taken) begin
           lead[s]      = 1'b1;
@@ -317,6 +343,7 @@ module qtm_pio_voter
         end
       end
     end
+    allocate_early = allocate;
     if (kill) begin
       agree        = '0;
       join_dissent = '0;
@@ -329,7 +356,8 @@ module qtm_pio_voter
   // Write the leader's copy
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (lead[s] && !kill) begin
+      // Write even when held back, because the entry lies beyond the tail
+      if (lead[s]) begin
         entry_op_q[index_t'(done_q[s])]              <= stage_op[s];
         entry_parity_q[index_t'(done_q[s])]          <= stage_parity[s];
         entry_deadline_q[index_t'(done_q[s])]        <= deadline_base_q;
@@ -341,7 +369,7 @@ module qtm_pio_voter
   // Keep the first disagreeing copy
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (allocate[s]) begin
+      if (allocate_early[s]) begin
         dissent_op_q     <= stage_op[s];
         dissent_parity_q <= stage_parity[s];
       end
@@ -357,7 +385,8 @@ module qtm_pio_voter
       if ((decision_a.execute || decision_a.discard) && dissent_num_q == head_q) begin
         dissent_valid_q <= 1'b0;
       end
-      if (flush && (((dissent_num_q - head_q) >= live_max) || (dissent_mask_q & live) == '0)) begin
+      if (flush &&
+          (((dissent_num_q - head_q) >= live_max_q) || (dissent_mask_q & live_prev_q) == '0)) begin
         dissent_valid_q <= 1'b0;
       end
       for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -376,14 +405,16 @@ module qtm_pio_voter
   // Advance the op numbers
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
+      head_q      <= '0;
+      head_next_q <= op_num_t'(1);
+      tail_q      <= '0;
     end else begin
       if (decision_a.execute) begin
-        head_q <= head_q + op_num_t'(1);
+        head_q      <= head_next_q;
+        head_next_q <= head_next_q + op_num_t'(1);
       end
       if (flush) begin
-        tail_q <= head_q + live_max;
+        tail_q <= head_q + live_max_q;
       end else if (decision_a.discard) begin
         tail_q <= head_q;
       end else if (leader_taken && !kill) begin
@@ -414,7 +445,7 @@ module qtm_pio_voter
         end
 
         if (!live[s] || ((decision_a.execute || decision_a.discard) && rdv_num_q[s] == head_q) ||
-            (flush && (rdv_num_q[s] - head_q) >= live_max)) begin
+            (flush && (rdv_num_q[s] - head_q) >= live_max_q)) begin
           rdv_valid_q[s] <= 1'b0;
         end else if (record[s] && rendezvous[s]) begin
           rdv_valid_q[s] <= 1'b1;
@@ -426,7 +457,7 @@ module qtm_pio_voter
 
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (record[s] && rendezvous[s]) begin
+      if (candidate[s] && rendezvous[s]) begin
         rdv_data_q[s] <= stage_op[s].data;
       end
     end
@@ -459,12 +490,14 @@ module qtm_pio_voter
   // Track membership and own vote-outs
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      sent_q      <= '0;
-      live_prev_q <= '0;
-      halted_q    <= 1'b0;
+      sent_q         <= '0;
+      live_prev_q    <= '0;
+      live_changed_q <= 1'b0;
+      halted_q       <= 1'b0;
     end else begin
-      sent_q      <= (sent_q & member.live) | decision_a.voteout;
-      live_prev_q <= live;
+      sent_q         <= (sent_q & member.live) | decision_a.voteout;
+      live_prev_q    <= live;
+      live_changed_q <= live_changed;
       if (decision_a.halt) begin
         halted_q <= 1'b1;
       end
@@ -475,36 +508,38 @@ module qtm_pio_voter
   assign head_op = decision_a.use_dissent ? dissent_op_q : entry_op_q[index_t'(head_q)];
   assign head_parity = decision_a.use_dissent ? dissent_parity_q : entry_parity_q[index_t'(head_q)];
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      op_valid_q <= 1'b0;
-    end else if (decision_a.execute) begin
-      op_valid_q <= 1'b1;
-    end else if (op_ready) begin
-      op_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (decision_a.execute) begin
-      op_q <= head_op;
-      for (int unsigned s = 0; s < NumSlices; s++) begin
-        slice_data_q[s] <= head_op.data;
-        if (is_rendezvous_write(head_op)) begin
-          slice_data_q[s] <= (live[s] && rdv_valid_q[s] && rdv_num_q[s] == head_q) ?
-              rdv_data_q[s] : '0;
-        end
+  always_comb begin
+    exec_in.op = head_op;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      exec_in.slice_data[s] = head_op.data;
+      if (is_rendezvous_write(head_op)) begin
+        exec_in.slice_data[s] = (live[s] && rdv_valid_q[s] && rdv_num_q[s] == head_q) ?
+            rdv_data_q[s] : '0;
       end
     end
   end
+
+  // Buffer two decided ops so that the decision never waits on a ready
+  qtm_reg_slice #(
+      .Width($bits(exec_entry_t))
+  ) u_decided (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (decision_a.execute),
+      .in_ready_o (exec_in_ready),
+      .in_data_i  (exec_in),
+      .out_valid_o(op_valid_q),
+      .out_ready_i(op_ready),
+      .out_data_o (exec_out)
+  );
 
   qtm_pio_exec u_exec (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .read_timeout_i(cfg_i.pio_read_timeout),
       .op_valid_i    (op_valid_q),
-      .op_i          (op_q),
-      .slice_data_i  (slice_data_q),
+      .op_i          (exec_out.op),
+      .slice_data_i  (exec_out.slice_data),
       .op_ready_o    (op_ready),
       .tx_req        (tx_req),
       .local_reg     (local_reg),

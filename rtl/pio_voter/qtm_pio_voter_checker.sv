@@ -15,6 +15,8 @@ module qtm_pio_voter_checker
     input logic [NumSlices-1:0] record,
     input logic [NumSlices-1:0] lead,
     input logic go,
+    input logic flush,
+    input logic live_changed_q,
     // Only the action bits are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input decision_t decision_a,
@@ -76,9 +78,11 @@ module qtm_pio_voter_checker
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     a_live_within :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) live[s] && !(live != $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live[s] && $stable(
         live
-    )) |-> (done_q[s] - head_q) <= held);
+    ) && $past(
+        $stable(live)
+    ) |-> (done_q[s] - head_q) <= held);
 
     a_bad_stalls :
     assert property (@(posedge clk_i) disable iff (!rst_ni) bad_q[s] |-> !record[s]);
@@ -87,6 +91,9 @@ module qtm_pio_voter_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         decision_a.execute && live[s] |-> present[s] || expired_q[s]);
   end
+
+  a_flush_on_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |-> live_changed_q);
 
   // One execution per op
   a_exec_advances :
@@ -101,9 +108,11 @@ module qtm_pio_voter_checker
   a_exec_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) decision_a.execute |-> held != '0);
 
+  // Every decided op reaches execution once, at most two wait between
   a_exec_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      executed == consumed + (op_valid_q ? 1 : 0));
+      executed >= consumed && executed - consumed <= 2 &&
+          ((executed == consumed) == !op_valid_q));
 
   a_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
