@@ -1,0 +1,29 @@
+// Top-level verification environment
+
+package qtm_env_pkg;
+  import qtm_pkg::*;
+
+  import "DPI-C" function int unsigned qtm_crc32(
+    input byte unsigned bytes[],
+    input int len
+  );
+
+  // Mirrors of the testbench clock, reset and halt, written by the top
+  longint cycle;
+  longint reset_release;
+  bit rst_n;
+  bit halt;
+
+  `include "qtm_cfg.svh"
+  `include "qtm_packet.svh"
+  `include "qtm_pio_op.svh"
+  `include "qtm_coverage.svh"
+  `include "qtm_slice_agent.svh"
+  `include "qtm_mem_agent.svh"
+  `include "qtm_stream_agent.svh"
+  `include "qtm_ref_model.svh"
+  `include "qtm_scoreboard.svh"
+  `include "qtm_peer.svh"
+  `include "qtm_apb_agent.svh"
+  `include "qtm_env.svh"
+endpackage

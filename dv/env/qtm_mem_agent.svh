@@ -1,0 +1,235 @@
+// Slice memory model: 256-bit AXI4 subordinate that logs every write
+
+class qtm_mem_write;
+  int order;
+  longint cycle;
+  longint b_cycle = -1;
+  bit [MemIdWidth-1:0] id;
+  bit [MemAddrWidth-1:0] awaddr;
+  int beats;
+  bit [MemAddrWidth-1:0] addr[$];
+  byte unsigned data[$];
+endclass
+
+class qtm_mem_burst;
+  bit [MemIdWidth-1:0] id;
+  bit [MemAddrWidth-1:0] addr;
+  bit [7:0] len;
+  bit [2:0] size;
+  bit [1:0] burst;
+  longint ready_cycle;
+endclass
+
+class qtm_mem_agent;
+  int slice;
+  virtual qtm_tb_mem_if vif;
+  qtm_env_cfg cfg;
+  qtm_coverage cov;
+
+  byte unsigned mem[bit [MemAddrWidth-1:0]];
+  qtm_mem_write log[$];
+  int order;
+  int b_log;
+  int errors;
+
+  qtm_mem_burst aw_q[$];
+  qtm_mem_burst b_q[$];
+  qtm_mem_burst ar_q[$];
+  qtm_mem_write current;
+  int w_beat;
+
+  // Knobs: a slice whose read data diverges, and a slice that holds its B responses
+  bit corrupt_reads;
+  bit hold_b;
+  bit hold_r;
+  int unsigned stall_percent;
+  int unsigned latency;
+
+  function new(int slice, virtual qtm_tb_mem_if vif, qtm_env_cfg cfg, qtm_coverage cov);
+    this.slice = slice;
+    this.vif = vif;
+    this.cfg = cfg;
+    this.cov = cov;
+    latency = cfg.mem_latency;
+    stall_percent = cfg.mem_stall_percent;
+  endfunction
+
+  function void idle();
+    vif.awready <= 0;
+    vif.wready <= 0;
+    vif.bvalid <= 0;
+    vif.bid <= 0;
+    vif.bresp <= 0;
+    vif.arready <= 0;
+    vif.rvalid <= 0;
+    vif.rid <= 0;
+    vif.rdata <= 0;
+    vif.rresp <= 0;
+    vif.rlast <= 0;
+  endfunction
+
+  function void flush();
+    aw_q.delete();
+    b_q.delete();
+    ar_q.delete();
+    b_log = log.size();
+    current = null;
+    w_beat = 0;
+  endfunction
+
+  // Initial memory content is a function of the address
+  function byte unsigned peek(bit [MemAddrWidth-1:0] addr);
+    if (mem.exists(addr)) return mem[addr];
+    return 8'(addr[7:0] ^ addr[15:8] ^ 8'h5a);
+  endfunction
+
+  function bit stall();
+    return $urandom_range(99) < stall_percent;
+  endfunction
+
+  function longint due();
+    return cycle + latency + (cfg.mem_latency_jitter == 0 ? 0 : $urandom_range(cfg.mem_latency_jitter));
+  endfunction
+
+  function void check_burst(string channel, qtm_mem_burst burst);
+    bit [MemAddrWidth-1:0] last = burst.addr + ((burst.len + 1) << burst.size) - 1;
+    if (burst.burst != 2'b01) report($sformatf("%s burst type %0d", channel, burst.burst));
+    if (burst.size != 5) report($sformatf("%s size %0d", channel, burst.size));
+    if (burst.addr[4:0] != 0) report($sformatf("%s address %010h not 32-byte aligned", channel, burst.addr));
+    if (last[MemAddrWidth-1:12] != burst.addr[MemAddrWidth-1:12])
+      report($sformatf("%s %010h len %0d crosses 4 KB", channel, burst.addr, burst.len));
+  endfunction
+
+  function void report(string text);
+    $error("slice %0d memory: %s", slice, text);
+    errors++;
+  endfunction
+
+  task automatic run();
+    forever begin
+      @(posedge vif.clk_i);
+      if (!vif_reset()) begin
+        sample_handshakes();
+        drive();
+      end else begin
+        flush();
+        idle();
+      end
+    end
+  endtask
+
+  function bit vif_reset();
+    return !rst_n;
+  endfunction
+
+  function void sample_handshakes();
+    // Address channels
+    if (vif.awvalid && vif.awready) begin
+      qtm_mem_burst burst = new();
+      burst.id = vif.awid;
+      burst.addr = vif.awaddr;
+      burst.len = vif.awlen;
+      burst.size = vif.awsize;
+      burst.burst = vif.awburst;
+      check_burst("AW", burst);
+      if (vif.awid != 0) report($sformatf("write ID %0d", vif.awid));
+      aw_q.push_back(burst);
+    end
+    if (vif.arvalid && vif.arready) begin
+      qtm_mem_burst burst = new();
+      burst.id = vif.arid;
+      burst.addr = vif.araddr;
+      burst.len = vif.arlen;
+      burst.size = vif.arsize;
+      burst.burst = vif.arburst;
+      burst.ready_cycle = due();
+      check_burst("AR", burst);
+      if (vif.arid != 1) report($sformatf("read ID %0d", vif.arid));
+      ar_q.push_back(burst);
+    end
+
+    // Write data
+    if (vif.wvalid && vif.wready) begin
+      qtm_mem_burst burst;
+      bit [MemAddrWidth-1:0] beat_addr;
+      if (aw_q.size() == 0) begin
+        report("W beat before its AW");
+      end else begin
+        burst = aw_q[0];
+        if (current == null) begin
+          current = new();
+          current.id = burst.id;
+          current.awaddr = burst.addr;
+          w_beat = 0;
+        end
+        beat_addr = (burst.addr >> burst.size << burst.size) + (w_beat << burst.size);
+        for (int i = 0; i < MemStrbWidth; i++) begin
+          bit [MemAddrWidth-1:0] byte_addr = {beat_addr[MemAddrWidth-1:5], 5'(i)};
+          if (vif.wstrb[i]) begin
+            if (byte_addr < beat_addr || byte_addr >= beat_addr + (1 << burst.size) ||
+                (w_beat == 0 && byte_addr < burst.addr))
+              report($sformatf("strobe on byte %010h outside beat %010h", byte_addr, beat_addr));
+            mem[byte_addr] = vif.wdata[8*i+:8];
+            current.addr.push_back(byte_addr);
+            current.data.push_back(vif.wdata[8*i+:8]);
+          end
+        end
+        if (vif.wlast != (w_beat == burst.len))
+          report($sformatf("WLAST %0d on beat %0d of %0d", vif.wlast, w_beat, burst.len + 1));
+        w_beat++;
+        if (vif.wlast || w_beat > burst.len) begin
+          current.beats = w_beat;
+          current.order = order++;
+          current.cycle = cycle;
+          log.push_back(current);
+          current = null;
+          void'(aw_q.pop_front());
+          burst.ready_cycle = due();
+          b_q.push_back(burst);
+        end
+      end
+    end
+
+    // Responses
+    if (vif.bvalid && vif.bready) begin
+      void'(b_q.pop_front());
+      if (b_log < log.size()) log[b_log++].b_cycle = cycle;
+    end
+    if (vif.rvalid && vif.rready) begin
+      ar_q[0].len--;
+      ar_q[0].addr = (ar_q[0].addr >> ar_q[0].size << ar_q[0].size) + (1 << ar_q[0].size);
+      if (vif.rlast) void'(ar_q.pop_front());
+    end
+    if (cov != null) begin
+      cov.sample_stall(slice, "mem_aw", vif.awvalid, vif.awready);
+      cov.sample_stall(slice, "mem_w", vif.wvalid, vif.wready);
+      cov.sample_stall(slice, "mem_ar", vif.arvalid, vif.arready);
+    end
+  endfunction
+
+  function void drive();
+    vif.awready <= !stall();
+    vif.wready <= !stall() && aw_q.size() != 0;
+    vif.arready <= !stall() && ar_q.size() < 40;
+    if (b_q.size() != 0 && b_q[0].ready_cycle <= cycle && !hold_b && !(vif.bvalid && !vif.bready)) begin
+      vif.bvalid <= !stall();
+      vif.bid <= b_q[0].id;
+      vif.bresp <= 0;
+    end else if (!(vif.bvalid && !vif.bready) || b_q.size() == 0) begin
+      vif.bvalid <= 0;
+    end
+    if (ar_q.size() != 0 && ar_q[0].ready_cycle <= cycle && !hold_r && !(vif.rvalid && !vif.rready)) begin
+      bit [MemDataWidth-1:0] word;
+      bit [MemAddrWidth-1:0] base = {ar_q[0].addr[MemAddrWidth-1:5], 5'd0};
+      for (int i = 0; i < MemStrbWidth; i++) word[8*i+:8] = peek(base + i);
+      if (corrupt_reads) word[7:0] = ~word[7:0];
+      vif.rvalid <= !stall();
+      vif.rid <= ar_q[0].id;
+      vif.rdata <= word;
+      vif.rresp <= 0;
+      vif.rlast <= ar_q[0].len == 0;
+    end else if (!(vif.rvalid && !vif.rready) || ar_q.size() == 0) begin
+      vif.rvalid <= 0;
+    end
+  endfunction
+endclass

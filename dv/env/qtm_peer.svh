@@ -1,0 +1,485 @@
+// Remote node on the fabric
+
+typedef class qtm_scoreboard;
+
+// A packet of ours waiting for its ACK
+class qtm_peer_entry;
+  qtm_packet pkt;
+  longint sent_cycle;
+  int tries;
+  bit ports_used[NumPorts];
+  bit probe;
+endclass
+
+class qtm_peer;
+  int index;
+  bit [NodeWidth-1:0] node;
+  int home_port;
+  qtm_env_cfg cfg;
+  qtm_fabric fabric;
+  qtm_scoreboard sb;
+  qtm_coverage cov;
+
+  // Remote memory the hub reads and writes
+  byte unsigned mem[bit [FabAddrWidth-1:0]];
+
+  // Receive side, packets from the hub
+  bit rx_synced;
+  bit [IncWidth-1:0] rx_inc;
+  bit [SeqWidth-1:0] rx_expected;
+  bit wire_seen;
+  bit [IncWidth-1:0] wire_inc;
+  bit [SeqWidth-1:0] wire_max;
+  bit wire_sync_acked;
+  bit [SeqWidth-1:0] wire_sync_seq;
+  qtm_packet wire_first[bit [SeqWidth-1:0]];
+  int delivered;
+  int duplicates;
+  int out_of_window;
+  int resyncs_sent;
+  bit allow_resync;
+
+  // Transmit side, packets to the hub
+  bit [IncWidth-1:0] tx_inc;
+  bit [SeqWidth-1:0] tx_next_seq;
+  bit tx_need_sync = 1;
+  qtm_packet pending[$];
+  qtm_peer_entry outstanding[$];
+  bit retired[bit [IncWidth+SeqWidth-1:0]];
+  qtm_beats delayed[$];
+  longint delayed_until[$];
+  int acked_ok;
+  int resyncs_seen;
+  int denied_seen;
+  bit allow_denied;
+  int drop_hub_acks;
+  int corrupted;
+  int drop_sync;
+  int errors;
+  int next_tag;
+
+  function new(int index, bit [NodeWidth-1:0] node, qtm_env_cfg cfg, qtm_fabric fabric, qtm_coverage cov);
+    this.index = index;
+    this.node = node;
+    this.home_port = node[0];
+    this.cfg = cfg;
+    this.fabric = fabric;
+    this.cov = cov;
+    tx_inc = 8'h80 + 8'(index * 16);
+  endfunction
+
+  function void report(string text);
+    $error("peer %02h: %s", node, text);
+    errors++;
+  endfunction
+
+  function byte unsigned peek(bit [FabAddrWidth-1:0] addr);
+    if (mem.exists(addr)) return mem[addr];
+    return 8'(addr[7:0] * 8'd7 + addr[15:8] + node);
+  endfunction
+
+  // Forget everything, as a reset of the remote node does
+  function void reset_state();
+    rx_synced = 0;
+    tx_inc++;
+    tx_next_seq = 0;
+    tx_need_sync = 1;
+    outstanding.delete();
+    delayed.delete();
+    delayed_until.delete();
+  endfunction
+
+  // Queue a WRITE to the hub
+  function void queue_write(int unsigned window, int unsigned offset, byte unsigned data[$]);
+    qtm_packet pkt = new();
+    pkt.dst = cfg.hub_node;
+    pkt.src = node;
+    pkt.ptype = PKT_WRITE;
+    pkt.len = LenWidth'(data.size());
+    pkt.addr = {WindowWidth'(window), OffsetWidth'(offset)};
+    pkt.payload = data;
+    pending.push_back(pkt);
+  endfunction
+
+  // Send the pending packets that the window allows
+  function void launch();
+    while (pending.size() != 0 && outstanding.size() < cfg.peer_window) begin
+      qtm_peer_entry entry = new();
+      if (outstanding.size() != 0 && outstanding[0].pkt.sync) break;
+      entry.pkt = pending.pop_front();
+      entry.pkt.inc = tx_inc;
+      entry.pkt.seq = tx_next_seq++;
+      entry.pkt.sync = tx_need_sync;
+      entry.pkt.tag = 6'(next_tag++);
+      entry.pkt.seal();
+      tx_need_sync = 0;
+      outstanding.push_back(entry);
+      if (entry.pkt.ptype == PKT_WRITE && sb != null) sb.peer_sent(index, entry.pkt);
+      transmit(entry, pick_port());
+    end
+  endfunction
+
+  // Send a packet that the hub must never accept
+  function void send_probe(int kind);
+    qtm_packet pkt = new();
+    qtm_beats beats = new();
+    byte unsigned bytes[$];
+    pkt.dst = cfg.hub_node;
+    pkt.src = node;
+    pkt.ptype = PKT_WRITE;
+    pkt.inc = tx_inc;
+    pkt.seq = kind == 0 ? tx_next_seq + 16'd20000 : tx_next_seq + 16'd40;
+    pkt.tag = 6'h3f;
+    pkt.len = 4;
+    pkt.addr = {WindowWidth'(cfg.in_window[index]), OffsetWidth'(cfg.in_span + 16'h100)};
+    repeat (4) pkt.payload.push_back(8'hee);
+    pkt.seal();
+    pkt.wire_bytes(bytes);
+    beats.from_bytes(bytes);
+    beats.pkt = pkt;
+    beats.peer = index;
+    beats.note = "probe";
+    if (sb != null) sb.probe_sent(index, pkt);
+    fabric.to_hub(pick_port(), beats, 0);
+  endfunction
+
+  function int pick_port();
+    if ($urandom_range(99) < cfg.other_port_percent) return 1 - home_port;
+    return home_port;
+  endfunction
+
+  // Put one transmission on the wire, with the fault knobs
+  function void transmit(qtm_peer_entry entry, int port);
+    byte unsigned bytes[$];
+    qtm_beats beats = new();
+    int roll = $urandom_range(99);
+    entry.sent_cycle = cycle;
+    entry.tries++;
+    entry.ports_used[port] = 1;
+    entry.pkt.wire_bytes(bytes);
+    if (roll < cfg.fault_drop_percent) begin
+      if (cov != null) cov.sample_fault(FAULT_DROP, port);
+      return;
+    end
+    roll -= cfg.fault_drop_percent;
+    if (roll < cfg.fault_corrupt_percent) begin
+      int position = $urandom_range(bytes.size() - 1);
+      bytes[position] ^= 8'(1 << $urandom_range(7));
+      corrupted++;
+      if (cov != null) cov.sample_fault(FAULT_CORRUPT, port);
+    end else begin
+      roll -= cfg.fault_corrupt_percent;
+      if (roll < cfg.fault_dup_percent) begin
+        qtm_beats copy = new();
+        copy.from_bytes(bytes);
+        copy.pkt = entry.pkt;
+        copy.peer = index;
+        fabric.to_hub(port, copy, 0);
+        if (cov != null) cov.sample_fault(FAULT_DUP, port);
+      end else begin
+        roll -= cfg.fault_dup_percent;
+        if (roll < cfg.fault_delay_percent) begin
+          beats.from_bytes(bytes);
+          beats.pkt = entry.pkt;
+          beats.peer = index;
+          beats.port = port;
+          delayed.push_back(beats);
+          delayed_until.push_back(cycle + $urandom_range(cfg.peer_ack_timeout * 2, 100));
+          if (cov != null) cov.sample_fault(FAULT_DELAY, port);
+          return;
+        end else if (cov != null) begin
+          cov.sample_fault(FAULT_NONE, port);
+        end
+      end
+    end
+    beats.from_bytes(bytes);
+    beats.pkt = entry.pkt;
+    beats.peer = index;
+    fabric.to_hub(port, beats, 0);
+  endfunction
+
+  // Timers, delayed packets and new launches, once a cycle
+  function void tick();
+    for (int i = 0; i < delayed.size(); i++) begin
+      if (delayed_until[i] <= cycle) begin
+        fabric.to_hub(delayed[i].port, delayed[i], 0);
+        delayed.delete(i);
+        delayed_until.delete(i);
+        i--;
+      end
+    end
+    if (outstanding.size() != 0 && cycle - outstanding[0].sent_cycle > cfg.peer_ack_timeout) begin
+      int port = outstanding[0].tries >= 2 ? 1 - home_port : home_port;
+      if (cov != null) cov.sample_retry(port != home_port);
+      foreach (outstanding[i]) transmit(outstanding[i], port);
+    end
+    launch();
+  endfunction
+
+  // ACK from the hub for one of our packets
+  function void take_ack(qtm_packet ack, int port);
+    int found = -1;
+    if (ack.len != 0 || ack.payload.size() != 0 || ack.sync)
+      report($sformatf("ACK with length %0d, sync %0d", ack.len, ack.sync));
+    if (drop_hub_acks != 0) begin
+      drop_hub_acks--;
+      if (cov != null) cov.sample_fault(FAULT_RX_DROP, port);
+      return;
+    end
+    if (cov != null) cov.sample_ack(1, ack.addr[1:0], port);
+    foreach (outstanding[i]) begin
+      if (outstanding[i].pkt.seq == ack.seq && outstanding[i].pkt.inc == ack.inc) found = i;
+    end
+    if (found < 0) begin
+      if (retired.exists({ack.inc, ack.seq})) return;
+      if (sb != null && sb.is_probe(index, ack.seq)) report($sformatf("ACK for a packet the hub must drop: %s",
+                                                                       ack.describe()));
+      else report($sformatf("ACK for no packet of ours: %s", ack.describe()));
+      return;
+    end
+    if (ack.tag != outstanding[found].pkt.tag)
+      report($sformatf("ACK tag %02h, packet tag %02h", ack.tag, outstanding[found].pkt.tag));
+    if (!outstanding[found].ports_used[port])
+      report($sformatf("ACK for seq %0d on port %0d, where the packet never went", ack.seq, port));
+    case (ack.addr[1:0])
+      ACK_OK: begin
+        for (int i = 0; i <= found; i++) begin
+          qtm_peer_entry entry = outstanding.pop_front();
+          retired[{entry.pkt.inc, entry.pkt.seq}] = 1;
+          acked_ok++;
+          if (sb != null) sb.peer_acked(index, entry.pkt);
+        end
+      end
+      ACK_RESYNC: begin
+        resyncs_seen++;
+        if (!allow_resync) report($sformatf("unexpected RESYNC for %s", outstanding[found].pkt.describe()));
+        restart_stream();
+      end
+      ACK_DENIED: begin
+        denied_seen++;
+        if (!allow_denied) begin
+          report($sformatf("unexpected DENIED for %s", outstanding[found].pkt.describe()));
+        end else begin
+          // Give the refused packet up and leave the denied state with a new incarnation
+          $display("[%0d] peer %02h: DENIED for %s", cycle, node, outstanding[found].pkt.describe());
+          outstanding.delete(found);
+          restart_stream();
+        end
+      end
+      default: report($sformatf("ACK status %0d", ack.addr[1:0]));
+    endcase
+  endfunction
+
+  // Start a new incarnation and send everything unacknowledged again
+  function void restart_stream();
+    qtm_peer_entry keep[$] = outstanding;
+    outstanding.delete();
+    tx_inc++;
+    tx_next_seq = 0;
+    tx_need_sync = 1;
+    for (int i = keep.size() - 1; i >= 0; i--) begin
+      keep[i].pkt.sync = 0;
+      pending.push_front(keep[i].pkt);
+    end
+    launch();
+  endfunction
+
+  // A packet of the hub's, as it left the hub
+  function void receive(qtm_packet pkt, int port);
+    if (pkt.src != cfg.hub_node) report($sformatf("source %02h in %s", pkt.src, pkt.describe()));
+    if (pkt.ptype == PKT_ACK) begin
+      take_ack(pkt, port);
+      return;
+    end
+    check_wire_order(pkt);
+    if (pkt.sync && drop_sync != 0) begin
+      drop_sync--;
+      $display("[%0d] peer %02h: sync packet dropped: %s", cycle, node, pkt.describe());
+      if (cov != null) cov.sample_fault(FAULT_RX_DROP, port);
+      return;
+    end
+    if ($urandom_range(99) < cfg.fault_rx_drop_percent) begin
+      if (cov != null) cov.sample_fault(FAULT_RX_DROP, port);
+      return;
+    end
+    sequence_rx(pkt, port);
+  endfunction
+
+  // First appearances must be in sequence order; resends must match the first copy
+  function void check_wire_order(qtm_packet pkt);
+    if (!wire_seen || pkt.inc != wire_inc) begin
+      if (!pkt.sync) report($sformatf("first packet of incarnation %0d has no sync flag: %s", pkt.inc,
+                                      pkt.describe()));
+      if (pkt.seq != 0) report($sformatf("incarnation %0d starts at sequence %0d: %s", pkt.inc, pkt.seq,
+                                         pkt.describe()));
+      if (wire_seen && !newer(pkt.inc, wire_inc))
+        report($sformatf("incarnation %0d is not newer than %0d", pkt.inc, wire_inc));
+      wire_seen = 1;
+      wire_inc = pkt.inc;
+      wire_max = pkt.seq;
+      wire_sync_acked = 0;
+      wire_sync_seq = pkt.seq;
+      wire_first.delete();
+      wire_first[pkt.seq] = pkt;
+      if (sb != null) sb.hub_packet(index, pkt, 1);
+      return;
+    end
+    if (wire_first.exists(pkt.seq)) begin
+      if (!pkt.same_content(wire_first[pkt.seq]))
+        report($sformatf("resend differs: %s, first %s", pkt.describe(), wire_first[pkt.seq].describe()));
+      if (sb != null) sb.hub_packet(index, pkt, 0);
+      return;
+    end
+    if (pkt.seq != wire_max + 1)
+      report($sformatf("new sequence %0d after %0d: %s", pkt.seq, wire_max, pkt.describe()));
+    if (!wire_sync_acked)
+      report($sformatf("%s sent before the sync packet %0d was acknowledged", pkt.describe(), wire_sync_seq));
+    if (pkt.sync) report($sformatf("sync flag on a later packet: %s", pkt.describe()));
+    wire_max = pkt.seq;
+    wire_first[pkt.seq] = pkt;
+    if (sb != null) sb.hub_packet(index, pkt, 1);
+  endfunction
+
+  function bit newer(bit [IncWidth-1:0] a, bit [IncWidth-1:0] b);
+    bit [IncWidth-1:0] diff = a - b;
+    return diff != 0 && diff < 128;
+  endfunction
+
+  function void sequence_rx(qtm_packet pkt, int port);
+    bit [SeqWidth-1:0] behind;
+    if (pkt.sync && (!rx_synced || newer(pkt.inc, rx_inc))) begin
+      rx_synced = 1;
+      rx_inc = pkt.inc;
+      rx_expected = pkt.seq;
+    end
+    if (!rx_synced || pkt.inc != rx_inc) begin
+      resyncs_sent++;
+      if (!allow_resync) report($sformatf("had to answer RESYNC to %s", pkt.describe()));
+      send_ack(pkt, port, ACK_RESYNC);
+      return;
+    end
+    behind = rx_expected - pkt.seq;
+    if (pkt.seq == rx_expected) begin
+      rx_expected++;
+      delivered++;
+      deliver(pkt);
+      send_ack(pkt, port, ACK_OK);
+    end else if (behind != 0 && behind <= 16'd32768) begin
+      duplicates++;
+      send_ack(pkt, port, ACK_OK);
+    end else begin
+      out_of_window++;
+    end
+  endfunction
+
+  function void deliver(qtm_packet pkt);
+    if (sb != null) sb.hub_delivered(index, pkt);
+    case (pkt.ptype)
+      PKT_WRITE: foreach (pkt.payload[i]) mem[pkt.addr+i] = pkt.payload[i];
+      PKT_READ_REQ: begin
+        qtm_packet rsp = new();
+        rsp.dst = cfg.hub_node;
+        rsp.src = node;
+        rsp.ptype = PKT_READ_RSP;
+        rsp.len = pkt.len;
+        rsp.addr = 0;
+        rsp.addr[15:0] = pkt.seq;
+        rsp.addr[RspTagLsb+:TagWidth] = pkt.tag;
+        for (int i = 0; i < pkt.len; i++) rsp.payload.push_back(peek(pkt.addr + i));
+        pending.push_back(rsp);
+      end
+      PKT_INTERRUPT, PKT_READ_RSP: ;
+      default: report($sformatf("delivered %s", pkt.describe()));
+    endcase
+  endfunction
+
+  function void send_ack(qtm_packet pkt, int port, ack_status_e status);
+    qtm_packet ack = new();
+    qtm_beats beats = new();
+    byte unsigned bytes[$];
+    ack.dst = pkt.src;
+    ack.src = node;
+    ack.ptype = PKT_ACK;
+    ack.inc = pkt.inc;
+    ack.seq = pkt.seq;
+    ack.tag = pkt.tag;
+    ack.len = 0;
+    ack.addr = 32'(status);
+    ack.seal();
+    if (cov != null) cov.sample_ack(0, status, port);
+    if ($urandom_range(99) < cfg.fault_ack_drop_percent) return;
+    ack.wire_bytes(bytes);
+    beats.from_bytes(bytes);
+    beats.pkt = ack;
+    beats.peer = index;
+    fabric.to_hub(port, beats, 1);
+  endfunction
+
+  // Our ACK reached the hub
+  function void ack_delivered(qtm_packet ack);
+    if (wire_seen && ack.inc == wire_inc && ack.seq == wire_sync_seq && ack.addr[1:0] == ACK_OK)
+      wire_sync_acked = 1;
+  endfunction
+
+  function bit idle();
+    return pending.size() == 0 && outstanding.size() == 0 && delayed.size() == 0;
+  endfunction
+endclass
+
+// Routes packets between the streams and the peers
+class qtm_fabric;
+  qtm_env_cfg cfg;
+  qtm_peer peers[NumPorts];
+  qtm_stream_sink sinks[NumPorts];
+  qtm_stream_source sources[NumPorts];
+  qtm_coverage cov;
+  int errors;
+  int bad_after_cut;
+
+  function new(qtm_env_cfg cfg, qtm_coverage cov);
+    this.cfg = cfg;
+    this.cov = cov;
+  endfunction
+
+  function void report(string text);
+    $error("fabric: %s", text);
+    errors++;
+  endfunction
+
+  function void to_hub(int port, qtm_beats beats, bit urgent);
+    beats.port = port;
+    if (urgent) sources[port].push_front(beats);
+    else sources[port].push(beats);
+  endfunction
+
+  function void sent_to_hub(int port, qtm_beats beats);
+    if (beats.pkt != null && beats.peer >= 0 && beats.pkt.ptype == PKT_ACK) peers[beats.peer].ack_delivered(beats.pkt);
+  endfunction
+
+  function void from_hub(int port, const ref byte unsigned bytes[$], longint first_cycle);
+    qtm_packet pkt = new();
+    string fault = pkt.parse(bytes);
+    pkt.port = port;
+    pkt.first_cycle = first_cycle;
+    if (fault != "") begin
+      // A packet cut by our own reset or a halt is expected to be malformed
+      if (sinks[port].truncated) begin
+        sinks[port].truncated = 0;
+        bad_after_cut++;
+        $display("[%0d] port %0d transmit: malformed packet after a cut: %s", cycle, port, fault);
+        return;
+      end
+      report($sformatf("port %0d: %s", port, fault));
+      return;
+    end
+    sinks[port].truncated = 0;
+    if (cov != null) cov.sample_hub_packet(pkt);
+    foreach (peers[i]) begin
+      if (peers[i].node == pkt.dst) begin
+        peers[i].receive(pkt, port);
+        return;
+      end
+    end
+    report($sformatf("port %0d: packet for no node: %s", port, pkt.describe()));
+  endfunction
+endclass

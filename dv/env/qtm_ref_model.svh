@@ -1,0 +1,291 @@
+// Logical processor's view: what the voted op stream must do
+
+typedef enum int {
+  EXP_OKAY,
+  EXP_SLVERR,
+  EXP_TAIL
+} exp_rsp_e;
+
+// Outcome of one program op
+class qtm_expect_op;
+  int index;
+  qtm_pio_op op;
+  bit exec;
+  bit halt;
+  bit [NumSlices-1:0] live;
+  bit [NumSlices-1:0] voted_out;
+  vote_e outcome;
+  qtm_packet pkt;
+  bit [PioDataWidth-1:0] read_value;
+endclass
+
+class qtm_ref_model;
+  qtm_env_cfg cfg;
+  qtm_coverage cov;
+
+  // Inputs: the program, each slice's own op list and the slices that fall silent
+  qtm_pio_op plan[$];
+  qtm_pio_op slice_ops[NumSlices][$];
+  int absent_from[NumSlices] = '{-1, -1, -1};
+
+  // Outputs
+  qtm_expect_op outcomes[$];
+  qtm_packet packets[NumPorts][$];
+  int packet_op[NumPorts][$];
+  exp_rsp_e slice_expect[NumSlices][$];
+  bit [NumSlices-1:0] final_live;
+  bit halt;
+  int halt_op = -1;
+
+  byte unsigned image[NumPorts][bit [FabAddrWidth-1:0]];
+  bit [PioDataWidth-1:0] scratch;
+
+  function new(qtm_env_cfg cfg, qtm_coverage cov);
+    this.cfg = cfg;
+    this.cov = cov;
+  endfunction
+
+  static function byte unsigned initial_byte(bit [NodeWidth-1:0] node, bit [FabAddrWidth-1:0] addr);
+    return 8'(addr[7:0] * 8'd7 + addr[15:8] + node);
+  endfunction
+
+  function byte unsigned remote_byte(int peer, bit [FabAddrWidth-1:0] addr);
+    if (image[peer].exists(addr)) return image[peer][addr];
+    return initial_byte(cfg.peer_node[peer], addr);
+  endfunction
+
+  function int count(bit [NumSlices-1:0] mask);
+    return $countones(mask);
+  endfunction
+
+  // Take slices out; too few left for the policy halts instead
+  function bit vote_out(ref bit [NumSlices-1:0] live, input bit [NumSlices-1:0] leaving);
+    bit [NumSlices-1:0] left = live & ~leaving;
+    if (count(left) == 0 || (count(left) == 1 && count(live) >= 2 && !cfg.allow_simplex)) return 0;
+    live = left;
+    return 1;
+  endfunction
+
+  function qtm_pio_op copy_of(int slice, int index, bit extra);
+    for (int i = 0; i < slice_ops[slice].size(); i++) begin
+      if (slice_ops[slice][i].index == index && slice_ops[slice][i].extra == extra) return slice_ops[slice][i];
+    end
+    return null;
+  endfunction
+
+  // Execute one voted op against the remote images
+  function void execute(qtm_expect_op result, bit [NumSlices-1:0] live);
+    qtm_pio_op op = result.op;
+    byte unsigned bytes[$];
+    result.exec = 1;
+    if (op.is_bad()) return;
+    case (op.kind)
+      OP_WRITE, OP_IRQ: begin
+        qtm_packet pkt = new();
+        op.payload(bytes);
+        pkt.dst = op.dst_node;
+        pkt.src = cfg.hub_node;
+        pkt.ptype = op.kind == OP_WRITE ? PKT_WRITE : PKT_INTERRUPT;
+        pkt.len = LenWidth'(bytes.size());
+        pkt.addr = op.remote_addr;
+        pkt.payload = bytes;
+        if (op.kind == OP_WRITE) foreach (bytes[i]) image[op.peer][op.remote_addr+i] = bytes[i];
+        result.pkt = pkt;
+      end
+      OP_READ: begin
+        qtm_packet pkt = new();
+        pkt.dst = op.dst_node;
+        pkt.src = cfg.hub_node;
+        pkt.ptype = PKT_READ_REQ;
+        pkt.len = LenWidth'(op.nbytes);
+        pkt.addr = op.remote_addr;
+        result.pkt = pkt;
+        result.read_value = '0;
+        for (int i = 0; i < op.nbytes; i++)
+          result.read_value[8*(op.remote_addr[2:0]+i)+:8] = remote_byte(op.peer, op.remote_addr + i);
+      end
+      OP_LOC_WRITE: scratch = op.data;
+      OP_LOC_READ: begin
+        if (op.remote_addr == qtm_reg_pkg::LocRegScratch) begin
+          result.read_value = scratch;
+        end else begin
+          result.read_value = '0;
+          result.read_value[qtm_reg_pkg::LocHubIdIdLsb+:32] = qtm_reg_pkg::IdValue;
+          result.read_value[qtm_reg_pkg::LocHubIdNodeLsb+:8] = cfg.hub_node;
+          result.read_value[qtm_reg_pkg::LocHubIdLiveLsb+:3] = live;
+        end
+      end
+      default: ;
+    endcase
+    if (result.pkt != null) begin
+      packets[op.peer].push_back(result.pkt);
+      packet_op[op.peer].push_back(result.index);
+    end
+  endfunction
+
+  // A lone op of one slice: voted out, or executed in the cases the rules allow
+  function bit lone_op(int slice, ref bit [NumSlices-1:0] live, input qtm_pio_op op);
+    int other = -1;
+    qtm_expect_op result = new();
+    for (int s = 0; s < NumSlices; s++) if (live[s] && s != slice) other = s;
+    result.index = -1;
+    result.op = op;
+    result.live = live;
+    case (count(live))
+      3: begin
+        result.voted_out[slice] = 1;
+        result.outcome = VOTE_LONE_OUT;
+        if (!vote_out(live, result.voted_out)) result.halt = 1;
+      end
+      2: begin
+        if (cfg.probation[slice] && !cfg.probation[other]) begin
+          result.voted_out[slice] = 1;
+          result.outcome = VOTE_PROBATION;
+          if (!vote_out(live, result.voted_out)) result.halt = 1;
+        end else if (cfg.probation[other] && !cfg.probation[slice]) begin
+          result.voted_out[other] = 1;
+          result.outcome = VOTE_PROBATION;
+          if (!vote_out(live, result.voted_out)) result.halt = 1;
+          else execute(result, live);
+        end else begin
+          result.halt = 1;
+          result.outcome = VOTE_HALT;
+        end
+      end
+      default: begin
+        result.outcome = VOTE_SIMPLEX;
+        execute(result, live);
+      end
+    endcase
+    if (cov != null) cov.sample_vote(result.outcome, count(result.live));
+    return result.halt;
+  endfunction
+
+  function void vote_op(qtm_expect_op result, ref bit [NumSlices-1:0] live);
+    qtm_pio_op copies[NumSlices];
+    int present[$];
+    result.live = live;
+    for (int s = 0; s < NumSlices; s++) begin
+      copies[s] = null;
+      if (!live[s]) continue;
+      if (absent_from[s] >= 0 && result.index >= absent_from[s]) continue;
+      copies[s] = copy_of(s, result.index, 0);
+      if (copies[s] != null) present.push_back(s);
+    end
+    case (count(live))
+      3: begin
+        if (present.size() == 3 && copies[0].same_vote(copies[1]) && copies[0].same_vote(copies[2])) begin
+          result.op = copies[0];
+          result.outcome = VOTE_AGREE;
+        end else begin
+          int winner = -1;
+          for (int a = 0; a < NumSlices; a++)
+            for (int b = a + 1; b < NumSlices; b++)
+              if (copies[a] != null && copies[a].same_vote(copies[b]) && winner < 0) winner = a;
+          if (winner < 0) begin
+            result.halt = 1;
+            result.outcome = VOTE_HALT;
+          end else begin
+            result.op = copies[winner];
+            for (int s = 0; s < NumSlices; s++)
+              if (!copies[winner].same_vote(copies[s])) result.voted_out[s] = 1;
+            result.outcome = present.size() == 3 ? VOTE_MAJORITY : VOTE_LAG_OUT;
+          end
+        end
+      end
+      2: begin
+        int first = present.size() > 0 ? present[0] : -1;
+        int slice_a = -1;
+        int slice_b = -1;
+        for (int s = 0; s < NumSlices; s++) if (live[s]) begin
+          if (slice_a < 0) slice_a = s;
+          else slice_b = s;
+        end
+        if (present.size() == 2 && copies[slice_a].same_vote(copies[slice_b])) begin
+          result.op = copies[slice_a];
+          result.outcome = VOTE_AGREE;
+        end else if (cfg.probation[slice_a] != cfg.probation[slice_b]) begin
+          int bad = cfg.probation[slice_a] ? slice_a : slice_b;
+          int good = bad == slice_a ? slice_b : slice_a;
+          result.voted_out[bad] = 1;
+          result.outcome = VOTE_PROBATION;
+          result.op = copies[good];
+          if (copies[good] == null) result.halt = 1;
+        end else begin
+          result.halt = 1;
+          result.outcome = VOTE_HALT;
+        end
+        if (first < 0) result.halt = 1;
+      end
+      default: begin
+        result.op = present.size() != 0 ? copies[present[0]] : null;
+        result.outcome = VOTE_SIMPLEX;
+      end
+    endcase
+    if (result.op != null && result.op.is_bad() && result.outcome == VOTE_AGREE) result.outcome = VOTE_ERR_OP;
+    if (!result.halt && result.voted_out != 0 && !vote_out(live, result.voted_out)) result.halt = 1;
+    if (!result.halt && result.op != null) execute(result, live);
+    if (cov != null) cov.sample_vote(result.outcome, count(result.live));
+  endfunction
+
+  // Walk the program once; call after the slices' op lists are set
+  function void predict();
+    bit [NumSlices-1:0] live = cfg.live_mask;
+    int out_at[NumSlices] = '{-1, -1, -1};
+    outcomes.delete();
+    foreach (packets[p]) begin
+      packets[p].delete();
+      packet_op[p].delete();
+    end
+    foreach (image[p]) image[p].delete();
+    scratch = 0;
+    halt = 0;
+    halt_op = -1;
+    for (int k = 0; k < plan.size() && !halt; k++) begin
+      qtm_expect_op result = new();
+      for (int s = 0; s < NumSlices && !halt; s++) begin
+        qtm_pio_op extra = copy_of(s, k, 1);
+        bit [NumSlices-1:0] live_before = live;
+        if (extra == null || !live[s]) continue;
+        if (lone_op(s, live, extra)) begin
+          halt = 1;
+          halt_op = k;
+        end
+        for (int t = 0; t < NumSlices; t++) if (live_before[t] && !live[t] && out_at[t] < 0) out_at[t] = k;
+      end
+      if (halt) break;
+      result.index = k;
+      begin
+        bit [NumSlices-1:0] live_before = live;
+        vote_op(result, live);
+        for (int t = 0; t < NumSlices; t++) if (live_before[t] && !live[t] && out_at[t] < 0) out_at[t] = k;
+      end
+      outcomes.push_back(result);
+      if (result.halt) begin
+        halt = 1;
+        halt_op = k;
+      end
+    end
+    final_live = live;
+
+    // Responses each slice must see, by position in its own list
+    for (int s = 0; s < NumSlices; s++) begin
+      slice_expect[s].delete();
+      for (int i = 0; i < slice_ops[s].size(); i++) begin
+        qtm_pio_op op = slice_ops[s][i];
+        int k = op.index;
+        exp_rsp_e value;
+        if (!cfg.live_mask[s]) value = EXP_SLVERR;
+        else if ((out_at[s] >= 0 && k >= out_at[s]) || (halt && k >= halt_op) || op.extra) value = EXP_TAIL;
+        else if (op.is_bad()) value = EXP_SLVERR;
+        else value = EXP_OKAY;
+        slice_expect[s].push_back(value);
+      end
+    end
+  endfunction
+
+  function qtm_expect_op outcome_of(int index);
+    foreach (outcomes[i]) if (outcomes[i].index == index) return outcomes[i];
+    return null;
+  endfunction
+endclass

@@ -1,0 +1,302 @@
+// Scoreboard: majority agreement, identical inbound order, exactly-once delivery
+
+// A WRITE a peer sent us, with the slice bytes it must produce
+class qtm_inbound;
+  int peer;
+  int number;
+  qtm_packet pkt;
+  bit acked;
+  bit optional;
+  bit [MemAddrWidth-1:0] slice_addr;
+endclass
+
+class qtm_scoreboard;
+  qtm_env_cfg cfg;
+  qtm_ref_model ref_model;
+  qtm_coverage cov;
+  qtm_slice_agent slices[NumSlices];
+  qtm_mem_agent mems[NumSlices];
+  int errors;
+
+  // Outbound: packets seen on the wire and delivered, per peer
+  qtm_packet seen_pkts[NumPorts][$];
+  int delivered[NumPorts];
+  int resends[NumPorts];
+  int latency[$];
+  int latency_from = -1;
+
+  // Inbound: every WRITE each peer sent, in sending order
+  qtm_inbound inbound[NumPorts][$];
+  bit probes[NumPorts][bit [SeqWidth-1:0]];
+
+  function new(qtm_env_cfg cfg, qtm_ref_model ref_model, qtm_coverage cov);
+    this.cfg = cfg;
+    this.ref_model = ref_model;
+    this.cov = cov;
+  endfunction
+
+  function void report(string text);
+    $error("scoreboard: %s", text);
+    errors++;
+  endfunction
+
+  // Forget the outbound history, as after a reset of the hub
+  function void restart_outbound();
+    foreach (seen_pkts[p]) begin
+      seen_pkts[p].delete();
+      delivered[p] = 0;
+    end
+  endfunction
+
+  // Everything acknowledged so far may be lost by a reset of the hub
+  function void reset_inbound();
+    foreach (inbound[p, i]) inbound[p][i].optional = 1;
+  endfunction
+
+  // Outbound checks ---------------------------------------------------------
+
+  function bit same_request(qtm_packet seen, qtm_packet want);
+    return seen.dst == want.dst && seen.src == want.src && seen.ptype == want.ptype && seen.len == want.len &&
+        seen.addr == want.addr && seen.payload == want.payload;
+  endfunction
+
+  function void hub_packet(int peer, qtm_packet pkt, bit first);
+    int n;
+    if (!first) begin
+      resends[peer]++;
+      return;
+    end
+    n = seen_pkts[peer].size();
+    seen_pkts[peer].push_back(pkt);
+    if (n >= ref_model.packets[peer].size()) begin
+      report($sformatf("packet with no voted op behind it: %s", pkt.describe()));
+      return;
+    end
+    if (!same_request(pkt, ref_model.packets[peer][n])) begin
+      report($sformatf("packet %0d to %02h does not match voted op %0d: seen %s payload %p, voted %s payload %p",
+                       n, pkt.dst, ref_model.packet_op[peer][n], pkt.describe(), pkt.payload,
+                       ref_model.packets[peer][n].describe(), ref_model.packets[peer][n].payload));
+      return;
+    end
+    if (latency_from >= 0 && ref_model.packet_op[peer][n] >= latency_from) note_latency(ref_model.packet_op[peer][n], pkt);
+  endfunction
+
+  // Cycles from the last live slice's W handshake to the first flit
+  function void note_latency(int index, qtm_packet pkt);
+    longint last = -1;
+    int cycles;
+    for (int s = 0; s < NumSlices; s++) begin
+      if (!ref_model.cfg.live_mask[s]) continue;
+      foreach (slices[s].results[i]) begin
+        qtm_slice_result result = slices[s].results[i];
+        if (result.op.index == index && !result.op.extra) begin
+          if (result.w_cycle > last) last = result.w_cycle;
+          if (result.aw_cycle > last) last = result.aw_cycle;
+        end
+      end
+    end
+    cycles = int'(pkt.first_cycle - last);
+    latency.push_back(cycles);
+    if (cov != null) cov.sample_latency(cycles);
+    $display("[%0d] latency op %0d to port %0d: %0d cycles from the last W handshake to the first flit", cycle,
+             index, pkt.port, cycles);
+  endfunction
+
+  function void hub_delivered(int peer, qtm_packet pkt);
+    int n = delivered[peer]++;
+    if (n >= seen_pkts[peer].size() || !seen_pkts[peer][n].same_content(pkt))
+      report($sformatf("peer %0d delivery %0d out of order: %s", peer, n, pkt.describe()));
+  endfunction
+
+  // Inbound records ----------------------------------------------------------
+
+  function void peer_sent(int peer, qtm_packet pkt);
+    qtm_inbound item;
+    for (int i = 0; i < inbound[peer].size(); i++) if (inbound[peer][i].pkt == pkt) return;
+    item = new();
+    item.peer = peer;
+    item.number = inbound[peer].size();
+    item.pkt = pkt;
+    item.slice_addr = cfg.in_base[peer] + MemAddrWidth'(pkt.addr[OffsetWidth-1:0]);
+    inbound[peer].push_back(item);
+    if (cov != null) cov.sample_in_packet(pkt, pkt.port);
+  endfunction
+
+  function void peer_acked(int peer, qtm_packet pkt);
+    for (int i = 0; i < inbound[peer].size(); i++) if (inbound[peer][i].pkt == pkt) inbound[peer][i].acked = 1;
+  endfunction
+
+  function void probe_sent(int peer, qtm_packet pkt);
+    probes[peer][pkt.seq] = 1;
+  endfunction
+
+  function bit is_probe(int peer, bit [SeqWidth-1:0] seq);
+    return probes[peer].exists(seq);
+  endfunction
+
+  function int window_of(bit [MemAddrWidth-1:0] addr);
+    foreach (cfg.in_base[p]) if (addr >= cfg.in_base[p] && addr < cfg.in_base[p] + cfg.in_size) return p;
+    return -1;
+  endfunction
+
+  // Match one slice's write log against the peers' packets; returns the order of completed packets
+  function void match_slice(int slice, ref string order[$], input bit must_finish);
+    int packet[NumPorts];
+    int offset[NumPorts];
+    int other_writes;
+    order.delete();
+    foreach (packet[p]) begin
+      packet[p] = 0;
+      offset[p] = 0;
+    end
+    foreach (mems[slice].log[w]) begin
+      qtm_mem_write write = mems[slice].log[w];
+      int peer;
+      bit matched = 0;
+      if (write.addr.size() == 0) continue;
+      peer = window_of(write.addr[0]);
+      if (peer < 0) begin
+        other_writes++;
+        continue;
+      end
+
+      // Skip packets that may have been lost to a reset
+      while (packet[peer] < inbound[peer].size()) begin
+        qtm_inbound item = inbound[peer][packet[peer]];
+        if (write.addr[0] == item.slice_addr + offset[peer]) begin
+          matched = 1;
+          break;
+        end
+        if (!item.optional || offset[peer] != 0) break;
+        packet[peer]++;
+      end
+      if (!matched) begin
+        report($sformatf("slice %0d write %0d at %010h (%0d bytes) is not the next write of peer %0d", slice,
+                         write.order, write.addr[0], write.addr.size(), peer));
+        return;
+      end
+      foreach (write.addr[i]) begin
+        qtm_inbound item;
+        if (packet[peer] >= inbound[peer].size()) begin
+          report($sformatf("slice %0d write %0d runs past the packets of peer %0d", slice, write.order, peer));
+          return;
+        end
+        item = inbound[peer][packet[peer]];
+        if (write.addr[i] != item.slice_addr + offset[peer] || write.data[i] != item.pkt.payload[offset[peer]]) begin
+          report($sformatf("slice %0d write %0d byte %010h=%02h, expected %010h=%02h (peer %0d packet %0d)", slice,
+                           write.order, write.addr[i], write.data[i], item.slice_addr + offset[peer],
+                           item.pkt.payload[offset[peer]], peer, item.number));
+          return;
+        end
+        offset[peer]++;
+        if (offset[peer] == item.pkt.payload.size()) begin
+          order.push_back($sformatf("%0d.%0d", peer, item.number));
+          offset[peer] = 0;
+          packet[peer]++;
+        end
+      end
+    end
+    if (other_writes != 0) $display("slice %0d: %0d writes outside the inbound windows", slice, other_writes);
+    if (!must_finish) return;
+    foreach (packet[p]) begin
+      for (int i = packet[p]; i < inbound[p].size(); i++) begin
+        if (inbound[p][i].acked && !inbound[p][i].optional) begin
+          report($sformatf("slice %0d never got peer %0d packet %0d (%s)", slice, p, i,
+                           inbound[p][i].pkt.describe()));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // End-of-test checks --------------------------------------------------------
+
+  function void check_slices_inbound();
+    string orders[NumSlices][$];
+    int reference = -1;
+    for (int s = 0; s < NumSlices; s++) begin
+      if (!cfg.live_mask[s]) continue;
+      match_slice(s, orders[s], ref_model.final_live[s] && !ref_model.halt);
+      if (ref_model.final_live[s] && reference < 0) reference = s;
+    end
+    if (reference < 0) return;
+    for (int s = 0; s < NumSlices; s++) begin
+      int n = orders[s].size();
+      if (!cfg.live_mask[s] || s == reference) continue;
+      if (ref_model.final_live[s] && n != orders[reference].size())
+        report($sformatf("slice %0d completed %0d inbound writes, slice %0d completed %0d", s, n, reference,
+                         orders[reference].size()));
+      for (int i = 0; i < n && i < orders[reference].size(); i++) begin
+        if (orders[s][i] != orders[reference][i]) begin
+          report($sformatf("inbound order differs at %0d: slice %0d has %s, slice %0d has %s", i, s, orders[s][i],
+                           reference, orders[reference][i]));
+          break;
+        end
+      end
+    end
+    $display("inbound: %0d writes in one order on slice %0d", orders[reference].size(), reference);
+  endfunction
+
+  function void check_outbound(bit complete);
+    foreach (seen_pkts[p]) begin
+      int want = ref_model.packets[p].size();
+      if (complete && !ref_model.halt && seen_pkts[p].size() != want)
+        report($sformatf("peer %0d saw %0d voted packets, expected %0d", p, seen_pkts[p].size(), want));
+      if (complete && !ref_model.halt && delivered[p] != want)
+        report($sformatf("peer %0d had %0d packets delivered, expected %0d exactly once", p, delivered[p], want));
+      $display("outbound to peer %0d: %0d of %0d voted packets seen, %0d delivered, %0d resends", p, seen_pkts[p].size(),
+               want, delivered[p], resends[p]);
+    end
+  endfunction
+
+  function void check_responses();
+    for (int s = 0; s < NumSlices; s++) begin
+      bit saw_error = 0;
+      foreach (slices[s].results[i]) begin
+        qtm_slice_result result = slices[s].results[i];
+        qtm_pio_op op = result.op;
+        exp_rsp_e want = ref_model.slice_expect[s][i];
+        int resp = op.is_write() ? result.bresp : result.rresp;
+        qtm_expect_op outcome = op.extra ? null : ref_model.outcome_of(op.index);
+        string where = $sformatf("slice %0d %s", s, op.describe());
+        if (!result.done) begin
+          report($sformatf("%s: no response", where));
+          continue;
+        end
+        if (result.rsp_id != op.id) report($sformatf("%s: response ID %0d", where, result.rsp_id));
+        if (!op.is_write() && !result.rlast_ok) report($sformatf("%s: RLAST wrong", where));
+        if (!op.is_write() && result.rdata_nonzero) report($sformatf("%s: SLVERR with non-zero data", where));
+        if (!op.is_write() && result.rsp_beats != op.axlen + 1)
+          report($sformatf("%s: %0d R beats", where, result.rsp_beats));
+        case (want)
+          EXP_OKAY: if (resp != RSP_OKAY) report($sformatf("%s: response %0d, expected OKAY", where, resp));
+          EXP_SLVERR: if (resp != RSP_SLVERR) report($sformatf("%s: response %0d, expected SLVERR", where, resp));
+          default: begin
+            if (resp == RSP_SLVERR) saw_error = 1;
+            else if (saw_error) report($sformatf("%s: OKAY after an earlier SLVERR of a voted-out slice", where));
+          end
+        endcase
+        if (!op.is_write() && resp == RSP_OKAY) begin
+          bit [PioDataWidth-1:0] mask = '1;
+          if (outcome == null || !outcome.exec)
+            report($sformatf("%s: read answered OKAY but the op never executed", where));
+          else if ((result.rdata & mask) != (outcome.read_value & mask))
+            report($sformatf("%s: read %016h, expected %016h", where, result.rdata & mask, outcome.read_value & mask));
+        end
+      end
+    end
+  endfunction
+
+  function void summary();
+    if (latency.size() != 0) begin
+      int worst = 0;
+      int total = 0;
+      foreach (latency[i]) begin
+        total += latency[i];
+        if (latency[i] > worst) worst = latency[i];
+      end
+      $display("latency: %0d packets, worst %0d cycles, mean %0d.%0d cycles (limit 12)", latency.size(), worst,
+               total / latency.size(), (total * 10 / latency.size()) % 10);
+    end
+  endfunction
+endclass

@@ -1,0 +1,579 @@
+// Top-level test scenarios, selected by +test=NAME
+
+qtm_env_cfg cfg;
+qtm_env env;
+string test_name;
+int test_errors;
+
+// Count a test-level failure
+function automatic void fail(string text);
+  $error("%s: %s", test_name, text);
+  test_errors++;
+endfunction
+
+// Hold the global reset, then release it; the caller's next drive lands in the first cycle after it
+task automatic reset_hub(int unsigned cycles = 8);
+  rst_ni <= 1'b0;
+  repeat (cycles) @(posedge clk_i);
+  rst_ni <= 1'b1;
+  reset_release = cycle + 1;
+endtask
+
+task automatic bring_up();
+  env.idle();
+  reset_hub(10);
+  env.regs.configure();
+  $display("[%0d] %s: hub configured and enabled", cycle, test_name);
+endtask
+
+// Default program and slice models
+task automatic start_program(int unsigned count);
+  int unsigned skews[NumSlices];
+  env.build_program(count);
+  env.draw_skews(skews);
+  env.deal(skews);
+endtask
+
+task automatic expect_membership(string when);
+  bit [ApbDataWidth-1:0] status;
+  env.regs.read_status(status);
+  if (status[qtm_reg_pkg::StatusLiveLsb+:NumSlices] != env.ref_model.final_live)
+    fail($sformatf("%s: live mask %03b, expected %03b", when, status[qtm_reg_pkg::StatusLiveLsb+:NumSlices],
+                   env.ref_model.final_live));
+  if (status[qtm_reg_pkg::StatusHaltLsb] != env.ref_model.halt)
+    fail($sformatf("%s: STATUS.HALT %0d, expected %0d", when, status[qtm_reg_pkg::StatusHaltLsb],
+                   env.ref_model.halt));
+  if (halt_o != env.ref_model.halt) fail($sformatf("%s: halt_o %0d, expected %0d", when, halt_o, env.ref_model.halt));
+endtask
+
+task automatic read_event(evt_code_e code, output int unsigned count);
+  bit [ApbDataWidth-1:0] value;
+  env.apb.read(16'(qtm_reg_pkg::RegEvtCounts + 4 * code), value);
+  count = value[15:0];
+endtask
+
+task automatic finish_test(bit complete = 1);
+  int total;
+  env.final_check(complete);
+  expect_membership("end of test");
+  total = env.errors() + test_errors;
+  $display("[%0d] %s: %0d errors", cycle, test_name, total);
+  if (total == 0) $display("TEST PASSED tb_top");
+  else $display("TEST FAILED tb_top (%s, %0d errors)", test_name, total);
+  $finish;
+endtask
+
+// Scenarios -----------------------------------------------------------------
+
+// Random PIO program from three skewed slices to both ports
+task automatic test_pio_out();
+  cfg.num_ops = 120;
+  cfg.tx_stall_percent = 20;
+  start_program(cfg.num_ops);
+  bring_up();
+  env.run_slices();
+  $display("[%0d] %s: slices done", cycle, test_name);
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// Idle bound port: PIO write to first flit within 12 cycles
+task automatic test_pio_latency();
+  int unsigned skews[NumSlices] = '{0, 3, 9};
+  int worst = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  cfg.num_ops = 40;
+  env.build_program(cfg.num_ops);
+  env.deal(skews);
+  foreach (env.slices[s]) begin
+    env.slices[s].eager = 1;
+    foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 300 + $urandom_range(12);
+  end
+  env.sb.latency_from = 0;
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  foreach (env.sb.latency[i]) if (env.sb.latency[i] > worst) worst = env.sb.latency[i];
+  $display("[%0d] %s: measured PIO write to first flit latency %0d cycles worst case (limit 12)", cycle, test_name,
+           worst);
+  if (env.sb.latency.size() != cfg.num_ops) fail($sformatf("%0d latencies measured", env.sb.latency.size()));
+  if (worst > 12) fail($sformatf("latency %0d cycles exceeds 12", worst));
+  finish_test();
+endtask
+
+// Remote writes of 1 to 512 bytes at every alignment from both ports
+task automatic test_inbound_writes();
+  cfg.weight_read = 0;
+  cfg.weight_bad = 0;
+  start_program(20);
+  env.queue_peer_writes(0, 70, 1);
+  env.queue_peer_writes(1, 70, 1);
+  // Every alignment of a short and a staged payload
+  for (int a = 0; a < 32; a++) begin
+    byte unsigned data[$];
+    for (int b = 0; b < 1 + a % 16; b++) data.push_back(8'($urandom()));
+    env.fabric.peers[a % 2].queue_write(cfg.in_window[a%2], 'h6000 + a * 65, data);
+    data.delete();
+    for (int b = 0; b < 17 + a; b++) data.push_back(8'($urandom()));
+    env.fabric.peers[1 - a % 2].queue_write(cfg.in_window[1-a%2], 'h7000 + a * 97, data);
+  end
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// Faults on both directions: drop, corrupt, duplicate, delay, lost ACKs, out-of-window probes
+task automatic test_ack_faults();
+  int unsigned crc_count;
+  int corrupt_sent = 0;
+  cfg.fault_drop_percent = 4;
+  cfg.fault_corrupt_percent = 4;
+  cfg.fault_dup_percent = 5;
+  cfg.fault_delay_percent = 4;
+  cfg.fault_rx_drop_percent = 4;
+  cfg.fault_ack_drop_percent = 4;
+  cfg.other_port_percent = 30;
+  cfg.rx_gap_percent = 0;
+  cfg.weight_read = 5;
+  start_program(80);
+  env.queue_peer_writes(0, 50, 0);
+  env.queue_peer_writes(1, 50, 0);
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      repeat (3000) @(posedge clk_i);
+      env.fabric.peers[0].send_probe(0);
+      env.fabric.peers[1].send_probe(1);
+      repeat (3000) @(posedge clk_i);
+      env.fabric.peers[1].send_probe(0);
+      env.fabric.peers[0].send_probe(1);
+    end
+  join
+  env.wait_quiet();
+  read_event(EVT_CRC, crc_count);
+  corrupt_sent = env.fabric.peers[0].corrupted + env.fabric.peers[1].corrupted;
+  $display("[%0d] %s: %0d corrupted packets sent, %0d CRC errors counted by the hub", cycle, test_name, corrupt_sent,
+           crc_count);
+  if (corrupt_sent != 0 && (crc_count == 0 || crc_count > corrupt_sent))
+    fail($sformatf("EVT_CRC count %0d for %0d corrupted packets", crc_count, corrupt_sent));
+  finish_test();
+endtask
+
+// Random backpressure on every AXI and stream channel
+task automatic test_backpressure();
+  cfg.mem_stall_percent = 35;
+  cfg.mem_latency = 60;
+  cfg.mem_latency_jitter = 40;
+  cfg.tx_stall_percent = 45;
+  cfg.rx_gap_percent = 40;
+  start_program(80);
+  foreach (env.slices[s]) begin
+    env.slices[s].bready_percent = 50;
+    env.slices[s].rready_percent = 50;
+  end
+  foreach (env.mems[s]) begin
+    env.mems[s].stall_percent = cfg.mem_stall_percent;
+    env.mems[s].latency = cfg.mem_latency;
+  end
+  foreach (env.fabric.sinks[p]) env.fabric.sinks[p].stall_percent = cfg.tx_stall_percent;
+  foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = cfg.rx_gap_percent;
+  env.queue_peer_writes(0, 40, 1);
+  env.queue_peer_writes(1, 40, 1);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// Global reset in mid-traffic, accesses in the first cycle after it, peers that keep sending
+task automatic test_reset_global();
+  qtm_pio_op probe;
+  bit [ApbDataWidth-1:0] id_value;
+  bit slverr;
+  int acks_before;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  start_program(40);
+  env.queue_peer_writes(0, 40, 0);
+  env.queue_peer_writes(1, 40, 0);
+  bring_up();
+  env.run_slices();
+  env.sb.check_responses();
+  repeat (200) @(posedge clk_i);
+
+  // Reset with packets in flight both ways
+  $display("[%0d] %s: global reset in mid-traffic", cycle, test_name);
+  env.cov.sample_reset(RESET_GLOBAL);
+  foreach (env.fabric.peers[p]) env.fabric.peers[p].allow_resync = 1;
+  env.sb.reset_inbound();
+  env.idle();
+  reset_hub(6);
+
+  // First cycle after reset: APB read, a PIO write and a packet
+  fork
+    env.apb.transfer(0, qtm_reg_pkg::RegId, 0, id_value, slverr);
+    begin
+      qtm_pio_op single[$];
+      probe = env.plan[0].clone();
+      probe.index = 0;
+      single.push_back(probe);
+      env.slices[0].load(single, 0);
+      env.slices[0].eager = 1;
+      env.slices[0].run_program();
+    end
+  join
+  if (id_value != qtm_reg_pkg::IdValue || slverr) fail($sformatf("ID read in the first cycle: %08h", id_value));
+  if (env.slices[0].results[0].bresp != RSP_SLVERR) fail("PIO write of a disabled hub not answered SLVERR");
+  acks_before = env.fabric.peers[0].acked_ok + env.fabric.peers[1].acked_ok;
+  repeat (600) @(posedge clk_i);
+  if (env.fabric.peers[0].acked_ok + env.fabric.peers[1].acked_ok != acks_before)
+    fail("the disabled hub acknowledged a packet");
+
+  // New incarnation base, then a second program and more inbound traffic
+  cfg.inc_base = cfg.inc_base + 8'd9;
+  env.sb.restart_outbound();
+  foreach (env.fabric.peers[p]) env.fabric.peers[p].wire_seen = 0;
+  env.slices[0].eager = 0;
+  start_program(40);
+  env.queue_peer_writes(0, 20, 0);
+  env.queue_peer_writes(1, 20, 0);
+  env.regs.configure();
+  env.run_slices();
+  env.wait_quiet();
+  foreach (env.fabric.peers[p])
+    $display("[%0d] %s: peer %0d saw %0d RESYNC", cycle, test_name, p, env.fabric.peers[p].resyncs_seen);
+  if (env.fabric.peers[0].resyncs_seen + env.fabric.peers[1].resyncs_seen == 0)
+    fail("no peer was asked to resynchronize after the reset");
+  finish_test();
+endtask
+
+// Soft reset of a voted-out slice whose B responses are still outstanding
+task automatic test_soft_reset(bit force_clear);
+  bit [ApbDataWidth-1:0] value;
+  qtm_pio_op probe;
+  qtm_pio_op single[$];
+  int polls = 0;
+  cfg.mem_write_timeout = 3000;
+  cfg.weight_read = 0;
+  start_program(10);
+  env.ref_model.final_live = 3'b011;
+  bring_up();
+  env.run_slices();
+
+  // Inbound traffic with slice 2's B responses held back
+  env.mems[2].hold_b = 1;
+  env.queue_peer_writes(0, 30, 0);
+  env.queue_peer_writes(1, 30, 0);
+
+  // Slice 2 times out on its held B responses
+  while (halt_o == 0 && polls < 200) begin
+    env.regs.read_status(value);
+    if (value[qtm_reg_pkg::StatusLiveLsb+:NumSlices] == 3'b011) break;
+    repeat (100) @(posedge clk_i);
+    polls++;
+  end
+  if (value[qtm_reg_pkg::StatusLiveLsb+:NumSlices] != 3'b011) fail("slice 2 was not voted out by its memory timeout");
+  if (env.mems[2].b_q.size() == 0) fail("slice 2 had no responses outstanding at its vote-out");
+  $display("[%0d] %s: slice 2 voted out with %0d B responses held", cycle, test_name, env.mems[2].b_q.size());
+
+  // Request the soft reset; it must wait for the outstanding responses
+  env.cov.sample_reset(force_clear ? RESET_FORCE_CLEAR : RESET_SOFT);
+  env.regs.slice_ctl(2, 1, 0, 0);
+  repeat (500) @(posedge clk_i);
+  env.apb.read(qtm_reg_pkg::RegSliceCtl, value);
+  if (!value[2*8+qtm_reg_pkg::SliceCtlSoftResetLsb]) fail("soft reset completed with responses outstanding");
+  if (!value[2*8+qtm_reg_pkg::SliceCtlBusyLsb]) fail("BUSY clear with responses outstanding");
+  if (force_clear) begin
+    // The link controller is held in reset: its responses never come
+    env.mems[2].flush();
+    env.regs.slice_ctl(2, 0, 1, 0);
+  end else begin
+    env.mems[2].hold_b = 0;
+  end
+  polls = 0;
+  do begin
+    env.apb.read(qtm_reg_pkg::RegSliceCtl, value);
+    polls++;
+  end while (value[2*8+qtm_reg_pkg::SliceCtlSoftResetLsb] && polls < 2000);
+  if (value[2*8+qtm_reg_pkg::SliceCtlSoftResetLsb]) fail("soft reset did not complete");
+  if (value[2*8+qtm_reg_pkg::SliceCtlBusyLsb]) fail("BUSY still set after the soft reset");
+  env.mems[2].hold_b = 0;
+
+  // Access as soon as the completion is seen: the slice is not live
+  probe = env.plan[0].clone();
+  single.push_back(probe);
+  env.slices[2].load(single, 0);
+  env.slices[2].eager = 1;
+  env.slices[2].run_program();
+  if (env.slices[2].results[0].bresp != RSP_SLVERR && env.slices[2].results[0].rresp != RSP_SLVERR)
+    fail("access after the soft reset not answered SLVERR");
+  env.slices[2].results.delete();
+  env.ref_model.slice_expect[2].delete();
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// A slice lags past the skew limit while the other two agree
+task automatic test_lag_timeout();
+  int lag_op = 15;
+  cfg.skew_limit = 1500;
+  cfg.weight_read = 5;
+  env.build_program(40);
+  env.ref_model.absent_from[2] = lag_op;
+  env.deal('{0, 10, 20});
+  env.slices[2].pause[lag_op] = 4000;
+  env.queue_peer_writes(0, 10, 0);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// One slice's PIO data diverges in TMR
+task automatic test_tmr_diverge();
+  cfg.diverge_slice = $urandom_range(2);
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 5;
+  env.build_program(40);
+  cfg.diverge_op = 12;
+  while (!env.plan[cfg.diverge_op].is_write() || env.plan[cfg.diverge_op].is_bad()) cfg.diverge_op++;
+  $display("%s: slice %0d diverges at op %0d", test_name, cfg.diverge_slice, cfg.diverge_op);
+  env.deal('{0, 30, 60});
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// Two live slices miscompare, with or without a probation bit
+task automatic test_dmr_miscompare(bit probation);
+  cfg.live_mask = 3'b011;
+  cfg.probation = probation ? 3'b010 : 3'b000;
+  cfg.diverge_slice = 1;
+  cfg.weight_read = 5;
+  cfg.weight_irq = 0;
+  env.build_program(30);
+  cfg.diverge_op = 10;
+  while (!env.plan[cfg.diverge_op].is_write() || env.plan[cfg.diverge_op].is_bad()) cfg.diverge_op++;
+  env.deal('{0, 25, 5});
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  finish_test(!probation);
+endtask
+
+// A faulty slice issues an extra write while the others are silent past the skew limit
+task automatic test_lone_write();
+  int at = 12;
+  qtm_pio_op extra;
+  cfg.skew_limit = 1200;
+  cfg.weight_read = 0;
+  cfg.weight_bad = 0;
+  env.build_program(30);
+  env.deal('{0, 5, 10});
+  extra = env.plan[at].clone();
+  extra.kind = OP_WRITE;
+  extra.data = 64'hdead_beef_0bad_f00d;
+  extra.build(cfg);
+  env.insert_extra(1, at, extra, 10);
+  env.slices[0].pause[at] = 3000;
+  env.slices[2].pause[at] = 3000;
+  env.slices[1].pause[at+1] = 3000;
+  env.ref_model.predict();
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// Lone presenter in DMR: +probation=presenter, absent or none
+task automatic test_dmr_lone();
+  string which;
+  int at = 8;
+  qtm_pio_op extra;
+  if (!$value$plusargs("probation=%s", which)) which = "none";
+  cfg.live_mask = 3'b011;
+  cfg.probation = which == "presenter" ? 3'b010 : which == "absent" ? 3'b001 : 3'b000;
+  cfg.skew_limit = 1200;
+  cfg.weight_read = 0;
+  cfg.weight_bad = 0;
+  env.build_program(20);
+  env.deal('{0, 5, 0});
+  extra = env.plan[at].clone();
+  extra.kind = OP_WRITE;
+  extra.data = 64'hfeed_0000_face_0001;
+  extra.build(cfg);
+  env.insert_extra(1, at, extra, 10);
+  env.slices[0].pause[at] = 3000;
+  env.slices[1].pause[at+1] = 3000;
+  env.ref_model.predict();
+  $display("%s: probation %03b, expect live %03b halt %0d", test_name, cfg.probation, env.ref_model.final_live,
+           env.ref_model.halt);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  finish_test(!env.ref_model.halt);
+endtask
+
+// The sync packet after an incarnation change is lost and recovered by retry
+task automatic test_sync_loss();
+  bit [ApbDataWidth-1:0] value;
+  cfg.ack_timeout = 800;
+  cfg.weight_read = 10;
+  cfg.weight_bad = 0;
+  start_program(50);
+  foreach (env.slices[s]) env.slices[s].pause[25] = 1500;
+  env.fabric.peers[0].drop_sync = 1;
+  env.fabric.peers[1].drop_sync = 1;
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      // Reset the destinations between the two halves of the program
+      while (env.slices[0].results.size() < 25) @(posedge clk_i);
+      repeat (300) @(posedge clk_i);
+      foreach (env.fabric.peers[p]) begin
+        env.fabric.peers[p].drop_sync = 1;
+        value = 0;
+        value[qtm_reg_pkg::DestCmdNodeLsb+:8] = cfg.peer_node[p];
+        value[qtm_reg_pkg::DestCmdResetLsb] = 1;
+        env.apb.write(qtm_reg_pkg::RegDestCmd, value);
+        do env.apb.read(qtm_reg_pkg::RegDestCmd, value); while (value[qtm_reg_pkg::DestCmdBusyLsb]);
+        $display("[%0d] %s: destination %02h reset", cycle, test_name, cfg.peer_node[p]);
+      end
+    end
+  join
+  env.wait_quiet();
+  foreach (env.fabric.peers[p])
+    if (env.fabric.peers[p].drop_sync != 0) fail($sformatf("peer %0d never saw a second sync packet", p));
+  finish_test();
+endtask
+
+// A denied WRITE whose DENIED ACK is lost is denied again on retry
+task automatic test_denied_ack_lost();
+  byte unsigned data[$];
+  cfg.weight_read = 0;
+  start_program(10);
+  env.fabric.peers[1].allow_denied = 1;
+  env.fabric.peers[1].drop_hub_acks = 1;
+  bring_up();
+  // Window 7 lets only peer 0 write
+  env.regs.window(7, cfg.peer_node[0], cfg.in_base[1] + 'h10000, 'h1000, 1, 1);
+  for (int b = 0; b < 40; b++) data.push_back(8'($urandom()));
+  env.fabric.peers[1].queue_write(7, 'h40, data);
+  fork
+    env.run_slices();
+  join
+  while (env.fabric.peers[1].denied_seen == 0 && cycle < 60000) @(posedge clk_i);
+  if (env.fabric.peers[1].denied_seen == 0) fail("no DENIED after the lost one");
+  env.queue_peer_writes(1, 10, 0);
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// An inbound write, then a PIO read value, with one slice's B delayed
+task automatic test_read_after_write();
+  byte unsigned data[$];
+  qtm_pio_op read_op;
+  cfg.weight_read = 0;
+  cfg.weight_bad = 0;
+  cfg.weight_local = 0;
+  env.build_program(4);
+  read_op = new();
+  void'(read_op.randomize() with {kind == OP_READ; peer == 0; size_log == 3;});
+  read_op.index = 4;
+  read_op.build(cfg);
+  env.plan.push_back(read_op);
+  env.deal('{0, 2, 4});
+  foreach (env.slices[s]) env.slices[s].pause[4] = 800;
+  env.mems[1].latency = 400;
+  for (int b = 0; b < 64; b++) data.push_back(8'($urandom()));
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      repeat (400) @(posedge clk_i);
+      env.fabric.peers[0].queue_write(cfg.in_window[0], 'h200, data);
+    end
+  join
+  env.wait_quiet();
+  for (int s = 0; s < NumSlices; s++) begin
+    qtm_slice_result result = env.slices[s].results[4];
+    longint b_cycle = -1;
+    foreach (env.mems[s].log[i]) if (env.mems[s].log[i].awaddr == cfg.in_base[0] + 'h200) b_cycle = env.mems[s].log[i].b_cycle;
+    $display("%s: slice %0d write B at %0d, read R at %0d", test_name, s, b_cycle, result.rsp_cycle);
+    if (b_cycle < 0 || result.rsp_cycle <= b_cycle) fail($sformatf("slice %0d got its read value before its B", s));
+  end
+  finish_test();
+endtask
+
+// Dispatch ------------------------------------------------------------------
+
+initial begin : main
+  virtual qtm_tb_pio_if pio_v[NumSlices];
+  virtual qtm_tb_mem_if mem_v[NumSlices];
+  virtual qtm_tb_stream_if tx_v[NumPorts];
+  virtual qtm_tb_stream_if rx_v[NumPorts];
+  pio_v[0] = pio[0];
+  pio_v[1] = pio[1];
+  pio_v[2] = pio[2];
+  mem_v[0] = mem[0];
+  mem_v[1] = mem[1];
+  mem_v[2] = mem[2];
+  tx_v[0] = tx[0];
+  tx_v[1] = tx[1];
+  rx_v[0] = rx[0];
+  rx_v[1] = rx[1];
+  cfg = new();
+  cfg.from_plusargs();
+  if (!$value$plusargs("test=%s", test_name)) test_name = "top_pio_out";
+  env = new(cfg, pio_v, mem_v, tx_v, rx_v, apb);
+  env.idle();
+  env.start();
+  $display("[%0d] %s: start", cycle, test_name);
+  case (test_name)
+    "top_pio_out": test_pio_out();
+    "top_pio_latency": test_pio_latency();
+    "top_inbound_writes": test_inbound_writes();
+    "top_ack_faults": test_ack_faults();
+    "top_backpressure": test_backpressure();
+    "top_reset_global": test_reset_global();
+    "top_soft_reset": test_soft_reset(0);
+    "top_force_clear": test_soft_reset(1);
+    "top_lag_timeout": test_lag_timeout();
+    "top_tmr_diverge": test_tmr_diverge();
+    "top_dmr_probation": test_dmr_miscompare(1);
+    "top_dmr_halt": test_dmr_miscompare(0);
+    "top_lone_write": test_lone_write();
+    "top_dmr_lone": test_dmr_lone();
+    "top_sync_loss": test_sync_loss();
+    "top_denied_ack_lost": test_denied_ack_lost();
+    "top_read_after_write": test_read_after_write();
+    default: begin
+      $error("unknown test %s", test_name);
+      $display("TEST FAILED tb_top (unknown test)");
+      $finish;
+    end
+  endcase
+end
+
+// Cycle watchdog
+initial begin : watchdog
+  wait (cfg != null);
+  forever begin
+    @(posedge clk_i);
+    if (cycle % 20000 == 0 && env != null) env.progress();
+    if (cycle > cfg.watchdog_cycles) begin
+      env.progress();
+      $error("watchdog: %s still running after %0d cycles", test_name, cycle);
+      $display("TEST FAILED tb_top (watchdog)");
+      $finish;
+    end
+  end
+end
