@@ -16,8 +16,7 @@ module qtm_crc32_checker (
     if (!rst_ni) begin
       partial_q <= 1'b0;
     end else if (valid_i) begin
-      partial_q <= !last_i && (partial_q || (keep_i != '1 && keep_i != '0) ||
-                               (first_i && keep_i == '0));
+      partial_q <= !last_i && (partial_q || (keep_i != '1 && keep_i != '0));
     end
   end
 
