@@ -385,8 +385,8 @@ module qtm_pio_voter
       if ((decision_a.execute || decision_a.discard) && dissent_num_q == head_q) begin
         dissent_valid_q <= 1'b0;
       end
-      if (flush &&
-          (((dissent_num_q - head_q) >= live_max_q) || (dissent_mask_q & live_prev_q) == '0)) begin
+      if ((flush && (dissent_num_q - head_q) >= live_max_q) ||
+          (dissent_mask_q & live_prev_q) == '0) begin
         dissent_valid_q <= 1'b0;
       end
       for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -437,19 +437,23 @@ module qtm_pio_voter
           done_q[s] <= done_q[s] + op_num_t'(1);
         end
 
-        if (!live[s] || ((decision_a.execute || decision_a.discard) &&
-                         distance[s] == op_num_t'(1))) begin
+        // A new record wins over a clear, because it needs the flag free
+        if (!live[s]) begin
           bad_q[s] <= 1'b0;
         end else if (join_dissent[s] || other[s] || allocate[s]) begin
           bad_q[s] <= 1'b1;
+        end else if ((decision_a.execute || decision_a.discard) && distance[s] == op_num_t'(1)) begin
+          bad_q[s] <= 1'b0;
         end
 
-        if (!live[s] || ((decision_a.execute || decision_a.discard) && rdv_num_q[s] == head_q) ||
-            (flush && (rdv_num_q[s] - head_q) >= live_max_q)) begin
+        if (!live[s]) begin
           rdv_valid_q[s] <= 1'b0;
         end else if (record[s] && rendezvous[s]) begin
           rdv_valid_q[s] <= 1'b1;
           rdv_num_q[s]   <= done_q[s];
+        end else if (((decision_a.execute || decision_a.discard) && rdv_num_q[s] == head_q) ||
+                     (flush && (rdv_num_q[s] - head_q) >= live_max_q)) begin
+          rdv_valid_q[s] <= 1'b0;
         end
       end
     end

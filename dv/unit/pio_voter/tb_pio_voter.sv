@@ -942,6 +942,96 @@ module tb_pio_voter;
     end
     expect_voteouts('0, VO_MISCOMPARE);
 
+    // Random programs with one faulty slice
+    for (int iteration = 0; iteration < 48; iteration++) begin
+      pio_op_t plan[$];
+      logic [NumSlices-1:0] live;
+      int faulty;
+      int fault_at;
+      bit absent;
+      int count;
+      longint when[NumSlices];
+      count = 20 + $urandom_range(0, 20);
+      faulty = $urandom_range(0, 2);
+      fault_at = $urandom_range(0, count - 1);
+      absent = $urandom_range(0, 1);
+      live = 3'b111;
+      if (iteration % 2 == 1) begin
+        live = 3'b111 & ~(3'b001 << ((faulty + 1 + $urandom_range(0, 1)) % 3));
+      end
+      start_case($sformatf(
+                 "random_fault_%0d live %b slice %0d op %0d %s",
+                 iteration,
+                 live,
+                 faulty,
+                 fault_at,
+                 absent ? "absent" : "differs"
+                 ), live, 3'b001 << faulty, 1'b1, 300);
+      tx_ready_random = iteration % 4 >= 2;
+      plan.delete();
+      for (int i = 0; i < count; i++) begin
+        int size;
+        int lane;
+        size = 1 << $urandom_range(0, 3);
+        lane = size * $urandom_range(0, 8 / size - 1);
+        plan.push_back(remote_write(
+                       8'($urandom_range(
+                           1, 20
+                       )),
+                       32'($urandom()) & ~32'h7,
+                       {
+                         $urandom(), $urandom()
+                       },
+                       8'(((1 << size) - 1) << lane)
+                       ));
+      end
+      for (int s = 0; s < NumSlices; s++) begin
+        when[s] = 1 + $urandom_range(0, 30);
+      end
+      for (int i = 0; i < count; i++) begin
+        for (int s = 0; s < NumSlices; s++) begin
+          pio_op_t op;
+          when[s] += $urandom_range(0, 4);
+          op = plan[i];
+          if (s == faulty && i >= fault_at && absent) begin
+            continue;
+          end
+          if (s == faulty && i == fault_at) begin
+            op.data = op.data ^ (64'hFF << (8 * $clog2(op.strb & -op.strb)));
+          end
+          present(s, op, when[s]);
+        end
+      end
+      for (int i = 0; i < 4000 && tx_log.size() < count; i++) begin
+        @(posedge clk);
+      end
+      wait_cycles(10);
+      expect_tx_count(count);
+      for (int i = 0; i < count && i < tx_log.size(); i++) begin
+        tx_req_t want;
+        int lane;
+        lane = $clog2(plan[i].strb & -plan[i].strb);
+        want = tx_log[i].req;
+        if (want.dst != plan[i].addr[39:32] ||
+            want.addr != {plan[i].addr[31:3], 3'(lane)} ||
+            want.len != LenWidth'($countones(
+                plan[i].strb
+            )) || (want.data & ((64'd1 << (8 * $countones(
+                plan[i].strb
+            ))) - 1)) != ((plan[i].data >> (8 * lane)) & ((64'd1 << (8 * $countones(
+                plan[i].strb
+            ))) - 1))) begin
+          fail($sformatf("packet %0d differs from the program", i));
+        end
+      end
+      if (live[faulty]) begin
+        expect_voteouts(3'b001 << faulty, absent ? VO_SKEW : VO_MISCOMPARE);
+      end else begin
+        expect_voteouts('0, VO_MISCOMPARE);
+      end
+      expect_halt(1'b0);
+    end
+
     // A slice voted out by another unit while an op waits for it
     start_case("voted_out_mid_op", 3'b111, 3'b000, 1'b1, 1000);
     present(0, op_a, 1);
