@@ -1,0 +1,2 @@
+rtl/access_table/qtm_access_table_checker.sv
+rtl/access_table/qtm_access_table_bind.sv

@@ -1,0 +1,31 @@
+// Access table assertions
+
+module qtm_access_table_checker (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic commit,
+    input logic busy,
+    input logic rd_req,
+    input logic read_pending,
+    input logic lookup_req,
+    input logic lookup_ready,
+    input logic lookup_fire,
+    input logic commit_fire,
+    input logic rsp_valid,
+    input logic sweep_done
+);
+
+  // The register block waits for busy before the next commit or read-back
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req |-> !read_pending);
+
+  // A lookup never shares the port with a write
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_req |-> lookup_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(lookup_fire && commit_fire));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sweep_done |-> !lookup_ready);
+
+  // Results follow their lookups by three cycles
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_fire |-> ##3 rsp_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid |-> $past(lookup_fire, 3));
+
+endmodule

@@ -1,0 +1,46 @@
+// Acceptance assertions
+
+module qtm_rx_accept_checker (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic hdr0_valid,
+    input logic hdr0_ready,
+    input logic hdr1_valid,
+    input logic hdr1_ready,
+    input logic sweep_done,
+    input logic lookup_req,
+    input logic lookup_ready,
+    input logic lookup_rsp_valid,
+    input logic judge_valid,
+    input logic ack0_valid,
+    input logic ack0_ready,
+    input logic ack1_valid,
+    input logic ack1_ready,
+    input logic op_valid,
+    input logic op_ready,
+    input logic [9:0] op_len,
+    input logic table_we,
+    input logic w_valid
+);
+
+  // One header a cycle, none during the sweep
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(hdr0_valid && hdr0_ready && hdr1_valid && hdr1_ready));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !sweep_done |-> !hdr0_ready && !hdr1_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_req |-> lookup_ready);
+
+  // The lookup result meets its packet at the verdict stage
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_rsp_valid == judge_valid);
+
+  // Requests are raised only with their resources ready
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack0_valid |-> ack0_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack1_valid |-> ack1_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ack0_valid && ack1_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_valid |-> op_ready && (ack0_valid || ack1_valid) && (op_len != '0));
+
+  // State writes wait for the sweep
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid |-> sweep_done && table_we);
+
+endmodule

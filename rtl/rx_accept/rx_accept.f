@@ -1,0 +1,1 @@
+rtl/rx_accept/qtm_rx_accept.sv

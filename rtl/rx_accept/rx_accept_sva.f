@@ -1,0 +1,2 @@
+rtl/rx_accept/qtm_rx_accept_checker.sv
+rtl/rx_accept/qtm_rx_accept_bind.sv
