@@ -80,8 +80,8 @@ module qtm_fifo #(
     end
   end
 
-  // Accept nothing while in reset
-  assign in_ready_o = ready_q && rst_ni;
+  // Accept nothing while in reset or clearing
+  assign in_ready_o = ready_q && rst_ni && !clear_i;
 
   // Present the head and check its parity
   assign head = mem[read_ptr_q];

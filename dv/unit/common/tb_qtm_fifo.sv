@@ -68,6 +68,10 @@ module tb_qtm_fifo;
       end
       model.delete();
     end else if (clear) begin
+      if (in_ready !== 1'b0) begin
+        $error("in_ready high during clear");
+        errors++;
+      end
       model.delete();
     end else begin
       if (count !== CountWidth'(model.size()) || out_valid !== (model.size() != 0) ||
