@@ -170,6 +170,16 @@ class qtm_scoreboard;
         if (!item.optional || offset[peer] != 0) break;
         packet[peer]++;
       end
+      // A packet lost to a reset may be delivered again in the next incarnation
+      if (!matched) begin
+        for (int i = packet[peer] - 1; i >= 0; i--) begin
+          if (inbound[peer][i].optional && offset[peer] == 0 && write.addr[0] == inbound[peer][i].slice_addr) begin
+            packet[peer] = i;
+            matched = 1;
+            break;
+          end
+        end
+      end
       if (!matched) begin
         report($sformatf("slice %0d write %0d at %010h (%0d bytes) is not the next write of peer %0d", slice,
                          write.order, write.addr[0], write.addr.size(), peer));

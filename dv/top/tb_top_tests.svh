@@ -145,10 +145,10 @@ task automatic test_ack_faults();
   fork
     env.run_slices();
     begin
-      repeat (3000) @(posedge clk_i);
+      repeat (9000) @(posedge clk_i);
       env.fabric.peers[0].send_probe(0);
       env.fabric.peers[1].send_probe(1);
-      repeat (3000) @(posedge clk_i);
+      repeat (6000) @(posedge clk_i);
       env.fabric.peers[1].send_probe(0);
       env.fabric.peers[0].send_probe(1);
     end
@@ -365,7 +365,7 @@ task automatic test_dmr_miscompare(bit probation);
   bring_up();
   env.run_slices();
   env.wait_quiet();
-  finish_test(!probation);
+  finish_test();
 endtask
 
 // A faulty slice issues an extra write while the others are silent past the skew limit

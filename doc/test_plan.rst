@@ -1,0 +1,262 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``qtm_top`` through every one of its ports. It
+is written from the interface specification and the register guide, and it
+does not look inside the design. Three slice models replay one program of PIO
+operations, three memory models stand behind the slice memory ports, two
+fabric peers act as remote nodes on the two fabric ports, and a service
+processor model programs the hub over APB. A transaction-level reference
+model predicts what the logical processor must do, and a scoreboard compares
+the ports against it in every test.
+
+Running the tests
+-----------------
+
+Every test is one line in ``dv/tests.list`` and uses the one testbench top,
+``tb_top``, with its file list ``dv/top/tb_top.f``. The test is chosen with
+``+test=NAME``. Run one or more tests from the repository root:
+
+.. code-block:: text
+
+   python3 dv/run_tests.py top_pio_out top_inbound_writes
+
+Each test prints a progress line every 20,000 cycles, a summary of the
+outbound and inbound traffic, and ends with ``TEST PASSED tb_top`` or
+``TEST FAILED tb_top``. The hub starts from a random state (the DUT column of
+the test list is ``qtm_top``), and the seed in the list fixes every random
+choice of the testbench. A cycle watchdog fails a test that runs past its
+limit (400,000 cycles unless ``+watchdog=N`` is given).
+
+The testbench also builds in Verilator 5 for coverage runs. Pass the DPI
+library that the test runner builds on the link line, because Verilator
+compiles ``.c`` sources as C++:
+
+.. code-block:: text
+
+   verilator --binary --timing --assert -Wno-WIDTH -Wno-TIMESCALEMOD \
+     -f dv/top/tb_top.f --top-module tb_top \
+     -LDFLAGS "$PWD/build/test/libqtm_dpi.so -lz"
+
+Environment
+-----------
+
+The environment is the package ``qtm_env_pkg`` in ``dv/env``. It contains
+plain classes that talk through queues, and one ``randomize()`` call is made
+per PIO op. Payloads are drawn with ``$urandom``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Class
+     - Job
+   * - ``qtm_env_cfg``
+     - Node IDs, limits, windows and every knob of the models
+   * - ``qtm_pio_op``
+     - One op of the program: remote write, interrupt or read, hub register
+       access, or one of the invalid forms of the specification
+   * - ``qtm_slice_agent``
+     - Replays the program on one PIO port with its own skew and stalls.
+       It never presents a read while a write has no B, nor a write while a
+       read has no R, and it records every response and handshake cycle
+   * - ``qtm_mem_agent``
+     - 256-bit AXI4 subordinate with a configurable latency and random
+       backpressure on every channel. It records every write burst in order
+       and checks the burst rules of the specification (``INCR``, size 5,
+       32-byte aligned, no 4 KB crossing, ``awid`` 0, ``arid`` 1)
+   * - ``qtm_stream_sink``, ``qtm_stream_source``
+     - The fabric streams. The sink applies random ``tready`` and checks the
+       stream rules, ``tkeep`` and that no idle beat falls inside a packet.
+       The source sends packets back to back or with gaps between them
+   * - ``qtm_peer``
+     - A remote node with its own sequence and incarnation state in both
+       directions. It sends ``WRITE`` packets, answers ``READ_REQ`` with
+       ``READ_RSP``, acknowledges the hub's packets and checks everything it
+       receives (CRC through zlib, header fields, sequence order per pair,
+       sync rules, ACK echo fields and port)
+   * - ``qtm_apb_agent``, ``qtm_configurator``
+     - APB4 transfers and the register set-up with the names of
+       ``qtm_reg_pkg``
+   * - ``qtm_ref_model``
+     - The logical processor's view: the outcome of every op under the
+       voting rules, the packets that must leave, the read values and the
+       response each slice must get
+   * - ``qtm_scoreboard``
+     - The three invariants, described below
+   * - ``qtm_coverage``
+     - The cover points listed at the end of this document
+
+Faults are injected by knobs. A slice can present different data for one op
+or an extra op of its own, or stall past the skew limit. A peer can drop,
+corrupt (one bit flipped anywhere in the packet), duplicate or delay its own
+packets on either port, drop packets and ACKs that the hub sends, send
+packets with out-of-window sequence numbers, drop a sync packet or an ACK of
+the hub's, and restart its stream. A memory model can hold its B responses.
+
+Checks
+------
+
+Three invariants are checked in every test.
+
+No byte leaves without a majority. Every packet that appears on a transmit
+channel for the first time must be the next packet that the reference model
+expects to that destination, with the same type, address, length and
+payload. A resent packet must be identical to its first copy. At the end
+every expected packet must have been delivered to its peer exactly once,
+unless the hub halted.
+
+Every live slice sees one inbound order. Each slice's write log is matched
+byte by byte against the packets that the peers sent, in sequence order per
+source. The order in which packets complete must be the same on every
+slice, a slice that was voted out holds a prefix of it, and every packet
+that the hub acknowledged must reach every slice that is live at the end.
+
+Every packet is delivered exactly once. A packet that the hub acknowledged
+must appear in slice memory once. A packet that must not be accepted (a
+corrupted copy, an out-of-window probe, a denied write) must never appear.
+Only across a global reset may an acknowledged packet be lost or written
+again, because the hub holds no state across it.
+
+The responses of every slice are checked as well: ``OKAY`` or ``SLVERR`` as
+the specification gives it, the echoed ID, B and R in issue order, one R
+beat per ``arlen`` + 1, zero data with ``SLVERR``, and the read value with
+zero on the lanes not read. A slice that is voted out may see ``OKAY`` for
+ops already queued, and ``SLVERR`` from its first refused op on.
+
+Assertions in ``tb_top`` check that no port accepts or presents a transfer
+while ``rst_ni`` is low, and that both transmit channels are idle two cycles
+after ``halt_o`` rises. At the end of each test ``STATUS`` and ``halt_o``
+must match the live mask and halt state that the reference model predicts.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it does
+   * - ``top_pio_out``
+     - 120 random ops from three skewed slices with random stalls, to both
+       bound ports, with 20% backpressure on the transmit channels
+   * - ``top_pio_latency``
+     - 40 remote writes and interrupts on idle ports with ``tready`` high.
+       It prints the cycles from the last live slice's W handshake (or AW,
+       if later) to the first beat, and fails above 12 cycles
+   * - ``top_inbound_writes``
+     - Remote writes of 1 to 512 bytes at every alignment from both peers,
+       half of them across a 4 KB boundary, plus short (at most 16 bytes)
+       and staged payloads at all 32 word alignments
+   * - ``top_ack_faults``
+     - Drops, corruption, duplicates and delays in both directions, lost
+       ACKs, out-of-window probes, back-to-back packets from one source on
+       both ports. Checks that ``EVT_CRC`` counts corrupted packets
+   * - ``top_backpressure``
+     - Random backpressure on every AXI channel and both stream directions,
+       with a memory latency of 60 to 100 cycles
+   * - ``top_reset_global``
+     - Global reset in mid-traffic. In the first cycle after it an APB read
+       of ``ID`` and a PIO write (answered ``SLVERR`` by the disabled hub).
+       The disabled hub must not acknowledge packets. The peers keep
+       sending across the reset, are answered ``RESYNC`` and restart with a
+       sync packet, and the hub starts a new incarnation
+   * - ``top_soft_reset``
+     - Slice 2 holds its B responses, is voted out by its memory write
+       timeout, and is soft reset. ``SOFT_RESET`` and ``BUSY`` must stay set
+       until the responses return. An access follows as soon as the
+       completion is read and is answered ``SLVERR``
+   * - ``top_force_clear``
+     - As above, but the responses never return and ``FORCE_CLEAR``
+       completes the soft reset
+   * - ``top_lag_timeout``
+     - Slice 2 stalls past the skew limit while slices 0 and 1 agree. It is
+       voted out and the op executes
+   * - ``top_tmr_diverge``
+     - One random slice presents different data for one write. The majority
+       copy leaves and the dissenter is voted out
+   * - ``top_dmr_probation``
+     - Two live slices miscompare and the dissenter has the probation bit.
+       It is voted out and the hub runs on in simplex
+   * - ``top_dmr_halt``
+     - Two live slices miscompare with no probation bit. The hub halts and
+       the op never leaves
+   * - ``top_lone_write``
+     - In TMR one slice issues an extra write while the other two are silent
+       past the skew limit. The presenter is voted out and nothing is sent
+   * - ``top_dmr_lone_presenter``, ``top_dmr_lone_absent``,
+       ``top_dmr_lone_none``
+     - A lone presenter in DMR with the probation bit on the presenter, on
+       the absent slice, or on neither
+   * - ``top_sync_loss``
+     - The peers drop the first sync packet after enable and again after a
+       destination reset over ``DEST_CMD``. The hub must recover by retry,
+       send nothing else to that destination until the sync packet is
+       acknowledged, and never be answered ``RESYNC``
+   * - ``top_denied_ack_lost``
+     - A peer writes a window that refuses it and drops the ``DENIED`` ACK.
+       The retry must be denied again, and the peer's next incarnation must
+       be accepted
+   * - ``top_read_after_write``
+     - An inbound write is followed by the value of a PIO remote read from
+       the same peer, with slice 1's memory 400 cycles slow. Each slice must
+       get its R only after its own B of that write
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Group
+     - Bins
+   * - ``cg_op``
+     - op kind, size (1, 2, 4, 8 bytes), byte lane, size-aligned or
+       bus-aligned form, and kind crossed with size
+   * - ``cg_hub_pkt``
+     - packet type from the hub (``WRITE``, ``READ_REQ``, ``INTERRUPT``,
+       ``ACK``) crossed with port, length, sync flag
+   * - ``cg_in_pkt``
+     - peer ``WRITE`` length (1, 2 to 15, 16, 17 to 31, 32, 33 to 255, 256 to
+       511, 512) crossed with port, start offset within a 32-byte word (all
+       32), 4 KB crossing
+   * - ``cg_fault``
+     - injected fault (none, drop, corrupt, duplicate, delay, lost on the
+       way to the peer) crossed with port
+   * - ``cg_ack``
+     - ACK direction crossed with status (OK, DENIED, RESYNC) and with port
+   * - ``cg_stall``
+     - channel (PIO B, memory AW, W, AR, fabric transmit and receive)
+       crossed with stalled or not
+   * - ``cg_vote``
+     - vote outcome (agree, majority, skew vote-out, lone presenter,
+       probation, halt, simplex, invalid op) and the number of live slices
+   * - ``cg_reset``
+     - global reset, soft reset, force-clear
+   * - ``cg_retry``
+     - peer retry on the same or the other port
+   * - ``cg_latency``
+     - measured latency within 8 cycles, within 12, above 12
+
+What is not tested
+------------------
+
+The following are not covered by these tests:
+
+* inbound ``READ_REQ`` and ``INTERRUPT`` packets, the read comparator,
+  replayed read responses, the read throughput target, the interrupt ring,
+  rendezvous and joins, because this release of the hub does not build them;
+* memory error responses and data divergence in slice memory (the memory
+  models can return different read data, but nothing in this release reads
+  slice memory for the fabric);
+* retry exhaustion, failover by retry limit and by link stall, destination
+  down and its effect on a pending PIO read, and the PIO read timeout;
+* access-table parity errors, configuration parity and the self-check halt
+  causes;
+* a global reset in the middle of a PIO read, because the slice models
+  cannot abandon a read that the reset never answers.
+
+A soft reset is checked as soon as software sees it complete, which is a few
+cycles after the port completes it, not in the exact first cycle.
