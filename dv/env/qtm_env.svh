@@ -93,6 +93,7 @@ class qtm_env;
   // Give each slice its copy, with the divergence knobs applied
   function void deal(int unsigned skews[NumSlices]);
     ref_model.plan = plan;
+    foreach (mems[s]) mems[s].corrupt_reads = cfg.diverge_mem && s == cfg.diverge_slice;
     for (int s = 0; s < NumSlices; s++) begin
       qtm_pio_op mine[$];
       foreach (plan[i]) begin

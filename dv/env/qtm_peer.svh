@@ -312,8 +312,10 @@ class qtm_peer;
                                       pkt.describe()));
       if (pkt.seq != 0) report($sformatf("incarnation %0d starts at sequence %0d: %s", pkt.inc, pkt.seq,
                                          pkt.describe()));
-      if (wire_seen && !newer(pkt.inc, wire_inc))
-        report($sformatf("incarnation %0d is not newer than %0d", pkt.inc, wire_inc));
+      if (wire_seen && pkt.inc != wire_inc + 8'd1)
+        report($sformatf("incarnation %0d after %0d, expected one more", pkt.inc, wire_inc));
+      if (!wire_seen && pkt.inc != cfg.inc_base)
+        report($sformatf("first incarnation %0d, expected the base %0d", pkt.inc, cfg.inc_base));
       wire_seen = 1;
       wire_inc = pkt.inc;
       wire_max = pkt.seq;
