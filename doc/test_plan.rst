@@ -102,7 +102,9 @@ Three invariants are checked in every test.
 No byte leaves without a majority. Every packet that appears on a transmit
 channel for the first time must be the next packet that the reference model
 expects to that destination, with the same type, address, length and
-payload. A resent packet must be identical to its first copy. At the end
+payload, and its first beat must come after every live slice that was not
+voted out has presented the op. A resent packet must be identical to its
+first copy. At the end
 every expected packet must have been delivered to its peer exactly once,
 unless the hub halted.
 
@@ -173,6 +175,18 @@ Tests
    * - ``top_lag_timeout``
      - Slice 2 stalls past the skew limit while slices 0 and 1 agree. It is
        voted out and the op executes
+   * - ``top_lag_within``
+     - Slices 1 and 2 each lag by 80% of the skew limit once. No packet may
+       leave before the last live slice has presented its op, and nobody is
+       voted out
+   * - ``top_back_to_back``
+     - 240 short packets (1 to 16 bytes) from both peers, back to back with
+       no idle cycle, each source alternating at random between the ports
+   * - ``top_peer_reset``
+     - Peer 0 loses its state in mid-traffic and restarts its own stream
+       with a newer incarnation. Software resets the destination before the
+       hub sends to it again, so the hub's next packet is a sync packet of
+       the next incarnation
    * - ``top_tmr_diverge``
      - One random slice presents different data for one write. The majority
        copy leaves and the dissenter is voted out

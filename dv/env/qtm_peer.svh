@@ -232,6 +232,8 @@ class qtm_peer;
     end
     if (found < 0) begin
       if (retired.exists({ack.inc, ack.seq})) return;
+      // ACKs of an incarnation this node has left behind are stale
+      if (ack.inc != tx_inc) return;
       if (sb != null && sb.is_probe(index, ack.seq)) report($sformatf("ACK for a packet the hub must drop: %s",
                                                                        ack.describe()));
       else report($sformatf("ACK for no packet of ours: %s", ack.describe()));

@@ -78,7 +78,26 @@ class qtm_scoreboard;
                        ref_model.packets[peer][n].describe(), ref_model.packets[peer][n].payload));
       return;
     end
+    check_presented(ref_model.packet_op[peer][n], pkt);
     if (latency_from >= 0 && ref_model.packet_op[peer][n] >= latency_from) note_latency(ref_model.packet_op[peer][n], pkt);
+  endfunction
+
+  // An op takes effect only once every live slice that is not voted out has presented it
+  function void check_presented(int index, qtm_packet pkt);
+    qtm_expect_op outcome = ref_model.outcome_of(index);
+    if (outcome == null) return;
+    for (int s = 0; s < NumSlices; s++) begin
+      longint last = -1;
+      if (!outcome.live[s] || outcome.voted_out[s]) continue;
+      foreach (slices[s].results[i]) begin
+        qtm_slice_result result = slices[s].results[i];
+        if (result.op.index == index && !result.op.extra) last = result.w_cycle > result.aw_cycle ? result.w_cycle :
+            result.aw_cycle;
+      end
+      if (last < 0 || last >= pkt.first_cycle)
+        report($sformatf("op %0d left at cycle %0d before slice %0d presented it (%0d)", index, pkt.first_cycle, s,
+                         last));
+    end
   endfunction
 
   // Cycles from the last live slice's W handshake to the first flit

@@ -334,6 +334,67 @@ task automatic test_lag_timeout();
   finish_test();
 endtask
 
+// A slice lags within the skew limit: nothing leaves before it presents
+task automatic test_lag_within();
+  cfg.skew_limit = 3000;
+  cfg.weight_read = 5;
+  env.build_program(40);
+  env.deal('{0, 10, 20});
+  env.slices[2].pause[10] = 2400;
+  env.slices[1].pause[22] = 2400;
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// Short packets back to back from one source, alternating ports
+task automatic test_back_to_back();
+  cfg.rx_gap_percent = 0;
+  cfg.other_port_percent = 50;
+  cfg.peer_window = 16;
+  cfg.peer_len_min = 1;
+  cfg.peer_len_max = 16;
+  foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = 0;
+  start_program(20);
+  env.queue_peer_writes(0, 120, 0);
+  env.queue_peer_writes(1, 120, 0);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// A peer loses its state; software resets the destination before sending to it again
+task automatic test_peer_reset();
+  bit [ApbDataWidth-1:0] value;
+  cfg.weight_read = 5;
+  cfg.weight_bad = 0;
+  start_program(40);
+  foreach (env.slices[s]) env.slices[s].pause[20] = 4000;
+  env.queue_peer_writes(0, 30, 0);
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      while (env.slices[0].results.size() < 21) @(posedge clk_i);
+      repeat (500) @(posedge clk_i);
+      $display("[%0d] %s: peer 0 loses its state", cycle, test_name);
+      env.cov.sample_reset(RESET_PEER);
+      foreach (env.sb.inbound[0][i]) env.sb.inbound[0][i].optional = 1;
+      env.fabric.peers[0].reset_state();
+      env.queue_peer_writes(0, 30, 0);
+      value = 0;
+      value[qtm_reg_pkg::DestCmdNodeLsb+:8] = cfg.peer_node[0];
+      value[qtm_reg_pkg::DestCmdResetLsb] = 1;
+      env.apb.write(qtm_reg_pkg::RegDestCmd, value);
+      do env.apb.read(qtm_reg_pkg::RegDestCmd, value); while (value[qtm_reg_pkg::DestCmdBusyLsb]);
+    end
+  join
+  env.wait_quiet();
+  finish_test();
+endtask
+
 // One slice's PIO data diverges in TMR
 task automatic test_tmr_diverge();
   cfg.diverge_slice = $urandom_range(2);
@@ -548,6 +609,9 @@ initial begin : main
     "top_force_clear": test_soft_reset(1);
     "top_lag_timeout": test_lag_timeout();
     "top_tmr_diverge": test_tmr_diverge();
+    "top_lag_within": test_lag_within();
+    "top_back_to_back": test_back_to_back();
+    "top_peer_reset": test_peer_reset();
     "top_dmr_probation": test_dmr_miscompare(1);
     "top_dmr_halt": test_dmr_miscompare(0);
     "top_lone_write": test_lone_write();
