@@ -13,6 +13,7 @@ package qtm_env_pkg;
   longint reset_release;
   bit rst_n;
   bit halt;
+  longint halt_cycle = -1;
 
   `include "qtm_cfg.svh"
   `include "qtm_packet.svh"

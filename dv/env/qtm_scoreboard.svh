@@ -305,6 +305,9 @@ class qtm_scoreboard;
             else if (saw_error) report($sformatf("%s: OKAY after an earlier SLVERR of a voted-out slice", where));
           end
         endcase
+        if (halt_cycle >= 0 && result.aw_cycle > halt_cycle + 2 && result.w_cycle > halt_cycle + 2 &&
+            resp != RSP_SLVERR)
+          report($sformatf("%s: presented after the halt and answered %0d", where, resp));
         if (!op.is_write() && resp == RSP_OKAY) begin
           bit [PioDataWidth-1:0] mask = '1;
           if (outcome == null || !outcome.exec)

@@ -22,6 +22,8 @@ class qtm_stream_sink;
   int beats;
   int errors;
   bit truncated;
+  string pending_text;
+  longint pending_cycle;
 
   function new(int port, virtual qtm_tb_stream_if vif, qtm_env_cfg cfg, qtm_fabric fabric, qtm_coverage cov);
     this.port = port;
@@ -68,16 +70,30 @@ class qtm_stream_sink;
     end
   endtask
 
+  // A halt may drop tvalid up to two cycles before halt_o rises, so hold the verdict
+  function void note(string text);
+    if (pending_text == "") begin
+      pending_text = text;
+      pending_cycle = cycle;
+    end
+  endfunction
+
   function void check_and_take();
     bit frozen = halt;
 
+    if (frozen) pending_text = "";
+    else if (pending_text != "" && cycle - pending_cycle > 3) begin
+      report(pending_text);
+      pending_text = "";
+    end
+
     // Stream rules: valid held and data stable until taken
     if (was_waiting && !frozen) begin
-      if (!vif.tvalid) report("tvalid dropped before tready");
+      if (!vif.tvalid) note("tvalid dropped before tready");
       else if (vif.tdata != held_data || vif.tkeep != held_keep || vif.tlast != held_last)
         report("data changed while waiting for tready");
     end
-    if (in_packet && !vif.tvalid && !frozen) report("idle beat inside a packet");
+    if (in_packet && !vif.tvalid && !frozen) note("idle beat inside a packet");
     if (frozen && in_packet && !vif.tvalid) drop_partial("halt");
     if (vif.tvalid && first_cycle < 0) first_cycle = cycle;
     was_waiting = vif.tvalid && !vif.tready;

@@ -235,6 +235,7 @@ module tb_top;
   always @(posedge clk_i) cycle <= cycle + 1;
   always_comb rst_n = rst_ni;
   always_comb halt = halt_o;
+  always @(posedge clk_i) if (halt_o && halt_cycle < 0) halt_cycle <= cycle;
 
   // No port accepts a transfer while the hub is in reset
   logic rst_held;

@@ -37,7 +37,8 @@ endtask
 task automatic expect_membership(string when);
   bit [ApbDataWidth-1:0] status;
   env.regs.read_status(status);
-  if (status[qtm_reg_pkg::StatusLiveLsb+:NumSlices] != env.ref_model.final_live)
+  // The live mask after a halt is informative only
+  if (!env.ref_model.halt && status[qtm_reg_pkg::StatusLiveLsb+:NumSlices] != env.ref_model.final_live)
     fail($sformatf("%s: live mask %03b, expected %03b", when, status[qtm_reg_pkg::StatusLiveLsb+:NumSlices],
                    env.ref_model.final_live));
   if (status[qtm_reg_pkg::StatusHaltLsb] != env.ref_model.halt)
