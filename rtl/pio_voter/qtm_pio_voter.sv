@@ -517,8 +517,8 @@ module qtm_pio_voter
     for (int unsigned s = 0; s < NumSlices; s++) begin
       exec_in.slice_data[s] = head_op.data;
       if (is_rendezvous_write(head_op)) begin
-        exec_in.slice_data[s] = (live[s] && rdv_valid_q[s] && rdv_num_q[s] == head_q) ?
-            rdv_data_q[s] : '0;
+        exec_in.slice_data[s] = (live[s] && !decision_a.voteout[s] && rdv_valid_q[s] &&
+                                 rdv_num_q[s] == head_q) ? rdv_data_q[s] : '0;
       end
     end
   end

@@ -145,6 +145,13 @@ module tb_pio_voter;
   pkt_type_e done_type[$];
   logic [SeqWidth-1:0] next_seq;
   logic tx_ready_random;
+  logic [NodeWidth-1:0] done_dst[$];
+  logic [FabAddrWidth-1:0] done_addr[$];
+  logic auto_respond;
+  longint auto_due[$];
+  logic [NodeWidth-1:0] auto_node[$];
+  logic [SeqWidth-1:0] auto_seq[$];
+  logic [FabAddrWidth-1:0] auto_addr[$];
   logic [SeqWidth-1:0] read_seq;
   logic [TagWidth-1:0] read_tag;
   logic read_allocated;
@@ -162,6 +169,12 @@ module tb_pio_voter;
       tx.done_valid <= 1'b0;
       done_due.delete();
       done_type.delete();
+      done_dst.delete();
+      done_addr.delete();
+      auto_due.delete();
+      auto_node.delete();
+      auto_seq.delete();
+      auto_addr.delete();
       next_seq       <= 16'h1230;
       read_allocated <= 1'b0;
     end else begin
@@ -170,6 +183,8 @@ module tb_pio_voter;
         tx_log.push_back('{req: tx.req, at: cycle});
         done_due.push_back(cycle + DoneDelay);
         done_type.push_back(tx.req.ptype);
+        done_dst.push_back(tx.req.dst);
+        done_addr.push_back(tx.req.addr);
       end
       if (done_due.size() > 0 && done_due[0] <= cycle + 1) begin
         void'(done_due.pop_front());
@@ -181,7 +196,35 @@ module tb_pio_voter;
           read_seq       <= next_seq;
           read_tag       <= TagWidth'(next_seq[4:0]);
           read_allocated <= 1'b1;
+          if (auto_respond) begin
+            auto_due.push_back(cycle + $urandom_range(4, 30));
+            auto_node.push_back(done_dst[0]);
+            auto_seq.push_back(next_seq);
+            auto_addr.push_back(done_addr[0]);
+          end
         end
+        void'(done_dst.pop_front());
+        void'(done_addr.pop_front());
+      end
+    end
+  end
+
+  // Answer reads by themselves in the random programs
+  always @(posedge clk) begin
+    if (auto_respond) begin
+      fabric_rsp.valid <= 1'b0;
+      if (auto_due.size() > 0 && auto_due[0] <= cycle + 1) begin
+        logic [FabAddrWidth-1:0] address;
+        logic [SeqWidth-1:0] sequence_number;
+        void'(auto_due.pop_front());
+        address = auto_addr.pop_front();
+        sequence_number = auto_seq.pop_front();
+        fabric_rsp.valid <= 1'b1;
+        fabric_rsp.node  <= auto_node.pop_front();
+        fabric_rsp.seq   <= sequence_number;
+        fabric_rsp.tag   <= TagWidth'(sequence_number[4:0]);
+        fabric_rsp.data  <= {address, ~address};
+        fabric_rsp.err   <= 1'b0;
       end
     end
   end
@@ -222,6 +265,7 @@ module tb_pio_voter;
   local_rec_t local_log[$];
   longint local_due[$];
   logic local_err_due[$];
+  logic [PioLocalWidth-1:0] local_addr_due[$];
 
   assign local_if.req_ready = rst_n;
 
@@ -230,6 +274,7 @@ module tb_pio_voter;
       local_if.rsp_valid <= 1'b0;
       local_due.delete();
       local_err_due.delete();
+      local_addr_due.delete();
     end else begin
       local_if.rsp_valid <= 1'b0;
       if (local_if.req_valid && local_if.req_ready) begin
@@ -239,13 +284,14 @@ module tb_pio_voter;
         if (!local_if.req_write) begin
           local_due.push_back(cycle + LocalDelay);
           local_err_due.push_back(local_if.req_addr == 12'h800);
+          local_addr_due.push_back(local_if.req_addr);
         end
       end
       if (local_due.size() > 0 && local_due[0] <= cycle + 1) begin
         void'(local_due.pop_front());
         local_if.rsp_valid <= 1'b1;
         local_if.rsp_err   <= local_err_due.pop_front();
-        local_if.rsp_rdata <= 64'h5A5A_0000_0000_0000 | 64'(cycle);
+        local_if.rsp_rdata <= 64'h5A5A_0000_0000_0000 | 64'(local_addr_due.pop_front());
       end
     end
   end
@@ -503,6 +549,7 @@ module tb_pio_voter;
     fail1.err = 1'b1;
     drive_bad_parity = '0;
     halt_in_force = 1'b0;
+    auto_respond = 1'b0;
     local_if.rsp_err = 1'b0;
     local_if.rsp_rdata = '0;
 
@@ -945,6 +992,9 @@ module tb_pio_voter;
     // Random programs with one faulty slice
     for (int iteration = 0; iteration < 48; iteration++) begin
       pio_op_t plan[$];
+      tx_req_t want_tx[$];
+      local_rec_t want_local[$];
+      inb_op_t want_rdval[$];
       logic [NumSlices-1:0] live;
       int faulty;
       int fault_at;
@@ -968,60 +1018,187 @@ module tb_pio_voter;
                  absent ? "absent" : "differs"
                  ), live, 3'b001 << faulty, 1'b1, 300);
       tx_ready_random = iteration % 4 >= 2;
+      auto_respond = 1'b1;
       plan.delete();
+      want_tx.delete();
+      want_local.delete();
+      want_rdval.delete();
+
+      // Build the program and what it must produce
       for (int i = 0; i < count; i++) begin
         int size;
         int lane;
+        int kind;
+        pio_op_t op;
+        tx_req_t req;
+        local_rec_t access;
+        inb_op_t value;
         size = 1 << $urandom_range(0, 3);
         lane = size * $urandom_range(0, 8 / size - 1);
-        plan.push_back(remote_write(
-                       8'($urandom_range(
-                           1, 20
-                       )),
-                       32'($urandom()) & ~32'h7,
-                       {
-                         $urandom(), $urandom()
-                       },
-                       8'(((1 << size) - 1) << lane)
-                       ));
+        kind = $urandom_range(0, 19);
+        req = '0;
+        value = '0;
+        value.kind = INB_RDVAL;
+        value.len = LenWidth'(size);
+        op = remote_write(
+            8'($urandom_range(
+                1, 20
+            )),
+            32'($urandom()) & ~32'h7,
+            {
+              $urandom(), $urandom()
+            },
+            8'(((1 << size) - 1) << lane)
+        );
+        if (kind < 10 || kind == 10) begin
+          if (kind == 10) begin
+            op.addr[47:46] = 2'b11;
+          end
+          req.ptype = (kind == 10) ? PKT_INTERRUPT : PKT_WRITE;
+          req.dst   = op.addr[39:32];
+          req.addr  = {op.addr[31:3], 3'(lane)};
+          req.len   = LenWidth'(size);
+          req.data  = op.data >> (8 * lane);
+          want_tx.push_back(req);
+        end else if (kind < 14) begin
+          op = remote_read(8'($urandom_range(1, 20)), (32'($urandom()) & ~32'h7) | 32'(lane),
+                           3'($clog2(size)));
+          req.ptype = PKT_READ_REQ;
+          req.dst = op.addr[39:32];
+          req.addr = op.addr[31:0];
+          req.len = LenWidth'(size);
+          want_tx.push_back(req);
+          value.data[63:0] = ({op.addr[31:0], ~op.addr[31:0]} &
+                              ((size == 8) ? '1 : ((64'd1 << (8 * size)) - 1))) << (8 * lane);
+          want_rdval.push_back(value);
+        end else if (kind < 16) begin
+          op = local_access(
+              1'b1,
+              $urandom_range(
+                  0, 1
+              ) ? 12'h008 : 12'h100 + 12'(8 * $urandom_range(
+                  0, 3
+              )),
+              {
+                $urandom(), $urandom()
+              },
+              8'hFF
+          );
+          access = '{
+              write: 1'b1,
+              addr: op.addr[11:0],
+              wdata: op.data,
+              strb: op.strb,
+              slice_wdata: '0
+          };
+          for (int t = 0; t < NumSlices; t++) begin
+            access.slice_wdata[t] = op.data;
+            if (op.addr[11:8] == 4'h1) begin
+              access.slice_wdata[t] = (live[t] && !(t == faulty && i >= fault_at)) ?
+                  op.data ^ (64'h0101_0101_0101_0101 * (t + 1)) : '0;
+            end
+          end
+          want_local.push_back(access);
+        end else if (kind < 18) begin
+          op = local_access(1'b0, 12'h008 + 12'(8 * $urandom_range(0, 3)), '0, '0);
+          access = '{write: 1'b0, addr: op.addr[11:0], wdata: '0, strb: '0, slice_wdata: '0};
+          want_local.push_back(access);
+          value.len = LenWidth'(8);
+          value.data[63:0] = 64'h5A5A_0000_0000_0000 | 64'(op.addr[11:0]);
+          want_rdval.push_back(value);
+        end else begin
+          op.err   = 1'b1;
+          op.write = kind == 18;
+          if (!op.write) begin
+            op.strb   = '0;
+            op.data   = '0;
+            value.err = 1'b1;
+            value.len = LenWidth'(8);
+            want_rdval.push_back(value);
+          end
+        end
+        plan.push_back(op);
       end
-      for (int s = 0; s < NumSlices; s++) begin
-        when[s] = 1 + $urandom_range(0, 30);
+
+      // Present it from each slice with its own timing
+      for (int t = 0; t < NumSlices; t++) begin
+        when[t] = 1 + $urandom_range(0, 30);
       end
       for (int i = 0; i < count; i++) begin
-        for (int s = 0; s < NumSlices; s++) begin
+        for (int t = 0; t < NumSlices; t++) begin
           pio_op_t op;
-          when[s] += $urandom_range(0, 4);
+          when[t] += $urandom_range(0, 4);
           op = plan[i];
-          if (s == faulty && i >= fault_at && absent) begin
+          if (op.write && op.addr[47:46] == 2'b00 && op.addr[11:8] == 4'h1) begin
+            op.data = op.data ^ (64'h0101_0101_0101_0101 * (t + 1));
+          end
+          if (t == faulty && i >= fault_at && absent) begin
             continue;
           end
-          if (s == faulty && i == fault_at) begin
-            op.data = op.data ^ (64'hFF << (8 * $clog2(op.strb & -op.strb)));
+          if (t == faulty && i == fault_at) begin
+            op.addr[3] = !op.addr[3];
           end
-          present(s, op, when[s]);
+          present(t, op, when[t]);
         end
       end
-      for (int i = 0; i < 4000 && tx_log.size() < count; i++) begin
+      for (
+          int i = 0;
+          i < 6000 && (tx_log.size() < want_tx.size() ||
+                                   local_log.size() < want_local.size() ||
+                                   rdval_log.size() < want_rdval.size());
+          i++
+      ) begin
         @(posedge clk);
       end
       wait_cycles(10);
-      expect_tx_count(count);
-      for (int i = 0; i < count && i < tx_log.size(); i++) begin
-        tx_req_t want;
-        int lane;
-        lane = $clog2(plan[i].strb & -plan[i].strb);
-        want = tx_log[i].req;
-        if (want.dst != plan[i].addr[39:32] ||
-            want.addr != {plan[i].addr[31:3], 3'(lane)} ||
-            want.len != LenWidth'($countones(
-                plan[i].strb
-            )) || (want.data & ((64'd1 << (8 * $countones(
-                plan[i].strb
-            ))) - 1)) != ((plan[i].data >> (8 * lane)) & ((64'd1 << (8 * $countones(
-                plan[i].strb
-            ))) - 1))) begin
+
+      // Compare with the program
+      if (tx_log.size() != want_tx.size() || local_log.size() != want_local.size() ||
+          rdval_log.size() != want_rdval.size()) begin
+        fail($sformatf(
+             "saw %0d packets, %0d register accesses, %0d read values; expected %0d, %0d, %0d",
+             tx_log.size(),
+             local_log.size(),
+             rdval_log.size(),
+             want_tx.size(),
+             want_local.size(),
+             want_rdval.size()
+             ));
+      end
+      for (int i = 0; i < want_tx.size() && i < tx_log.size(); i++) begin
+        tx_req_t seen;
+        logic [63:0] mask;
+        seen = tx_log[i].req;
+        mask = (want_tx[i].len == 8) ? '1 : ((64'd1 << (8 * want_tx[i].len)) - 1);
+        if (seen.ptype != want_tx[i].ptype || seen.dst != want_tx[i].dst ||
+            seen.addr != want_tx[i].addr || seen.len != want_tx[i].len ||
+            (seen.ptype != PKT_READ_REQ && (seen.data & mask) != (want_tx[i].data & mask))) begin
           fail($sformatf("packet %0d differs from the program", i));
+        end
+      end
+      for (int i = 0; i < want_local.size() && i < local_log.size(); i++) begin
+        if (local_log[i].write != want_local[i].write || local_log[i].addr != want_local[i].addr ||
+            (want_local[i].write && want_local[i].addr[11:8] != 4'h1 &&
+             local_log[i].wdata != want_local[i].wdata) ||
+            (want_local[i].write && local_log[i].slice_wdata != want_local[i].slice_wdata)) begin
+          fail($sformatf(
+               "register access %0d differs: addr %h slices %h, expected %h %h",
+               i,
+               local_log[i].addr,
+               local_log[i].slice_wdata,
+               want_local[i].addr,
+               want_local[i].slice_wdata
+               ));
+        end
+      end
+      for (int i = 0; i < want_rdval.size() && i < rdval_log.size(); i++) begin
+        if (rdval_log[i].op != want_rdval[i]) begin
+          fail($sformatf(
+               "read value %0d: %h, expected %h",
+               i,
+               rdval_log[i].op.data[63:0],
+               want_rdval[i].data[63:0]
+               ));
         end
       end
       if (live[faulty]) begin
@@ -1030,6 +1207,7 @@ module tb_pio_voter;
         expect_voteouts('0, VO_MISCOMPARE);
       end
       expect_halt(1'b0);
+      auto_respond = 1'b0;
     end
 
     // A slice voted out by another unit while an op waits for it
