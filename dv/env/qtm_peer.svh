@@ -219,8 +219,8 @@ class qtm_peer;
   // ACK from the hub for one of our packets
   function void take_ack(qtm_packet ack, int port);
     int found = -1;
-    if (ack.len != 0 || ack.payload.size() != 0 || ack.sync)
-      report($sformatf("ACK with length %0d, sync %0d", ack.len, ack.sync));
+    if (ack.len != 0 || ack.payload.size() != 0 || ack.sync || ack.addr[31:2] != 0)
+      report($sformatf("ACK with length %0d, sync %0d, address %08h", ack.len, ack.sync, ack.addr));
     if (drop_hub_acks != 0) begin
       drop_hub_acks--;
       if (cov != null) cov.sample_fault(FAULT_RX_DROP, port);

@@ -113,7 +113,11 @@ class qtm_stream_sink;
     end else if (vif.tkeep != '1) begin
       report($sformatf("tkeep %04h on a beat that is not last", vif.tkeep));
     end
-    for (int i = 0; i < FabKeepWidth; i++) if (vif.tkeep[i]) bytes.push_back(vif.tdata[8*i+:8]);
+    for (int i = 0; i < FabKeepWidth; i++) begin
+      if (vif.tkeep[i]) bytes.push_back(vif.tdata[8*i+:8]);
+      else if (vif.tdata[8*i+:8] != 0) report($sformatf("byte %0d outside tkeep is %02h, not zero", i,
+                                                        vif.tdata[8*i+:8]));
+    end
     in_packet = !vif.tlast;
     if (vif.tlast) begin
       packets++;
