@@ -1,0 +1,5 @@
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+-f rtl/slice_port/slice_port.f
+-f rtl/slice_port/slice_port_sva.f
+dv/unit/slice_port/tb_qtm_slice_port.sv
