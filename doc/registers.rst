@@ -1,10 +1,10 @@
 Registers
-=========
+---------
 
 The hub has two register spaces. The service processor reaches the first through the APB4 port. The slices reach the second through programmed I/O in the local region of their address map, where every access is voted like any other PIO operation. The constants for both spaces are defined once in the register package (``qtm_reg_pkg``), and the C header ``include/qtm_regs.h`` is generated from it by ``scripts/gen_regs.py``. Use the header names in software rather than the numbers below.
 
 APB access
-----------
+~~~~~~~~~~
 
 Every APB register is 32 bits wide at a byte offset that is a multiple of four, and ``apb_paddr`` is 16 bits. Each access takes one wait state: ``apb_pready`` is low in the first cycle of the access phase and high in the second. A write takes effect at the end of the cycle in which ``apb_pready`` is high. Byte lanes whose ``apb_pstrb`` bit is low are not written, and a command bit in such a lane has no effect. ``apb_pprot`` is ignored.
 
@@ -13,14 +13,14 @@ An access to an offset that is not listed below, or that is not a multiple of fo
 Bits not listed in a register read as zero, and you should write them as zero.
 
 Setting up the hub
-------------------
+~~~~~~~~~~~~~~~~~~
 
 After reset the hub is disabled and no slice is live. To start it, you write ``NODE_ID``, ``INC_BASE`` and ``LIVE``, adjust the limits if the reset values do not suit the system, program the access table, and then set ``CTRL.ENABLE``. ``NODE_ID``, ``INC_BASE`` and ``LIVE`` can only be written while ``CTRL.ENABLE`` is clear, and a write to them while the hub is enabled is ignored. ``INC_BASE`` must be newer than every incarnation this node has used since the other nodes last reset, because the other nodes compare it modulo 256 over half the space.
 
 The limit registers count clock cycles (2.222 ns at 450 MHz). A write that would leave a limit at zero is ignored, so every limit stays nonzero. The reset values are chosen to be safe rather than fast.
 
 APB register map
-----------------
+~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -164,7 +164,7 @@ APB register map
      - Counter of event code n at 0x100 + 4n
 
 Register fields
----------------
+~~~~~~~~~~~~~~~
 
 In the tables below, W1 marks a command bit that acts when written as one and reads as zero, and W1C a bit that is cleared by writing one.
 
@@ -570,24 +570,24 @@ In the tables below, W1 marks a command bit that acts when written as one and re
      - Counter of code n at 0x100 + 4n. Any write clears it.
 
 Slice port control
-------------------
+~~~~~~~~~~~~~~~~~~
 
 ``SLICE_CTL`` has one byte per slice, slice s in bits [8s+7:8s]. A soft reset request and a force-clear are accepted only while slice s is neither live nor joining, and are ignored otherwise. A soft reset request stays pending, and ``SOFT_RESET`` reads 1, until the slice port reports that the reset took effect, which it does only once its memory manager has no transaction outstanding. If the slice's link controller never returns its responses, you hold that link controller in reset and write ``FORCE_CLEAR``. The slice port then drops its outstanding counts and pending AXI outputs and completes the soft reset at once. ``VOTE_OUT`` passes a software vote-out of slice s to membership, which applies it like any other vote-out.
 
 Destination commands
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 A write to ``DEST_CMD`` while ``BUSY`` is clear stores ``NODE``, ``PORT`` and ``RESET``, sets ``BUSY`` and passes the command to the destination table. ``BUSY`` clears when the table takes the command. A write while ``BUSY`` is set is ignored. A reset starts a new incarnation for the destination, marks it up and makes its next packet a sync packet. A rebind moves the destination to ``PORT`` for its later packets.
 
 Access table programming
-------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 You program one window at a time through the staging registers. Write ``ACC_INDEX``, ``ACC_FLAGS``, ``ACC_BASE_LO``, ``ACC_BASE_HI`` and ``ACC_SIZE`` in any order, then write ``ACC_CMD.COMMIT``, and poll ``ACC_CMD.BUSY`` until it clears. The new window applies to packets accepted after the commit. To read an entry, write ``ACC_INDEX`` and ``ACC_CMD.READ``, wait for ``BUSY`` to clear, and read the staging registers, which now hold the entry, and ``ACC_CMD.PARITY_ERR``. Because read-back loads the staging registers, writing ``COMMIT`` straight after a read-back rewrites the entry with good parity, which is how you repair an entry after an access table parity error.
 
 While ``BUSY`` is set, writes to ``ACC_INDEX``, the staging registers and the ``COMMIT`` and ``READ`` bits are ignored. If ``COMMIT`` and ``READ`` are written together, only the commit is done. To test the parity check, set ``INJECT_PARITY`` before a commit. That commit stores the entry with its parity inverted, and the bit clears.
 
 Event counters and first-error capture
---------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each unit reports events to the register block, one per cycle per source, with an event code and a 24-bit information word. The register block keeps one 16-bit counter per event code, which stops at 0xFFFF. Several sources can report the same code in one cycle, and each report is counted. You read a counter either in the block at 0x100 + 4n or by writing n to ``EVT_INDEX`` and reading ``EVT_COUNT``. A write to either location clears that counter, and ``EVT_CLEAR.ALL`` clears them all. A counter includes an event two cycles after the event was reported. A clear keeps the events reported in the cycle before the clear write completes and later, and discards those reported earlier.
 
@@ -715,12 +715,12 @@ The first event whose code has its bit set in ``FIRST_ERR_MASK`` is captured in 
 The fatal codes (21, 22, 23 and 27) are also captured in ``HALT_CAUSE`` and ``HALT_INFO`` whatever ``FIRST_ERR_MASK`` holds. That capture is cleared only by reset.
 
 Configuration parity
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 ``CTRL``, ``NODE_ID``, ``INC_BASE``, the seven limit registers, ``RETRY_LIMITS`` and ``FIRST_ERR_MASK`` each store a parity bit, which is checked every cycle. A mismatch is reported to self-check as a fatal error, which halts the hub, sets ``HALT_CAUSE.CFG_PARITY`` and reports ``EVT_PARITY_FATAL`` with a mask of the failing registers in its information word. Rewriting the register clears the mismatch, but the halt stays until reset. To test the check, set ``TEST.CFG_PARITY_INJECT``. The next accepted write to one of these registers stores the wrong parity, and the bit clears.
 
 Slice-visible registers
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 A slice reaches these registers through PIO in the local region (address bits [47:46] zero), at the 12-bit offset in address bits [11:0]. Each register is 64 bits wide at an offset that is a multiple of eight. Offset bits [2:0] and the strobes select the bytes, a read returns the whole register, and a write changes only the strobed bytes. Because every access is a voted PIO operation, a write stores the majority copy of the data.
 
@@ -769,4 +769,4 @@ A slice reaches these registers through PIO in the local region (address bits [4
      - reserved
      - Rendezvous registers, read zero, writes ignored
 
-The reserved registers belong to the join sequence, the interrupt ring and the rendezvous registers, which are not built in this version of the hub. An access to an offset in the local region that is not listed above is answered with SLVERR. A write to ``HUB_ID`` is ignored without an error.
+The reserved registers belong to the join sequence, the interrupt ring and the rendezvous registers, which are not built in this version of the hub. An access to an offset in the local region that is not listed above, and a write to ``HUB_ID``, are answered with SLVERR and change nothing.

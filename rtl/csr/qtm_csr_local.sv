@@ -1,0 +1,113 @@
+// Slice-visible hub registers
+
+module qtm_csr_local
+  import qtm_pkg::*;
+  import qtm_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [NodeWidth-1:0] node_id_i,
+    input logic [NumSlices-1:0] live_i,
+
+    qtm_local_if.sub local_regs
+);
+
+  localparam int unsigned WordLsb = $clog2(LocWordBytes);
+  localparam int unsigned WordWidth = PioLocalWidth - WordLsb;
+
+  typedef logic [WordWidth-1:0] word_t;
+
+  localparam word_t HubIdWord = word_t'(LocRegHubId >> WordLsb);
+  localparam word_t ScratchWord = word_t'(LocRegScratch >> WordLsb);
+  localparam word_t JoinWord = word_t'(LocRegJoin >> WordLsb);
+  localparam word_t RingConsumerWord = word_t'(LocRegRingConsumer >> WordLsb);
+  localparam word_t RendezvousFirst = word_t'(LocRegRendezvous >> WordLsb);
+  localparam word_t RendezvousLast = word_t'((LocRegRendezvous + LocRendezvousBytes) >> WordLsb) - 1;
+
+  logic ready_q;
+  logic accept;
+  word_t word;
+  logic [PioDataWidth-1:0] byte_mask;
+  logic [PioDataWidth-1:0] hub_id;
+  logic [PioDataWidth-1:0] scratch_q;
+  logic [PioDataWidth-1:0] read_data;
+  logic read_err;
+
+  // Accept one request a cycle once out of reset
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // The rendezvous registers that take each slice's own copy are not built, and the offset's byte
+  // lane comes from the strobes, so these request fields are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_request;
+  assign unused_request = ^{local_regs.req_slice_wdata, local_regs.req_addr[WordLsb-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign local_regs.req_ready = ready_q;
+  assign accept = local_regs.req_valid && ready_q;
+  assign word = local_regs.req_addr[PioLocalWidth-1:WordLsb];
+
+  always_comb begin
+    for (int lane = 0; lane < PioStrbWidth; lane++) begin
+      byte_mask[8*lane+:8] = {8{local_regs.req_strb[lane]}};
+    end
+  end
+
+  // Build the ID word
+  always_comb begin
+    hub_id = '0;
+    hub_id[LocHubIdIdLsb+:LocHubIdIdWidth] = LocHubIdIdWidth'(IdValue);
+    hub_id[LocHubIdNodeLsb+:LocHubIdNodeWidth] = node_id_i;
+    hub_id[LocHubIdLiveLsb+:LocHubIdLiveWidth] = live_i;
+  end
+
+  // Decode the offset
+  always_comb begin
+    read_data = '0;
+    read_err  = 1'b0;
+    if (word == HubIdWord) begin
+      read_data = hub_id;
+      read_err  = local_regs.req_write;
+    end else if (word == ScratchWord) begin
+      read_data = scratch_q;
+    end else if (word == JoinWord || word == RingConsumerWord) begin
+      read_data = '0;
+    end else if (word >= RendezvousFirst && word <= RendezvousLast) begin
+      read_data = '0;
+    end else begin
+      read_err = 1'b1;
+    end
+  end
+
+  // Write the scratch register
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scratch_q <= '0;
+    end else if (accept && local_regs.req_write && word == ScratchWord) begin
+      scratch_q <= (scratch_q & ~byte_mask) | (local_regs.req_wdata & byte_mask);
+    end
+  end
+
+  // Respond one cycle later
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      local_regs.rsp_valid <= 1'b0;
+      local_regs.rsp_rdata <= '0;
+      local_regs.rsp_err   <= 1'b0;
+    end else begin
+      local_regs.rsp_valid <= accept;
+      if (accept) begin
+        local_regs.rsp_rdata <= local_regs.req_write ? '0 : read_data;
+        local_regs.rsp_err   <= read_err;
+      end
+    end
+  end
+
+endmodule
