@@ -1,0 +1,1030 @@
+// Transmit side testbench
+
+module tb_fabric_tx;
+  import qtm_pkg::*;
+  import qtm_tx_pkg::*;
+
+  import "DPI-C" function int unsigned qtm_crc32(
+    input byte unsigned bytes[],
+    input int len
+  );
+
+  localparam logic [NodeWidth-1:0] HubNode = 8'h05;
+  localparam logic [IncWidth-1:0] IncBase = 8'h40;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int MaxPacketBytes = HeaderBytes + MaxPayloadBytes + CrcBytes;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic halt;
+  logic [1:0] freeze;
+  logic [1:0] tvalid;
+  logic [1:0] tready;
+  logic [1:0][FabDataWidth-1:0] tdata;
+  logic [1:0][FabKeepWidth-1:0] tkeep;
+  logic [1:0] tlast;
+  logic [TxEntryWidth-1:0] txq_entry[2];
+
+  qtm_tx_req_if pio_req ();
+  qtm_tx_req_if rsp_req ();
+  qtm_txq_if txq0 ();
+  qtm_txq_if txq1 ();
+  qtm_node_upd_if upd0 ();
+  qtm_node_upd_if upd1 ();
+  qtm_node_upd_if sw_upd ();
+  qtm_rdrsp_if node_fail ();
+  qtm_rdrsp_if pio_fail0 ();
+  qtm_rdrsp_if pio_fail1 ();
+  qtm_evt_if node_evt ();
+  qtm_evt_if evt0 ();
+  qtm_evt_if evt1 ();
+  qtm_check_if node_check ();
+  qtm_check_if check0 ();
+  qtm_check_if check1 ();
+  qtm_ack_req_if ack_req0 ();
+  qtm_ack_req_if ack_req1 ();
+  qtm_ack_rx_if ack_in0 ();
+  qtm_ack_rx_if ack_in1 ();
+  qtm_buf_if drain0 ();
+  qtm_buf_if drain1 ();
+  qtm_slot_if slot0 ();
+  qtm_slot_if slot1 ();
+  qtm_tx_handoff_if hand01 ();
+  qtm_tx_handoff_if hand10 ();
+
+  qtm_tx_node u_node (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .halt_i(halt),
+      .pio_req(pio_req),
+      .rsp_req(rsp_req),
+      .txq0(txq0),
+      .txq1(txq1),
+      .txq0_entry_i(txq_entry[0]),
+      .txq1_entry_i(txq_entry[1]),
+      .upd0(upd0),
+      .upd1(upd1),
+      .sw_upd(sw_upd),
+      .fail(node_fail),
+      .evt(node_evt),
+      .check(node_check)
+  );
+
+  qtm_fabric_tx #(
+      .PortIndex(1'b0)
+  ) u_tx0 (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .freeze_i(freeze[0]),
+      .tx_tvalid(tvalid[0]),
+      .tx_tready(tready[0]),
+      .tx_tdata(tdata[0]),
+      .tx_tkeep(tkeep[0]),
+      .tx_tlast(tlast[0]),
+      .txq(txq0),
+      .txq_entry_o(txq_entry[0]),
+      .ack_req(ack_req0),
+      .ack_in0(ack_in0),
+      .ack_in1(ack_in1),
+      .upd(upd0),
+      .pio_fail(pio_fail0),
+      .drain(drain0),
+      .slot(slot0),
+      .handoff_out(hand01),
+      .handoff_in(hand10),
+      .evt(evt0),
+      .check(check0)
+  );
+
+  qtm_fabric_tx #(
+      .PortIndex(1'b1)
+  ) u_tx1 (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .freeze_i(freeze[1]),
+      .tx_tvalid(tvalid[1]),
+      .tx_tready(tready[1]),
+      .tx_tdata(tdata[1]),
+      .tx_tkeep(tkeep[1]),
+      .tx_tlast(tlast[1]),
+      .txq(txq1),
+      .txq_entry_o(txq_entry[1]),
+      .ack_req(ack_req1),
+      .ack_in0(ack_in0),
+      .ack_in1(ack_in1),
+      .upd(upd1),
+      .pio_fail(pio_fail1),
+      .drain(drain1),
+      .slot(slot1),
+      .handoff_out(hand10),
+      .handoff_in(hand01),
+      .evt(evt1),
+      .check(check1)
+  );
+
+  // Idle buffer and slot servers
+  assign drain0.req_ready = 1'b0;
+  assign drain0.rsp_valid = 1'b0;
+  assign drain0.rsp_rdata = '0;
+  assign drain0.rsp_rpar = '0;
+  assign drain0.rsp_corrected = 1'b0;
+  assign drain0.rsp_uncorrectable = 1'b0;
+  assign drain1.req_ready = 1'b0;
+  assign drain1.rsp_valid = 1'b0;
+  assign drain1.rsp_rdata = '0;
+  assign drain1.rsp_rpar = '0;
+  assign drain1.rsp_corrected = 1'b0;
+  assign drain1.rsp_uncorrectable = 1'b0;
+  assign slot0.alloc_valid = 1'b0;
+  assign slot0.alloc_slot = '0;
+  assign slot1.alloc_valid = 1'b0;
+  assign slot1.alloc_slot = '0;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  int cycle;
+  int errors;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $error("watchdog: %0d cycles", WatchdogCycles);
+    $display("TEST FAILED tb_fabric_tx");
+    $finish;
+  end
+
+  function automatic void fail_check(input string what);
+    errors++;
+    $error("%s", what);
+  endfunction
+
+  // Requests issued and packets delivered, per destination
+  typedef struct packed {
+    pkt_type_e ptype;
+    logic [FabAddrWidth-1:0] addr;
+    logic [LenWidth-1:0] len;
+    logic [PioDataWidth-1:0] data;
+  } op_t;
+
+  op_t issued[int][$];
+  op_t delivered[int][$];
+  int accepted_reqs;
+  int done_count;
+  int done_pio_count;
+
+  // Peer receive records
+  bit rec_synced[int];
+  logic [IncWidth-1:0] rec_inc[int];
+  logic [SeqWidth-1:0] rec_exp[int];
+
+  // Loss and answer policies per node
+  int drop_packets[int];
+  int drop_acks[int];
+  ack_status_e force_status[int];
+  int force_count[int];
+  bit hold_acks;
+  int loss_permille;
+  bit strict_order;
+  int ack_delay_max;
+  bit ack_port_random;
+  int ready_percent[2];
+  bit [1:0] ready_forced_low;
+
+  // Every copy of one (node, incarnation, sequence) must be identical
+  typedef struct packed {
+    pkt_hdr_t hdr;
+    logic [PioDataWidth-1:0] payload;
+  } copy_t;
+  copy_t first_copy[longint];
+  int next_new_seq[longint];
+  bit sync_acked[longint];
+  int copies_seen[2];
+  int packets_seen[2];
+  int acks_seen[2];
+
+  // ACK requests the testbench asked to send, per port
+  typedef struct {
+    logic [NodeWidth-1:0] node;
+    logic [SeqWidth-1:0] seq;
+    logic [IncWidth-1:0] inc;
+    logic [TagWidth-1:0] tag;
+    ack_status_e status;
+  } ack_t;
+  ack_t ack_expect[2][$];
+
+  // ACKs on their way back from the peer
+  typedef struct {
+    int   due;
+    int   port;
+    ack_t ack;
+  } pending_ack_t;
+  pending_ack_t pending[$];
+
+  // Events and failures
+  int evt_count[evt_code_e];
+  int fail_reports;
+  logic [SeqWidth-1:0] last_fail_seq;
+  logic [NodeWidth-1:0] last_fail_node;
+  logic [TagWidth-1:0] last_fail_tag;
+  typedef struct {
+    logic [SeqWidth-1:0] seq;
+    logic [TagWidth-1:0] tag;
+  } done_t;
+  done_t dones[$];
+
+  // Latency probes
+  int last_pio_fire;
+  int last_txq_fire;
+  int first_tvalid_after_txq[2];
+
+  function automatic longint key_of(input logic [NodeWidth-1:0] node,
+                                    input logic [IncWidth-1:0] inc, input logic [SeqWidth-1:0] seq);
+    return (longint'(node) << 24) | (longint'(inc) << 16) | longint'(seq);
+  endfunction
+
+  function automatic longint stream_of(input logic [NodeWidth-1:0] node,
+                                       input logic [IncWidth-1:0] inc);
+    return (longint'(node) << 8) | longint'(inc);
+  endfunction
+
+  function automatic int payload_of(input pkt_hdr_t hdr);
+    if (hdr.ptype == PKT_READ_REQ || hdr.ptype == PKT_ACK) return 0;
+    return int'(hdr.len);
+  endfunction
+
+  function automatic bit newer(input logic [IncWidth-1:0] a, input logic [IncWidth-1:0] b);
+    logic [IncWidth-1:0] diff;
+    diff = a - b;
+    return (diff >= 1) && (diff <= 127);
+  endfunction
+
+  // Queue an ACK from the peer
+  function automatic void send_ack(input int port, input pkt_hdr_t hdr, input ack_status_e status);
+    pending_ack_t item;
+    int delay;
+    delay = 1 + $urandom_range(0, ack_delay_max);
+    item.due = cycle + delay;
+    item.port = ack_port_random ? $urandom_range(0, 1) : port;
+    item.ack.node = hdr.dst;
+    item.ack.seq = hdr.seq;
+    item.ack.inc = hdr.inc;
+    item.ack.tag = hdr.tag;
+    item.ack.status = status;
+    pending.push_back(item);
+  endfunction
+
+  // Far-end receiver for one packet to node hdr.dst
+  function automatic void peer_receive(input int port, input pkt_hdr_t hdr,
+                                       input logic [PioDataWidth-1:0] payload);
+    int node;
+    longint key;
+    longint stream;
+    copy_t copy;
+    op_t op;
+    logic [SeqWidth-1:0] behind;
+    node = int'(hdr.dst);
+    key = key_of(hdr.dst, hdr.inc, hdr.seq);
+    stream = stream_of(hdr.dst, hdr.inc);
+    copies_seen[port]++;
+
+    // Compare every copy with the first
+    copy.hdr = hdr;
+    copy.payload = payload;
+    if (first_copy.exists(key)) begin
+      if (first_copy[key] != copy) begin
+        fail_check($sformatf("copy of node %0h seq %0d differs from the first", node, hdr.seq));
+      end
+    end else begin
+      first_copy[key] = copy;
+      packets_seen[port]++;
+      if (!next_new_seq.exists(stream)) begin
+        if (!hdr.sync || hdr.seq != 0) begin
+          fail_check(
+              $sformatf(
+              "first packet to %0h inc %0h: sync %0d seq %0d", node, hdr.inc, hdr.sync, hdr.seq));
+        end
+        next_new_seq[stream] = 0;
+      end else if (hdr.sync) begin
+        fail_check($sformatf("sync on later packet to %0h seq %0d", node, hdr.seq));
+      end
+      if (strict_order && int'(hdr.seq) != next_new_seq[stream]) begin
+        fail_check($sformatf(
+                   "node %0h new seq %0d, expected %0d", node, hdr.seq, next_new_seq[stream]));
+      end
+      if (hdr.seq != 0 && !sync_acked[stream]) begin
+        fail_check($sformatf(
+                   "node %0h seq %0d sent before its sync packet was acknowledged", node, hdr.seq));
+      end
+      if (int'(hdr.seq) >= next_new_seq[stream]) next_new_seq[stream] = int'(hdr.seq) + 1;
+    end
+
+    // Lose the packet
+    if ($urandom_range(0, 999) < loss_permille) return;
+    if (drop_packets.exists(node) && drop_packets[node] != 0) begin
+      if (drop_packets[node] > 0) drop_packets[node]--;
+      return;
+    end
+
+    // Forced answers
+    if (force_count.exists(node) && force_count[node] != 0) begin
+      force_count[node]--;
+      send_ack(port, hdr, force_status[node]);
+      return;
+    end
+
+    // Incarnation and sequence, as a go-back-N receiver
+    if (hdr.sync && (!rec_synced.exists(
+            node
+        ) || !rec_synced[node] || newer(
+            hdr.inc, rec_inc[node]
+        ))) begin
+      rec_synced[node] = 1'b1;
+      rec_inc[node] = hdr.inc;
+      rec_exp[node] = hdr.seq;
+    end
+    if (!rec_synced.exists(node) || rec_inc[node] != hdr.inc) begin
+      send_ack(port, hdr, ACK_RESYNC);
+      return;
+    end
+    behind = rec_exp[node] - hdr.seq;
+    if (behind == 0) begin
+      rec_exp[node]++;
+      op.ptype = hdr.ptype;
+      op.addr  = hdr.addr;
+      op.len   = hdr.len;
+      op.data  = payload;
+      delivered[node].push_back(op);
+    end else if (behind > 16'd32768) begin
+      return;
+    end
+    if (drop_acks.exists(node) && drop_acks[node] != 0) begin
+      if (drop_acks[node] > 0) drop_acks[node]--;
+      return;
+    end
+    if ($urandom_range(0, 999) < loss_permille) return;
+    if (hdr.sync) sync_acked[stream] = 1'b1;
+    send_ack(port, hdr, ACK_OK);
+  endfunction
+
+  // Collect and check packets on both links
+  byte unsigned rx_bytes[2][$];
+  int rx_beats[2];
+
+  task automatic check_packet(input int port);
+    byte unsigned bytes[MaxPacketBytes];
+    pkt_hdr_t hdr;
+    logic [PioDataWidth-1:0] payload;
+    int total;
+    int plen;
+    int unsigned crc;
+    int unsigned sent_crc;
+    ack_t expect_ack;
+    total = rx_bytes[port].size();
+    bytes = '{default: 8'h00};
+    for (int i = 0; i < total && i < MaxPacketBytes; i++) bytes[i] = rx_bytes[port][i];
+    rx_bytes[port].delete();
+    if (total < 16 || total > MaxPacketBytes) begin
+      fail_check($sformatf("port %0d: packet of %0d bytes", port, total));
+      return;
+    end
+    for (int i = 0; i < HeaderBytes; i++) hdr[8*i+:8] = bytes[i];
+    plen = payload_of(hdr);
+    if (total != HeaderBytes + plen + CrcBytes) begin
+      fail_check($sformatf("port %0d: %0d bytes for payload %0d", port, total, plen));
+      return;
+    end
+    if (rx_beats[port] != (16 + plen + 15) / 16) begin
+      fail_check($sformatf("port %0d: %0d beats for payload %0d", port, rx_beats[port], plen));
+    end
+    crc = qtm_crc32(bytes, HeaderBytes + plen);
+    sent_crc = {bytes[total-1], bytes[total-2], bytes[total-3], bytes[total-4]};
+    if (crc != sent_crc) begin
+      fail_check($sformatf("port %0d: CRC %08h, expected %08h", port, sent_crc, crc));
+    end
+    if (hdr.src != HubNode || hdr.rsvd != 0) begin
+      fail_check($sformatf("port %0d: src %0h rsvd %0h", port, hdr.src, hdr.rsvd));
+    end
+    payload = '0;
+    for (int i = 0; i < plen && i < 8; i++) payload[8*i+:8] = bytes[HeaderBytes+i];
+    if (hdr.ptype == PKT_ACK) begin
+      acks_seen[port]++;
+      if (ack_expect[port].size() == 0) begin
+        fail_check($sformatf("port %0d: unexpected ACK", port));
+        return;
+      end
+      expect_ack = ack_expect[port].pop_front();
+      if (hdr.dst != expect_ack.node || hdr.seq != expect_ack.seq || hdr.inc != expect_ack.inc ||
+          hdr.tag != expect_ack.tag || hdr.addr != {30'd0, expect_ack.status} ||
+          hdr.len != 0 || hdr.sync) begin
+        fail_check($sformatf("port %0d: ACK fields differ", port));
+      end
+      return;
+    end
+    peer_receive(port, hdr, payload);
+  endtask
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (rst_n && tvalid[p] && tready[p]) begin
+        for (int i = 0; i < BeatBytes; i++) begin
+          if (tkeep[p][i]) rx_bytes[p].push_back(tdata[p][8*i+:8]);
+        end
+        rx_beats[p]++;
+        if (tlast[p]) begin
+          check_packet(p);
+          rx_beats[p] = 0;
+        end
+      end
+    end
+  end
+
+  // Link ready, ACK return and event collection
+  always @(negedge clk) begin
+    int chosen[2];
+    for (int p = 0; p < 2; p++) begin
+      tready[p] <= !ready_forced_low[p] && ($urandom_range(1, 100) <= ready_percent[p]);
+    end
+    chosen[0] = -1;
+    chosen[1] = -1;
+    if (!hold_acks) begin
+      foreach (pending[i]) begin
+        if (pending[i].due <= cycle && chosen[pending[i].port] < 0) chosen[pending[i].port] = i;
+      end
+    end
+    ack_in0.valid <= 1'b0;
+    ack_in1.valid <= 1'b0;
+    if (chosen[0] >= 0) begin
+      ack_in0.valid <= 1'b1;
+      ack_in0.node <= pending[chosen[0]].ack.node;
+      ack_in0.seq <= pending[chosen[0]].ack.seq;
+      ack_in0.inc <= pending[chosen[0]].ack.inc;
+      ack_in0.tag <= pending[chosen[0]].ack.tag;
+      ack_in0.status <= pending[chosen[0]].ack.status;
+    end
+    if (chosen[1] >= 0) begin
+      ack_in1.valid <= 1'b1;
+      ack_in1.node <= pending[chosen[1]].ack.node;
+      ack_in1.seq <= pending[chosen[1]].ack.seq;
+      ack_in1.inc <= pending[chosen[1]].ack.inc;
+      ack_in1.tag <= pending[chosen[1]].ack.tag;
+      ack_in1.status <= pending[chosen[1]].ack.status;
+    end
+    if (chosen[0] >= 0 && chosen[1] >= 0) begin
+      pending.delete(chosen[0] > chosen[1] ? chosen[0] : chosen[1]);
+      pending.delete(chosen[0] > chosen[1] ? chosen[1] : chosen[0]);
+    end else if (chosen[0] >= 0) begin
+      pending.delete(chosen[0]);
+    end else if (chosen[1] >= 0) begin
+      pending.delete(chosen[1]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (node_evt.evt.valid) evt_count[node_evt.evt.code]++;
+      if (evt0.evt.valid) evt_count[evt0.evt.code]++;
+      if (evt1.evt.valid) evt_count[evt1.evt.code]++;
+      if (node_check.fatal || check0.fatal || check1.fatal) fail_check("fatal check raised");
+      if (node_fail.valid || pio_fail0.valid || pio_fail1.valid) begin
+        fail_reports++;
+        if (node_fail.valid) begin
+          last_fail_node = node_fail.node;
+          last_fail_seq  = node_fail.seq;
+          last_fail_tag  = node_fail.tag;
+        end else if (pio_fail0.valid) begin
+          last_fail_node = pio_fail0.node;
+          last_fail_seq  = pio_fail0.seq;
+          last_fail_tag  = pio_fail0.tag;
+        end else begin
+          last_fail_node = pio_fail1.node;
+          last_fail_seq  = pio_fail1.seq;
+          last_fail_tag  = pio_fail1.tag;
+        end
+      end
+      if (pio_req.done_valid) begin
+        done_pio_count++;
+        dones.push_back('{pio_req.done_seq, pio_req.done_tag});
+      end
+      if (rsp_req.done_valid) done_count++;
+      if (pio_req.valid && pio_req.ready) last_pio_fire = cycle;
+      for (int p = 0; p < 2; p++) begin
+        if ((p == 0 ? (txq0.valid && txq0.ready) : (txq1.valid && txq1.ready))) begin
+          last_txq_fire = cycle;
+          first_tvalid_after_txq[p] = -1;
+        end
+        if (tvalid[p] && first_tvalid_after_txq[p] < 0) first_tvalid_after_txq[p] = cycle;
+      end
+    end
+  end
+
+  // Request drivers
+  task automatic issue(input bit pio, input pkt_type_e ptype, input logic [NodeWidth-1:0] node,
+                       input int len, input bit expect_delivery = 1'b1);
+    op_t op;
+    op.ptype = ptype;
+    op.addr  = $urandom();
+    op.len   = LenWidth'(len);
+    op.data  = {$urandom(), $urandom()};
+    for (int i = len; i < 8; i++) op.data[8*i+:8] = 8'h00;
+    if (ptype == PKT_READ_REQ) op.data = '0;
+    @(negedge clk);
+    if (pio) begin
+      pio_req.valid <= 1'b1;
+      pio_req.pio <= 1'b1;
+      pio_req.req <= '{
+          ptype: ptype,
+          dst: node,
+          addr: op.addr,
+          len: op.len,
+          data: op.data,
+          has_slot: 1'b0,
+          slot: '0
+      };
+      @(posedge clk);
+      while (!pio_req.ready) @(posedge clk);
+      pio_req.valid <= 1'b0;
+    end else begin
+      rsp_req.valid <= 1'b1;
+      rsp_req.pio <= 1'b0;
+      rsp_req.req <= '{
+          ptype: ptype,
+          dst: node,
+          addr: op.addr,
+          len: op.len,
+          data: op.data,
+          has_slot: 1'b0,
+          slot: '0
+      };
+      @(posedge clk);
+      while (!rsp_req.ready) @(posedge clk);
+      rsp_req.valid <= 1'b0;
+    end
+    accepted_reqs++;
+    if (expect_delivery) issued[int'(node)].push_back(op);
+  endtask
+
+  task automatic request_ack(input int port);
+    ack_t ack;
+    ack.node = 8'($urandom());
+    ack.seq = 16'($urandom());
+    ack.inc = 8'($urandom());
+    ack.tag = 6'($urandom());
+    ack.status = ack_status_e'($urandom_range(0, 2));
+    @(negedge clk);
+    if (port == 0) begin
+      ack_req0.valid <= 1'b1;
+      ack_req0.node <= ack.node;
+      ack_req0.seq <= ack.seq;
+      ack_req0.inc <= ack.inc;
+      ack_req0.tag <= ack.tag;
+      ack_req0.status <= ack.status;
+      @(posedge clk);
+      while (!ack_req0.ready) @(posedge clk);
+      ack_req0.valid <= 1'b0;
+    end else begin
+      ack_req1.valid <= 1'b1;
+      ack_req1.node <= ack.node;
+      ack_req1.seq <= ack.seq;
+      ack_req1.inc <= ack.inc;
+      ack_req1.tag <= ack.tag;
+      ack_req1.status <= ack.status;
+      @(posedge clk);
+      while (!ack_req1.ready) @(posedge clk);
+      ack_req1.valid <= 1'b0;
+    end
+    ack_expect[port].push_back(ack);
+  endtask
+
+  task automatic node_command(input logic [1:0] op, input logic [NodeWidth-1:0] node,
+                              input logic port);
+    @(negedge clk);
+    sw_upd.valid <= 1'b1;
+    if (!$cast(sw_upd.op, op)) fail_check("bad node command");
+    sw_upd.node <= node;
+    sw_upd.port <= port;
+    @(posedge clk);
+    while (!sw_upd.ready) @(posedge clk);
+    sw_upd.valid <= 1'b0;
+  endtask
+
+  // Wait until nothing is left in flight
+  task automatic drain(input int limit = 20000);
+    int quiet;
+    quiet = 0;
+    for (int i = 0; i < limit && quiet < 400; i++) begin
+      @(posedge clk);
+      if (pending.size() == 0 && !tvalid[0] && !tvalid[1] &&
+          u_tx0.u_table.free_count_q == TxEntries && u_tx1.u_table.free_count_q == TxEntries)
+        quiet++;
+      else quiet = 0;
+    end
+    if (quiet < 400) fail_check("traffic did not drain");
+  endtask
+
+  // Compare delivered operations with the issued ones
+  task automatic check_delivery();
+    foreach (issued[node]) begin
+      if (!delivered.exists(node)) begin
+        fail_check($sformatf("node %0h: nothing delivered of %0d", node, issued[node].size()));
+        continue;
+      end
+      if (delivered[node].size() != issued[node].size()) begin
+        fail_check(
+            $sformatf(
+            "node %0h: %0d delivered, %0d issued", node, delivered[node].size(), issued[node].size()
+            ));
+        continue;
+      end
+      for (int i = 0; i < issued[node].size(); i++) begin
+        if (issued[node][i] != delivered[node][i]) begin
+          fail_check($sformatf("node %0h op %0d differs", node, i));
+        end
+      end
+    end
+    foreach (delivered[node]) begin
+      if (!issued.exists(node)) fail_check($sformatf("node %0h: delivery not issued", node));
+    end
+    if (ack_expect[0].size() != 0 || ack_expect[1].size() != 0) begin
+      fail_check("requested ACKs not sent");
+    end
+  endtask
+
+  // Check that each done pulse names the seq and tag of a packet sent
+  task automatic check_dones();
+    foreach (dones[i]) begin
+      bit found;
+      found = 1'b0;
+      foreach (first_copy[key]) begin
+        if (first_copy[key].hdr.seq == dones[i].seq && first_copy[key].hdr.tag == dones[i].tag)
+          found = 1'b1;
+      end
+      if (!found)
+        fail_check($sformatf("done seq %0d tag %0h matches no packet", dones[i].seq, dones[i].tag));
+    end
+  endtask
+
+  task automatic reset_hub(input int timeout, input int stall_limit);
+    rst_n <= 1'b0;
+    cfg <= '0;
+    halt <= 1'b0;
+    freeze <= '0;
+    pio_req.valid <= 1'b0;
+    pio_req.pio <= 1'b0;
+    pio_req.req <= '0;
+    rsp_req.valid <= 1'b0;
+    rsp_req.pio <= 1'b0;
+    rsp_req.req <= '0;
+    sw_upd.valid <= 1'b0;
+    sw_upd.node <= '0;
+    sw_upd.port <= 1'b0;
+    ack_req0.valid <= 1'b0;
+    ack_req1.valid <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    cfg.enable <= 1'b1;
+    cfg.node_id <= HubNode;
+    cfg.inc_base <= IncBase;
+    cfg.ack_timeout <= TimerWidth'(timeout);
+    cfg.same_port_retries <= 4'd2;
+    cfg.other_port_retries <= 4'd2;
+    cfg.link_stall_limit <= TimerWidth'(stall_limit);
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Tests
+  task automatic test_latency();
+    int txq_cycle;
+    $display("latency: one PIO write to an idle port");
+    issue(1'b1, PKT_WRITE, 8'h20, 8);
+    repeat (3) @(posedge clk);
+    if (last_txq_fire - last_pio_fire != 1) begin
+      fail_check($sformatf("pio_req to txq: %0d cycles", last_txq_fire - last_pio_fire));
+    end
+    txq_cycle = last_txq_fire;
+    wait (first_tvalid_after_txq[0] >= 0);
+    $display("latency: txq handshake to first flit %0d cycles (budget 5)",
+             first_tvalid_after_txq[0] - txq_cycle);
+    if (first_tvalid_after_txq[0] - txq_cycle != 5) fail_check("transmit latency is not 5");
+    drain();
+    issue(1'b1, PKT_READ_REQ, 8'h20, 8);
+    repeat (3) @(posedge clk);
+    txq_cycle = last_txq_fire;
+    wait (first_tvalid_after_txq[0] >= 0);
+    $display("latency: READ_REQ %0d cycles", first_tvalid_after_txq[0] - txq_cycle);
+    if (first_tvalid_after_txq[0] - txq_cycle != 5) fail_check("READ_REQ latency is not 5");
+    drain();
+  endtask
+
+  task automatic test_random(input int count);
+    $display("random: %0d requests, ACKs delayed up to %0d cycles", count, ack_delay_max);
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          int kind;
+          logic [NodeWidth-1:0] node;
+          node = 8'($urandom_range(16, 31));
+          kind = $urandom_range(0, 9);
+          if (kind < 5) issue(1'b1, PKT_WRITE, node, $urandom_range(1, 8));
+          else if (kind < 7) issue(1'b1, PKT_READ_REQ, node, 8);
+          else if (kind < 8) issue(1'b1, PKT_INTERRUPT, node, $urandom_range(1, 8));
+          else issue(1'b0, PKT_READ_RSP, node, $urandom_range(0, 8));
+          if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 6)) @(posedge clk);
+        end
+      end
+      begin
+        for (int i = 0; i < count / 8; i++) begin
+          request_ack($urandom_range(0, 1));
+          repeat ($urandom_range(0, 20)) @(posedge clk);
+        end
+      end
+    join
+    drain();
+  endtask
+
+  task automatic test_back_to_back();
+    int start;
+    int gaps;
+    bit started;
+    int beats;
+    $display("back-to-back: no idle beat between queued packets");
+    for (int n = 0; n < 4; n++) issue(1'b1, PKT_WRITE, 8'(8'h40 + 2 * n), 4);
+    drain();
+    gaps = 0;
+    started = 1'b0;
+    beats = 0;
+    fork
+      begin
+        for (int i = 0; i < 24; i++) issue(1'b1, PKT_READ_REQ, 8'(8'h40 + 2 * (i % 4)), 8);
+      end
+      begin
+        wait (tvalid[0]);
+        start = cycle;
+        while (beats < 24) begin
+          @(posedge clk);
+          if (tvalid[0] && tready[0] && !tlast[0]) fail_check("READ_REQ with more than one beat");
+          if (tvalid[0] && tready[0]) beats++;
+          else gaps++;
+        end
+      end
+    join
+    $display("back-to-back: 24 packets in %0d cycles, %0d idle", cycle - start, gaps);
+    if (gaps > 1) fail_check("idle beats between queued packets");
+    drain();
+  endtask
+
+  task automatic test_full();
+    int outstanding;
+    $display("full table: ACKs held back");
+    for (int n = 0; n < 3; n++) issue(1'b1, PKT_WRITE, 8'(8'h50 + 2 * n), 1);
+    drain();
+    hold_acks = 1'b1;
+    fork
+      for (int i = 0; i < 40; i++) issue(1'b1, PKT_WRITE, 8'(8'h50 + 2 * (i % 3)), 8);
+    join_none
+    repeat (400) @(posedge clk);
+    outstanding = TxEntries - int'(u_tx0.u_table.free_count_q);
+    $display("full table: %0d entries of port 0 in use", outstanding);
+    if (outstanding != TxEntries) fail_check("PIO packets did not fill the table");
+    if (packets_seen[0] < 32) fail_check("fewer than 32 packets on the wire");
+    hold_acks = 1'b0;
+    wait fork;
+    drain();
+    $display("full table: read responses keep four entries free");
+    hold_acks = 1'b1;
+    fork
+      for (int i = 0; i < 32; i++) issue(1'b0, PKT_READ_RSP, 8'(8'h50 + 2 * (i % 3)), 4);
+    join_none
+    repeat (400) @(posedge clk);
+    outstanding = TxEntries - int'(u_tx0.u_table.free_count_q);
+    if (outstanding != TxEntries - TxPioReserved) begin
+      fail_check($sformatf("%0d entries used by read responses", outstanding));
+    end
+    hold_acks = 1'b0;
+    wait fork;
+    drain();
+  endtask
+
+  task automatic test_retry();
+    int before_fail;
+    $display("retry: three copies lost, then delivered on the other port");
+    issue(1'b1, PKT_WRITE, 8'h60, 4);
+    drain();
+    drop_packets[8'h60] = 3;
+    issue(1'b1, PKT_WRITE, 8'h60, 8);
+    drain();
+    issue(1'b1, PKT_WRITE, 8'h60, 2);
+    drain();
+    if (evt_count[EVT_FAILOVER] < 1) fail_check("no failover event");
+    if (evt_count[EVT_RETRY] < 2) fail_check("too few retry events");
+    $display("retry: lost ACKs, duplicates answered");
+    drop_acks[8'h62] = 2;
+    issue(1'b1, PKT_WRITE, 8'h62, 8);
+    drain();
+    $display("retry: every copy lost, destination down");
+    issue(1'b1, PKT_WRITE, 8'h64, 3);
+    drain();
+    drop_packets[8'h64] = -1;
+    before_fail = fail_reports;
+    issue(1'b1, PKT_READ_REQ, 8'h64, 8, 1'b0);
+    drain();
+    if (evt_count[EVT_DEST_DOWN] < 1) fail_check("no destination down event");
+    if (fail_reports != before_fail + 1) fail_check("failed read not reported");
+    if (last_fail_node != 8'h64 || last_fail_seq != 16'd1) fail_check("failed read fields");
+    issue(1'b1, PKT_READ_REQ, 8'h64, 8, 1'b0);
+    repeat (10) @(posedge clk);
+    if (fail_reports != before_fail + 2) fail_check("read to a down node not failed at once");
+    drop_packets[8'h64] = 0;
+    $display("retry: software reset brings the destination back");
+    node_command(NodeReset, 8'h64, 1'b0);
+    issue(1'b1, PKT_WRITE, 8'h64, 5);
+    drain();
+  endtask
+
+  task automatic test_answers();
+    int before_fail;
+    $display("answers: RESYNC and DENIED take the destination down");
+    issue(1'b1, PKT_WRITE, 8'h70, 4);
+    issue(1'b1, PKT_WRITE, 8'h71, 4);
+    drain();
+    force_status[8'h70] = ACK_RESYNC;
+    force_count[8'h70] = 1;
+    force_status[8'h71] = ACK_DENIED;
+    force_count[8'h71] = -1;
+    before_fail = fail_reports;
+    issue(1'b1, PKT_READ_REQ, 8'h70, 8, 1'b0);
+    drain();
+    issue(1'b1, PKT_WRITE, 8'h71, 8, 1'b0);
+    drain();
+    if (fail_reports != before_fail + 1) fail_check("RESYNC read not reported");
+    if (evt_count[EVT_DEST_DOWN] < 2) fail_check("too few destination down events");
+    issue(1'b1, PKT_WRITE, 8'h71, 8, 1'b0);
+    drain();
+    force_count[8'h71] = 0;
+    node_command(NodeReset, 8'h70, 1'b0);
+    node_command(NodeReset, 8'h71, 1'b1);
+    issue(1'b1, PKT_WRITE, 8'h70, 6);
+    issue(1'b1, PKT_WRITE, 8'h71, 6);
+    drain();
+  endtask
+
+  task automatic test_stale();
+    int stale_before;
+    $display("stale: ACKs that match no entry are dropped and counted");
+    hold_acks = 1'b1;
+    issue(1'b1, PKT_WRITE, 8'h30, 8);
+    issue(1'b1, PKT_WRITE, 8'h31, 8);
+    repeat (40) @(posedge clk);
+    stale_before = evt_count.exists(EVT_STALE_ACK) ? evt_count[EVT_STALE_ACK] : 0;
+    foreach (pending[i]) begin
+      pending_ack_t bad;
+      bad = pending[i];
+      bad.due = 0;
+      bad.ack.seq = bad.ack.seq + 1'b1;
+      pending.push_front(bad);
+      bad.ack.seq = bad.ack.seq - 1'b1;
+      bad.ack.inc = bad.ack.inc + 1'b1;
+      pending.push_front(bad);
+      bad.ack.inc  = bad.ack.inc - 1'b1;
+      bad.ack.node = bad.ack.node + 8'd7;
+      pending.push_front(bad);
+      break;
+    end
+    hold_acks = 1'b0;
+    drain();
+    if (evt_count[EVT_STALE_ACK] - stale_before != 3) begin
+      fail_check($sformatf(
+                 "%0d stale ACK events, expected 3", evt_count[EVT_STALE_ACK] - stale_before));
+    end
+  endtask
+
+  task automatic test_freeze();
+    $display("freeze: tvalid drops in mid-packet");
+    ready_percent[0] = 100;
+    issue(1'b1, PKT_WRITE, 8'h22, 8);
+    wait (tvalid[0]);
+    @(negedge clk);
+    if (!tvalid[0]) fail_check("packet ended before the freeze");
+    freeze[0] <= 1'b1;
+    @(posedge clk);
+    if (tvalid[0]) fail_check("tvalid high under freeze");
+    repeat (20) begin
+      @(posedge clk);
+      if (tvalid[0]) fail_check("tvalid high under freeze");
+    end
+  endtask
+
+  task automatic test_stall();
+    $display("stall: port 0 holds tready low, its packets leave on port 1");
+    issue(1'b1, PKT_WRITE, 8'h80, 4);
+    issue(1'b1, PKT_WRITE, 8'h82, 4);
+    drain();
+    // Packets held in the stalled pipeline first appear after later ones
+    strict_order = 1'b0;
+    ready_forced_low[0] = 1'b1;
+    for (int i = 0; i < 12; i++) issue(1'b1, PKT_WRITE, 8'(8'h80 + 2 * (i % 2)), 8);
+    repeat (3000) @(posedge clk);
+    if (evt_count[EVT_LINK_STALL] != 1) fail_check("no link stall event");
+    $display("stall: port 0 resumes");
+    ready_forced_low[0] = 1'b0;
+    drain();
+  endtask
+
+  string test_name;
+
+  initial begin
+    int seed;
+    errors = 0;
+    cycle = 0;
+    accepted_reqs = 0;
+    hold_acks = 1'b0;
+    strict_order = 1'b1;
+    ack_delay_max = 30;
+    ack_port_random = 1'b0;
+    ready_percent[0] = 100;
+    ready_percent[1] = 100;
+    ready_forced_low = '0;
+    first_tvalid_after_txq[0] = 0;
+    first_tvalid_after_txq[1] = 0;
+    tready = '0;
+    ack_in0.valid = 1'b0;
+    ack_in1.valid = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("tb_fabric_tx: test %s", test_name);
+    case (test_name)
+      "latency": begin
+        reset_hub(200, 0);
+        test_latency();
+        test_back_to_back();
+      end
+      "random": begin
+        reset_hub(300, 0);
+        ready_percent[0] = 80;
+        ready_percent[1] = 70;
+        ack_port_random  = 1'b1;
+        test_random(400);
+        ack_delay_max = 2;
+        test_random(200);
+      end
+      "lossy": begin
+        reset_hub(200, 0);
+        cfg.same_port_retries  <= 4'd4;
+        cfg.other_port_retries <= 4'd4;
+        ready_percent[0] = 90;
+        ready_percent[1] = 90;
+        ack_port_random = 1'b1;
+        ack_delay_max = 20;
+        loss_permille = 20;
+        test_random(300);
+        if (evt_count[EVT_RETRY] == 0) fail_check("no retries under loss");
+      end
+      "full": begin
+        reset_hub(2000, 0);
+        test_full();
+      end
+      "retry": begin
+        reset_hub(150, 0);
+        ack_delay_max = 10;
+        test_retry();
+        test_stale();
+      end
+      "answers": begin
+        reset_hub(150, 0);
+        ack_delay_max = 10;
+        test_answers();
+      end
+      "stall": begin
+        reset_hub(300, 60);
+        ack_delay_max = 10;
+        test_stall();
+      end
+      "freeze": begin
+        reset_hub(300, 0);
+        test_freeze();
+      end
+      default: fail_check({"unknown test ", test_name});
+    endcase
+    if (test_name != "freeze") check_delivery();
+    if (test_name == "random" || test_name == "latency" || test_name == "full" ||
+        test_name == "stall") begin
+      check_dones();
+    end
+    $display("tb_fabric_tx: packets %0d/%0d new, copies %0d/%0d, ACKs sent %0d/%0d, requests %0d",
+             packets_seen[0], packets_seen[1], copies_seen[0], copies_seen[1], acks_seen[0],
+             acks_seen[1], accepted_reqs);
+    foreach (evt_count[code]) $display("tb_fabric_tx: event %s x%0d", code.name(), evt_count[code]);
+    if (errors == 0) begin
+      $display("TEST PASSED tb_fabric_tx");
+    end else begin
+      $display("TEST FAILED tb_fabric_tx (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,223 @@
+// Fabric transmitter
+
+module qtm_fabric_tx
+  import qtm_pkg::*;
+  import qtm_tx_pkg::*;
+#(
+    parameter bit PortIndex = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input logic freeze_i,
+    output logic tx_tvalid,
+    input logic tx_tready,
+    output logic [FabDataWidth-1:0] tx_tdata,
+    output logic [FabKeepWidth-1:0] tx_tkeep,
+    output logic tx_tlast,
+    qtm_txq_if.dst txq,
+    output logic [TxEntryWidth-1:0] txq_entry_o,
+    qtm_ack_req_if.dst ack_req,
+    qtm_ack_rx_if.dst ack_in0,
+    qtm_ack_rx_if.dst ack_in1,
+    qtm_node_upd_if.src upd,
+    qtm_rdrsp_if.src pio_fail,
+    qtm_buf_if.client drain,
+    qtm_slot_if.client slot,
+    qtm_tx_handoff_if.src handoff_out,
+    qtm_tx_handoff_if.dst handoff_in,
+    qtm_evt_if.src evt,
+    qtm_check_if.src check
+);
+
+  localparam int unsigned AckQueueDepth = 4;
+  localparam int unsigned AckQueueCountWidth = $clog2(AckQueueDepth + 1);
+
+  typedef struct packed {
+    logic [NodeWidth-1:0] node;
+    logic [SeqWidth-1:0] seq;
+    logic [IncWidth-1:0] inc;
+    logic [TagWidth-1:0] tag;
+    ack_status_e status;
+  } ack_out_t;
+
+  // ACKs waiting for the link
+  logic [AckQueueCountWidth-1:0] ack_count;
+  logic ack_valid;
+  logic ack_pop;
+  ack_out_t ack_in;
+  ack_out_t ack_head;
+  logic ack_parity_err;
+  logic ack_overflow;
+
+  assign ack_in = '{ack_req.node, ack_req.seq, ack_req.inc, ack_req.tag, ack_req.status};
+  assign ack_req.ready = rst_ni && (ack_count != AckQueueCountWidth'(AckQueueDepth));
+
+  qtm_tx_fifo #(
+      .Width ($bits(ack_out_t)),
+      .Depth (AckQueueDepth),
+      .Writes(1)
+  ) u_ack_out_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(ack_req.valid && ack_req.ready),
+      .data_i(ack_in),
+      .valid_o(ack_valid),
+      .pop_i(ack_pop),
+      .data_o(ack_head),
+      .count_o(ack_count),
+      .overflow_o(ack_overflow),
+      .parity_err_o(ack_parity_err)
+  );
+
+  // Outstanding table
+  logic port_down;
+  logic stall_evt;
+  logic np_valid;
+  logic np_pio;
+  link_pkt_t np_pkt;
+  logic np_take;
+  logic rt_valid;
+  link_pkt_t rt_pkt;
+  logic rt_take;
+  logic fr_valid;
+  link_pkt_t fr_pkt;
+  logic fr_take;
+  logic sent_valid;
+  logic [TxEntryWidth-1:0] sent_entry;
+  logic table_fatal;
+
+  qtm_tx_table #(
+      .PortIndex(PortIndex)
+  ) u_table (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg_i),
+      .txq(txq),
+      .ack_in0(ack_in0),
+      .ack_in1(ack_in1),
+      .upd(upd),
+      .pio_fail(pio_fail),
+      .handoff_out(handoff_out),
+      .handoff_in(handoff_in),
+      .evt(evt),
+      .port_down_i(port_down),
+      .stall_evt_i(stall_evt),
+      .np_valid_o(np_valid),
+      .np_pio_o(np_pio),
+      .np_pkt_o(np_pkt),
+      .np_take_i(np_take),
+      .rt_valid_o(rt_valid),
+      .rt_pkt_o(rt_pkt),
+      .rt_take_i(rt_take),
+      .fr_valid_o(fr_valid),
+      .fr_pkt_o(fr_pkt),
+      .fr_take_i(fr_take),
+      .sent_valid_i(sent_valid),
+      .sent_entry_i(sent_entry),
+      .txq_entry_o(txq_entry_o),
+      .fatal_o(table_fatal)
+  );
+
+  // Scheduler and beats
+  logic  advance;
+  logic  beat_valid;
+  beat_t beat;
+
+  qtm_tx_builder u_builder (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .node_id_i(cfg_i.node_id),
+      .advance_i(advance),
+      .np_valid_i(np_valid),
+      .np_pio_i(np_pio),
+      .np_pkt_i(np_pkt),
+      .np_take_o(np_take),
+      .rt_valid_i(rt_valid),
+      .rt_pkt_i(rt_pkt),
+      .rt_take_o(rt_take),
+      .fr_valid_i(fr_valid),
+      .fr_pkt_i(fr_pkt),
+      .fr_take_o(fr_take),
+      .ack_valid_i(ack_valid),
+      .ack_node_i(ack_head.node),
+      .ack_seq_i(ack_head.seq),
+      .ack_inc_i(ack_head.inc),
+      .ack_tag_i(ack_head.tag),
+      .ack_status_i(ack_head.status),
+      .ack_pop_o(ack_pop),
+      .sent_valid_o(sent_valid),
+      .sent_entry_o(sent_entry),
+      .beat_valid_o(beat_valid),
+      .beat_o(beat)
+  );
+
+  // CRC
+  logic crc_valid;
+  beat_t crc_beat;
+  logic [CrcWidth-1:0] crc_value;
+  logic [CrcWidth-1:0] crc_held;
+
+  qtm_tx_crc u_crc (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .advance_i(advance),
+      .in_valid_i(beat_valid),
+      .in_beat_i(beat),
+      .out_valid_o(crc_valid),
+      .out_beat_o(crc_beat),
+      .out_crc_o(crc_value),
+      .held_crc_o(crc_held)
+  );
+
+  // Output
+  logic out_parity_err;
+
+  qtm_tx_out u_out (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg_i),
+      .freeze_i(freeze_i),
+      .advance_o(advance),
+      .in_valid_i(crc_valid),
+      .in_beat_i(crc_beat),
+      .in_crc_i(crc_value),
+      .held_crc_i(crc_held),
+      .tx_tvalid(tx_tvalid),
+      .tx_tready(tx_tready),
+      .tx_tdata(tx_tdata),
+      .tx_tkeep(tx_tkeep),
+      .tx_tlast(tx_tlast),
+      .parity_err_o(out_parity_err),
+      .port_down_o(port_down),
+      .stall_evt_o(stall_evt)
+  );
+
+  // Read response drain is not built; the buffer and slot ports stay idle
+  assign drain.req_valid  = 1'b0;
+  assign drain.req_write  = 1'b0;
+  assign drain.req_addr   = '0;
+  assign drain.req_wdata  = '0;
+  assign drain.req_wpar   = '0;
+  assign slot.alloc_ready = 1'b0;
+  assign slot.free_valid  = 1'b0;
+  assign slot.free_slot   = '0;
+
+  logic fatal_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+    end else begin
+      fatal_q <= table_fatal || out_parity_err || ack_parity_err;
+    end
+  end
+
+  assign check.fatal = fatal_q;
+  assign check.rails = 2'b01;
+
+  logic unused;
+  assign unused = ^{drain.req_ready, drain.rsp_valid, drain.rsp_rdata, drain.rsp_rpar,
+                    drain.rsp_corrected, drain.rsp_uncorrectable, slot.alloc_valid,
+                    slot.alloc_slot, ack_overflow};
+
+endmodule

@@ -1,0 +1,445 @@
+// Destination table
+
+module qtm_tx_node
+  import qtm_pkg::*;
+  import qtm_tx_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input logic halt_i,
+    qtm_tx_req_if.dst pio_req,
+    qtm_tx_req_if.dst rsp_req,
+    qtm_txq_if.src txq0,
+    qtm_txq_if.src txq1,
+    input logic [TxEntryWidth-1:0] txq0_entry_i,
+    input logic [TxEntryWidth-1:0] txq1_entry_i,
+    qtm_node_upd_if.dst upd0,
+    qtm_node_upd_if.dst upd1,
+    qtm_node_upd_if.dst sw_upd,
+    qtm_rdrsp_if.src fail,
+    qtm_evt_if.src evt,
+    qtm_check_if.src check
+);
+
+  localparam int unsigned WordWidth = 2 * NodeStateWidth;
+  localparam int unsigned NumWords = NumNodes / 2;
+  localparam int unsigned WordAddrWidth = $clog2(NumWords);
+  localparam int unsigned HoldDepth = 2;
+
+  typedef struct packed {
+    logic is_req;
+    logic from_pio;  // came from pio_req, else rsp_req
+    logic replay;  // head of the hold queue, tried again
+    tx_req_t req;
+    logic pio;
+    logic [1:0] upd_op;
+    logic upd_port;
+    logic [NodeWidth-1:0] node;
+  } node_op_t;
+
+  typedef struct packed {
+    logic from_pio;
+    tx_req_t req;
+    logic pio;
+    logic [SeqWidth-1:0] seq;
+    logic [IncWidth-1:0] inc;
+    logic sync;
+  } txq_entry_t;
+
+  typedef struct packed {
+    logic from_pio;
+    logic [SeqWidth-1:0] seq;
+    logic [TagWidth-1:0] tag;
+  } done_rec_t;
+
+  // Operation select
+  logic enabled;
+  logic accept_req;
+  logic replay_candidate;
+  logic [1:0] hold_count_q;
+  node_op_t hold_q[HoldDepth];
+  logic b_valid_q;
+  node_op_t b_op_q;
+  node_op_t a_op;
+  logic a_valid;
+
+  assign enabled = rst_ni && cfg_i.enable;
+  assign accept_req = enabled && !halt_i && (hold_count_q == '0);
+  assign replay_candidate = rst_ni && !halt_i && (hold_count_q != '0) &&
+      !(b_valid_q && b_op_q.replay);
+
+  always_comb begin
+    pio_req.ready = 1'b0;
+    rsp_req.ready = 1'b0;
+    upd0.ready = 1'b0;
+    upd1.ready = 1'b0;
+    sw_upd.ready = 1'b0;
+    a_valid = 1'b0;
+    a_op = '0;
+    if (accept_req && pio_req.valid) begin
+      pio_req.ready = 1'b1;
+      a_valid = 1'b1;
+      a_op.is_req = 1'b1;
+      a_op.from_pio = 1'b1;
+      a_op.req = pio_req.req;
+      a_op.pio = pio_req.pio;
+      a_op.node = pio_req.req.dst;
+    end else if (rst_ni && upd0.valid) begin
+      upd0.ready = 1'b1;
+      a_valid = 1'b1;
+      a_op.upd_op = upd0.op;
+      a_op.upd_port = upd0.port;
+      a_op.node = upd0.node;
+    end else if (rst_ni && upd1.valid) begin
+      upd1.ready = 1'b1;
+      a_valid = 1'b1;
+      a_op.upd_op = upd1.op;
+      a_op.upd_port = upd1.port;
+      a_op.node = upd1.node;
+    end else if (rst_ni && sw_upd.valid) begin
+      sw_upd.ready = 1'b1;
+      a_valid = 1'b1;
+      a_op.upd_op = sw_upd.op;
+      a_op.upd_port = sw_upd.port;
+      a_op.node = sw_upd.node;
+    end else if (replay_candidate) begin
+      a_valid = 1'b1;
+      a_op = hold_q[0];
+      a_op.replay = 1'b1;
+    end else if (accept_req && rsp_req.valid) begin
+      rsp_req.ready = 1'b1;
+      a_valid = 1'b1;
+      a_op.is_req = 1'b1;
+      a_op.req = rsp_req.req;
+      a_op.pio = 1'b0;
+      a_op.node = rsp_req.req.dst;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_op_q <= '0;
+    end else begin
+      b_valid_q <= a_valid;
+      if (a_valid) begin
+        b_op_q <= a_op;
+      end
+    end
+  end
+
+  // State table, two destinations a word
+  logic [WordWidth-1:0] ram_rdata;
+  logic ram_we;
+  logic [WordAddrWidth-1:0] ram_waddr;
+  logic [WordWidth-1:0] ram_wdata;
+  logic [WordWidth-1:0] ram_wmask;
+
+  qtm_ram_1r1w #(
+      .Width(WordWidth),
+      .Depth(NumWords)
+  ) u_table (
+      .clk_i(clk_i),
+      .re_i(a_valid),
+      .raddr_i(a_op.node[NodeWidth-1:1]),
+      .rdata_o(ram_rdata),
+      .we_i(ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .wmask_i(ram_wmask)
+  );
+
+  // Resolve the current state
+  logic [NumNodes-1:0] init_q;
+  logic wr_valid_q;
+  logic [NodeWidth-1:0] wr_node_q;
+  node_state_t wr_state_q;
+  node_state_t raw_state;
+  node_state_t fresh_state;
+  node_state_t cur_state;
+  logic bypass_hit;
+  logic state_parity_err;
+
+  assign raw_state = b_op_q.node[0] ? ram_rdata[WordWidth-1:NodeStateWidth] :
+      ram_rdata[NodeStateWidth-1:0];
+  assign bypass_hit = wr_valid_q && (wr_node_q == b_op_q.node);
+
+  always_comb begin
+    fresh_state = '0;
+    fresh_state.inc = cfg_i.inc_base;
+    fresh_state.port = b_op_q.node[0];
+    fresh_state.sync_pending = 1'b1;
+    fresh_state.parity = node_parity(fresh_state);
+  end
+
+  always_comb begin
+    state_parity_err = 1'b0;
+    if (bypass_hit) begin
+      cur_state = wr_state_q;
+    end else if (!init_q[b_op_q.node]) begin
+      cur_state = fresh_state;
+    end else begin
+      cur_state = raw_state;
+      state_parity_err = b_valid_q && (node_parity(raw_state) != raw_state.parity);
+    end
+  end
+
+  // Decide
+  logic [NumPorts-1:0] txq_reg_valid_q;
+  txq_entry_t txq_reg_q[NumPorts];
+  logic [NumPorts-1:0] txq_ready;
+  logic b_req;
+  logic b_fail;
+  logic b_dispatch;
+  logic b_wait;
+  logic b_push;
+  logic b_pop;
+  logic b_update;
+  node_state_t next_state;
+  txq_entry_t b_entry;
+
+  assign txq_ready = {txq1.ready, txq0.ready};
+  assign b_req = b_valid_q && b_op_q.is_req;
+
+  always_comb begin
+    b_fail = 1'b0;
+    b_dispatch = 1'b0;
+    b_wait = 1'b0;
+    if (b_req) begin
+      if (!b_op_q.replay && (hold_count_q != '0)) begin
+        b_wait = 1'b1;
+      end else if (cur_state.down) begin
+        b_fail = 1'b1;
+      end else if (cur_state.sync_wait || txq_reg_valid_q[cur_state.port]) begin
+        b_wait = 1'b1;
+      end else begin
+        b_dispatch = 1'b1;
+      end
+    end
+  end
+
+  assign b_push = b_wait && !b_op_q.replay;
+  assign b_pop = b_op_q.replay && (b_fail || b_dispatch);
+  assign b_update = b_valid_q && !b_op_q.is_req;
+
+  always_comb begin
+    next_state = cur_state;
+    if (b_dispatch) begin
+      next_state.seq = cur_state.seq + 1'b1;
+      next_state.sync_pending = 1'b0;
+      next_state.sync_wait = cur_state.sync_wait | cur_state.sync_pending;
+    end
+    if (b_update) begin
+      case (b_op_q.upd_op)
+        NodeRebind: next_state.port = b_op_q.upd_port;
+        NodeDown: next_state.down = 1'b1;
+        NodeReset: begin
+          next_state.inc = cur_state.inc + 1'b1;
+          next_state.seq = '0;
+          next_state.down = 1'b0;
+          next_state.sync_pending = 1'b1;
+          next_state.sync_wait = 1'b0;
+        end
+        default: next_state.sync_wait = 1'b0;
+      endcase
+    end
+    next_state.spare  = '0;
+    next_state.parity = node_parity(next_state);
+  end
+
+  always_comb begin
+    b_entry.from_pio = b_op_q.from_pio;
+    b_entry.req = b_op_q.req;
+    b_entry.pio = b_op_q.pio;
+    b_entry.seq = cur_state.seq;
+    b_entry.inc = cur_state.inc;
+    b_entry.sync = cur_state.sync_pending;
+  end
+
+  // Write back
+  assign ram_we = b_dispatch || b_update;
+  assign ram_waddr = b_op_q.node[NodeWidth-1:1];
+  assign ram_wdata = {next_state, next_state};
+  assign ram_wmask = b_op_q.node[0] ? {{NodeStateWidth{1'b1}}, {NodeStateWidth{1'b0}}} :
+      {{NodeStateWidth{1'b0}}, {NodeStateWidth{1'b1}}};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      init_q <= '0;
+      wr_valid_q <= 1'b0;
+      wr_node_q <= '0;
+      wr_state_q <= '0;
+    end else begin
+      wr_valid_q <= ram_we;
+      if (ram_we) begin
+        wr_node_q  <= b_op_q.node;
+        wr_state_q <= next_state;
+      end
+      if (!cfg_i.enable) begin
+        init_q <= '0;
+      end else if (ram_we) begin
+        init_q[b_op_q.node] <= 1'b1;
+      end
+    end
+  end
+
+  // Hold queue for requests that wait on sync or a full port
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_count_q <= '0;
+      for (int unsigned i = 0; i < HoldDepth; i++) begin
+        hold_q[i] <= '0;
+      end
+    end else if (b_push) begin
+      hold_q[hold_count_q[0]] <= b_op_q;
+      hold_count_q <= hold_count_q + 1'b1;
+    end else if (b_pop) begin
+      hold_q[0] <= hold_q[1];
+      hold_count_q <= hold_count_q - 1'b1;
+    end
+  end
+
+  // Port queues
+  logic [NumPorts-1:0] b_to_port;
+  assign b_to_port[0] = b_dispatch && !cur_state.port;
+  assign b_to_port[1] = b_dispatch && cur_state.port;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      txq_reg_valid_q <= '0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        txq_reg_q[p] <= '0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (b_to_port[p] && !txq_ready[p]) begin
+          txq_reg_valid_q[p] <= 1'b1;
+          txq_reg_q[p] <= b_entry;
+        end else if (txq_ready[p]) begin
+          txq_reg_valid_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  txq_entry_t txq_out[NumPorts];
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      txq_out[p] = txq_reg_valid_q[p] ? txq_reg_q[p] : b_entry;
+    end
+  end
+
+  assign txq0.valid = txq_reg_valid_q[0] || b_to_port[0];
+  assign txq0.req   = txq_out[0].req;
+  assign txq0.pio   = txq_out[0].pio;
+  assign txq0.seq   = txq_out[0].seq;
+  assign txq0.inc   = txq_out[0].inc;
+  assign txq0.sync  = txq_out[0].sync;
+  assign txq1.valid = txq_reg_valid_q[1] || b_to_port[1];
+  assign txq1.req   = txq_out[1].req;
+  assign txq1.pio   = txq_out[1].pio;
+  assign txq1.seq   = txq_out[1].seq;
+  assign txq1.inc   = txq_out[1].inc;
+  assign txq1.sync  = txq_out[1].sync;
+
+  // Completion in dispatch order, with the entry each transmitter allocated
+  logic [NumPorts-1:0] txq_fire;
+  logic [TxEntryWidth-1:0] txq_entry[NumPorts];
+  logic [2:0] done_push;
+  logic [2:0][$bits(done_rec_t)-1:0] done_data;
+  logic done_valid;
+  done_rec_t done_head;
+  logic done_parity_err;
+  logic done_overflow;
+  logic [2:0] done_count;
+
+  assign txq_fire = {txq1.valid && txq1.ready, txq0.valid && txq0.ready};
+  assign txq_entry[0] = txq0_entry_i;
+  assign txq_entry[1] = txq1_entry_i;
+
+  always_comb begin
+    done_push[0] = b_fail;
+    done_data[0] = {b_op_q.from_pio, cur_state.seq, cur_state.port, {(TagWidth - 1) {1'b0}}};
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      done_push[p+1] = txq_fire[p];
+      done_data[p+1] = {txq_out[p].from_pio, txq_out[p].seq, 1'(p), txq_entry[p]};
+    end
+  end
+
+  qtm_tx_fifo #(
+      .Width ($bits(done_rec_t)),
+      .Depth (4),
+      .Writes(3)
+  ) u_done_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(done_push),
+      .data_i(done_data),
+      .valid_o(done_valid),
+      .pop_i(1'b1),
+      .data_o(done_head),
+      .count_o(done_count),
+      .overflow_o(done_overflow),
+      .parity_err_o(done_parity_err)
+  );
+
+  assign pio_req.done_valid = done_valid && done_head.from_pio;
+  assign pio_req.done_seq   = done_head.seq;
+  assign pio_req.done_tag   = done_head.tag;
+  assign rsp_req.done_valid = done_valid && !done_head.from_pio;
+  assign rsp_req.done_seq   = done_head.seq;
+  assign rsp_req.done_tag   = done_head.tag;
+
+  // Failure and event reports
+  logic fail_valid_q;
+  logic [NodeWidth-1:0] fail_node_q;
+  logic [SeqWidth-1:0] fail_seq_q;
+  logic [TagWidth-1:0] fail_tag_q;
+  evt_t evt_q;
+  logic fatal_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fail_valid_q <= 1'b0;
+      fail_node_q <= '0;
+      fail_seq_q <= '0;
+      fail_tag_q <= '0;
+      evt_q <= '0;
+      fatal_q <= 1'b0;
+    end else begin
+      fail_valid_q <= b_fail && b_op_q.from_pio && (b_op_q.req.ptype == PKT_READ_REQ);
+      if (b_fail) begin
+        fail_node_q <= b_op_q.node;
+        fail_seq_q  <= cur_state.seq;
+        fail_tag_q  <= {cur_state.port, {(TagWidth - 1) {1'b0}}};
+      end
+      evt_q <= '0;
+      if (state_parity_err) begin
+        evt_q.valid <= 1'b1;
+        evt_q.code  <= EVT_PARITY_FATAL;
+        evt_q.info  <= {16'd0, b_op_q.node};
+      end else if (b_fail) begin
+        evt_q.valid <= 1'b1;
+        evt_q.code  <= EVT_DEST_DOWN;
+        evt_q.info  <= {12'd0, 1'b1, b_op_q.req.ptype, b_op_q.node};
+      end
+      fatal_q <= state_parity_err || done_parity_err || done_overflow;
+    end
+  end
+
+  assign fail.valid = fail_valid_q;
+  assign fail.node = fail_node_q;
+  assign fail.seq = fail_seq_q;
+  assign fail.tag = fail_tag_q;
+  assign fail.data = '0;
+  assign fail.err = 1'b1;
+
+  assign evt.evt = evt_q;
+  assign check.fatal = fatal_q;
+  assign check.rails = 2'b01;
+
+  logic unused;
+  assign unused = ^{cfg_i, done_count};
+
+endmodule

@@ -1,0 +1,149 @@
+// Transmit output register
+
+module qtm_tx_out
+  import qtm_pkg::*;
+  import qtm_tx_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input logic freeze_i,
+    output logic advance_o,
+    input logic in_valid_i,
+    input beat_t in_beat_i,
+    input logic [CrcWidth-1:0] in_crc_i,
+    input logic [CrcWidth-1:0] held_crc_i,
+    output logic tx_tvalid,
+    input logic tx_tready,
+    output logic [FabDataWidth-1:0] tx_tdata,
+    output logic [FabKeepWidth-1:0] tx_tkeep,
+    output logic tx_tlast,
+    output logic parity_err_o,
+    output logic port_down_o,
+    output logic stall_evt_o
+);
+
+  typedef struct packed {
+    logic [FabDataWidth-1:0] data;
+    logic [FabKeepWidth-1:0] parity;
+    logic [FabKeepWidth-1:0] keep;
+    logic last;
+  } out_beat_t;
+
+  // Merge the CRC into its lanes
+  logic [CrcWidth-1:0] crc;
+  logic [CrcWidth-1:0] rotated;
+  logic [3:0] crc_parity;
+  logic [3:0] rotated_parity;
+  out_beat_t merged;
+
+  assign crc = in_beat_i.crc_held ? held_crc_i : in_crc_i;
+
+  always_comb begin
+    for (int unsigned b = 0; b < 4; b++) begin
+      crc_parity[b] = ^crc[8*b+:8];
+    end
+    rotated = 32'({crc, crc} >> (8 * (4 - 32'(in_beat_i.crc_rotate))));
+    rotated_parity = 4'({crc_parity, crc_parity} >> (4 - 32'(in_beat_i.crc_rotate)));
+    merged.keep = in_beat_i.keep;
+    merged.last = in_beat_i.last;
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      if (in_beat_i.crc_lanes[i]) begin
+        merged.data[8*i+:8] = rotated[8*(i%4)+:8];
+        merged.parity[i] = rotated_parity[i%4];
+      end else begin
+        merged.data[8*i+:8] = in_beat_i.data[8*i+:8];
+        merged.parity[i] = in_beat_i.parity[i];
+      end
+    end
+  end
+
+  // Output register with one spare so that tready stays off the pipeline enables
+  logic main_valid_q;
+  out_beat_t main_q;
+  logic spare_valid_q;
+  out_beat_t spare_q;
+  logic pop;
+  logic incoming;
+
+  assign advance_o = !spare_valid_q;
+  assign incoming = in_valid_i && advance_o;
+  assign pop = main_valid_q && tx_tready && !freeze_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      main_valid_q <= 1'b0;
+      main_q <= '0;
+      spare_valid_q <= 1'b0;
+      spare_q <= '0;
+    end else if (main_valid_q && !pop) begin
+      if (incoming) begin
+        spare_valid_q <= 1'b1;
+        spare_q <= merged;
+      end
+    end else if (spare_valid_q) begin
+      main_valid_q <= 1'b1;
+      main_q <= spare_q;
+      spare_valid_q <= 1'b0;
+    end else begin
+      main_valid_q <= incoming;
+      if (incoming) begin
+        main_q <= merged;
+      end
+    end
+  end
+
+  // Freeze withdraws tvalid at once, even in mid-packet, on purpose
+  assign tx_tvalid = main_valid_q && !freeze_i;
+  assign tx_tdata  = main_q.data;
+  assign tx_tkeep  = main_q.keep;
+  assign tx_tlast  = main_q.last;
+
+  // Check byte parity at the output
+  logic parity_err_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      parity_err_q <= 1'b0;
+    end else begin
+      parity_err_q <= main_valid_q &&
+          |((byte_parity128(main_q.data) ^ main_q.parity) & main_q.keep);
+    end
+  end
+  assign parity_err_o = parity_err_q;
+
+  // Detect a stalled link; a zero limit turns the check off
+  logic [TimerWidth-1:0] stall_count_q;
+  logic port_down_q;
+  logic stall_evt_q;
+  logic stalled;
+
+  assign stalled = main_valid_q && !tx_tready && !freeze_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stall_count_q <= '0;
+      port_down_q   <= 1'b0;
+      stall_evt_q   <= 1'b0;
+    end else begin
+      stall_evt_q <= 1'b0;
+      if (!stalled) begin
+        stall_count_q <= '0;
+      end else if (stall_count_q != '1) begin
+        stall_count_q <= stall_count_q + 1'b1;
+      end
+      if (!cfg_i.enable) begin
+        port_down_q <= 1'b0;
+      end else if (!port_down_q && (cfg_i.link_stall_limit != '0) &&
+                   (stall_count_q >= cfg_i.link_stall_limit)) begin
+        port_down_q <= 1'b1;
+        stall_evt_q <= 1'b1;
+      end
+    end
+  end
+  assign port_down_o = port_down_q;
+  assign stall_evt_o = stall_evt_q;
+
+  logic unused;
+  assign unused = ^{cfg_i, in_beat_i.data_bytes, in_beat_i.first, in_beat_i.crc_end};
+
+endmodule

@@ -1,0 +1,74 @@
+// Transmit side private definitions
+
+package qtm_tx_pkg;
+  import qtm_pkg::*;
+
+  // Each unit uses only some of these constants
+  /* verilator lint_off UNUSEDPARAM */
+
+  localparam int unsigned BeatBytes = FabKeepWidth;
+  localparam int unsigned ByteCountWidth = $clog2(BeatBytes + 1);
+  localparam int unsigned PioPayloadBytes = PioDataWidth / 8;
+  localparam int unsigned CrcWidth = 32;
+
+  // Encoding of qtm_node_upd_if node_op_e
+  localparam logic [1:0] NodeRebind = 2'd0;
+  localparam logic [1:0] NodeDown = 2'd1;
+  localparam logic [1:0] NodeReset = 2'd2;
+  localparam logic [1:0] NodeSynced = 2'd3;
+
+  // Destination state, one half of a table word
+  localparam int unsigned NodeStateWidth = 32;
+
+  typedef struct packed {
+    logic [2:0] spare;
+    logic parity;
+    logic sync_wait;  // sync packet sent, not yet acknowledged
+    logic sync_pending;  // next packet carries sync
+    logic down;
+    logic port;
+    logic [IncWidth-1:0] inc;
+    logic [SeqWidth-1:0] seq;
+  } node_state_t;
+
+  // Outstanding entry state
+  typedef enum logic [1:0] {
+    EntFree,
+    EntQueued,  // waiting for its first send, or for the peer port
+    EntSent,    // timer running
+    EntRetry    // timer ran out, action pending
+  } ent_state_e;
+
+  // Packet ready for the link
+  typedef struct packed {
+    pkt_hdr_t hdr;
+    logic [PioDataWidth-1:0] payload;
+    logic [3:0] payload_bytes;  // 0 to 8
+    logic has_entry;  // not an ACK
+    logic [TxEntryWidth-1:0] entry;
+  } link_pkt_t;
+
+  // One beat on its way to the output
+  typedef struct packed {
+    logic [FabDataWidth-1:0] data;  // CRC lanes are zero
+    logic [FabKeepWidth-1:0] parity;
+    logic [FabKeepWidth-1:0] keep;
+    logic last;
+    logic [ByteCountWidth-1:0] data_bytes;  // packet bytes ahead of the CRC in this beat
+    logic first;
+    logic crc_end;  // holds the last header or payload byte
+    logic [FabKeepWidth-1:0] crc_lanes;
+    logic crc_held;  // CRC was computed for the previous beat
+    logic [1:0] crc_rotate;
+  } beat_t;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Even parity over the guarded fields; spare and parity bits are left out
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic node_parity(input node_state_t state);
+    return ^{state.sync_wait, state.sync_pending, state.down, state.port, state.inc, state.seq};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

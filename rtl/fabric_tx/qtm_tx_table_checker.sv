@@ -1,0 +1,70 @@
+// Outstanding table assertions
+
+module qtm_tx_table_checker
+  import qtm_pkg::*;
+  import qtm_tx_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input ent_state_e ent_state_q[TxEntries],
+    input logic [TxEntryWidth:0] free_count_q,
+    input logic np_load,
+    input logic [TxEntryWidth-1:0] alloc_entry_q,
+    input logic [TxEntries-1:0] expire_hits,
+    input logic [TxEntries-1:0] ent_lane_q,
+    input logic retry_overflow,
+    input logic upd_overflow,
+    input logic evt_overflow,
+    input logic c1_read_fail,
+    input logic k2_fail_report,
+    input logic sent_valid_i,
+    input logic [TxEntryWidth-1:0] sent_entry_i,
+    input logic np_valid_q,
+    input logic [TxEntryWidth-1:0] np_entry
+);
+
+  logic [TxEntries-1:0] free_now;
+  logic [TxEntries-1:0] waiting_now;
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      free_now[i] = (ent_state_q[i] == EntFree);
+      waiting_now[i] = (ent_state_q[i] == EntQueued) || (ent_state_q[i] == EntRetry);
+    end
+  end
+
+  // Free count matches the entry states
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_count_q == (TxEntryWidth + 1)'($countones(
+      free_now
+  )));
+
+  // A new packet takes a free entry
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) np_load |-> free_now[alloc_entry_q]);
+
+  // At most one timer of each lane runs out in a cycle
+  a_expire_lane0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(expire_hits & ~ent_lane_q));
+
+  a_expire_lane1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(expire_hits & ent_lane_q));
+
+  // Room is checked before every push
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(retry_overflow || upd_overflow || evt_overflow));
+
+  // One PIO read is pending at a time
+  a_one_read_fail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(c1_read_fail && k2_fail_report));
+
+  // Only a queued or retried entry is sent
+  a_sent_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sent_valid_i |-> waiting_now[sent_entry_i]);
+
+  a_np_entry_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) np_valid_q |-> waiting_now[np_entry]);
+
+endmodule
