@@ -1,5 +1,6 @@
 // Membership next-state logic
 
+(* keep_hierarchy = "yes" *)
 module qtm_member_update
   import qtm_pkg::*;
 (

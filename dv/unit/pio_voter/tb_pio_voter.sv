@@ -1150,7 +1150,9 @@ module tb_pio_voter;
       ) begin
         @(posedge clk);
       end
-      wait_cycles(10);
+
+      // Wait out the skew limit, since a trailing op may have no output of its own
+      wait_cycles(320);
 
       // Compare with the program
       if (tx_log.size() != want_tx.size() || local_log.size() != want_local.size() ||
