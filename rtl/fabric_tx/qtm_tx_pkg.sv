@@ -31,6 +31,20 @@ package qtm_tx_pkg;
     logic [SeqWidth-1:0] seq;
   } node_state_t;
 
+  // Destination update and event records queued for report
+  localparam int unsigned ReportWrites = 3;
+
+  typedef struct packed {
+    logic [1:0] op;
+    logic [NodeWidth-1:0] node;
+    logic port;
+  } upd_rec_t;
+
+  typedef struct packed {
+    evt_code_e   code;
+    logic [23:0] info;
+  } evt_rec_t;
+
   // Outstanding entry state
   typedef enum logic [1:0] {
     EntFree,

@@ -50,21 +50,6 @@ module qtm_tx_table
   localparam int unsigned RamParity = 2;
   localparam int unsigned RamWidth = unsigned'($bits(tx_req_t)) + RamParity;
   localparam int unsigned RamSplit = 64;
-  localparam int unsigned QueueDepth = 8;
-  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned EvtWrites = 4;
-  localparam int unsigned UpdWrites = 3;
-  localparam int unsigned AckWidth = NodeWidth + SeqWidth + IncWidth + TxEntryWidth + 2;
-  localparam int unsigned UpdWidth = 2 + NodeWidth + 1;
-  localparam int unsigned EvtWidth = unsigned'($bits(evt_t)) - 1;
-
-  typedef struct packed {
-    logic [NodeWidth-1:0] node;
-    logic [SeqWidth-1:0] seq;
-    logic [IncWidth-1:0] inc;
-    logic [TxEntryWidth-1:0] entry;
-    ack_status_e status;
-  } ack_rec_t;
 
   typedef struct packed {
     logic [1:0] op;
@@ -144,113 +129,50 @@ module qtm_tx_table
     end
   end
 
-  // Queue room, checked before a stage may push
-  logic [QueueCountWidth-1:0] evt_count;
-  logic [QueueCountWidth-1:0] upd_count;
+  // Room in the report queues, checked before a stage may push
   logic queues_room;
-  assign queues_room = (evt_count <= QueueCountWidth'(QueueDepth - EvtWrites - 1)) &&
-      (upd_count <= QueueCountWidth'(QueueDepth - UpdWrites - 1));
 
-  // ACK intake from both receivers
-  logic [1:0][AckWidth-1:0] ack_rec;
-  logic [1:0] ack_push;
-  logic ack_valid;
-  logic ack_pop;
-  ack_rec_t ack_head;
-  logic ack_overflow;
-  logic ack_parity_err;
-  logic [QueueCountWidth-1:0] ack_count;
-
-  always_comb begin
-    ack_rec[0] = {
-      ack_in0.node, ack_in0.seq, ack_in0.inc, ack_in0.tag[TxEntryWidth-1:0], ack_in0.status
-    };
-    ack_rec[1] = {
-      ack_in1.node, ack_in1.seq, ack_in1.inc, ack_in1.tag[TxEntryWidth-1:0], ack_in1.status
-    };
-    ack_push[0] = ack_in0.valid && (ack_in0.tag[TagPortBit] == PortIndex);
-    ack_push[1] = ack_in1.valid && (ack_in1.tag[TagPortBit] == PortIndex);
-  end
-
-  qtm_tx_fifo #(
-      .Width (AckWidth),
-      .Depth (QueueDepth),
-      .Writes(2)
-  ) u_ack_queue (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i(ack_push),
-      .data_i(ack_rec),
-      .valid_o(ack_valid),
-      .pop_i(ack_pop),
-      .data_o(ack_head),
-      .count_o(ack_count),
-      .overflow_o(ack_overflow),
-      .parity_err_o(ack_parity_err)
-  );
-
-  // Match an ACK against its entry
-  logic [TxEntryWidth-1:0] k1_entry;
-  logic k1_live;
-  logic k1_match;
-  logic k1_parity_err;
-
-  assign ack_pop = ack_valid && queues_room;
-  assign k1_entry = ack_head.entry;
-  assign k1_live = (ent_state_q[k1_entry] == EntSent) || (ent_state_q[k1_entry] == EntRetry);
-  assign k1_match = k1_live && (ent_dst_q[k1_entry] == ack_head.node) &&
-      (ent_seq_q[k1_entry] == ack_head.seq) && (ent_inc_q[k1_entry] == ack_head.inc) &&
-      (ack_head.status != ack_status_e'(2'd3));
-  assign k1_parity_err = ack_pop && k1_live &&
-      (ent_par_q[k1_entry] != ^{ent_dst_q[k1_entry], ent_seq_q[k1_entry], ent_inc_q[k1_entry]});
-
-  logic k2_valid_q;
-  logic k2_match_q;
-  ack_rec_t k2_ack_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      k2_valid_q <= 1'b0;
-      k2_match_q <= 1'b0;
-      k2_ack_q   <= '0;
-    end else begin
-      k2_valid_q <= ack_pop;
-      if (ack_pop) begin
-        k2_match_q <= k1_match;
-        k2_ack_q   <= ack_head;
-      end
-    end
-  end
-
-  // Apply the ACK; the entry may have moved on since the match
-  logic [TxEntryWidth-1:0] k2_entry;
+  // ACKs from both receivers
   logic k2_apply;
   logic k2_ok;
   logic k2_sent;
-  logic k2_stale;
+  logic [TxEntryWidth-1:0] k2_entry;
   logic k2_upd;
   upd_rec_t k2_upd_rec;
+  logic k2_evt;
+  evt_rec_t k2_evt_rec;
   logic k2_fail_report;
+  logic ack_overflow;
+  logic ack_parity_err;
 
-  assign k2_entry = k2_ack_q.entry;
-  assign k2_apply = k2_valid_q && k2_match_q &&
-      ((ent_state_q[k2_entry] == EntSent) || (ent_state_q[k2_entry] == EntRetry));
-  assign k2_ok = (k2_ack_q.status == ACK_OK);
-  assign k2_sent = (ent_state_q[k2_entry] == EntSent);
-  assign k2_stale = k2_valid_q && !k2_match_q;
-  assign k2_fail_report = k2_apply && !k2_ok && k2_sent && ent_pio_q[k2_entry] &&
-      ent_read_q[k2_entry];
-
-  always_comb begin
-    k2_upd = 1'b0;
-    k2_upd_rec = '{op: NodeSynced, node: ent_dst_q[k2_entry], port: PortIndex};
-    if (k2_apply && k2_ok && ent_sync_q[k2_entry]) begin
-      k2_upd = 1'b1;
-    end else if (k2_apply && !k2_ok) begin
-      k2_upd = 1'b1;
-      k2_upd_rec.op = NodeDown;
-    end
-  end
+  qtm_tx_ack #(
+      .PortIndex(PortIndex)
+  ) u_ack (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ack_in0(ack_in0),
+      .ack_in1(ack_in1),
+      .room_i(queues_room),
+      .ent_state_i(ent_state_q),
+      .ent_dst_i(ent_dst_q),
+      .ent_seq_i(ent_seq_q),
+      .ent_inc_i(ent_inc_q),
+      .ent_par_i(ent_par_q),
+      .ent_sync_i(ent_sync_q),
+      .ent_pio_i(ent_pio_q),
+      .ent_read_i(ent_read_q),
+      .apply_o(k2_apply),
+      .ok_o(k2_ok),
+      .sent_o(k2_sent),
+      .entry_o(k2_entry),
+      .upd_o(k2_upd),
+      .upd_rec_o(k2_upd_rec),
+      .evt_o(k2_evt),
+      .evt_rec_o(k2_evt_rec),
+      .fail_report_o(k2_fail_report),
+      .overflow_o(ack_overflow),
+      .parity_err_o(ack_parity_err)
+  );
 
   // Find the entries whose timers ran out this cycle. Send times differ within each lane (own
   // link, peer link), so at most one entry of each lane matches.
@@ -583,6 +505,7 @@ module qtm_tx_table
   logic [TxEntries-1:0] free_next;
   logic [TxEntryWidth:0] free_count_d;
   logic [TxEntryWidth-1:0] alloc_entry_d;
+  logic alloc_found;
   logic peer_sent;
   logic [TxEntryWidth-1:0] peer_sent_entry;
 
@@ -616,11 +539,12 @@ module qtm_tx_table
       end
       free_next[i] = (ent_state_d[i] == EntFree);
     end
-    free_count_d  = '0;
+    free_count_d  = (TxEntryWidth + 1)'($countones(free_next));
     alloc_entry_d = '0;
+    alloc_found   = 1'b0;
     for (int unsigned i = 0; i < TxEntries; i++) begin
-      free_count_d = free_count_d + (TxEntryWidth + 1)'(free_next[i]);
-      if (free_next[i] && (free_count_d == (TxEntryWidth + 1)'(1'b1))) begin
+      if (free_next[i] && !alloc_found) begin
+        alloc_found   = 1'b1;
         alloc_entry_d = TxEntryWidth'(i);
       end
     end
@@ -723,13 +647,13 @@ module qtm_tx_table
     end
   end
 
-  // Destination updates to the table
-  logic [UpdWrites-1:0] upd_push;
-  logic [UpdWrites-1:0][UpdWidth-1:0] upd_data;
-  upd_rec_t upd_head;
-  logic upd_valid;
-  logic upd_parity_err;
-  logic upd_overflow;
+  // Reports to the destination table, the register block and the voter
+  logic [ReportWrites-1:0] upd_push;
+  logic [ReportWrites-1:0][$bits(upd_rec_t)-1:0] upd_data;
+  logic [ReportWrites-1:0] evt_push;
+  logic [ReportWrites-1:0][$bits(evt_rec_t)-1:0] evt_data;
+  logic c1_read_fail;
+  logic report_parity_err;
 
   always_comb begin
     upd_push[0] = k2_upd;
@@ -738,110 +662,35 @@ module qtm_tx_table
     upd_data[1] = c1_upd_rec;
     upd_push[2] = rd_go && !ent_other_q[rd_entry];
     upd_data[2] = upd_rec_t'{op: NodeRebind, node: rd_pkt.hdr.dst, port: !PortIndex};
-  end
 
-  qtm_tx_fifo #(
-      .Width (UpdWidth),
-      .Depth (QueueDepth),
-      .Writes(UpdWrites)
-  ) u_upd_queue (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i(upd_push),
-      .data_i(upd_data),
-      .valid_o(upd_valid),
-      .pop_i(upd.ready),
-      .data_o(upd_head),
-      .count_o(upd_count),
-      .overflow_o(upd_overflow),
-      .parity_err_o(upd_parity_err)
-  );
-
-  typedef upd.node_op_e node_op_t;
-  assign upd.valid = upd_valid;
-  assign upd.op = node_op_t'(upd_head.op);
-  assign upd.node = upd_head.node;
-  assign upd.port = upd_head.port;
-
-  // Events
-  logic [EvtWrites-1:0] evt_push;
-  logic [EvtWrites-1:0][EvtWidth-1:0] evt_data;
-  evt_rec_t evt_head;
-  logic evt_valid;
-  logic evt_parity_err;
-  logic evt_overflow;
-
-  always_comb begin
-    evt_push[0] = k2_stale || (k2_apply && !k2_ok);
-    evt_data[0] = k2_stale ? make_evt(
-      EVT_STALE_ACK,
-      {4'd0, k2_ack_q.status, k2_ack_q.seq[3:0], PortIndex, k2_ack_q.entry, k2_ack_q.node}
-    ) : make_evt(
-      EVT_DEST_DOWN, {12'd0, 1'b0, 3'd0, k2_ack_q.node}
-    );
+    evt_push[0] = k2_evt;
+    evt_data[0] = k2_evt_rec;
     evt_push[1] = c1_evt;
     evt_data[1] = c1_evt_rec;
-    evt_push[2] = 1'b0;
-    evt_data[2] = make_evt(EVT_FAILOVER, {11'd0, PortIndex, 4'd0, rd_pkt.hdr.dst});
-    evt_push[3] = stall_evt_i || ack_overflow;
-    evt_data[3] = stall_evt_i ? make_evt(EVT_LINK_STALL, {23'd0, PortIndex}) :
+    evt_push[2] = stall_evt_i || ack_overflow;
+    evt_data[2] = stall_evt_i ? make_evt(EVT_LINK_STALL, {23'd0, PortIndex}) :
         make_evt(EVT_NO_RESOURCE, {8'd1, 15'd0, PortIndex});
   end
 
-  qtm_tx_fifo #(
-      .Width (EvtWidth),
-      .Depth (QueueDepth),
-      .Writes(EvtWrites)
-  ) u_evt_queue (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i(evt_push),
-      .data_i(evt_data),
-      .valid_o(evt_valid),
-      .pop_i(1'b1),
-      .data_o(evt_head),
-      .count_o(evt_count),
-      .overflow_o(evt_overflow),
-      .parity_err_o(evt_parity_err)
-  );
-
-  assign evt.evt = '{valid: evt_valid, code: evt_head.code, info: evt_head.info};
-
-  // Failed PIO reads
-  logic fail_valid_q;
-  logic [NodeWidth-1:0] fail_node_q;
-  logic [SeqWidth-1:0] fail_seq_q;
-  logic [TagWidth-1:0] fail_tag_q;
-  logic c1_read_fail;
-
   assign c1_read_fail = c1_fail_report && ent_pio_q[c1_entry_q] && ent_read_q[c1_entry_q];
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      fail_valid_q <= 1'b0;
-      fail_node_q  <= '0;
-      fail_seq_q   <= '0;
-      fail_tag_q   <= '0;
-    end else begin
-      fail_valid_q <= c1_read_fail || k2_fail_report;
-      if (c1_read_fail) begin
-        fail_node_q <= c1_dst;
-        fail_seq_q  <= ent_seq_q[c1_entry_q];
-        fail_tag_q  <= {PortIndex, c1_entry_q};
-      end else begin
-        fail_node_q <= ent_dst_q[k2_entry];
-        fail_seq_q  <= ent_seq_q[k2_entry];
-        fail_tag_q  <= {PortIndex, k2_entry};
-      end
-    end
-  end
-
-  assign pio_fail.valid = fail_valid_q;
-  assign pio_fail.node  = fail_node_q;
-  assign pio_fail.seq   = fail_seq_q;
-  assign pio_fail.tag   = fail_tag_q;
-  assign pio_fail.data  = '0;
-  assign pio_fail.err   = 1'b1;
+  qtm_tx_report u_report (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .upd_push_i(upd_push),
+      .upd_data_i(upd_data),
+      .upd(upd),
+      .evt_push_i(evt_push),
+      .evt_data_i(evt_data),
+      .evt(evt),
+      .fail_valid_i(c1_read_fail || k2_fail_report),
+      .fail_node_i(c1_read_fail ? c1_dst : ent_dst_q[k2_entry]),
+      .fail_seq_i(c1_read_fail ? ent_seq_q[c1_entry_q] : ent_seq_q[k2_entry]),
+      .fail_tag_i({PortIndex, c1_read_fail ? c1_entry_q : k2_entry}),
+      .pio_fail(pio_fail),
+      .room_o(queues_room),
+      .parity_err_o(report_parity_err)
+  );
 
   // Fatal errors
   logic fatal_q;
@@ -849,15 +698,13 @@ module qtm_tx_table
     if (!rst_ni) begin
       fatal_q <= 1'b0;
     end else begin
-      fatal_q <= k1_parity_err || c1_parity_err || ack_parity_err || retry_parity_err ||
-          upd_parity_err || evt_parity_err;
+      fatal_q <= c1_parity_err || ack_parity_err || retry_parity_err || report_parity_err;
     end
   end
   assign fatal_o = fatal_q;
 
-  // Queue overflow cannot happen here, because room is checked before every push
+  // The retry queue holds every entry at most once, so it cannot overflow
   logic unused;
-  assign unused = ^{cfg_i, k2_ack_q.inc, ack_count, retry_count, retry_overflow, upd_overflow,
-                    evt_overflow};
+  assign unused = ^{cfg_i, retry_count, retry_overflow};
 
 endmodule
