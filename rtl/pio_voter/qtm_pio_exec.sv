@@ -54,6 +54,7 @@ module qtm_pio_exec
   logic [PioDataWidth-1:0] value_d;
   logic value_err_d;
   logic [TimerWidth-1:0] timer_q;
+  logic read_sent_q;
   logic [PendingWidth-1:0] pending_q;
   logic [PendingWidth-1:0] skip_q;
   logic [SeqWidth-1:0] seq_q;
@@ -143,7 +144,7 @@ module qtm_pio_exec
   assign load = op_valid_i && free;
   assign sink = load && invalid && op.write;
   assign tx_fire = tx_req.valid && tx_req.ready;
-  assign timer_done = timer_q == '0;
+  assign timer_done = (timer_q == '0) && !read_sent_q;
 
   // Register the responses before matching them
   always_ff @(posedge clk_i) begin
@@ -287,14 +288,18 @@ module qtm_pio_exec
     end
   end
 
-  // Run the response timer from the request handshake
+  // Run the response timer from the cycle after the request handshake
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      timer_q <= '0;
-    end else if (tx_fire && !write_q) begin
-      timer_q <= read_timeout_i;
-    end else if (!timer_done) begin
-      timer_q <= timer_q - TimerWidth'(1'b1);
+      read_sent_q <= 1'b0;
+      timer_q     <= '0;
+    end else begin
+      read_sent_q <= tx_fire && !write_q;
+      if (read_sent_q) begin
+        timer_q <= read_timeout_i;
+      end else if (!timer_done) begin
+        timer_q <= timer_q - TimerWidth'(1'b1);
+      end
     end
   end
 

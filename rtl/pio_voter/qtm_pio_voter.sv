@@ -30,6 +30,8 @@ module qtm_pio_voter
   localparam int unsigned CompareBits = 2 * NumSlices;
   localparam op_num_t FullCount = op_num_t'(VoterDepth);
   localparam logic [1:0] RailGood = 2'b01;
+  localparam int unsigned ControlWidth = 1 + OpNumWidth + NumSlices + 3 * OpNumWidth +
+      NumSlices * OpNumWidth + 2 * NumSlices + NumSlices * OpNumWidth + NumSlices + 1;
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [TimerWidth-1:0] time_t;
@@ -88,6 +90,23 @@ module qtm_pio_voter
   logic halted_q;
   logic accept;
 
+  // Next state and its parity
+  logic dissent_valid_d;
+  op_num_t dissent_num_d;
+  logic [NumSlices-1:0] dissent_mask_d;
+  op_num_t head_d;
+  op_num_t head_next_d;
+  op_num_t tail_d;
+  op_num_t [NumSlices-1:0] done_d;
+  logic [NumSlices-1:0] bad_d;
+  logic [NumSlices-1:0] rdv_valid_d;
+  op_num_t [NumSlices-1:0] rdv_num_d;
+  logic [NumSlices-1:0] sent_d;
+  logic halted_d;
+  logic [ControlWidth-1:0] control_d;
+  logic [ControlWidth-1:0] control_q;
+  logic control_parity_q;
+
   // Timers
   time_t now_q;
   time_t deadline_base_q;
@@ -135,6 +154,7 @@ module qtm_pio_voter
 
   // Execution
   typedef struct packed {
+    logic parity;
     pio_op_t op;
     logic [NumSlices-1:0][PioDataWidth-1:0] slice_data;
   } exec_entry_t;
@@ -376,86 +396,142 @@ module qtm_pio_voter
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      dissent_valid_q <= 1'b0;
-      dissent_num_q   <= '0;
-      dissent_mask_q  <= '0;
-    end else begin
-      if ((decision_a.execute || decision_a.discard) && dissent_num_q == head_q) begin
-        dissent_valid_q <= 1'b0;
+  always_comb begin
+    dissent_valid_d = dissent_valid_q;
+    dissent_num_d   = dissent_num_q;
+    dissent_mask_d  = dissent_mask_q;
+    if ((decision_a.execute || decision_a.discard) && dissent_num_q == head_q) begin
+      dissent_valid_d = 1'b0;
+    end
+    if ((flush && (dissent_num_q - head_q) >= live_max_q) ||
+        (dissent_mask_q & live_prev_q) == '0) begin
+      dissent_valid_d = 1'b0;
+    end
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (join_dissent[s]) begin
+        dissent_mask_d[s] = 1'b1;
       end
-      if ((flush && (dissent_num_q - head_q) >= live_max_q) ||
-          (dissent_mask_q & live_prev_q) == '0) begin
-        dissent_valid_q <= 1'b0;
-      end
-      for (int unsigned s = 0; s < NumSlices; s++) begin
-        if (join_dissent[s]) begin
-          dissent_mask_q[s] <= 1'b1;
-        end
-        if (allocate[s]) begin
-          dissent_valid_q <= 1'b1;
-          dissent_num_q   <= done_q[s];
-          dissent_mask_q  <= NumSlices'(1'b1) << s;
-        end
+      if (allocate[s]) begin
+        dissent_valid_d = 1'b1;
+        dissent_num_d   = done_q[s];
+        dissent_mask_d  = NumSlices'(1'b1) << s;
       end
     end
   end
 
   // Advance the op numbers
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      head_q      <= '0;
-      head_next_q <= op_num_t'(1);
-      tail_q      <= '0;
-    end else begin
-      if (decision_a.execute) begin
-        head_q      <= head_next_q;
-        head_next_q <= head_next_q + op_num_t'(1);
+  always_comb begin
+    head_d      = head_q;
+    head_next_d = head_next_q;
+    tail_d      = tail_q;
+    if (decision_a.execute) begin
+      head_d      = head_next_q;
+      head_next_d = head_next_q + op_num_t'(1);
+    end
+    if (flush) begin
+      tail_d = head_q + live_max_q;
+    end else if (decision_a.discard) begin
+      tail_d = head_q;
+    end else if (leader_taken && !kill) begin
+      tail_d = tail_q + op_num_t'(1);
+    end
+  end
+
+  always_comb begin
+    done_d      = done_q;
+    bad_d       = bad_q;
+    rdv_valid_d = rdv_valid_q;
+    rdv_num_d   = rdv_num_q;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (!live[s]) begin
+        done_d[s] = head_q;
+      end else if (record[s]) begin
+        done_d[s] = done_q[s] + op_num_t'(1);
       end
-      if (flush) begin
-        tail_q <= head_q + live_max_q;
-      end else if (decision_a.discard) begin
-        tail_q <= head_q;
-      end else if (leader_taken && !kill) begin
-        tail_q <= tail_q + op_num_t'(1);
+
+      // A new record wins over a clear, because it needs the flag free
+      if (!live[s]) begin
+        bad_d[s] = 1'b0;
+      end else if (join_dissent[s] || other[s] || allocate[s]) begin
+        bad_d[s] = 1'b1;
+      end else if ((decision_a.execute || decision_a.discard) && distance[s] == op_num_t'(1)) begin
+        bad_d[s] = 1'b0;
+      end
+
+      if (!live[s]) begin
+        rdv_valid_d[s] = 1'b0;
+      end else if (record[s] && rendezvous[s]) begin
+        rdv_valid_d[s] = 1'b1;
+        rdv_num_d[s]   = done_q[s];
+      end else if (((decision_a.execute || decision_a.discard) && rdv_num_q[s] == head_q) ||
+                   (flush && (rdv_num_q[s] - head_q) >= live_max_q)) begin
+        rdv_valid_d[s] = 1'b0;
       end
     end
   end
 
+  assign sent_d = (sent_q & member.live) | decision_a.voteout;
+  assign halted_d = halted_q || decision_a.halt;
+
+  // Register the control state with one parity bit over all of it
+  assign control_d = {
+    dissent_valid_d,
+    dissent_num_d,
+    dissent_mask_d,
+    head_d,
+    head_next_d,
+    tail_d,
+    done_d,
+    bad_d,
+    rdv_valid_d,
+    rdv_num_d,
+    sent_d,
+    halted_d
+  };
+  assign control_q = {
+    dissent_valid_q,
+    dissent_num_q,
+    dissent_mask_q,
+    head_q,
+    head_next_q,
+    tail_q,
+    done_q,
+    bad_q,
+    rdv_valid_q,
+    rdv_num_q,
+    sent_q,
+    halted_q
+  };
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      done_q      <= '0;
-      bad_q       <= '0;
-      rdv_valid_q <= '0;
-      rdv_num_q   <= '0;
+      dissent_valid_q  <= 1'b0;
+      dissent_num_q    <= '0;
+      dissent_mask_q   <= '0;
+      head_q           <= '0;
+      head_next_q      <= op_num_t'(1);
+      tail_q           <= '0;
+      done_q           <= '0;
+      bad_q            <= '0;
+      rdv_valid_q      <= '0;
+      rdv_num_q        <= '0;
+      sent_q           <= '0;
+      halted_q         <= 1'b0;
+      control_parity_q <= 1'b1;
     end else begin
-      for (int unsigned s = 0; s < NumSlices; s++) begin
-        if (!live[s]) begin
-          done_q[s] <= head_q;
-        end else if (record[s]) begin
-          done_q[s] <= done_q[s] + op_num_t'(1);
-        end
-
-        // A new record wins over a clear, because it needs the flag free
-        if (!live[s]) begin
-          bad_q[s] <= 1'b0;
-        end else if (join_dissent[s] || other[s] || allocate[s]) begin
-          bad_q[s] <= 1'b1;
-        end else if ((decision_a.execute || decision_a.discard) && distance[s] == op_num_t'(1)) begin
-          bad_q[s] <= 1'b0;
-        end
-
-        if (!live[s]) begin
-          rdv_valid_q[s] <= 1'b0;
-        end else if (record[s] && rendezvous[s]) begin
-          rdv_valid_q[s] <= 1'b1;
-          rdv_num_q[s]   <= done_q[s];
-        end else if (((decision_a.execute || decision_a.discard) && rdv_num_q[s] == head_q) ||
-                     (flush && (rdv_num_q[s] - head_q) >= live_max_q)) begin
-          rdv_valid_q[s] <= 1'b0;
-        end
-      end
+      dissent_valid_q  <= dissent_valid_d;
+      dissent_num_q    <= dissent_num_d;
+      dissent_mask_q   <= dissent_mask_d;
+      head_q           <= head_d;
+      head_next_q      <= head_next_d;
+      tail_q           <= tail_d;
+      done_q           <= done_d;
+      bad_q            <= bad_d;
+      rdv_valid_q      <= rdv_valid_d;
+      rdv_num_q        <= rdv_num_d;
+      sent_q           <= sent_d;
+      halted_q         <= halted_d;
+      control_parity_q <= ^control_d;
     end
   end
 
@@ -494,17 +570,11 @@ module qtm_pio_voter
   // Track membership and own vote-outs
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      sent_q         <= '0;
       live_prev_q    <= '0;
       live_changed_q <= 1'b0;
-      halted_q       <= 1'b0;
     end else begin
-      sent_q         <= (sent_q & member.live) | decision_a.voteout;
       live_prev_q    <= live;
       live_changed_q <= live_changed;
-      if (decision_a.halt) begin
-        halted_q <= 1'b1;
-      end
     end
   end
 
@@ -513,6 +583,7 @@ module qtm_pio_voter
   assign head_parity = decision_a.use_dissent ? dissent_parity_q : entry_parity_q[index_t'(head_q)];
 
   always_comb begin
+    exec_in.parity = head_parity;
     exec_in.op = head_op;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       exec_in.slice_data[s] = head_op.data;
@@ -622,7 +693,10 @@ module qtm_pio_voter
         fatal_d = 1'b1;
       end
     end
-    if (decision_a.execute && (^{head_op, head_parity})) begin
+    if (op_valid_q && (^{exec_out.op, exec_out.parity})) begin
+      fatal_d = 1'b1;
+    end
+    if ((^control_q) != control_parity_q) begin
       fatal_d = 1'b1;
     end
   end

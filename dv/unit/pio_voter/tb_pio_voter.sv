@@ -1324,6 +1324,18 @@ module tb_pio_voter;
       fail("parity error was not reported");
     end
 
+    // Upset of a control flop
+    start_case("control_parity", 3'b111, 3'b000, 1'b1, 40);
+    fatal_expected = 1'b1;
+    wait_cycles(4);
+    force u_dut.bad_q = 3'b010;
+    wait_cycles(1);
+    release u_dut.bad_q;
+    wait_cycles(4);
+    if (!fatal_seen) begin
+      fail("control state upset was not reported");
+    end
+
     rst_n = 1'b0;
     wait_cycles(2);
     if (errors == 0) begin
