@@ -9,7 +9,9 @@ the plan was fixed before the RTL was started. Rows 15 to 19 come from a
 second review of the fixed plan. The rules that the fixes introduced are
 stated in the interface specification.
 
-"Not yet written" means that no test or run covers the case yet.
+"Not yet written" means that no test or run covers the case yet. The named
+unit tests are entries of the test list, and each passed when this table was
+last updated.
 
 .. list-table::
    :header-rows: 1
@@ -29,8 +31,9 @@ stated in the interface specification.
      - An op executes only once every live slice has presented it or has
        been voted out. PIO latency is counted from the last live slice's W
        handshake.
-     - not yet written (top-level test: slice lagging within the skew limit,
-       then a remote read of the buffer it was writing)
+     - ``pio_voter`` (an op waits for an absent third slice until its skew
+       limit). The top-level test (slice lagging within the skew limit, then
+       a remote read of the buffer it was writing) is not yet written
    * - 2
      - The interrupt ring is full, so an ``INTERRUPT`` is refused without an
        ACK. The sender's next packet, the response to a pending PIO read, is
@@ -65,8 +68,8 @@ stated in the interface specification.
        answers every later packet of that incarnation, duplicates included,
        with ``DENIED``. The sender takes the destination down and fails its
        packets with an error entry.
-     - not yet written (top-level test: denial with the ACK dropped by the
-       peer model)
+     - ``rx_accept`` (denial and the error state). The top-level test
+       (denial with the ACK dropped by the peer model) is not yet written
    * - 5
      - One end is reset while the other keeps sending from sequence 40000.
        The reset end expects 0, treats the packets as duplicates and
@@ -77,8 +80,10 @@ stated in the interface specification.
        newer incarnation, or one reaching an unsynchronized record, starts
        the stream. Any other mismatch is answered ``RESYNC`` and the sender
        goes down until software resets the destination.
-     - not yet written (protocol model; top-level test: hub reset in
-       mid-traffic with a peer that keeps sending)
+     - ``rx_accept`` (sync and incarnation rules), ``fabric_tx_answers``
+       (``RESYNC`` takes the destination down). The protocol model and the
+       top-level test (hub reset in mid-traffic with a peer that keeps
+       sending) are not yet written
    * - 6
      - A ``READ_REQ`` is accepted one cycle before a ``WRITE`` to the same
        bytes. Slice 0 serves the read first and slice 1 the write first, so
@@ -116,8 +121,9 @@ stated in the interface specification.
      - major
      - The parity error also queues an error entry so that software rewrites
        the window and the retry succeeds. Only that source waits.
-     - not yet written (top-level test: parity error in the window of a
-       multi-beat ``WRITE`` mid-burst, then the entry rewritten)
+     - ``rx_accept`` (parity error drops the packet without an ACK). The
+       top-level test (parity error in the window of a multi-beat ``WRITE``
+       mid-burst, then the entry rewritten) is not yet written
    * - 10
      - A slice-port soft reset is taken with AXI transactions outstanding,
        and stale B and R responses are matched to the rejoining slice's new
@@ -125,8 +131,9 @@ stated in the interface specification.
      - major
      - The soft reset takes effect only when the manager has no transaction
        outstanding.
-     - not yet written (top-level test: soft reset after a timeout vote-out
-       with responses still in flight)
+     - ``slice_port`` (soft reset waits for outstanding reads). The
+       top-level test (soft reset after a timeout vote-out with responses
+       still in flight) is not yet written
    * - 11
      - With one buffer port per client group the comparator gets one access
        per cycle where it needs 2.7, and a shared drain port gives about 0.89
@@ -144,8 +151,9 @@ stated in the interface specification.
      - Both tables are one-read, one-write register files with masked writes,
        two nodes a word, pipelined with a same-node bypass. PIO allocation
        has priority.
-     - not yet written (latency test; acceptance pipeline model;
-       back-to-back headers from one source)
+     - ``rx_accept`` (back-to-back headers from one source on both ports),
+       ``fabric_tx_latency`` (5 cycles in the transmitter). The acceptance
+       pipeline model and the top-level latency test are not yet written
    * - 13
      - A PIO packet on a port busy with a 33-beat read response waits for
        it, and if read reservations hold all 32 table entries it waits about
@@ -155,7 +163,8 @@ stated in the interface specification.
        first at a packet boundary. Packets are not interleaved. The 12-cycle
        limit applies to an idle bound port, and a busy one adds at most 34
        beats.
-     - not yet written (latency test on an idle port and under read load)
+     - ``fabric_tx_latency`` (idle port only). The latency test under read
+       load is not yet written
    * - 14
      - A requester that sends reads on both ports gets every response on its
        bound port, so the other port carries only ACKs.
@@ -174,8 +183,9 @@ stated in the interface specification.
        probation bit is voted out and its op discarded, an absent slice with
        the probation bit is voted out and the op executes, and otherwise the
        hub halts.
-     - not yet written (voter unit test and top-level test: extra op on one
-       slice in TMR; lone presenter in DMR with each probation setting)
+     - ``pio_voter`` (one presenter in TMR, and a lone presenter in DMR
+       with the probation bit on either slice or on neither). The top-level
+       test is not yet written
    * - 16
      - The ACK of a ``READ_RSP`` is lost. The replay fetches the range again
        after the slices reused those buffers, the copies differ, and a
@@ -204,8 +214,8 @@ stated in the interface specification.
        nor joining and its link controller is held in reset, clears the
        outstanding counts and pending AXI outputs and completes the soft
        reset at once.
-     - not yet written (slice port test: soft reset with responses that
-       never return, then force-clear)
+     - ``slice_port`` (force-clear with responses outstanding). The
+       top-level test is not yet written
    * - 19
      - The first packet of a stream, the sync packet, is lost. The next
        packet arrives without the sync flag at an unsynchronized record, is
@@ -214,8 +224,10 @@ stated in the interface specification.
      - After an incarnation change the sender sends only the sync packet to
        that destination and holds every later one until the sync packet is
        acknowledged ``OK``, so the loss is recovered by retry.
-     - not yet written (protocol model; top-level test: sync packet dropped
-       by the peer model)
+     - ``fabric_tx_lossy`` checks under random loss that no later packet
+       leaves before the sync packet's ACK, but no directed case drops the
+       sync packet itself. The protocol model and the top-level test (sync
+       packet dropped by the peer model) are not yet written
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
