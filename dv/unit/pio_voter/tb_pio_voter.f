@@ -2,4 +2,6 @@
 -f rtl/common/common.f
 -f rtl/pio_voter/pio_voter.f
 -f rtl/pio_voter/pio_voter_sva.f
+-f rtl/selfcheck/selfcheck.f
+-f rtl/selfcheck/selfcheck_sva.f
 dv/unit/pio_voter/tb_pio_voter.sv

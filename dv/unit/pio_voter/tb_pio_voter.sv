@@ -344,6 +344,25 @@ module tb_pio_voter;
     end
   end
 
+  // Self-check on the voter's checker outputs
+  qtm_evt_if selfcheck_evt ();
+  logic freeze;
+  logic selfcheck_halt;
+
+  qtm_selfcheck #(
+      .NumFatal(1),
+      .NumRails(VoterRails)
+  ) u_selfcheck (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .fatal_i   (check.fatal),
+      .rails_i   (check.rails),
+      .halt_req_i(1'b0),
+      .freeze_o  (freeze),
+      .halt_o    (selfcheck_halt),
+      .evt       (selfcheck_evt)
+  );
+
   // Checker outputs
   logic fault_expected;
   logic fatal_expected;
@@ -1282,22 +1301,40 @@ module tb_pio_voter;
     wait_cycles(3);
     begin
       longint executed_at;
+      longint flagged_at;
+      longint request_at;
+      longint freeze_at;
       executed_at = -1;
+      flagged_at  = -1;
+      request_at  = -1;
+      freeze_at   = -1;
       for (int i = 0; i < 20; i++) begin
         @(posedge clk);
         if (u_dut.decision_a.execute && executed_at < 0) begin
           executed_at = cycle;
         end
-        if (rail_flagged[1]) begin
-          break;
+        if (rail_flagged[1] && flagged_at < 0) begin
+          flagged_at = cycle;
+        end
+        if (tx.valid && request_at < 0) begin
+          request_at = cycle;
+        end
+        if (freeze && freeze_at < 0) begin
+          freeze_at = cycle;
         end
       end
-      if (!rail_flagged[1]) begin
+      if (flagged_at < 0 || freeze_at < 0 || executed_at < 0) begin
         fail("decision rail did not flag the forced copy");
       end else begin
-        $display("  decision rail flagged %0d cycles after the decision", cycle - executed_at);
-        if (cycle - executed_at > 2) begin
+        $display("  decision at %0d, rail flagged at +%0d, request valid at +%0d, freeze at +%0d",
+                 executed_at, flagged_at - executed_at, request_at - executed_at,
+                 freeze_at - executed_at);
+        if (flagged_at - executed_at > 2) begin
           fail("decision rail flagged late");
+        end
+        // The first flit can leave no earlier than 1 + 5 cycles after the request
+        if (request_at >= 0 && freeze_at >= request_at + 6) begin
+          fail("freeze does not precede the first flit");
         end
       end
     end
