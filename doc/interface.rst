@@ -79,6 +79,16 @@ port. This takes at most 1,024 cycles. Access table commits wait for it
 (``ACC_CMD.BUSY`` stays set), and you must not set the enable bit before it
 has passed.
 
+After a global reset you must also keep the hub disabled until every packet
+that a peer sent to it before the reset has been acknowledged, failed or
+lost. In practice this is the peers' longest retry span, the ACK timeout
+times (1 + same-port limit + other-port limit), plus the fabric transit
+time. Otherwise a late copy of a sync packet that was delivered before the
+reset finds an unsynchronized record, starts the stream again and is
+delivered a second time. A disabled hub answers nothing, so the peers' retries
+for it run out and they take this node down until their software resets it
+as a destination.
+
 The service processor then programs the node ID, the incarnation base, the
 timers, the retry limits, the access table, the live mask and the probation
 vector, and sets the enable bit. The node ID, the incarnation base and the
