@@ -519,7 +519,7 @@ module qtm_tx_table
           (peer_sent && (peer_sent_entry == TxEntryWidth'(i)))) begin
         ent_state_d[i] = EntSent;
       end
-      if (expire_valid[ent_lane_q[i]] && (expire_entry[ent_lane_q[i]] == TxEntryWidth'(i))) begin
+      if (expire_hits[i]) begin
         ent_state_d[i] = EntRetry;
       end
       if (k2_apply && k2_sent && (k2_entry == TxEntryWidth'(i))) begin

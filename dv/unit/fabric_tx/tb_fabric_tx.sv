@@ -935,6 +935,123 @@ module tb_fabric_tx;
     drain();
   endtask
 
+  task automatic test_control();
+    int before0;
+    int before1;
+    int accepted;
+    $display("control: software rebinds a destination to the other port");
+    issue(1'b1, PKT_WRITE, 8'h90, 4);
+    drain();
+    node_command(NodeRebind, 8'h90, 1'b1);
+    before0 = packets_seen[0];
+    before1 = packets_seen[1];
+    for (int i = 0; i < 3; i++) issue(1'b1, PKT_WRITE, 8'h90, 8);
+    drain();
+    if (packets_seen[1] - before1 != 3 || packets_seen[0] != before0) begin
+      fail_check("rebound destination not sent on port 1");
+    end
+    $display("control: halt holds back new requests");
+    halt <= 1'b1;
+    accepted = accepted_reqs;
+    fork
+      issue(1'b1, PKT_WRITE, 8'h92, 8);
+    join_none
+    repeat (50) @(posedge clk);
+    if (accepted_reqs != accepted) fail_check("request accepted under halt");
+    halt <= 1'b0;
+    wait fork;
+    drain();
+  endtask
+
+  task automatic test_reset();
+    bit in_reset_ready;
+    $display("reset: hub reset in mid-traffic");
+    for (int n = 16; n < 24; n++) issue(1'b1, PKT_WRITE, 8'(n), 2);
+    drain();
+    fork
+      begin
+        for (int i = 0; i < 200; i++) begin
+          issue(1'b1, PKT_WRITE, 8'($urandom_range(16, 23)), $urandom_range(1, 8));
+        end
+      end
+    join_none
+    repeat (120) @(posedge clk);
+    disable fork;
+
+    // Present a transfer on every input while reset is low
+    @(negedge clk);
+    rst_n <= 1'b0;
+    cfg.inc_base <= IncBase + 8'h10;
+    pio_req.valid <= 1'b1;
+    pio_req.req.dst <= 8'h10;
+    rsp_req.valid <= 1'b1;
+    sw_upd.valid <= 1'b1;
+    ack_req0.valid <= 1'b1;
+    ack_req1.valid <= 1'b1;
+    in_reset_ready = 1'b0;
+    repeat (6) begin
+      @(posedge clk);
+      if (pio_req.ready || rsp_req.ready || sw_upd.ready || ack_req0.ready || ack_req1.ready ||
+          u_tx0.txq.ready || u_tx1.txq.ready)
+        in_reset_ready = 1'b1;
+      if (cycle > 0 && (tvalid[0] || tvalid[1]) && !rst_n) begin
+        @(negedge clk);
+        if (tvalid[0] || tvalid[1]) fail_check("tvalid high in reset");
+      end
+    end
+    if (in_reset_ready) fail_check("a port accepted a transfer in reset");
+
+    // Forget what was in flight
+    issued.delete();
+    delivered.delete();
+    pending.delete();
+    dones.delete();
+    rx_bytes[0].delete();
+    rx_bytes[1].delete();
+    rx_beats = '{0, 0};
+    ack_expect[0].delete();
+    ack_expect[1].delete();
+    @(negedge clk);
+    pio_req.valid <= 1'b0;
+    rsp_req.valid <= 1'b0;
+    sw_upd.valid <= 1'b0;
+    ack_req0.valid <= 1'b0;
+    ack_req1.valid <= 1'b0;
+    rst_n <= 1'b1;
+
+    // Request in the first cycle after reset
+    $display("reset: request in the first cycle after reset");
+    issue_now(8'h12);
+    for (int i = 0; i < 60; i++) issue(1'b1, PKT_WRITE, 8'($urandom_range(16, 23)), 8);
+    drain();
+  endtask
+
+  // Present a request in the cycle that follows this one, without waiting for a clock edge
+  task automatic issue_now(input logic [NodeWidth-1:0] node);
+    op_t op;
+    op.ptype = PKT_WRITE;
+    op.addr  = $urandom();
+    op.len   = 10'd8;
+    op.data  = {$urandom(), $urandom()};
+    pio_req.valid <= 1'b1;
+    pio_req.pio <= 1'b1;
+    pio_req.req <= '{
+        ptype: op.ptype,
+        dst: node,
+        addr: op.addr,
+        len: op.len,
+        data: op.data,
+        has_slot: 1'b0,
+        slot: '0
+    };
+    @(posedge clk);
+    if (!pio_req.ready) fail_check("request in the first cycle after reset not accepted");
+    while (!pio_req.ready) @(posedge clk);
+    pio_req.valid <= 1'b0;
+    accepted_reqs++;
+    issued[int'(node)].push_back(op);
+  endtask
+
   string test_name;
 
   initial begin
@@ -1003,6 +1120,15 @@ module tb_fabric_tx;
         reset_hub(300, 60);
         ack_delay_max = 10;
         test_stall();
+      end
+      "control": begin
+        reset_hub(300, 0);
+        test_control();
+      end
+      "reset": begin
+        reset_hub(300, 0);
+        ack_delay_max = 5;
+        test_reset();
       end
       "freeze": begin
         reset_hub(300, 0);
