@@ -27,7 +27,7 @@ module qtm_pio_voter
 );
 
   localparam int unsigned OpWidth = $bits(pio_op_t);
-  localparam int unsigned CompareBits = 2 * NumSlices;
+  localparam int unsigned CompareBits = 6 * NumSlices;
   localparam op_num_t FullCount = op_num_t'(VoterDepth);
   localparam logic [1:0] RailGood = 2'b01;
   localparam int unsigned ControlWidth = 1 + OpNumWidth + NumSlices + 3 * OpNumWidth +
@@ -132,13 +132,21 @@ module qtm_pio_voter
   logic [NumSlices-1:0] join_dissent;
   logic [NumSlices-1:0] other;
   logic [NumSlices-1:0] allocate;
+  logic [NumSlices-1:0] follower;
+  logic [NumSlices-1:0] below_tail;
+  logic [NumSlices-1:0] agree_early;
+  logic [NumSlices-1:0] join_early;
+  logic [NumSlices-1:0] other_early;
   logic [NumSlices-1:0] allocate_early;
+  logic [NumSlices-1:0] agree_check;
+  logic [NumSlices-1:0] join_check;
+  logic [NumSlices-1:0] other_check;
+  logic [NumSlices-1:0] allocate_check;
   logic [NumSlices-1:0] record;
   logic [NumSlices-1:0] rendezvous;
   logic leader_taken;
   logic [NumSlices-1:0] follow_stage;
   logic [$clog2(NumSlices)-1:0] leader;
-  logic allocate_taken;
   logic kill;
 
   // Decision
@@ -216,6 +224,7 @@ module qtm_pio_voter
     assign stage_parity[s] = stage_data[s][OpWidth];
     assign stage_ready[s] = !live_prev_q[s] || record[s];
     assign distance[s] = done_q[s] - head_q;
+    assign below_tail[s] = distance[s] < held;
     assign rendezvous[s] = is_rendezvous_write(stage_op[s]);
     assign reference_op[s] = follow_stage[s] ? stage_op[leader] : entry_op_q[index_t'(done_q[s])];
     assign reference_parity[s] = follow_stage[s] ? stage_parity[leader] :
@@ -271,6 +280,10 @@ module qtm_pio_voter
       compare_pairs_d[s] = compare_valid[s] ? {agree_entry_a[s], !agree_entry_b[s]} : RailGood;
       compare_pairs_d[NumSlices+s] = (compare_valid[s] && dissent_here[s]) ?
           {agree_dissent_a[s], !agree_dissent_b[s]} : RailGood;
+      compare_pairs_d[2*NumSlices+s] = {agree_early[s], !agree_check[s]};
+      compare_pairs_d[3*NumSlices+s] = {join_early[s], !join_check[s]};
+      compare_pairs_d[4*NumSlices+s] = {other_early[s], !other_check[s]};
+      compare_pairs_d[5*NumSlices+s] = {allocate_early[s], !allocate_check[s]};
     end
   end
 
@@ -342,36 +355,38 @@ module qtm_pio_voter
     end
   end
 
-  // Record each other copy as agreement or dissent
-  always_comb begin
-    agree          = '0;
-    join_dissent   = '0;
-    other          = '0;
-    allocate       = '0;
-    allocate_taken = 1'b0;
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (candidate[s] && (distance[s] < held || follow_stage[s])) begin
-        if (agree_entry_a[s]) begin
-          agree[s] = 1'b1;
-        end else if (dissent_here[s] && agree_dissent_a[s]) begin
-          join_dissent[s] = 1'b1;
-        end else if (dissent_valid_q) begin
-          other[s] = 1'b1;
-        end else if (!allocate_taken) begin
-          allocate[s]    = 1'b1;
-          allocate_taken = 1'b1;
-        end
-      end
-    end
-    allocate_early = allocate;
-    if (kill) begin
-      agree        = '0;
-      join_dissent = '0;
-      other        = '0;
-      allocate     = '0;
-    end
-    record = (kill ? '0 : lead) | agree | join_dissent | other | allocate;
-  end
+  // Sort every compared copy twice, from each comparison
+  assign follower = candidate & (below_tail | follow_stage);
+
+  qtm_pio_vote_classify u_classify_a (
+      .follower_i     (follower),
+      .agree_entry_i  (agree_entry_a),
+      .agree_dissent_i(agree_dissent_a),
+      .dissent_here_i (dissent_here),
+      .dissent_valid_i(dissent_valid_q),
+      .agree_o        (agree_early),
+      .join_o         (join_early),
+      .other_o        (other_early),
+      .allocate_o     (allocate_early)
+  );
+
+  qtm_pio_vote_classify u_classify_b (
+      .follower_i     (follower),
+      .agree_entry_i  (agree_entry_b),
+      .agree_dissent_i(agree_dissent_b),
+      .dissent_here_i (dissent_here),
+      .dissent_valid_i(dissent_valid_q),
+      .agree_o        (agree_check),
+      .join_o         (join_check),
+      .other_o        (other_check),
+      .allocate_o     (allocate_check)
+  );
+
+  assign agree        = kill ? '0 : agree_early;
+  assign join_dissent = kill ? '0 : join_early;
+  assign other        = kill ? '0 : other_early;
+  assign allocate     = kill ? '0 : allocate_early;
+  assign record       = (kill ? '0 : lead) | agree | join_dissent | other | allocate;
 
   // Write the leader's copy
   always_ff @(posedge clk_i) begin

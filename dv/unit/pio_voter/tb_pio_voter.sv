@@ -1352,6 +1352,18 @@ module tb_pio_voter;
     end
     release u_dut.agree_entry_b;
 
+    start_case("fault_classify_copy", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    force u_dut.agree_check = 3'b000;
+    present(0, op_b, 1);
+    present(1, op_b, 4);
+    present(2, op_b, 4);
+    wait_cycles(15);
+    if (!rail_flagged[0]) begin
+      fail("compare rail did not flag the forced classification");
+    end
+    release u_dut.agree_check;
+
     // Parity error on a slice op
     start_case("op_parity", 3'b111, 3'b000, 1'b1, 40);
     fatal_expected = 1'b1;
