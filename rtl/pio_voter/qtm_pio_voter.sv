@@ -146,7 +146,8 @@ module qtm_pio_voter
   logic [NumSlices-1:0] rendezvous;
   logic leader_taken;
   logic [NumSlices-1:0] follow_stage;
-  logic [$clog2(NumSlices)-1:0] leader;
+  pio_op_t leader_op;
+  logic leader_parity;
   logic kill;
 
   // Decision
@@ -226,8 +227,8 @@ module qtm_pio_voter
     assign distance[s] = done_q[s] - head_q;
     assign below_tail[s] = distance[s] < held;
     assign rendezvous[s] = is_rendezvous_write(stage_op[s]);
-    assign reference_op[s] = follow_stage[s] ? stage_op[leader] : entry_op_q[index_t'(done_q[s])];
-    assign reference_parity[s] = follow_stage[s] ? stage_parity[leader] :
+    assign reference_op[s] = follow_stage[s] ? leader_op : entry_op_q[index_t'(done_q[s])];
+    assign reference_parity[s] = follow_stage[s] ? leader_parity :
         entry_parity_q[index_t'(done_q[s])];
     assign dissent_here[s] = dissent_valid_q && (dissent_num_q == done_q[s]);
   end
@@ -338,7 +339,6 @@ module qtm_pio_voter
     candidate    = '0;
     lead         = '0;
     follow_stage = '0;
-    leader       = '0;
     leader_taken = 1'b0;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       candidate[s] = stage_valid[s] && live_prev_q[s] && !bad_q[s] &&
@@ -346,11 +346,22 @@ module qtm_pio_voter
       if (candidate[s] && distance[s] == held && held != FullCount) begin
         if (!leader_taken) begin
           lead[s]      = 1'b1;
-          leader       = ($clog2(NumSlices))'(s);
           leader_taken = 1'b1;
         end else begin
           follow_stage[s] = 1'b1;
         end
+      end
+    end
+  end
+
+  // Select the new leader's copy
+  always_comb begin
+    leader_op     = '0;
+    leader_parity = 1'b0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (lead[s]) begin
+        leader_op     = stage_op[s];
+        leader_parity = stage_parity[s];
       end
     end
   end
