@@ -1,0 +1,5 @@
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+-f rtl/fabric_rx/fabric_rx.f
+-f rtl/fabric_rx/fabric_rx_sva.f
+dv/unit/fabric_rx/tb_fabric_rx.sv
