@@ -148,6 +148,7 @@ module tb_pio_voter;
   logic [NodeWidth-1:0] done_dst[$];
   logic [FabAddrWidth-1:0] done_addr[$];
   logic auto_respond;
+  logic done_suppress;
   longint auto_due[$];
   logic [NodeWidth-1:0] auto_node[$];
   logic [SeqWidth-1:0] auto_seq[$];
@@ -186,7 +187,7 @@ module tb_pio_voter;
         done_dst.push_back(tx.req.dst);
         done_addr.push_back(tx.req.addr);
       end
-      if (done_due.size() > 0 && done_due[0] <= cycle + 1) begin
+      if (done_due.size() > 0 && done_due[0] <= cycle + 1 && !done_suppress) begin
         void'(done_due.pop_front());
         tx.done_valid <= 1'b1;
         tx.done_seq   <= next_seq;
@@ -547,6 +548,9 @@ module tb_pio_voter;
   localparam logic [63:0] DataB = 64'h1817_1615_1413_1211;
   localparam logic [63:0] DataC = 64'h2827_2625_2423_2221;
 
+  logic [VoterDepth-1:0] flipped_parity;
+  logic flipped_bit;
+
   // Cases
   initial begin
     longint  start;
@@ -569,6 +573,7 @@ module tb_pio_voter;
     drive_bad_parity = '0;
     halt_in_force = 1'b0;
     auto_respond = 1'b0;
+    done_suppress = 1'b0;
     local_if.rsp_err = 1'b0;
     local_if.rsp_rdata = '0;
 
@@ -944,6 +949,16 @@ module tb_pio_voter;
         fail("no read failure event");
       end
     end
+
+    start_case("remote_read_no_allocation", 3'b111, 3'b000, 1'b1, 40);
+    cfg.pio_read_timeout = 20'd100;
+    done_suppress = 1'b1;
+    present_all(3'b111, op_a, 1);
+    wait_cycles(130);
+    if (rdval_log.size() != 1 || !rdval_log[0].op.err) begin
+      fail("read without an allocation result did not time out");
+    end
+    done_suppress = 1'b0;
 
     // Hub registers
     start_case("local_access", 3'b111, 3'b000, 1'b1, 40);
@@ -1371,6 +1386,48 @@ module tb_pio_voter;
     wait_cycles(10);
     if (!fatal_seen) begin
       fail("parity error was not reported");
+    end
+
+    // Parity of a held copy, of the dissent copy and of a decided op
+    start_case("entry_parity", 3'b111, 3'b000, 1'b1, 40);
+    fatal_expected = 1'b1;
+    present(0, op_b, 1);
+    wait_cycles(5);
+    flipped_parity = ~u_dut.entry_parity_q;
+    force u_dut.entry_parity_q = flipped_parity;
+    present(1, op_b, 1);
+    wait_cycles(5);
+    release u_dut.entry_parity_q;
+    if (!fatal_seen) begin
+      fail("held copy parity error was not reported");
+    end
+
+    start_case("dissent_parity", 3'b111, 3'b000, 1'b1, 40);
+    fatal_expected = 1'b1;
+    op_c = op_b;
+    op_c.data = ~op_b.data;
+    present(0, op_b, 1);
+    present(1, op_c, 3);
+    wait_cycles(8);
+    flipped_bit = !u_dut.dissent_parity_q;
+    force u_dut.dissent_parity_q = flipped_bit;
+    present(2, op_c, 1);
+    wait_cycles(5);
+    release u_dut.dissent_parity_q;
+    if (!fatal_seen) begin
+      fail("dissent copy parity error was not reported");
+    end
+
+    start_case("deadline_parity", 3'b111, 3'b000, 1'b1, 40);
+    fatal_expected = 1'b1;
+    present(0, op_b, 1);
+    wait_cycles(5);
+    flipped_parity = ~u_dut.entry_deadline_parity_q;
+    force u_dut.entry_deadline_parity_q = flipped_parity;
+    wait_cycles(3);
+    release u_dut.entry_deadline_parity_q;
+    if (!fatal_seen) begin
+      fail("deadline parity error was not reported");
     end
 
     // Upset of a control flop
