@@ -207,6 +207,7 @@ module tb_fabric_tx;
   int copies_seen[2];
   int packets_seen[2];
   int acks_seen[2];
+  pkt_type_e wire_order[2][$];
 
   // ACK requests the testbench asked to send, per port
   typedef struct {
@@ -229,6 +230,7 @@ module tb_fabric_tx;
   // Events and failures
   int evt_count[evt_code_e];
   int fail_reports;
+  int link_stall_cycle;
   logic [SeqWidth-1:0] last_fail_seq;
   logic [NodeWidth-1:0] last_fail_node;
   logic [TagWidth-1:0] last_fail_tag;
@@ -368,8 +370,15 @@ module tb_fabric_tx;
       return;
     end
     if ($urandom_range(0, 999) < loss_permille) return;
-    if (hdr.sync) sync_acked[stream] = 1'b1;
     send_ack(port, hdr, ACK_OK);
+  endfunction
+
+  function automatic void note_sync_ack(input ack_t ack);
+    longint key;
+    key = key_of(ack.node, ack.inc, ack.seq);
+    if (first_copy.exists(key) && first_copy[key].hdr.sync) begin
+      sync_acked[stream_of(ack.node, ack.inc)] = 1'b1;
+    end
   endfunction
 
   // Collect and check packets on both links
@@ -412,6 +421,7 @@ module tb_fabric_tx;
     end
     payload = '0;
     for (int i = 0; i < plen && i < 8; i++) payload[8*i+:8] = bytes[HeaderBytes+i];
+    wire_order[port].push_back(hdr.ptype);
     if (hdr.ptype == PKT_ACK) begin
       acks_seen[port]++;
       if (ack_expect[port].size() == 0) begin
@@ -475,6 +485,12 @@ module tb_fabric_tx;
       ack_in1.tag <= pending[chosen[1]].ack.tag;
       ack_in1.status <= pending[chosen[1]].ack.status;
     end
+    // A sync packet counts as acknowledged once its ACK reaches the hub
+    for (int p = 0; p < 2; p++) begin
+      if (chosen[p] >= 0 && pending[chosen[p]].ack.status == ACK_OK) begin
+        note_sync_ack(pending[chosen[p]].ack);
+      end
+    end
     if (chosen[0] >= 0 && chosen[1] >= 0) begin
       pending.delete(chosen[0] > chosen[1] ? chosen[0] : chosen[1]);
       pending.delete(chosen[0] > chosen[1] ? chosen[1] : chosen[0]);
@@ -490,6 +506,7 @@ module tb_fabric_tx;
       if (node_evt.evt.valid) evt_count[node_evt.evt.code]++;
       if (evt0.evt.valid) evt_count[evt0.evt.code]++;
       if (evt1.evt.valid) evt_count[evt1.evt.code]++;
+      if (evt0.evt.valid && evt0.evt.code == EVT_LINK_STALL) link_stall_cycle = cycle;
       if (node_check.fatal || check0.fatal || check1.fatal) fail_check("fatal check raised");
       if (node_fail.valid || pio_fail0.valid || pio_fail1.valid) begin
         fail_reports++;
@@ -719,6 +736,21 @@ module tb_fabric_tx;
     $display("latency: READ_REQ %0d cycles", first_tvalid_after_txq[0] - txq_cycle);
     if (first_tvalid_after_txq[0] - txq_cycle != 5) fail_check("READ_REQ latency is not 5");
     drain();
+
+    $display("latency: a PIO packet goes ahead of queued ACKs");
+    ready_forced_low[0] = 1'b1;
+    issue(1'b1, PKT_WRITE, 8'h20, 8);
+    repeat (20) @(posedge clk);
+    for (int i = 0; i < 4; i++) request_ack(0);
+    issue(1'b1, PKT_WRITE, 8'h20, 8);
+    repeat (10) @(posedge clk);
+    wire_order[0].delete();
+    ready_forced_low[0] = 1'b0;
+    drain();
+    if (wire_order[0].size() != 6 || wire_order[0][1] != PKT_WRITE) begin
+      fail_check($sformatf(
+                 "PIO packet not first at the boundary (%0d packets)", wire_order[0].size()));
+    end
   endtask
 
   task automatic test_random(input int count);
@@ -920,6 +952,7 @@ module tb_fabric_tx;
   endtask
 
   task automatic test_stall();
+    int stall_start;
     $display("stall: port 0 holds tready low, its packets leave on port 1");
     issue(1'b1, PKT_WRITE, 8'h80, 4);
     issue(1'b1, PKT_WRITE, 8'h82, 4);
@@ -927,9 +960,20 @@ module tb_fabric_tx;
     // Packets held in the stalled pipeline first appear after later ones
     strict_order = 1'b0;
     ready_forced_low[0] = 1'b1;
-    for (int i = 0; i < 12; i++) issue(1'b1, PKT_WRITE, 8'(8'h80 + 2 * (i % 2)), 8);
+    fork
+      for (int i = 0; i < 12; i++) issue(1'b1, PKT_WRITE, 8'(8'h80 + 2 * (i % 2)), 8);
+    join_none
+    wait (tvalid[0]);
+    stall_start = cycle;
     repeat (3000) @(posedge clk);
+    wait fork;
     if (evt_count[EVT_LINK_STALL] != 1) fail_check("no link stall event");
+    $display("stall: event %0d cycles after the stall began (limit %0d)",
+             link_stall_cycle - stall_start, cfg.link_stall_limit);
+    if (link_stall_cycle - stall_start < int'(cfg.link_stall_limit) ||
+        link_stall_cycle - stall_start > int'(cfg.link_stall_limit) + 4) begin
+      fail_check("link stall not detected at its limit");
+    end
     $display("stall: port 0 resumes");
     ready_forced_low[0] = 1'b0;
     drain();
