@@ -166,10 +166,10 @@ module qtm_membership
     end
   end
 
-  assign member.live      = live_q;
+  assign member.live      = rst_ni ? live_q : '0;
   assign member.joining   = '0;
-  assign member.probation = probation_q;
-  assign ctl.halt_req     = halt_q;
+  assign member.probation = rst_ni ? probation_q : '0;
+  assign ctl.halt_req     = rst_ni && halt_q;
   assign check.rails      = rail_q;
   assign check.fatal      = fatal_q;
 
@@ -213,6 +213,6 @@ module qtm_membership
     end
   end
 
-  assign evt.evt = evt_q;
+  assign evt.evt = rst_ni ? evt_q : '0;
 
 endmodule

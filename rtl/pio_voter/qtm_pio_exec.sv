@@ -319,12 +319,12 @@ module qtm_pio_exec
   assign evt_valid_o               = evt_valid_q;
   assign evt_info_o                = evt_info_q;
 
-  // Drive the outputs
-  assign tx_req.valid              = state_q == XSend;
+  // Drive the outputs, all valids low in reset
+  assign tx_req.valid              = rst_ni && state_q == XSend;
   assign tx_req.req                = req_q;
   assign tx_req.pio                = 1'b1;
 
-  assign local_reg.req_valid       = state_q == XLocalReq;
+  assign local_reg.req_valid       = rst_ni && state_q == XLocalReq;
   assign local_reg.req_write       = write_q;
   assign local_reg.req_addr        = local_addr_q;
   assign local_reg.req_wdata       = local_wdata_q;
@@ -337,7 +337,7 @@ module qtm_pio_exec
     rdval_op.op.len  = LenWidth'(1'b1) << size_q;
     rdval_op.op.data = {64'd0, value_q};
     rdval_op.op.err  = value_err_q;
-    rdval_op.valid   = state_q == XPush;
+    rdval_op.valid   = rst_ni && state_q == XPush;
   end
 
 endmodule

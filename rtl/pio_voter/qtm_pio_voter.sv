@@ -667,9 +667,9 @@ module qtm_pio_voter
     end
   end
 
-  assign voteout.req    = voteout_q;
+  assign voteout.req = rst_ni ? voteout_q : '0;
   assign voteout.reason = reason_q;
-  assign voteout.halt   = voteout_halt_q;
+  assign voteout.halt = rst_ni && voteout_halt_q;
 
   // Report outcomes, the read failure when the slot is free
   always_comb begin
@@ -698,7 +698,7 @@ module qtm_pio_voter
     end
   end
 
-  assign evt.evt = evt_q;
+  assign evt.evt = rst_ni ? evt_q : '0;
 
   // Check parity of every copy read and of the deadlines
   always_comb begin

@@ -64,8 +64,8 @@ module qtm_selfcheck
     end
   end
 
-  assign freeze_o = halt_q;
-  assign halt_o   = halt_q;
+  assign freeze_o = rst_ni && halt_q;
+  assign halt_o   = rst_ni && halt_q;
 
   // Report the first cause once
   always_comb begin
@@ -94,6 +94,6 @@ module qtm_selfcheck
     end
   end
 
-  assign evt.evt = evt_q;
+  assign evt.evt = rst_ni ? evt_q : '0;
 
 endmodule

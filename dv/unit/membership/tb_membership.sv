@@ -68,6 +68,9 @@ module tb_membership;
     if (rst_n && check.fatal) begin
       fail("fatal flagged");
     end
+    if (!rst_n && (member.live != '0 || ctl.halt_req || evt.evt.valid)) begin
+      fail("outputs active in reset");
+    end
   end
 
   task automatic fail(input string message);

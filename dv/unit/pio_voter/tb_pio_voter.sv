@@ -139,6 +139,13 @@ module tb_pio_voter;
     end
   end
 
+  // Nothing is taken while in reset
+  always @(posedge clk) begin
+    if (!rst_n && (slice_ready != '0 || tx.valid || rdval.valid || local_if.req_valid)) begin
+      fail("a port is active in reset");
+    end
+  end
+
   // Transmit side model
   tx_rec_t tx_log[$];
   longint done_due[$];
@@ -1245,6 +1252,23 @@ module tb_pio_voter;
       expect_halt(1'b0);
       auto_respond = 1'b0;
     end
+
+    // Reset in the middle of traffic, then a clean run
+    start_case("reset_mid_traffic", 3'b111, 3'b000, 1'b1, 64);
+    for (int i = 0; i < 40; i++) begin
+      present_all(3'b111, remote_write(8'h05, 32'h1000 + 32'(8 * i), 64'(i), 8'hFF), 1);
+    end
+    wait_cycles(12);
+    start_case("after_reset", 3'b111, 3'b000, 1'b1, 64);
+    for (int i = 0; i < 8; i++) begin
+      present_all(3'b111, remote_write(8'h06, 32'h2000 + 32'(8 * i), 64'(i + 100), 8'hFF), 0);
+    end
+    wait_cycles(30);
+    expect_tx_count(8);
+    for (int i = 0; i < 8 && i < tx_log.size(); i++) begin
+      expect_tx(i, PKT_WRITE, 8'h06, 32'h2000 + 32'(8 * i), 8, 64'(i + 100));
+    end
+    expect_voteouts('0, VO_MISCOMPARE);
 
     // A slice voted out by another unit while an op waits for it
     start_case("voted_out_mid_op", 3'b111, 3'b000, 1'b1, 1000);
