@@ -19,6 +19,7 @@ module qtm_pio_exec
     qtm_rdrsp_if.dst fabric_rsp,
     qtm_rdrsp_if.dst fail0,
     qtm_rdrsp_if.dst fail1,
+    qtm_rdrsp_if.dst fail2,
     output logic evt_valid_o,
     output logic [23:0] evt_info_o,
     input logic evt_ack_i,
@@ -82,9 +83,9 @@ module qtm_pio_exec
   logic [TagWidth-1:0] rsp_tag_q;
   logic [PioDataWidth-1:0] rsp_data_q;
   logic rsp_err_q;
-  logic [1:0] fail_valid_q;
-  logic [1:0][SeqWidth-1:0] fail_seq_q;
-  logic [1:0][TagWidth-1:0] fail_tag_q;
+  logic [2:0] fail_valid_q;
+  logic [2:0][SeqWidth-1:0] fail_seq_q;
+  logic [2:0][TagWidth-1:0] fail_tag_q;
   logic rsp_match;
   logic fail_match;
   logic [PioDataWidth-1:0] length_mask;
@@ -150,10 +151,10 @@ module qtm_pio_exec
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rsp_valid_q  <= 1'b0;
-      fail_valid_q <= 2'b00;
+      fail_valid_q <= 3'b000;
     end else begin
       rsp_valid_q  <= fabric_rsp.valid;
-      fail_valid_q <= {fail1.valid, fail0.valid};
+      fail_valid_q <= {fail2.valid, fail1.valid, fail0.valid};
     end
   end
 
@@ -163,14 +164,15 @@ module qtm_pio_exec
     rsp_tag_q  <= fabric_rsp.tag;
     rsp_data_q <= fabric_rsp.data;
     rsp_err_q  <= fabric_rsp.err;
-    fail_seq_q <= {fail1.seq, fail0.seq};
-    fail_tag_q <= {fail1.tag, fail0.tag};
+    fail_seq_q <= {fail2.seq, fail1.seq, fail0.seq};
+    fail_tag_q <= {fail2.tag, fail1.tag, fail0.tag};
   end
 
   assign rsp_match = rsp_valid_q && (rsp_node_q == req_q.dst) && (rsp_seq_q == seq_q) &&
       (rsp_tag_q == tag_q);
   assign fail_match = (fail_valid_q[0] && (fail_seq_q[0] == seq_q) && (fail_tag_q[0] == tag_q)) ||
-      (fail_valid_q[1] && (fail_seq_q[1] == seq_q) && (fail_tag_q[1] == tag_q));
+      (fail_valid_q[1] && (fail_seq_q[1] == seq_q) && (fail_tag_q[1] == tag_q)) ||
+      (fail_valid_q[2] && (fail_seq_q[2] == seq_q) && (fail_tag_q[2] == tag_q));
 
   always_comb begin
     length_mask = '0;

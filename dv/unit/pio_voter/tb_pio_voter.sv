@@ -52,6 +52,7 @@ module tb_pio_voter;
   qtm_rdrsp_if fabric_rsp ();
   qtm_rdrsp_if fail0 ();
   qtm_rdrsp_if fail1 ();
+  qtm_rdrsp_if fail2 ();
   qtm_member_if member ();
   qtm_voteout_if voteout ();
   qtm_evt_if evt ();
@@ -74,6 +75,7 @@ module tb_pio_voter;
       .fabric_rsp(fabric_rsp),
       .fail0     (fail0),
       .fail1     (fail1),
+      .fail2     (fail2),
       .member    (member),
       .voteout   (voteout),
       .evt       (evt),
@@ -259,14 +261,19 @@ module tb_pio_voter;
       fail0.valid = 1'b1;
       fail0.seq   = seq;
       fail0.tag   = tag;
-    end else begin
+    end else if (port == 1) begin
       fail1.valid = 1'b1;
       fail1.seq   = seq;
       fail1.tag   = tag;
+    end else begin
+      fail2.valid = 1'b1;
+      fail2.seq   = seq;
+      fail2.tag   = tag;
     end
     @(negedge clk);
     fail0.valid = 1'b0;
     fail1.valid = 1'b0;
+    fail2.valid = 1'b0;
   endtask
 
   // Hub register model
@@ -571,12 +578,16 @@ module tb_pio_voter;
     fabric_rsp.valid = 1'b0;
     fail0.valid = 1'b0;
     fail1.valid = 1'b0;
+    fail2.valid = 1'b0;
     fail0.node = '0;
     fail1.node = '0;
+    fail2.node = '0;
     fail0.data = '0;
     fail1.data = '0;
+    fail2.data = '0;
     fail0.err = 1'b1;
     fail1.err = 1'b1;
+    fail2.err = 1'b1;
     drive_bad_parity = '0;
     halt_in_force = 1'b0;
     auto_respond = 1'b0;
@@ -924,6 +935,15 @@ module tb_pio_voter;
     wait_cycles(5);
     if (rdval_log.size() != 1 || !rdval_log[0].op.err) begin
       fail("failed read did not give an error read value");
+    end
+
+    start_case("remote_read_refused", 3'b111, 3'b000, 1'b1, 40);
+    present_all(3'b111, op_a, 1);
+    wait_cycles(15);
+    drive_failure(2, read_seq, read_tag);
+    wait_cycles(5);
+    if (rdval_log.size() != 1 || !rdval_log[0].op.err) begin
+      fail("read refused by the destination table did not give an error read value");
     end
 
     start_case("remote_read_error_response", 3'b111, 3'b000, 1'b1, 40);
