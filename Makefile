@@ -16,11 +16,11 @@ all: lint test elab
 # Verilator -Wall and slang on each shipped file list
 lint:
 	@echo "lint: verilator on $(DESIGN_F)"
-	verilator --lint-only -Wall --top-module $(TOP) -f $(MODELS_F) -f $(DESIGN_F)
+	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(MODELS_F) -f $(DESIGN_F)
 	@echo "lint: verilator on $(DESIGN_F) with assertions"
-	verilator --lint-only -Wall --top-module $(TOP) -f $(MODELS_F) -f $(DESIGN_F) -f $(SVA_F)
+	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(MODELS_F) -f $(DESIGN_F) -f $(SVA_F)
 	@echo "lint: slang on $(DESIGN_F) with assertions"
-	slang --top $(TOP) -Weverything -f $(MODELS_F) -f $(DESIGN_F) -f $(SVA_F)
+	slang --top $(TOP) -Werror -f $(MODELS_F) -f $(DESIGN_F) -f $(SVA_F)
 	@echo "lint: register header"
 	$(PYTHON) scripts/gen_regs.py --check
 

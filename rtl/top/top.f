@@ -1,0 +1,1 @@
+rtl/top/qtm_top.sv
