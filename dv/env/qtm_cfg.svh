@@ -52,6 +52,7 @@ class qtm_env_cfg;
   int unsigned peer_len_max = 512;
   int unsigned peer_window = 8;
   int unsigned peer_ack_timeout = 3000;
+  int unsigned peer_max_sends = 7;
   int unsigned fault_drop_percent = 0;
   int unsigned fault_corrupt_percent = 0;
   int unsigned fault_dup_percent = 0;

@@ -54,6 +54,7 @@ class qtm_peer;
   bit allow_denied;
   int drop_hub_acks;
   int corrupted;
+  int downs;
   int drop_sync;
   int errors;
   int next_tag;
@@ -208,7 +209,10 @@ class qtm_peer;
         i--;
       end
     end
-    if (outstanding.size() != 0 && cycle - outstanding[0].sent_cycle > cfg.peer_ack_timeout) begin
+    if (outstanding.size() != 0 && cycle - outstanding[0].sent_cycle > cfg.peer_ack_timeout &&
+        outstanding[0].tries >= cfg.peer_max_sends) begin
+      go_down();
+    end else if (outstanding.size() != 0 && cycle - outstanding[0].sent_cycle > cfg.peer_ack_timeout) begin
       int port = outstanding[0].tries >= 2 ? 1 - home_port : home_port;
       if (cov != null) cov.sample_retry(port != home_port);
       foreach (outstanding[i]) transmit(outstanding[i], port);
@@ -270,6 +274,18 @@ class qtm_peer;
       end
       default: report($sformatf("ACK status %0d", ack.addr[1:0]));
     endcase
+  endfunction
+
+  // Retries ran out: fail what is unacknowledged, then start a new incarnation as software would
+  function void go_down();
+    $display("[%0d] peer %02h: hub down after %0d sends, %0d packets failed", cycle, node, outstanding[0].tries,
+             outstanding.size());
+    downs++;
+    foreach (outstanding[i]) if (sb != null) sb.peer_failed(index, outstanding[i].pkt);
+    outstanding.delete();
+    tx_inc++;
+    tx_next_seq = 0;
+    tx_need_sync = 1;
   endfunction
 
   // Start a new incarnation and send everything unacknowledged again

@@ -145,6 +145,11 @@ class qtm_scoreboard;
     for (int i = 0; i < inbound[peer].size(); i++) if (inbound[peer][i].pkt == pkt) inbound[peer][i].acked = 1;
   endfunction
 
+  // A packet its sender gave up on may or may not have been delivered
+  function void peer_failed(int peer, qtm_packet pkt);
+    for (int i = 0; i < inbound[peer].size(); i++) if (inbound[peer][i].pkt == pkt) inbound[peer][i].optional = 1;
+  endfunction
+
   function void probe_sent(int peer, qtm_packet pkt);
     probes[peer][pkt.seq] = 1;
   endfunction

@@ -199,23 +199,25 @@ task automatic test_reset_global();
   cfg.weight_read = 0;
   cfg.weight_local = 0;
   cfg.weight_bad = 0;
+  cfg.peer_ack_timeout = 700;
   start_program(40);
-  env.queue_peer_writes(0, 40, 0);
-  env.queue_peer_writes(1, 40, 0);
+  env.queue_peer_writes(0, 60, 0);
+  env.queue_peer_writes(1, 8, 0);
   bring_up();
   env.run_slices();
   env.sb.check_responses();
-  repeat (200) @(posedge clk_i);
+  while (!env.fabric.peers[1].idle() && cycle < 60000) @(posedge clk_i);
 
-  // Reset with packets in flight both ways
-  $display("[%0d] %s: global reset in mid-traffic", cycle, test_name);
+  // Reset with packets in flight both ways; peer 1 is idle by now
+  $display("[%0d] %s: global reset in mid-traffic, peer 0 has %0d packets unacknowledged", cycle, test_name,
+           env.fabric.peers[0].outstanding.size());
   env.cov.sample_reset(RESET_GLOBAL);
-  foreach (env.fabric.peers[p]) env.fabric.peers[p].allow_resync = 1;
+  env.fabric.peers[1].allow_resync = 1;
   env.sb.reset_inbound();
   env.idle();
   reset_hub(6);
 
-  // First cycle after reset: APB read, a PIO write and a packet
+  // First cycle after reset: APB read and a PIO write
   fork
     env.apb.transfer(0, qtm_reg_pkg::RegId, 0, id_value, slverr);
     begin
@@ -230,26 +232,29 @@ task automatic test_reset_global();
   join
   if (id_value != qtm_reg_pkg::IdValue || slverr) fail($sformatf("ID read in the first cycle: %08h", id_value));
   if (env.slices[0].results[0].bresp != RSP_SLVERR) fail("PIO write of a disabled hub not answered SLVERR");
+
+  // The disabled hub answers nothing, so peer 0's retries run out and it restarts its stream
   acks_before = env.fabric.peers[0].acked_ok + env.fabric.peers[1].acked_ok;
-  repeat (600) @(posedge clk_i);
+  while (env.fabric.peers[0].downs == 0 && cycle < reset_release + 20000) @(posedge clk_i);
   if (env.fabric.peers[0].acked_ok + env.fabric.peers[1].acked_ok != acks_before)
     fail("the disabled hub acknowledged a packet");
+  if (env.fabric.peers[0].downs == 0) fail("peer 0 never gave up on the disabled hub");
 
-  // New incarnation base, then a second program and more inbound traffic
+  // New incarnation base, a second program, and peer 1 resumes its old stream
   cfg.inc_base = cfg.inc_base + 8'd9;
   env.sb.restart_outbound();
   foreach (env.fabric.peers[p]) env.fabric.peers[p].wire_seen = 0;
   env.slices[0].eager = 0;
   start_program(40);
-  env.queue_peer_writes(0, 20, 0);
-  env.queue_peer_writes(1, 20, 0);
   env.regs.configure();
+  env.queue_peer_writes(1, 20, 0);
+  env.queue_peer_writes(0, 20, 0);
   env.run_slices();
   env.wait_quiet();
-  foreach (env.fabric.peers[p])
-    $display("[%0d] %s: peer %0d saw %0d RESYNC", cycle, test_name, p, env.fabric.peers[p].resyncs_seen);
-  if (env.fabric.peers[0].resyncs_seen + env.fabric.peers[1].resyncs_seen == 0)
-    fail("no peer was asked to resynchronize after the reset");
+  $display("[%0d] %s: peer 0 went down %0d times, peer 1 saw %0d RESYNC", cycle, test_name,
+           env.fabric.peers[0].downs, env.fabric.peers[1].resyncs_seen);
+  if (env.fabric.peers[1].resyncs_seen == 0) fail("peer 1 resumed its old stream and was not asked to resynchronize");
+  if (env.fabric.peers[0].resyncs_seen != 0) fail("peer 0 restarted with a sync packet and still got RESYNC");
   finish_test();
 endtask
 
