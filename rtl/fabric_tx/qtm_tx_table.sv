@@ -363,6 +363,24 @@ module qtm_tx_table
   logic np_pio_q;
   link_pkt_t np_pkt_q;
 
+  // Fail a queued packet whose destination went down before it was sent
+  logic rt_doomed;
+  logic np_doomed;
+  logic dp_go;
+  logic dp_from_rt;
+  logic [TxEntryWidth-1:0] dp_entry;
+  logic dp_read_fail;
+
+  assign rt_doomed = rt_valid_q && ent_fail_q[rt_pkt_q.entry];
+  assign np_doomed = np_valid_q && ent_fail_q[np_pkt_q.entry];
+  assign dp_from_rt = rt_doomed;
+  assign dp_entry = dp_from_rt ? rt_pkt_q.entry : np_pkt_q.entry;
+  assign dp_go = (rt_doomed || np_doomed) && queues_room && !c1_valid_q;
+  assign dp_read_fail = dp_go && ent_pio_q[dp_entry] && ent_read_q[dp_entry];
+
+  pkt_type_e dp_type;
+  assign dp_type = dp_from_rt ? rt_pkt_q.hdr.ptype : np_pkt_q.hdr.ptype;
+
   // Send queued packets of a down port on the peer port
   logic rd_go;
   logic rd_from_rt;
@@ -370,8 +388,8 @@ module qtm_tx_table
   link_pkt_t rd_pkt;
 
   assign rd_from_rt = rt_valid_q;
-  assign rd_go = own_down && (rt_valid_q || np_valid_q) && queues_room && !ho_valid_q &&
-      !c1_handoff;
+  assign rd_go = own_down && (rt_valid_q || np_valid_q) && !rt_doomed && !np_doomed &&
+      queues_room && !ho_valid_q && !c1_handoff;
   assign rd_entry = rd_from_rt ? rt_pkt_q.entry : np_pkt_q.entry;
   assign rd_pkt = rd_from_rt ? rt_pkt_q : np_pkt_q;
 
@@ -418,12 +436,12 @@ module qtm_tx_table
     end else if (c1_go && (c1_action == ActRetry)) begin
       rt_valid_q <= 1'b1;
       rt_pkt_q   <= c1_pkt;
-    end else if (rt_take_i || (rd_go && rd_from_rt)) begin
+    end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt)) begin
       rt_valid_q <= 1'b0;
     end
   end
 
-  assign rt_valid_o = rt_valid_q && !own_down;
+  assign rt_valid_o = rt_valid_q && !own_down && !rt_doomed;
   assign rt_pkt_o   = rt_pkt_q;
 
   // Packet of the peer table, sent here; dropped while this port is down so that its own timer
@@ -460,7 +478,8 @@ module qtm_tx_table
   link_pkt_t np_pkt_in;
   tx_req_t np_req_in;
 
-  assign np_room = rst_ni && (!np_valid_q || np_take_i || (rd_go && !rd_from_rt));
+  assign np_room = rst_ni &&
+      (!np_valid_q || np_take_i || (rd_go && !rd_from_rt) || (dp_go && !dp_from_rt));
   assign txq.ready = np_room &&
       (txq.pio ? (free_count_q != '0) : (free_count_q > (TxEntryWidth + 1)'(TxPioReserved)));
   assign np_load = txq.valid && txq.ready;
@@ -481,12 +500,12 @@ module qtm_tx_table
       np_valid_q <= 1'b1;
       np_pio_q   <= txq.pio;
       np_pkt_q   <= np_pkt_in;
-    end else if (np_take_i || (rd_go && !rd_from_rt)) begin
+    end else if (np_take_i || (rd_go && !rd_from_rt) || (dp_go && !dp_from_rt)) begin
       np_valid_q <= 1'b0;
     end
   end
 
-  assign np_valid_o = np_valid_q && !own_down;
+  assign np_valid_o = np_valid_q && !own_down && !np_doomed;
   assign np_pio_o   = np_pio_q;
   assign np_pkt_o   = np_pkt_q;
 
@@ -530,6 +549,9 @@ module qtm_tx_table
       end
       if (rd_go && (rd_entry == TxEntryWidth'(i))) begin
         ent_state_d[i] = EntQueued;
+      end
+      if (dp_go && (dp_entry == TxEntryWidth'(i))) begin
+        ent_state_d[i] = EntFree;
       end
       if (c1_free && (c1_entry_q == TxEntryWidth'(i))) begin
         ent_state_d[i] = EntFree;
@@ -665,14 +687,28 @@ module qtm_tx_table
 
     evt_push[0] = k2_evt;
     evt_data[0] = k2_evt_rec;
-    evt_push[1] = c1_evt;
-    evt_data[1] = c1_evt_rec;
+    evt_push[1] = c1_evt || dp_go;
+    evt_data[1] = dp_go ? make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, dp_type, ent_dst_q[dp_entry]}) :
+        c1_evt_rec;
     evt_push[2] = stall_evt_i || ack_overflow;
     evt_data[2] = stall_evt_i ? make_evt(EVT_LINK_STALL, {23'd0, PortIndex}) :
         make_evt(EVT_NO_RESOURCE, {8'd1, 15'd0, PortIndex});
   end
 
   assign c1_read_fail = c1_fail_report && ent_pio_q[c1_entry_q] && ent_read_q[c1_entry_q];
+
+  // One PIO read is pending at a time, so at most one of these fails in a cycle
+  logic [TxEntryWidth-1:0] fail_entry;
+
+  always_comb begin
+    if (c1_read_fail) begin
+      fail_entry = c1_entry_q;
+    end else if (dp_read_fail) begin
+      fail_entry = dp_entry;
+    end else begin
+      fail_entry = k2_entry;
+    end
+  end
 
   qtm_tx_report u_report (
       .clk_i(clk_i),
@@ -683,10 +719,10 @@ module qtm_tx_table
       .evt_push_i(evt_push),
       .evt_data_i(evt_data),
       .evt(evt),
-      .fail_valid_i(c1_read_fail || k2_fail_report),
-      .fail_node_i(c1_read_fail ? c1_dst : ent_dst_q[k2_entry]),
-      .fail_seq_i(c1_read_fail ? ent_seq_q[c1_entry_q] : ent_seq_q[k2_entry]),
-      .fail_tag_i({PortIndex, c1_read_fail ? c1_entry_q : k2_entry}),
+      .fail_valid_i(c1_read_fail || k2_fail_report || dp_read_fail),
+      .fail_node_i(ent_dst_q[fail_entry]),
+      .fail_seq_i(ent_seq_q[fail_entry]),
+      .fail_tag_i({PortIndex, fail_entry}),
       .pio_fail(pio_fail),
       .room_o(queues_room),
       .parity_err_o(report_parity_err)

@@ -326,17 +326,17 @@ module tb_fabric_tx;
       if (int'(hdr.seq) >= next_new_seq[stream]) next_new_seq[stream] = int'(hdr.seq) + 1;
     end
 
-    // Lose the packet
-    if ($urandom_range(0, 999) < loss_permille) return;
-    if (drop_packets.exists(node) && drop_packets[node] != 0) begin
-      if (drop_packets[node] > 0) drop_packets[node]--;
-      return;
-    end
-
     // Forced answers
     if (force_count.exists(node) && force_count[node] != 0) begin
       force_count[node]--;
       send_ack(port, hdr, force_status[node]);
+      return;
+    end
+
+    // Lose the packet
+    if ($urandom_range(0, 999) < loss_permille) return;
+    if (drop_packets.exists(node) && drop_packets[node] != 0) begin
+      if (drop_packets[node] > 0) drop_packets[node]--;
       return;
     end
 
@@ -898,6 +898,28 @@ module tb_fabric_tx;
     issue(1'b1, PKT_WRITE, 8'h71, 8, 1'b0);
     drain();
     force_count[8'h71] = 0;
+
+    $display("answers: a queued read fails at once when its destination goes down");
+    issue(1'b1, PKT_WRITE, 8'h72, 4);
+    issue(1'b1, PKT_WRITE, 8'h74, 4);
+    drain();
+    force_status[8'h72] = ACK_DENIED;
+    force_count[8'h72]  = 1;
+    drop_packets[8'h72] = -1;
+    wire_order[0].delete();
+    issue(1'b1, PKT_WRITE, 8'h72, 8, 1'b0);
+    issue(1'b1, PKT_WRITE, 8'h74, 8);
+    issue(1'b1, PKT_WRITE, 8'h74, 8);
+    wait (wire_order[0].size() >= 1);
+    ready_forced_low[0] = 1'b1;
+    before_fail = fail_reports;
+    issue(1'b1, PKT_READ_REQ, 8'h72, 8, 1'b0);
+    repeat (100) @(posedge clk);
+    if (fail_reports != before_fail + 1) fail_check("queued read not failed while the port waits");
+    ready_forced_low[0] = 1'b0;
+    drain();
+    drop_packets[8'h72] = 0;
+
     node_command(NodeReset, 8'h70, 1'b0);
     node_command(NodeReset, 8'h71, 1'b1);
     issue(1'b1, PKT_WRITE, 8'h70, 6);
