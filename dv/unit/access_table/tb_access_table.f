@@ -1,0 +1,6 @@
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+-f rtl/common/macro_models.f
+-f rtl/access_table/access_table.f
+-f rtl/access_table/access_table_sva.f
+dv/unit/access_table/tb_access_table.sv
