@@ -180,7 +180,8 @@ class qtm_env;
       foreach (mems[s]) writes += mems[s].log.size() + mems[s].b_q.size() + mems[s].aw_q.size();
       foreach (fabric.peers[p]) if (!fabric.peers[p].idle()) busy = 1;
       foreach (fabric.sources[p]) if (fabric.sources[p].queue.size() != 0) busy = 1;
-      foreach (sb.delivered[p]) if (!ref_model.halt && sb.delivered[p] < ref_model.packets[p].size()) busy = 1;
+      foreach (sb.delivered[p])
+        if (!ref_model.halt && sb.delivered[p] < ref_model.packets[p].size() - sb.failed[p].size()) busy = 1;
       if (busy || writes != last_writes) quiet = 0;
       else quiet++;
       last_writes = writes;

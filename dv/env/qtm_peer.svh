@@ -55,6 +55,7 @@ class qtm_peer;
   int drop_hub_acks;
   int corrupted;
   int downs;
+  bit blackhole;
   int drop_sync;
   int errors;
   int next_tag;
@@ -268,6 +269,7 @@ class qtm_peer;
         end else begin
           // Give the refused packet up and leave the denied state with a new incarnation
           $display("[%0d] peer %02h: DENIED for %s", cycle, node, outstanding[found].pkt.describe());
+          if (sb != null) sb.peer_refused(index, outstanding[found].pkt);
           outstanding.delete(found);
           restart_stream();
         end
@@ -310,6 +312,10 @@ class qtm_peer;
       return;
     end
     check_wire_order(pkt);
+    if (blackhole) begin
+      if (cov != null) cov.sample_fault(FAULT_RX_DROP, port);
+      return;
+    end
     if (pkt.sync && drop_sync != 0) begin
       drop_sync--;
       $display("[%0d] peer %02h: sync packet dropped: %s", cycle, node, pkt.describe());
@@ -325,6 +331,11 @@ class qtm_peer;
 
   // First appearances must be in sequence order; resends must match the first copy
   function void check_wire_order(qtm_packet pkt);
+    if (wire_seen && pkt.inc != wire_inc && !newer(pkt.inc, wire_inc)) begin
+      report($sformatf("packet of incarnation %0d after incarnation %0d started: %s", pkt.inc, wire_inc,
+                       pkt.describe()));
+      return;
+    end
     if (!wire_seen || pkt.inc != wire_inc) begin
       if (!pkt.sync) report($sformatf("first packet of incarnation %0d has no sync flag: %s", pkt.inc,
                                       pkt.describe()));

@@ -21,6 +21,8 @@ class qtm_scoreboard;
   // Outbound: packets seen on the wire and delivered, per peer
   qtm_packet seen_pkts[NumPorts][$];
   int delivered[NumPorts];
+  int next_delivery[NumPorts];
+  bit failed[NumPorts][int];
   int resends[NumPorts];
   int latency[$];
   int latency_from = -1;
@@ -45,6 +47,8 @@ class qtm_scoreboard;
     foreach (seen_pkts[p]) begin
       seen_pkts[p].delete();
       delivered[p] = 0;
+      next_delivery[p] = 0;
+      failed[p].delete();
     end
   endfunction
 
@@ -121,10 +125,29 @@ class qtm_scoreboard;
              index, pkt.port, cycles);
   endfunction
 
+  // Deliveries follow the first appearances, less the packets that the hub failed
   function void hub_delivered(int peer, qtm_packet pkt);
-    int n = delivered[peer]++;
-    if (n >= seen_pkts[peer].size() || !seen_pkts[peer][n].same_content(pkt))
-      report($sformatf("peer %0d delivery %0d out of order: %s", peer, n, pkt.describe()));
+    while (next_delivery[peer] < seen_pkts[peer].size() && failed[peer].exists(next_delivery[peer]))
+      next_delivery[peer]++;
+    if (next_delivery[peer] >= seen_pkts[peer].size() || !seen_pkts[peer][next_delivery[peer]].same_content(pkt))
+      report($sformatf("peer %0d delivery %0d out of order: %s", peer, delivered[peer], pkt.describe()));
+    next_delivery[peer]++;
+    delivered[peer]++;
+  endfunction
+
+  // The test knows that the hub must fail this packet (a destination reset while it was unacknowledged)
+  function void expect_failed(int peer, int n);
+    failed[peer][n] = 1;
+  endfunction
+
+  // A refused packet must never reach a slice
+  function void peer_refused(int peer, qtm_packet pkt);
+    for (int i = 0; i < inbound[peer].size(); i++) begin
+      if (inbound[peer][i].pkt == pkt) begin
+        inbound[peer].delete(i);
+        break;
+      end
+    end
   endfunction
 
   // Inbound records ----------------------------------------------------------
@@ -276,10 +299,11 @@ class qtm_scoreboard;
       int want = ref_model.packets[p].size();
       if (complete && !ref_model.halt && seen_pkts[p].size() != want)
         report($sformatf("peer %0d saw %0d voted packets, expected %0d", p, seen_pkts[p].size(), want));
-      if (complete && !ref_model.halt && delivered[p] != want)
-        report($sformatf("peer %0d had %0d packets delivered, expected %0d exactly once", p, delivered[p], want));
-      $display("outbound to peer %0d: %0d of %0d voted packets seen, %0d delivered, %0d resends", p, seen_pkts[p].size(),
-               want, delivered[p], resends[p]);
+      if (complete && !ref_model.halt && delivered[p] != want - failed[p].size())
+        report($sformatf("peer %0d had %0d packets delivered, expected %0d exactly once", p, delivered[p],
+                         want - failed[p].size()));
+      $display("outbound to peer %0d: %0d of %0d voted packets seen, %0d delivered, %0d failed, %0d resends", p,
+               seen_pkts[p].size(), want, delivered[p], failed[p].size(), resends[p]);
     end
   endfunction
 

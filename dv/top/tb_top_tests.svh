@@ -502,9 +502,14 @@ task automatic test_sync_loss();
   fork
     env.run_slices();
     begin
-      // Reset the destinations between the two halves of the program
-      while (env.slices[0].results.size() < 25) @(posedge clk_i);
-      repeat (300) @(posedge clk_i);
+      // Reset the destinations between the two halves, once nothing is unacknowledged
+      while (env.slices[0].results.size() < 26) @(posedge clk_i);
+      foreach (env.fabric.peers[p]) begin
+        int first_half = 0;
+        foreach (env.ref_model.packet_op[p][i]) if (env.ref_model.packet_op[p][i] < 25) first_half++;
+        while (env.sb.delivered[p] < first_half) @(posedge clk_i);
+      end
+      repeat (100) @(posedge clk_i);
       foreach (env.fabric.peers[p]) begin
         env.fabric.peers[p].drop_sync = 1;
         value = 0;
@@ -519,6 +524,51 @@ task automatic test_sync_loss();
   env.wait_quiet();
   foreach (env.fabric.peers[p])
     if (env.fabric.peers[p].drop_sync != 0) fail($sformatf("peer %0d never saw a second sync packet", p));
+  finish_test();
+endtask
+
+// Destination reset while a packet to it is unacknowledged: the packet fails and is never resent
+task automatic test_dest_reset_outstanding();
+  bit [ApbDataWidth-1:0] value;
+  int lost_op = 6;
+  int lost_packet;
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  env.build_program(16);
+  foreach (env.plan[i]) begin
+    env.plan[i].peer = 1;
+    env.plan[i].build(cfg);
+  end
+  env.deal('{0, 4, 8});
+  foreach (env.slices[s]) begin
+    env.slices[s].pause[lost_op] = 600;
+    env.slices[s].pause[lost_op+1] = 3000;
+  end
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      // Lose every copy of one packet, then reset its destination before the retries run out
+      while (env.sb.delivered[1] < lost_op) @(posedge clk_i);
+      env.fabric.peers[1].blackhole = 1;
+      while (env.sb.seen_pkts[1].size() < lost_op + 1) @(posedge clk_i);
+      lost_packet = env.sb.seen_pkts[1].size() - 1;
+      env.sb.expect_failed(1, lost_packet);
+      repeat (200) @(posedge clk_i);
+      value = 0;
+      value[qtm_reg_pkg::DestCmdNodeLsb+:8] = cfg.peer_node[1];
+      value[qtm_reg_pkg::DestCmdResetLsb] = 1;
+      env.apb.write(qtm_reg_pkg::RegDestCmd, value);
+      do env.apb.read(qtm_reg_pkg::RegDestCmd, value); while (value[qtm_reg_pkg::DestCmdBusyLsb]);
+      $display("[%0d] %s: destination reset with packet %0d unacknowledged", cycle, test_name, lost_packet);
+      repeat (50) @(posedge clk_i);
+      env.fabric.peers[1].blackhole = 0;
+    end
+  join
+  env.wait_quiet();
   finish_test();
 endtask
 
@@ -624,6 +674,7 @@ initial begin : main
     "top_dmr_lone": test_dmr_lone();
     "top_sync_loss": test_sync_loss();
     "top_denied_ack_lost": test_denied_ack_lost();
+    "top_dest_reset_outstanding": test_dest_reset_outstanding();
     "top_read_after_write": test_read_after_write();
     default: begin
       $error("unknown test %s", test_name);
