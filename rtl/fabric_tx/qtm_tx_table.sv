@@ -50,6 +50,7 @@ module qtm_tx_table
   localparam int unsigned RamParity = 2;
   localparam int unsigned RamWidth = unsigned'($bits(tx_req_t)) + RamParity;
   localparam int unsigned RamSplit = 64;
+  localparam int unsigned LinkDelay = 5;
 
   typedef struct packed {
     logic [1:0] op;
@@ -117,6 +118,7 @@ module qtm_tx_table
 
   // Timer
   logic [TimerWidth-1:0] now_q;
+  logic [TimerWidth-1:0] send_time;
   logic [TimerWidth-1:0] target_q;
 
   always_ff @(posedge clk_i) begin
@@ -128,6 +130,10 @@ module qtm_tx_table
       target_q <= now_q + 1'b1 - cfg_i.ack_timeout;
     end
   end
+
+  // Count from the cycle in which the last beat of a two-beat packet leaves an idle link, five
+  // cycles after its header is scheduled. Backpressure on the link makes the timeout early.
+  assign send_time = now_q + TimerWidth'(LinkDelay);
 
   // Room in the report queues, checked before a stage may push
   logic queues_room;
@@ -601,11 +607,11 @@ module qtm_tx_table
 
         // Start the timer
         if (sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) begin
-          ent_ts_q[i]   <= now_q;
+          ent_ts_q[i]   <= send_time;
           ent_lane_q[i] <= 1'b0;
         end
         if (peer_sent && (peer_sent_entry == TxEntryWidth'(i))) begin
-          ent_ts_q[i]   <= now_q;
+          ent_ts_q[i]   <= send_time;
           ent_lane_q[i] <= 1'b1;
         end
 

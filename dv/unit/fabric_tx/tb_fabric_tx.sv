@@ -202,6 +202,8 @@ module tb_fabric_tx;
     logic [PioDataWidth-1:0] payload;
   } copy_t;
   copy_t first_copy[longint];
+  int copy_end[longint];
+  int retry_gaps[$];
   int next_new_seq[longint];
   bit sync_acked[longint];
   int copies_seen[2];
@@ -295,15 +297,20 @@ module tb_fabric_tx;
     stream = stream_of(hdr.dst, hdr.inc);
     copies_seen[port]++;
 
-    // Compare every copy with the first
+    // Compare every copy with the first, and time the first retry from the end of the first copy
     copy.hdr = hdr;
     copy.payload = payload;
+    if (first_copy.exists(key) && copy_end[key] >= 0) begin
+      retry_gaps.push_back(cycle - (rx_beats[port] - 1) - copy_end[key]);
+      copy_end[key] = -1;
+    end
     if (first_copy.exists(key)) begin
       if (first_copy[key] != copy) begin
         fail_check($sformatf("copy of node %0h seq %0d differs from the first", node, hdr.seq));
       end
     end else begin
       first_copy[key] = copy;
+      copy_end[key]   = cycle;
       packets_seen[port]++;
       if (!next_new_seq.exists(stream)) begin
         if (!hdr.sync || hdr.seq != 0) begin
@@ -848,8 +855,14 @@ module tb_fabric_tx;
     issue(1'b1, PKT_WRITE, 8'h60, 4);
     drain();
     drop_packets[8'h60] = 3;
+    retry_gaps.delete();
     issue(1'b1, PKT_WRITE, 8'h60, 8);
     drain();
+    $display("retry: first retry starts %0d cycles after the last beat (ACK timeout %0d)",
+             retry_gaps[0], cfg.ack_timeout);
+    if (retry_gaps[0] < int'(cfg.ack_timeout) || retry_gaps[0] > int'(cfg.ack_timeout) + 16) begin
+      fail_check("retry not one ACK timeout after the last beat");
+    end
     issue(1'b1, PKT_WRITE, 8'h60, 2);
     drain();
     if (evt_count[EVT_FAILOVER] < 1) fail_check("no failover event");
