@@ -202,6 +202,8 @@ module tb_fabric_tx;
     logic [PioDataWidth-1:0] payload;
   } copy_t;
   copy_t first_copy[longint];
+  byte unsigned rx_bytes[2][$];
+  int rx_beats[2];
   int copy_end[longint];
   int retry_gaps[$];
   int next_new_seq[longint];
@@ -389,8 +391,6 @@ module tb_fabric_tx;
   endfunction
 
   // Collect and check packets on both links
-  byte unsigned rx_bytes[2][$];
-  int rx_beats[2];
 
   task automatic check_packet(input int port);
     byte unsigned bytes[MaxPacketBytes];
