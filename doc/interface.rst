@@ -1416,4 +1416,31 @@ carry ``READ_RSP`` payload at no less than 90% of 7.2 GB/s, that is 14.4
 payload bytes per cycle averaged over the measurement.
 
 
+This release
+------------
+
+This document specifies the full hub. The following parts are described for
+the next release and are not built in this one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Part
+     - Behavior in this release
+   * - read comparator (`Remote reads`_, `Repeated fetches`_, `Replayed
+       read responses`_)
+     - an inbound ``READ_REQ`` is dropped at acceptance without an ACK
+       (``EVT_NO_RESOURCE``). PIO remote reads that the hub issues to other
+       nodes work
+   * - rendezvous and interrupt unit (`Rendezvous and interrupts`_)
+     - an inbound ``INTERRUPT`` is dropped at acceptance without an ACK
+       (``EVT_NO_RESOURCE``). No ring entry, hub event entry or reflection is
+       written, ``irq_o`` stays low, and the join, ring consumer and
+       rendezvous registers read zero and ignore writes. Events are still
+       counted and logged over APB
+   * - joins (`Join`_)
+     - the joining mask reads zero and cannot be set, so a slice can become
+       live only through the live mask while the hub is disabled
+
 .. include:: registers.rst
