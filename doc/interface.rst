@@ -1332,6 +1332,8 @@ Where requests meet
      - order free, and ``irq_o`` follows the resulting indices
    * - second joining request while a slice is joining
      - ignored. One slice joins at a time
+   * - PIO read value taken in the cycle a packet is accepted
+     - order free. Every slice sees the two in the same order
    * - PIO read value and a later inbound write to its bytes
      - order free. The later write can reach a slice's memory before that
        slice takes its R
