@@ -126,6 +126,13 @@ beat per ``arlen`` + 1, zero data with ``SLVERR``, and the read value with
 zero on the lanes not read. A slice that is voted out may see ``OKAY`` for
 ops already queued, and ``SLVERR`` from its first refused op on.
 
+Where a scenario fixes the outcome, the test also reads the event counters
+over APB: ``EVT_SKEW_TIMEOUT``, ``EVT_MISCOMPARE``, ``EVT_MEM_TIMEOUT`` and
+exactly one ``EVT_VOTE_OUT`` after a vote-out, ``EVT_HALT`` and
+``HALT_CAUSE`` after a halt, ``EVT_RESYNC_SENT`` after the global reset,
+``EVT_DENIED_SENT`` after a denial, ``EVT_OUT_OF_WINDOW`` after the probes,
+and no ``EVT_MALFORMED`` or ``EVT_BAD_DST`` where none was sent.
+
 Assertions in ``tb_top`` check that no port accepts or presents a transfer
 while ``rst_ni`` is low, and that both transmit channels are idle two cycles
 after ``halt_o`` rises. At the end of each test ``STATUS`` and ``halt_o``
@@ -155,6 +162,11 @@ Tests
      - Drops, corruption, duplicates and delays in both directions, lost
        ACKs, out-of-window probes, back-to-back packets from one source on
        both ports. Checks that ``EVT_CRC`` counts corrupted packets
+   * - ``top_crc_errors``
+     - 48 packets with one bit flipped at a chosen header or payload bit,
+       one at a time on both ports. ``EVT_CRC`` must rise by exactly one for
+       each. Then corrupted copies among good packets, back to back on both
+       ports, where the count must equal the number of corrupted copies
    * - ``top_backpressure``
      - Random backpressure on every AXI channel and both stream directions,
        with a memory latency of 60 to 100 cycles
@@ -208,6 +220,11 @@ Tests
        destination reset over ``DEST_CMD``. The hub must recover by retry,
        send nothing else to that destination until the sync packet is
        acknowledged, and never be answered ``RESYNC``
+   * - ``top_dest_reset_outstanding``
+     - The peer loses every copy of one ``WRITE``, and software resets the
+       destination while it is unacknowledged. The packet must be failed and
+       never sent again, and the next packet must be the sync packet of the
+       next incarnation
    * - ``top_denied_ack_lost``
      - A peer writes a window that refuses it and drops the ``DENIED`` ACK.
        The retry must be denied again, and the peer's next incarnation must
@@ -253,6 +270,19 @@ Cover points
      - peer retry on the same or the other port
    * - ``cg_latency``
      - measured latency within 8 cycles, within 12, above 12
+
+Known issues
+------------
+
+Two tests are listed as ``xfail`` in ``dv/tests.list``, because the design
+fails them:
+
+* ``top_backpressure``: the buffer's own checker reports that client 6
+  changed a request before its grant, under inbound writes with random
+  memory backpressure (also seen once with ``top_inbound_writes`` at seed 2).
+* ``top_dest_reset_outstanding``: a packet that a destination reset must fail
+  is sent again at its ACK timeout in the old incarnation, and it is
+  delivered.
 
 What is not tested
 ------------------

@@ -145,6 +145,33 @@ class qtm_peer;
     fabric.to_hub(pick_port(), beats, 0);
   endfunction
 
+  // A copy of the next packet with one bit flipped; the hub must drop it and count a CRC error
+  function void send_corrupt(int port, int unsigned len, int unsigned bit_position);
+    qtm_packet pkt = new();
+    qtm_beats beats = new();
+    byte unsigned bytes[$];
+    pkt.dst = cfg.hub_node;
+    pkt.src = node;
+    pkt.ptype = PKT_WRITE;
+    pkt.inc = tx_inc;
+    pkt.seq = tx_next_seq;
+    pkt.sync = tx_need_sync;
+    pkt.tag = 6'h3e;
+    pkt.len = LenWidth'(len);
+    pkt.addr = {WindowWidth'(cfg.in_window[index]), OffsetWidth'(cfg.in_span + 16'h200)};
+    for (int i = 0; i < len; i++) pkt.payload.push_back(8'($urandom()));
+    pkt.seal();
+    pkt.wire_bytes(bytes);
+    bit_position = bit_position % (bytes.size() * 8);
+    bytes[bit_position/8] ^= 8'(1 << (bit_position % 8));
+    beats.from_bytes(bytes);
+    beats.peer = index;
+    beats.note = "corrupt";
+    corrupted++;
+    if (cov != null) cov.sample_fault(FAULT_CORRUPT, port);
+    fabric.to_hub(port, beats, 0);
+  endfunction
+
   function int pick_port();
     if ($urandom_range(99) < cfg.other_port_percent) return 1 - home_port;
     return home_port;
@@ -168,6 +195,8 @@ class qtm_peer;
       int position = $urandom_range(bytes.size() - 1);
       bytes[position] ^= 8'(1 << $urandom_range(7));
       corrupted++;
+      $display("[%0d] peer %02h: corrupted copy of %s on port %0d, byte %0d", cycle, node, entry.pkt.describe(), port,
+               position);
       if (cov != null) cov.sample_fault(FAULT_CORRUPT, port);
     end else begin
       roll -= cfg.fault_corrupt_percent;

@@ -53,6 +53,15 @@ task automatic read_event(evt_code_e code, output int unsigned count);
   count = value[15:0];
 endtask
 
+// Event counter against a bound from the scenario
+task automatic expect_event(evt_code_e code, int unsigned at_least, int unsigned at_most = 32'hffff);
+  int unsigned count;
+  read_event(code, count);
+  $display("[%0d] %s: %s counted %0d", cycle, test_name, code.name(), count);
+  if (count < at_least || count > at_most)
+    fail($sformatf("%s counted %0d, expected %0d to %0d", code.name(), count, at_least, at_most));
+endtask
+
 task automatic finish_test(bit complete = 1);
   int total;
   env.final_check(complete);
@@ -161,6 +170,51 @@ task automatic test_ack_faults();
            crc_count);
   if (corrupt_sent != 0 && (crc_count == 0 || crc_count > corrupt_sent))
     fail($sformatf("EVT_CRC count %0d for %0d corrupted packets", crc_count, corrupt_sent));
+  expect_event(EVT_OUT_OF_WINDOW, 4);
+  expect_event(EVT_RX_DROP, 0);
+  expect_event(EVT_MALFORMED, 0, 0);
+  expect_event(EVT_BAD_DST, 0, 0);
+  finish_test();
+endtask
+
+// Corrupted packets one at a time: each is dropped and counted once
+task automatic test_crc_errors();
+  int unsigned count;
+  int unsigned crc_before;
+  start_program(4);
+  env.queue_peer_writes(0, 3, 0);
+  env.queue_peer_writes(1, 3, 0);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  read_event(EVT_CRC, crc_before);
+  for (int i = 0; i < 48; i++) begin
+    int peer = i % 2;
+    int port = (i / 2) % 2;
+    int unsigned len = i < 8 ? 1 + i : $urandom_range(512, 1);
+    int unsigned position = i < 16 ? i * 8 + $urandom_range(7) : $urandom_range((16 + len) * 8 - 1);
+    env.fabric.peers[peer].send_corrupt(port, len, position);
+    while (env.fabric.sources[port].queue.size() != 0) @(posedge clk_i);
+    repeat (60) @(posedge clk_i);
+    read_event(EVT_CRC, count);
+    if (count != crc_before + i + 1)
+      fail($sformatf("corrupted packet %0d (peer %0d, port %0d, %0d bytes, bit %0d): EVT_CRC %0d, expected %0d", i,
+                     peer, port, len, position, count, crc_before + i + 1));
+  end
+
+  // Then corrupted copies among good packets, back to back on both ports
+  foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = 0;
+  cfg.fault_corrupt_percent = 15;
+  cfg.other_port_percent = 50;
+  env.queue_peer_writes(0, 40, 0);
+  env.queue_peer_writes(1, 40, 0);
+  env.wait_quiet();
+  read_event(EVT_CRC, count);
+  $display("[%0d] %s: %0d corrupted packets in all, EVT_CRC rose by %0d", cycle, test_name,
+           env.fabric.peers[0].corrupted + env.fabric.peers[1].corrupted, count - crc_before);
+  if (count - crc_before != env.fabric.peers[0].corrupted + env.fabric.peers[1].corrupted)
+    fail($sformatf("EVT_CRC rose by %0d for %0d corrupted packets", count - crc_before,
+                   env.fabric.peers[0].corrupted + env.fabric.peers[1].corrupted));
   finish_test();
 endtask
 
@@ -255,6 +309,7 @@ task automatic test_reset_global();
            env.fabric.peers[0].downs, env.fabric.peers[1].resyncs_seen);
   if (env.fabric.peers[1].resyncs_seen == 0) fail("peer 1 resumed its old stream and was not asked to resynchronize");
   if (env.fabric.peers[0].resyncs_seen != 0) fail("peer 0 restarted with a sync packet and still got RESYNC");
+  expect_event(EVT_RESYNC_SENT, 1);
   finish_test();
 endtask
 
@@ -321,6 +376,8 @@ task automatic test_soft_reset(bit force_clear);
   env.slices[2].results.delete();
   env.ref_model.slice_expect[2].delete();
   env.wait_quiet();
+  expect_event(EVT_MEM_TIMEOUT, 1);
+  expect_event(EVT_VOTE_OUT, 1, 1);
   finish_test();
 endtask
 
@@ -337,6 +394,8 @@ task automatic test_lag_timeout();
   bring_up();
   env.run_slices();
   env.wait_quiet();
+  expect_event(EVT_SKEW_TIMEOUT, 1);
+  expect_event(EVT_VOTE_OUT, 1, 1);
   finish_test();
 endtask
 
@@ -415,6 +474,8 @@ task automatic test_tmr_diverge();
   bring_up();
   env.run_slices();
   env.wait_quiet();
+  expect_event(EVT_MISCOMPARE, 1);
+  expect_event(EVT_VOTE_OUT, 1, 1);
   finish_test();
 endtask
 
@@ -432,6 +493,16 @@ task automatic test_dmr_miscompare(bit probation);
   bring_up();
   env.run_slices();
   env.wait_quiet();
+  expect_event(EVT_MISCOMPARE, 1);
+  if (probation) begin
+    expect_event(EVT_VOTE_OUT, 1, 1);
+  end else begin
+    bit [ApbDataWidth-1:0] cause;
+    expect_event(EVT_HALT, 1);
+    env.apb.read(qtm_reg_pkg::RegHaltCause, cause);
+    if (!cause[qtm_reg_pkg::HaltCauseHaltedLsb] || !cause[qtm_reg_pkg::HaltCauseMemberLsb])
+      fail($sformatf("HALT_CAUSE %08h, expected halted by membership", cause));
+  end
   finish_test();
 endtask
 
@@ -456,6 +527,8 @@ task automatic test_lone_write();
   bring_up();
   env.run_slices();
   env.wait_quiet();
+  expect_event(EVT_SKEW_TIMEOUT, 1);
+  expect_event(EVT_VOTE_OUT, 1, 1);
   finish_test();
 endtask
 
@@ -591,6 +664,7 @@ task automatic test_denied_ack_lost();
   if (env.fabric.peers[1].denied_seen == 0) fail("no DENIED after the lost one");
   env.queue_peer_writes(1, 10, 0);
   env.wait_quiet();
+  expect_event(EVT_DENIED_SENT, 2);
   finish_test();
 endtask
 
@@ -674,6 +748,7 @@ initial begin : main
     "top_dmr_lone": test_dmr_lone();
     "top_sync_loss": test_sync_loss();
     "top_denied_ack_lost": test_denied_ack_lost();
+    "top_crc_errors": test_crc_errors();
     "top_dest_reset_outstanding": test_dest_reset_outstanding();
     "top_read_after_write": test_read_after_write();
     default: begin
