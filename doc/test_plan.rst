@@ -150,6 +150,11 @@ Tests
    * - ``top_pio_out``
      - 120 random ops from three skewed slices with random stalls, to both
        bound ports, with 20% backpressure on the transmit channels
+   * - ``top_pio_skew``
+     - 150 writes with the slices 600 and 1,500 cycles apart and long
+       random stalls, so that the leader runs up to its op queue limit,
+       with inbound writes from both peers. Nobody may be voted out. The
+       test prints the longest AW and W waits of each slice
    * - ``top_pio_latency``
      - 40 remote writes and interrupts on idle ports with ``tready`` high.
        It prints the cycles from the last live slice's W handshake (or AW,
@@ -283,6 +288,12 @@ fails them:
 * ``top_dest_reset_outstanding``: a packet that a destination reset must fail
   is sent again at its ACK timeout in the old incarnation, and it is
   delivered.
+
+One weakness was seen that no test fails on. With the leader far ahead
+(``top_pio_skew``), the hub takes a write's AW and then holds ``wready`` low
+for up to several hundred cycles, where the interface specification says
+that ``awready`` stays low while the op queue is full. The op order and
+every invariant still hold.
 
 What is not tested
 ------------------

@@ -21,6 +21,7 @@ typedef enum int {
 } vote_e;
 
 typedef enum int {
+  CHAN_PIO_AW,
   CHAN_PIO_B,
   CHAN_MEM_AW,
   CHAN_MEM_W,
@@ -187,6 +188,7 @@ class qtm_coverage;
   function void sample_stall(int unit, string name, bit valid, bit ready);
     if (!valid) return;
     case (name)
+      "pio_aw": chan = CHAN_PIO_AW;
       "pio_b": chan = CHAN_PIO_B;
       "mem_aw": chan = CHAN_MEM_AW;
       "mem_w": chan = CHAN_MEM_W;

@@ -219,6 +219,9 @@ class qtm_env;
     sb.check_outbound(complete);
     sb.check_slices_inbound();
     sb.summary();
+    foreach (slices[s])
+      $display("slice %0d: longest AW wait %0d cycles, longest W wait after its AW was taken %0d cycles", s,
+               slices[s].aw_wait_max, slices[s].w_wait_max);
     foreach (fabric.peers[p]) begin
       qtm_peer peer = fabric.peers[p];
       $display("peer %02h: %0d of ours acknowledged, %0d delivered from the hub, %0d duplicates, %0d out of window",

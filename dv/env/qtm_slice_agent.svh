@@ -41,6 +41,9 @@ class qtm_slice_agent;
   bit running;
   bit finished;
   bit eager;
+  int aw_waited;
+  int aw_wait_max;
+  longint w_wait_max;
   int unsigned bready_percent = 100;
   int unsigned rready_percent = 100;
   int errors;
@@ -128,7 +131,14 @@ class qtm_slice_agent;
         vif.awlen <= op.axlen;
         vif.awsize <= op.axsize;
         vif.awburst <= 2'b01;
-        do @(posedge vif.clk_i); while (!vif.awready);
+        forever begin
+          @(posedge vif.clk_i);
+          if (cov != null) cov.sample_stall(slice, "pio_aw", 1, vif.awready);
+          if (vif.awready) break;
+          aw_waited++;
+          if (aw_waited > aw_wait_max) aw_wait_max = aw_waited;
+        end
+        aw_waited = 0;
         result.aw_cycle = cycle;
         vif.awvalid <= 0;
       end
@@ -139,7 +149,11 @@ class qtm_slice_agent;
           vif.wdata <= op.wdata[beat];
           vif.wstrb <= op.strb;
           vif.wlast <= beat == op.axlen;
-          do @(posedge vif.clk_i); while (!vif.wready);
+          forever begin
+            @(posedge vif.clk_i);
+            if (vif.wready) break;
+            if (result.aw_cycle >= 0 && cycle - result.aw_cycle > w_wait_max) w_wait_max = cycle - result.aw_cycle;
+          end
         end
         result.w_cycle = cycle;
         vif.wvalid <= 0;

@@ -87,6 +87,27 @@ task automatic test_pio_out();
   finish_test();
 endtask
 
+// Large skew and long stalls: the leader fills its queue and waits for the others
+task automatic test_pio_skew();
+  cfg.skew_limit = 40000;
+  cfg.skew_max = '{0, 600, 1500};
+  cfg.stall_percent = 30;
+  cfg.stall_max = 150;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  cfg.max_writes_out = 64;
+  env.build_program(150);
+  env.deal('{0, 600, 1500});
+  env.queue_peer_writes(0, 30, 1);
+  env.queue_peer_writes(1, 30, 1);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  expect_event(EVT_VOTE_OUT, 0, 0);
+  finish_test();
+endtask
+
 // Idle bound port: PIO write to first flit within 12 cycles
 task automatic test_pio_latency();
   int unsigned skews[NumSlices] = '{0, 3, 9};
@@ -731,6 +752,7 @@ initial begin : main
   case (test_name)
     "top_pio_out": test_pio_out();
     "top_pio_latency": test_pio_latency();
+    "top_pio_skew": test_pio_skew();
     "top_inbound_writes": test_inbound_writes();
     "top_ack_faults": test_ack_faults();
     "top_backpressure": test_backpressure();
