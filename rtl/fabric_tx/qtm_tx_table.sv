@@ -47,9 +47,12 @@ module qtm_tx_table
     ActDown
   } action_e;
 
-  localparam int unsigned RamParity = 2;
-  localparam int unsigned RamWidth = unsigned'($bits(tx_req_t)) + RamParity;
-  localparam int unsigned RamSplit = 64;
+  // Six parity bits make the stored word 129 bits wide, so the 32-entry store passes the
+  // 4,096-bit limit of the RAM wrapper and maps to register-file macros instead of flops
+  localparam int unsigned ReqWidth = unsigned'($bits(tx_req_t));
+  localparam int unsigned RamParity = 6;
+  localparam int unsigned ParityChunk = (ReqWidth + RamParity - 1) / RamParity;
+  localparam int unsigned RamWidth = ReqWidth + RamParity;
   localparam int unsigned LinkDelay = 5;
 
   typedef struct packed {
@@ -92,6 +95,16 @@ module qtm_tx_table
     return pkt;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [RamParity-1:0] req_parity(input tx_req_t req);
+    logic [RamParity*ParityChunk-1:0] padded;
+    logic [RamParity-1:0] result;
+    padded = (RamParity * ParityChunk)'(req);
+    for (int unsigned k = 0; k < RamParity; k++) begin
+      result[k] = ^padded[k*ParityChunk+:ParityChunk];
+    end
+    return result;
+  endfunction
 
   function automatic evt_rec_t make_evt(input evt_code_e code, input logic [23:0] info);
     evt_rec_t rec;
@@ -249,7 +262,13 @@ module qtm_tx_table
 
   // Own port counts as down only while the peer port is up
   logic own_down;
-  assign own_down = port_down_i && !handoff_in.port_down;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      own_down <= 1'b0;
+    end else begin
+      own_down <= port_down_i && !handoff_in.port_down;
+    end
+  end
 
   // Action on an expired entry
   logic c1_valid_q;
@@ -265,14 +284,8 @@ module qtm_tx_table
   logic c1_redirect;
 
   assign retry_pop = retry_valid && !c1_valid_q && !rt_valid_q;
-  assign c1_req = ram_rdata[$bits(tx_req_t)-1:0];
-  assign c1_parity_err = c1_valid_q && ((^ram_rdata[RamSplit-1:0] != ram_rdata[$bits(
-      tx_req_t
-  )]) || (^ram_rdata[$bits(
-      tx_req_t
-  )-1:RamSplit] != ram_rdata[$bits(
-      tx_req_t
-  )+1]));
+  assign c1_req = ram_rdata[ReqWidth-1:0];
+  assign c1_parity_err = c1_valid_q && (req_parity(c1_req) != ram_rdata[RamWidth-1:ReqWidth]);
   assign c1_dst = ent_dst_q[c1_entry_q];
   assign c1_retries = ent_retries_q[c1_entry_q];
   assign c1_redirect = ent_move_q[c1_entry_q] || own_down;
@@ -458,8 +471,23 @@ module qtm_tx_table
 
   assign fr_drop = fr_valid_q && own_down;
   assign handoff_in.ready = rst_ni && (!fr_valid_q || fr_take_i || fr_drop);
-  assign handoff_in.sent_valid = fr_take_i || fr_drop;
-  assign handoff_in.sent_entry = fr_pkt_q.entry;
+  logic sent_back_q;
+  logic [TxEntryWidth-1:0] sent_back_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sent_back_q <= 1'b0;
+      sent_back_entry_q <= '0;
+    end else begin
+      sent_back_q <= fr_take_i || fr_drop;
+      if (fr_take_i || fr_drop) begin
+        sent_back_entry_q <= fr_pkt_q.entry;
+      end
+    end
+  end
+
+  assign handoff_in.sent_valid = sent_back_q;
+  assign handoff_in.sent_entry = sent_back_entry_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -495,7 +523,7 @@ module qtm_tx_table
 
   assign ram_we = np_load;
   assign ram_waddr = alloc_entry_q;
-  assign ram_wdata = {^np_req_in[$bits(tx_req_t)-1:RamSplit], ^np_req_in[RamSplit-1:0], np_req_in};
+  assign ram_wdata = {req_parity(np_req_in), np_req_in};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -567,9 +595,12 @@ module qtm_tx_table
       end
       free_next[i] = (ent_state_d[i] == EntFree);
     end
-    free_count_d  = (TxEntryWidth + 1)'($countones(free_next));
+    // Count frees and allocations; the three ways to free act on distinct entries
+    free_count_d = free_count_q + (TxEntryWidth + 1)'(k2_apply && k2_sent) +
+        (TxEntryWidth + 1)'(c1_free) + (TxEntryWidth + 1)'(dp_go) -
+        (TxEntryWidth + 1)'(np_load);
     alloc_entry_d = '0;
-    alloc_found   = 1'b0;
+    alloc_found = 1'b0;
     for (int unsigned i = 0; i < TxEntries; i++) begin
       if (free_next[i] && !alloc_found) begin
         alloc_found   = 1'b1;
