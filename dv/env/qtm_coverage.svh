@@ -43,6 +43,7 @@ class qtm_coverage;
   int op_size;
   int op_lane;
   bit op_bus_aligned;
+  loc_reg_e op_loc;
   pkt_type_e pkt_type;
   int pkt_len;
   int pkt_port;
@@ -70,6 +71,13 @@ class qtm_coverage;
     coverpoint op_lane {bins lane[] = {[0 : 7]};}
     coverpoint op_bus_aligned;
     kind_size: cross op_kind, op_size;
+  endgroup
+
+  covergroup cg_local;
+    coverpoint op_loc;
+    coverpoint op_kind {bins write = {OP_LOC_WRITE}; bins read = {OP_LOC_READ};}
+    coverpoint op_size {bins size[] = {0, 1, 2, 3};}
+    loc_kind: cross op_loc, op_kind;
   endgroup
 
   covergroup cg_hub_pkt;
@@ -137,6 +145,7 @@ class qtm_coverage;
 
   function new();
     cg_op = new();
+    cg_local = new();
     cg_hub_pkt = new();
     cg_in_pkt = new();
     cg_fault = new();
@@ -153,7 +162,9 @@ class qtm_coverage;
     op_size = op.size_log;
     op_lane = op.remote_addr[2:0];
     op_bus_aligned = op.axsize == 3;
+    op_loc = loc_reg_e'(op.loc_reg);
     cg_op.sample();
+    if (op.kind inside {OP_LOC_WRITE, OP_LOC_READ}) cg_local.sample();
   endfunction
 
   function void sample_hub_packet(qtm_packet pkt);

@@ -71,7 +71,6 @@ class qtm_env;
 
   // Draw the program: one randomize call per op
   function void build_program(int unsigned count);
-    bit scratch_written = 0;
     plan.delete();
     for (int i = 0; i < count; i++) begin
       qtm_pio_op op = new();
@@ -81,8 +80,6 @@ class qtm_env;
       op.weight_local = cfg.weight_local;
       op.weight_bad = cfg.weight_bad;
       if (!op.randomize()) $fatal(1, "program op %0d did not randomize", i);
-      if (op.kind == OP_LOC_READ && !scratch_written) op.loc_scratch = 0;
-      if (op.kind == OP_LOC_WRITE) scratch_written = 1;
       op.index = i;
       op.build(cfg);
       plan.push_back(op);

@@ -20,6 +20,16 @@ typedef enum int {
   BAD_IRQ_READ
 } bad_kind_e;
 
+// Slice-visible registers the program touches
+typedef enum int {
+  LOC_HUB_ID,
+  LOC_SCRATCH,
+  LOC_JOIN,
+  LOC_RING,
+  LOC_RENDEZVOUS,
+  LOC_UNLISTED
+} loc_reg_e;
+
 class qtm_pio_op;
   rand op_kind_e kind;
   rand int unsigned peer;
@@ -30,7 +40,7 @@ class qtm_pio_op;
   rand bit [PioIdWidth-1:0] id;
   rand bit bus_aligned;
   rand bad_kind_e bad;
-  rand bit loc_scratch;
+  rand int unsigned loc_reg;
 
   int unsigned weight_write = 50;
   int unsigned weight_irq = 10;
@@ -50,6 +60,8 @@ class qtm_pio_op;
     };
     peer < NumPorts;
     offset < 'h2000;
+    loc_reg dist {LOC_HUB_ID := 3, LOC_SCRATCH := 6, LOC_JOIN := 1, LOC_RING := 1, LOC_RENDEZVOUS := 1,
+                  LOC_UNLISTED := 1};
     kind == OP_BAD_WRITE -> bad inside {BAD_REGION, BAD_STROBE_GAP, BAD_STROBE_ALIGN, BAD_RESERVED_BITS,
                                         BAD_BURST};
     kind == OP_BAD_READ -> bad inside {BAD_REGION, BAD_READ_ALIGN, BAD_IRQ_READ, BAD_RESERVED_BITS, BAD_BURST};
@@ -75,6 +87,11 @@ class qtm_pio_op;
     return kind inside {OP_BAD_WRITE, OP_BAD_READ};
   endfunction
 
+  // Rendezvous writes are compared on address and strobes only
+  function bit is_rendezvous();
+    return kind inside {OP_LOC_WRITE, OP_LOC_READ} && loc_reg == LOC_RENDEZVOUS;
+  endfunction
+
   function bit is_remote();
     return kind inside {OP_WRITE, OP_IRQ, OP_READ};
   endfunction
@@ -96,15 +113,22 @@ class qtm_pio_op;
       default: region = PIO_REGION_MEMORY;
     endcase
     if (kind inside {OP_LOC_WRITE, OP_LOC_READ}) begin
-      nbytes = 8;
-      lane = 0;
-      remote_addr = loc_scratch || kind == OP_LOC_WRITE ? qtm_reg_pkg::LocRegScratch : qtm_reg_pkg::LocRegHubId;
+      // A write to HUB_ID is left out: the two documents disagree on its response
+      if (kind == OP_LOC_WRITE && loc_reg == LOC_HUB_ID) loc_reg = LOC_SCRATCH;
+      case (loc_reg)
+        LOC_HUB_ID: remote_addr = qtm_reg_pkg::LocRegHubId;
+        LOC_SCRATCH: remote_addr = qtm_reg_pkg::LocRegScratch;
+        LOC_JOIN: remote_addr = qtm_reg_pkg::LocRegJoin;
+        LOC_RING: remote_addr = qtm_reg_pkg::LocRegRingConsumer;
+        LOC_RENDEZVOUS: remote_addr = qtm_reg_pkg::LocRegRendezvous + 8 * offset[4:0];
+        default: remote_addr = 'h040 + 8 * offset[2:0];
+      endcase
+      remote_addr[2:0] = lane;
       axaddr = {2'(region), 34'd0, 12'(remote_addr)};
     end else begin
       axaddr = {2'(region), 6'd0, dst_node, remote_addr};
     end
     axsize = bus_aligned && is_write() ? 3'd3 : 3'(size_log);
-    if (kind inside {OP_LOC_WRITE, OP_LOC_READ}) axsize = 3;
     if (axsize == 3) axaddr[2:0] = 0;
     strb = 8'((1 << nbytes) - 1) << lane;
     if (kind inside {OP_BAD_WRITE, OP_BAD_READ}) make_bad(lane);
@@ -152,6 +176,7 @@ class qtm_pio_op;
     if (other == null) return 0;
     if (axaddr != other.axaddr || axsize != other.axsize || axlen != other.axlen || is_write() != other.is_write())
       return 0;
+    if (is_write() && is_rendezvous()) return strb == other.strb;
     if (is_write()) return strb == other.strb && wdata == other.wdata;
     return 1;
   endfunction
@@ -167,7 +192,7 @@ class qtm_pio_op;
     other.id = id;
     other.bus_aligned = bus_aligned;
     other.bad = bad;
-    other.loc_scratch = loc_scratch;
+    other.loc_reg = loc_reg;
     other.index = index;
     other.extra = extra;
     other.dst_node = dst_node;

@@ -17,6 +17,7 @@ class qtm_expect_op;
   vote_e outcome;
   qtm_packet pkt;
   bit [PioDataWidth-1:0] read_value;
+  bit read_err;
 endclass
 
 class qtm_ref_model;
@@ -104,16 +105,22 @@ class qtm_ref_model;
         for (int i = 0; i < op.nbytes; i++)
           result.read_value[8*(op.remote_addr[2:0]+i)+:8] = remote_byte(op.peer, op.remote_addr + i);
       end
-      OP_LOC_WRITE: scratch = op.data;
+      OP_LOC_WRITE: begin
+        if (op.loc_reg == LOC_SCRATCH)
+          for (int b = 0; b < PioStrbWidth; b++) if (op.strb[b]) scratch[8*b+:8] = op.data[8*b+:8];
+      end
       OP_LOC_READ: begin
-        if (op.remote_addr == qtm_reg_pkg::LocRegScratch) begin
-          result.read_value = scratch;
-        end else begin
-          result.read_value = '0;
-          result.read_value[qtm_reg_pkg::LocHubIdIdLsb+:32] = qtm_reg_pkg::IdValue;
-          result.read_value[qtm_reg_pkg::LocHubIdNodeLsb+:8] = cfg.hub_node;
-          result.read_value[qtm_reg_pkg::LocHubIdLiveLsb+:3] = live;
-        end
+        result.read_value = '0;
+        case (op.loc_reg)
+          LOC_SCRATCH: result.read_value = scratch;
+          LOC_HUB_ID: begin
+            result.read_value[qtm_reg_pkg::LocHubIdIdLsb+:32] = qtm_reg_pkg::IdValue;
+            result.read_value[qtm_reg_pkg::LocHubIdNodeLsb+:8] = cfg.hub_node;
+            result.read_value[qtm_reg_pkg::LocHubIdLiveLsb+:3] = live;
+          end
+          LOC_UNLISTED: result.read_err = 1;
+          default: ;
+        endcase
       end
       default: ;
     endcase
@@ -278,6 +285,7 @@ class qtm_ref_model;
         if (!cfg.live_mask[s]) value = EXP_SLVERR;
         else if ((out_at[s] >= 0 && k >= out_at[s]) || (halt && k >= halt_op) || op.extra) value = EXP_TAIL;
         else if (op.is_bad()) value = EXP_SLVERR;
+        else if (outcome_of(k) != null && outcome_of(k).read_err && !op.is_write()) value = EXP_SLVERR;
         else value = EXP_OKAY;
         slice_expect[s].push_back(value);
       end

@@ -260,6 +260,11 @@ module tb_top;
   assert property (@(posedge clk_i) (!rst_ni && rst_held) |-> !(halt_o || irq_o != 0 || apb.pready))
   else $error("halt, interrupt or APB active in reset");
 
+  // No interrupt ring in this release
+  a_irq_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == '0)
+  else $error("irq_o raised, but this release has no interrupt ring");
+
   // Halt freezes both transmitters within two cycles
   a_halt_freeze :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (halt_o && $past(halt_o) && $past(halt_o, 2)) |->

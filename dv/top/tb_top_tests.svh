@@ -87,6 +87,37 @@ task automatic test_pio_out();
   finish_test();
 endtask
 
+// Busy ports: ACKs for a stream of peer writes share the port, 12 cycles plus 34 beats
+task automatic test_pio_latency_busy();
+  int unsigned skews[NumSlices] = '{0, 3, 9};
+  int worst = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  cfg.peer_len_min = 1;
+  cfg.peer_len_max = 16;
+  cfg.peer_window = 16;
+  cfg.rx_gap_percent = 0;
+  foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = 0;
+  env.build_program(40);
+  env.deal(skews);
+  foreach (env.slices[s]) begin
+    env.slices[s].eager = 1;
+    foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 150 + $urandom_range(12);
+  end
+  env.sb.latency_from = 0;
+  env.queue_peer_writes(0, 400, 0);
+  env.queue_peer_writes(1, 400, 0);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  foreach (env.sb.latency[i]) if (env.sb.latency[i] > worst) worst = env.sb.latency[i];
+  $display("[%0d] %s: measured PIO write to first flit latency %0d cycles worst case on busy ports (limit 12 + 34)",
+           cycle, test_name, worst);
+  if (worst > 12 + 34) fail($sformatf("latency %0d cycles exceeds 12 + 34", worst));
+  finish_test();
+endtask
+
 // Large skew and long stalls: the leader fills its queue and waits for the others
 task automatic test_pio_skew();
   cfg.skew_limit = 40000;
@@ -105,6 +136,20 @@ task automatic test_pio_skew();
   env.run_slices();
   env.wait_quiet();
   expect_event(EVT_VOTE_OUT, 0, 0);
+  finish_test();
+endtask
+
+// Slice-visible registers: every listed, reserved and unlisted offset, all sizes
+task automatic test_local_regs();
+  cfg.weight_write = 10;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 5;
+  cfg.weight_local = 80;
+  cfg.weight_bad = 5;
+  start_program(120);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
   finish_test();
 endtask
 
@@ -753,6 +798,8 @@ initial begin : main
     "top_pio_out": test_pio_out();
     "top_pio_latency": test_pio_latency();
     "top_pio_skew": test_pio_skew();
+    "top_pio_latency_busy": test_pio_latency_busy();
+    "top_local_regs": test_local_regs();
     "top_inbound_writes": test_inbound_writes();
     "top_ack_faults": test_ack_faults();
     "top_backpressure": test_backpressure();
