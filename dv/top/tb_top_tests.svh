@@ -62,8 +62,21 @@ task automatic expect_event(evt_code_e code, int unsigned at_least, int unsigned
     fail($sformatf("%s counted %0d, expected %0d to %0d", code.name(), count, at_least, at_most));
 endtask
 
+// Print every event counter that is not zero
+task automatic report_events();
+  string text = "";
+  for (int code = 1; code < 28; code++) begin
+    int unsigned count;
+    evt_code_e name = evt_code_e'(code);
+    read_event(name, count);
+    if (count != 0) text = {text, $sformatf(" %s=%0d", name.name(), count)};
+  end
+  $display("[%0d] %s: event counters:%s", cycle, test_name, text);
+endtask
+
 task automatic finish_test(bit complete = 1);
   int total;
+  report_events();
   env.final_check(complete);
   expect_membership("end of test");
   total = env.errors() + test_errors;
