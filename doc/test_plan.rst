@@ -131,7 +131,8 @@ over APB: ``EVT_SKEW_TIMEOUT``, ``EVT_MISCOMPARE``, ``EVT_MEM_TIMEOUT`` and
 exactly one ``EVT_VOTE_OUT`` after a vote-out, ``EVT_HALT`` and
 ``HALT_CAUSE`` after a halt, ``EVT_RESYNC_SENT`` after the global reset,
 ``EVT_DENIED_SENT`` after a denial, ``EVT_OUT_OF_WINDOW`` after the probes,
-and no ``EVT_MALFORMED`` or ``EVT_BAD_DST`` where none was sent.
+and no ``EVT_MALFORMED`` or ``EVT_BAD_DST`` where none was sent. Every test
+prints the event counters that are not zero at its end.
 
 Assertions in ``tb_top`` check that no port accepts or presents a transfer
 while ``rst_ni`` is low, and that both transmit channels are idle two cycles
@@ -159,6 +160,16 @@ Tests
      - 40 remote writes and interrupts on idle ports with ``tready`` high.
        It prints the cycles from the last live slice's W handshake (or AW,
        if later) to the first beat, and fails above 12 cycles
+   * - ``top_pio_latency_busy``
+     - The same measurement while both peers stream short writes, so that
+       ACKs share the transmit ports. It fails above 12 cycles plus 34
+       beats
+   * - ``top_local_regs``
+     - Mostly slice-visible register accesses of every size: ``HUB_ID``,
+       ``SCRATCH`` with partial strobes, the reserved join, ring and
+       rendezvous registers (read zero, writes ignored, rendezvous writes
+       compared on address and strobes only) and unlisted offsets (read
+       ``SLVERR`` after the vote)
    * - ``top_inbound_writes``
      - Remote writes of 1 to 512 bytes at every alignment from both peers,
        half of them across a 4 KB boundary, plus short (at most 16 bytes)
@@ -251,6 +262,9 @@ Cover points
    * - ``cg_op``
      - op kind, size (1, 2, 4, 8 bytes), byte lane, size-aligned or
        bus-aligned form, and kind crossed with size
+   * - ``cg_local``
+     - slice-visible register (``HUB_ID``, ``SCRATCH``, join, ring,
+       rendezvous, unlisted) crossed with read or write, and access size
    * - ``cg_hub_pkt``
      - packet type from the hub (``WRITE``, ``READ_REQ``, ``INTERRUPT``,
        ``ACK``) crossed with port, length, sync flag
@@ -264,7 +278,7 @@ Cover points
    * - ``cg_ack``
      - ACK direction crossed with status (OK, DENIED, RESYNC) and with port
    * - ``cg_stall``
-     - channel (PIO B, memory AW, W, AR, fabric transmit and receive)
+     - channel (PIO AW and B, memory AW, W, AR, fabric transmit and receive)
        crossed with stalled or not
    * - ``cg_vote``
      - vote outcome (agree, majority, skew vote-out, lone presenter,
