@@ -2,7 +2,6 @@
 
 module qtm_tx_node_checker
   import qtm_pkg::*;
-  import qtm_tx_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,

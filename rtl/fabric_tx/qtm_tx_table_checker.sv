@@ -36,9 +36,9 @@ module qtm_tx_table_checker
   // Free count matches the entry states
   a_free_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_count_q == (TxEntryWidth + 1)'($countones(
+      free_count_q == (TxEntryWidth + 1)'(unsigned'($countones(
       free_now
-  )));
+  ))));
 
   // A new packet takes a free entry
   a_alloc_free :

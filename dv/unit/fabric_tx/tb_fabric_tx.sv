@@ -789,13 +789,11 @@ module tb_fabric_tx;
   task automatic test_back_to_back();
     int start;
     int gaps;
-    bit started;
     int beats;
     $display("back-to-back: no idle beat between queued packets");
     for (int n = 0; n < 4; n++) issue(1'b1, PKT_WRITE, 8'(8'h40 + 2 * n), 4);
     drain();
-    gaps = 0;
-    started = 1'b0;
+    gaps  = 0;
     beats = 0;
     fork
       begin
@@ -880,7 +878,11 @@ module tb_fabric_tx;
     drain();
     if (evt_count[EVT_DEST_DOWN] < 1) fail_check("no destination down event");
     if (fail_reports != before_fail + 1) fail_check("failed read not reported");
-    if (last_fail_node != 8'h64 || last_fail_seq != 16'd1) fail_check("failed read fields");
+    if (last_fail_node != 8'h64 || last_fail_seq != 16'd1 || last_fail_tag != first_copy[key_of(
+            8'h64, IncBase, 16'd1
+        )].hdr.tag) begin
+      fail_check("failed read fields");
+    end
     issue(1'b1, PKT_READ_REQ, 8'h64, 8, 1'b0);
     repeat (10) @(posedge clk);
     if (fail_reports != before_fail + 2) fail_check("read to a down node not failed at once");
