@@ -387,6 +387,7 @@ class qtm_peer;
     if (wire_first.exists(pkt.seq)) begin
       if (!pkt.same_content(wire_first[pkt.seq]))
         report($sformatf("resend differs: %s, first %s", pkt.describe(), wire_first[pkt.seq].describe()));
+      $display("[%0d] peer %02h: resend on port %0d: %s", cycle, node, pkt.port, pkt.describe());
       if (sb != null) sb.hub_packet(index, pkt, 0);
       return;
     end

@@ -127,6 +127,12 @@ class qtm_scoreboard;
 
   // Deliveries follow the first appearances, less the packets that the hub failed
   function void hub_delivered(int peer, qtm_packet pkt);
+    foreach (failed[peer][n]) begin
+      if (n < seen_pkts[peer].size() && seen_pkts[peer][n].same_content(pkt)) begin
+        report($sformatf("peer %0d got packet %0d, which the hub had to fail: %s", peer, n, pkt.describe()));
+        return;
+      end
+    end
     while (next_delivery[peer] < seen_pkts[peer].size() && failed[peer].exists(next_delivery[peer]))
       next_delivery[peer]++;
     if (next_delivery[peer] >= seen_pkts[peer].size() || !seen_pkts[peer][next_delivery[peer]].same_content(pkt))
