@@ -34,6 +34,7 @@ module qtm_fabric_rx
   localparam logic [31:0] CrcResidue = 32'h2144_DF1C;
   localparam logic [LenWidth-1:0] MaxLen = LenWidth'(MaxPayloadBytes);
   localparam logic [LenWidth-1:0] ShortLen = LenWidth'(FabKeepWidth);
+  localparam logic [LenWidth-1:0] IrqLen = LenWidth'(PioStrbWidth);
   localparam logic [HalfIndexWidth-1:0] LastHalf = '1;
 
   // Drop reasons in the event info
@@ -128,15 +129,15 @@ module qtm_fabric_rx
   assign type_bad = !(beat_hdr.ptype inside {PKT_WRITE, PKT_READ_REQ, PKT_READ_RSP, PKT_INTERRUPT,
                                              PKT_ACK});
 
-  // Payload-free types and a zero-length write are malformed here too
+  // Check the length range of each type
   always_comb begin
     head_bad = type_bad || (beat_hdr.rsvd != '0) || (beat_hdr.len > MaxLen);
-    if (beat_hdr.ptype == PKT_ACK) begin
-      head_bad = head_bad || (beat_hdr.len != '0) || (beat_hdr.addr[1:0] == 2'd3);
-    end
-    if (beat_hdr.ptype == PKT_WRITE) begin
-      head_bad = head_bad || (beat_hdr.len == '0);
-    end
+    case (beat_hdr.ptype)
+      PKT_WRITE, PKT_READ_REQ: head_bad = head_bad || (beat_hdr.len == '0);
+      PKT_INTERRUPT: head_bad = head_bad || (beat_hdr.len == '0) || (beat_hdr.len > IrqLen);
+      PKT_ACK: head_bad = head_bad || (beat_hdr.len != '0) || (beat_hdr.addr[1:0] == 2'd3);
+      default: ;
+    endcase
     head_bad = head_bad || (beat.keep != '1) || (beat.last != (pay_len == '0));
   end
 

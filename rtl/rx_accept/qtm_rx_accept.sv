@@ -356,7 +356,9 @@ module qtm_rx_accept
   assign need_op = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_WRITE);
   assign is_rsp = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_READ_RSP);
   assign ack_ready = d_pkt_q.port ? ack1.ready : ack0.ready;
-  assign go = live && (!need_ack || ack_ready) && (!need_op || op.ready);
+
+  // A read response also needs room in the inbound queue for the value it hands over
+  assign go = live && (!need_ack || ack_ready) && (!(need_op || is_rsp) || op.ready);
   assign d_commit = go && d_writes;
 
   // A request is raised only with every resource it needs ready, so it is never withdrawn.
@@ -464,7 +466,7 @@ module qtm_rx_accept
       evt_q <= '0;
     end else begin
       evt_q <= '0;
-      evt_q.info <= {3'd0, d_window_q, d_pkt_q.hdr.ptype, d_pkt_q.port, d_pkt_q.hdr.src};
+      evt_q.info <= {3'd0, d_pkt_q.hdr.ptype, d_pkt_q.port, d_pkt_q.hdr.src, d_window_q};
       if (live && need_ack && !go) begin
         evt_q.valid <= 1'b1;
         evt_q.code  <= EVT_NO_RESOURCE;

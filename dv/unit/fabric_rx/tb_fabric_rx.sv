@@ -299,7 +299,9 @@ module tb_fabric_rx;
     for (int p = 0; p < 2; p++) begin
       logic hold;
       hold = tvalid[p] && !tready[p];
-      if (!hold) begin
+      if (!rst_n) begin
+        tvalid[p] <= 1'b0;
+      end else if (!hold) begin
         if (beats[p].size() != 0 && $urandom_range(99) >= gap_percent) begin
           tvalid[p] <= 1'b1;
           tdata[p]  <= beats[p][0].data;
@@ -482,7 +484,9 @@ module tb_fabric_rx;
       send(p, PKT_ACK, 0, O_ACK);
       foreach (sizes[i]) send(p, PKT_WRITE, sizes[i], O_HDR);
       send(p, PKT_READ_RSP, 8, O_HDR);
-      send(p, PKT_INTERRUPT, 16, O_HDR);
+      send(p, PKT_INTERRUPT, 8, O_HDR);
+      send(p, PKT_INTERRUPT, 9, O_MALFORMED);
+      send(p, PKT_READ_RSP, 0, O_HDR);
     end
     drain();
 
@@ -507,6 +511,8 @@ module tb_fabric_rx;
       send(p, PKT_WRITE, 20, O_MALFORMED, F_KEEP);
       send(p, PKT_WRITE, 0, O_MALFORMED);
       send(p, PKT_WRITE, 520, O_MALFORMED);
+      send(p, PKT_READ_REQ, 0, O_MALFORMED);
+      send(p, PKT_INTERRUPT, 0, O_MALFORMED);
       send(p, PKT_READ_REQ, 8, O_MALFORMED, F_NONE, OwnNode, 8, 4'h0, 3'd0);
       send(p, PKT_ACK, 4, O_MALFORMED);
       send(p, PKT_WRITE, 40, O_BAD_DST, F_NONE, OwnNode + 1);
@@ -598,6 +604,33 @@ module tb_fabric_rx;
       while (beats[0].size() + beats[1].size() > 200) @(posedge clk);
     end
     drain(100000);
+
+    // Reset in mid-traffic, then a packet in the first cycle after it
+    $display("tb_fabric_rx: reset in mid-traffic");
+    buffer_ready_percent = 80;
+    hdr_ready_percent = 80;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 40; i++) begin
+        send(i % 2, PKT_WRITE, $urandom_range(1, 512), O_HDR, F_NONE, OwnNode, -1, 4'h0, 3'd0,
+             1'b1);
+      end
+      repeat ($urandom_range(40, 400)) @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      pending[0].delete();
+      pending[1].delete();
+      beats[0].delete();
+      beats[1].delete();
+      free_pool.delete();
+      for (int i = 0; i < NumSlots; i++) free_pool.push_back(i);
+      slot_out = '0;
+      repeat (3) @(posedge clk);
+      if (tready !== 2'b00) fail("tready high in reset");
+      rst_n <= 1'b1;
+      send(0, PKT_WRITE, 100, O_HDR);
+      send(1, PKT_ACK, 0, O_ACK);
+      drain();
+    end
 
     // Every slot returns apart from those held ready for the receivers
     repeat (20) @(posedge clk);

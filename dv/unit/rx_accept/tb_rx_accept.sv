@@ -218,7 +218,8 @@ module tb_rx_accept;
     need_ack = result inside {X_DELIVER, X_DUPLICATE, X_RESYNC, X_DENY, X_DENIED};
     need_op = (result == X_DELIVER) && (pkt.hdr.ptype == PKT_WRITE);
     ready = ack_ready[pkt.port];
-    go = !off && (!need_ack || ready) && (!need_op || op_ready);
+    go = !off && (!need_ack || ready) &&
+        (!(need_op || (result == X_DELIVER && pkt.hdr.ptype == PKT_READ_RSP)) || op_ready);
     status = (result == X_RESYNC) ? ACK_RESYNC : ((result inside {X_DENY, X_DENIED}) ? ACK_DENIED :
                                                   ACK_OK);
     if (off) begin
@@ -298,7 +299,7 @@ module tb_rx_accept;
     late_next.free  = pkt.has_slot && !(go && need_op);
     late_next.slot  = pkt.slot;
     late_next.evt   = 1'b1;
-    late_next.info  = {3'd0, pkt.hdr.addr[31:23], pkt.hdr.ptype, pkt.port, pkt.hdr.src};
+    late_next.info  = {3'd0, pkt.hdr.ptype, pkt.port, pkt.hdr.src, pkt.hdr.addr[31:23]};
     case (result)
       X_DUPLICATE: late_next.code = EVT_DUPLICATE;
       X_RESYNC: late_next.code = EVT_RESYNC_SENT;
@@ -643,9 +644,11 @@ module tb_rx_accept;
     op_ready <= 1'b0;
     send(0, 8'h11, PKT_WRITE, 1'b0, 133, 2, 1, 0, 4, X_NORES);
     send(1, 8'h11, PKT_WRITE, 1'b0, 133, 1, 1, 0, 4, X_DUPLICATE);
-    send(0, 8'h11, PKT_READ_RSP, 1'b0, 133, 2, 0, 0, 8, X_DELIVER);
+    send(0, 8'h11, PKT_READ_RSP, 1'b0, 133, 2, 0, 0, 8, X_NORES);
     drain();
     op_ready <= 1'b1;
+    send(0, 8'h11, PKT_READ_RSP, 1'b0, 133, 2, 0, 0, 8, X_DELIVER);
+    drain();
     ack_ready[1] <= 1'b0;
     send(1, 8'h11, PKT_WRITE, 1'b0, 133, 3, 1, 0, 4, X_NORES);
     send(1, 8'h11, PKT_WRITE, 1'b0, 133, 2, 1, 0, 4, X_NORES);
@@ -724,11 +727,44 @@ module tb_rx_accept;
         drain();
       end
     end
-    drain();
     random_ready <= 0;
+    repeat (2) @(posedge clk);
     ack_ready[0] <= 1'b1;
     ack_ready[1] <= 1'b1;
     op_ready <= 1'b1;
+
+    // Reset in mid-traffic; every source is unsynchronized and every window invalid after it
+    $display("tb_rx_accept: reset in mid-traffic");
+    ordered = 1'b1;
+    for (int i = 0; i < 20; i++) begin
+      send(i % 2, 8'h21 + i % 3, PKT_WRITE, 1'b0, m_inc[8'h21+i%3], m_expected[8'h21+i%3] + i / 3,
+           5, 0, 8);
+    end
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    ordered_queue.delete();
+    send_queue[0].delete();
+    send_queue[1].delete();
+    win_updates.delete();
+    for (int i = 0; i < NumNodes; i++) begin
+      m_state[i] = M_UNSYNC;
+      m_inc[i] = '0;
+      m_expected[i] = '0;
+    end
+    for (int i = 0; i < NumWindows; i++) begin
+      m_window[i] = '0;
+      m_window_bad[i] = 1'b0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    send(0, 8'h21, PKT_WRITE, 1'b0, 9, 7, 5, 0, 8, X_RESYNC);
+    send(1, 8'h21, PKT_WRITE, 1'b1, 9, 7, 5, 0, 8, X_DENY);
+    drain();
+    program_window(5, window_entry(1'b1, 1'b1, 8'h00, 8'h00, 40'h00_FFFF_FF00, 24'h80_0000));
+    send(0, 8'h22, PKT_WRITE, 1'b1, 9, 7, 5, 0, 8, X_DELIVER);
+    send(1, 8'h22, PKT_WRITE, 1'b0, 9, 8, 5, 8, 8, X_DELIVER);
+    drain();
 
     $display("tb_rx_accept: outcomes deliver %0d duplicate %0d resync %0d deny %0d denied %0d",
              seen[int'(X_DELIVER)], seen[int'(X_DUPLICATE)], seen[int'(X_RESYNC)],
