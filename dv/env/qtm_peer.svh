@@ -56,6 +56,10 @@ class qtm_peer;
   int corrupted;
   int downs;
   bit blackhole;
+  int hold_port = -1;
+  longint hold_until;
+  qtm_packet held[$];
+  int held_port[$];
   int drop_sync;
   int errors;
   int next_tag;
@@ -231,6 +235,12 @@ class qtm_peer;
 
   // Timers, delayed packets and new launches, once a cycle
   function void tick();
+    if (held.size() != 0 && cycle >= hold_until) begin
+      $display("[%0d] peer %02h: %0d late copies from port %0d arrive", cycle, node, held.size(), hold_port);
+      foreach (held[i]) sequence_rx(held[i], held_port[i]);
+      held.delete();
+      held_port.delete();
+    end
     for (int i = 0; i < delayed.size(); i++) begin
       if (delayed_until[i] <= cycle) begin
         fabric.to_hub(delayed[i].port, delayed[i], 0);
@@ -341,6 +351,12 @@ class qtm_peer;
       return;
     end
     check_wire_order(pkt);
+    if (hold_port == port && cycle < hold_until) begin
+      held.push_back(pkt);
+      held_port.push_back(port);
+      if (cov != null) cov.sample_fault(FAULT_DELAY, port);
+      return;
+    end
     if (blackhole) begin
       if (cov != null) cov.sample_fault(FAULT_RX_DROP, port);
       return;

@@ -127,8 +127,8 @@ class qtm_scoreboard;
 
   // Deliveries follow the first appearances, less the packets that the hub failed
   function void hub_delivered(int peer, qtm_packet pkt);
-    foreach (failed[peer][n]) begin
-      if (n < seen_pkts[peer].size() && seen_pkts[peer][n].same_content(pkt)) begin
+    for (int n = 0; n < seen_pkts[peer].size(); n++) begin
+      if (failed[peer].exists(n) && seen_pkts[peer][n].same_content(pkt)) begin
         report($sformatf("peer %0d got packet %0d, which the hub had to fail: %s", peer, n, pkt.describe()));
         return;
       end

@@ -525,7 +525,7 @@ task automatic test_peer_reset();
       repeat (500) @(posedge clk_i);
       $display("[%0d] %s: peer 0 loses its state", cycle, test_name);
       env.cov.sample_reset(RESET_PEER);
-      foreach (env.sb.inbound[0][i]) env.sb.inbound[0][i].optional = 1;
+      for (int i = 0; i < env.sb.inbound[0].size(); i++) env.sb.inbound[0][i].optional = 1;
       env.fabric.peers[0].reset_state();
       env.queue_peer_writes(0, 30, 0);
       value = 0;
@@ -658,7 +658,7 @@ task automatic test_sync_loss();
       while (env.slices[0].results.size() < 26) @(posedge clk_i);
       foreach (env.fabric.peers[p]) begin
         int first_half = 0;
-        foreach (env.ref_model.packet_op[p][i]) if (env.ref_model.packet_op[p][i] < 25) first_half++;
+        for (int i = 0; i < env.ref_model.packet_op[p].size(); i++) if (env.ref_model.packet_op[p][i] < 25) first_half++;
         while (env.sb.delivered[p] < first_half) @(posedge clk_i);
       end
       repeat (100) @(posedge clk_i);
@@ -721,6 +721,124 @@ task automatic test_dest_reset_outstanding();
     end
   join
   env.wait_quiet();
+  finish_test();
+endtask
+
+// Every copy on the bound port is late; the retry on the other port succeeds first
+task automatic test_failover_late();
+  int late_op = 4;
+  cfg.ack_timeout = 800;
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  env.build_program(14);
+  foreach (env.plan[i]) begin
+    env.plan[i].peer = 0;
+    env.plan[i].build(cfg);
+  end
+  env.deal('{0, 4, 8});
+  foreach (env.slices[s]) env.slices[s].pause[late_op] = 400;
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      while (env.sb.delivered[0] < late_op) @(posedge clk_i);
+      env.fabric.peers[0].hold_port = 0;
+      env.fabric.peers[0].hold_until = cycle + 6000;
+      $display("[%0d] %s: port 0 copies to peer 0 held for 6000 cycles", cycle, test_name);
+    end
+  join
+  while (env.fabric.peers[0].held.size() != 0 || cycle < env.fabric.peers[0].hold_until) @(posedge clk_i);
+  env.wait_quiet();
+  expect_event(EVT_FAILOVER, 1);
+  expect_event(EVT_STALE_ACK, 1);
+  // Every resend on the wire is one retry; +exact_retry asks for the exact count
+  if ($test$plusargs("exact_retry")) expect_event(EVT_RETRY, env.sb.resends[0], env.sb.resends[0]);
+  else expect_event(EVT_RETRY, 4);
+  expect_event(EVT_DUPLICATE, 0, 0);
+  expect_event(EVT_DEST_DOWN, 0, 0);
+  if (env.fabric.peers[0].duplicates == 0) fail("no late copy reached the peer as a duplicate");
+  finish_test();
+endtask
+
+// Retries run out: the destination goes down, a PIO read to it fails, software resets it
+task automatic test_dest_down();
+  bit [ApbDataWidth-1:0] value;
+  int lost_op = 5;
+  int read_op = 7;
+  int first_lost;
+  cfg.ack_timeout = 600;
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  env.build_program(14);
+  foreach (env.plan[i]) begin
+    env.plan[i].peer = 1;
+    if (i == read_op) begin
+      env.plan[i].kind = OP_READ;
+      env.plan[i].size_log = 3;
+    end
+    env.plan[i].build(cfg);
+  end
+  env.deal('{0, 4, 8});
+
+  // The read finds the destination down: no READ_REQ leaves and every slice gets SLVERR
+  env.ref_model.packets[1].delete(read_op);
+  env.ref_model.packet_op[1].delete(read_op);
+  for (int s = 0; s < NumSlices; s++) env.ref_model.slice_expect[s][read_op] = EXP_SLVERR;
+  foreach (env.slices[s]) begin
+    env.slices[s].pause[lost_op] = 300;
+    env.slices[s].pause[read_op] = 7000;
+    env.slices[s].pause[read_op+1] = 500;
+  end
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      while (env.sb.delivered[1] < lost_op) @(posedge clk_i);
+      env.fabric.peers[1].blackhole = 1;
+      first_lost = env.sb.seen_pkts[1].size();
+      env.sb.expect_failed(1, lost_op);
+      env.sb.expect_failed(1, lost_op + 1);
+      while (env.slices[0].results.size() <= read_op || !env.slices[0].results[read_op].done) @(posedge clk_i);
+      value = 0;
+      value[qtm_reg_pkg::DestCmdNodeLsb+:8] = cfg.peer_node[1];
+      value[qtm_reg_pkg::DestCmdResetLsb] = 1;
+      env.apb.write(qtm_reg_pkg::RegDestCmd, value);
+      do env.apb.read(qtm_reg_pkg::RegDestCmd, value); while (value[qtm_reg_pkg::DestCmdBusyLsb]);
+      env.fabric.peers[1].blackhole = 0;
+      $display("[%0d] %s: destination reset after the failed read", cycle, test_name);
+    end
+  join
+  env.wait_quiet();
+  expect_event(EVT_DEST_DOWN, 1);
+  expect_event(EVT_PIO_READ_FAIL, 1, 1);
+  finish_test();
+endtask
+
+// A transmit port stalls past the link stall limit; traffic moves to the other port
+task automatic test_link_stall();
+  cfg.link_stall_limit = 2000;
+  cfg.weight_read = 5;
+  start_program(60);
+  env.queue_peer_writes(0, 20, 0);
+  env.queue_peer_writes(1, 20, 0);
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      repeat (600) @(posedge clk_i);
+      env.fabric.sinks[0].stall_burst = 5000;
+      $display("[%0d] %s: port 0 transmit held for 5000 cycles", cycle, test_name);
+    end
+  join
+  env.wait_quiet();
+  expect_event(EVT_LINK_STALL, 1);
+  expect_event(EVT_DEST_DOWN, 0, 0);
   finish_test();
 endtask
 
@@ -831,6 +949,9 @@ initial begin : main
     "top_sync_loss": test_sync_loss();
     "top_denied_ack_lost": test_denied_ack_lost();
     "top_crc_errors": test_crc_errors();
+    "top_failover_late": test_failover_late();
+    "top_link_stall": test_link_stall();
+    "top_dest_down": test_dest_down();
     "top_dest_reset_outstanding": test_dest_reset_outstanding();
     "top_read_after_write": test_read_after_write();
     default: begin
