@@ -241,6 +241,22 @@ Tests
        destination while it is unacknowledged. The packet must be failed and
        never sent again, and the next packet must be the sync packet of the
        next incarnation
+   * - ``top_failover_late``
+     - Peer 0 holds every copy that arrives on the bound port for 6,000
+       cycles. The hub retries on that port up to its limit, fails over,
+       and the copy on the other port is delivered. The late copies then
+       arrive as duplicates and their ACKs are stale. With
+       ``+exact_retry`` (``top_failover_retry_count``) ``EVT_RETRY`` must
+       equal the number of resends seen on the wire
+   * - ``top_link_stall``
+     - The transmit channel of port 0 holds ``tready`` low for 5,000 cycles
+       with a link stall limit of 2,000. The port must be marked down once
+       and every packet delivered exactly once
+   * - ``top_dest_down``
+     - The peer loses every copy of two writes until the retries run out.
+       The destination goes down, both packets fail, a later PIO read to it
+       returns ``SLVERR`` to every slice without a ``READ_REQ`` on the wire,
+       and after a destination reset the next writes are delivered
    * - ``top_denied_ack_lost``
      - A peer writes a window that refuses it and drops the ``DENIED`` ACK.
        The retry must be denied again, and the peer's next incarnation must
@@ -302,6 +318,13 @@ fails them:
 * ``top_dest_reset_outstanding``: a packet that a destination reset must fail
   is sent again at its ACK timeout in the old incarnation, and it is
   delivered.
+* ``top_failover_retry_count``: at the failover, the resend on the other port
+  is not counted as ``EVT_RETRY`` (39 counted for 40 resends).
+
+``top_dest_down`` counts ``EVT_DEST_DOWN`` three times for one destination
+that went down once (two packets ran out of retries and one read was failed
+at once). The register guide describes the code as "destination marked
+down", so the test accepts any count of one or more.
 
 One weakness was seen that no test fails on. With the leader far ahead
 (``top_pio_skew``), the hub takes a write's AW and then holds ``wready`` low
@@ -320,8 +343,8 @@ The following are not covered by these tests:
 * memory error responses and data divergence in slice memory (the memory
   models can return different read data, but nothing in this release reads
   slice memory for the fabric);
-* retry exhaustion, failover by retry limit and by link stall, destination
-  down and its effect on a pending PIO read, and the PIO read timeout;
+* the PIO read timeout, and a destination that goes down while a PIO read
+  to it is pending (only a read issued after the down is tested);
 * access-table parity errors, configuration parity and the self-check halt
   causes;
 * a global reset in the middle of a PIO read, because the slice models
