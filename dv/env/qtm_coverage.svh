@@ -157,6 +157,15 @@ class qtm_coverage;
     cg_latency = new();
   endfunction
 
+  function void summary();
+    $display("coverage: op %0.1f%%, local %0.1f%%, hub packets %0.1f%%, peer writes %0.1f%%, faults %0.1f%%, acks %0.1f%%",
+             cg_op.get_coverage(), cg_local.get_coverage(), cg_hub_pkt.get_coverage(), cg_in_pkt.get_coverage(),
+             cg_fault.get_coverage(), cg_ack.get_coverage());
+    $display("coverage: stalls %0.1f%%, votes %0.1f%%, resets %0.1f%%, retries %0.1f%%, latency %0.1f%%",
+             cg_stall.get_coverage(), cg_vote.get_coverage(), cg_reset.get_coverage(), cg_retry.get_coverage(),
+             cg_latency.get_coverage());
+  endfunction
+
   function void sample_op(qtm_pio_op op);
     op_kind = op.kind;
     op_size = op.size_log;

@@ -216,6 +216,7 @@ class qtm_env;
     sb.check_outbound(complete);
     sb.check_slices_inbound();
     sb.summary();
+    cov.summary();
     foreach (slices[s])
       $display("slice %0d: longest AW wait %0d cycles, longest W wait after its AW was taken %0d cycles", s,
                slices[s].aw_wait_max, slices[s].w_wait_max);
