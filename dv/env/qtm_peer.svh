@@ -11,6 +11,13 @@ class qtm_peer_entry;
   bit probe;
 endclass
 
+typedef enum int {
+  RSP_NORMAL,
+  RSP_ERROR,
+  RSP_LONG,
+  RSP_LATE
+} rsp_mode_e;
+
 class qtm_peer;
   int index;
   bit [NodeWidth-1:0] node;
@@ -57,6 +64,10 @@ class qtm_peer;
   int downs;
   bit blackhole;
   int hold_port = -1;
+  rsp_mode_e rsp_modes[$];
+  qtm_packet late_rsp[$];
+  longint late_until[$];
+  int unsigned late_delay = 6000;
   longint hold_until;
   qtm_packet held[$];
   int held_port[$];
@@ -235,6 +246,10 @@ class qtm_peer;
 
   // Timers, delayed packets and new launches, once a cycle
   function void tick();
+    while (late_rsp.size() != 0 && late_until[0] <= cycle) begin
+      pending.push_back(late_rsp.pop_front());
+      void'(late_until.pop_front());
+    end
     if (held.size() != 0 && cycle >= hold_until) begin
       $display("[%0d] peer %02h: %0d late copies from port %0d arrive", cycle, node, held.size(), hold_port);
       foreach (held[i]) sequence_rx(held[i], held_port[i]);
@@ -455,6 +470,7 @@ class qtm_peer;
       PKT_WRITE: foreach (pkt.payload[i]) mem[pkt.addr+i] = pkt.payload[i];
       PKT_READ_REQ: begin
         qtm_packet rsp = new();
+        rsp_mode_e mode = rsp_modes.size() != 0 ? rsp_modes.pop_front() : RSP_NORMAL;
         rsp.dst = cfg.hub_node;
         rsp.src = node;
         rsp.ptype = PKT_READ_RSP;
@@ -463,7 +479,25 @@ class qtm_peer;
         rsp.addr[15:0] = pkt.seq;
         rsp.addr[RspTagLsb+:TagWidth] = pkt.tag;
         for (int i = 0; i < pkt.len; i++) rsp.payload.push_back(peek(pkt.addr + i));
-        pending.push_back(rsp);
+        case (mode)
+          RSP_ERROR: begin
+            rsp.addr[RspErrBit] = 1;
+            rsp.len = 0;
+            rsp.payload.delete();
+          end
+          RSP_LONG: begin
+            rsp.len = pkt.len + 1;
+            rsp.payload.push_back(8'h5a);
+          end
+          default: ;
+        endcase
+        $display("[%0d] peer %02h: %s answer to %s", cycle, node, mode.name(), pkt.describe());
+        if (mode == RSP_LATE) begin
+          late_rsp.push_back(rsp);
+          late_until.push_back(cycle + late_delay);
+        end else begin
+          pending.push_back(rsp);
+        end
       end
       PKT_INTERRUPT, PKT_READ_RSP: ;
       default: report($sformatf("delivered %s", pkt.describe()));
@@ -499,7 +533,7 @@ class qtm_peer;
   endfunction
 
   function bit idle();
-    return pending.size() == 0 && outstanding.size() == 0 && delayed.size() == 0;
+    return pending.size() == 0 && outstanding.size() == 0 && delayed.size() == 0 && late_rsp.size() == 0;
   endfunction
 endclass
 

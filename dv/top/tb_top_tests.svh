@@ -763,6 +763,41 @@ task automatic test_failover_late();
   finish_test();
 endtask
 
+// PIO reads that fail: error flag, no answer within the timeout, then a late answer.
+// +rsp_long adds an answer of the wrong length, +count_late checks that the late answer is counted.
+task automatic test_read_errors();
+  int reads[4] = '{1, 3, 5, 7};
+  rsp_mode_e modes[4] = '{RSP_ERROR, RSP_NORMAL, RSP_NORMAL, RSP_LATE};
+  int fails = 2;
+  if ($test$plusargs("rsp_long")) begin
+    modes[1] = RSP_LONG;
+    fails = 3;
+  end
+  cfg.pio_read_timeout = 4000;
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  env.build_program(10);
+  foreach (reads[i]) begin
+    env.plan[reads[i]].kind = OP_READ;
+    env.plan[reads[i]].peer = 0;
+    env.plan[reads[i]].size_log = 2'(i);
+    env.plan[reads[i]].build(cfg);
+    env.fabric.peers[0].rsp_modes.push_back(modes[i]);
+  end
+  env.deal('{0, 6, 12});
+  foreach (reads[i])
+    if (modes[i] != RSP_NORMAL) for (int s = 0; s < NumSlices; s++) env.ref_model.slice_expect[s][reads[i]] = EXP_SLVERR;
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  expect_event(EVT_PIO_READ_FAIL, fails, fails);
+  if ($test$plusargs("count_late")) expect_event(EVT_RX_DROP, 1);
+  finish_test();
+endtask
+
 // Retries run out: the destination goes down, a PIO read to it fails, software resets it
 task automatic test_dest_down();
   bit [ApbDataWidth-1:0] value;
@@ -952,6 +987,7 @@ initial begin : main
     "top_failover_late": test_failover_late();
     "top_link_stall": test_link_stall();
     "top_dest_down": test_dest_down();
+    "top_read_errors": test_read_errors();
     "top_dest_reset_outstanding": test_dest_reset_outstanding();
     "top_read_after_write": test_read_after_write();
     default: begin
