@@ -35,6 +35,7 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .c1_read_fail(c1_read_fail),
     .k2_fail_report(k2_fail_report),
     .dp_read_fail(dp_read_fail),
+    .reap_read_fail(reap_read_fail),
     .sent_valid_i(sent_valid_i),
     .sent_entry_i(sent_entry_i),
     .np_valid_q(np_valid_q),

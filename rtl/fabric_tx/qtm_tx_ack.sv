@@ -18,6 +18,7 @@ module qtm_tx_ack
     input logic [SeqWidth-1:0] ent_seq_i[TxEntries],
     input logic [IncWidth-1:0] ent_inc_i[TxEntries],
     input logic ent_par_i[TxEntries],
+    input logic ent_fail_i[TxEntries],
     input logic ent_sync_i[TxEntries],
     input logic ent_pio_i[TxEntries],
     input logic ent_read_i[TxEntries],
@@ -92,8 +93,8 @@ module qtm_tx_ack
 
   assign ack_pop = ack_valid && room_i;
   assign match_entry = ack_head.entry;
-  assign match_live = (ent_state_i[match_entry] == EntSent) ||
-      (ent_state_i[match_entry] == EntRetry);
+  assign match_live = ((ent_state_i[match_entry] == EntSent) ||
+      (ent_state_i[match_entry] == EntRetry)) && !ent_fail_i[match_entry];
   assign match = match_live && (ent_dst_i[match_entry] == ack_head.node) &&
       (ent_seq_i[match_entry] == ack_head.seq) && (ent_inc_i[match_entry] == ack_head.inc) &&
       (ack_head.status != ack_status_e'(2'd3));
@@ -125,7 +126,7 @@ module qtm_tx_ack
   logic stale;
 
   assign entry_o = ack_q.entry;
-  assign apply_o = valid_q && match_q &&
+  assign apply_o = valid_q && match_q && !ent_fail_i[entry_o] &&
       ((ent_state_i[entry_o] == EntSent) || (ent_state_i[entry_o] == EntRetry));
   assign ok_o = (ack_q.status == ACK_OK);
   assign sent_o = (ent_state_i[entry_o] == EntSent);

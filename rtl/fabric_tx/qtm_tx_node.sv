@@ -31,6 +31,7 @@ module qtm_tx_node
     logic is_req;
     logic from_pio;  // came from pio_req, else rsp_req
     logic replay;  // head of the hold queue, tried again
+    logic from_sw;  // software destination command
     tx_req_t req;
     logic pio;
     logic [1:0] upd_op;
@@ -54,6 +55,7 @@ module qtm_tx_node
   } done_rec_t;
 
   // Operation select
+  logic [NumPorts-1:0] flush_q;
   logic enabled;
   logic accept_req;
   logic replay_candidate;
@@ -97,8 +99,9 @@ module qtm_tx_node
       a_op.upd_op = upd1.op;
       a_op.upd_port = upd1.port;
       a_op.node = upd1.node;
-    end else if (rst_ni && sw_upd.valid) begin
+    end else if (rst_ni && sw_upd.valid && (flush_q == '0)) begin
       sw_upd.ready = 1'b1;
+      a_op.from_sw = 1'b1;
       a_valid = 1'b1;
       a_op.upd_op = sw_upd.op;
       a_op.upd_port = sw_upd.port;
@@ -211,7 +214,8 @@ module qtm_tx_node
         b_wait = 1'b1;
       end else if (cur_state.down) begin
         b_fail = 1'b1;
-      end else if (cur_state.sync_wait || txq_reg_valid_q[cur_state.port]) begin
+      end else if (cur_state.sync_wait || txq_reg_valid_q[cur_state.port] ||
+                   flush_q[cur_state.port]) begin
         b_wait = 1'b1;
       end else begin
         b_dispatch = 1'b1;
@@ -323,20 +327,60 @@ module qtm_tx_node
     end
   end
 
-  txq_entry_t txq_out[NumPorts];
+  // A software reset or down command for a destination goes to both transmitters as a flush
+  // (type PKT_NONE), behind every request already queued to them, so that they fail the packets
+  // still outstanding to it. Requests dispatched later wait until the flush is taken.
+  logic b_flush;
+  logic [NodeWidth-1:0] flush_node_q;
+  txq_entry_t flush_entry;
+
+  assign b_flush = b_update && b_op_q.from_sw &&
+      ((b_op_q.upd_op == NodeReset) || (b_op_q.upd_op == NodeDown));
+
   always_comb begin
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      txq_out[p] = txq_reg_valid_q[p] ? txq_reg_q[p] : b_entry;
+    flush_entry = '0;
+    flush_entry.req.ptype = PKT_NONE;
+    flush_entry.req.dst = flush_node_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flush_q <= '0;
+      flush_node_q <= '0;
+    end else begin
+      if (b_flush) begin
+        flush_node_q <= b_op_q.node;
+      end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (b_flush) begin
+          flush_q[p] <= 1'b1;
+        end else if (!txq_reg_valid_q[p] && txq_ready[p]) begin
+          flush_q[p] <= 1'b0;
+        end
+      end
     end
   end
 
-  assign txq0.valid = txq_reg_valid_q[0] || b_to_port[0];
+  txq_entry_t txq_out[NumPorts];
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (txq_reg_valid_q[p]) begin
+        txq_out[p] = txq_reg_q[p];
+      end else if (flush_q[p]) begin
+        txq_out[p] = flush_entry;
+      end else begin
+        txq_out[p] = b_entry;
+      end
+    end
+  end
+
+  assign txq0.valid = txq_reg_valid_q[0] || flush_q[0] || b_to_port[0];
   assign txq0.req   = txq_out[0].req;
   assign txq0.pio   = txq_out[0].pio;
   assign txq0.seq   = txq_out[0].seq;
   assign txq0.inc   = txq_out[0].inc;
   assign txq0.sync  = txq_out[0].sync;
-  assign txq1.valid = txq_reg_valid_q[1] || b_to_port[1];
+  assign txq1.valid = txq_reg_valid_q[1] || flush_q[1] || b_to_port[1];
   assign txq1.req   = txq_out[1].req;
   assign txq1.pio   = txq_out[1].pio;
   assign txq1.seq   = txq_out[1].seq;
@@ -362,7 +406,7 @@ module qtm_tx_node
     done_push[0] = b_fail;
     done_data[0] = {b_op_q.from_pio, cur_state.seq, cur_state.port, {(TagWidth - 1) {1'b0}}};
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      done_push[p+1] = txq_fire[p];
+      done_push[p+1] = txq_fire[p] && (txq_out[p].req.ptype != PKT_NONE);
       done_data[p+1] = {txq_out[p].from_pio, txq_out[p].seq, 1'(p), txq_entry[p]};
     end
   end

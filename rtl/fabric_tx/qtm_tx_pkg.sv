@@ -32,7 +32,7 @@ package qtm_tx_pkg;
   } node_state_t;
 
   // Destination update and event records queued for report
-  localparam int unsigned ReportWrites = 3;
+  localparam int unsigned ReportWrites = 4;
 
   typedef struct packed {
     logic [1:0] op;

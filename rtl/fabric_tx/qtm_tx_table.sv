@@ -123,6 +123,7 @@ module qtm_tx_table
   logic ent_sync_q[TxEntries];
   logic ent_pio_q[TxEntries];
   logic ent_read_q[TxEntries];
+  pkt_type_e ent_type_q[TxEntries];
   logic ent_other_q[TxEntries];
   logic [3:0] ent_retries_q[TxEntries];
   logic ent_acked_q[TxEntries];
@@ -177,6 +178,7 @@ module qtm_tx_table
       .ent_seq_i(ent_seq_q),
       .ent_inc_i(ent_inc_q),
       .ent_par_i(ent_par_q),
+      .ent_fail_i(ent_fail_q),
       .ent_sync_i(ent_sync_q),
       .ent_pio_i(ent_pio_q),
       .ent_read_i(ent_read_q),
@@ -204,7 +206,7 @@ module qtm_tx_table
     expire_valid = '0;
     expire_entry = '0;
     for (int unsigned i = 0; i < TxEntries; i++) begin
-      expire_hits[i] = (ent_state_q[i] == EntSent) && (ent_ts_q[i] == target_q) &&
+      expire_hits[i] = (ent_state_q[i] == EntSent) && !ent_fail_q[i] && (ent_ts_q[i] == target_q) &&
           !(k2_apply && (k2_entry == TxEntryWidth'(i)));
     end
     for (int unsigned i = 0; i < TxEntries; i++) begin
@@ -514,9 +516,15 @@ module qtm_tx_table
 
   assign np_room = rst_ni &&
       (!np_valid_q || np_take_i || (rd_go && !rd_from_rt) || (dp_go && !dp_from_rt));
-  assign txq.ready = np_room &&
+  // A flush (type PKT_NONE) takes no entry and is always taken
+  logic txq_flush;
+  logic flush_seen;
+
+  assign txq_flush = (txq.req.ptype == PKT_NONE);
+  assign txq.ready = txq_flush ? rst_ni : np_room &&
       (txq.pio ? (free_count_q != '0) : (free_count_q > (TxEntryWidth + 1)'(TxPioReserved)));
-  assign np_load = txq.valid && txq.ready;
+  assign np_load = txq.valid && txq.ready && !txq_flush;
+  assign flush_seen = txq.valid && txq.ready && txq_flush;
   assign np_req_in = txq.req;
   assign np_pkt_in = make_pkt(txq.req, txq.seq, txq.inc, txq.sync, alloc_entry_q, cfg_i.node_id);
   assign txq_entry_o = alloc_entry_q;
@@ -552,6 +560,30 @@ module qtm_tx_table
 
   assign own_upd_seen = upd.valid && upd.ready;
   assign peer_upd_seen = handoff_in.upd_valid;
+
+  // Fail sent packets of a down or reset destination one a cycle, without waiting for their
+  // timers. Their ACKs are stale from the moment they are marked.
+  logic [TxEntries-1:0] reap_hits;
+  logic reap_go;
+  logic [TxEntryWidth-1:0] reap_entry;
+  logic reap_read_fail;
+
+  always_comb begin
+    reap_go = 1'b0;
+    reap_entry = '0;
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      reap_hits[i] = (ent_state_q[i] == EntSent) && ent_fail_q[i] &&
+          !(k2_apply && (k2_entry == TxEntryWidth'(i)));
+    end
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      if (reap_hits[i] && !reap_go) begin
+        reap_go = queues_room;
+        reap_entry = TxEntryWidth'(i);
+      end
+    end
+  end
+
+  assign reap_read_fail = reap_go && ent_pio_q[reap_entry] && ent_read_q[reap_entry];
 
   // Next state of every entry
   ent_state_e ent_state_d[TxEntries];
@@ -590,15 +622,18 @@ module qtm_tx_table
       if (c1_free && (c1_entry_q == TxEntryWidth'(i))) begin
         ent_state_d[i] = EntFree;
       end
+      if (reap_go && (reap_entry == TxEntryWidth'(i))) begin
+        ent_state_d[i] = EntFree;
+      end
       if (np_load && (alloc_entry_q == TxEntryWidth'(i))) begin
         ent_state_d[i] = EntQueued;
       end
       free_next[i] = (ent_state_d[i] == EntFree);
     end
-    // Count frees and allocations; the three ways to free act on distinct entries
+    // Count frees and allocations; the four ways to free act on distinct entries
     free_count_d = free_count_q + (TxEntryWidth + 1)'(k2_apply && k2_sent) +
-        (TxEntryWidth + 1)'(c1_free) + (TxEntryWidth + 1)'(dp_go) -
-        (TxEntryWidth + 1)'(np_load);
+        (TxEntryWidth + 1)'(c1_free) + (TxEntryWidth + 1)'(dp_go) +
+        (TxEntryWidth + 1)'(reap_go) - (TxEntryWidth + 1)'(np_load);
     alloc_entry_d = '0;
     alloc_found = 1'b0;
     for (int unsigned i = 0; i < TxEntries; i++) begin
@@ -624,6 +659,7 @@ module qtm_tx_table
         ent_sync_q[i] <= 1'b0;
         ent_pio_q[i] <= 1'b0;
         ent_read_q[i] <= 1'b0;
+        ent_type_q[i] <= PKT_NONE;
         ent_other_q[i] <= 1'b0;
         ent_retries_q[i] <= '0;
         ent_acked_q[i] <= 1'b0;
@@ -670,6 +706,9 @@ module qtm_tx_table
         end
 
         // Flags from destination updates
+        if ((ent_state_q[i] != EntFree) && flush_seen && (txq.req.dst == ent_dst_q[i])) begin
+          ent_fail_q[i] <= 1'b1;
+        end
         if (ent_state_q[i] != EntFree) begin
           if (own_upd_seen && (upd.node == ent_dst_q[i])) begin
             if (own_upd_op == NodeDown) begin
@@ -696,6 +735,7 @@ module qtm_tx_table
           ent_sync_q[i] <= txq.sync;
           ent_pio_q[i] <= txq.pio;
           ent_read_q[i] <= (txq.req.ptype == PKT_READ_REQ);
+          ent_type_q[i] <= txq.req.ptype;
           ent_other_q[i] <= 1'b0;
           ent_retries_q[i] <= '0;
           ent_acked_q[i] <= 1'b0;
@@ -719,7 +759,7 @@ module qtm_tx_table
     upd_data[0] = k2_upd_rec;
     upd_push[1] = c1_upd;
     upd_data[1] = c1_upd_rec;
-    upd_push[2] = rd_go && !ent_other_q[rd_entry];
+    upd_push[2] = rd_go && rd_from_rt && !ent_other_q[rd_entry];
     upd_data[2] = upd_rec_t'{op: NodeRebind, node: rd_pkt.hdr.dst, port: !PortIndex};
 
     evt_push[0] = k2_evt;
@@ -730,6 +770,12 @@ module qtm_tx_table
     evt_push[2] = stall_evt_i || ack_overflow;
     evt_data[2] = stall_evt_i ? make_evt(EVT_LINK_STALL, {23'd0, PortIndex}) :
         make_evt(EVT_NO_RESOURCE, {8'd1, 15'd0, PortIndex});
+
+    upd_push[3] = 1'b0;
+    upd_data[3] = '0;
+    evt_push[3] = reap_go;
+    evt_data[3] =
+        make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, ent_type_q[reap_entry], ent_dst_q[reap_entry]});
   end
 
   assign c1_read_fail = c1_fail_report && ent_pio_q[c1_entry_q] && ent_read_q[c1_entry_q];
@@ -742,6 +788,8 @@ module qtm_tx_table
       fail_entry = c1_entry_q;
     end else if (dp_read_fail) begin
       fail_entry = dp_entry;
+    end else if (reap_read_fail) begin
+      fail_entry = reap_entry;
     end else begin
       fail_entry = k2_entry;
     end
@@ -756,7 +804,7 @@ module qtm_tx_table
       .evt_push_i(evt_push),
       .evt_data_i(evt_data),
       .evt(evt),
-      .fail_valid_i(c1_read_fail || k2_fail_report || dp_read_fail),
+      .fail_valid_i(c1_read_fail || k2_fail_report || dp_read_fail || reap_read_fail),
       .fail_node_i(ent_dst_q[fail_entry]),
       .fail_seq_i(ent_seq_q[fail_entry]),
       .fail_tag_i({PortIndex, fail_entry}),

@@ -18,6 +18,7 @@ module qtm_tx_table_checker
     input logic c1_read_fail,
     input logic k2_fail_report,
     input logic dp_read_fail,
+    input logic reap_read_fail,
     input logic sent_valid_i,
     input logic [TxEntryWidth-1:0] sent_entry_i,
     input logic np_valid_q,
@@ -59,7 +60,7 @@ module qtm_tx_table_checker
   // One PIO read is pending at a time
   a_one_read_fail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {c1_read_fail, k2_fail_report, dp_read_fail}
+      {c1_read_fail, k2_fail_report, dp_read_fail, reap_read_fail}
   ));
 
   // Only a queued or retried entry is sent

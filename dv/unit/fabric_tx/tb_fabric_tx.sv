@@ -189,6 +189,9 @@ module tb_fabric_tx;
   ack_status_e force_status[int];
   int force_count[int];
   bit hold_acks;
+  int forbid_node;
+  logic [IncWidth-1:0] forbid_inc;
+  int forbid_after;
   int loss_permille;
   bit strict_order;
   int ack_delay_max;
@@ -298,6 +301,10 @@ module tb_fabric_tx;
     key = key_of(hdr.dst, hdr.inc, hdr.seq);
     stream = stream_of(hdr.dst, hdr.inc);
     copies_seen[port]++;
+    if (node == forbid_node && hdr.inc == forbid_inc && cycle > forbid_after) begin
+      fail_check($sformatf(
+                 "node %0h seq %0d of a reset incarnation sent after the reset", node, hdr.seq));
+    end
 
     // Compare every copy with the first, and time the first retry from the end of the first copy
     copy.hdr = hdr;
@@ -895,6 +902,7 @@ module tb_fabric_tx;
 
   task automatic test_answers();
     int before_fail;
+    int stale_before;
     $display("answers: RESYNC and DENIED take the destination down");
     issue(1'b1, PKT_WRITE, 8'h70, 4);
     issue(1'b1, PKT_WRITE, 8'h71, 4);
@@ -934,6 +942,29 @@ module tb_fabric_tx;
     ready_forced_low[0] = 1'b0;
     drain();
     drop_packets[8'h72] = 0;
+
+    $display("answers: a software reset fails the packets still outstanding");
+    issue(1'b1, PKT_WRITE, 8'h76, 4);
+    drain();
+    hold_acks = 1'b1;
+    before_fail = fail_reports;
+    stale_before = evt_count.exists(EVT_STALE_ACK) ? evt_count[EVT_STALE_ACK] : 0;
+    issue(1'b1, PKT_WRITE, 8'h76, 8);
+    issue(1'b1, PKT_READ_REQ, 8'h76, 8);
+    repeat (60) @(posedge clk);
+    forbid_node  = 8'h76;
+    forbid_inc   = IncBase;
+    forbid_after = cycle + 10;
+    node_command(NodeReset, 8'h76, 1'b0);
+    repeat (20) @(posedge clk);
+    if (fail_reports != before_fail + 1) fail_check("read to a reset destination not failed");
+    hold_acks = 1'b0;
+    drain();
+    if (evt_count[EVT_STALE_ACK] - stale_before != 2) begin
+      fail_check("ACKs of failed packets not stale");
+    end
+    issue(1'b1, PKT_WRITE, 8'h76, 6);
+    drain();
 
     node_command(NodeReset, 8'h70, 1'b0);
     node_command(NodeReset, 8'h71, 1'b1);
@@ -1141,6 +1172,7 @@ module tb_fabric_tx;
     cycle = 0;
     accepted_reqs = 0;
     hold_acks = 1'b0;
+    forbid_node = -1;
     strict_order = 1'b1;
     ack_delay_max = 30;
     ack_port_random = 1'b0;
