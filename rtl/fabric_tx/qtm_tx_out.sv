@@ -111,7 +111,7 @@ module qtm_tx_out
   end
   assign parity_err_o = parity_err_q;
 
-  // Detect a stalled link; a zero limit turns the check off
+  // Detect a stalled link; a zero limit turns the check off. The port stays down until reset.
   logic [TimerWidth-1:0] stall_count_q;
   logic port_down_q;
   logic stall_evt_q;
@@ -131,9 +131,7 @@ module qtm_tx_out
       end else if (stall_count_q != '1) begin
         stall_count_q <= stall_count_q + 1'b1;
       end
-      if (!cfg_i.enable) begin
-        port_down_q <= 1'b0;
-      end else if (!port_down_q && (cfg_i.link_stall_limit != '0) &&
+      if (!port_down_q && (cfg_i.link_stall_limit != '0) &&
                    (stall_count_q >= cfg_i.link_stall_limit)) begin
         port_down_q <= 1'b1;
         stall_evt_q <= 1'b1;
