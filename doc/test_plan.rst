@@ -257,6 +257,14 @@ Tests
        The destination goes down, both packets fail, a later PIO read to it
        returns ``SLVERR`` to every slice without a ``READ_REQ`` on the wire,
        and after a destination reset the next writes are delivered
+   * - ``top_read_errors``
+     - Four PIO remote reads of 1, 2, 4 and 8 bytes. The peer answers one
+       with the error flag, two normally, and one only after the PIO read
+       timeout. The failed reads must return ``SLVERR`` to every slice and
+       count ``EVT_PIO_READ_FAIL``, and the late answer must not reach a
+       slice. ``top_read_rsp_length`` answers the second read with one byte
+       too many, which must also fail. ``top_read_rsp_late_count`` also
+       requires the late answer to be counted as ``EVT_RX_DROP``
    * - ``top_denied_ack_lost``
      - A peer writes a window that refuses it and drops the ``DENIED`` ACK.
        The retry must be denied again, and the peer's next incarnation must
@@ -309,15 +317,16 @@ Cover points
 Known issues
 ------------
 
-Two tests are listed as ``xfail`` in ``dv/tests.list``, because the design
+These tests are listed as ``xfail`` in ``dv/tests.list``, because the design
 fails them:
 
 * ``top_backpressure``: the buffer's own checker reports that client 6
   changed a request before its grant, under inbound writes with random
   memory backpressure (also seen once with ``top_inbound_writes`` at seed 2).
-* ``top_dest_reset_outstanding``: a packet that a destination reset must fail
-  is sent again at its ACK timeout in the old incarnation, and it is
-  delivered.
+* ``top_read_rsp_length``: a ``READ_RSP`` one byte longer than the request
+  is returned to the slices as ``OKAY``.
+* ``top_read_rsp_late_count``: a ``READ_RSP`` that arrives after its read
+  timed out is acknowledged and discarded, but not counted as ``EVT_RX_DROP``.
 * ``top_failover_retry_count``: at the failover, the resend on the other port
   is not counted as ``EVT_RETRY`` (39 counted for 40 resends).
 
@@ -343,8 +352,8 @@ The following are not covered by these tests:
 * memory error responses and data divergence in slice memory (the memory
   models can return different read data, but nothing in this release reads
   slice memory for the fabric);
-* the PIO read timeout, and a destination that goes down while a PIO read
-  to it is pending (only a read issued after the down is tested);
+* a destination that goes down while a PIO read to it is pending (only a
+  read issued after the down is tested);
 * access-table parity errors, configuration parity and the self-check halt
   causes;
 * a global reset in the middle of a PIO read, because the slice models
