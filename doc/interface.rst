@@ -578,8 +578,10 @@ beat, and counts its own retries. When the timeout runs out:
    again, and the packet is sent again up to the other-port retry limit;
 #. once that count is used up too, the destination goes down.
 
-Every send, first or retry, leaves on the port that the destination is bound
-to at that moment. A packet whose destination has been rebound meanwhile (by
+Every resend counts one ``EVT_RETRY``, the one that follows a failover
+included, and a failover also counts one ``EVT_FAILOVER``. Every send, first
+or retry, leaves on the port that the destination is bound to at that
+moment. A packet whose destination has been rebound meanwhile (by
 another packet's failover, by software or by a link stall) counts against
 the other-port limit from then on. A packet is therefore sent at most
 1 + same-port limit + other-port limit times. Because the receiver accepts
