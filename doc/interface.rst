@@ -596,20 +596,23 @@ Destination down
 ~~~~~~~~~~~~~~~~
 
 A destination goes down when its retries run out or an ``ACK DENIED`` or
-``ACK RESYNC`` arrives for it (``EVT_DEST_DOWN``). The hub then fails every
-unacknowledged and queued packet to it:
+``ACK RESYNC`` arrives for it. The hub then fails every unacknowledged and
+queued packet to it:
 
 * a PIO remote read to it returns ``SLVERR`` to every live slice
 * PIO writes and interrupts to it are discarded (their B was already
   ``OKAY``)
-* read responses to it are discarded and their slots freed
-* one hub event entry (transmit failure, with the node) is queued to the
-  interrupt rings.
+* read responses to it are discarded and their slots freed.
 
 While the destination is down, every new packet to it is failed the same way
-at once. Software resets the destination over APB. The reset advances its
-transmit incarnation by one, restarts its sequence at 0, marks it up with a
-sync pending and leaves its binding unchanged.
+at once. One ``EVT_DEST_DOWN`` is counted for every failed packet, so a
+destination that goes down counts at least once. One hub event entry
+(transmit failure, with the node) is queued to the interrupt rings when the
+destination goes down.
+
+Software resets the destination over APB. The reset advances its transmit
+incarnation by one, restarts its sequence at 0, marks it up with a sync
+pending and leaves its binding unchanged.
 
 Link stall
 ~~~~~~~~~~
@@ -701,8 +704,11 @@ B responses in write order and R responses in read order, whatever their
 IDs. A link controller that breaks the rule can present differently ordered
 streams, which the voter treats as a miscompare.
 
-The op queue holds 16 ops per slice. When it is full, ``awready`` and
-``arready`` stay low.
+The op queue holds 16 ops per slice. When it is full, the port can still
+take one more address (AW or AR) into its capture register, and then holds
+``awready``, ``arready`` and ``wready`` low until the queue has room. The
+link controller therefore sees a full queue either as a refused address or
+as a refused W beat.
 
 Responses
 ~~~~~~~~~
