@@ -31,9 +31,10 @@ last updated.
      - An op executes only once every live slice has presented it or has
        been voted out. PIO latency is counted from the last live slice's W
        handshake.
-     - ``pio_voter`` (an op waits for an absent third slice until its skew
-       limit). The top-level test (slice lagging within the skew limit, then
-       a remote read of the buffer it was writing) is not yet written
+     - ``top_lag_within`` (no packet leaves before the last live slice has
+       presented its op, nobody voted out), ``pio_voter``. The remote read
+       of the buffer being written waits for the read comparator and is not
+       yet written
    * - 2
      - The interrupt ring is full, so an ``INTERRUPT`` is refused without an
        ACK. The sender's next packet, the response to a pending PIO read, is
@@ -68,8 +69,8 @@ last updated.
        answers every later packet of that incarnation, duplicates included,
        with ``DENIED``. The sender takes the destination down and fails its
        packets with an error entry.
-     - ``rx_accept`` (denial and the error state). The top-level test
-       (denial with the ACK dropped by the peer model) is not yet written
+     - ``top_denied_ack_lost``, ``rx_accept`` (denial and the error
+       state)
    * - 5
      - One end is reset while the other keeps sending from sequence 40000.
        The reset end expects 0, treats the packets as duplicates and
@@ -80,10 +81,10 @@ last updated.
        newer incarnation, or one reaching an unsynchronized record, starts
        the stream. Any other mismatch is answered ``RESYNC`` and the sender
        goes down until software resets the destination.
-     - ``rx_accept`` (sync and incarnation rules), ``fabric_tx_answers``
-       (``RESYNC`` takes the destination down). The protocol model and the
-       top-level test (hub reset in mid-traffic with a peer that keeps
-       sending) are not yet written
+     - ``top_reset_global`` (hub reset in mid-traffic with peers that keep
+       sending), ``top_peer_reset``, ``rx_accept`` (sync and incarnation
+       rules), ``fabric_tx_answers`` (``RESYNC`` takes the destination
+       down). The protocol model's run is not yet reported
    * - 6
      - A ``READ_REQ`` is accepted one cycle before a ``WRITE`` to the same
        bytes. Slice 0 serves the read first and slice 1 the write first, so
@@ -100,8 +101,8 @@ last updated.
      - critical
      - A read value reaches a slice only after that slice has completed every
        inbound op accepted before the value was taken.
-     - not yet written (top-level test: inbound write then PIO read response
-       with one slice's B delayed)
+     - ``top_read_after_write`` (inbound write, then a PIO read value from
+       the same peer, with one slice's memory 400 cycles slow)
    * - 8
      - A join starts after a slot was freed whose write some live slice has
        not finished, so the joining slice gets another packet's data or
@@ -131,9 +132,9 @@ last updated.
      - major
      - The soft reset takes effect only when the manager has no transaction
        outstanding.
-     - ``slice_port`` (soft reset waits for outstanding reads). The
-       top-level test (soft reset after a timeout vote-out with responses
-       still in flight) is not yet written
+     - ``top_soft_reset`` (soft reset after a write-timeout vote-out with
+       B responses held), ``slice_port`` (soft reset waits for outstanding
+       reads)
    * - 11
      - With one buffer port per client group the comparator gets one access
        per cycle where it needs 2.7, and a shared drain port gives about 0.89
@@ -152,8 +153,9 @@ last updated.
        two nodes a word, pipelined with a same-node bypass. PIO allocation
        has priority.
      - ``rx_accept`` (back-to-back headers from one source on both ports),
-       ``fabric_tx_latency`` (5 cycles in the transmitter). The acceptance
-       pipeline model and the top-level latency test are not yet written
+       ``top_back_to_back``, ``top_pio_latency``, ``fabric_tx_latency``
+       (5 cycles in the transmitter). The acceptance pipeline model's run
+       is not yet reported
    * - 13
      - A PIO packet on a port busy with a 33-beat read response waits for
        it, and if read reservations hold all 32 table entries it waits about
@@ -163,8 +165,9 @@ last updated.
        first at a packet boundary. Packets are not interleaved. The 12-cycle
        limit applies to an idle bound port, and a busy one adds at most 34
        beats.
-     - ``fabric_tx_latency`` (idle port only). The latency test under read
-       load is not yet written
+     - ``top_pio_latency`` (idle port), ``top_pio_latency_busy`` (ports
+       busy with ACKs). The latency test under read-response load waits for
+       the read comparator and is not yet written
    * - 14
      - A requester that sends reads on both ports gets every response on its
        bound port, so the other port carries only ACKs.
@@ -183,9 +186,8 @@ last updated.
        probation bit is voted out and its op discarded, an absent slice with
        the probation bit is voted out and the op executes, and otherwise the
        hub halts.
-     - ``pio_voter`` (one presenter in TMR, and a lone presenter in DMR
-       with the probation bit on either slice or on neither). The top-level
-       test is not yet written
+     - ``top_lone_write``, ``top_dmr_lone_presenter``,
+       ``top_dmr_lone_absent``, ``top_dmr_lone_none``, ``pio_voter``
    * - 16
      - The ACK of a ``READ_RSP`` is lost. The replay fetches the range again
        after the slices reused those buffers, the copies differ, and a
@@ -214,8 +216,8 @@ last updated.
        nor joining and its link controller is held in reset, clears the
        outstanding counts and pending AXI outputs and completes the soft
        reset at once.
-     - ``slice_port`` (force-clear with responses outstanding). The
-       top-level test is not yet written
+     - ``top_force_clear``, ``slice_port`` (force-clear with responses
+       outstanding)
    * - 19
      - The first packet of a stream, the sync packet, is lost. The next
        packet arrives without the sync flag at an unsynchronized record, is
@@ -224,10 +226,9 @@ last updated.
      - After an incarnation change the sender sends only the sync packet to
        that destination and holds every later one until the sync packet is
        acknowledged ``OK``, so the loss is recovered by retry.
-     - ``fabric_tx_lossy`` checks under random loss that no later packet
-       leaves before the sync packet's ACK, but no directed case drops the
-       sync packet itself. The protocol model and the top-level test (sync
-       packet dropped by the peer model) are not yet written
+     - ``top_sync_loss`` (sync packet dropped after enable and after a
+       destination reset), ``fabric_tx_lossy``. The protocol model's run is
+       not yet reported
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
