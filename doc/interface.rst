@@ -437,16 +437,17 @@ packet is not acknowledged and changes no state.
 #. Destination (``EVT_BAD_DST``): ``dst`` differs from the hub's node ID.
 
 A packet that passes goes to acceptance, described in `Acceptance`_. A
-receiver that cannot place a packet (its FIFO or a buffer slot for a payload
-of more than 16 bytes) drops it without an ACK and counts ``EVT_RX_DROP``.
+receiver that cannot place a packet (no room in its queue of packets waiting
+for acceptance, or no free buffer slot for a payload of more than 16 bytes)
+drops it without an ACK and counts ``EVT_RX_DROP``.
 
 
 Link protocol
 -------------
 
-The acknowledgment, retry and resynchronization rules below were model
-checked, together with the acceptance pipeline, as described in *Protocol
-models*. The decisions that the models forced are included here.
+The acknowledgment, retry and resynchronization rules below, and the
+acceptance pipeline, are model-checked as described in *Protocol models*.
+The decisions that the models forced are included here.
 
 Sequence numbers
 ~~~~~~~~~~~~~~~~
