@@ -920,9 +920,8 @@ An executed PIO op becomes one of the following.
 * Remote memory read: a ``READ_REQ`` with ``len`` 2^``arsize`` and the
   remote address. The op stream of every slice waits until the read value is
   known.
-* Hub register access: executed in the hub, see
-  `Registers`_. A register read also blocks the op stream
-  until its value is taken.
+* Hub register access: executed in the hub, see `Registers`_. A register
+  read also blocks the op stream until its value is taken.
 
 Packets to one destination leave in op order. Nothing stops a destination
 equal to the hub's own node ID. Such a packet is sent on the fabric like any
@@ -938,13 +937,18 @@ has the B of every inbound write accepted before the value was taken. All
 live slices get the same value and response. A slice's R can therefore be
 later than another's, but never before its earlier inbound writes.
 
-A remote PIO read fails with ``SLVERR`` (``EVT_PIO_READ_FAIL``) when no
-matching ``READ_RSP`` is accepted within the PIO read timeout, counted from
-the cycle in which the voted read is handed to the transmit side (so it
-includes any wait for the destination's sync packet), when the ``READ_RSP`` has its error flag set or a
-length other than the request's, or when the destination goes down. The hub has one PIO remote read pending at a
-time. It matches a ``READ_RSP`` by source node, the echoed sequence number
-and the echoed tag.
+A remote PIO read fails with ``SLVERR`` (``EVT_PIO_READ_FAIL``) in three
+cases:
+
+* no matching ``READ_RSP`` is accepted within the PIO read timeout, counted
+  from the cycle in which the voted read is handed to the transmit side (so
+  it includes any wait for the destination's sync packet)
+* the ``READ_RSP`` has its error flag set, or a length other than the
+  request's
+* the destination goes down.
+
+The hub has one PIO remote read pending at a time. It matches a ``READ_RSP``
+by source node, the echoed sequence number and the echoed tag.
 
 
 Inbound operations
