@@ -561,6 +561,9 @@ module qtm_tx_table
   assign own_upd_seen = upd.valid && upd.ready;
   assign peer_upd_seen = handoff_in.upd_valid;
 
+  logic c1_failover;
+  assign c1_failover = c1_go && (c1_action == ActFailover);
+
   // Fail sent packets of a down or reset destination one a cycle, without waiting for their
   // timers. Their ACKs are stale from the moment they are marked.
   logic [TxEntries-1:0] reap_hits;
@@ -577,7 +580,7 @@ module qtm_tx_table
     end
     for (int unsigned i = 0; i < TxEntries; i++) begin
       if (reap_hits[i] && !reap_go) begin
-        reap_go = queues_room;
+        reap_go = queues_room && !c1_failover;
         reap_entry = TxEntryWidth'(i);
       end
     end
@@ -773,8 +776,9 @@ module qtm_tx_table
 
     upd_push[3] = 1'b0;
     upd_data[3] = '0;
-    evt_push[3] = reap_go;
-    evt_data[3] =
+    // The resend at a failover counts as a retry too
+    evt_push[3] = reap_go || c1_failover;
+    evt_data[3] = c1_failover ? make_evt(EVT_RETRY, {11'd0, PortIndex, 4'd0, c1_dst}) :
         make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, ent_type_q[reap_entry], ent_dst_q[reap_entry]});
   end
 

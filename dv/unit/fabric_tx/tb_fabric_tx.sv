@@ -252,6 +252,10 @@ module tb_fabric_tx;
   int last_txq_fire;
   int first_tvalid_after_txq[2];
 
+  function automatic int events(input evt_code_e code);
+    return evt_count.exists(code) ? evt_count[code] : 0;
+  endfunction
+
   function automatic longint key_of(input logic [NodeWidth-1:0] node,
                                     input logic [IncWidth-1:0] inc, input logic [SeqWidth-1:0] seq);
     return (longint'(node) << 24) | (longint'(inc) << 16) | longint'(seq);
@@ -856,10 +860,12 @@ module tb_fabric_tx;
 
   task automatic test_retry();
     int before_fail;
+    int retries_before;
     $display("retry: three copies lost, then delivered on the other port");
     issue(1'b1, PKT_WRITE, 8'h60, 4);
     drain();
     drop_packets[8'h60] = 3;
+    retries_before = events(EVT_RETRY);
     retry_gaps.delete();
     issue(1'b1, PKT_WRITE, 8'h60, 8);
     drain();
@@ -870,8 +876,17 @@ module tb_fabric_tx;
     end
     issue(1'b1, PKT_WRITE, 8'h60, 2);
     drain();
-    if (evt_count[EVT_FAILOVER] < 1) fail_check("no failover event");
-    if (evt_count[EVT_RETRY] < 2) fail_check("too few retry events");
+    if (events(EVT_FAILOVER) != 1 || events(EVT_RETRY) - retries_before != 3) begin
+      fail_check($sformatf(
+                 "%0d failovers and %0d retries, expected 1 and 3",
+                 events(
+                     EVT_FAILOVER
+                 ),
+                 events(
+                     EVT_RETRY
+                 ) - retries_before
+                 ));
+    end
     $display("retry: lost ACKs, duplicates answered");
     drop_acks[8'h62] = 2;
     issue(1'b1, PKT_WRITE, 8'h62, 8);
