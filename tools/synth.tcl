@@ -41,8 +41,6 @@ read_sdc $root/syn/constraints.sdc
 synthesize
 report_results > $out/results.txt
 report_design_area > $out/area.txt
-report_cell_usage > $out/cells.txt
-report_checks > $out/paths.txt
+report_cell_usage -flat > $out/cells.txt
+report_checks -group_path_count 10 > $out/paths.txt
 write_netlist $out/qtm_top.v
-puts [exec cat $out/results.txt]
-puts [exec cat $out/area.txt]

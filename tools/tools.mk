@@ -7,7 +7,7 @@ SIM_HOOK := $(CURDIR)/tools/sim.sh
 ELAB_CMD = gatesyn lint --top qtm_top --rules chip --no-latches --ours rtl/common/macros/qtm_macro_models.sv -f rtl/qtm.f
 
 # Synthesis of the full design at the slow corner
-SYNTH_CMD = gatesyn tools/synth.tcl
+SYNTH_CMD = mkdir -p build/syn && { gatesyn tools/synth.tcl > build/syn/synth.log 2>&1; status=$$?; tail -n 20 build/syn/synth.log; test $$status -eq 0; } && python3 tools/synth_summary.py
 
 # Build check of a mutated copy without running it
 SIM_BUILD_CHECK := $(CURDIR)/tools/sim_build.sh
