@@ -25,7 +25,8 @@ Each test prints a progress line every 20,000 cycles, a summary of the
 outbound and inbound traffic, and ends with ``TEST PASSED tb_top`` or
 ``TEST FAILED tb_top``. The hub starts from a random state (the DUT column of
 the test list is ``qtm_top``), and the seed in the list fixes every random
-choice of the testbench. A cycle watchdog fails a test that runs past its
+choice of the testbench. The random tests are listed twice, at seeds 1 and 2
+(the second with the suffix ``_seed2``). A cycle watchdog fails a test that runs past its
 limit (400,000 cycles unless ``+watchdog=N`` is given).
 
 The testbench also builds in Verilator 5 for coverage runs. Pass the DPI
@@ -322,7 +323,8 @@ fails them:
 
 * ``top_backpressure``: the buffer's own checker reports that client 6
   changed a request before its grant, under inbound writes with random
-  memory backpressure (also seen once with ``top_inbound_writes`` at seed 2).
+  memory backpressure. ``top_inbound_writes_seed2`` fails the same way
+  without memory backpressure.
 * ``top_read_rsp_length``: a ``READ_RSP`` one byte longer than the request
   is returned to the slices as ``OKAY``.
 * ``top_read_rsp_late_count``: a ``READ_RSP`` that arrives after its read
