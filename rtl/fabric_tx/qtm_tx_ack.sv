@@ -144,8 +144,9 @@ module qtm_tx_ack
     end
   end
 
+  // A queued retry that is answered this way fails, and counts, when its action comes up
   always_comb begin
-    evt_o = stale || (apply_o && !ok_o);
+    evt_o = stale || (apply_o && !ok_o && sent_o);
     if (stale) begin
       evt_rec_o.code = EVT_STALE_ACK;
       evt_rec_o.info = {4'd0, ack_q.status, ack_q.seq[3:0], PortIndex, ack_q.entry, ack_q.node};

@@ -908,6 +908,7 @@ module tb_fabric_tx;
     issue(1'b1, PKT_READ_REQ, 8'h64, 8, 1'b0);
     repeat (10) @(posedge clk);
     if (fail_reports != before_fail + 2) fail_check("read to a down node not failed at once");
+    if (events(EVT_DEST_DOWN) != 2) fail_check("one destination down event for each failed read");
     drop_packets[8'h64] = 0;
     $display("retry: software reset brings the destination back");
     node_command(NodeReset, 8'h64, 1'b0);
@@ -980,6 +981,12 @@ module tb_fabric_tx;
     end
     issue(1'b1, PKT_WRITE, 8'h76, 6);
     drain();
+
+    // One count for each failed packet: 0x70 read, two 0x71 writes, 0x72 write and read, 0x76
+    // write and read
+    if (events(EVT_DEST_DOWN) != 7) begin
+      fail_check($sformatf("%0d destination down events, expected 7", events(EVT_DEST_DOWN)));
+    end
 
     node_command(NodeReset, 8'h70, 1'b0);
     node_command(NodeReset, 8'h71, 1'b1);
