@@ -118,6 +118,18 @@ class qtm_peer;
     pending.push_back(pkt);
   endfunction
 
+  // Queue an INTERRUPT or READ_REQ to the hub
+  function void queue_other(pkt_type_e ptype, int unsigned window, int unsigned offset, int unsigned len);
+    qtm_packet pkt = new();
+    pkt.dst = cfg.hub_node;
+    pkt.src = node;
+    pkt.ptype = ptype;
+    pkt.len = LenWidth'(len);
+    pkt.addr = {WindowWidth'(window), OffsetWidth'(offset)};
+    if (ptype == PKT_INTERRUPT) for (int i = 0; i < len; i++) pkt.payload.push_back(8'($urandom()));
+    pending.push_back(pkt);
+  endfunction
+
   // Send the pending packets that the window allows
   function void launch();
     while (pending.size() != 0 && outstanding.size() < cfg.peer_window) begin

@@ -798,6 +798,26 @@ task automatic test_read_errors();
   finish_test();
 endtask
 
+// This release drops inbound INTERRUPT and READ_REQ at acceptance without an ACK
+task automatic test_inbound_unsupported();
+  cfg.peer_ack_timeout = 600;
+  cfg.weight_read = 0;
+  start_program(10);
+  env.queue_peer_writes(1, 4, 0);
+  env.fabric.peers[1].queue_other(PKT_INTERRUPT, cfg.in_window[1], 'h40, 8);
+  env.queue_peer_writes(1, 4, 0);
+  env.queue_peer_writes(0, 4, 0);
+  env.fabric.peers[0].queue_other(PKT_READ_REQ, cfg.in_window[0], 'h80, 64);
+  env.queue_peer_writes(0, 4, 0);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  foreach (env.fabric.peers[p])
+    if (env.fabric.peers[p].downs == 0) fail($sformatf("peer %0d had its unsupported packet acknowledged", p));
+  expect_event(EVT_NO_RESOURCE, 2 * cfg.peer_max_sends);
+  finish_test();
+endtask
+
 // Retries run out: the destination goes down, a PIO read to it fails, software resets it
 task automatic test_dest_down();
   bit [ApbDataWidth-1:0] value;
@@ -988,6 +1008,7 @@ initial begin : main
     "top_link_stall": test_link_stall();
     "top_dest_down": test_dest_down();
     "top_read_errors": test_read_errors();
+    "top_inbound_unsupported": test_inbound_unsupported();
     "top_dest_reset_outstanding": test_dest_reset_outstanding();
     "top_read_after_write": test_read_after_write();
     default: begin
