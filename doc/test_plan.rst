@@ -266,6 +266,11 @@ Tests
        slice. ``top_read_rsp_length`` answers the second read with one byte
        too many, which must also fail. ``top_read_rsp_late_count`` also
        requires the late answer to be counted as ``EVT_RX_DROP``
+   * - ``top_inbound_unsupported``
+     - Each peer sends one ``INTERRUPT`` or ``READ_REQ`` among its writes.
+       This release drops them at acceptance without an ACK
+       (``EVT_NO_RESOURCE`` for every copy), so the peers' retries run out
+       and they restart their streams
    * - ``top_denied_ack_lost``
      - A peer writes a window that refuses it and drops the ``DENIED`` ACK.
        The retry must be denied again, and the peer's next incarnation must
@@ -348,7 +353,8 @@ What is not tested
 
 The following are not covered by these tests:
 
-* inbound ``READ_REQ`` and ``INTERRUPT`` packets, the read comparator,
+* inbound ``READ_REQ`` and ``INTERRUPT`` packets beyond their refusal, the
+  read comparator,
   replayed read responses, the read throughput target, the interrupt ring,
   rendezvous and joins, because this release of the hub does not build them;
 * memory error responses and data divergence in slice memory (the memory
