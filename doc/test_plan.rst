@@ -324,7 +324,7 @@ Known issues
 ------------
 
 These tests are listed as ``xfail`` in ``dv/tests.list``, because the design
-fails them:
+fails them. The counts below are from the test logs of ``make test``.
 
 * ``top_backpressure``: the buffer's own checker reports that client 6
   changed a request before its grant, under inbound writes with random
