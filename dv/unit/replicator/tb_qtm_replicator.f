@@ -1,0 +1,5 @@
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+-f rtl/replicator/replicator.f
+-f rtl/replicator/replicator_sva.f
+dv/unit/replicator/tb_qtm_replicator.sv

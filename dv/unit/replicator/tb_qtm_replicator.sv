@@ -1,0 +1,635 @@
+// Replicator testbench
+
+module tb_qtm_replicator;
+  import qtm_pkg::*;
+
+  localparam int unsigned Watchdog = 600000;
+  localparam int unsigned Latency = BufReadLatency;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+  logic halt = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always #1 clk = !clk;
+
+  qtm_inb_op_if acc_op ();
+  qtm_inb_op_if rdval_op ();
+  qtm_buf_if buf_port ();
+  qtm_slot_if slot ();
+  qtm_memw_if memw[NumSlices] ();
+  qtm_rdval_if rdval[NumSlices] ();
+  qtm_member_if member ();
+  qtm_voteout_if voteout ();
+  qtm_evt_if evt ();
+  qtm_check_if check ();
+
+  qtm_replicator dut (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cfg_i   (cfg),
+      .halt_i  (halt),
+      .acc_op  (acc_op),
+      .rdval_op(rdval_op),
+      .buf_port(buf_port),
+      .slot    (slot),
+      .memw0   (memw[0]),
+      .memw1   (memw[1]),
+      .memw2   (memw[2]),
+      .rdval0  (rdval[0]),
+      .rdval1  (rdval[1]),
+      .rdval2  (rdval[2]),
+      .member  (member),
+      .voteout (voteout),
+      .evt     (evt),
+      .check   (check)
+  );
+
+  task automatic fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+    $display("TEST FAILED tb_qtm_replicator");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Expected op stream
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    inb_op_t op;
+    byte unsigned payload[];
+    int bursts;
+    bit dest[NumSlices];
+  } op_rec_t;
+
+  op_rec_t ops[int];  // by acceptance sequence number
+  int unsigned next_seq = 0;
+  int unsigned retired = 0;
+
+  // Beats of an op at its slice address
+  function automatic int beats_of(inb_op_t op);
+    return (int'(op.addr[4:0]) + int'(op.len) + 31) / 32;
+  endfunction
+
+  function automatic int first_burst(inb_op_t op);
+    int room;
+    room = 128 - int'(op.addr[11:5]);
+    return (beats_of(op) > room) ? room : beats_of(op);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Shared buffer model
+  // ---------------------------------------------------------------------------
+
+  logic [255:0] buffer_words[NumSlots][WordsPerSlot];
+  logic [BufAddrWidth-1:0] rsp_pipe[Latency];
+  bit rsp_pipe_valid[Latency];
+  int unsigned buf_reads = 0;
+  int unsigned buf_busy_pct = 0;
+
+  always @(posedge clk) begin
+    buf_port.req_ready <= ($urandom_range(0, 99) >= buf_busy_pct);
+    for (int i = Latency - 1; i > 0; i--) begin
+      rsp_pipe[i] <= rsp_pipe[i-1];
+      rsp_pipe_valid[i] <= rsp_pipe_valid[i-1];
+    end
+    rsp_pipe_valid[0] <= rst_n && buf_port.req_valid && buf_port.req_ready;
+    rsp_pipe[0] <= buf_port.req_addr;
+    if (rst_n && buf_port.req_valid && buf_port.req_ready) begin
+      buf_reads++;
+      if (buf_port.req_write) fail("replicator wrote the buffer");
+    end
+  end
+
+  // The response lands exactly the buffer latency after the request
+  always_comb begin
+    buf_port.rsp_valid = rsp_pipe_valid[Latency-1];
+    buf_port.rsp_rdata = buffer_words[rsp_pipe[Latency-1][8:4]][rsp_pipe[Latency-1][3:0]];
+    buf_port.rsp_rpar = byte_parity256(buf_port.rsp_rdata);
+    buf_port.rsp_corrected = 1'b0;
+    buf_port.rsp_uncorrectable = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot allocator model
+  // ---------------------------------------------------------------------------
+
+  int slot_owner[NumSlots];  // sequence number holding the slot, -1 when free
+  int unsigned slots_freed = 0;
+
+  initial begin
+    foreach (slot_owner[i]) slot_owner[i] = -1;
+    slot.alloc_valid = 1'b0;
+    slot.alloc_slot  = '0;
+  end
+
+  function automatic int find_free_slot();
+    int start;
+    start = $urandom_range(0, NumSlots - 1);
+    for (int i = 0; i < NumSlots; i++) begin
+      if (slot_owner[(start+i)%NumSlots] < 0) return (start + i) % NumSlots;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Producers
+  // ---------------------------------------------------------------------------
+
+  inb_op_t acc_queue[$];
+  inb_op_t rdval_queue[$];
+  byte unsigned acc_payload[$][];
+  int acc_gap = 2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_op.valid   <= 1'b0;
+      rdval_op.valid <= 1'b0;
+    end else begin
+      // Record the merged order, read values first in a tie
+      if (rdval_op.valid && rdval_op.ready) begin
+        accept_op(rdval_op.op, '{});
+        void'(rdval_queue.pop_front());
+      end
+      if (acc_op.valid && acc_op.ready) begin
+        if (rdval_op.valid && rdval_op.ready) fail("both producers taken in one cycle");
+        accept_op(acc_op.op, acc_payload[0]);
+        void'(acc_queue.pop_front());
+        void'(acc_payload.pop_front());
+      end
+      if (!(acc_op.valid && !acc_op.ready)) begin
+        acc_op.valid <= acc_queue.size() > 0 && $urandom_range(0, acc_gap) == 0;
+        if (acc_queue.size() > 0) acc_op.op <= acc_queue[0];
+      end
+      if (!(rdval_op.valid && !rdval_op.ready)) begin
+        rdval_op.valid <= rdval_queue.size() > 0 && $urandom_range(0, 3) == 0;
+        if (rdval_queue.size() > 0) rdval_op.op <= rdval_queue[0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slice models
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int seq;
+    logic [39:0] addr;
+    int beats;
+    int first_beat;  // beat index of the op where this burst starts
+    bit last;
+  } burst_exp_t;
+
+  burst_exp_t slice_exp[NumSlices][$];  // bursts not yet seen on AW
+  burst_exp_t slice_w[NumSlices][$];  // bursts whose data is pending
+  int unsigned w_bursts[NumSlices];  // bursts whose data is complete
+  int slice_wbeat[NumSlices];
+  int b_pending[NumSlices][$];  // due cycles of B
+  burst_exp_t b_order[NumSlices][$];
+  int rdval_exp[NumSlices][$];  // sequence numbers of read values
+  int unsigned aw_seen[NumSlices];
+  int unsigned b_seen[NumSlices];
+  int unsigned beats_seen[NumSlices];
+  int unsigned ops_done[NumSlices];
+  int unsigned rdvals_seen[NumSlices];
+  int completed_upto[NumSlices];  // every op below this has completed at the slice
+  bit op_complete[NumSlices][int];
+  int unsigned ready_pct[NumSlices];
+  int unsigned b_latency[NumSlices];
+  bit live[NumSlices];
+  bit stall_b[NumSlices];
+
+  assign member.live = {live[2], live[1], live[0]};
+  assign member.joining = '0;
+  assign member.probation = '0;
+
+  // Append an accepted op to every live slice's expectation
+  task automatic accept_op(inb_op_t op, byte unsigned payload[]);
+    op_rec_t rec;
+    int seq;
+    seq = next_seq++;
+    rec.op = op;
+    rec.payload = payload;
+    rec.bursts = 0;
+    for (int s = 0; s < NumSlices; s++) rec.dest[s] = live[s];
+    if (op.kind != INB_RDVAL && op.has_slot) slot_owner[op.slot] = seq;
+    if (op.kind == INB_RDVAL) begin
+      for (int s = 0; s < NumSlices; s++) if (live[s]) rdval_exp[s].push_back(seq);
+    end else begin
+      int total;
+      int first;
+      total = beats_of(op);
+      first = first_burst(op);
+      rec.bursts = (first < total) ? 2 : 1;
+      for (int s = 0; s < NumSlices; s++) begin
+        if (!live[s]) continue;
+        slice_exp[s].push_back('{seq, {op.addr[39:5], 5'd0}, first, 0, first == total});
+        slice_w[s].push_back('{seq, {op.addr[39:5], 5'd0}, first, 0, first == total});
+        if (first < total) begin
+          slice_exp[s].push_back('{seq, {op.addr[39:12] + 28'd1, 12'd0}, total - first, first, 1});
+          slice_w[s].push_back('{seq, {op.addr[39:12] + 28'd1, 12'd0}, total - first, first, 1});
+        end
+      end
+    end
+    ops[seq] = rec;
+  endtask
+
+  // Count bursts and completions seen by a slice for every op before seq
+  function automatic bit all_before_complete(int s, int seq);
+    for (int i = 0; i < seq; i++) begin
+      if (ops.exists(i) && ops[i].dest[s] && live[s] && !op_complete[s].exists(i)) return 0;
+    end
+    return 1;
+  endfunction
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        memw[s].aw_ready <= 1'b0;
+        memw[s].w_ready <= 1'b0;
+        memw[s].b_valid <= 1'b0;
+        memw[s].b_err <= 1'b0;
+        rdval[s].ready <= 1'b0;
+      end else begin
+        memw[s].aw_ready <= ($urandom_range(0, 99) < ready_pct[s]);
+        memw[s].w_ready  <= ($urandom_range(0, 99) < ready_pct[s]);
+        rdval[s].ready   <= ($urandom_range(0, 1) == 0);
+
+        if (!live[s] && (memw[s].aw_valid || memw[s].w_valid || rdval[s].valid))
+          fail($sformatf("slice %0d driven after it left", s));
+
+        // Address: the next burst in op order, after every fence it needs
+        if (live[s] && memw[s].aw_valid && memw[s].aw_ready) begin
+          burst_exp_t e;
+          aw_seen[s]++;
+          if (slice_exp[s].size() == 0) fail($sformatf("slice %0d: unexpected burst", s));
+          else begin
+            e = slice_exp[s].pop_front();
+            if (memw[s].aw_addr !== e.addr || int'(memw[s].aw_len) != e.beats - 1)
+              fail($sformatf(
+                   "slice %0d op %0d: burst %h+%0d, expected %h+%0d",
+                   s,
+                   e.seq,
+                   memw[s].aw_addr,
+                   memw[s].aw_len + 1,
+                   e.addr,
+                   e.beats
+                   ));
+            if ((ops[e.seq].op.kind == INB_IRQ || ops[e.seq].op.kind == INB_EVENT) &&
+                e.first_beat == 0 && !all_before_complete(
+                    s, e.seq
+                ))
+              fail($sformatf(
+                   "slice %0d: entry %0d written before earlier writes completed", s, e.seq));
+            for (int i = 0; i < rdval_exp[s].size(); i++) begin
+              if (rdval_exp[s][i] < e.seq)
+                fail($sformatf("slice %0d: op %0d passed read value %0d", s, e.seq, rdval_exp[s][i]
+                     ));
+            end
+          end
+        end
+
+        // Data: strobes and bytes from the reference alignment
+        if (live[s] && memw[s].w_valid && memw[s].w_ready) begin
+          beats_seen[s]++;
+          if (slice_w[s].size() == 0) fail($sformatf("slice %0d: data with no op", s));
+          else begin
+            burst_exp_t e;
+            op_rec_t rec;
+            int k;
+            int r;
+            e   = slice_w[s][0];
+            rec = ops[e.seq];
+            k   = e.first_beat + slice_wbeat[s];
+            r   = int'(rec.op.addr[4:0]);
+            for (int b = 0; b < 32; b++) begin
+              int p;
+              bit on;
+              byte unsigned value;
+              p  = 32 * k + b - r;
+              on = (p >= 0) && (p < int'(rec.op.len));
+              if (memw[s].w_strb[b] !== on) begin
+                fail($sformatf("slice %0d op %0d beat %0d: strobe of byte %0d", s, e.seq, k, b));
+                break;
+              end
+              if (on) begin
+                value = rec.op.has_slot ? rec.payload[p] : rec.op.data[8*p+:8];
+                if (memw[s].w_data[8*b+:8] !== value) begin
+                  fail($sformatf(
+                       "slice %0d op %0d beat %0d: byte %0d is %h, expected %h",
+                       s,
+                       e.seq,
+                       k,
+                       b,
+                       memw[s].w_data[8*b+:8],
+                       value
+                       ));
+                  break;
+                end
+              end
+            end
+            if (memw[s].w_last !== (slice_wbeat[s] == e.beats - 1))
+              fail($sformatf("slice %0d: last flag", s));
+            if (slice_wbeat[s] == e.beats - 1) begin
+              slice_wbeat[s] = 0;
+              b_order[s].push_back(slice_w[s].pop_front());
+              b_pending[s].push_back(cycle + b_latency[s]);
+              w_bursts[s]++;
+            end else begin
+              slice_wbeat[s]++;
+            end
+          end
+        end
+
+        // Write response after the slice's own latency
+        if (memw[s].b_valid && memw[s].b_ready) begin
+          burst_exp_t e;
+          memw[s].b_valid <= 1'b0;
+          b_seen[s]++;
+          if (b_order[s].size() > 0) e = b_order[s].pop_front();
+          if (live[s] && e.last) begin
+            op_complete[s][e.seq] = 1;
+            ops_done[s]++;
+          end
+        end else if (!memw[s].b_valid && b_pending[s].size() > 0 && b_pending[s][0] <= cycle &&
+                     !stall_b[s] && aw_seen[s] > b_seen[s]) begin
+          void'(b_pending[s].pop_front());
+          memw[s].b_valid <= 1'b1;
+        end
+
+        // Read values: in order, after every earlier op completed
+        if (live[s] && rdval[s].valid && rdval[s].ready) begin
+          int seq;
+          rdvals_seen[s]++;
+          if (rdval_exp[s].size() == 0) fail($sformatf("slice %0d: unexpected read value", s));
+          else begin
+            seq = rdval_exp[s].pop_front();
+            if (rdval[s].data !== ops[seq].op.data[63:0] || rdval[s].err !== ops[seq].op.err)
+              fail($sformatf("slice %0d: read value %0d", s, seq));
+            if (!all_before_complete(s, seq))
+              fail($sformatf("slice %0d: read value %0d overtook a write", s, seq));
+            op_complete[s][seq] = 1;
+          end
+        end
+      end
+    end
+  end
+
+  // Slot release only after every live destination completed the op
+  always @(posedge clk) begin
+    if (rst_n && slot.free_valid) begin
+      int seq;
+      seq = slot_owner[slot.free_slot];
+      slots_freed++;
+      if (seq < 0) fail($sformatf("slot %0d freed twice", slot.free_slot));
+      else begin
+        for (int s = 0; s < NumSlices; s++) begin
+          if (ops[seq].dest[s] && live[s] && !op_complete[s].exists(seq))
+            fail($sformatf("slot of op %0d freed before slice %0d completed it", seq, s));
+        end
+        slot_owner[slot.free_slot] = -1;
+      end
+    end
+    if (rst_n && check.fatal) fail("fatal check raised");
+    if (rst_n && voteout.req != 0) fail("replicator asked for a vote-out");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Op generation
+  // ---------------------------------------------------------------------------
+
+  int unsigned page_cross = 0;
+  int unsigned rdvals_sent = 0;
+
+  // Queue one write-type op, waiting for a free slot when it needs one
+  task automatic send_write(inb_kind_e kind, int len, logic [39:0] addr);
+    inb_op_t op;
+    byte unsigned payload[];
+    op = '0;
+    op.kind = kind;
+    op.addr = addr;
+    op.len = LenWidth'(len);
+    payload = new[len];
+    foreach (payload[i]) payload[i] = 8'($urandom);
+    if (len > 16 || $urandom_range(0, 3) == 0) begin
+      int found;
+      found = find_free_slot();
+      while (found < 0) begin
+        @(posedge clk);
+        found = find_free_slot();
+      end
+      op.has_slot = 1'b1;
+      op.slot = SlotWidth'(found);
+      slot_owner[found] = int'(next_seq + acc_queue.size() + rdval_queue.size()) + 100000;
+      for (int w = 0; w < WordsPerSlot; w++) begin
+        for (int b = 0; b < 32; b++) begin
+          buffer_words[found][w][8*b+:8] = (32 * w + b < len) ? payload[32*w+b] : 8'($urandom);
+        end
+      end
+    end else begin
+      for (int b = 0; b < 16; b++) op.data[8*b+:8] = (b < len) ? payload[b] : 8'($urandom);
+    end
+    if ((int'(addr[11:0]) + len) > 4096) page_cross++;
+    acc_queue.push_back(op);
+    acc_payload.push_back(payload);
+  endtask
+
+  task automatic send_rdval();
+    inb_op_t op;
+    op = '0;
+    op.kind = INB_RDVAL;
+    op.data = {64'd0, $urandom, $urandom};
+    op.err = ($urandom_range(0, 7) == 0);
+    rdval_queue.push_back(op);
+    rdvals_sent++;
+  endtask
+
+  function automatic logic [39:0] near_page(int len);
+    logic [39:0] base;
+    base = {$urandom, $urandom} & 40'hff_ffff_f000;
+    return base - 40'($urandom_range(0, len + 40)) + 40'd4096;
+  endfunction
+
+  task automatic random_ops(int count, int rdval_pct);
+    for (int i = 0; i < count; i++) begin
+      int pick;
+      int len;
+      pick = $urandom_range(0, 99);
+      len  = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 16) : $urandom_range(1, 512);
+      if (pick < rdval_pct) send_rdval();
+      else if (pick < rdval_pct + 5) send_write(INB_IRQ, 16, {$urandom, $urandom} & ~40'hf);
+      else if (pick < rdval_pct + 8) send_write(INB_EVENT, 16, {$urandom, $urandom} & ~40'hf);
+      else if (pick < rdval_pct + 10) send_write(INB_REFLECT, 128, {$urandom, $urandom} & ~40'h7f);
+      else if (pick < rdval_pct + 50) send_write(INB_WRITE, len, near_page(len));
+      else send_write(INB_WRITE, len, {$urandom, $urandom});
+      while (acc_queue.size() + rdval_queue.size() > 6) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_idle(int limit);
+    int guard;
+    guard = 0;
+    while ((acc_queue.size() != 0 || rdval_queue.size() != 0 || dut.head_q != dut.tail_q ||
+            dut.stage_valid_q) && guard < limit) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= limit) fail("replicator did not drain");
+  endtask
+
+  task automatic check_slices_done();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (live[s] && (slice_exp[s].size() != 0 || slice_w[s].size() != 0 ||
+                      b_order[s].size() != 0 || rdval_exp[s].size() != 0))
+        fail($sformatf(
+             "slice %0d left with work: %0d %0d %0d %0d",
+             s,
+             slice_exp[s].size(),
+             slice_w[s].size(),
+             b_order[s].size(),
+             rdval_exp[s].size()
+             ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    cfg = '0;
+    cfg.enable = 1'b1;
+    for (int s = 0; s < NumSlices; s++) begin
+      live[s] = 1'b1;
+      ready_pct[s] = 100;
+      b_latency[s] = 10;
+      slice_wbeat[s] = 0;
+      stall_b[s] = 0;
+    end
+    acc_op.op   = '0;
+    rdval_op.op = '0;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Every length at every alignment across a 4 KB boundary
+    $display("tb_qtm_replicator: lengths 1..512 at every alignment across 4 KB");
+    acc_gap = 0;
+    for (int len = 1; len <= 512; len = (len == 482) ? 512 : len + ((len < 40) ? 1 : 37)) begin
+      for (int offset = 0; offset < 32; offset += (len < 40) ? 7 : 1) begin
+        send_write(INB_WRITE, len, 40'h12_3456_7000 - 40'(len / 2) + 40'(offset));
+        while (acc_queue.size() > 4) @(posedge clk);
+      end
+    end
+    wait_idle(200000);
+    check_slices_done();
+    $display("tb_qtm_replicator: %0d ops, %0d across a page, %0d buffer reads", next_seq,
+             page_cross, buf_reads);
+
+    // Throughput with every slice ready
+    $display("tb_qtm_replicator: throughput of 512-byte writes");
+    begin
+      int unsigned start_cycle;
+      int unsigned start_beats;
+      start_cycle = cycle;
+      start_beats = beats_seen[0];
+      for (int i = 0; i < 40; i++) begin
+        send_write(INB_WRITE, 512, 40'(i) * 40'h1000);
+        while (acc_queue.size() > 8) @(posedge clk);
+      end
+      wait_idle(100000);
+      $display("tb_qtm_replicator: %0d beats in %0d cycles on slice 0",
+               beats_seen[0] - start_beats, cycle - start_cycle);
+      if ((beats_seen[0] - start_beats) * 10 < (cycle - start_cycle) * 8)
+        fail("writers moved less than 0.8 beats a cycle");
+    end
+
+    // Random ops with different backpressure per slice
+    $display("tb_qtm_replicator: random ops, read values and entries, mixed backpressure");
+    acc_gap = 2;
+    ready_pct[0] = 90;
+    ready_pct[1] = 60;
+    ready_pct[2] = 30;
+    b_latency[0] = 5;
+    b_latency[1] = 40;
+    b_latency[2] = 120;
+    buf_busy_pct = 20;
+    random_ops(400, 15);
+    wait_idle(400000);
+    check_slices_done();
+    $display("tb_qtm_replicator: %0d ops, read values %0d/%0d/%0d", next_seq, rdvals_seen[0],
+             rdvals_seen[1], rdvals_seen[2]);
+
+    // A slow slice holds slots but never stalls the others
+    $display("tb_qtm_replicator: slow slice");
+    begin
+      int unsigned lead;
+      stall_b[2]   = 1;
+      ready_pct[0] = 100;
+      ready_pct[1] = 100;
+      b_latency[0] = 5;
+      b_latency[1] = 5;
+      for (int i = 0; i < 12; i++) send_write(INB_WRITE, 64, 40'(i) * 40'h40);
+      repeat (600) @(posedge clk);
+      lead = ops_done[0];
+      $display("tb_qtm_replicator: slice 0 completed %0d ops, slice 2 %0d", lead, ops_done[2]);
+      if (ops_done[0] < ops_done[2] + 12) fail("the slow slice held back the others");
+      stall_b[2] = 0;
+      wait_idle(100000);
+      check_slices_done();
+    end
+
+    // Vote-out in the middle of writes
+    $display("tb_qtm_replicator: vote-out of slice 1 in mid-write");
+    ready_pct[1] = 20;
+    b_latency[1] = 200;
+    fork
+      random_ops(150, 10);
+      begin
+        repeat (800) @(posedge clk);
+        @(negedge clk);
+        $display("tb_qtm_replicator: slice 1 leaves with %0d bursts owing data and %0d owing B",
+                 slice_w[1].size(), b_order[1].size());
+        if (slice_w[1].size() + b_order[1].size() == 0) fail("vote-out did not land mid-write");
+        live[1] = 1'b0;
+        slice_exp[1].delete();
+        slice_w[1].delete();
+        b_order[1].delete();
+        b_pending[1].delete();
+        rdval_exp[1].delete();
+      end
+    join
+    wait_idle(400000);
+    check_slices_done();
+
+    // Everything retired and every slot back
+    repeat (20) @(posedge clk);
+    foreach (slot_owner[i]) begin
+      if (slot_owner[i] >= 0) fail($sformatf("slot %0d never freed", i));
+    end
+
+    if (errors == 0) begin
+      $display("tb_qtm_replicator: %0d ops, %0d slots freed, %0d buffer reads", next_seq,
+               slots_freed, buf_reads);
+      $display("TEST PASSED tb_qtm_replicator");
+    end else begin
+      $display("TEST FAILED tb_qtm_replicator: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("watchdog: %0d cycles, head %0d tail %0d", cycle, dut.head_q, dut.tail_q);
+      $error("watchdog");
+      $display("TEST FAILED tb_qtm_replicator");
+      $finish;
+    end
+  end
+
+endmodule

@@ -1,0 +1,29 @@
+// Replicator queue entry
+
+package qtm_repl_pkg;
+  import qtm_pkg::*;
+
+  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned PtrWidth = $clog2(QueueDepth) + 1;
+  localparam int unsigned BeatCountWidth = 5;
+  localparam int unsigned ByteIndexWidth = $clog2(MemStrbWidth);
+  localparam int unsigned ShortBytes = 16;
+
+  // Fields every walker reads, with the burst split worked out on entry
+  typedef struct packed {
+    inb_kind_e kind;
+    logic has_slot;
+    logic [SlotWidth-1:0] slot;
+    logic [BeatCountWidth-1:0] words;
+    logic [BeatCountWidth-1:0] beats;
+    logic [BeatCountWidth-1:0] first_beats;
+    logic split;
+    logic [ByteIndexWidth-1:0] end_byte;
+  } entry_ctl_t;
+
+  typedef struct packed {
+    logic [127:0] data;
+    logic err;
+  } entry_data_t;
+
+endpackage

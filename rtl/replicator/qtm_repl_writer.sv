@@ -1,0 +1,352 @@
+// Replicator writer for one slice
+
+module qtm_repl_writer
+  import qtm_pkg::*;
+  import qtm_repl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic active_i,
+    input logic halt_i,
+    input logic enable_i,
+    input logic [PtrWidth-1:0] tail_i,
+
+    // Queue entries at the walkers' pointers
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each walker uses only some fields of the shared entry
+    output logic [PtrWidth-1:0] fetch_ptr_o,
+    input entry_ctl_t fetch_ctl_i,
+    output logic [PtrWidth-1:0] aw_ptr_o,
+    input entry_ctl_t aw_ctl_i,
+    input logic [MemAddrWidth-1:0] aw_addr_i,
+    output logic [PtrWidth-1:0] w_ptr_o,
+    input entry_ctl_t w_ctl_i,
+    input logic [MemAddrWidth-1:0] w_addr_i,
+    input entry_data_t w_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [PtrWidth-1:0] done_ptr_o,
+
+    // Buffer word fetch, shared with the other writers
+    output logic fetch_req_o,
+    output logic [BufAddrWidth-1:0] fetch_addr_o,
+    input logic fetch_take_i,
+    input logic word_push_i,
+    input logic [MemDataWidth-1:0] word_data_i,
+
+    output logic                    memw_aw_valid_o,
+    input  logic                    memw_aw_ready_i,
+    output logic [MemAddrWidth-1:0] memw_aw_addr_o,
+    output logic [             7:0] memw_aw_len_o,
+    output logic                    memw_w_valid_o,
+    input  logic                    memw_w_ready_i,
+    output logic [MemDataWidth-1:0] memw_w_data_o,
+    output logic [MemStrbWidth-1:0] memw_w_strb_o,
+    output logic                    memw_w_last_o,
+    input  logic                    memw_b_valid_i,
+    output logic                    memw_b_ready_o,
+
+    output logic                    rdval_valid_o,
+    input  logic                    rdval_ready_i,
+    output logic [PioDataWidth-1:0] rdval_data_o,
+    output logic                    rdval_err_o,
+
+    output logic fault_o
+);
+
+  localparam int unsigned WordDepth = 8;
+  localparam int unsigned WordCountWidth = $clog2(WordDepth + 1);
+  localparam int unsigned BurstsOutstanding = 16;
+  localparam int unsigned WordIndexBits = BeatCountWidth;
+  localparam int unsigned PageBits = 12;
+
+  logic run;
+  logic clear;
+
+  assign run   = active_i && !halt_i;
+  assign clear = !active_i;
+
+  // ---------------------------------------------------------------------------
+  // Fetch walker
+  // ---------------------------------------------------------------------------
+
+  logic [PtrWidth-1:0] fetch_ptr_q;
+  logic [WordIndexBits-1:0] fetch_word_q;
+  logic [WordCountWidth-1:0] inflight_q;
+  logic [WordCountWidth-1:0] word_count;
+  logic fetch_entry_valid;
+  logic fetch_skip;
+  logic fetch_last_word;
+  logic credit;
+
+  logic word_in_ready;
+  logic word_overflow;
+  logic word_out_valid;
+  logic word_pop;
+  logic [MemDataWidth-1:0] word_head;
+  logic word_parity_err;
+
+  assign fetch_entry_valid = (fetch_ptr_q != tail_i);
+  assign fetch_skip = fetch_entry_valid && (!fetch_ctl_i.has_slot || (fetch_ctl_i.kind == INB_RDVAL));
+  assign fetch_last_word = (fetch_word_q == fetch_ctl_i.words - 1'b1);
+  assign credit = (inflight_q + word_count) < WordCountWidth'(WordDepth);
+  assign fetch_req_o = run && fetch_entry_valid && !fetch_skip && credit;
+  assign fetch_addr_o = {fetch_ctl_i.slot, fetch_word_q[WordIndexWidth-1:0]};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      fetch_ptr_q  <= tail_i;
+      fetch_word_q <= '0;
+    end else if (run && fetch_skip) begin
+      fetch_ptr_q <= fetch_ptr_q + 1'b1;
+    end else if (fetch_take_i) begin
+      if (fetch_last_word) begin
+        fetch_ptr_q  <= fetch_ptr_q + 1'b1;
+        fetch_word_q <= '0;
+      end else begin
+        fetch_word_q <= fetch_word_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + WordCountWidth'(fetch_take_i) - WordCountWidth'(word_push_i);
+    end
+  end
+
+  qtm_fifo #(
+      .Width(MemDataWidth),
+      .Depth(WordDepth)
+  ) u_words (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .in_valid_i  (word_push_i && active_i),
+      .in_ready_o  (word_in_ready),
+      .in_data_i   (word_data_i),
+      .out_valid_o (word_out_valid),
+      .out_ready_i (word_pop),
+      .out_data_o  (word_head),
+      .count_o     (word_count),
+      .parity_err_o(word_parity_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Address walker
+  // ---------------------------------------------------------------------------
+
+  logic [PtrWidth-1:0] aw_ptr_q;
+  logic aw_second_q;
+  logic aw_valid_q;
+  logic [MemAddrWidth-1:0] aw_addr_q;
+  logic [7:0] aw_len_q;
+  logic aw_free;
+  logic aw_entry_valid;
+  logic aw_fence;
+  logic aw_load;
+  logic aw_last_burst;
+  logic rdval_done;
+
+  logic flag_in_ready;
+  logic flag_out_valid;
+  logic flag_head;
+  logic flag_parity_err;
+  logic [$clog2(BurstsOutstanding+1)-1:0] bursts_out;
+
+  assign aw_free = !aw_valid_q || memw_aw_ready_i;
+  assign aw_entry_valid = (aw_ptr_q != tail_i) && (aw_ctl_i.kind != INB_RDVAL);
+  assign aw_fence = ((aw_ctl_i.kind == INB_IRQ) || (aw_ctl_i.kind == INB_EVENT)) && !aw_second_q &&
+      (bursts_out != '0);
+  assign aw_load = run && aw_entry_valid && !aw_fence && aw_free && flag_in_ready;
+  assign aw_last_burst = aw_second_q || !aw_ctl_i.split;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      aw_ptr_q <= tail_i;
+      aw_second_q <= 1'b0;
+    end else if (aw_load) begin
+      aw_ptr_q <= aw_last_burst ? aw_ptr_q + 1'b1 : aw_ptr_q;
+      aw_second_q <= !aw_last_burst;
+    end else if (rdval_done) begin
+      aw_ptr_q <= aw_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_free) begin
+      aw_valid_q <= aw_load;
+    end
+  end
+
+  // The second burst starts at the next 4 KB page
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      if (aw_second_q) begin
+        aw_addr_q <= {aw_addr_i[MemAddrWidth-1:PageBits] + 1'b1, PageBits'(0)};
+        aw_len_q  <= 8'(aw_ctl_i.beats) - 8'(aw_ctl_i.first_beats) - 8'd1;
+      end else begin
+        aw_addr_q <= {aw_addr_i[MemAddrWidth-1:ByteIndexWidth], ByteIndexWidth'(0)};
+        aw_len_q  <= 8'(aw_ctl_i.first_beats) - 8'd1;
+      end
+    end
+  end
+
+  assign memw_aw_valid_o = aw_valid_q && active_i;
+  assign memw_aw_addr_o  = aw_addr_q;
+  assign memw_aw_len_o   = aw_len_q;
+
+  // One flag per burst marks the op's last burst, popped by its B
+  qtm_fifo #(
+      .Width(1),
+      .Depth(BurstsOutstanding)
+  ) u_flags (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .in_valid_i  (aw_load),
+      .in_ready_o  (flag_in_ready),
+      .in_data_i   (aw_last_burst),
+      .out_valid_o (flag_out_valid),
+      .out_ready_i (memw_b_valid_i && active_i),
+      .out_data_o  (flag_head),
+      .count_o     (bursts_out),
+      .parity_err_o(flag_parity_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Data walker
+  // ---------------------------------------------------------------------------
+
+  logic [PtrWidth-1:0] w_ptr_q;
+  logic [BeatCountWidth-1:0] w_beat_q;
+  logic [MemDataWidth-1:0] prev_q;
+  logic w_valid_q;
+  logic [MemDataWidth-1:0] w_data_q;
+  logic [MemStrbWidth-1:0] w_strb_q;
+  logic w_last_q;
+  logic w_free;
+  logic w_entry_valid;
+  logic w_is_rdval;
+  logic need_word;
+  logic [MemDataWidth-1:0] cur_word;
+  logic w_load;
+  logic w_op_done;
+  logic [ByteIndexWidth-1:0] offset;
+  logic [ByteIndexWidth:0] low_byte;
+  logic [ByteIndexWidth:0] high_byte;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low half only feeds the shift
+  logic [2*MemDataWidth-1:0] joined;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MemStrbWidth-1:0] strb;
+
+  assign w_free = !w_valid_q || memw_w_ready_i;
+  assign w_is_rdval = (w_ptr_q != tail_i) && (w_ctl_i.kind == INB_RDVAL) && (w_ptr_q == aw_ptr_q);
+  assign w_entry_valid = (w_ptr_q != aw_ptr_q) && (w_ctl_i.kind != INB_RDVAL);
+  assign need_word = w_ctl_i.has_slot && (w_beat_q < w_ctl_i.words);
+  assign w_load = run && w_entry_valid && w_free && (!need_word || word_out_valid);
+  assign w_op_done = (w_beat_q == w_ctl_i.beats - 1'b1);
+  assign word_pop = w_load && need_word;
+
+  // Payload word for this beat, short payloads come from the entry
+  always_comb begin
+    if (w_ctl_i.has_slot) begin
+      cur_word = word_head;
+    end else if (w_beat_q == '0) begin
+      cur_word = {(MemDataWidth - 128)'(0), w_data_i.data};
+    end else begin
+      cur_word = '0;
+    end
+  end
+
+  // Align to the slice address and mark the bytes of the payload
+  assign offset = w_addr_i[ByteIndexWidth-1:0];
+  assign joined = {cur_word, prev_q} << (8 * offset);
+  assign low_byte = (w_beat_q == '0) ? {1'b0, offset} : '0;
+  assign high_byte = (w_op_done && (w_ctl_i.end_byte != '0)) ? {1'b0, w_ctl_i.end_byte} :
+      (ByteIndexWidth + 1)'(MemStrbWidth);
+
+  always_comb begin
+    for (int unsigned b = 0; b < MemStrbWidth; b++) begin
+      strb[b] = (b >= 32'(low_byte)) && (b < 32'(high_byte));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      w_ptr_q  <= tail_i;
+      w_beat_q <= '0;
+    end else if (w_load) begin
+      w_ptr_q  <= w_op_done ? w_ptr_q + 1'b1 : w_ptr_q;
+      w_beat_q <= w_op_done ? '0 : w_beat_q + 1'b1;
+    end else if (rdval_done) begin
+      w_ptr_q <= w_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      w_valid_q <= 1'b0;
+    end else if (w_free) begin
+      w_valid_q <= w_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_data_q <= joined[2*MemDataWidth-1:MemDataWidth];
+      w_strb_q <= strb;
+      w_last_q <= w_op_done || (w_ctl_i.split && (w_beat_q == w_ctl_i.first_beats - 1'b1));
+      prev_q   <= cur_word;
+    end
+  end
+
+  assign memw_w_valid_o = w_valid_q && active_i;
+  assign memw_w_data_o  = w_data_q;
+  assign memw_w_strb_o  = w_strb_q;
+  assign memw_w_last_o  = w_last_q;
+
+  // ---------------------------------------------------------------------------
+  // Read values, after every earlier write has its B
+  // ---------------------------------------------------------------------------
+
+  logic rdval_ready_state;
+  assign rdval_ready_state = run && w_is_rdval && (bursts_out == '0) && !w_valid_q && !aw_valid_q;
+  assign rdval_valid_o = rdval_ready_state && enable_i;
+  assign rdval_data_o = w_data_i.data[PioDataWidth-1:0];
+  assign rdval_err_o = w_data_i.err;
+
+  // A value for a slice that is not enabled is dropped, the slice port answers itself
+  assign rdval_done = rdval_ready_state && (rdval_ready_i || !enable_i);
+
+  // ---------------------------------------------------------------------------
+  // Completion
+  // ---------------------------------------------------------------------------
+
+  logic [PtrWidth-1:0] done_ptr_q;
+  logic b_unexpected;
+
+  assign memw_b_ready_o = rst_ni;
+  assign b_unexpected   = memw_b_valid_i && active_i && !flag_out_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      done_ptr_q <= tail_i;
+    end else if ((memw_b_valid_i && flag_out_valid && flag_head) || rdval_done) begin
+      done_ptr_q <= done_ptr_q + 1'b1;
+    end
+  end
+
+  assign fetch_ptr_o = fetch_ptr_q;
+  assign aw_ptr_o = aw_ptr_q;
+  assign w_ptr_o = w_ptr_q;
+  assign done_ptr_o = done_ptr_q;
+  // Credits keep the word FIFO from overflowing, so a push it refuses is a fault
+  assign word_overflow = word_push_i && active_i && !word_in_ready;
+  assign fault_o = word_parity_err || flag_parity_err || b_unexpected || word_overflow;
+
+endmodule

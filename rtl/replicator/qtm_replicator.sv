@@ -1,0 +1,437 @@
+// Inbound replicator
+
+module qtm_replicator
+  import qtm_pkg::*;
+  import qtm_repl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the enable bit is used here
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic halt_i,
+    qtm_inb_op_if.dst acc_op,
+    qtm_inb_op_if.dst rdval_op,
+    qtm_buf_if.client buf_port,
+    qtm_slot_if.client slot,
+    qtm_memw_if.mgr memw0,
+    qtm_memw_if.mgr memw1,
+    qtm_memw_if.mgr memw2,
+    qtm_rdval_if.src rdval0,
+    qtm_rdval_if.src rdval1,
+    qtm_rdval_if.src rdval2,
+    qtm_member_if.view member,
+    qtm_voteout_if.src voteout,
+    qtm_evt_if.src evt,
+    qtm_check_if.src check
+);
+
+  localparam int unsigned IndexWidth = PtrWidth - 1;
+  localparam int unsigned PageBeats = 128;
+  localparam int unsigned PageBeatBits = $clog2(PageBeats);
+  localparam logic [LenWidth:0] MaxLen = (LenWidth + 1)'(MaxPayloadBytes);
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+
+  logic [NumSlices-1:0] active;
+  assign active = member.live;
+
+  // ---------------------------------------------------------------------------
+  // Merge both producers, read values first in a tie
+  // ---------------------------------------------------------------------------
+
+  ptr_t head_q;
+  ptr_t tail_q;
+  ptr_t occupancy;
+  logic room;
+  logic take_rdval;
+  logic take_acc;
+  inb_op_t in_op;
+
+  logic stage_valid_q;
+  entry_ctl_t stage_ctl_q;
+  logic [MemAddrWidth-1:0] stage_addr_q;
+  entry_data_t stage_data_q;
+  logic stage_bad_q;
+
+  entry_ctl_t in_ctl;
+  logic in_bad;
+  logic [LenWidth:0] byte_end;
+  logic [LenWidth:0] beat_total;
+  logic [PageBeatBits:0] page_room;
+
+  assign occupancy = tail_q - head_q;
+  assign room = ({1'b0, occupancy} + (PtrWidth + 1)'(stage_valid_q)) < (PtrWidth + 1)'(QueueDepth);
+  assign rdval_op.ready = rst_ni && room;
+  assign acc_op.ready = rst_ni && room && !rdval_op.valid;
+  assign take_rdval = rdval_op.valid && rdval_op.ready;
+  assign take_acc = acc_op.valid && acc_op.ready;
+  assign in_op = take_rdval ? rdval_op.op : acc_op.op;
+
+  // Work out beats and the 4 KB split once, on entry
+  assign byte_end = (LenWidth + 1)'(in_op.addr[ByteIndexWidth-1:0]) + (LenWidth + 1)'(in_op.len);
+  assign beat_total = (byte_end + (LenWidth + 1)'(MemStrbWidth - 1)) >> ByteIndexWidth;
+  assign page_room = (PageBeatBits + 1)'(PageBeats) -
+      (PageBeatBits + 1)'(in_op.addr[ByteIndexWidth+:PageBeatBits]);
+
+  always_comb begin
+    in_ctl.kind = in_op.kind;
+    in_ctl.has_slot = in_op.has_slot;
+    in_ctl.slot = in_op.slot;
+    in_ctl.words = BeatCountWidth'(((LenWidth + 1)'(in_op.len) + (LenWidth + 1)'(MemStrbWidth - 1)) >>
+                                   ByteIndexWidth);
+    in_ctl.beats = BeatCountWidth'(beat_total);
+    in_ctl.split = beat_total > (LenWidth + 1)'(page_room);
+    in_ctl.first_beats = in_ctl.split ? BeatCountWidth'(page_room) : BeatCountWidth'(beat_total);
+    in_ctl.end_byte = byte_end[ByteIndexWidth-1:0];
+  end
+
+  // Flag an op this unit cannot carry out
+  always_comb begin
+    in_bad = 1'b0;
+    case (in_op.kind)
+      INB_RDVAL: in_bad = 1'b0;
+      INB_WRITE, INB_IRQ, INB_REFLECT, INB_EVENT: begin
+        in_bad = (in_op.len == '0) || ((LenWidth + 1)'(in_op.len) > MaxLen) ||
+            (!in_op.has_slot && (in_op.len > LenWidth'(ShortBytes)));
+      end
+      default:   in_bad = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= take_rdval || take_acc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_rdval || take_acc) begin
+      stage_ctl_q  <= in_ctl;
+      stage_addr_q <= in_op.addr;
+      stage_data_q <= {in_op.data, in_op.err};
+      stage_bad_q  <= in_bad;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Op queue with parity per field group
+  // ---------------------------------------------------------------------------
+
+  entry_ctl_t ctl_mem[QueueDepth];
+  logic [MemAddrWidth-1:0] addr_mem[QueueDepth];
+  entry_data_t data_mem[QueueDepth];
+  logic [2:0] parity_mem[QueueDepth];
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q) begin
+      ctl_mem[tail_q[IndexWidth-1:0]] <= stage_ctl_q;
+      addr_mem[tail_q[IndexWidth-1:0]] <= stage_addr_q;
+      data_mem[tail_q[IndexWidth-1:0]] <= stage_data_q;
+      parity_mem[tail_q[IndexWidth-1:0]] <= {^stage_data_q, ^stage_addr_q, ^stage_ctl_q};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Writers
+  // ---------------------------------------------------------------------------
+
+  ptr_t [NumSlices-1:0] fetch_ptr;
+  ptr_t [NumSlices-1:0] aw_ptr;
+  ptr_t [NumSlices-1:0] w_ptr;
+  ptr_t [NumSlices-1:0] done_ptr;
+  logic [NumSlices-1:0] fetch_req;
+  logic [NumSlices-1:0][BufAddrWidth-1:0] fetch_addr;
+  logic [NumSlices-1:0] fetch_take;
+  logic [NumSlices-1:0] word_push;
+  logic [NumSlices-1:0] writer_fault;
+  logic [NumSlices-1:0] entry_parity_err;
+
+  logic [NumSlices-1:0] aw_valid;
+  logic [NumSlices-1:0] aw_ready;
+  logic [NumSlices-1:0][MemAddrWidth-1:0] aw_addr;
+  logic [NumSlices-1:0][7:0] aw_len;
+  logic [NumSlices-1:0] w_valid;
+  logic [NumSlices-1:0] w_ready;
+  logic [NumSlices-1:0][MemDataWidth-1:0] w_data;
+  logic [NumSlices-1:0][MemStrbWidth-1:0] w_strb;
+  logic [NumSlices-1:0] w_last;
+  logic [NumSlices-1:0] b_valid;
+  logic [NumSlices-1:0] b_ready;
+  logic [NumSlices-1:0] rv_valid;
+  logic [NumSlices-1:0] rv_ready;
+  logic [NumSlices-1:0][PioDataWidth-1:0] rv_data;
+  logic [NumSlices-1:0] rv_err;
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_writer
+    entry_ctl_t fetch_ctl;
+    entry_ctl_t aw_ctl;
+    entry_ctl_t w_ctl;
+    logic [MemAddrWidth-1:0] aw_addr_entry;
+    logic [MemAddrWidth-1:0] w_addr_entry;
+    entry_data_t w_data_entry;
+    logic fetch_par;
+    logic [1:0] aw_par;
+    logic [2:0] w_par;
+    logic parity_err_q;
+
+    // Read the entries at this writer's pointers
+    assign fetch_ctl = ctl_mem[fetch_ptr[s][IndexWidth-1:0]];
+    assign aw_ctl = ctl_mem[aw_ptr[s][IndexWidth-1:0]];
+    assign aw_addr_entry = addr_mem[aw_ptr[s][IndexWidth-1:0]];
+    assign w_ctl = ctl_mem[w_ptr[s][IndexWidth-1:0]];
+    assign w_addr_entry = addr_mem[w_ptr[s][IndexWidth-1:0]];
+    assign w_data_entry = data_mem[w_ptr[s][IndexWidth-1:0]];
+    assign fetch_par = parity_mem[fetch_ptr[s][IndexWidth-1:0]][0];
+    assign aw_par = parity_mem[aw_ptr[s][IndexWidth-1:0]][1:0];
+    assign w_par = parity_mem[w_ptr[s][IndexWidth-1:0]];
+
+    // Check each entry as it is used, one cycle later
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        parity_err_q <= 1'b0;
+      end else begin
+        parity_err_q <= active[s] && (
+            ((fetch_ptr[s] != tail_q) && ((^fetch_ctl) != fetch_par)) ||
+            ((aw_ptr[s] != tail_q) && (((^aw_ctl) != aw_par[0]) || ((^aw_addr_entry) != aw_par[1]))) ||
+            ((w_ptr[s] != tail_q) && (((^w_ctl) != w_par[0]) || ((^w_addr_entry) != w_par[1]) ||
+                                      ((^w_data_entry) != w_par[2]))));
+      end
+    end
+    assign entry_parity_err[s] = parity_err_q;
+
+    qtm_repl_writer u_writer (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .active_i       (active[s]),
+        .halt_i         (halt_i),
+        .enable_i       (cfg_i.enable),
+        .tail_i         (tail_q),
+        .fetch_ptr_o    (fetch_ptr[s]),
+        .fetch_ctl_i    (fetch_ctl),
+        .aw_ptr_o       (aw_ptr[s]),
+        .aw_ctl_i       (aw_ctl),
+        .aw_addr_i      (aw_addr_entry),
+        .w_ptr_o        (w_ptr[s]),
+        .w_ctl_i        (w_ctl),
+        .w_addr_i       (w_addr_entry),
+        .w_data_i       (w_data_entry),
+        .done_ptr_o     (done_ptr[s]),
+        .fetch_req_o    (fetch_req[s]),
+        .fetch_addr_o   (fetch_addr[s]),
+        .fetch_take_i   (fetch_take[s]),
+        .word_push_i    (word_push[s]),
+        .word_data_i    (buf_port.rsp_rdata),
+        .memw_aw_valid_o(aw_valid[s]),
+        .memw_aw_ready_i(aw_ready[s]),
+        .memw_aw_addr_o (aw_addr[s]),
+        .memw_aw_len_o  (aw_len[s]),
+        .memw_w_valid_o (w_valid[s]),
+        .memw_w_ready_i (w_ready[s]),
+        .memw_w_data_o  (w_data[s]),
+        .memw_w_strb_o  (w_strb[s]),
+        .memw_w_last_o  (w_last[s]),
+        .memw_b_valid_i (b_valid[s]),
+        .memw_b_ready_o (b_ready[s]),
+        .rdval_valid_o  (rv_valid[s]),
+        .rdval_ready_i  (rv_ready[s]),
+        .rdval_data_o   (rv_data[s]),
+        .rdval_err_o    (rv_err[s]),
+        .fault_o        (writer_fault[s])
+    );
+  end
+
+  // Slice interfaces
+  assign memw0.aw_valid = aw_valid[0];
+  assign memw0.aw_addr = aw_addr[0];
+  assign memw0.aw_len = aw_len[0];
+  assign memw0.w_valid = w_valid[0];
+  assign memw0.w_data = w_data[0];
+  assign memw0.w_strb = w_strb[0];
+  assign memw0.w_last = w_last[0];
+  assign memw0.b_ready = b_ready[0];
+  assign aw_ready[0] = memw0.aw_ready;
+  assign w_ready[0] = memw0.w_ready;
+  assign b_valid[0] = memw0.b_valid;
+
+  assign memw1.aw_valid = aw_valid[1];
+  assign memw1.aw_addr = aw_addr[1];
+  assign memw1.aw_len = aw_len[1];
+  assign memw1.w_valid = w_valid[1];
+  assign memw1.w_data = w_data[1];
+  assign memw1.w_strb = w_strb[1];
+  assign memw1.w_last = w_last[1];
+  assign memw1.b_ready = b_ready[1];
+  assign aw_ready[1] = memw1.aw_ready;
+  assign w_ready[1] = memw1.w_ready;
+  assign b_valid[1] = memw1.b_valid;
+
+  assign memw2.aw_valid = aw_valid[2];
+  assign memw2.aw_addr = aw_addr[2];
+  assign memw2.aw_len = aw_len[2];
+  assign memw2.w_valid = w_valid[2];
+  assign memw2.w_data = w_data[2];
+  assign memw2.w_strb = w_strb[2];
+  assign memw2.w_last = w_last[2];
+  assign memw2.b_ready = b_ready[2];
+  assign aw_ready[2] = memw2.aw_ready;
+  assign w_ready[2] = memw2.w_ready;
+  assign b_valid[2] = memw2.b_valid;
+
+  assign rdval0.valid = rv_valid[0];
+  assign rdval0.data = rv_data[0];
+  assign rdval0.err = rv_err[0];
+  assign rv_ready[0] = rdval0.ready;
+  assign rdval1.valid = rv_valid[1];
+  assign rdval1.data = rv_data[1];
+  assign rdval1.err = rv_err[1];
+  assign rv_ready[1] = rdval1.ready;
+  assign rdval2.valid = rv_valid[2];
+  assign rdval2.data = rv_data[2];
+  assign rdval2.err = rv_err[2];
+  assign rv_ready[2] = rdval2.ready;
+
+  // ---------------------------------------------------------------------------
+  // Buffer reads, one request serves every writer that wants the same word
+  // ---------------------------------------------------------------------------
+
+  logic [NumSlices-1:0] grant;
+  logic [BufAddrWidth-1:0] granted_addr;
+  logic [NumSlices-1:0] share;
+  logic fetch_fire;
+  logic [BufReadLatency-1:0][NumSlices-1:0] mask_pipe_q;
+  logic [BufReadLatency-1:0] valid_pipe_q;
+  logic rsp_unexpected;
+
+  qtm_rr_arb #(
+      .Num(NumSlices)
+  ) u_fetch_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (fetch_req),
+      .advance_i(fetch_fire),
+      .gnt_o    (grant)
+  );
+
+  always_comb begin
+    granted_addr = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      granted_addr |= grant[s] ? fetch_addr[s] : '0;
+    end
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      share[s] = fetch_req[s] && (fetch_addr[s] == granted_addr);
+    end
+  end
+
+  assign buf_port.req_valid = rst_ni && (fetch_req != '0);
+  assign buf_port.req_write = 1'b0;
+  assign buf_port.req_addr = granted_addr;
+  assign buf_port.req_wdata = '0;
+  assign buf_port.req_wpar = '0;
+  assign fetch_fire = buf_port.req_valid && buf_port.req_ready;
+  assign fetch_take = fetch_fire ? share : '0;
+
+  // Track which writers wait for each word in flight
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mask_pipe_q  <= '0;
+      valid_pipe_q <= '0;
+    end else begin
+      mask_pipe_q[0]  <= fetch_take;
+      valid_pipe_q[0] <= fetch_fire;
+      for (int unsigned i = 1; i < BufReadLatency; i++) begin
+        mask_pipe_q[i]  <= mask_pipe_q[i-1] & active;
+        valid_pipe_q[i] <= valid_pipe_q[i-1];
+      end
+    end
+  end
+
+  assign word_push = buf_port.rsp_valid ? (mask_pipe_q[BufReadLatency-1] & active) : '0;
+  assign rsp_unexpected = buf_port.rsp_valid != valid_pipe_q[BufReadLatency-1];
+
+  // ---------------------------------------------------------------------------
+  // Retire the head once every live slice has completed it
+  // ---------------------------------------------------------------------------
+
+  logic retire;
+  logic free_valid_q;
+  logic [SlotWidth-1:0] free_slot_q;
+
+  always_comb begin
+    retire = (head_q != tail_q);
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (active[s] && (done_ptr[s] == head_q)) begin
+        retire = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      free_valid_q <= 1'b0;
+      free_slot_q <= '0;
+    end else begin
+      if (stage_valid_q) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (retire) begin
+        head_q <= head_q + 1'b1;
+      end
+      free_valid_q <= retire && ctl_mem[head_q[IndexWidth-1:0]].has_slot;
+      free_slot_q  <= ctl_mem[head_q[IndexWidth-1:0]].slot;
+    end
+  end
+
+  assign slot.alloc_ready = 1'b0;
+  assign slot.free_valid  = free_valid_q;
+  assign slot.free_slot   = free_slot_q;
+
+  // ---------------------------------------------------------------------------
+  // Faults, events and vote-outs
+  // ---------------------------------------------------------------------------
+
+  logic fault;
+  logic fault_q;
+  evt_t evt_q;
+
+  assign fault = (entry_parity_err != '0) || (writer_fault != '0) || rsp_unexpected ||
+      (stage_valid_q && stage_bad_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fault_q <= 1'b0;
+      evt_q   <= '0;
+    end else begin
+      fault_q <= fault;
+      evt_q   <= '0;
+      if (fault && !fault_q) begin
+        evt_q.valid <= 1'b1;
+        evt_q.code  <= EVT_PARITY_FATAL;
+        evt_q.info  <= 24'(entry_parity_err);
+      end
+    end
+  end
+
+  assign evt.evt = evt_q;
+  assign check.fatal = fault_q;
+  assign check.rails = '{default: 2'b01};
+
+  // Slice timeouts and error responses are voted out by the slice ports
+  assign voteout.req = '0;
+  assign voteout.reason = VO_MEM_TIMEOUT;
+  assign voteout.halt = 1'b0;
+
+  // The buffer reports its own ECC errors, the slice ports vote out on error responses, and
+  // joining slices are not served yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* maybe_unused *) logic unused_inputs;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_inputs = ^{memw0.b_err, memw1.b_err, memw2.b_err, buf_port.rsp_rpar, buf_port.rsp_corrected, buf_port.rsp_uncorrectable,
+                        slot.alloc_valid, slot.alloc_slot, member.joining, member.probation};
+
+endmodule

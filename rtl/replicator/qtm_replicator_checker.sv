@@ -1,0 +1,106 @@
+// Replicator assertions
+
+module qtm_replicator_checker
+  import qtm_pkg::*;
+  import qtm_repl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic halt_i,
+    input logic [NumSlices-1:0] active,
+    input logic [PtrWidth-1:0] head_q,
+    input logic [PtrWidth-1:0] tail_q,
+    input logic room,
+    input logic take_rdval,
+    input logic take_acc,
+    input logic [NumSlices-1:0][PtrWidth-1:0] fetch_ptr,
+    input logic [NumSlices-1:0][PtrWidth-1:0] aw_ptr,
+    input logic [NumSlices-1:0][PtrWidth-1:0] w_ptr,
+    input logic [NumSlices-1:0][PtrWidth-1:0] done_ptr,
+    input logic [NumSlices-1:0] aw_valid,
+    input logic [NumSlices-1:0] aw_ready,
+    input logic [NumSlices-1:0][MemAddrWidth-1:0] aw_addr,
+    input logic [NumSlices-1:0][7:0] aw_len,
+    input logic [NumSlices-1:0] w_valid,
+    input logic [NumSlices-1:0] w_ready,
+    input logic [NumSlices-1:0][MemDataWidth-1:0] w_data,
+    input logic [NumSlices-1:0][MemStrbWidth-1:0] w_strb,
+    input logic [NumSlices-1:0] w_last,
+    input logic [NumSlices-1:0] rv_valid,
+    input logic [NumSlices-1:0] rv_ready,
+    input logic [NumSlices-1:0][PioDataWidth-1:0] rv_data,
+    input logic [NumSlices-1:0] rv_err,
+    input logic retire,
+    input logic rsp_unexpected,
+    input logic fault
+);
+
+  function automatic logic [PtrWidth-1:0] span(input logic [PtrWidth-1:0] from,
+                                               input logic [PtrWidth-1:0] to);
+    return to - from;
+  endfunction
+
+  // Queue bounds
+  a_occupancy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span(
+      head_q, tail_q
+  ) <= PtrWidth'(QueueDepth));
+  a_one_producer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_rdval && take_acc));
+  a_take_with_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (take_rdval || take_acc) |-> room);
+  a_retire_nonempty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> head_q != tail_q);
+  a_buffer_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_unexpected);
+  a_no_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fault);
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    // Walkers stay in order between the head and the tail
+    a_walk_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s]) span(
+        head_q, done_ptr[s]
+    ) <= span(
+        head_q, w_ptr[s]
+    ) && span(
+        head_q, w_ptr[s]
+    ) <= span(
+        head_q, aw_ptr[s]
+    ) && span(
+        head_q, aw_ptr[s]
+    ) <= span(
+        head_q, tail_q
+    ) && span(
+        head_q, fetch_ptr[s]
+    ) <= span(
+        head_q, tail_q
+    ));
+
+    // Handshakes hold until taken
+    a_aw_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s])
+                     aw_valid[s] && !aw_ready[s] |=> aw_valid[s] && $stable(
+        {aw_addr[s], aw_len[s]}
+    ));
+    a_w_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s])
+                     w_valid[s] && !w_ready[s] |=> w_valid[s] && $stable(
+        {w_data[s], w_strb[s], w_last[s]}
+    ));
+    a_rdval_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s] || halt_i)
+                     rv_valid[s] && !rv_ready[s] |=> rv_valid[s] && $stable(
+        {rv_data[s], rv_err[s]}
+    ));
+
+    // A burst never crosses a 4 KB page and data beats carry a strobe
+    a_page :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     aw_valid[s] |-> (aw_addr[s][4:0] == '0) &&
+                     (9'(aw_addr[s][11:5]) + 9'(aw_len[s]) < 9'd128));
+    a_strobe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid[s] |-> w_strb[s] != '0);
+  end
+
+endmodule

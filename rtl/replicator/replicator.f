@@ -1,0 +1,3 @@
+rtl/replicator/qtm_repl_pkg.sv
+rtl/replicator/qtm_repl_writer.sv
+rtl/replicator/qtm_replicator.sv

@@ -1,0 +1,2 @@
+rtl/replicator/qtm_replicator_checker.sv
+rtl/replicator/qtm_replicator_bind.sv
