@@ -327,29 +327,37 @@ module qtm_tx_node
     end
   end
 
-  // A software reset or down command for a destination goes to both transmitters as a flush
-  // (type PKT_NONE), behind every request already queued to them, so that they fail the packets
-  // still outstanding to it. Requests dispatched later wait until the flush is taken.
+  // A software command for a destination goes to both transmitters as a notice (type PKT_NONE),
+  // behind every request already queued to them, so that they fail its outstanding packets after
+  // a reset or down, or retry them on the new port after a rebind. Requests dispatched later wait
+  // until the notice is taken.
   logic b_flush;
   logic [NodeWidth-1:0] flush_node_q;
+  logic flush_rebind_q;
+  logic flush_port_q;
   txq_entry_t flush_entry;
 
-  assign b_flush = b_update && b_op_q.from_sw &&
-      ((b_op_q.upd_op == NodeReset) || (b_op_q.upd_op == NodeDown));
+  assign b_flush = b_update && b_op_q.from_sw && (b_op_q.upd_op != NodeSynced);
 
   always_comb begin
     flush_entry = '0;
     flush_entry.req.ptype = PKT_NONE;
     flush_entry.req.dst = flush_node_q;
+    flush_entry.req.addr[NoticeRebindBit] = flush_rebind_q;
+    flush_entry.req.addr[NoticePortBit] = flush_port_q;
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       flush_q <= '0;
       flush_node_q <= '0;
+      flush_rebind_q <= 1'b0;
+      flush_port_q <= 1'b0;
     end else begin
       if (b_flush) begin
-        flush_node_q <= b_op_q.node;
+        flush_node_q   <= b_op_q.node;
+        flush_rebind_q <= (b_op_q.upd_op == NodeRebind);
+        flush_port_q   <= b_op_q.upd_port;
       end
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (b_flush) begin

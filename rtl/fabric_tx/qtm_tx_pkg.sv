@@ -31,6 +31,10 @@ package qtm_tx_pkg;
     logic [SeqWidth-1:0] seq;
   } node_state_t;
 
+  // Destination notice on a transmit queue (type PKT_NONE): address bits
+  localparam int unsigned NoticeRebindBit = 0;  // 1: rebind to the port below, 0: fail
+  localparam int unsigned NoticePortBit = 1;
+
   // Destination update and event records queued for report
   localparam int unsigned ReportWrites = 4;
 

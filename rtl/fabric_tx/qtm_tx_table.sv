@@ -516,7 +516,7 @@ module qtm_tx_table
 
   assign np_room = rst_ni &&
       (!np_valid_q || np_take_i || (rd_go && !rd_from_rt) || (dp_go && !dp_from_rt));
-  // A flush (type PKT_NONE) takes no entry and is always taken
+  // A destination notice (type PKT_NONE) takes no entry and is always taken
   logic txq_flush;
   logic flush_seen;
 
@@ -710,7 +710,11 @@ module qtm_tx_table
 
         // Flags from destination updates
         if ((ent_state_q[i] != EntFree) && flush_seen && (txq.req.dst == ent_dst_q[i])) begin
-          ent_fail_q[i] <= 1'b1;
+          if (!txq.req.addr[NoticeRebindBit]) begin
+            ent_fail_q[i] <= 1'b1;
+          end else if (txq.req.addr[NoticePortBit] != PortIndex) begin
+            ent_move_q[i] <= 1'b1;
+          end
         end
         if (ent_state_q[i] != EntFree) begin
           if (own_upd_seen && (upd.node == ent_dst_q[i])) begin

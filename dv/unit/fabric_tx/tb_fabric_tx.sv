@@ -1084,6 +1084,21 @@ module tb_fabric_tx;
     if (packets_seen[1] - before1 != 3 || packets_seen[0] != before0) begin
       fail_check("rebound destination not sent on port 1");
     end
+    $display("control: a packet sent before a software rebind is retried on the new port");
+    issue(1'b1, PKT_WRITE, 8'h94, 4);
+    drain();
+    drop_packets[8'h94] = 1;
+    before0 = copies_seen[0];
+    before1 = copies_seen[1];
+    issue(1'b1, PKT_WRITE, 8'h94, 8);
+    repeat (40) @(posedge clk);
+    node_command(NodeRebind, 8'h94, 1'b1);
+    drain();
+    if (copies_seen[0] - before0 != 1 || copies_seen[1] - before1 != 1) begin
+      fail_check("retry after a software rebind not on the new port");
+    end
+    if (events(EVT_FAILOVER) != 0) fail_check("software rebind counted as a failover");
+
     $display("control: halt holds back new requests");
     halt <= 1'b1;
     accepted = accepted_reqs;
