@@ -334,8 +334,6 @@ fails them. The counts below are from the test logs of ``make test``.
   is returned to the slices as ``OKAY``.
 * ``top_read_rsp_late_count``: a ``READ_RSP`` that arrives after its read
   timed out is acknowledged and discarded, but not counted as ``EVT_RX_DROP``.
-* ``top_failover_retry_count``: at the failover, the resend on the other port
-  is not counted as ``EVT_RETRY`` (39 counted for 40 resends).
 
 ``top_dest_down`` counts ``EVT_DEST_DOWN`` three times for one destination
 that went down once (two packets ran out of retries and one read was failed
