@@ -875,6 +875,55 @@ task automatic test_dest_down();
   finish_test();
 endtask
 
+// The destination goes down while a PIO read to it is pending: every slice gets SLVERR
+task automatic test_dest_down_read();
+  bit [ApbDataWidth-1:0] value;
+  int read_op = 5;
+  cfg.ack_timeout = 600;
+  cfg.pio_read_timeout = 60000;
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  env.build_program(12);
+  foreach (env.plan[i]) begin
+    env.plan[i].peer = 1;
+    if (i == read_op) begin
+      env.plan[i].kind = OP_READ;
+      env.plan[i].size_log = 2;
+    end
+    env.plan[i].build(cfg);
+  end
+  env.deal('{0, 4, 8});
+  for (int s = 0; s < NumSlices; s++) env.ref_model.slice_expect[s][read_op] = EXP_SLVERR;
+  foreach (env.slices[s]) begin
+    env.slices[s].pause[read_op] = 300;
+    env.slices[s].pause[read_op+1] = 500;
+  end
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      while (env.sb.delivered[1] < read_op) @(posedge clk_i);
+      env.fabric.peers[1].blackhole = 1;
+      env.sb.expect_failed(1, read_op);
+      while (env.slices[0].results.size() <= read_op || !env.slices[0].results[read_op].done) @(posedge clk_i);
+      value = 0;
+      value[qtm_reg_pkg::DestCmdNodeLsb+:8] = cfg.peer_node[1];
+      value[qtm_reg_pkg::DestCmdResetLsb] = 1;
+      env.apb.write(qtm_reg_pkg::RegDestCmd, value);
+      do env.apb.read(qtm_reg_pkg::RegDestCmd, value); while (value[qtm_reg_pkg::DestCmdBusyLsb]);
+      env.fabric.peers[1].blackhole = 0;
+      $display("[%0d] %s: destination reset after the failed read", cycle, test_name);
+    end
+  join
+  env.wait_quiet();
+  expect_event(EVT_DEST_DOWN, 1);
+  expect_event(EVT_PIO_READ_FAIL, 1, 1);
+  finish_test();
+endtask
+
 // A transmit port stalls past the link stall limit; traffic moves to the other port
 task automatic test_link_stall();
   cfg.link_stall_limit = 2000;
@@ -1007,6 +1056,7 @@ initial begin : main
     "top_failover_late": test_failover_late();
     "top_link_stall": test_link_stall();
     "top_dest_down": test_dest_down();
+    "top_dest_down_read": test_dest_down_read();
     "top_read_errors": test_read_errors();
     "top_inbound_unsupported": test_inbound_unsupported();
     "top_dest_reset_outstanding": test_dest_reset_outstanding();
