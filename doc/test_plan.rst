@@ -271,6 +271,10 @@ Tests
        This release drops them at acceptance without an ACK
        (``EVT_NO_RESOURCE`` for every copy), so the peers' retries run out
        and they restart their streams
+   * - ``top_dest_down_read``
+     - The peer loses every copy of a ``READ_REQ`` until the retries run
+       out. The pending PIO read must return ``SLVERR`` to every slice, and
+       after a destination reset the next writes are delivered
    * - ``top_denied_ack_lost``
      - A peer writes a window that refuses it and drops the ``DENIED`` ACK.
        The retry must be denied again, and the peer's next incarnation must
@@ -358,8 +362,6 @@ The following are not covered by these tests:
 * memory error responses and data divergence in slice memory (the memory
   models can return different read data, but nothing in this release reads
   slice memory for the fabric);
-* a destination that goes down while a PIO read to it is pending (only a
-  read issued after the down is tested);
 * access-table parity errors, configuration parity and the self-check halt
   causes;
 * a global reset in the middle of a PIO read, because the slice models
