@@ -42,6 +42,7 @@ class qtm_mem_agent;
   bit corrupt_reads;
   bit hold_b;
   bit hold_r;
+  int error_b;
   int unsigned stall_percent;
   int unsigned latency;
 
@@ -214,7 +215,8 @@ class qtm_mem_agent;
     if (b_q.size() != 0 && b_q[0].ready_cycle <= cycle && !hold_b && !(vif.bvalid && !vif.bready)) begin
       vif.bvalid <= !stall();
       vif.bid <= b_q[0].id;
-      vif.bresp <= 0;
+      vif.bresp <= error_b != 0 ? 2'b10 : 2'b00;
+      if (error_b != 0) error_b--;
     end else if (!(vif.bvalid && !vif.bready) || b_q.size() == 0) begin
       vif.bvalid <= 0;
     end

@@ -460,6 +460,113 @@ task automatic test_soft_reset(bit force_clear);
   finish_test();
 endtask
 
+// A slice memory answers a replicated write with SLVERR: that slice is voted out
+task automatic test_mem_error();
+  cfg.weight_read = 0;
+  start_program(10);
+  env.ref_model.final_live = 3'b101;
+  bring_up();
+  env.run_slices();
+  env.queue_peer_writes(0, 10, 0);
+  env.queue_peer_writes(1, 10, 0);
+  while (env.mems[1].log.size() < 6) @(posedge clk_i);
+  env.mems[1].error_b = 1;
+  $display("[%0d] %s: slice 1 memory answers its next B with SLVERR", cycle, test_name);
+  env.queue_peer_writes(0, 20, 1);
+  env.queue_peer_writes(1, 20, 1);
+  env.wait_quiet();
+  expect_event(EVT_MEM_ERROR, 1, 1);
+  expect_event(EVT_VOTE_OUT, 1, 1);
+  finish_test();
+endtask
+
+// Access-table parity error on a window in use: packets dropped until software repairs the entry
+task automatic test_acc_parity();
+  bit [ApbDataWidth-1:0] value;
+  int unsigned count;
+  int polls = 0;
+  cfg.weight_read = 0;
+  start_program(10);
+  env.queue_peer_writes(0, 10, 0);
+  env.queue_peer_writes(1, 10, 0);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet(200);
+
+  // Store peer 0's window with inverted parity while its long writes are in flight
+  env.queue_peer_writes(0, 20, 0);
+  env.queue_peer_writes(1, 20, 0);
+  repeat (50) @(posedge clk_i);
+  env.apb.write(qtm_reg_pkg::RegAccCmd, 1 << qtm_reg_pkg::AccCmdInjectParityLsb);
+  env.regs.window(cfg.in_window[0], cfg.peer_node[0], cfg.in_base[0], cfg.in_size, 1, 1);
+  $display("[%0d] %s: window %0d stored with bad parity", cycle, test_name, cfg.in_window[0]);
+  do begin
+    repeat (200) @(posedge clk_i);
+    read_event(EVT_ACC_PARITY, count);
+    polls++;
+  end while (count == 0 && polls < 50);
+  if (count == 0) fail("no access-table parity error reported");
+
+  // Repair: read the entry back into the staging registers and commit it again
+  env.apb.write(qtm_reg_pkg::RegAccIndex, cfg.in_window[0]);
+  env.apb.write(qtm_reg_pkg::RegAccCmd, 1 << qtm_reg_pkg::AccCmdReadLsb);
+  do env.apb.read(qtm_reg_pkg::RegAccCmd, value); while (value[qtm_reg_pkg::AccCmdBusyLsb]);
+  if (!value[qtm_reg_pkg::AccCmdParityErrLsb]) fail("read-back of the bad entry shows no parity error");
+  env.apb.write(qtm_reg_pkg::RegAccCmd, 1 << qtm_reg_pkg::AccCmdCommitLsb);
+  do env.apb.read(qtm_reg_pkg::RegAccCmd, value); while (value[qtm_reg_pkg::AccCmdBusyLsb]);
+  $display("[%0d] %s: window %0d repaired", cycle, test_name, cfg.in_window[0]);
+  env.wait_quiet();
+  expect_event(EVT_ACC_PARITY, 1);
+  foreach (env.fabric.peers[p]) if (env.fabric.peers[p].downs != 0) fail($sformatf("peer %0d gave up", p));
+  finish_test();
+endtask
+
+// Configuration parity: a limit register stored with bad parity halts the hub
+task automatic test_cfg_parity();
+  bit [ApbDataWidth-1:0] cause;
+  qtm_pio_op probe;
+  qtm_pio_op single[$];
+  int acks_before;
+  longint written;
+  cfg.weight_read = 0;
+  start_program(10);
+  env.queue_peer_writes(0, 5, 0);
+  bring_up();
+  env.run_slices();
+  env.wait_quiet();
+  env.sb.check_responses();
+
+  env.apb.write(qtm_reg_pkg::RegTest, 1 << qtm_reg_pkg::TestCfgParityInjectLsb);
+  env.apb.write(qtm_reg_pkg::RegSkewLimit, cfg.skew_limit);
+  written = cycle;
+  while (!halt_o && cycle < written + 50) @(posedge clk_i);
+  if (!halt_o) fail("no halt after the parity error");
+  $display("[%0d] %s: halted %0d cycles after the APB write", cycle, test_name, cycle - written);
+  env.apb.read(qtm_reg_pkg::RegHaltCause, cause);
+  if (!cause[qtm_reg_pkg::HaltCauseHaltedLsb] || !cause[qtm_reg_pkg::HaltCauseCfgParityLsb] ||
+      !cause[qtm_reg_pkg::HaltCauseFatalLsb])
+    fail($sformatf("HALT_CAUSE %08h, expected halted, fatal and configuration parity", cause));
+  expect_event(EVT_PARITY_FATAL, 1);
+
+  // A halted hub answers PIO with SLVERR and acknowledges no packet
+  acks_before = env.fabric.peers[1].acked_ok;
+  env.queue_peer_writes(1, 2, 0);
+  probe = env.plan[0].clone();
+  probe.kind = OP_WRITE;
+  probe.build(cfg);
+  single.push_back(probe);
+  env.slices[0].load(single, 0);
+  env.slices[0].run_program();
+  if (env.slices[0].results[0].bresp != RSP_SLVERR) fail("PIO write of a halted hub not answered SLVERR");
+  repeat (4000) @(posedge clk_i);
+  if (env.fabric.peers[1].acked_ok != acks_before) fail("the halted hub acknowledged a packet");
+  env.slices[0].results.delete();
+  env.ref_model.halt = 1;
+  env.fabric.peers[1].pending.delete();
+  env.fabric.peers[1].outstanding.delete();
+  finish_test();
+endtask
+
 // A slice lags past the skew limit while the other two agree
 task automatic test_lag_timeout();
   int lag_op = 15;
@@ -1042,6 +1149,9 @@ initial begin : main
     "top_soft_reset": test_soft_reset(0);
     "top_force_clear": test_soft_reset(1);
     "top_lag_timeout": test_lag_timeout();
+    "top_mem_error": test_mem_error();
+    "top_cfg_parity": test_cfg_parity();
+    "top_acc_parity": test_acc_parity();
     "top_tmr_diverge": test_tmr_diverge();
     "top_lag_within": test_lag_within();
     "top_back_to_back": test_back_to_back();
