@@ -201,6 +201,21 @@ Tests
    * - ``top_force_clear``
      - As above, but the responses never return and ``FORCE_CLEAR``
        completes the soft reset
+   * - ``top_mem_error``
+     - Slice 1's memory answers one replicated write with ``SLVERR``. Slice 1
+       is voted out (``EVT_MEM_ERROR``) and the inbound writes go on to the
+       other two in one order
+   * - ``top_acc_parity``
+     - Peer 0's window is committed with inverted parity while its writes
+       are in flight. Its packets are dropped without an ACK
+       (``EVT_ACC_PARITY``) until the entry is read back, which must show
+       the parity error, and committed again. The peers' retries then
+       succeed, nothing is lost or duplicated, and peer 1 is not held up
+   * - ``top_cfg_parity``
+     - A limit register is written with ``TEST.CFG_PARITY_INJECT`` set. The
+       hub must halt with ``HALT_CAUSE`` showing a fatal configuration parity
+       error and ``EVT_PARITY_FATAL``, answer a PIO write ``SLVERR`` and
+       acknowledge no packet
    * - ``top_lag_timeout``
      - Slice 2 stalls past the skew limit while slices 0 and 1 agree. It is
        voted out and the op executes
@@ -356,14 +371,15 @@ What is not tested
 The following are not covered by these tests:
 
 * inbound ``READ_REQ`` and ``INTERRUPT`` packets beyond their refusal, the
-  read comparator,
-  replayed read responses, the read throughput target, the interrupt ring,
-  rendezvous and joins, because this release of the hub does not build them;
-* memory error responses and data divergence in slice memory (the memory
+  read comparator, replayed read responses, the read throughput target, the
+  interrupt ring, rendezvous and joins, because this release of the hub does
+  not build them;
+* read error responses and data divergence in slice memory (the memory
   models can return different read data, but nothing in this release reads
   slice memory for the fabric);
-* access-table parity errors, configuration parity and the self-check halt
-  causes;
+* the self-check halt causes other than configuration parity (two-rail
+  disagreement, buffer ECC, control-state parity), which cannot be caused
+  from the ports;
 * a global reset in the middle of a PIO read, because the slice models
   cannot abandon a read that the reset never answers.
 
