@@ -73,9 +73,13 @@ module qtm_repl_writer
   logic [WordIndexBits-1:0] fetch_word_q;
   logic [WordCountWidth-1:0] inflight_q;
   logic [WordCountWidth-1:0] word_count;
+  logic fetch_valid_q;
+  logic [BufAddrWidth-1:0] fetch_addr_q;
   logic fetch_entry_valid;
   logic fetch_skip;
   logic fetch_last_word;
+  logic fetch_free;
+  logic fetch_load;
   logic credit;
 
   logic word_in_ready;
@@ -85,12 +89,16 @@ module qtm_repl_writer
   logic [MemDataWidth-1:0] word_head;
   logic word_parity_err;
 
+  // The request sits in a register, so the shared arbitration starts from flops
   assign fetch_entry_valid = (fetch_ptr_q != tail_i);
   assign fetch_skip = fetch_entry_valid && (!fetch_ctl_i.has_slot || (fetch_ctl_i.kind == INB_RDVAL));
   assign fetch_last_word = (fetch_word_q == fetch_ctl_i.words - 1'b1);
-  assign credit = (inflight_q + word_count) < WordCountWidth'(WordDepth);
-  assign fetch_req_o = run && fetch_entry_valid && !fetch_skip && credit;
-  assign fetch_addr_o = {fetch_ctl_i.slot, fetch_word_q[WordIndexWidth-1:0]};
+  assign fetch_free = !fetch_valid_q || fetch_take_i;
+  assign credit = (inflight_q + WordCountWidth'(fetch_valid_q) + word_count) <
+      WordCountWidth'(WordDepth);
+  assign fetch_load = run && fetch_entry_valid && !fetch_skip && fetch_free && credit;
+  assign fetch_req_o = fetch_valid_q && active_i;
+  assign fetch_addr_o = fetch_addr_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
@@ -98,13 +106,27 @@ module qtm_repl_writer
       fetch_word_q <= '0;
     end else if (run && fetch_skip) begin
       fetch_ptr_q <= fetch_ptr_q + 1'b1;
-    end else if (fetch_take_i) begin
+    end else if (fetch_load) begin
       if (fetch_last_word) begin
         fetch_ptr_q  <= fetch_ptr_q + 1'b1;
         fetch_word_q <= '0;
       end else begin
         fetch_word_q <= fetch_word_q + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      fetch_valid_q <= 1'b0;
+    end else if (fetch_free) begin
+      fetch_valid_q <= fetch_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_load) begin
+      fetch_addr_q <= {fetch_ctl_i.slot, fetch_word_q[WordIndexWidth-1:0]};
     end
   end
 
