@@ -158,15 +158,21 @@ module qtm_tx_node
   logic wr_valid_q;
   logic [NodeWidth-1:0] wr_node_q;
   node_state_t wr_state_q;
+  logic old_valid_q;
+  logic [NodeWidth-1:0] old_node_q;
+  node_state_t old_state_q;
   node_state_t raw_state;
   node_state_t fresh_state;
   node_state_t cur_state;
   logic bypass_hit;
+  logic old_hit;
   logic state_parity_err;
 
   assign raw_state = b_op_q.node[0] ? ram_rdata[WordWidth-1:NodeStateWidth] :
       ram_rdata[NodeStateWidth-1:0];
+  // The table is written a cycle after the decision, so the last two decisions bypass it
   assign bypass_hit = wr_valid_q && (wr_node_q == b_op_q.node);
+  assign old_hit = old_valid_q && (old_node_q == b_op_q.node);
 
   always_comb begin
     fresh_state = '0;
@@ -180,6 +186,8 @@ module qtm_tx_node
     state_parity_err = 1'b0;
     if (bypass_hit) begin
       cur_state = wr_state_q;
+    end else if (old_hit) begin
+      cur_state = old_state_q;
     end else if (!init_q[b_op_q.node]) begin
       cur_state = fresh_state;
     end else begin
@@ -261,11 +269,14 @@ module qtm_tx_node
     b_entry.sync = cur_state.sync_pending;
   end
 
-  // Write back
-  assign ram_we = b_dispatch || b_update;
-  assign ram_waddr = b_op_q.node[NodeWidth-1:1];
-  assign ram_wdata = {next_state, next_state};
-  assign ram_wmask = b_op_q.node[0] ? {{NodeStateWidth{1'b1}}, {NodeStateWidth{1'b0}}} :
+  // Write back from a register, because the macro's write setup leaves no room after the decision
+  logic b_write;
+
+  assign b_write = b_dispatch || b_update;
+  assign ram_we = wr_valid_q;
+  assign ram_waddr = wr_node_q[NodeWidth-1:1];
+  assign ram_wdata = {wr_state_q, wr_state_q};
+  assign ram_wmask = wr_node_q[0] ? {{NodeStateWidth{1'b1}}, {NodeStateWidth{1'b0}}} :
       {{NodeStateWidth{1'b0}}, {NodeStateWidth{1'b1}}};
 
   always_ff @(posedge clk_i) begin
@@ -274,15 +285,21 @@ module qtm_tx_node
       wr_valid_q <= 1'b0;
       wr_node_q <= '0;
       wr_state_q <= '0;
+      old_valid_q <= 1'b0;
+      old_node_q <= '0;
+      old_state_q <= '0;
     end else begin
-      wr_valid_q <= ram_we;
-      if (ram_we) begin
+      wr_valid_q <= b_write;
+      if (b_write) begin
         wr_node_q  <= b_op_q.node;
         wr_state_q <= next_state;
       end
+      old_valid_q <= wr_valid_q;
+      old_node_q  <= wr_node_q;
+      old_state_q <= wr_state_q;
       if (!cfg_i.enable) begin
         init_q <= '0;
-      end else if (ram_we) begin
+      end else if (b_write) begin
         init_q[b_op_q.node] <= 1'b1;
       end
     end
