@@ -122,9 +122,9 @@ last updated.
      - major
      - The parity error also queues an error entry so that software rewrites
        the window and the retry succeeds. Only that source waits.
-     - ``rx_accept`` (parity error drops the packet without an ACK). The
-       top-level test (parity error in the window of a multi-beat ``WRITE``
-       mid-burst, then the entry rewritten) is not yet written
+     - ``top_acc_parity`` (a window committed with bad parity while its
+       writes are in flight, read back and committed again, after which the
+       retries succeed and the other peer is not held up), ``rx_accept``
    * - 10
      - A slice-port soft reset is taken with AXI transactions outstanding,
        and stale B and R responses are matched to the rejoining slice's new
