@@ -540,9 +540,8 @@ is free, but the resulting order is the one every slice sees.
 A packet dropped at any of these steps changes no state, not even the
 start of a stream in step 1. An accepted packet advances the expected
 number, has its ``ACK OK`` queued and has its operation appended to the
-inbound order, all in one step. An
-``ACK`` is never accepted this way. It is routed as described in
-`Acknowledgment`_.
+inbound order, all in one step. An ``ACK`` is never accepted this way. It
+is routed as described in `Acknowledgment`_.
 
 No resource that only software frees holds back acceptance. A full
 interrupt ring accepts the ``INTERRUPT`` (see `Interrupt ring`_).
@@ -573,10 +572,10 @@ Each sent packet waits for its ACK for the ACK timeout, counted from its last
 beat, and counts its own retries. When the timeout runs out:
 
 #. while the packet's count is below the same-port retry limit, it is sent
-   again (``EVT_RETRY``);
+   again (``EVT_RETRY``)
 #. once the count reaches that limit, its destination is rebound to the other
    port (``EVT_FAILOVER``) unless that has already happened, the count starts
-   again, and the packet is sent again up to the other-port retry limit;
+   again, and the packet is sent again up to the other-port retry limit
 #. once that count is used up too, the destination goes down.
 
 Every resend counts one ``EVT_RETRY``, the one that follows a failover
