@@ -26,8 +26,8 @@ outbound and inbound traffic, and ends with ``TEST PASSED tb_top`` or
 ``TEST FAILED tb_top``. The hub starts from a random state (the DUT column of
 the test list is ``qtm_top``), and the seed in the list fixes every random
 choice of the testbench. The random tests are listed twice, at seeds 1 and 2
-(the second with the suffix ``_seed2``). A cycle watchdog fails a test that runs past its
-limit (400,000 cycles unless ``+watchdog=N`` is given).
+(the second with the suffix ``_seed2``). A cycle watchdog fails a test that
+runs past its limit (400,000 cycles unless ``+watchdog=N`` is given).
 
 The testbench also builds in Verilator 5 for coverage runs. Pass the DPI
 library that the test runner builds on the link line, because Verilator
@@ -93,7 +93,9 @@ or an extra op of its own, or stall past the skew limit. A peer can drop,
 corrupt (one bit flipped anywhere in the packet), duplicate or delay its own
 packets on either port, drop packets and ACKs that the hub sends, send
 packets with out-of-window sequence numbers, drop a sync packet or an ACK of
-the hub's, and restart its stream. A memory model can hold its B responses.
+the hub's, hold every copy that arrives on one port, answer a read with an
+error flag, a wrong length or too late, and restart its stream. A memory
+model can hold its B responses or answer one with ``SLVERR``.
 
 Checks
 ------
@@ -105,9 +107,8 @@ channel for the first time must be the next packet that the reference model
 expects to that destination, with the same type, address, length and
 payload, and its first beat must come after every live slice that was not
 voted out has presented the op. A resent packet must be identical to its
-first copy. At the end
-every expected packet must have been delivered to its peer exactly once,
-unless the hub halted.
+first copy. At the end every expected packet must have been delivered to its
+peer exactly once, unless the hub halted or the test makes the hub fail it.
 
 Every live slice sees one inbound order. Each slice's write log is matched
 byte by byte against the packets that the peers sent, in sequence order per
@@ -136,8 +137,9 @@ and no ``EVT_MALFORMED`` or ``EVT_BAD_DST`` where none was sent. Every test
 prints the event counters that are not zero at its end.
 
 Assertions in ``tb_top`` check that no port accepts or presents a transfer
-while ``rst_ni`` is low, and that both transmit channels are idle two cycles
-after ``halt_o`` rises. At the end of each test ``STATUS`` and ``halt_o``
+while ``rst_ni`` is low, that both transmit channels are idle two cycles
+after ``halt_o`` rises, and that ``irq_o`` stays low, as it must in this
+release. At the end of each test ``STATUS`` and ``halt_o``
 must match the live mask and halt state that the reference model predicts.
 
 Tests
