@@ -39,7 +39,9 @@ class qtm_peer;
   bit [SeqWidth-1:0] wire_max;
   bit wire_sync_acked;
   bit [SeqWidth-1:0] wire_sync_seq;
-  qtm_packet wire_first[bit [SeqWidth-1:0]];
+  qtm_packet wire_first[bit [IncWidth+SeqWidth-1:0]];
+  int wire_ordinal[bit [IncWidth+SeqWidth-1:0]];
+  int next_ordinal;
   int delivered;
   int duplicates;
   int out_of_window;
@@ -377,7 +379,7 @@ class qtm_peer;
       take_ack(pkt, port);
       return;
     end
-    check_wire_order(pkt);
+    check_wire_copy(pkt);
     if (hold_port == port && cycle < hold_until) begin
       held.push_back(pkt);
       held_port.push_back(port);
@@ -401,47 +403,66 @@ class qtm_peer;
     sequence_rx(pkt, port);
   endfunction
 
-  // First appearances must be in sequence order; resends must match the first copy
-  function void check_wire_order(qtm_packet pkt);
-    if (wire_seen && pkt.inc != wire_inc && !newer(pkt.inc, wire_inc)) begin
-      report($sformatf("packet of incarnation %0d after incarnation %0d started: %s", pkt.inc, wire_inc,
-                       pkt.describe()));
+  // A packet of ours starts on a transmit channel: new packets start in sequence order.
+  // Order is taken at the first beat, because a packet stuck on a stalled port completes
+  // after later packets that leave on the other port.
+  function void note_start(qtm_packet hdr);
+    bit [IncWidth+SeqWidth-1:0] key = {hdr.inc, hdr.seq};
+    if (hdr.ptype == PKT_ACK) return;
+    if (wire_ordinal.exists(key)) return;
+    if (wire_seen && hdr.inc != wire_inc && !newer(hdr.inc, wire_inc)) begin
+      report($sformatf("packet of incarnation %0d after incarnation %0d started: %s", hdr.inc, wire_inc,
+                       hdr.describe()));
+      wire_ordinal[key] = next_ordinal++;
       return;
     end
-    if (!wire_seen || pkt.inc != wire_inc) begin
-      if (!pkt.sync) report($sformatf("first packet of incarnation %0d has no sync flag: %s", pkt.inc,
-                                      pkt.describe()));
-      if (pkt.seq != 0) report($sformatf("incarnation %0d starts at sequence %0d: %s", pkt.inc, pkt.seq,
-                                         pkt.describe()));
-      if (wire_seen && pkt.inc != wire_inc + 8'd1)
-        report($sformatf("incarnation %0d after %0d, expected one more", pkt.inc, wire_inc));
-      if (!wire_seen && pkt.inc != cfg.inc_base)
-        report($sformatf("first incarnation %0d, expected the base %0d", pkt.inc, cfg.inc_base));
+    if (!wire_seen || hdr.inc != wire_inc) begin
+      if (!hdr.sync) report($sformatf("first packet of incarnation %0d has no sync flag: %s", hdr.inc,
+                                      hdr.describe()));
+      if (hdr.seq != 0) report($sformatf("incarnation %0d starts at sequence %0d: %s", hdr.inc, hdr.seq,
+                                         hdr.describe()));
+      if (wire_seen && hdr.inc != wire_inc + 8'd1)
+        report($sformatf("incarnation %0d after %0d, expected one more", hdr.inc, wire_inc));
+      if (!wire_seen && hdr.inc != cfg.inc_base)
+        report($sformatf("first incarnation %0d, expected the base %0d", hdr.inc, cfg.inc_base));
       wire_seen = 1;
-      wire_inc = pkt.inc;
-      wire_max = pkt.seq;
+      wire_inc = hdr.inc;
+      wire_max = hdr.seq;
       wire_sync_acked = 0;
-      wire_sync_seq = pkt.seq;
-      wire_first.delete();
-      wire_first[pkt.seq] = pkt;
-      if (sb != null) sb.hub_packet(index, pkt, 1);
+      wire_sync_seq = hdr.seq;
+      wire_ordinal[key] = next_ordinal++;
       return;
     end
-    if (wire_first.exists(pkt.seq)) begin
-      if (!pkt.same_content(wire_first[pkt.seq]))
-        report($sformatf("resend differs: %s, first %s", pkt.describe(), wire_first[pkt.seq].describe()));
-      $display("[%0d] peer %02h: resend on port %0d: %s", cycle, node, pkt.port, pkt.describe());
-      if (sb != null) sb.hub_packet(index, pkt, 0);
-      return;
-    end
-    if (pkt.seq != wire_max + 1)
-      report($sformatf("new sequence %0d after %0d: %s", pkt.seq, wire_max, pkt.describe()));
+    if (hdr.seq != wire_max + 1)
+      report($sformatf("new sequence %0d started after %0d: %s", hdr.seq, wire_max, hdr.describe()));
     if (!wire_sync_acked)
-      report($sformatf("%s sent before the sync packet %0d was acknowledged", pkt.describe(), wire_sync_seq));
-    if (pkt.sync) report($sformatf("sync flag on a later packet: %s", pkt.describe()));
-    wire_max = pkt.seq;
-    wire_first[pkt.seq] = pkt;
-    if (sb != null) sb.hub_packet(index, pkt, 1);
+      report($sformatf("%s started before the sync packet %0d was acknowledged", hdr.describe(), wire_sync_seq));
+    if (hdr.sync) report($sformatf("sync flag on a later packet: %s", hdr.describe()));
+    wire_max = hdr.seq;
+    wire_ordinal[key] = next_ordinal++;
+  endfunction
+
+  // A complete packet: the first copy goes to the scoreboard, a resend must match it
+  function void check_wire_copy(qtm_packet pkt);
+    bit [IncWidth+SeqWidth-1:0] key = {pkt.inc, pkt.seq};
+    if (!wire_ordinal.exists(key)) note_start(pkt);
+    if (wire_first.exists(key)) begin
+      if (!pkt.same_content(wire_first[key]))
+        report($sformatf("resend differs: %s, first %s", pkt.describe(), wire_first[key].describe()));
+      $display("[%0d] peer %02h: resend on port %0d: %s", cycle, node, pkt.port, pkt.describe());
+      if (sb != null) sb.hub_packet(index, pkt, 0, wire_ordinal[key]);
+      return;
+    end
+    wire_first[key] = pkt;
+    if (sb != null) sb.hub_packet(index, pkt, 1, wire_ordinal[key]);
+  endfunction
+
+  // Forget what was seen on the wire, as after a reset of the hub
+  function void restart_wire();
+    wire_seen = 0;
+    wire_ordinal.delete();
+    wire_first.delete();
+    next_ordinal = 0;
   endfunction
 
   function bit newer(bit [IncWidth-1:0] a, bit [IncWidth-1:0] b);
@@ -577,6 +598,24 @@ class qtm_fabric;
 
   function void sent_to_hub(int port, qtm_beats beats);
     if (beats.pkt != null && beats.peer >= 0 && beats.pkt.ptype == PKT_ACK) peers[beats.peer].ack_delivered(beats.pkt);
+  endfunction
+
+  // First beat of a packet from the hub: the header is complete in it
+  function void started(int port, bit [FabDataWidth-1:0] beat);
+    qtm_packet hdr = new();
+    bit [15:0] len_tag = beat[63:48];
+    hdr.dst = beat[7:0];
+    hdr.src = beat[15:8];
+    hdr.ptype = pkt_type_e'(beat[18:16]);
+    hdr.sync = beat[19];
+    hdr.inc = beat[31:24];
+    hdr.seq = beat[47:32];
+    hdr.len = len_tag[15:6];
+    hdr.tag = len_tag[5:0];
+    hdr.addr = beat[95:64];
+    hdr.port = port;
+    if (cfg.verbose) $display("[%0d] port %0d starts %s", cycle, port, hdr.describe());
+    foreach (peers[i]) if (peers[i].node == hdr.dst) peers[i].note_start(hdr);
   endfunction
 
   function void from_hub(int port, const ref byte unsigned bytes[$], longint first_cycle);

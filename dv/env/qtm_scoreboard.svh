@@ -19,7 +19,7 @@ class qtm_scoreboard;
   int errors;
 
   // Outbound: packets seen on the wire and delivered, per peer
-  qtm_packet seen_pkts[NumPorts][$];
+  qtm_packet seen_pkts[NumPorts][int];
   int delivered[NumPorts];
   int next_delivery[NumPorts];
   bit failed[NumPorts][int];
@@ -64,14 +64,13 @@ class qtm_scoreboard;
         seen.addr == want.addr && seen.payload == want.payload;
   endfunction
 
-  function void hub_packet(int peer, qtm_packet pkt, bit first);
-    int n;
+  // Packet n to a peer, in the order the packets started on the wire
+  function void hub_packet(int peer, qtm_packet pkt, bit first, int n);
     if (!first) begin
       resends[peer]++;
       return;
     end
-    n = seen_pkts[peer].size();
-    seen_pkts[peer].push_back(pkt);
+    seen_pkts[peer][n] = pkt;
     if (n >= ref_model.packets[peer].size()) begin
       report($sformatf("packet with no voted op behind it: %s", pkt.describe()));
       return;
@@ -127,15 +126,14 @@ class qtm_scoreboard;
 
   // Deliveries follow the first appearances, less the packets that the hub failed
   function void hub_delivered(int peer, qtm_packet pkt);
-    for (int n = 0; n < seen_pkts[peer].size(); n++) begin
-      if (failed[peer].exists(n) && seen_pkts[peer][n].same_content(pkt)) begin
+    for (int n = 0; n < ref_model.packets[peer].size(); n++) begin
+      if (failed[peer].exists(n) && seen_pkts[peer].exists(n) && seen_pkts[peer][n].same_content(pkt)) begin
         report($sformatf("peer %0d got packet %0d, which the hub had to fail: %s", peer, n, pkt.describe()));
         return;
       end
     end
-    while (next_delivery[peer] < seen_pkts[peer].size() && failed[peer].exists(next_delivery[peer]))
-      next_delivery[peer]++;
-    if (next_delivery[peer] >= seen_pkts[peer].size() || !seen_pkts[peer][next_delivery[peer]].same_content(pkt))
+    while (failed[peer].exists(next_delivery[peer])) next_delivery[peer]++;
+    if (!seen_pkts[peer].exists(next_delivery[peer]) || !seen_pkts[peer][next_delivery[peer]].same_content(pkt))
       report($sformatf("peer %0d delivery %0d out of order: %s", peer, delivered[peer], pkt.describe()));
     next_delivery[peer]++;
     delivered[peer]++;
@@ -303,13 +301,13 @@ class qtm_scoreboard;
   function void check_outbound(bit complete);
     foreach (seen_pkts[p]) begin
       int want = ref_model.packets[p].size();
-      if (complete && !ref_model.halt && seen_pkts[p].size() != want)
-        report($sformatf("peer %0d saw %0d voted packets, expected %0d", p, seen_pkts[p].size(), want));
+      if (complete && !ref_model.halt && seen_pkts[p].num() != want)
+        report($sformatf("peer %0d saw %0d voted packets, expected %0d", p, seen_pkts[p].num(), want));
       if (complete && !ref_model.halt && delivered[p] != want - failed[p].size())
         report($sformatf("peer %0d had %0d packets delivered, expected %0d exactly once", p, delivered[p],
                          want - failed[p].size()));
       $display("outbound to peer %0d: %0d of %0d voted packets seen, %0d delivered, %0d failed, %0d resends", p,
-               seen_pkts[p].size(), want, delivered[p], failed[p].size(), resends[p]);
+               seen_pkts[p].num(), want, delivered[p], failed[p].size(), resends[p]);
     end
   endfunction
 

@@ -95,7 +95,10 @@ class qtm_stream_sink;
     end
     if (in_packet && !vif.tvalid && !frozen) note("idle beat inside a packet");
     if (frozen && in_packet && !vif.tvalid) drop_partial("halt");
-    if (vif.tvalid && first_cycle < 0) first_cycle = cycle;
+    if (vif.tvalid && first_cycle < 0) begin
+      first_cycle = cycle;
+      fabric.started(port, vif.tdata);
+    end
     was_waiting = vif.tvalid && !vif.tready;
     held_data = vif.tdata;
     held_keep = vif.tkeep;

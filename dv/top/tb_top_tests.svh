@@ -376,7 +376,7 @@ task automatic test_reset_global();
   // New incarnation base, a second program, and peer 1 resumes its old stream
   cfg.inc_base = cfg.inc_base + 8'd9;
   env.sb.restart_outbound();
-  foreach (env.fabric.peers[p]) env.fabric.peers[p].wire_seen = 0;
+  foreach (env.fabric.peers[p]) env.fabric.peers[p].restart_wire();
   env.slices[0].eager = 0;
   start_program(40);
   env.regs.configure();
@@ -813,8 +813,8 @@ task automatic test_dest_reset_outstanding();
       // Lose every copy of one packet, then reset its destination before the retries run out
       while (env.sb.delivered[1] < lost_op) @(posedge clk_i);
       env.fabric.peers[1].blackhole = 1;
-      while (env.sb.seen_pkts[1].size() < lost_op + 1) @(posedge clk_i);
-      lost_packet = env.sb.seen_pkts[1].size() - 1;
+      while (env.sb.seen_pkts[1].num() < lost_op + 1) @(posedge clk_i);
+      lost_packet = env.sb.seen_pkts[1].num() - 1;
       env.sb.expect_failed(1, lost_packet);
       repeat (200) @(posedge clk_i);
       value = 0;
@@ -963,7 +963,7 @@ task automatic test_dest_down();
     begin
       while (env.sb.delivered[1] < lost_op) @(posedge clk_i);
       env.fabric.peers[1].blackhole = 1;
-      first_lost = env.sb.seen_pkts[1].size();
+      first_lost = env.sb.seen_pkts[1].num();
       env.sb.expect_failed(1, lost_op);
       env.sb.expect_failed(1, lost_op + 1);
       while (env.slices[0].results.size() <= read_op || !env.slices[0].results[read_op].done) @(posedge clk_i);
