@@ -1053,6 +1053,40 @@ task automatic test_link_stall();
   finish_test();
 endtask
 
+// Packets queued behind a stalled beat must leave on the other port in order
+task automatic test_link_stall_queued();
+  byte unsigned data[$];
+  int stall_op = 6;
+  cfg.link_stall_limit = 2000;
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  env.build_program(12);
+  foreach (env.plan[i]) begin
+    env.plan[i].peer = 0;
+    env.plan[i].build(cfg);
+  end
+  env.deal('{0, 3, 6});
+  foreach (env.slices[s]) env.slices[s].pause[stall_op] = 600;
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      // Stall port 0, then make the hub owe peer 0 an ACK there
+      while (env.sb.delivered[0] < stall_op) @(posedge clk_i);
+      env.fabric.sinks[0].stall_burst = 6000;
+      data.push_back(8'h42);
+      env.fabric.peers[0].queue_write(cfg.in_window[0], 'h100, data);
+      $display("[%0d] %s: port 0 transmit held for 6000 cycles with an ACK owed on it", cycle, test_name);
+    end
+  join
+  env.wait_quiet();
+  expect_event(EVT_LINK_STALL, 1, 1);
+  finish_test();
+endtask
+
 // A denied WRITE whose DENIED ACK is lost is denied again on retry
 task automatic test_denied_ack_lost();
   byte unsigned data[$];
@@ -1165,6 +1199,7 @@ initial begin : main
     "top_crc_errors": test_crc_errors();
     "top_failover_late": test_failover_late();
     "top_link_stall": test_link_stall();
+    "top_link_stall_queued": test_link_stall_queued();
     "top_dest_down": test_dest_down();
     "top_dest_down_read": test_dest_down_read();
     "top_read_errors": test_read_errors();
