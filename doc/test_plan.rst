@@ -102,8 +102,9 @@ Checks
 
 Three invariants are checked in every test.
 
-No byte leaves without a majority. Every packet that appears on a transmit
-channel for the first time must be the next packet that the reference model
+No byte leaves without a majority. Every packet that starts on a transmit
+channel for the first time (its first beat, because a packet stuck on a
+stalled port completes late) must be the next packet that the reference model
 expects to that destination, with the same type, address, length and
 payload, and its first beat must come after every live slice that was not
 voted out has presented the op. A resent packet must be identical to its
@@ -270,6 +271,10 @@ Tests
      - The transmit channel of port 0 holds ``tready`` low for 5,000 cycles
        with a link stall limit of 2,000. The port must be marked down once
        and every packet delivered exactly once
+   * - ``top_link_stall_queued``
+     - Port 0 stalls while the hub owes peer 0 an ACK on it, and six writes
+       to peer 0 are then voted. Once the port is marked down, the queued
+       writes must start on port 1 in sequence order
    * - ``top_dest_down``
      - The peer loses every copy of two writes until the retries run out.
        The destination goes down, both packets fail, a later PIO read to it
@@ -351,6 +356,10 @@ fails them. The counts below are from the test logs of ``make test``.
   changed a request before its grant, under inbound writes with random
   memory backpressure. ``top_inbound_writes_seed2`` fails the same way
   without memory backpressure.
+* ``top_link_stall_queued``: the two writes queued on port 0 behind the
+  stalled ACK do not move to port 1 when the port is marked down. The four
+  later writes start on port 1 first, and the two follow only as retries at
+  their ACK timeout, so the peer drops the later ones as out of window.
 * ``top_read_rsp_length``: a ``READ_RSP`` one byte longer than the request
   is returned to the slices as ``OKAY``.
 * ``top_read_rsp_late_count``: a ``READ_RSP`` that arrives after its read
