@@ -21,7 +21,7 @@ SHARE = {
 CONTROL_OPERATORS = [
     (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
     (r"(?<![<>=!])>=", ">"), (r"(?<![<>=!])<(?![<=])", "<="),
-    (r"if \(", "if (!"), (r"1'b1", "1'b0"), (r"1'b0", "1'b1"),
+    (r"if \(", "if (!("), (r"1'b1", "1'b0"), (r"1'b0", "1'b1"),
 ]
 DATA_OPERATORS = [
     (r"(?<![+])\+(?![+:])", "-"), (r"(?<![-])-(?![-:>])", "+"), (r"(?<![&])&(?![&])", "|"),
@@ -65,13 +65,25 @@ def mutate(text, kind):
     return None
 
 
-def default_test(unit):
+def default_test(unit, path):
+    """Pick the unit's first passing test whose testbench names the mutated module."""
+    module = os.path.splitext(os.path.basename(path))[0]
+    first = None
     with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
         for line in handle:
             words = line.split("#", 1)[0].split()
-            if len(words) >= 6 and words[4] == "pass" and any(f"dv/unit/{unit}/" in w for w in words):
+            if len(words) < 6 or words[4] != "pass":
+                continue
+            lists = [w for w in words[5:] if f"dv/unit/{unit}/" in w and w.endswith(".f")]
+            if not lists:
+                continue
+            first = first or words[0]
+            bench = os.path.join(ROOT, lists[0][:-2] + ".sv")
+            if os.path.exists(bench) and module in open(bench).read():
                 return words[0]
-    sys.exit(f"no passing unit test registered for {unit}")
+    if first is None:
+        sys.exit(f"no passing unit test registered for {unit}")
+    return first
 
 
 def main():
@@ -84,7 +96,6 @@ def main():
             rows = [line.rstrip("\n").split("\t") for line in handle][1:]
     if any(row[1] == unit for row in rows):
         sys.exit(f"{unit} already has rows; later draws only add rows by hand")
-    test = default_test(unit)
     next_id = max([int(row[0][1:]) for row in rows] or [0]) + 1
     drawn = []
     first_control = next_id % 2
@@ -114,6 +125,7 @@ def main():
         if fresh:
             handle.write(HEADER)
         for path, number, kind, text, new in drawn:
+            test = default_test(unit, path)
             handle.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{text}\t{new}\t{test}\t\n")
             print(f"M{next_id:02d} {kind:7} {path}:{number}")
             next_id += 1
