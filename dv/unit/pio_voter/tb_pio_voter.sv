@@ -922,6 +922,11 @@ module tb_pio_voter;
         rdval_log[0].op.len != 10'd4) begin
       fail("read value wrong");
     end
+    foreach (evt_log[i]) begin
+      if (evt_log[i].code == EVT_PIO_READ_FAIL) begin
+        fail("read failure event for a read that succeeded");
+      end
+    end
     expect_tx_count(2);
     expect_tx(1, PKT_WRITE, 8'h07, 32'h0000_3000, 8, DataB);
     if (tx_log.size() == 2 && rdval_log.size() == 1 && tx_log[1].at <= rdval_log[0].at) begin
