@@ -216,7 +216,11 @@ module tb_qtm_replicator;
     for (int s = 0; s < NumSlices; s++) rec.dest[s] = live[s];
     if (op.kind != INB_RDVAL && op.has_slot) slot_owner[op.slot] = seq;
     if (op.kind == INB_RDVAL) begin
-      for (int s = 0; s < NumSlices; s++) if (live[s]) rdval_exp[s].push_back(seq);
+      // A hub that is not enabled hands no read values, the slice ports answer themselves
+      for (int s = 0; s < NumSlices; s++) begin
+        if (live[s] && cfg.enable) rdval_exp[s].push_back(seq);
+        else if (live[s]) op_complete[s][seq] = 1;
+      end
     end else begin
       int total;
       int first;
@@ -604,6 +608,44 @@ module tb_qtm_replicator;
     join
     wait_idle(400000);
     check_slices_done();
+
+    // Read values while the hub is not enabled are dropped
+    $display("tb_qtm_replicator: read values with the hub not enabled");
+    begin
+      int unsigned values_before;
+      values_before = rdvals_seen[0] + rdvals_seen[2];
+      cfg.enable = 1'b0;
+      for (int i = 0; i < 5; i++) send_rdval();
+      wait_idle(10000);
+      if (rdvals_seen[0] + rdvals_seen[2] != values_before)
+        fail("read value handed while not enabled");
+      cfg.enable = 1'b1;
+    end
+
+    // Halt freezes every writer; traffic resumes cleanly in this unit test
+    $display("tb_qtm_replicator: halt in mid-traffic");
+    begin
+      int unsigned reads_at_halt;
+      int unsigned aw_at_halt;
+      fork
+        random_ops(60, 10);
+        begin
+          repeat (300) @(posedge clk);
+          @(negedge clk);
+          halt = 1'b1;
+          repeat (4) @(posedge clk);
+          reads_at_halt = buf_reads;
+          aw_at_halt = aw_seen[0] + aw_seen[2];
+          repeat (300) @(posedge clk);
+          if (buf_reads != reads_at_halt) fail("buffer read while halted");
+          if (aw_seen[0] + aw_seen[2] > aw_at_halt + 2) fail("bursts started while halted");
+          @(negedge clk);
+          halt = 1'b0;
+        end
+      join
+      wait_idle(200000);
+      check_slices_done();
+    end
 
     // Everything retired and every slot back
     repeat (20) @(posedge clk);
