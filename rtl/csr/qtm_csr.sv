@@ -69,13 +69,14 @@ module qtm_csr
     CFG_ACK_TIMEOUT,
     CFG_RETRY_LIMITS,
     CFG_LINK_STALL_LIMIT,
-    CFG_FIRST_ERR_MASK,
-    NumCfgRegs
+    CFG_FIRST_ERR_MASK
   } cfg_reg_e;
 
-  if (LimitWidth != TimerWidth || RetryWidth != $bits(
+  localparam int unsigned NumCfgRegs = int'(CFG_FIRST_ERR_MASK) + 1;
+
+  if (LimitWidth != TimerWidth || RetryWidth != unsigned'($bits(
           cfg_o.same_port_retries
-      )) begin : gen_width_check
+      ))) begin : gen_width_check
     $error("register fields do not match the configuration widths");
   end
 
@@ -113,7 +114,7 @@ module qtm_csr
   assign do_write = access && ready_q && apb_pwrite && !error_q;
 
   always_comb begin
-    for (int lane = 0; lane < DataWidth / 8; lane++) begin
+    for (int unsigned lane = 0; lane < DataWidth / 8; lane++) begin
       byte_mask[8*lane+:8] = {8{apb_pstrb[lane]}};
     end
   end
@@ -205,6 +206,16 @@ module qtm_csr
   assign slice_fenced = ~(member.live | member.joining);
   assign acc_busy = acc_commit_q || acc_read_q || acc_read_pending_q || acc_prog.busy;
 
+  // Count live slices
+  logic [StatusModeWidth-1:0] live_count;
+
+  always_comb begin
+    live_count = '0;
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      live_count = live_count + StatusModeWidth'(member.live[slice]);
+    end
+  end
+
   // Read mux
   always_comb begin
     current = '0;
@@ -212,7 +223,7 @@ module qtm_csr
     if (counts_hit) begin
       current[EvtCountCountLsb+:EvtCountCountWidth] = counts[counts_index];
     end else begin
-      unique case (apb_paddr)
+      case (apb_paddr)
         addr_t'(RegId): current = word_t'(IdValue);
         addr_t'(RegCtrl): begin
           current[CtrlEnableLsb] = enable_q;
@@ -227,7 +238,7 @@ module qtm_csr
           current[StatusLiveLsb+:StatusLiveWidth] = member.live;
           current[StatusJoiningLsb+:StatusJoiningWidth] = member.joining;
           current[StatusProbationLsb+:StatusProbationWidth] = member.probation;
-          current[StatusModeLsb+:StatusModeWidth] = StatusModeWidth'($countones(member.live));
+          current[StatusModeLsb+:StatusModeWidth] = live_count;
           current[StatusEnableLsb] = enable_q;
           current[StatusHaltLsb] = halt_i;
         end
@@ -251,7 +262,7 @@ module qtm_csr
         end
         addr_t'(RegHaltInfo): current[HaltInfoInfoLsb+:HaltInfoInfoWidth] = halt_info;
         addr_t'(RegSliceCtl): begin
-          for (int slice = 0; slice < NumSlices; slice++) begin
+          for (int unsigned slice = 0; slice < NumSlices; slice++) begin
             current[SliceCtlStride*slice+SliceCtlSoftResetLsb] = soft_reset_q[slice];
             current[SliceCtlStride*slice+SliceCtlInResetLsb] = slice_in_reset[slice];
             current[SliceCtlStride*slice+SliceCtlBusyLsb] = slice_busy[slice];
@@ -440,7 +451,7 @@ module qtm_csr
       parity_q        <= reset_parity;
       parity_inject_q <= 1'b0;
     end else begin
-      for (int index = 0; index < NumCfgRegs; index++) begin
+      for (int unsigned index = 0; index < NumCfgRegs; index++) begin
         if (cfg_write[index]) begin
           parity_q[index] <= write_parity[index] ^ parity_inject_q;
         end
@@ -455,7 +466,7 @@ module qtm_csr
 
   // Check parity every cycle
   always_comb begin
-    for (int index = 0; index < NumCfgRegs; index++) begin
+    for (int unsigned index = 0; index < NumCfgRegs; index++) begin
       mismatch_d[index] = ^cfg_contents[index] ^ parity_q[index];
     end
   end
@@ -472,7 +483,7 @@ module qtm_csr
 
   // The register block has no duplicated logic, so its rails are held at a good pair.
   always_comb begin
-    for (int rail = 0; rail < check.Rails; rail++) begin
+    for (int unsigned rail = 0; rail < check.Rails; rail++) begin
       check.rails[rail] = 2'b01;
     end
   end
@@ -540,7 +551,7 @@ module qtm_csr
       force_clear_q <= '0;
       vote_out_q    <= '0;
     end else begin
-      for (int slice = 0; slice < NumSlices; slice++) begin
+      for (int unsigned slice = 0; slice < NumSlices; slice++) begin
         force_clear_q[slice] <= slice_write && slice_fenced[slice] &&
             written[SliceCtlStride*slice+SliceCtlForceClearLsb];
         vote_out_q[slice] <= slice_write && written[SliceCtlStride*slice+SliceCtlVoteOutLsb];

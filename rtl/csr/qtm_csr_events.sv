@@ -66,13 +66,16 @@ module qtm_csr_events
                                        input logic [EvtCountsEntries-1:0] select);
     pick_t result;
     result = '0;
-    for (int source = NumEvents - 1; source >= 0; source--) begin
+    for (int unsigned source = 0; source < NumEvents; source++) begin
       if (events[source].valid && events[source].code != EVT_NONE && select[events[source].code]) begin
-        result.several = result.found;
-        result.found = 1'b1;
-        result.code = events[source].code;
-        result.source = SourceWidth'(source);
-        result.info = events[source].info;
+        if (result.found) begin
+          result.several = 1'b1;
+        end else begin
+          result.found  = 1'b1;
+          result.code   = events[source].code;
+          result.source = SourceWidth'(source);
+          result.info   = events[source].info;
+        end
       end
     end
     return result;
@@ -84,10 +87,10 @@ module qtm_csr_events
 
   always_comb begin
     increment_d = '0;
-    for (int code = 1; code < NumCodes; code++) begin
-      for (int source = 0; source < NumEvents; source++) begin
+    for (int unsigned code = 1; code < NumCodes; code++) begin
+      for (int unsigned source = 0; source < NumEvents; source++) begin
         if (evt_i[source].valid && evt_i[source].code == evt_code_e'(code)) begin
-          increment_d[code] = increment_d[code] + IncrementWidth'(1);
+          increment_d[code] = increment_d[code] + IncrementWidth'(1'b1);
         end
       end
     end
@@ -128,9 +131,9 @@ module qtm_csr_events
   end
 
   // Select errors and fatal events
-  localparam logic [EvtCountsEntries-1:0] FatalCodes = (EvtCountsEntries'(1) << EVT_ECC_FATAL) |
-      (EvtCountsEntries'(1) << EVT_PARITY_FATAL) | (EvtCountsEntries'(1) << EVT_TWORAIL) |
-      (EvtCountsEntries'(1) << EVT_HALT);
+  localparam logic [EvtCountsEntries-1:0] FatalCodes = (EvtCountsEntries'(1'b1) << EVT_ECC_FATAL) |
+      (EvtCountsEntries'(1'b1) << EVT_PARITY_FATAL) | (EvtCountsEntries'(1'b1) << EVT_TWORAIL) |
+      (EvtCountsEntries'(1'b1) << EVT_HALT);
 
   pick_t error_q;
   // The halt cause keeps only the first fatal event, so fatal_q.several is unused.

@@ -55,7 +55,7 @@ module qtm_csr_local
   assign word = local_regs.req_addr[PioLocalWidth-1:WordLsb];
 
   always_comb begin
-    for (int lane = 0; lane < PioStrbWidth; lane++) begin
+    for (int unsigned lane = 0; lane < PioStrbWidth; lane++) begin
       byte_mask[8*lane+:8] = {8{local_regs.req_strb[lane]}};
     end
   end
@@ -63,7 +63,7 @@ module qtm_csr_local
   // Build the ID word
   always_comb begin
     hub_id = '0;
-    hub_id[LocHubIdIdLsb+:LocHubIdIdWidth] = LocHubIdIdWidth'(IdValue);
+    hub_id[LocHubIdIdLsb+:LocHubIdIdWidth] = IdValue;
     hub_id[LocHubIdNodeLsb+:LocHubIdNodeWidth] = node_id_i;
     hub_id[LocHubIdLiveLsb+:LocHubIdLiveWidth] = live_i;
   end
