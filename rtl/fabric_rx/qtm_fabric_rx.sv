@@ -410,16 +410,35 @@ module qtm_fabric_rx
   );
 
   // A staged packet waits until its last word is in the buffer
+  hdr_entry_t out_entry;
+  logic out_valid;
+  logic out_ready;
+
   assign head_staged = !head.has_slot || (done_count_q != '0);
-  assign hdr.valid = head_valid && !head.drop && head_staged;
-  assign hdr.hdr = head.hdr;
-  assign hdr.has_slot = head.has_slot;
-  assign hdr.slot = head.slot;
-  assign hdr.data = head.data;
-  assign hdr.data_par = head.par;
+  assign out_valid = head_valid && !head.drop && head_staged;
   assign stage.free_valid = head_valid && head.drop && head_staged;
   assign stage.free_slot = head.slot;
-  assign head_pop = (hdr.valid && hdr.ready) || (stage.free_valid && stage.free_ready);
+  assign head_pop = (out_valid && out_ready) || (stage.free_valid && stage.free_ready);
+
+  // Register the record toward acceptance, whose ready comes from across the hub
+  qtm_reg_slice #(
+      .Width($bits(hdr_entry_t))
+  ) u_hdr_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_valid),
+      .in_ready_o (out_ready),
+      .in_data_i  (head),
+      .out_valid_o(hdr.valid),
+      .out_ready_i(hdr.ready),
+      .out_data_o (out_entry)
+  );
+
+  assign hdr.hdr = out_entry.hdr;
+  assign hdr.has_slot = out_entry.has_slot;
+  assign hdr.slot = out_entry.slot;
+  assign hdr.data = out_entry.data;
+  assign hdr.data_par = out_entry.par;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -436,7 +455,7 @@ module qtm_fabric_rx
   logic unused;
 
   // Only the node ID and the enable bit of the configuration are used here
-  assign unused = ^{cfg_i, in_count, hdr_room};
+  assign unused = ^{cfg_i, in_count, hdr_room, out_entry.drop};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

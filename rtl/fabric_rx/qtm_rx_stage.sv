@@ -123,51 +123,49 @@ module qtm_rx_stage
     );
   end
 
-  // Alternate between receivers into the write register
-  logic  out_valid_q;
-  logic  out_owner_q;
-  word_t out_q;
-  logic  out_load;
+  // Alternate between receivers into the write register, whose ready is a flop
   logic  turn_q;
   logic  pick;
+  logic  out_in_ready;
+  logic  out_owner;
+  word_t out_word;
 
-  assign out_load = !out_valid_q || buffer.req_ready;
   assign pick = word_valid[1] && (!word_valid[0] || turn_q);
-  assign word_pop[0] = out_load && word_valid[0] && !pick;
-  assign word_pop[1] = out_load && pick;
+  assign word_pop[0] = out_in_ready && word_valid[0] && !pick;
+  assign word_pop[1] = out_in_ready && pick;
+
+  qtm_reg_slice #(
+      .Width($bits(word_t) + 1)
+  ) u_out_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (|word_valid),
+      .in_ready_o (out_in_ready),
+      .in_data_i  ({pick, word_head[pick]}),
+      .out_valid_o(buffer.req_valid),
+      .out_ready_i(buffer.req_ready),
+      .out_data_o ({out_owner, out_word})
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_owner_q <= 1'b0;
       turn_q <= 1'b0;
       done_q <= '0;
     end else begin
       done_q <= '0;
-      if (out_valid_q && buffer.req_ready && out_q.last) begin
-        done_q[out_owner_q] <= 1'b1;
+      if (buffer.req_valid && buffer.req_ready && out_word.last) begin
+        done_q[out_owner] <= 1'b1;
       end
-      if (out_load) begin
-        out_valid_q <= |word_valid;
-        if (|word_valid) begin
-          out_owner_q <= pick;
-          turn_q <= !pick;
-        end
+      if (out_in_ready && (|word_valid)) begin
+        turn_q <= !pick;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (out_load && (|word_valid)) begin
-      out_q <= word_head[pick];
-    end
-  end
-
-  assign buffer.req_valid = out_valid_q;
   assign buffer.req_write = 1'b1;
-  assign buffer.req_addr  = out_q.addr;
-  assign buffer.req_wdata = out_q.data;
-  assign buffer.req_wpar  = out_q.par;
+  assign buffer.req_addr  = out_word.addr;
+  assign buffer.req_wdata = out_word.data;
+  assign buffer.req_wpar  = out_word.par;
 
   // Keep one free slot ready for each receiver
   logic fill_target;
@@ -196,23 +194,36 @@ module qtm_rx_stage
     end
   end
 
-  // Pass slot releases through one at a time
+  // Pass slot releases through one at a time, registered for the allocator
   logic free_turn_q;
   logic free_pick;
+  logic free_out_valid_q;
+  logic [SlotWidth-1:0] free_out_slot_q;
 
   assign free_pick = free_valid[1] && (!free_valid[0] || free_turn_q);
   assign free_ready[0] = free_valid[0] && !free_pick;
   assign free_ready[1] = free_pick;
-  assign slot.free_valid = |free_valid;
-  assign slot.free_slot = free_slot[free_pick];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       free_turn_q <= 1'b0;
-    end else if (&free_valid) begin
-      free_turn_q <= !free_turn_q;
+      free_out_valid_q <= 1'b0;
+    end else begin
+      free_out_valid_q <= |free_valid;
+      if (&free_valid) begin
+        free_turn_q <= !free_turn_q;
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (|free_valid) begin
+      free_out_slot_q <= free_slot[free_pick];
+    end
+  end
+
+  assign slot.free_valid = free_out_valid_q;
+  assign slot.free_slot  = free_out_slot_q;
 
   // Report parity errors of the word queues
   always_ff @(posedge clk_i) begin

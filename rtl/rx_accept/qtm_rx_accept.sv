@@ -70,25 +70,48 @@ module qtm_rx_accept
     src_t next;
   } verdict_t;
 
-  // Apply the sequence, incarnation and access rules to one packet
-  // The verdict reads only some header fields, so the rest of the argument is unused
+  typedef enum logic [2:0] {
+    SEQ_NEXT   = 3'd0,  // starts the stream or is the expected number
+    SEQ_RESYNC = 3'd1,
+    SEQ_DENIED = 3'd2,
+    SEQ_DUP    = 3'd3,
+    SEQ_WINDOW = 3'd4
+  } seq_class_e;
+
+  // Apply the sequence and incarnation rules to one packet
+  // Only some header fields matter here, so the rest of the argument is unused
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic verdict_t judge(input pkt_hdr_t hdr_in, input src_t state,
-                                     input logic acc_parity, input logic acc_allowed);
-    verdict_t verdict;
+  function automatic seq_class_e classify(input pkt_hdr_t hdr_in, input src_t state);
     logic [IncWidth-1:0] inc_ahead;
     logic [SeqWidth-1:0] behind;
     logic newer;
     logic start;
     logic same;
-    logic duplicate;
 
     inc_ahead = hdr_in.inc - state.inc;
     newer = (inc_ahead != '0) && !inc_ahead[IncWidth-1];
     start = hdr_in.sync && ((state.state == SRC_UNSYNC) || newer);
     same = (state.state != SRC_UNSYNC) && (hdr_in.inc == state.inc);
     behind = state.expected - hdr_in.seq;
-    duplicate = (behind != '0) && (behind <= HalfWindow);
+
+    if (start) begin
+      return SEQ_NEXT;
+    end else if (!same) begin
+      return SEQ_RESYNC;
+    end else if (state.state == SRC_ERROR) begin
+      return SEQ_DENIED;
+    end else if (behind == '0) begin
+      return SEQ_NEXT;
+    end else if (behind <= HalfWindow) begin
+      return SEQ_DUP;
+    end
+    return SEQ_WINDOW;
+  endfunction
+
+  // Add the access and type rules
+  function automatic verdict_t decide(input pkt_hdr_t hdr_in, input seq_class_e seq_class,
+                                      input logic acc_parity, input logic acc_allowed);
+    verdict_t verdict;
 
     verdict.action = ACT_DROP;
     verdict.status = ACK_OK;
@@ -97,41 +120,47 @@ module qtm_rx_accept
     verdict.next.inc = hdr_in.inc;
     verdict.next.expected = hdr_in.seq + 1'b1;
 
-    if (!start && !same) begin
-      verdict.action = ACT_ANSWER;
-      verdict.status = ACK_RESYNC;
-      verdict.code   = EVT_RESYNC_SENT;
-    end else if (!start && (state.state == SRC_ERROR)) begin
-      verdict.action = ACT_ANSWER;
-      verdict.status = ACK_DENIED;
-      verdict.code   = EVT_DENIED_SENT;
-    end else if (!start && duplicate) begin
-      verdict.action = ACT_ANSWER;
-      verdict.code   = EVT_DUPLICATE;
-    end else if (!start && (behind != '0)) begin
-      verdict.code = EVT_OUT_OF_WINDOW;
-    end else begin
-      case (hdr_in.ptype)
-        PKT_WRITE: begin
-          if (acc_parity) begin
-            verdict.code = EVT_ACC_PARITY;
-          end else if (!acc_allowed) begin
-            verdict.action = ACT_DENY;
-            verdict.status = ACK_DENIED;
-            verdict.code = EVT_DENIED_SENT;
-            verdict.next.state = SRC_ERROR;
-          end else begin
+    case (seq_class)
+      SEQ_RESYNC: begin
+        verdict.action = ACT_ANSWER;
+        verdict.status = ACK_RESYNC;
+        verdict.code   = EVT_RESYNC_SENT;
+      end
+      SEQ_DENIED: begin
+        verdict.action = ACT_ANSWER;
+        verdict.status = ACK_DENIED;
+        verdict.code   = EVT_DENIED_SENT;
+      end
+      SEQ_DUP: begin
+        verdict.action = ACT_ANSWER;
+        verdict.code   = EVT_DUPLICATE;
+      end
+      SEQ_WINDOW: begin
+        verdict.code = EVT_OUT_OF_WINDOW;
+      end
+      default: begin
+        case (hdr_in.ptype)
+          PKT_WRITE: begin
+            if (acc_parity) begin
+              verdict.code = EVT_ACC_PARITY;
+            end else if (!acc_allowed) begin
+              verdict.action = ACT_DENY;
+              verdict.status = ACK_DENIED;
+              verdict.code = EVT_DENIED_SENT;
+              verdict.next.state = SRC_ERROR;
+            end else begin
+              verdict.action = ACT_DELIVER;
+            end
+          end
+          PKT_READ_RSP: begin
             verdict.action = ACT_DELIVER;
           end
-        end
-        PKT_READ_RSP: begin
-          verdict.action = ACT_DELIVER;
-        end
-        default: begin
-          verdict.code = EVT_NO_RESOURCE;
-        end
-      endcase
-    end
+          default: begin
+            verdict.code = EVT_NO_RESOURCE;
+          end
+        endcase
+      end
+    endcase
     return verdict;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -231,23 +260,29 @@ module qtm_rx_accept
     end
   end
 
-  // Read the source entry one cycle before the verdict
+  // Read the source entry two cycles before the verdict
   logic [WordWidth-1:0] table_rdata;
   logic table_we;
   logic [TableAddrWidth-1:0] table_waddr;
   logic [WordWidth-1:0] table_wdata;
   logic [WordWidth-1:0] table_wmask;
   logic w_valid_q;
+  logic w2_valid_q;
+  logic w3_valid_q;
   logic [NodeWidth-1:0] w_node_q;
+  logic [NodeWidth-1:0] w2_node_q;
   src_t w_state_q;
+  src_t w2_state_q;
+  pkt_t d_pkt_q;
+  verdict_t d_verdict_q;
 
   qtm_ram_1r1w #(
       .Width(WordWidth),
       .Depth(TableDepth)
   ) u_seq_table (
       .clk_i  (clk_i),
-      .re_i   (pipe_valid_q[1]),
-      .raddr_i(pipe_q[1].hdr.src[NodeWidth-1:1]),
+      .re_i   (pipe_valid_q[0]),
+      .raddr_i(pipe_q[0].hdr.src[NodeWidth-1:1]),
       .rdata_o(table_rdata),
       .we_i   (table_we),
       .waddr_i(table_waddr),
@@ -255,50 +290,66 @@ module qtm_rx_accept
       .wmask_i(table_wmask)
   );
 
-  always_comb begin
-    if (!sweep_done_q) begin
-      table_we = 1'b1;
-      table_waddr = sweep_addr_q;
-      table_wdata = '0;
-      table_wmask = '1;
-    end else begin
-      table_we = w_valid_q;
-      table_waddr = w_node_q[NodeWidth-1:1];
-      table_wdata = {2{pack_entry(w_state_q)}};
-      table_wmask = w_node_q[0] ? {{EntryWidth{1'b1}}, {EntryWidth{1'b0}}} :
-          {{EntryWidth{1'b0}}, {EntryWidth{1'b1}}};
-    end
-  end
-
-  // Verdict stage: bypass recent updates of the same source
-  pkt_t judge_pkt;
-  logic judge_valid;
+  // Classify against the stored entry and against the three updates it may miss.
+  // The read sees every write but those of the last three decisions, which sit in W, W2 and
+  // W3 at the verdict; the decision in the same cycle is handled by the commit select.
   entry_t stored;
-  src_t current;
-  logic w2_valid_q;
-  logic [NodeWidth-1:0] w2_node_q;
-  src_t w2_state_q;
-  verdict_t verdict_current;
-  verdict_t verdict_after;
-  logic entry_bad;
-  logic data_bad;
+  logic same_d_q;
+  logic same_w_q;
+  logic same_w2_q;
+  logic same_w3_q;
+  seq_class_e class_stored_q;
+  seq_class_e class_w_q;
+  seq_class_e class_w2_q;
+  seq_class_e class_w3_q;
+  logic entry_bad_q;
 
-  assign judge_pkt = pipe_q[2];
-  assign judge_valid = pipe_valid_q[2];
-  assign stored = entry_t'(judge_pkt.hdr.src[0] ? table_rdata[WordWidth-1:EntryWidth] :
+  assign stored = entry_t'(pipe_q[1].hdr.src[0] ? table_rdata[WordWidth-1:EntryWidth] :
                                                   table_rdata[EntryWidth-1:0]);
 
-  always_comb begin
-    if (w_valid_q && (w_node_q == judge_pkt.hdr.src)) begin
-      current = w_state_q;
-    end else if (w2_valid_q && (w2_node_q == judge_pkt.hdr.src)) begin
-      current = w2_state_q;
-    end else begin
-      current = stored.src;
+  always_ff @(posedge clk_i) begin
+    if (pipe_valid_q[1]) begin
+      same_d_q <= pipe_q[1].hdr.src == pipe_q[2].hdr.src;
+      same_w_q <= pipe_q[1].hdr.src == d_pkt_q.hdr.src;
+      same_w2_q <= pipe_q[1].hdr.src == w_node_q;
+      same_w3_q <= pipe_q[1].hdr.src == w2_node_q;
+      class_stored_q <= classify(pipe_q[1].hdr, stored.src);
+      class_w_q <= classify(pipe_q[1].hdr, d_verdict_q.next);
+      class_w2_q <= classify(pipe_q[1].hdr, w_state_q);
+      class_w3_q <= classify(pipe_q[1].hdr, w2_state_q);
     end
   end
 
-  assign entry_bad = judge_valid && ((^stored) || (2'(stored.src.state) == 2'd3));
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      entry_bad_q <= 1'b0;
+    end else begin
+      entry_bad_q <= pipe_valid_q[1] && ((^stored) || (2'(stored.src.state) == 2'd3));
+    end
+  end
+
+  // Verdict stage
+  pkt_t judge_pkt;
+  logic judge_valid;
+  seq_class_e class_current;
+  seq_class_e class_after;
+  logic data_bad;
+
+  assign judge_pkt   = pipe_q[2];
+  assign judge_valid = pipe_valid_q[2];
+
+  always_comb begin
+    if (w_valid_q && same_w_q) begin
+      class_current = class_w_q;
+    end else if (w2_valid_q && same_w2_q) begin
+      class_current = class_w2_q;
+    end else if (w3_valid_q && same_w3_q) begin
+      class_current = class_w3_q;
+    end else begin
+      class_current = class_stored_q;
+    end
+  end
+
   assign data_bad = judge_valid && !judge_pkt.has_slot && (judge_pkt.hdr.len != '0) &&
       (judge_pkt.hdr.ptype inside {PKT_WRITE, PKT_READ_RSP}) &&
       (byte_parity128(
@@ -307,8 +358,6 @@ module qtm_rx_accept
 
   // Commit stage registers
   logic d_valid_q;
-  pkt_t d_pkt_q;
-  verdict_t d_verdict_q;
   logic [MemAddrWidth-1:0] d_addr_q;
   logic [WindowWidth-1:0] d_window_q;
   logic d_writes;
@@ -316,12 +365,20 @@ module qtm_rx_accept
   logic d_follows;
 
   assign d_writes = d_verdict_q.action inside {ACT_DENY, ACT_DELIVER};
-  assign d_follows = d_valid_q && d_writes && (d_pkt_q.hdr.src == judge_pkt.hdr.src);
+  assign d_follows = d_valid_q && d_writes && same_d_q;
 
-  // Judge against both the stored state and the state the packet ahead would leave
-  assign verdict_current = judge(judge_pkt.hdr, current, lookup.rsp_parity_err, lookup.rsp_allowed);
-  assign verdict_after = judge(
-      judge_pkt.hdr, d_verdict_q.next, lookup.rsp_parity_err, lookup.rsp_allowed
+  // Classify against the state the packet ahead would leave, and pick once it commits
+  assign class_after = classify(judge_pkt.hdr, d_verdict_q.next);
+
+  // Decide both ways so that the late commit only steers the final select
+  verdict_t verdict_current;
+  verdict_t verdict_after;
+
+  assign verdict_current = decide(
+      judge_pkt.hdr, class_current, lookup.rsp_parity_err, lookup.rsp_allowed
+  );
+  assign verdict_after = decide(
+      judge_pkt.hdr, class_after, lookup.rsp_parity_err, lookup.rsp_allowed
   );
 
   always_ff @(posedge clk_i) begin
@@ -385,14 +442,16 @@ module qtm_rx_accept
   assign op.op.data = d_pkt_q.data;
   assign op.op.err = 1'b0;
 
-  // Write the new source state next cycle
+  // Keep the last three state updates for the bypass
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       w_valid_q  <= 1'b0;
       w2_valid_q <= 1'b0;
+      w3_valid_q <= 1'b0;
     end else begin
       w_valid_q  <= d_commit;
       w2_valid_q <= w_valid_q;
+      w3_valid_q <= w2_valid_q;
     end
   end
 
@@ -404,6 +463,28 @@ module qtm_rx_accept
     if (w_valid_q) begin
       w2_node_q  <= w_node_q;
       w2_state_q <= w_state_q;
+    end
+  end
+
+  // Register the write port so the macro pins see flops only; the sweep shares it
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      table_we <= 1'b0;
+    end else begin
+      table_we <= !sweep_done_q || d_commit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!sweep_done_q) begin
+      table_waddr <= sweep_addr_q;
+      table_wdata <= '0;
+      table_wmask <= '1;
+    end else begin
+      table_waddr <= d_pkt_q.hdr.src[NodeWidth-1:1];
+      table_wdata <= {2{pack_entry(d_verdict_q.next)}};
+      table_wmask <= d_pkt_q.hdr.src[0] ? {{EntryWidth{1'b1}}, {EntryWidth{1'b0}}} :
+          {{EntryWidth{1'b0}}, {EntryWidth{1'b1}}};
     end
   end
 
@@ -486,7 +567,7 @@ module qtm_rx_accept
     if (!rst_ni) begin
       fatal_q <= 1'b0;
     end else begin
-      fatal_q <= entry_bad || data_bad;
+      fatal_q <= entry_bad_q || data_bad;
     end
   end
 
