@@ -132,6 +132,7 @@ class qtm_beats;
   bit [FabKeepWidth-1:0] keep[$];
   int port;
   int peer = -1;
+  int delay;
   qtm_packet pkt;
   string note;
 

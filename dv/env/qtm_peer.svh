@@ -64,6 +64,8 @@ class qtm_peer;
   int drop_hub_acks;
   int corrupted;
   int downs;
+  int late_acks;
+  int acks_by_status[4];
   bit blackhole;
   int hold_port = -1;
   rsp_mode_e rsp_modes[$];
@@ -148,6 +150,52 @@ class qtm_peer;
       if (entry.pkt.ptype == PKT_WRITE && sb != null) sb.peer_sent(index, entry.pkt);
       transmit(entry, pick_port());
     end
+  endfunction
+
+  // Send the next pending packet on both ports, the second copy delay cycles after the first
+  function void launch_pair(int delay);
+    qtm_peer_entry entry = new();
+    byte unsigned bytes[$];
+    qtm_beats first = new();
+    qtm_beats second = new();
+    entry.pkt = pending.pop_front();
+    entry.pkt.inc = tx_inc;
+    entry.pkt.seq = tx_next_seq++;
+    entry.pkt.sync = tx_need_sync;
+    entry.pkt.tag = 6'(next_tag++);
+    entry.pkt.seal();
+    tx_need_sync = 0;
+    entry.sent_cycle = cycle;
+    entry.tries = 1;
+    entry.ports_used[0] = 1;
+    entry.ports_used[1] = 1;
+    outstanding.push_back(entry);
+    if (entry.pkt.ptype == PKT_WRITE && sb != null) sb.peer_sent(index, entry.pkt);
+    entry.pkt.wire_bytes(bytes);
+    first.from_bytes(bytes);
+    first.pkt = entry.pkt;
+    first.peer = index;
+    second.from_bytes(bytes);
+    second.pkt = entry.pkt;
+    second.peer = index;
+    second.delay = delay;
+    fabric.to_hub(0, first, 0);
+    fabric.to_hub(1, second, 0);
+    $display("[%0d] peer %02h: %s on both ports, %0d cycles apart", cycle, node, entry.pkt.describe(), delay);
+  endfunction
+
+  // A copy of an outstanding packet that reaches the hub late, at the given cycle
+  function void send_copy_later(int port, longint at_cycle);
+    byte unsigned bytes[$];
+    qtm_beats beats = new();
+    outstanding[0].pkt.wire_bytes(bytes);
+    beats.from_bytes(bytes);
+    beats.pkt = outstanding[0].pkt;
+    beats.peer = index;
+    beats.port = port;
+    outstanding[0].ports_used[port] = 1;
+    delayed.push_back(beats);
+    delayed_until.push_back(at_cycle);
   endfunction
 
   // Send a packet that the hub must never accept
@@ -300,11 +348,15 @@ class qtm_peer;
       return;
     end
     if (cov != null) cov.sample_ack(1, ack.addr[1:0], port);
+    acks_by_status[ack.addr[1:0]]++;
     foreach (outstanding[i]) begin
       if (outstanding[i].pkt.seq == ack.seq && outstanding[i].pkt.inc == ack.inc) found = i;
     end
     if (found < 0) begin
-      if (retired.exists({ack.inc, ack.seq})) return;
+      if (retired.exists({ack.inc, ack.seq})) begin
+        late_acks++;
+        return;
+      end
       // ACKs of an incarnation this node has left behind are stale
       if (ack.inc != tx_inc) return;
       if (sb != null && sb.is_probe(index, ack.seq)) report($sformatf("ACK for a packet the hub must drop: %s",
@@ -566,7 +618,7 @@ class qtm_peer;
   endfunction
 
   function bit idle();
-    return pending.size() == 0 && outstanding.size() == 0 && delayed.size() == 0 && late_rsp.size() == 0;
+    return pending.size() == 0 && outstanding.size() == 0 && late_rsp.size() == 0;
   endfunction
 endclass
 

@@ -171,6 +171,7 @@ class qtm_stream_source;
         continue;
       end
       item = queue.pop_front();
+      repeat (item.delay) @(posedge vif.clk_i);
       foreach (item.data[i]) begin
         vif.tvalid <= 1;
         vif.tdata <= item.data[i];

@@ -1087,6 +1087,89 @@ task automatic test_link_stall_queued();
   finish_test();
 endtask
 
+// Protocol model case: a retried sync WRITE reaches the hub after a reset that followed its delivery
+task automatic test_quiet_enable();
+  int unsigned skews[NumSlices] = '{0, 0, 0};
+  byte unsigned data[$];
+  longint late_at;
+  env.build_program(0);
+  env.deal(skews);
+  bring_up();
+  for (int b = 0; b < 24; b++) data.push_back(8'($urandom()));
+  env.fabric.peers[0].queue_write(cfg.in_window[0], 'h2000, data);
+  while (env.fabric.peers[0].outstanding.size() == 0) @(posedge clk_i);
+
+  // The copy that will arrive late, after the reset, while the hub is still disabled
+  late_at = cycle + 900;
+  env.fabric.peers[0].send_copy_later(0, late_at);
+  while (env.fabric.peers[0].acked_ok == 0) @(posedge clk_i);
+  while (env.mems[0].log.size() == 0 || env.mems[1].log.size() == 0 || env.mems[2].log.size() == 0)
+    @(posedge clk_i);
+  repeat (200) @(posedge clk_i);
+  $display("[%0d] %s: WRITE delivered and acknowledged, resetting the hub", cycle, test_name);
+  env.idle();
+  reset_hub(6);
+  cfg.inc_base = cfg.inc_base + 8'd9;
+  env.fabric.peers[0].restart_wire();
+  env.fabric.peers[1].restart_wire();
+  env.sb.restart_outbound();
+
+  // Software waits out the quiet period before enabling
+  env.regs.configure();
+  if (late_at > cycle) fail("the late copy was to arrive while the hub is disabled");
+  repeat (2000) @(posedge clk_i);
+  if (env.fabric.peers[0].late_acks != 0) fail("the late copy of the sync WRITE was acknowledged");
+  env.wait_quiet();
+  finish_test();
+endtask
+
+// Protocol model cases: a WRITE and its copy from one source reach acceptance 1 to 4 cycles apart
+task automatic test_accept_pairs();
+  int unsigned skews[NumSlices] = '{0, 0, 0};
+  byte unsigned data[$];
+  int unsigned count;
+  int acks;
+  env.build_program(0);
+  env.deal(skews);
+  foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = 0;
+  cfg.rx_gap_percent = 0;
+  bring_up();
+  for (int gap = 1; gap <= 4; gap++) begin
+    acks = env.fabric.peers[0].late_acks;
+    if (gap > 1) begin
+      // A new incarnation, so that each copy pair starts a stream
+      env.fabric.peers[0].tx_inc++;
+      env.fabric.peers[0].tx_next_seq = 0;
+      env.fabric.peers[0].tx_need_sync = 1;
+    end
+    data.delete();
+    for (int b = 0; b < 4 + gap; b++) data.push_back(8'($urandom()));
+    env.fabric.peers[0].queue_write(cfg.in_window[0], 'h3000 + 64 * gap, data);
+    env.fabric.peers[0].launch_pair(gap);
+    while ((env.fabric.peers[0].outstanding.size() != 0 || env.fabric.peers[0].late_acks == acks) &&
+           cycle < reset_release + 20000 * gap)
+      @(posedge clk_i);
+    if (env.fabric.peers[0].late_acks != acks + 1)
+      fail($sformatf("copies %0d cycles apart: the duplicate got %0d ACKs", gap, env.fabric.peers[0].late_acks - acks));
+    repeat (100) @(posedge clk_i);
+  end
+
+  // A denied stream start and its copy three cycles later are both denied
+  env.regs.window(7, cfg.peer_node[0], cfg.in_base[1] + 'h10000, 'h1000, 1, 1);
+  env.fabric.peers[1].allow_denied = 1;
+  data.delete();
+  for (int b = 0; b < 4; b++) data.push_back(8'($urandom()));
+  env.fabric.peers[1].queue_write(7, 'h40, data);
+  env.fabric.peers[1].launch_pair(3);
+  while (env.fabric.peers[1].acks_by_status[ACK_DENIED] < 2 && cycle < reset_release + 100000) @(posedge clk_i);
+  if (env.fabric.peers[1].acks_by_status[ACK_DENIED] != 2)
+    fail($sformatf("denied pair got %0d DENIED", env.fabric.peers[1].acks_by_status[ACK_DENIED]));
+  env.wait_quiet();
+  expect_event(EVT_DUPLICATE, 4, 4);
+  expect_event(EVT_DENIED_SENT, 2, 2);
+  finish_test();
+endtask
+
 // A denied WRITE whose DENIED ACK is lost is denied again on retry
 task automatic test_denied_ack_lost();
   byte unsigned data[$];
@@ -1199,6 +1282,8 @@ initial begin : main
     "top_crc_errors": test_crc_errors();
     "top_failover_late": test_failover_late();
     "top_link_stall": test_link_stall();
+    "top_quiet_enable": test_quiet_enable();
+    "top_accept_pairs": test_accept_pairs();
     "top_link_stall_queued": test_link_stall_queued();
     "top_dest_down": test_dest_down();
     "top_dest_down_read": test_dest_down_read();
