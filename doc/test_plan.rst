@@ -306,6 +306,40 @@ Tests
        the same peer, with slice 1's memory 400 cycles slow. Each slice must
        get its R only after its own B of that write
 
+Protocol model cases
+--------------------
+
+Every case for directed tests in *Protocol models*, section Cases for
+directed tests, has a test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Test
+   * - duplicate after a receiver reset
+     - ``top_quiet_enable``: a sync ``WRITE`` is delivered and acknowledged,
+       the hub is reset, and a copy of the packet arrives while software
+       keeps the hub disabled. The copy must get no ACK and the ``WRITE``
+       must reach the slices once
+   * - lost DENIED
+     - ``top_denied_ack_lost``
+   * - lost first packet
+     - ``top_sync_loss`` (the hub as sender), and ``top_dest_reset_outstanding``
+       for the sync packet of a new incarnation after a destination reset
+   * - same source, one, two, three and four cycles apart
+     - ``top_accept_pairs``: a peer sends the sync ``WRITE`` of a new stream
+       on port 0 and the same packet on port 1, 1, 2, 3 and 4 cycles later,
+       each case in a new incarnation. Each ``WRITE`` must reach the slices
+       once, both copies must be acknowledged ``OK`` and ``EVT_DUPLICATE``
+       must count four. A denied stream start with its copy three cycles
+       later must be denied twice
+
+The cycle distance is set at the receive ports. Both receivers have the same
+pipeline, so the headers reach acceptance the same distance apart, but the
+test cannot observe the acceptance stage itself.
+
 Cover points
 ------------
 
