@@ -326,8 +326,8 @@ directed tests, has a test:
    * - lost DENIED
      - ``top_denied_ack_lost``
    * - lost first packet
-     - ``top_sync_loss`` (the hub as sender), and ``top_dest_reset_outstanding``
-       for the sync packet of a new incarnation after a destination reset
+     - ``top_sync_loss``, with the hub as sender, after enable and again
+       after a destination reset
    * - same source, one, two, three and four cycles apart
      - ``top_accept_pairs``: a peer sends the sync ``WRITE`` of a new stream
        on port 0 and the same packet on port 1, 1, 2, 3 and 4 cycles later,
