@@ -79,15 +79,14 @@ port. This takes at most 1,024 cycles. Access table commits wait for it
 (``ACC_CMD.BUSY`` stays set), and you must not set the enable bit before it
 has passed.
 
-After a global reset you must also keep the hub disabled until every packet
-that a peer sent to it before the reset has been acknowledged, failed or
-lost. In practice this is the peers' longest retry span, the ACK timeout
-times (1 + same-port limit + other-port limit), plus the fabric transit
-time. Otherwise a late copy of a sync packet that was delivered before the
-reset finds an unsynchronized record, starts the stream again and is
-delivered a second time. A disabled hub answers nothing, so the peers' retries
-for it run out and they take this node down until their software resets it
-as a destination.
+After a global reset you must also keep the hub disabled for the quiet
+period given in `Setting up the hub`_, until every packet that a peer sent
+to it before the reset has been acknowledged, failed or lost. Otherwise a
+late copy of a sync packet that was delivered before the reset finds an
+unsynchronized record, starts the stream again and is delivered a second
+time (see *Protocol models*). A disabled hub answers nothing, so the peers'
+retries for it run out and they take this node down until their software
+resets it as a destination.
 
 The service processor then programs the node ID, the incarnation base, the
 timers, the retry limits, the access table, the live mask and the probation
@@ -449,8 +448,8 @@ The acknowledgment, retry and resynchronization rules below, and the
 acceptance pipeline, are model-checked as described in *Protocol models*.
 The decisions that the models forced are included here.
 
-Sequence numbers
-~~~~~~~~~~~~~~~~
+Sequencing and acknowledgment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every packet except an ``ACK`` carries a 16-bit sequence number. Sequence
 numbers are kept per ordered node pair and shared by both fabric ports, so a
@@ -517,7 +516,8 @@ A denied ``READ_REQ`` gets only the ``DENIED`` ACK and no ``READ_RSP``.
 Acceptance
 ~~~~~~~~~~
 
-Both receivers feed one acceptance point, which handles one packet a cycle.
+Both receivers feed one acceptance point, which handles one packet a cycle,
+also when consecutive packets come from one source.
 A packet is accepted when it passes the checks below, in this order. The
 order in which packets from the two ports reach acceptance in the same cycle
 is free, but the resulting order is the one every slice sees.
@@ -541,7 +541,7 @@ A packet dropped at any of these steps changes no state, not even the
 start of a stream in step 1. An accepted packet advances the expected
 number, has its ``ACK OK`` queued and has its operation appended to the
 inbound order, all in one step. An ``ACK`` is never accepted this way. It
-is routed as described in `Acknowledgment`_.
+is routed as described in `Received ACKs`_.
 
 No resource that only software frees holds back acceptance. A full
 interrupt ring accepts the ``INTERRUPT`` (see `Interrupt ring`_).
@@ -550,8 +550,8 @@ A ``READ_RSP`` that matches no pending hub read (for example a response that
 arrives after the read timed out) is accepted, acknowledged ``OK`` and
 discarded (``EVT_RX_DROP``).
 
-Acknowledgment
-~~~~~~~~~~~~~~
+Received ACKs
+~~~~~~~~~~~~~
 
 The receiver sends its ACK on the transmit channel of the port on which the
 packet arrived, at the next packet boundary. A received ``ACK`` is routed by
@@ -605,7 +605,9 @@ queued packet to it:
 * read responses to it are discarded and their slots freed.
 
 While the destination is down, every new packet to it is failed the same way
-at once. One ``EVT_DEST_DOWN`` is counted for every failed packet, so a
+at once. A failed packet may still have been delivered, because its ACK may
+have been lost on every try or the receiver may have been reset after
+taking it. Software must treat a transmit failure as delivered or not. One ``EVT_DEST_DOWN`` is counted for every failed packet, so a
 destination that goes down counts at least once. One hub event entry
 (transmit failure, with the node) is queued to the interrupt rings when the
 destination goes down.
