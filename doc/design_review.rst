@@ -10,8 +10,8 @@ second review of the fixed plan. The rules that the fixes introduced are
 stated in the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
-unit tests are entries of the test list, and each passed when this table was
-last updated.
+tests are entries of the test list, and each passed when this table was last
+updated. The model runs are those reported in *Protocol models*.
 
 .. list-table::
    :header-rows: 1
@@ -70,7 +70,8 @@ last updated.
        with ``DENIED``. The sender takes the destination down and fails its
        packets with an error entry.
      - ``top_denied_ack_lost``, ``rx_accept`` (denial and the error
-       state)
+       state), and the message model with its variant without the error
+       state (*Protocol models*, Results)
    * - 5
      - One end is reset while the other keeps sending from sequence 40000.
        The reset end expects 0, treats the packets as duplicates and
@@ -84,7 +85,9 @@ last updated.
      - ``top_reset_global`` (hub reset in mid-traffic with peers that keep
        sending), ``top_peer_reset``, ``rx_accept`` (sync and incarnation
        rules), ``fabric_tx_answers`` (``RESYNC`` takes the destination
-       down). The protocol model's run is not yet reported
+       down), ``top_quiet_enable``, and the message model (*Protocol
+       models*, Results), which also found that a receiver reset needs a
+       quiet period before the hub is enabled
    * - 6
      - A ``READ_REQ`` is accepted one cycle before a ``WRITE`` to the same
        bytes. Slice 0 serves the read first and slice 1 the write first, so
@@ -154,8 +157,10 @@ last updated.
        has priority.
      - ``rx_accept`` (back-to-back headers from one source on both ports),
        ``top_back_to_back``, ``top_pio_latency``, ``fabric_tx_latency``
-       (5 cycles in the transmitter). The acceptance pipeline model's run
-       is not yet reported
+       (5 cycles in the transmitter), ``top_accept_pairs`` (copies from one
+       source 1 to 4 cycles apart), and the acceptance pipeline model
+       (*Protocol models*, Results), which showed that bypasses for headers
+       two and three cycles apart are needed as well
    * - 13
      - A PIO packet on a port busy with a 33-beat read response waits for
        it, and if read reservations hold all 32 table entries it waits about
@@ -227,8 +232,8 @@ last updated.
        that destination and holds every later one until the sync packet is
        acknowledged ``OK``, so the loss is recovered by retry.
      - ``top_sync_loss`` (sync packet dropped after enable and after a
-       destination reset), ``fabric_tx_lossy``. The protocol model's run is
-       not yet reported
+       destination reset), ``fabric_tx_lossy``, and the message model with
+       its variant without the sync hold (*Protocol models*, Results)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
