@@ -386,10 +386,12 @@ Known issues
 These tests are listed as ``xfail`` in ``dv/tests.list``, because the design
 fails them. The counts below are from the test logs of ``make test``.
 
-* ``top_backpressure``: the buffer's own checker reports that client 6
-  changed a request before its grant, under inbound writes with random
-  memory backpressure. ``top_inbound_writes_seed2`` fails the same way
-  without memory backpressure.
+* ``top_backpressure`` and ``top_backpressure_seed2``: the buffer's own
+  checker reports that client 6 changed a request before its grant, under
+  inbound writes with random memory backpressure. The failure depends on the
+  seed and on small timing changes of the design. It was also seen with
+  ``top_inbound_writes`` (seed 2, without memory backpressure) and
+  ``top_ack_faults`` (seed 6) on earlier versions of the design.
 * ``top_link_stall_queued``: the two writes queued on port 0 behind the
   stalled ACK do not move to port 1 when the port is marked down. The four
   later writes start on port 1 first, and the two follow only as retries at
