@@ -613,7 +613,8 @@ module tb_qtm_slice_port;
     int guard;
     guard = 0;
     while ((expect_ops.size() != 0 || expect_b.size() != 0 || expect_r.size() != 0 ||
-            aw_pending.size() != 0) && guard < 20000) begin
+            aw_pending.size() != 0 || aw_queue.size() != 0 || w_queue.size() != 0 ||
+            ar_queue.size() != 0) && guard < 20000) begin
       @(posedge clk);
       guard++;
     end
@@ -809,7 +810,8 @@ module tb_qtm_slice_port;
 
   always @(posedge clk) begin
     if (memr.ar_valid && memr.ar_ready) begin
-      if (member.live[Slice] && !halt) reads_sent.push_back('{mar_queue[0].addr, mar_queue[0].len});
+      if ((member.live[Slice] || member.joining[Slice]) && !halt)
+        reads_sent.push_back('{mar_queue[0].addr, mar_queue[0].len});
       void'(mar_queue.pop_front());
     end
     if (memw.aw_valid && memw.aw_ready) void'(maw_queue.pop_front());
@@ -866,12 +868,13 @@ module tb_qtm_slice_port;
   bit apply_voteout = 1'b1;
   bit voted_out = 1'b0;
   bit live_cmd = 1'b1;
+  bit joining_cmd = 1'b0;
   int unsigned revive = 0;
   int unsigned revive_seen = 0;
 
   // The testbench sets the wish, a vote-out overrides it until revived
   assign member.live = {1'b1, live_cmd && !voted_out, 1'b1};
-  assign member.joining = 3'b000;
+  assign member.joining = {1'b0, joining_cmd, 1'b0};
   assign member.probation = 3'b000;
 
   always @(posedge clk) begin
@@ -912,7 +915,8 @@ module tb_qtm_slice_port;
   task automatic wait_mem_idle();
     int guard;
     guard = 0;
-    while ((ctl.busy || reads_sent.size() != 0) && guard < 20000) begin
+    while ((ctl.busy || reads_sent.size() != 0 || mar_queue.size() != 0 || maw_queue.size() != 0 ||
+            mw_queue.size() != 0) && guard < 20000) begin
       @(posedge clk);
       guard++;
     end
@@ -1123,6 +1127,33 @@ module tb_qtm_slice_port;
     wait_pio_idle();
     mem_read(40'h40, 8'd0);
     wait_mem_idle();
+
+    // A joining slice takes memory traffic while its PIO is answered SLVERR
+    $display("tb_qtm_slice_port: joining slice");
+    set_live(0);
+    joining_cmd <= 1'b1;
+    @(posedge clk);
+    begin
+      int unsigned drained_before;
+      int unsigned reads_before;
+      drained_before = drained;
+      reads_before   = reads_done;
+      fork
+        pio_traffic(20, 1);
+        for (int i = 0; i < 20; i++) mem_read(40'(i * 64), 8'd1);
+        for (int i = 0; i < 10; i++) mem_write(40'(i * 64), 8'd1, -1);
+      join
+      wait_pio_idle();
+      wait_mem_queues();
+      wait_mem_idle();
+      if (drained - drained_before != 40)
+        fail($sformatf("%0d joining slice ops drained", drained - drained_before));
+      if (reads_done - reads_before != 20)
+        fail($sformatf("%0d joining slice reads served", reads_done - reads_before));
+    end
+    joining_cmd <= 1'b0;
+    set_live(1);
+    @(posedge clk);
 
     // Write vote-out in mid-burst: the port completes it with empty beats
     $display("tb_qtm_slice_port: vote-out in mid-burst");
