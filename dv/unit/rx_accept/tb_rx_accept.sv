@@ -691,6 +691,21 @@ module tb_rx_accept;
       end
     join
 
+    // A retransmission of a stream's first packet one to six cycles behind it
+    $display("tb_rx_accept: same source one to six cycles apart");
+    for (int gap = 0; gap < 6; gap++) begin
+      send(gap % 2, 8'h40 + gap, PKT_WRITE, 1'b1, 1, 0, 5, 0, 8, X_DELIVER);
+      while (ordered_queue.size() != 0) @(posedge clk);
+      repeat (gap) @(posedge clk);
+      send((gap + 1) % 2, 8'h40 + gap, PKT_WRITE, 1'b1, 1, 0, 5, 0, 8, X_DUPLICATE);
+      drain();
+      send(gap % 2, 8'h50 + gap, PKT_WRITE, 1'b1, 1, 0, 2, 0, 8, X_DENY);
+      while (ordered_queue.size() != 0) @(posedge clk);
+      repeat (gap) @(posedge clk);
+      send((gap + 1) % 2, 8'h50 + gap, PKT_WRITE, 1'b1, 1, 0, 2, 0, 8, X_DENIED);
+      drain();
+    end
+
     // Random traffic from a few sources with random resources
     $display("tb_rx_accept: random traffic");
     ordered = 1'b0;
