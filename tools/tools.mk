@@ -4,7 +4,8 @@
 SIM_HOOK := $(CURDIR)/tools/sim.sh
 
 # Elaboration check: latches, loops, undriven and multiply driven nets
-ELAB_CMD = gatesyn lint --top qtm_top --rules chip --no-latches --ours rtl/common/macros/qtm_macro_models.sv -f rtl/qtm.f
+MACRO_MODELS = $(shell grep -v '^\s*\(#\|$$\)' rtl/common/macro_models.f)
+ELAB_CMD = gatesyn lint --top qtm_top --rules chip --no-latches $(foreach model,$(MACRO_MODELS),--ours $(model)) -f rtl/qtm.f
 
 # Synthesis of the full design at the slow corner
 SYNTH_CMD = mkdir -p build/syn && { gatesyn tools/synth.tcl > build/syn/synth.log 2>&1; status=$$?; tail -n 20 build/syn/synth.log; test $$status -eq 0; } && python3 tools/synth_summary.py
