@@ -38,6 +38,11 @@ compiles ``.c`` sources as C++:
    verilator --binary --timing --assert -Wno-WIDTH -Wno-TIMESCALEMOD \
      -f dv/top/tb_top.f --top-module tb_top \
      -LDFLAGS "$PWD/build/test/libqtm_dpi.so -lz"
+   obj_dir/Vtb_top +test=top_pio_out +seed=1
+
+The Verilator binary stops at the first ``$error`` unless you raise its limit
+with ``+verilator+error+limit+N``. Its build takes about 13 minutes on one
+core.
 
 Environment
 -----------
