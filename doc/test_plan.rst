@@ -41,8 +41,7 @@ compiles ``.c`` sources as C++:
    obj_dir/Vtb_top +test=top_pio_out +seed=1
 
 The Verilator binary stops at the first ``$error`` unless you raise its limit
-with ``+verilator+error+limit+N``. Its build takes about 13 minutes on one
-core.
+with ``+verilator+error+limit+N``.
 
 Environment
 -----------
