@@ -137,7 +137,7 @@ The model was aligned with the RTL of ``qtm_rx_accept`` by reading it. The RTL r
 Results
 -------
 
-The figures are from two runs of ``model/run_models.sh`` (the script that ``make model`` calls) on an 8-thread machine shared with other jobs, so the run times vary with its load. The pipeline model came within about two minutes of the five-minute limit on the busier run.
+The figures are from runs of ``model/run_models.sh`` (the script that ``make model`` calls) on an 8-thread machine shared with other jobs, so the run times vary with its load. The protocol times are from two runs of the script. The pipeline time is from one run of the script, and a separate run of the same verifier took 164 s. The pipeline model comes within two minutes of the five-minute limit on a busy machine.
 
 .. list-table::
    :header-rows: 1
@@ -149,11 +149,11 @@ The figures are from two runs of ``model/run_models.sh`` (the script that ``make
      - Result
    * - ``protocol``
      - 4,015,195
-     - 66 s and 121 s
+     - 55 s and 121 s
      - no error, liveness holds
    * - ``accept_pipeline``
      - 1,019,662
-     - 127 s and 188 s
+     - 191 s
      - no error
    * - ``protocol_no_quiet``
      - stops at the error

@@ -121,7 +121,7 @@ ruleset
 do
   rule "clock"
     (take | src = 0) & (judge_stage.valid | (seq = 0 & inc = 0 & !sync & !allowed)) &
-    (commit_stage.valid | !ready)
+    ((commit_stage.valid & commit_stage.verdict.action != DROP) | !ready)
   ==>
   var go: boolean;
   var commit: boolean;
