@@ -19,7 +19,7 @@ module qtm_tx_crc
   localparam logic [CrcWidth-1:0] InitValue = '1;
 
   // CRC register after 16 bytes from a zero start
-  function automatic logic [CrcWidth-1:0] crc_beat(input logic [FabDataWidth-1:0] beat);
+  function automatic logic [CrcWidth-1:0] crc_serial(input logic [FabDataWidth-1:0] beat);
     logic [CrcWidth-1:0] state;
     state = '0;
     for (int unsigned i = 0; i < FabDataWidth; i++) begin
@@ -27,6 +27,45 @@ module qtm_tx_crc
     end
     return state;
   endfunction
+
+  // List the beat bits that feed each CRC bit
+  typedef logic [CrcWidth-1:0][FabDataWidth-1:0] crc_matrix_t;
+
+  function automatic crc_matrix_t beat_matrix();
+    crc_matrix_t matrix;
+    logic [CrcWidth-1:0] column;
+    matrix = '0;
+    for (int unsigned i = 0; i < FabDataWidth; i++) begin
+      column = crc_serial(FabDataWidth'(1) << i);
+      for (int unsigned j = 0; j < CrcWidth; j++) begin
+        matrix[j][i] = column[j];
+      end
+    end
+    return matrix;
+  endfunction
+
+  localparam crc_matrix_t BeatMatrix = beat_matrix();
+
+  // Spell the matrix out as one XOR reduction per bit. The serial form came out of synthesis as
+  // chains some 35 gates deep, which missed the clock.
+  function automatic logic [CrcWidth-1:0] crc_beat(input logic [FabDataWidth-1:0] beat);
+    logic [CrcWidth-1:0] crc;
+    for (int unsigned j = 0; j < CrcWidth; j++) begin
+      crc[j] = ^(beat & BeatMatrix[j]);
+    end
+    return crc;
+  endfunction
+
+  // Advance a running state over 16 bytes of zeros
+  function automatic logic [CrcWidth-1:0] crc_advance(input logic [CrcWidth-1:0] state);
+    logic [CrcWidth-1:0] crc;
+    for (int unsigned j = 0; j < CrcWidth; j++) begin
+      crc[j] = ^(state & BeatMatrix[j][CrcWidth-1:0]);
+    end
+    return crc;
+  endfunction
+
+  localparam logic [CrcWidth-1:0] InitAdvance = crc_serial(FabDataWidth'(InitValue));
 
   // Stage 1: beat from the builder
   logic r1_valid_q;
@@ -39,10 +78,17 @@ module qtm_tx_crc
   logic [FabDataWidth-1:0] aligned;
   logic [CrcWidth-1:0] residue;
   logic [ByteCountWidth-1:0] count;
+  logic [CrcWidth-1:0] state_term;
+  logic [CrcWidth-1:0] next_state;
 
   assign start_state = r1_beat_q.first ? InitValue : state_q;
   assign folded = r1_beat_q.data ^ {{(FabDataWidth - CrcWidth) {1'b0}}, start_state};
   assign count = r1_beat_q.data_bytes;
+
+  // Add the data and state terms of a full beat apart, so that the state loop holds only the
+  // 32-input advance and one XOR behind the data matrix
+  assign state_term = r1_beat_q.first ? InitAdvance : crc_advance(state_q);
+  assign next_state = crc_beat(r1_beat_q.data) ^ state_term;
 
   // Fold the running state into the first four bytes, keep the packet bytes, and move them to the
   // top lanes. Leading zero bytes leave a zero CRC register unchanged, so one 16-byte matrix serves
@@ -97,7 +143,7 @@ module qtm_tx_crc
 
       // Advance the running state over a full beat
       if (r1_valid_q && !r1_beat_q.crc_end && (r1_beat_q.data_bytes != '0)) begin
-        state_q <= crc_beat(folded);
+        state_q <= next_state;
       end
 
       // Keep the CRC for a tail beat
