@@ -39,7 +39,16 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .sent_valid_i(sent_valid_i),
     .sent_entry_i(sent_entry_i),
     .np_valid_q(np_valid_q),
-    .np_entry(np_pkt_q.entry)
+    .np_entry(np_pkt_q.entry),
+    .ent_state_d(ent_state_d),
+    .alloc_entry_d(alloc_entry_d),
+    .c1_entry_q(c1_entry_q),
+    .c1_select_q(c1_select_q),
+    .c1_valid_q(c1_valid_q),
+    .c1_retries_q(c1_retries_q),
+    .c1_other_q(c1_other_q),
+    .c1_retries_now(ent_retries_q[c1_entry_q]),
+    .c1_other_now(ent_other_q[c1_entry_q])
 );
 
 bind qtm_tx_node qtm_tx_node_checker u_checker (

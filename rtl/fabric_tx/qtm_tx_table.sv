@@ -275,6 +275,7 @@ module qtm_tx_table
   // Action on an expired entry
   logic c1_valid_q;
   logic [TxEntryWidth-1:0] c1_entry_q;
+  logic [TxEntries-1:0] c1_select_q;
   tx_req_t c1_req;
   logic c1_parity_err;
   action_e c1_action;
@@ -282,24 +283,59 @@ module qtm_tx_table
   logic ho_valid_q;
   logic rt_valid_q;
   logic [NodeWidth-1:0] c1_dst;
-  logic [3:0] c1_retries;
+  logic [SeqWidth-1:0] c1_seq;
+  logic [IncWidth-1:0] c1_inc;
+  logic [3:0] c1_retries_q;
+  logic c1_acked;
+  logic c1_fail;
+  logic c1_other_q;
+  logic c1_move;
+  logic c1_sync;
+  logic c1_pio;
+  logic c1_read;
   logic c1_redirect;
 
   assign retry_pop = retry_valid && !c1_valid_q && !rt_valid_q;
   assign c1_req = ram_rdata[ReqWidth-1:0];
   assign c1_parity_err = c1_valid_q && (req_parity(c1_req) != ram_rdata[RamWidth-1:ReqWidth]);
-  assign c1_dst = ent_dst_q[c1_entry_q];
-  assign c1_retries = ent_retries_q[c1_entry_q];
-  assign c1_redirect = ent_move_q[c1_entry_q] || own_down;
+
+  // Read the entry through a one-hot copy of its index, which saves the decode on the way to
+  // the action
+  always_comb begin
+    c1_dst   = '0;
+    c1_seq   = '0;
+    c1_inc   = '0;
+    c1_acked = 1'b0;
+    c1_fail  = 1'b0;
+    c1_move  = 1'b0;
+    c1_sync  = 1'b0;
+    c1_pio   = 1'b0;
+    c1_read  = 1'b0;
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      if (c1_select_q[i]) begin
+        c1_dst   = c1_dst | ent_dst_q[i];
+        c1_seq   = c1_seq | ent_seq_q[i];
+        c1_inc   = c1_inc | ent_inc_q[i];
+        c1_acked = c1_acked | ent_acked_q[i];
+        c1_fail  = c1_fail | ent_fail_q[i];
+        c1_move  = c1_move | ent_move_q[i];
+        c1_sync  = c1_sync | ent_sync_q[i];
+        c1_pio   = c1_pio | ent_pio_q[i];
+        c1_read  = c1_read | ent_read_q[i];
+      end
+    end
+  end
+
+  assign c1_redirect = c1_move || own_down;
 
   always_comb begin
-    if (ent_acked_q[c1_entry_q]) begin
+    if (c1_acked) begin
       c1_action = ActFree;
-    end else if (ent_fail_q[c1_entry_q]) begin
+    end else if (c1_fail) begin
       c1_action = ActFail;
-    end else if (ent_other_q[c1_entry_q]) begin
-      c1_action = (c1_retries < cfg_i.other_port_retries) ? ActForeign : ActDown;
-    end else if (!c1_redirect && (c1_retries < cfg_i.same_port_retries)) begin
+    end else if (c1_other_q) begin
+      c1_action = (c1_retries_q < cfg_i.other_port_retries) ? ActForeign : ActDown;
+    end else if (!c1_redirect && (c1_retries_q < cfg_i.same_port_retries)) begin
       c1_action = ActRetry;
     end else if (cfg_i.other_port_retries != '0) begin
       c1_action = c1_redirect ? ActForeign : ActFailover;
@@ -311,13 +347,21 @@ module qtm_tx_table
   assign c1_go = c1_valid_q && queues_room &&
       (!ho_valid_q || ((c1_action != ActForeign) && (c1_action != ActFailover)));
 
+  // Copy the retry count and the other-port flag at the pop. They change only when this stage
+  // acts on the entry, and the copies keep their lookup off the path to the allocation.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      c1_valid_q <= 1'b0;
-      c1_entry_q <= '0;
+      c1_valid_q   <= 1'b0;
+      c1_entry_q   <= '0;
+      c1_select_q  <= TxEntries'(1);
+      c1_retries_q <= '0;
+      c1_other_q   <= 1'b0;
     end else if (retry_pop) begin
-      c1_valid_q <= 1'b1;
-      c1_entry_q <= retry_head;
+      c1_valid_q   <= 1'b1;
+      c1_entry_q   <= retry_head;
+      c1_select_q  <= TxEntries'(1) << retry_head;
+      c1_retries_q <= ent_retries_q[retry_head];
+      c1_other_q   <= ent_other_q[retry_head];
     end else if (c1_go) begin
       c1_valid_q <= 1'b0;
     end
@@ -354,7 +398,7 @@ module qtm_tx_table
         ActForeign: begin
           c1_handoff = 1'b1;
           c1_to_other = 1'b1;
-          c1_upd = own_down && !ent_other_q[c1_entry_q];
+          c1_upd = own_down && !c1_other_q;
           c1_evt = 1'b1;
         end
         ActFailover: begin
@@ -418,14 +462,7 @@ module qtm_tx_table
   link_pkt_t ho_pkt_q;
   link_pkt_t c1_pkt;
 
-  assign c1_pkt = make_pkt(
-      c1_req,
-      ent_seq_q[c1_entry_q],
-      ent_inc_q[c1_entry_q],
-      ent_sync_q[c1_entry_q],
-      c1_entry_q,
-      cfg_i.node_id
-  );
+  assign c1_pkt = make_pkt(c1_req, c1_seq, c1_inc, c1_sync, c1_entry_q, cfg_i.node_id);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -590,10 +627,8 @@ module qtm_tx_table
 
   // Next state of every entry
   ent_state_e ent_state_d[TxEntries];
-  logic [TxEntries-1:0] free_next;
   logic [TxEntryWidth:0] free_count_d;
   logic [TxEntryWidth-1:0] alloc_entry_d;
-  logic alloc_found;
   logic peer_sent;
   logic [TxEntryWidth-1:0] peer_sent_entry;
 
@@ -613,7 +648,7 @@ module qtm_tx_table
       if (k2_apply && k2_sent && (k2_entry == TxEntryWidth'(i))) begin
         ent_state_d[i] = EntFree;
       end
-      if (c1_to_other && (c1_entry_q == TxEntryWidth'(i))) begin
+      if (c1_to_other && c1_select_q[i]) begin
         ent_state_d[i] = EntQueued;
       end
       if (rd_go && (rd_entry == TxEntryWidth'(i))) begin
@@ -622,7 +657,7 @@ module qtm_tx_table
       if (dp_go && (dp_entry == TxEntryWidth'(i))) begin
         ent_state_d[i] = EntFree;
       end
-      if (c1_free && (c1_entry_q == TxEntryWidth'(i))) begin
+      if (c1_free && c1_select_q[i]) begin
         ent_state_d[i] = EntFree;
       end
       if (reap_go && (reap_entry == TxEntryWidth'(i))) begin
@@ -631,21 +666,80 @@ module qtm_tx_table
       if (np_load && (alloc_entry_q == TxEntryWidth'(i))) begin
         ent_state_d[i] = EntQueued;
       end
-      free_next[i] = (ent_state_d[i] == EntFree);
     end
     // Count frees and allocations; the four ways to free act on distinct entries
     free_count_d = free_count_q + (TxEntryWidth + 1)'(k2_apply && k2_sent) +
         (TxEntryWidth + 1)'(c1_free) + (TxEntryWidth + 1)'(dp_go) +
         (TxEntryWidth + 1)'(reap_go) - (TxEntryWidth + 1)'(np_load);
-    alloc_entry_d = '0;
-    alloc_found = 1'b0;
+  end
+
+  // Allocate the lowest entry free in the next cycle. It is either the lowest one free now or
+  // one of the four freed now, so the search runs on registers and the go signals only pick among
+  // indices. The action stage and the reaper decide last, so their frees are taken last, and
+  // np_load, which comes last of all, picks between two finished results. Nothing but np_load
+  // takes a free entry.
+  typedef struct packed {
+    logic found;
+    logic [TxEntryWidth-1:0] entry;
+  } free_pick_t;
+
+  function automatic free_pick_t lowest_of_three(input free_pick_t [2:0] picks);
+    free_pick_t lowest;
+    logic wins;
+    lowest = '0;
+    for (int unsigned j = 0; j < 3; j++) begin
+      wins = picks[j].found;
+      for (int unsigned k = 0; k < 3; k++) begin
+        if ((k < j) && picks[k].found && (picks[k].entry <= picks[j].entry)) begin
+          wins = 1'b0;
+        end
+        if ((k > j) && picks[k].found && (picks[k].entry < picks[j].entry)) begin
+          wins = 1'b0;
+        end
+      end
+      if (wins) begin
+        lowest = picks[j];
+      end
+    end
+    return lowest;
+  endfunction
+
+  logic [TxEntries-1:0] free_now;
+  free_pick_t free_first;
+  free_pick_t free_first_kept;
+  free_pick_t early_pick;
+  free_pick_t early_pick_kept;
+  free_pick_t late_pick;
+  free_pick_t late_pick_kept;
+  free_pick_t k2_freed;
+  free_pick_t dp_freed;
+  free_pick_t c1_freed;
+  free_pick_t reap_freed;
+
+  always_comb begin
+    free_first = '0;
+    free_first_kept = '0;
     for (int unsigned i = 0; i < TxEntries; i++) begin
-      if (free_next[i] && !alloc_found) begin
-        alloc_found   = 1'b1;
-        alloc_entry_d = TxEntryWidth'(i);
+      free_now[i] = (ent_state_q[i] == EntFree);
+      if (free_now[i] && !free_first.found) begin
+        free_first = '{found: 1'b1, entry: TxEntryWidth'(i)};
+      end
+      if (free_now[i] && (alloc_entry_q != TxEntryWidth'(i)) && !free_first_kept.found) begin
+        free_first_kept = '{found: 1'b1, entry: TxEntryWidth'(i)};
       end
     end
   end
+
+  assign k2_freed = '{found: k2_apply && k2_sent, entry: k2_entry};
+  assign dp_freed = '{found: dp_go, entry: dp_entry};
+  assign c1_freed = '{found: c1_free, entry: c1_entry_q};
+  assign reap_freed = '{found: reap_go, entry: reap_entry};
+
+  assign early_pick = lowest_of_three({k2_freed, dp_freed, free_first});
+  assign early_pick_kept = lowest_of_three({k2_freed, dp_freed, free_first_kept});
+  assign late_pick = lowest_of_three({reap_freed, c1_freed, early_pick});
+  assign late_pick_kept = lowest_of_three({reap_freed, c1_freed, early_pick_kept});
+  assign alloc_entry_d = np_load ? late_pick_kept.entry : late_pick.entry;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -686,7 +780,7 @@ module qtm_tx_table
         end
 
         // Count retries, restarting on the other port
-        if (c1_go && (c1_entry_q == TxEntryWidth'(i))) begin
+        if (c1_go && c1_select_q[i]) begin
           if (c1_action == ActRetry || (c1_action == ActForeign && ent_other_q[i])) begin
             ent_retries_q[i] <= ent_retries_q[i] + 1'b1;
           end else if (c1_action == ActForeign || c1_action == ActFailover) begin
@@ -786,20 +880,31 @@ module qtm_tx_table
         make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, ent_type_q[reap_entry], ent_dst_q[reap_entry]});
   end
 
-  assign c1_read_fail = c1_fail_report && ent_pio_q[c1_entry_q] && ent_read_q[c1_entry_q];
+  assign c1_read_fail = c1_fail_report && c1_pio && c1_read;
 
-  // One PIO read is pending at a time, so at most one of these fails in a cycle
+  // One PIO read is pending at a time, so at most one of these fails in a cycle. Read each
+  // candidate's fields first and choose last, because the choice settles late.
   logic [TxEntryWidth-1:0] fail_entry;
+  logic [NodeWidth-1:0] fail_node;
+  logic [SeqWidth-1:0] fail_seq;
 
   always_comb begin
     if (c1_read_fail) begin
       fail_entry = c1_entry_q;
+      fail_node  = c1_dst;
+      fail_seq   = c1_seq;
     end else if (dp_read_fail) begin
       fail_entry = dp_entry;
+      fail_node  = ent_dst_q[dp_entry];
+      fail_seq   = ent_seq_q[dp_entry];
     end else if (reap_read_fail) begin
       fail_entry = reap_entry;
+      fail_node  = ent_dst_q[reap_entry];
+      fail_seq   = ent_seq_q[reap_entry];
     end else begin
       fail_entry = k2_entry;
+      fail_node  = ent_dst_q[k2_entry];
+      fail_seq   = ent_seq_q[k2_entry];
     end
   end
 
@@ -813,8 +918,8 @@ module qtm_tx_table
       .evt_data_i(evt_data),
       .evt(evt),
       .fail_valid_i(c1_read_fail || k2_fail_report || dp_read_fail || reap_read_fail),
-      .fail_node_i(ent_dst_q[fail_entry]),
-      .fail_seq_i(ent_seq_q[fail_entry]),
+      .fail_node_i(fail_node),
+      .fail_seq_i(fail_seq),
       .fail_tag_i({PortIndex, fail_entry}),
       .pio_fail(pio_fail),
       .room_o(queues_room),
@@ -834,6 +939,6 @@ module qtm_tx_table
 
   // The retry queue holds every entry at most once, so it cannot overflow
   logic unused;
-  assign unused = ^{cfg_i, retry_count, retry_overflow};
+  assign unused = ^{cfg_i, retry_count, retry_overflow, late_pick.found, late_pick_kept.found};
 
 endmodule

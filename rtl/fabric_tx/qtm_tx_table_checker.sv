@@ -22,7 +22,16 @@ module qtm_tx_table_checker
     input logic sent_valid_i,
     input logic [TxEntryWidth-1:0] sent_entry_i,
     input logic np_valid_q,
-    input logic [TxEntryWidth-1:0] np_entry
+    input logic [TxEntryWidth-1:0] np_entry,
+    input ent_state_e ent_state_d[TxEntries],
+    input logic [TxEntryWidth-1:0] alloc_entry_d,
+    input logic [TxEntryWidth-1:0] c1_entry_q,
+    input logic [TxEntries-1:0] c1_select_q,
+    input logic c1_valid_q,
+    input logic [3:0] c1_retries_q,
+    input logic c1_other_q,
+    input logic [3:0] c1_retries_now,
+    input logic c1_other_now
 );
 
   logic [TxEntries-1:0] free_now;
@@ -44,6 +53,29 @@ module qtm_tx_table_checker
   // A new packet takes a free entry
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) np_load |-> free_now[alloc_entry_q]);
+
+  // The next allocation is the lowest entry free in the next cycle
+  logic [TxEntryWidth-1:0] lowest_next_free;
+  always_comb begin
+    lowest_next_free = '0;
+    for (int i = TxEntries - 1; i >= 0; i--) begin
+      if (ent_state_d[i] == EntFree) begin
+        lowest_next_free = TxEntryWidth'(i);
+      end
+    end
+  end
+
+  a_alloc_lowest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_entry_d == lowest_next_free);
+
+  // The action stage's one-hot select matches its entry
+  a_c1_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c1_select_q == (TxEntries'(1) << c1_entry_q));
+
+  a_c1_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c1_valid_q |-> (c1_retries_q == c1_retries_now) && (c1_other_q == c1_other_now));
 
   // At most one timer of each lane runs out in a cycle
   a_expire_lane0 :
