@@ -116,4 +116,8 @@ module qtm_tx_report
   assign pio_fail.data  = '0;
   assign pio_fail.err   = 1'b1;
 
+  // Room is checked before every push, so the overflow flags only feed the assertions
+  logic unused;
+  assign unused = ^{upd_overflow, evt_overflow};
+
 endmodule
