@@ -276,11 +276,8 @@ module qtm_tx_node
   assign ram_we = wr_valid_q;
   assign ram_waddr = wr_node_q[NodeWidth-1:1];
   assign ram_wdata = {wr_state_q, wr_state_q};
-
-  // Register the write mask apart from the node, so that the macro pins do not load the node bit
-  // that the bypass compares
-  logic [WordWidth-1:0] wr_mask_q;
-  assign ram_wmask = wr_mask_q;
+  assign ram_wmask = wr_node_q[0] ? {{NodeStateWidth{1'b1}}, {NodeStateWidth{1'b0}}} :
+      {{NodeStateWidth{1'b0}}, {NodeStateWidth{1'b1}}};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -288,17 +285,14 @@ module qtm_tx_node
       wr_valid_q <= 1'b0;
       wr_node_q <= '0;
       wr_state_q <= '0;
-      wr_mask_q <= {{NodeStateWidth{1'b0}}, {NodeStateWidth{1'b1}}};
       old_valid_q <= 1'b0;
       old_node_q <= '0;
       old_state_q <= '0;
     end else begin
       wr_valid_q <= b_write;
       if (b_write) begin
-        wr_node_q <= b_op_q.node;
+        wr_node_q  <= b_op_q.node;
         wr_state_q <= next_state;
-        wr_mask_q  <= b_op_q.node[0] ? {{NodeStateWidth{1'b1}}, {NodeStateWidth{1'b0}}} :
-            {{NodeStateWidth{1'b0}}, {NodeStateWidth{1'b1}}};
       end
       old_valid_q <= wr_valid_q;
       old_node_q  <= wr_node_q;
