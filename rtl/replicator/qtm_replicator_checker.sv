@@ -32,7 +32,14 @@ module qtm_replicator_checker
     input logic [NumSlices-1:0] rv_err,
     input logic retire,
     input logic rsp_unexpected,
-    input logic fault
+    input logic fault,
+    input logic stage_valid_q,
+    input logic stage_has_slot,
+    input logic [SlotWidth-1:0] stage_slot,
+    input logic free_valid_q,
+    input logic [SlotWidth-1:0] free_slot_q,
+    input logic alloc_valid,
+    input logic alloc_ready
 );
 
   function automatic logic [PtrWidth-1:0] span(input logic [PtrWidth-1:0] from,
@@ -55,6 +62,41 @@ module qtm_replicator_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_unexpected);
   a_no_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !fault);
+
+  // Track each entry's slot outside the op queue
+  logic shadow_has_slot[QueueDepth];
+  logic [SlotWidth-1:0] shadow_slot[QueueDepth];
+  logic expect_free_q;
+  logic [SlotWidth-1:0] expect_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q) begin
+      shadow_has_slot[tail_q[PtrWidth-2:0]] <= stage_has_slot;
+      shadow_slot[tail_q[PtrWidth-2:0]] <= stage_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      expect_free_q <= 1'b0;
+      expect_slot_q <= '0;
+    end else begin
+      expect_free_q <= retire && shadow_has_slot[head_q[PtrWidth-2:0]];
+      expect_slot_q <= shadow_slot[head_q[PtrWidth-2:0]];
+    end
+  end
+
+  // Free exactly the retired entry's slot, and never take one
+  a_free_slot_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_q |-> !$isunknown(
+      free_slot_q
+  ));
+  a_free_retired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_q == expect_free_q);
+  a_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_q |-> free_slot_q == expect_slot_q);
+  a_never_take_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_valid && alloc_ready));
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     // Walkers stay in order between the head and the tail

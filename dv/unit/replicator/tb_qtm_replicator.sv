@@ -121,8 +121,6 @@ module tb_qtm_replicator;
 
   initial begin
     foreach (slot_owner[i]) slot_owner[i] = -1;
-    slot.alloc_valid = 1'b0;
-    slot.alloc_slot  = '0;
   end
 
   function automatic int find_free_slot();
@@ -133,6 +131,27 @@ module tb_qtm_replicator;
     end
     return -1;
   endfunction
+
+  // Offer a free slot and hold it until a write claims it, as the allocator does. The
+  // replicator only frees slots, so it must never take an offer.
+  int unsigned slot_offers = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot.alloc_valid <= 1'b0;
+      slot.alloc_slot  <= '0;
+    end else begin
+      if (slot.alloc_valid && slot.alloc_ready)
+        fail($sformatf("replicator took offered slot %0d", slot.alloc_slot));
+      if (slot.alloc_valid) slot_offers++;
+      if (!slot.alloc_valid || slot_owner[slot.alloc_slot] >= 0) begin
+        int found;
+        found = find_free_slot();
+        slot.alloc_valid <= (found >= 0);
+        if (found >= 0) slot.alloc_slot <= SlotWidth'(found);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Producers
@@ -383,7 +402,9 @@ module tb_qtm_replicator;
 
   // Slot release only after every live destination completed the op
   always @(posedge clk) begin
-    if (rst_n && slot.free_valid) begin
+    if (rst_n && slot.free_valid && $isunknown(slot.free_slot)) begin
+      fail("freed slot number is unknown");
+    end else if (rst_n && slot.free_valid) begin
       int seq;
       seq = slot_owner[slot.free_slot];
       slots_freed++;
@@ -654,8 +675,9 @@ module tb_qtm_replicator;
     end
 
     if (errors == 0) begin
-      $display("tb_qtm_replicator: %0d ops, %0d slots freed, %0d buffer reads", next_seq,
-               slots_freed, buf_reads);
+      $display(
+          "tb_qtm_replicator: %0d ops, %0d slots freed, %0d buffer reads, %0d cycles of slot offers",
+          next_seq, slots_freed, buf_reads, slot_offers);
       $display("TEST PASSED tb_qtm_replicator");
     end else begin
       $display("TEST FAILED tb_qtm_replicator: %0d errors", errors);
