@@ -20,5 +20,6 @@ bind qtm_rx_accept qtm_rx_accept_checker u_checker (
     .op_ready        (op.ready),
     .op_len          (op.op.len),
     .table_we        (table_we),
-    .w_valid         (w_valid_q)
+    .w_valid         (w_valid_q),
+    .rails           (check.rails)
 );

@@ -20,7 +20,8 @@ module qtm_rx_accept_checker (
     input logic op_ready,
     input logic [9:0] op_len,
     input logic table_we,
-    input logic w_valid
+    input logic w_valid,
+    input logic [1:0] rails
 );
 
   // One header a cycle, none during the sweep
@@ -39,6 +40,9 @@ module qtm_rx_accept_checker (
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ack0_valid && ack1_valid));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_valid |-> op_ready && (ack0_valid || ack1_valid) && (op_len != '0));
+
+  // Two-rail output stays a code word
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rails == 2'b01) || (rails == 2'b10));
 
   // State writes wait for the sweep
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid |-> sweep_done && table_we);
