@@ -12,16 +12,25 @@ module qtm_crc32 (
     output logic [ 31:0] crc_o
 );
 
+  // Cycles from the last beat to the result, read by the bound checker and stated for users
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned Latency = 3;
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam int unsigned CrcWidth = 32;
   localparam int unsigned BeatBytes = 16;
   localparam int unsigned BeatWidth = 8 * BeatBytes;
   localparam int unsigned PadWidth = 4;
+  localparam int unsigned FoldWidth = 2;
+  localparam int unsigned FoldWays = 1 << FoldWidth;
+  localparam int unsigned FoldBits = 8;
+  localparam int unsigned UnshiftBits = FoldBits * FoldWays;
   localparam logic [CrcWidth-1:0] Poly = 32'hEDB8_8320;
   localparam logic [CrcWidth-1:0] InitValue = '1;
 
   typedef logic [CrcWidth-1:0][CrcWidth-1:0] state_rows_t;
   typedef logic [CrcWidth-1:0][BeatWidth-1:0] data_rows_t;
-  typedef logic [BeatBytes-1:0][CrcWidth-1:0][CrcWidth-1:0] unshift_rows_t;
+  typedef logic [FoldWays-1:0][CrcWidth-1:0][CrcWidth-1:0] fold_rows_t;
 
   // Step the reflected register by one message bit
   function automatic logic [CrcWidth-1:0] step(input logic [CrcWidth-1:0] state,
@@ -41,6 +50,15 @@ module qtm_crc32 (
     logic [CrcWidth-1:0] result = state;
     for (int i = 0; i < BeatWidth; i++) begin
       result = step(result, beat[i]);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [CrcWidth-1:0] unshift(input logic [CrcWidth-1:0] state,
+                                                  input int unsigned bits);
+    logic [CrcWidth-1:0] result = state;
+    for (int unsigned i = 0; i < bits; i++) begin
+      result = unstep(result);
     end
     return result;
   endfunction
@@ -67,14 +85,16 @@ module qtm_crc32 (
     return rows;
   endfunction
 
-  function automatic unshift_rows_t unshift_rows();
-    unshift_rows_t rows;
-    for (int p = 0; p < BeatBytes; p++) begin
+  // Rows of a whole-beat advance followed by an unshift of 0 to 3 steps of the given size
+  function automatic fold_rows_t fold_rows(input bit after_beat, input int unsigned bits);
+    fold_rows_t rows;
+    for (int p = 0; p < FoldWays; p++) begin
       for (int k = 0; k < CrcWidth; k++) begin
         logic [CrcWidth-1:0] column = CrcWidth'(1) << k;
-        for (int i = 0; i < 8 * p; i++) begin
-          column = unstep(column);
+        if (after_beat) begin
+          column = advance(column, '0);
         end
+        column = unshift(column, bits * p);
         for (int b = 0; b < CrcWidth; b++) begin
           rows[p][b][k] = column[b];
         end
@@ -83,18 +103,40 @@ module qtm_crc32 (
     return rows;
   endfunction
 
+  function automatic logic [FoldWays-1:0][CrcWidth-1:0] fold_init();
+    logic [FoldWays-1:0][CrcWidth-1:0] values;
+    for (int p = 0; p < FoldWays; p++) begin
+      values[p] = unshift(advance(InitValue, '0), FoldBits * p);
+    end
+    return values;
+  endfunction
+
   localparam state_rows_t StateRows = state_rows();
   localparam data_rows_t DataRows = data_rows();
-  localparam unshift_rows_t UnshiftRows = unshift_rows();
+  localparam fold_rows_t FoldStateRows = fold_rows(1'b1, FoldBits);
+  localparam fold_rows_t FoldBeatRows = fold_rows(1'b0, FoldBits);
+  localparam fold_rows_t UnshiftRows = fold_rows(1'b0, UnshiftBits);
+  localparam logic [CrcWidth-1:0] StateInit = advance(InitValue, '0);
+  localparam logic [FoldWays-1:0][CrcWidth-1:0] FoldInit = fold_init();
 
   logic [BeatWidth-1:0] masked_data;
-  logic [CrcWidth-1:0] state_in;
+  logic [PadWidth-1:0] pad;
+  logic [CrcWidth-1:0] beat_term;
+  logic [CrcWidth-1:0] beat_term_q;
+  logic [PadWidth-1:0] pad_q;
+  logic advance_q;
+  logic init_q;
+  logic last_q;
+  logic [CrcWidth-1:0] state_term;
   logic [CrcWidth-1:0] state_next;
   logic [CrcWidth-1:0] state_q;
-  logic [PadWidth-1:0] pad;
-  logic [PadWidth-1:0] pad_q;
+  logic [FoldWays-1:0][CrcWidth-1:0] fold_state;
+  logic [FoldWays-1:0][CrcWidth-1:0] fold_beat;
+  logic [CrcWidth-1:0] fold_pick;
+  logic [CrcWidth-1:0] fold_q;
+  logic [FoldWidth-1:0] high_pad_q;
   logic done_q;
-  logic [CrcWidth-1:0] unshifted;
+  logic [FoldWays-1:0][CrcWidth-1:0] unshifted;
 
   // Zero the bytes that are not kept
   for (genvar i = 0; i < BeatBytes; i++) begin : g_mask
@@ -109,33 +151,75 @@ module qtm_crc32 (
     end
   end
 
-  // Stage one: a whole beat with zero padding
-  assign state_in = first_i ? InitValue : state_q;
-
-  for (genvar b = 0; b < CrcWidth; b++) begin : g_next
-    assign state_next[b] = (^(state_in & StateRows[b])) ^ (^(masked_data & DataRows[b]));
+  // Stage one: the beat's own term, apart from the state loop
+  for (genvar b = 0; b < CrcWidth; b++) begin : g_beat
+    assign beat_term[b] = ^(masked_data & DataRows[b]);
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q <= InitValue;
-      pad_q   <= '0;
-      done_q  <= 1'b0;
+      advance_q <= 1'b0;
+      init_q    <= 1'b0;
+      last_q    <= 1'b0;
     end else begin
-      if (valid_i && (keep_i != '0)) begin
-        state_q <= state_next;
-        pad_q   <= pad;
-      end else if (valid_i && first_i) begin
-        state_q <= InitValue;
-        pad_q   <= '0;
-      end
-      done_q <= valid_i && last_i;
+      advance_q <= valid_i && (keep_i != '0);
+      init_q    <= valid_i && first_i;
+      last_q    <= valid_i && last_i;
     end
   end
 
-  // Stage two: take the pad bytes back out and invert
-  for (genvar b = 0; b < CrcWidth; b++) begin : g_unshift
-    assign unshifted[b] = ^(state_q & UnshiftRows[pad_q][b]);
+  always_ff @(posedge clk_i) begin
+    beat_term_q <= beat_term;
+    pad_q <= pad;
+  end
+
+  // Stage two: advance the state and fold out the low pad bytes
+  for (genvar b = 0; b < CrcWidth; b++) begin : g_next
+    assign state_term[b] = ^(state_q & StateRows[b]);
+  end
+
+  for (genvar p = 0; p < FoldWays; p++) begin : g_fold
+    for (genvar b = 0; b < CrcWidth; b++) begin : g_bit
+      assign fold_state[p][b] = ^(state_q & FoldStateRows[p][b]);
+      assign fold_beat[p][b]  = ^(beat_term_q & FoldBeatRows[p][b]);
+    end
+  end
+
+  // Select the start value after the trees, to keep the first flag off the deep paths
+  assign state_next = (init_q ? StateInit : state_term) ^ beat_term_q;
+  assign fold_pick = (init_q ? FoldInit[pad_q[FoldWidth-1:0]] :
+      fold_state[pad_q[FoldWidth-1:0]]) ^ fold_beat[pad_q[FoldWidth-1:0]];
+
+  // An empty last beat keeps the fold of the beat before it
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= InitValue;
+      done_q  <= 1'b0;
+    end else begin
+      if (advance_q) begin
+        state_q <= state_next;
+      end else if (init_q) begin
+        state_q <= InitValue;
+      end
+      done_q <= last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_q) begin
+      fold_q <= fold_pick;
+      high_pad_q <= pad_q[PadWidth-1:FoldWidth];
+    end else if (init_q) begin
+      fold_q <= InitValue;
+      high_pad_q <= '0;
+    end
+  end
+
+  // Stage three: take the high pad bytes back out and invert
+  for (genvar p = 0; p < FoldWays; p++) begin : g_unshift
+    for (genvar b = 0; b < CrcWidth; b++) begin : g_bit
+      assign unshifted[p][b] = ^(fold_q & UnshiftRows[p][b]);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -148,7 +232,7 @@ module qtm_crc32 (
 
   always_ff @(posedge clk_i) begin
     if (done_q) begin
-      crc_o <= ~unshifted;
+      crc_o <= ~unshifted[high_pad_q];
     end
   end
 

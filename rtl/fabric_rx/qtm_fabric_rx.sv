@@ -22,7 +22,9 @@ module qtm_fabric_rx
 );
 
   localparam int unsigned InDepth = 4;
-  localparam int unsigned HdrDepth = 4;
+  localparam int unsigned CrcLatency = 3;
+  // Give the record queue room for the records waiting on the CRC, to keep line rate
+  localparam int unsigned HdrDepth = CrcLatency + 2;
   localparam int unsigned HdrCountWidth = $clog2(HdrDepth + 1);
   localparam int unsigned BeatIndexWidth = 7;
   localparam int unsigned HalfIndexWidth = WordIndexWidth + 1;
@@ -30,8 +32,6 @@ module qtm_fabric_rx
   localparam int unsigned TailWidth = 8 * TailBytes;
   localparam int unsigned HeadBytes = FabKeepWidth - TailBytes;
   localparam int unsigned HeadWidth = 8 * HeadBytes;
-  localparam int unsigned DoneCountWidth = 4;
-  localparam logic [31:0] CrcResidue = 32'h2144_DF1C;
   localparam logic [LenWidth-1:0] MaxLen = LenWidth'(MaxPayloadBytes);
   localparam logic [LenWidth-1:0] ShortLen = LenWidth'(FabKeepWidth);
   localparam logic [LenWidth-1:0] IrqLen = LenWidth'(PioStrbWidth);
@@ -267,16 +267,16 @@ module qtm_fabric_rx
   );
 
   // Hold the packet record until its CRC is known
-  logic [1:0] rec_valid_q;
-  ctx_t rec_q[2];
-  logic [FabDataWidth-1:0] rec_data_q[2];
-  logic [FabKeepWidth-1:0] rec_par_q[2];
+  logic [CrcLatency-1:0] rec_valid_q;
+  ctx_t rec_q[CrcLatency];
+  logic [FabDataWidth-1:0] rec_data_q[CrcLatency];
+  logic [FabKeepWidth-1:0] rec_par_q[CrcLatency];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rec_valid_q <= '0;
     end else begin
-      rec_valid_q <= {rec_valid_q[0], beat_pop && beat.last};
+      rec_valid_q <= {rec_valid_q[CrcLatency-2:0], beat_pop && beat.last};
     end
   end
 
@@ -286,14 +286,18 @@ module qtm_fabric_rx
       rec_data_q[0] <= short_data_d;
       rec_par_q[0] <= short_par_d;
     end
-    if (rec_valid_q[0]) begin
-      rec_q[1] <= rec_q[0];
-      rec_data_q[1] <= rec_data_q[0];
-      rec_par_q[1] <= rec_par_q[0];
+    for (int i = 1; i < CrcLatency; i++) begin
+      if (rec_valid_q[i-1]) begin
+        rec_q[i] <= rec_q[i-1];
+        rec_data_q[i] <= rec_data_q[i-1];
+        rec_par_q[i] <= rec_par_q[i-1];
+      end
     end
   end
 
   // Decide at the CRC
+  localparam logic [31:0] CrcResidue = 32'h2144_DF1C;
+
   ctx_t rec;
   logic rec_valid;
   logic crc_bad;
@@ -305,8 +309,8 @@ module qtm_fabric_rx
   hdr_entry_t hdr_in;
   evt_t evt_d;
 
-  assign rec = rec_q[1];
-  assign rec_valid = rec_valid_q[1];
+  assign rec = rec_q[CrcLatency-1];
+  assign rec_valid = rec_valid_q[CrcLatency-1];
   assign crc_bad = !crc_valid || (crc != CrcResidue);
   assign shut = rec.discard || !cfg_i.enable || halt_i;
   assign clean = !shut && !crc_bad && !rec.malformed && !rec.bad_dst;
@@ -318,8 +322,8 @@ module qtm_fabric_rx
   assign hdr_in.hdr = rec.hdr;
   assign hdr_in.has_slot = rec.has_slot;
   assign hdr_in.slot = rec.slot;
-  assign hdr_in.data = rec_data_q[1];
-  assign hdr_in.par = rec_par_q[1];
+  assign hdr_in.data = rec_data_q[CrcLatency-1];
+  assign hdr_in.par = rec_par_q[CrcLatency-1];
 
   always_comb begin
     evt_d = '0;
@@ -384,6 +388,8 @@ module qtm_fabric_rx
   assign ack_out.status = ack_status_q;
 
   // Queue records for acceptance and slot release
+  localparam int unsigned DoneCountWidth = 4;
+
   hdr_entry_t head;
   logic head_valid;
   logic head_pop;

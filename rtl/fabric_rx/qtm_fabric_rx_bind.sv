@@ -1,6 +1,8 @@
 // Receiver assertions bound in
 
-bind qtm_fabric_rx qtm_fabric_rx_checker u_checker (
+bind qtm_fabric_rx qtm_fabric_rx_checker #(
+    .HdrDepth(HdrDepth)
+) u_checker (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .rx_tvalid    (rx_tvalid),

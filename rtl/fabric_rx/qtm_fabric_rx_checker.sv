@@ -1,6 +1,8 @@
 // Receiver assertions
 
-module qtm_fabric_rx_checker (
+module qtm_fabric_rx_checker #(
+    parameter int unsigned HdrDepth = 5
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic rx_tvalid,
@@ -54,7 +56,7 @@ module qtm_fabric_rx_checker (
 
   // Reservations cover every record push
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_push |-> hdr_room);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reserved <= 3'd4);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserved <= 3'(HdrDepth));
 
   // A staged record leaves only after its words are written
   assert property (@(posedge clk_i) disable iff (!rst_ni)

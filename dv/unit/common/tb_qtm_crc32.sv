@@ -10,6 +10,7 @@ module tb_qtm_crc32;
   localparam int unsigned NumPackets = 600;
   localparam int unsigned MaxBytes = 528;
   localparam int unsigned WatchdogCycles = 100000;
+  localparam int unsigned Latency = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -74,7 +75,9 @@ module tb_qtm_crc32;
   task automatic send_beat(input logic [127:0] beat_data, input logic [15:0] beat_keep,
                            input logic beat_first, input logic beat_last, input bit gaps);
     if (gaps) begin
-      while ($urandom_range(3) == 0) begin
+      while ($urandom_range(
+          3
+      ) == 0) begin
         valid <= 1'b0;
         data  <= {4{$urandom}};
         keep  <= 16'($urandom);
@@ -115,7 +118,7 @@ module tb_qtm_crc32;
       end
       send_beat(beat_data, beat_keep, b == 0, b == total_beats - 1, gaps);
       if (b == total_beats - 1) begin
-        expected_cycle.push_back(cycle + 2);
+        expected_cycle.push_back(cycle + Latency);
       end
     end
   endtask

@@ -555,7 +555,7 @@ module tb_fabric_rx;
     begin
       int drops_before;
       drops_before = resolved[int'(O_DROP)];
-      for (int i = 0; i < 16; i++) begin
+      for (int i = 0; i < 20; i++) begin
         send(i % 2, PKT_WRITE, 4 + 40 * (i % 3), O_HDR, F_NONE, OwnNode, -1, 4'h0, 3'd0, 1'b1);
       end
       repeat (400) @(posedge clk);
@@ -564,6 +564,22 @@ module tb_fabric_rx;
       if (resolved[int'(O_DROP)] - drops_before < 4)
         fail("too few drops with the header queue full");
     end
+
+    // One-beat packets back to back: none dropped, tready held high
+    $display("tb_fabric_rx: one-beat packets at line rate");
+    gap_percent = 0;
+    begin
+      int low_before[2];
+      low_before = tready_low;
+      for (int i = 0; i < 40; i++) begin
+        send(0, PKT_READ_REQ, 8, O_HDR);
+        send(1, PKT_READ_REQ, 8, O_HDR);
+      end
+      drain();
+      if (tready_low[0] != low_before[0] || tready_low[1] != low_before[1])
+        fail("tready low during one-beat packets");
+    end
+    gap_percent = 20;
 
     // Disabled and halted: discarded without events
     $display("tb_fabric_rx: disabled and halted");
