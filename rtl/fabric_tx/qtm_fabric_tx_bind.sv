@@ -65,5 +65,10 @@ bind qtm_tx_node qtm_tx_node_checker u_checker (
     .txq1_valid(txq1.valid),
     .txq1_ready(txq1.ready),
     .txq1_seq(txq1.seq),
-    .txq1_req(txq1.req)
+    .txq1_req(txq1.req),
+    .wr_valid_q(wr_valid_q),
+    .wr_node_q(wr_node_q),
+    .b_node(b_op_q.node),
+    .bypass_hit_q(bypass_hit_q),
+    .old_hit_q(old_hit_q)
 );

@@ -158,21 +158,21 @@ module qtm_tx_node
   logic wr_valid_q;
   logic [NodeWidth-1:0] wr_node_q;
   node_state_t wr_state_q;
-  logic old_valid_q;
-  logic [NodeWidth-1:0] old_node_q;
   node_state_t old_state_q;
   node_state_t raw_state;
   node_state_t fresh_state;
   node_state_t cur_state;
-  logic bypass_hit;
-  logic old_hit;
+  logic [NodeWidth-1:0] next_node;
+  logic bypass_hit_q;
+  logic old_hit_q;
   logic state_parity_err;
 
   assign raw_state = b_op_q.node[0] ? ram_rdata[WordWidth-1:NodeStateWidth] :
       ram_rdata[NodeStateWidth-1:0];
-  // The table is written a cycle after the decision, so the last two decisions bypass it
-  assign bypass_hit = wr_valid_q && (wr_node_q == b_op_q.node);
-  assign old_hit = old_valid_q && (old_node_q == b_op_q.node);
+  // The table is written a cycle after the decision, so the last two decisions bypass it. Compare
+  // against the node that enters the decision stage next, so that the write register, which also
+  // drives the macro's write mask, stays off the decision path.
+  assign next_node = a_valid ? a_op.node : b_op_q.node;
 
   always_comb begin
     fresh_state = '0;
@@ -184,9 +184,9 @@ module qtm_tx_node
 
   always_comb begin
     state_parity_err = 1'b0;
-    if (bypass_hit) begin
+    if (bypass_hit_q) begin
       cur_state = wr_state_q;
-    end else if (old_hit) begin
+    end else if (old_hit_q) begin
       cur_state = old_state_q;
     end else if (!init_q[b_op_q.node]) begin
       cur_state = fresh_state;
@@ -285,8 +285,8 @@ module qtm_tx_node
       wr_valid_q <= 1'b0;
       wr_node_q <= '0;
       wr_state_q <= '0;
-      old_valid_q <= 1'b0;
-      old_node_q <= '0;
+      bypass_hit_q <= 1'b0;
+      old_hit_q <= 1'b0;
       old_state_q <= '0;
     end else begin
       wr_valid_q <= b_write;
@@ -294,8 +294,8 @@ module qtm_tx_node
         wr_node_q  <= b_op_q.node;
         wr_state_q <= next_state;
       end
-      old_valid_q <= wr_valid_q;
-      old_node_q  <= wr_node_q;
+      bypass_hit_q <= b_write && (b_op_q.node == next_node);
+      old_hit_q <= wr_valid_q && (wr_node_q == next_node);
       old_state_q <= wr_state_q;
       if (!cfg_i.enable) begin
         init_q <= '0;

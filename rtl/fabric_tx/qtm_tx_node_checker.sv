@@ -16,13 +16,30 @@ module qtm_tx_node_checker
     input logic txq1_valid,
     input logic txq1_ready,
     input logic [SeqWidth-1:0] txq1_seq,
-    input tx_req_t txq1_req
+    input tx_req_t txq1_req,
+    input logic wr_valid_q,
+    input logic [NodeWidth-1:0] wr_node_q,
+    input logic [NodeWidth-1:0] b_node,
+    input logic bypass_hit_q,
+    input logic old_hit_q
 );
 
   a_hold_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (hold_count_q <= 2'd2) && !(b_push && (hold_count_q == 2'd2)) &&
       !(b_pop && (hold_count_q == 2'd0)));
+
+  // The registered bypass hits match the write register and the one before it
+  a_bypass_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bypass_hit_q == (wr_valid_q && (wr_node_q == b_node)));
+
+  a_old_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) old_hit_q == ($past(
+      wr_valid_q
+  ) && ($past(
+      wr_node_q
+  ) == b_node)));
 
   a_done_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !done_overflow);
