@@ -4,6 +4,10 @@
 
 #include "svdpi.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* Return zlib's CRC-32 of the first len bytes of an open byte array */
 unsigned int qtm_crc32(const svOpenArrayHandle bytes, int len) {
   uLong crc = crc32(0L, Z_NULL, 0);
@@ -13,3 +17,7 @@ unsigned int qtm_crc32(const svOpenArrayHandle bytes, int len) {
   }
   return (unsigned int)crc;
 }
+
+#ifdef __cplusplus
+}
+#endif
