@@ -123,7 +123,11 @@ module qtm_crc32 (
   logic [PadWidth-1:0] pad;
   logic [CrcWidth-1:0] beat_term;
   logic [CrcWidth-1:0] beat_term_q;
-  logic [PadWidth-1:0] pad_q;
+  logic [FoldWidth-1:0] high_pad_q;
+  logic [FoldWays-1:0] low_pick;
+  logic [FoldWays-1:0] state_pick_q;
+  logic [FoldWays-1:0] start_pick_q;
+  logic [FoldWays-1:0] beat_pick_q;
   logic advance_q;
   logic init_q;
   logic last_q;
@@ -134,9 +138,11 @@ module qtm_crc32 (
   logic [FoldWays-1:0][CrcWidth-1:0] fold_beat;
   logic [CrcWidth-1:0] fold_pick;
   logic [CrcWidth-1:0] fold_q;
-  logic [FoldWidth-1:0] high_pad_q;
+  logic [FoldWays-1:0] high_pick;
+  logic [FoldWays-1:0] high_pick_q;
   logic done_q;
   logic [FoldWays-1:0][CrcWidth-1:0] unshifted;
+  logic [CrcWidth-1:0] unshift_pick;
 
   // Zero the bytes that are not kept
   for (genvar i = 0; i < BeatBytes; i++) begin : g_mask
@@ -168,9 +174,17 @@ module qtm_crc32 (
     end
   end
 
+  // Decode the low pad bytes into one-hot picks, split by the first beat
+  for (genvar p = 0; p < FoldWays; p++) begin : g_low_pick
+    assign low_pick[p] = pad[FoldWidth-1:0] == FoldWidth'(p);
+  end
+
   always_ff @(posedge clk_i) begin
-    beat_term_q <= beat_term;
-    pad_q <= pad;
+    beat_term_q  <= beat_term;
+    high_pad_q   <= pad[PadWidth-1:FoldWidth];
+    state_pick_q <= low_pick & {FoldWays{!first_i}};
+    start_pick_q <= low_pick & {FoldWays{first_i}};
+    beat_pick_q  <= low_pick;
   end
 
   // Stage two: advance the state and fold out the low pad bytes
@@ -187,8 +201,20 @@ module qtm_crc32 (
 
   // Select the start value after the trees, to keep the first flag off the deep paths
   assign state_next = (init_q ? StateInit : state_term) ^ beat_term_q;
-  assign fold_pick = (init_q ? FoldInit[pad_q[FoldWidth-1:0]] :
-      fold_state[pad_q[FoldWidth-1:0]]) ^ fold_beat[pad_q[FoldWidth-1:0]];
+
+  // Pick one fold with and-or terms, so no select drives a mux tree
+  always_comb begin
+    logic [CrcWidth-1:0] state_part;
+    logic [CrcWidth-1:0] beat_part;
+    state_part = '0;
+    beat_part  = '0;
+    for (int p = 0; p < FoldWays; p++) begin
+      state_part |= ({CrcWidth{state_pick_q[p]}} & fold_state[p]) |
+          ({CrcWidth{start_pick_q[p]}} & FoldInit[p]);
+      beat_part |= {CrcWidth{beat_pick_q[p]}} & fold_beat[p];
+    end
+    fold_pick = state_part ^ beat_part;
+  end
 
   // An empty last beat keeps the fold of the beat before it
   always_ff @(posedge clk_i) begin
@@ -205,13 +231,17 @@ module qtm_crc32 (
     end
   end
 
+  for (genvar p = 0; p < FoldWays; p++) begin : g_high_pick
+    assign high_pick[p] = high_pad_q == FoldWidth'(p);
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance_q) begin
       fold_q <= fold_pick;
-      high_pad_q <= pad_q[PadWidth-1:FoldWidth];
+      high_pick_q <= high_pick;
     end else if (init_q) begin
       fold_q <= InitValue;
-      high_pad_q <= '0;
+      high_pick_q <= FoldWays'(1);
     end
   end
 
@@ -230,9 +260,16 @@ module qtm_crc32 (
     end
   end
 
+  always_comb begin
+    unshift_pick = '0;
+    for (int p = 0; p < FoldWays; p++) begin
+      unshift_pick |= {CrcWidth{high_pick_q[p]}} & unshifted[p];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (done_q) begin
-      crc_o <= ~unshifted[high_pad_q];
+      crc_o <= ~unshift_pick;
     end
   end
 
