@@ -298,35 +298,69 @@ module qtm_replicator
   // Buffer reads, one request serves every writer that wants the same word
   // ---------------------------------------------------------------------------
 
+  logic [NumSlices-1:0] arb_req;
   logic [NumSlices-1:0] grant;
   logic [BufAddrWidth-1:0] granted_addr;
   logic [NumSlices-1:0] share;
   logic fetch_fire;
+  logic fetch_wait;
+  logic hold_q;
+  logic [NumSlices-1:0] hold_grant_q;
+  logic [BufAddrWidth-1:0] hold_addr_q;
   logic [BufReadLatency-1:0][NumSlices-1:0] mask_pipe_q;
   logic [BufReadLatency-1:0] valid_pipe_q;
   logic rsp_unexpected;
+
+  // Offer the arbiter only the held grant while a request waits, so priority still rotates past
+  // the writer that was chosen
+  assign arb_req = hold_q ? hold_grant_q : fetch_req;
 
   qtm_rr_arb #(
       .Num(NumSlices)
   ) u_fetch_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (fetch_req),
+      .req_i    (arb_req),
       .advance_i(fetch_fire),
       .gnt_o    (grant)
   );
 
+  // Keep a waiting word even if its writer leaves, since the buffer takes no withdrawal
   always_comb begin
     granted_addr = '0;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       granted_addr |= grant[s] ? fetch_addr[s] : '0;
+    end
+    if (hold_q) begin
+      granted_addr = hold_addr_q;
     end
     for (int unsigned s = 0; s < NumSlices; s++) begin
       share[s] = fetch_req[s] && (fetch_addr[s] == granted_addr);
     end
   end
 
-  assign buf_port.req_valid = rst_ni && (fetch_req != '0);
+  // Hold the request until the buffer grants it
+  assign fetch_wait = buf_port.req_valid && !buf_port.req_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      hold_grant_q <= '0;
+    end else begin
+      hold_q <= fetch_wait;
+      if (fetch_wait) begin
+        hold_grant_q <= grant;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_wait) begin
+      hold_addr_q <= granted_addr;
+    end
+  end
+
+  assign buf_port.req_valid = rst_ni && (hold_q || (fetch_req != '0));
   assign buf_port.req_write = 1'b0;
   assign buf_port.req_addr = granted_addr;
   assign buf_port.req_wdata = '0;
