@@ -39,7 +39,13 @@ module qtm_replicator_checker
     input logic free_valid_q,
     input logic [SlotWidth-1:0] free_slot_q,
     input logic alloc_valid,
-    input logic alloc_ready
+    input logic alloc_ready,
+    input logic buf_req_valid,
+    input logic buf_req_ready,
+    input logic buf_req_write,
+    input logic [BufAddrWidth-1:0] buf_req_addr,
+    input logic [MemDataWidth-1:0] buf_req_wdata,
+    input logic [MemStrbWidth-1:0] buf_req_wpar
 );
 
   function automatic logic [PtrWidth-1:0] span(input logic [PtrWidth-1:0] from,
@@ -62,6 +68,13 @@ module qtm_replicator_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_unexpected);
   a_no_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !fault);
+
+  // Buffer request holds until granted
+  a_buf_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   buf_req_valid && !buf_req_ready |=> buf_req_valid && $stable(
+      {buf_req_write, buf_req_addr, buf_req_wdata, buf_req_wpar}
+  ));
 
   // Track each entry's slot outside the op queue
   logic shadow_has_slot[QueueDepth];

@@ -88,8 +88,28 @@ module tb_qtm_replicator;
   bit rsp_pipe_valid[Latency];
   int unsigned buf_reads = 0;
   int unsigned buf_busy_pct = 0;
+  logic req_waiting = 1'b0;
+  logic [BufAddrWidth-1:0] req_waiting_addr;
+  int unsigned split_waits = 0;
+
+  // Count waits while another writer wants a different word
+  function automatic bit other_word_wanted();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (dut.fetch_req[s] && dut.fetch_addr[s] != req_waiting_addr) return 1;
+    end
+    return 0;
+  endfunction
 
   always @(posedge clk) begin
+    // Check that a request waiting for its grant is held
+    if (rst_n && req_waiting) begin
+      if (!buf_port.req_valid || buf_port.req_write || buf_port.req_addr !== req_waiting_addr)
+        fail($sformatf("buffer request for word %h changed before its grant", req_waiting_addr));
+      if (other_word_wanted()) split_waits++;
+    end
+    req_waiting <= rst_n && buf_port.req_valid && !buf_port.req_ready;
+    req_waiting_addr <= buf_port.req_addr;
+
     buf_port.req_ready <= ($urandom_range(0, 99) >= buf_busy_pct);
     for (int i = Latency - 1; i > 0; i--) begin
       rsp_pipe[i] <= rsp_pipe[i-1];
@@ -587,6 +607,27 @@ module tb_qtm_replicator;
     check_slices_done();
     $display("tb_qtm_replicator: %0d ops, read values %0d/%0d/%0d", next_seq, rdvals_seen[0],
              rdvals_seen[1], rdvals_seen[2]);
+
+    // Withhold buffer grants while the writers are far apart
+    $display("tb_qtm_replicator: buffer grants withheld while writers want different words");
+    begin
+      int unsigned waits_before;
+      waits_before = split_waits;
+      ready_pct[0] = 100;
+      ready_pct[1] = 45;
+      ready_pct[2] = 15;
+      buf_busy_pct = 60;
+      random_ops(120, 5);
+      wait_idle(400000);
+      check_slices_done();
+      $display("tb_qtm_replicator: %0d waiting cycles with another word wanted",
+               split_waits - waits_before);
+      if (split_waits - waits_before < 50) fail("writers seldom wanted different words in a wait");
+      ready_pct[0] = 90;
+      ready_pct[1] = 60;
+      ready_pct[2] = 30;
+      buf_busy_pct = 20;
+    end
 
     // A slow slice holds slots but never stalls the others
     $display("tb_qtm_replicator: slow slice");
