@@ -7,9 +7,10 @@ interface qtm_rdrsp_if;
   logic [NodeWidth-1:0] node;  // source of the packet
   logic [SeqWidth-1:0] seq;  // request sequence echoed in the response
   logic [TagWidth-1:0] tag;
+  logic [LenWidth-1:0] len;  // payload bytes
   logic [PioDataWidth-1:0] data;
   logic err;
 
-  modport src(output valid, node, seq, tag, data, err);
-  modport dst(input valid, node, seq, tag, data, err);
+  modport src(output valid, node, seq, tag, len, data, err);
+  modport dst(input valid, node, seq, tag, len, data, err);
 endinterface

@@ -492,6 +492,7 @@ module qtm_rx_accept
   logic rsp_valid_q;
   logic [NodeWidth-1:0] rsp_node_q;
   logic [FabAddrWidth-1:0] rsp_addr_q;
+  logic [LenWidth-1:0] rsp_len_q;
   logic [PioDataWidth-1:0] rsp_data_q;
 
   always_ff @(posedge clk_i) begin
@@ -506,6 +507,7 @@ module qtm_rx_accept
     if (go && is_rsp) begin
       rsp_node_q <= d_pkt_q.hdr.src;
       rsp_addr_q <= d_pkt_q.hdr.addr;
+      rsp_len_q  <= d_pkt_q.hdr.len;
       rsp_data_q <= d_pkt_q.data[PioDataWidth-1:0];
     end
   end
@@ -514,6 +516,7 @@ module qtm_rx_accept
   assign rsp.node  = rsp_node_q;
   assign rsp.seq   = rsp_addr_q[SeqWidth-1:0];
   assign rsp.tag   = rsp_addr_q[RspTagLsb+:TagWidth];
+  assign rsp.len   = rsp_len_q;
   assign rsp.data  = rsp_data_q;
   assign rsp.err   = rsp_addr_q[RspErrBit];
 

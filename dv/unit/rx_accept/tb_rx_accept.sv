@@ -43,6 +43,7 @@ module tb_rx_accept;
     logic rsp;
     logic [NodeWidth-1:0] node;
     logic [FabAddrWidth-1:0] addr;
+    logic [LenWidth-1:0] len;
     logic [63:0] data;
     logic free;
     logic [SlotWidth-1:0] slot;
@@ -295,6 +296,7 @@ module tb_rx_accept;
     late_next.rsp   = go && (result == X_DELIVER) && (pkt.hdr.ptype == PKT_READ_RSP);
     late_next.node  = pkt.hdr.src;
     late_next.addr  = pkt.hdr.addr;
+    late_next.len   = pkt.hdr.len;
     late_next.data  = pkt.data[63:0];
     late_next.free  = pkt.has_slot && !(go && need_op);
     late_next.slot  = pkt.slot;
@@ -323,7 +325,7 @@ module tb_rx_accept;
     end else if (rsp_expected) begin
       if (rsp.node !== late_now.node || rsp.seq !== late_now.addr[15:0] ||
           rsp.tag !== late_now.addr[21:16] || rsp.err !== late_now.addr[31] ||
-          rsp.data !== late_now.data) begin
+          rsp.len !== late_now.len || rsp.data !== late_now.data) begin
         fail("response fields");
       end
     end
