@@ -2,6 +2,7 @@
 
 module qtm_pio_exec
   import qtm_pkg::*;
+  import qtm_pio_voter_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -21,6 +22,7 @@ module qtm_pio_exec
     qtm_rdrsp_if.dst fail1,
     qtm_rdrsp_if.dst fail2,
     output logic evt_valid_o,
+    output evt_code_e evt_code_o,
     output logic [23:0] evt_info_o,
     input logic evt_ack_i,
     output logic fatal_o
@@ -63,6 +65,9 @@ module qtm_pio_exec
   logic evt_valid_q;
   logic [23:0] evt_info_q;
   logic read_fail;
+  logic [DropWidth-1:0] drop_count_q;
+  logic [NodeWidth-1:0] drop_node_q;
+  logic drop_taken;
 
   logic free;
   logic load;
@@ -81,12 +86,15 @@ module qtm_pio_exec
   logic [NodeWidth-1:0] rsp_node_q;
   logic [SeqWidth-1:0] rsp_seq_q;
   logic [TagWidth-1:0] rsp_tag_q;
+  logic [LenWidth-1:0] rsp_len_q;
   logic [PioDataWidth-1:0] rsp_data_q;
   logic rsp_err_q;
   logic [2:0] fail_valid_q;
   logic [2:0][SeqWidth-1:0] fail_seq_q;
   logic [2:0][TagWidth-1:0] fail_tag_q;
   logic rsp_match;
+  logic rsp_bad;
+  logic rsp_drop;
   logic fail_match;
   logic [PioDataWidth-1:0] length_mask;
 
@@ -162,6 +170,7 @@ module qtm_pio_exec
     rsp_node_q <= fabric_rsp.node;
     rsp_seq_q  <= fabric_rsp.seq;
     rsp_tag_q  <= fabric_rsp.tag;
+    rsp_len_q  <= fabric_rsp.len;
     rsp_data_q <= fabric_rsp.data;
     rsp_err_q  <= fabric_rsp.err;
     fail_seq_q <= {fail2.seq, fail1.seq, fail0.seq};
@@ -170,6 +179,8 @@ module qtm_pio_exec
 
   assign rsp_match = rsp_valid_q && (rsp_node_q == req_q.dst) && (rsp_seq_q == seq_q) &&
       (rsp_tag_q == tag_q);
+  assign rsp_bad = rsp_err_q || (rsp_len_q != req_q.len);
+  assign rsp_drop = rsp_valid_q && !(state_q == XResponse && rsp_match);
   assign fail_match = (fail_valid_q[0] && (fail_seq_q[0] == seq_q) && (fail_tag_q[0] == tag_q)) ||
       (fail_valid_q[1] && (fail_seq_q[1] == seq_q) && (fail_tag_q[1] == tag_q)) ||
       (fail_valid_q[2] && (fail_seq_q[2] == seq_q) && (fail_tag_q[2] == tag_q));
@@ -223,9 +234,9 @@ module qtm_pio_exec
       XResponse: begin
         if (rsp_match) begin
           state_d     = XPush;
-          value_err_d = rsp_err_q;
-          value_d     = rsp_err_q ? '0 : ((rsp_data_q & length_mask) << {lane_q, 3'b000});
-          read_fail   = rsp_err_q;
+          value_err_d = rsp_bad;
+          value_d     = rsp_bad ? '0 : ((rsp_data_q & length_mask) << {lane_q, 3'b000});
+          read_fail   = rsp_bad;
         end else if (fail_match || timer_done) begin
           state_d     = XPush;
           value_d     = '0;
@@ -318,8 +329,32 @@ module qtm_pio_exec
     end
   end
 
-  assign evt_valid_o               = evt_valid_q;
-  assign evt_info_o                = evt_info_q;
+  // Count the discarded responses still to be reported, behind the read failure
+  assign drop_taken = evt_ack_i && !evt_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drop_count_q <= '0;
+    end else if (rsp_drop && !drop_taken) begin
+      // Hold at the limit rather than wrap; the checker flags a response lost this way
+      if (drop_count_q != '1) begin
+        drop_count_q <= drop_count_q + DropWidth'(1'b1);
+      end
+    end else if (!rsp_drop && drop_taken) begin
+      drop_count_q <= drop_count_q - DropWidth'(1'b1);
+    end
+  end
+
+  // Waiting drops are reported with the source of the latest one
+  always_ff @(posedge clk_i) begin
+    if (rsp_drop) begin
+      drop_node_q <= rsp_node_q;
+    end
+  end
+
+  assign evt_valid_o               = evt_valid_q || (drop_count_q != '0);
+  assign evt_code_o                = evt_valid_q ? EVT_PIO_READ_FAIL : EVT_RX_DROP;
+  assign evt_info_o                = evt_valid_q ? evt_info_q : {16'd0, drop_node_q};
 
   // Drive the outputs, all valids low in reset
   assign tx_req.valid              = rst_ni && state_q == XSend;

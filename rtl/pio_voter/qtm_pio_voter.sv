@@ -635,6 +635,8 @@ module qtm_pio_voter
       .out_data_o (exec_out)
   );
 
+  evt_code_e exec_evt_code;
+
   qtm_pio_exec u_exec (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -651,6 +653,7 @@ module qtm_pio_voter
       .fail1         (fail1),
       .fail2         (fail2),
       .evt_valid_o   (exec_evt_valid),
+      .evt_code_o    (exec_evt_code),
       .evt_info_o    (exec_evt_info),
       .evt_ack_i     (exec_evt_ack),
       .fatal_o       (exec_fatal)
@@ -673,7 +676,7 @@ module qtm_pio_voter
   assign voteout.reason = reason_q;
   assign voteout.halt = rst_ni && voteout_halt_q;
 
-  // Report outcomes, the read failure when the slot is free
+  // Report outcomes, then read failures and discarded responses when the slot is free
   always_comb begin
     evt_d        = '0;
     exec_evt_ack = 1'b0;
@@ -686,7 +689,7 @@ module qtm_pio_voter
       evt_d.info[13] = decision_a.halt;
     end else if (exec_evt_valid) begin
       evt_d.valid  = 1'b1;
-      evt_d.code   = EVT_PIO_READ_FAIL;
+      evt_d.code   = exec_evt_code;
       evt_d.info   = exec_evt_info;
       exec_evt_ack = 1'b1;
     end

@@ -27,5 +27,8 @@ bind qtm_pio_voter qtm_pio_voter_checker u_checker (
     .local_valid   (local_reg.req_valid),
     .local_ready   (local_reg.req_ready),
     .local_write   (local_reg.req_write),
-    .local_addr    (local_reg.req_addr)
+    .local_addr    (local_reg.req_addr),
+    .drop_count    (u_exec.drop_count_q),
+    .drop_new      (u_exec.rsp_drop),
+    .drop_taken    (u_exec.drop_taken)
 );

@@ -33,7 +33,10 @@ module qtm_pio_voter_checker
     input logic local_valid,
     input logic local_ready,
     input logic local_write,
-    input logic [PioLocalWidth-1:0] local_addr
+    input logic [PioLocalWidth-1:0] local_addr,
+    input logic [DropWidth-1:0] drop_count,
+    input logic drop_new,
+    input logic drop_taken
 );
 
   localparam op_num_t Depth = op_num_t'(VoterDepth);
@@ -136,6 +139,11 @@ module qtm_pio_voter_checker
       rdval_valid && !rdval_ready |=> rdval_valid && $stable(
       rdval
   ));
+
+  // No discarded response goes uncounted
+  a_drop_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_new && !drop_taken |-> drop_count != '1);
 
   a_local_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,6 +20,9 @@ package qtm_pio_voter_pkg;
 
   typedef logic [OpNumWidth-1:0] op_num_t;
 
+  // Discarded read responses waiting for the event slot
+  localparam int unsigned DropWidth = 4;
+
   // Head decision
   typedef struct packed {
     logic execute;

@@ -156,12 +156,14 @@ module tb_pio_voter;
   logic tx_ready_random;
   logic [NodeWidth-1:0] done_dst[$];
   logic [FabAddrWidth-1:0] done_addr[$];
+  logic [LenWidth-1:0] done_len[$];
   logic auto_respond;
   logic done_suppress;
   longint auto_due[$];
   logic [NodeWidth-1:0] auto_node[$];
   logic [SeqWidth-1:0] auto_seq[$];
   logic [FabAddrWidth-1:0] auto_addr[$];
+  logic [LenWidth-1:0] auto_len[$];
   logic [SeqWidth-1:0] read_seq;
   logic [TagWidth-1:0] read_tag;
   logic read_allocated;
@@ -181,10 +183,12 @@ module tb_pio_voter;
       done_type.delete();
       done_dst.delete();
       done_addr.delete();
+      done_len.delete();
       auto_due.delete();
       auto_node.delete();
       auto_seq.delete();
       auto_addr.delete();
+      auto_len.delete();
       next_seq       <= 16'h1230;
       read_allocated <= 1'b0;
     end else begin
@@ -195,6 +199,7 @@ module tb_pio_voter;
         done_type.push_back(tx.req.ptype);
         done_dst.push_back(tx.req.dst);
         done_addr.push_back(tx.req.addr);
+        done_len.push_back(tx.req.len);
       end
       if (done_due.size() > 0 && done_due[0] <= cycle + 1 && !done_suppress) begin
         void'(done_due.pop_front());
@@ -211,10 +216,12 @@ module tb_pio_voter;
             auto_node.push_back(done_dst[0]);
             auto_seq.push_back(next_seq);
             auto_addr.push_back(done_addr[0]);
+            auto_len.push_back(done_len[0]);
           end
         end
         void'(done_dst.pop_front());
         void'(done_addr.pop_front());
+        void'(done_len.pop_front());
       end
     end
   end
@@ -233,6 +240,7 @@ module tb_pio_voter;
         fabric_rsp.node  <= auto_node.pop_front();
         fabric_rsp.seq   <= sequence_number;
         fabric_rsp.tag   <= TagWidth'(sequence_number[4:0]);
+        fabric_rsp.len   <= auto_len.pop_front();
         fabric_rsp.data  <= {address, ~address};
         fabric_rsp.err   <= 1'b0;
       end
@@ -241,15 +249,32 @@ module tb_pio_voter;
 
   // Responses
   task automatic drive_response(input logic [NodeWidth-1:0] node, input logic [SeqWidth-1:0] seq,
-                                input logic [TagWidth-1:0] tag, input logic [63:0] data,
-                                input logic err);
+                                input logic [TagWidth-1:0] tag, input logic [LenWidth-1:0] len,
+                                input logic [63:0] data, input logic err);
     @(negedge clk);
     fabric_rsp.valid = 1'b1;
     fabric_rsp.node  = node;
     fabric_rsp.seq   = seq;
     fabric_rsp.tag   = tag;
+    fabric_rsp.len   = len;
     fabric_rsp.data  = data;
     fabric_rsp.err   = err;
+    @(negedge clk);
+    fabric_rsp.valid = 1'b0;
+  endtask
+
+  // Send responses that match nothing, one per cycle
+  task automatic drive_stale_burst(input logic [NodeWidth-1:0] node, input int count);
+    for (int i = 0; i < count; i++) begin
+      @(negedge clk);
+      fabric_rsp.valid = 1'b1;
+      fabric_rsp.node  = node;
+      fabric_rsp.seq   = SeqWidth'(16'hBEEF + i);
+      fabric_rsp.tag   = TagWidth'(i);
+      fabric_rsp.len   = LenWidth'(8);
+      fabric_rsp.data  = 64'(i);
+      fabric_rsp.err   = 1'b0;
+    end
     @(negedge clk);
     fabric_rsp.valid = 1'b0;
   endtask
@@ -550,6 +575,23 @@ module tb_pio_voter;
     end
   endtask
 
+  function automatic int count_events(input evt_code_e code);
+    int count;
+    count = 0;
+    foreach (evt_log[i]) begin
+      if (evt_log[i].code == code) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic expect_events(input evt_code_e code, input int count);
+    if (count_events(code) != count) begin
+      fail($sformatf("%0d events of code %0d, expected %0d", count_events(code), code, count));
+    end
+  endtask
+
   task automatic expect_idle();
     for (int s = 0; s < NumSlices; s++) begin
       if (slice_queue[s].size() != 0 && member.live[s]) begin
@@ -582,6 +624,9 @@ module tb_pio_voter;
     fail0.node = '0;
     fail1.node = '0;
     fail2.node = '0;
+    fail0.len = '0;
+    fail1.len = '0;
+    fail2.len = '0;
     fail0.data = '0;
     fail1.data = '0;
     fail2.data = '0;
@@ -908,15 +953,17 @@ module tb_pio_voter;
     if (!read_allocated) begin
       fail("read was not allocated");
     end
-    drive_response(8'h07, read_seq + 1, read_tag, 64'h1111_2222_3333_4444, 1'b0);
-    drive_response(8'h08, read_seq, read_tag, 64'h1111_2222_3333_4444, 1'b0);
+    drive_response(8'h07, read_seq + 1, read_tag, 10'd4, 64'h1111_2222_3333_4444, 1'b0);
+    drive_response(8'h08, read_seq, read_tag, 10'd4, 64'h1111_2222_3333_4444, 1'b0);
     wait_cycles(5);
     expect_tx_count(1);
     if (rdval_log.size() != 0) begin
       fail("read value pushed for a response that does not match");
     end
-    drive_response(8'h07, read_seq, read_tag, 64'hFFFF_FFFF_DDCC_BBAA, 1'b0);
+    expect_events(EVT_RX_DROP, 2);
+    drive_response(8'h07, read_seq, read_tag, 10'd4, 64'hFFFF_FFFF_DDCC_BBAA, 1'b0);
     wait_cycles(10);
+    expect_events(EVT_RX_DROP, 2);
     if (rdval_log.size() != 1 || rdval_log[0].op.err ||
         rdval_log[0].op.data != 128'h0000_0000_0000_0000_DDCC_BBAA_0000_0000 ||
         rdval_log[0].op.len != 10'd4) begin
@@ -932,6 +979,15 @@ module tb_pio_voter;
     if (tx_log.size() == 2 && rdval_log.size() == 1 && tx_log[1].at <= rdval_log[0].at) begin
       fail("write after the read did not wait for the read value");
     end
+
+    // Repeat the response once it has been taken
+    drive_response(8'h07, read_seq, read_tag, 10'd4, 64'hFFFF_FFFF_DDCC_BBAA, 1'b0);
+    wait_cycles(5);
+    if (rdval_log.size() != 1) begin
+      fail("a repeated response gave a second read value");
+    end
+    expect_events(EVT_RX_DROP, 3);
+    expect_events(EVT_PIO_READ_FAIL, 0);
 
     start_case("remote_read_failure", 3'b111, 3'b000, 1'b1, 40);
     present_all(3'b111, op_a, 1);
@@ -954,7 +1010,7 @@ module tb_pio_voter;
     start_case("remote_read_error_response", 3'b111, 3'b000, 1'b1, 40);
     present_all(3'b111, op_a, 1);
     wait_cycles(15);
-    drive_response(8'h07, read_seq, read_tag, 64'h1234, 1'b1);
+    drive_response(8'h07, read_seq, read_tag, 10'd0, 64'h1234, 1'b1);
     wait_cycles(5);
     if (rdval_log.size() != 1 || !rdval_log[0].op.err || rdval_log[0].op.data != '0) begin
       fail("error response did not give an error read value");
@@ -981,6 +1037,77 @@ module tb_pio_voter;
         fail("no read failure event");
       end
     end
+
+    // A response that arrives after its read timed out
+    start_case("remote_read_late", 3'b111, 3'b000, 1'b1, 40);
+    cfg.pio_read_timeout = 20'd300;
+    present_all(3'b111, op_a, 1);
+    wait_cycles(340);
+    if (rdval_log.size() != 1 || !rdval_log[0].op.err) begin
+      fail("read did not time out");
+    end
+    expect_events(EVT_RX_DROP, 0);
+    wait_cycles(150);
+    drive_response(8'h07, read_seq, read_tag, 10'd4, 64'h1234_5678, 1'b0);
+    wait_cycles(6);
+    if (rdval_log.size() != 1) begin
+      fail("late response gave a read value");
+    end
+    expect_events(EVT_PIO_READ_FAIL, 1);
+    expect_events(EVT_RX_DROP, 1);
+    foreach (evt_log[i]) begin
+      if (evt_log[i].code == EVT_RX_DROP && evt_log[i].info != 24'h000007) begin
+        fail($sformatf("discard event info %h", evt_log[i].info));
+      end
+    end
+
+    // Responses longer and shorter than a 2-byte read, then a good one
+    start_case("remote_read_length", 3'b111, 3'b000, 1'b1, 40);
+    op_c = remote_read(8'h07, 32'h0000_2006, 3'd1);
+    for (int length = 3; length >= 1; length--) begin
+      present_all(3'b111, op_c, 1);
+      wait_cycles(15);
+      drive_response(8'h07, read_seq, read_tag, LenWidth'(length), 64'h00CC_BBAA, 1'b0);
+      wait_cycles(5);
+    end
+    expect_tx_count(3);
+    expect_tx(0, PKT_READ_REQ, 8'h07, 32'h0000_2006, 2, '0);
+    if (rdval_log.size() != 3) begin
+      fail($sformatf("%0d read values, expected 3", rdval_log.size()));
+    end else begin
+      if (!rdval_log[0].op.err || rdval_log[0].op.data != '0) begin
+        fail("a response longer than the read was not an error");
+      end
+      if (rdval_log[1].op.err || rdval_log[1].op.data != 128'h0000_0000_0000_0000_BBAA_0000_0000_0000) begin
+        fail("a response of the read's length was not taken");
+      end
+      if (!rdval_log[2].op.err || rdval_log[2].op.data != '0) begin
+        fail("a response shorter than the read was not an error");
+      end
+    end
+    expect_events(EVT_PIO_READ_FAIL, 2);
+    expect_events(EVT_RX_DROP, 0);
+
+    // Discards back to back while a read failure and a miscompare take the event slot
+    start_case("discard_burst", 3'b111, 3'b000, 1'b1, 40);
+    present_all(3'b111, op_a, 1);
+    wait_cycles(15);
+    op_c = remote_write(8'h05, 32'h0000_4000, DataC, 8'hFF);
+    present_all(3'b011, op_c, 1);
+    op_c.data = ~DataC;
+    present(2, op_c, 1);
+    fork
+      drive_failure(1, read_seq, read_tag);
+      drive_stale_burst(8'h09, 10);
+    join
+    wait_cycles(20);
+    if (rdval_log.size() != 1 || !rdval_log[0].op.err) begin
+      fail("failed read did not give an error read value");
+    end
+    expect_events(EVT_PIO_READ_FAIL, 1);
+    expect_events(EVT_MISCOMPARE, 1);
+    expect_events(EVT_RX_DROP, 10);
+    expect_voteouts(3'b100, VO_MISCOMPARE);
 
     start_case("remote_read_no_allocation", 3'b111, 3'b000, 1'b1, 40);
     cfg.pio_read_timeout = 20'd100;
@@ -1275,6 +1402,8 @@ module tb_pio_voter;
         expect_voteouts('0, VO_MISCOMPARE);
       end
       expect_halt(1'b0);
+      expect_events(EVT_RX_DROP, 0);
+      expect_events(EVT_PIO_READ_FAIL, 0);
       auto_respond = 1'b0;
     end
 
@@ -1312,7 +1441,7 @@ module tb_pio_voter;
     @(negedge clk);
     software_we = 1'b0;
     wait_cycles(20);
-    drive_response(8'h07, read_seq, read_tag, 64'h0102_0304, 1'b0);
+    drive_response(8'h07, read_seq, read_tag, 10'd4, 64'h0102_0304, 1'b0);
     wait_cycles(20);
     expect_tx_count(2);
     expect_tx(1, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
