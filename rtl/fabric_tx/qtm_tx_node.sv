@@ -502,6 +502,7 @@ module qtm_tx_node
   assign fail.seq = fail_seq_q;
   assign fail.tag = fail_tag_q;
   assign fail.data = '0;
+  assign fail.len = '0;
   assign fail.err = 1'b1;
 
   assign evt.evt = evt_q;

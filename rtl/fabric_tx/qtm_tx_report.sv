@@ -114,6 +114,7 @@ module qtm_tx_report
   assign pio_fail.seq   = fail_seq_q;
   assign pio_fail.tag   = fail_tag_q;
   assign pio_fail.data  = '0;
+  assign pio_fail.len   = '0;
   assign pio_fail.err   = 1'b1;
 
   // Room is checked before every push, so the overflow flags only feed the assertions
