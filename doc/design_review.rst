@@ -201,8 +201,7 @@ updated. The model runs are those reported in *Protocol models*.
      - A mismatch on a replay never votes out a slice or halts. The replay
        sends the majority data, or an error ``READ_RSP`` without payload if
        there is no majority.
-     - not yet written (top-level test: lost ACK of a ``READ_RSP`` with the
-       range rewritten differently before the replay, in TMR and DMR)
+     - not yet written; planned as ``top_replay_mismatch`` in the test plan
    * - 17
      - After a reference vote-out the repeated fetch has no place in the
        inbound order, so a later write to the same bytes lands between the
@@ -211,8 +210,7 @@ updated. The model runs are those reported in *Protocol models*.
      - Every repeated fetch is appended to the inbound order as a new read,
        with a queue entry kept in reserve for it, so it falls between the
        same writes on every live slice.
-     - not yet written (top-level test: reference voted out mid-slot with a
-       write to the same bytes accepted just after)
+     - not yet written; planned as ``top_refetch_order`` in the test plan
    * - 18
      - A slice dies with memory transactions outstanding. Its soft reset
        waits for them and never completes, so the slice can never rejoin.

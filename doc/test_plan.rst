@@ -387,34 +387,41 @@ Cover points
 Known issues
 ------------
 
-These tests are listed as ``xfail`` in ``dv/tests.list``, because the design
-fails them. The counts below are from the test logs of ``make test``.
+Tests that the design fails are listed as ``xfail`` in ``dv/tests.list`` and
+described, with every other known issue, in *Known issues*.
 
-* ``top_backpressure`` and ``top_backpressure_seed2``: the buffer's own
-  checker reports that client 6 changed a request before its grant, under
-  inbound writes with random memory backpressure. The failure depends on the
-  seed and on small timing changes of the design. It was also seen with
-  ``top_inbound_writes`` (seed 2, without memory backpressure) and
-  ``top_ack_faults`` (seed 6) on earlier versions of the design.
-* ``top_link_stall_queued``: the two writes queued on port 0 behind the
-  stalled ACK do not move to port 1 when the port is marked down. The four
-  later writes start on port 1 first, and the two follow only as retries at
-  their ACK timeout, so the peer drops the later ones as out of window.
-* ``top_read_rsp_length``: a ``READ_RSP`` one byte longer than the request
-  is returned to the slices as ``OKAY``.
-* ``top_read_rsp_late_count``: a ``READ_RSP`` that arrives after its read
-  timed out is acknowledged and discarded, but not counted as ``EVT_RX_DROP``.
+Planned tests
+-------------
 
-``top_dest_down`` counts ``EVT_DEST_DOWN`` three times for one destination
-that went down once (two packets ran out of retries and one read was failed
-at once). The register guide describes the code as "destination marked
-down", so the test accepts any count of one or more.
+These tests wait for units that are not built. Their rules are already in the
+interface specification.
 
-One weakness was seen that no test fails on. With the leader far ahead
-(``top_pio_skew``), the hub takes a write's AW and then holds ``wready`` low
-for up to several hundred cycles, where the interface specification says
-that ``awready`` stays low while the op queue is full. The op order and
-every invariant still hold.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and expected outcome
+   * - ``top_replay_mismatch``
+     - Two slices live, no probation bit. The hub sends a ``READ_RSP``, the
+       peer accepts it and drops the ACK, then both slices reuse the buffer
+       at different times. The replay fetch sees different data. Expected:
+       no vote-out and no halt; a ``READ_RSP`` with its error flag and no
+       payload is sent (or the majority data with three live slices).
+   * - ``top_refetch_order``
+     - Three slices live. A read is accepted, then a write to the same
+       bytes. Slice 0 returns corrupt data first and becomes the reference,
+       slices 1 and 2 mismatch it, so slice 0 is voted out and the range is
+       fetched again. Expected: the repeated fetch is appended to the
+       inbound order as a new read, so both slices read it after the write,
+       the copies agree and the hub does not halt.
+   * - ``top_ring_full_read``
+     - The interrupt ring is full while a PIO remote read is pending.
+       Expected: the ``INTERRUPT`` is accepted and counted, the overflow
+       entry is written, and the read response is delivered.
+   * - ``cmp_reference_stall``
+     - The reference slice stalls while the others wait with ``rready``
+       low. Expected: no read timer fires for the waiting slices.
 
 What is not tested
 ------------------

@@ -1,0 +1,115 @@
+Known issues
+============
+
+This is the one list of what the hub does not yet do, the targets it misses
+and the weaknesses that were found by tests, by the protocol models or by
+reading the design. Tests that fail stay in ``dv/tests.list`` marked
+``xfail``, so ``make test`` reports them without failing.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Behavior in this release
+   * - read comparator
+     - An inbound ``READ_REQ`` is dropped at acceptance without an ACK and
+       counted as ``EVT_NO_RESOURCE``, so the requester retries and then
+       takes this hub down. The buffer's three comparator ports and the
+       slice ports' read side are held idle at the top. The transmitters do
+       not drain ``READ_RSP`` payloads from the buffer.
+   * - rendezvous and interrupt unit
+     - An inbound ``INTERRUPT`` is dropped at acceptance without an ACK.
+       ``irq_o`` is held low. No ring entry is written for hub events, so
+       an access-table parity error and a destination going down are only
+       counted and logged over APB. The rendezvous, join and ring consumer
+       registers read zero.
+   * - joins
+     - The joining mask reads zero. A slice becomes live only through the
+       live mask while the hub is disabled, and the replicator serves live
+       slices only.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Target
+     - Requirement
+     - Status
+   * - clock
+     - 450 MHz at the slow corner
+     - see the README for the figure of ``make synth``
+   * - read throughput
+     - 90% of 7.2 GB/s per port
+     - not measured, because it needs the read comparator
+   * - fault coverage
+     - 99% of stuck-at faults in the voter and its checkers
+     - not measured; no fault simulation has been run
+   * - layout
+     - ``make pnr`` at both corners, equivalence of the routed netlist
+     - not run; there is no ``make pnr`` target yet
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``top_link_stall_queued``
+     - The writes queued on port 0 behind a stalled ACK do not move to port
+       1 when the port is marked down. Later writes start on port 1 first,
+       and the queued ones follow only as retries at their ACK timeout, so
+       the peer drops the later ones as out of window. ``top_link_stall``
+       fails the same way at seeds 2, 3 and 4 (only seed 1 is listed).
+
+Weaknesses
+----------
+
+* The voter's leader choice, FIFO read select and state update are not
+  duplicated. They are covered by parity over the held copies and the
+  control state only, so a logic fault there can go unflagged.
+* When the dissent register is busy with one op, a second disagreeing copy
+  of another op is recorded without its data, so a later majority on it
+  halts the hub instead of executing. This needs two faults.
+* The skew deadline is compared over half of its 20-bit counter, so the skew
+  limit must stay below 524,288 cycles (1 ms is 450,000).
+* The transmitters' ACK timer starts five cycles after the header is
+  scheduled, not at the last beat, so a timeout comes early under link
+  backpressure. With both ports stalled, a waiting retry blocks the later
+  retries of its transmitter, so the retry limits are never reached.
+* A packet held in the other transmitter's handoff register when its
+  destination is reset or goes down is still sent once.
+* ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
+  running timer can be delayed by up to 2^20 cycles.
+* The transmitters' new-packet, retry and handoff registers, the common
+  FIFO pointers, the allocator's offer register, the event counters and the
+  capture registers carry no parity.
+* The buffer does not write corrected words back. An address fault
+  combined with a data bit error can be miscorrected, which the code cannot
+  avoid.
+* The replicator does not check the buffer's byte parity on the slice write
+  path. The buffer raises an uncorrectable error itself, which halts the hub.
+* Inbound throughput on short writes is bounded by the 16-entry inbound
+  queue divided by the slowest slice's B latency.
+* The slice port takes one PIO address every two cycles. With the leading
+  slice far ahead, the port takes a write's AW and then holds ``wready`` low
+  until the op queue has room, where the specification says that
+  ``awready`` stays low.
+* ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination
+  going down can count several times.
+* Setting ``ACC_CMD.INJECT_PARITY`` and clearing it again before a commit
+  still flips the parity of that commit (found by reading the access table,
+  not run).
+* The acceptance-pipeline model was written against an earlier pipeline.
+  The RTL now reads the sequence table one cycle after taking a header and
+  has a fourth bypass, which the model does not contain; the model was not
+  run again.
