@@ -73,6 +73,7 @@ module qtm_fabric_tx
   // Outstanding table
   logic port_down;
   logic stall_evt;
+  logic started;
   logic np_valid;
   logic np_pio;
   link_pkt_t np_pkt;
@@ -103,6 +104,7 @@ module qtm_fabric_tx
       .evt(evt),
       .port_down_i(port_down),
       .stall_evt_i(stall_evt),
+      .started_i(started),
       .np_valid_o(np_valid),
       .np_pio_o(np_pio),
       .np_pkt_o(np_pkt),
@@ -190,7 +192,8 @@ module qtm_fabric_tx
       .tx_tlast(tx_tlast),
       .parity_err_o(out_parity_err),
       .port_down_o(port_down),
-      .stall_evt_o(stall_evt)
+      .stall_evt_o(stall_evt),
+      .started_o(started)
   );
 
   // Read response drain is not built; the buffer and slot ports stay idle

@@ -30,6 +30,7 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .expire_hits(expire_hits),
     .ent_lane_q(ent_lane_q),
     .retry_overflow(retry_overflow),
+    .pipe_overflow(pipe_overflow),
     .upd_overflow(u_report.upd_overflow),
     .evt_overflow(u_report.evt_overflow),
     .c1_read_fail(c1_read_fail),

@@ -127,6 +127,7 @@ module qtm_tx_builder
     first_beat.keep = '1;
     first_beat.last = (bytes == '0);
     first_beat.first = 1'b1;
+    first_beat.own_entry = pick_np || pick_rt;
     first_beat.data_bytes = short_payload ? ByteCountWidth'(HeaderBytes + 32'(bytes)) :
         ByteCountWidth'(BeatBytes);
     first_beat.crc_end = short_payload;

@@ -20,7 +20,8 @@ module qtm_tx_out
     output logic tx_tlast,
     output logic parity_err_o,
     output logic port_down_o,
-    output logic stall_evt_o
+    output logic stall_evt_o,
+    output logic started_o
 );
 
   typedef struct packed {
@@ -28,6 +29,7 @@ module qtm_tx_out
     logic [FabKeepWidth-1:0] parity;
     logic [FabKeepWidth-1:0] keep;
     logic last;
+    logic own_entry;
   } out_beat_t;
 
   // Merge the CRC into its lanes
@@ -47,6 +49,7 @@ module qtm_tx_out
     rotated_parity = 4'({crc_parity, crc_parity} >> (4 - 32'(in_beat_i.crc_rotate)));
     merged.keep = in_beat_i.keep;
     merged.last = in_beat_i.last;
+    merged.own_entry = in_beat_i.own_entry;
     for (int unsigned i = 0; i < BeatBytes; i++) begin
       if (in_beat_i.crc_lanes[i]) begin
         merged.data[8*i+:8] = rotated[8*(i%4)+:8];
@@ -98,6 +101,9 @@ module qtm_tx_out
   assign tx_tdata  = main_q.data;
   assign tx_tkeep  = main_q.keep;
   assign tx_tlast  = main_q.last;
+
+  // Report the first beat of an own packet taken by the link
+  assign started_o = pop && main_q.own_entry;
 
   // Check byte parity at the output
   logic parity_err_q;

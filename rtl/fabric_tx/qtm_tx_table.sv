@@ -19,6 +19,7 @@ module qtm_tx_table
     qtm_evt_if.src evt,
     input logic port_down_i,
     input logic stall_evt_i,
+    input logic started_i,
 
     // Packets for the link
     output logic np_valid_o,
@@ -44,7 +45,8 @@ module qtm_tx_table
     ActRetry,
     ActForeign,
     ActFailover,
-    ActDown
+    ActDown,
+    ActRelay
   } action_e;
 
   // Six parity bits make the stored word 129 bits wide, so the 32-entry store passes the
@@ -217,7 +219,9 @@ module qtm_tx_table
     end
   end
 
-  // Expired entries wait for action in expiry order
+  // Expired entries wait for action in expiry order, and so do entries relayed from a stalled port
+  logic relay_go;
+  logic [TxEntryWidth-1:0] relay_entry;
   logic retry_valid;
   logic retry_pop;
   logic [TxEntryWidth-1:0] retry_head;
@@ -228,12 +232,12 @@ module qtm_tx_table
   qtm_tx_fifo #(
       .Width (TxEntryWidth),
       .Depth (TxEntries),
-      .Writes(2)
+      .Writes(3)
   ) u_retry_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i(expire_valid),
-      .data_i(expire_entry),
+      .push_i({relay_go, expire_valid}),
+      .data_i({relay_entry, expire_entry}),
       .valid_o(retry_valid),
       .pop_i(retry_pop),
       .data_o(retry_head),
@@ -272,6 +276,45 @@ module qtm_tx_table
     end
   end
 
+  // Track own packets scheduled on the link until their first beat is taken
+  localparam int unsigned PipeDepth = 8;
+
+  logic pipe_valid;
+  logic pipe_pop;
+  logic [TxEntryWidth-1:0] pipe_head;
+  logic [$clog2(PipeDepth+1)-1:0] pipe_count;
+  logic pipe_overflow;
+  logic pipe_parity_err;
+  logic [TxEntries-1:0] ent_relay_q;
+  logic relay_busy;
+
+  qtm_tx_fifo #(
+      .Width (TxEntryWidth),
+      .Depth (PipeDepth),
+      .Writes(1)
+  ) u_pipe_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(sent_valid_i),
+      .data_i(sent_entry_i),
+      .valid_o(pipe_valid),
+      .pop_i(pipe_pop),
+      .data_o(pipe_head),
+      .count_o(pipe_count),
+      .overflow_o(pipe_overflow),
+      .parity_err_o(pipe_parity_err)
+  );
+
+  // Relay the packets held behind a stalled beat through the retry queue, in the order they were
+  // scheduled. Queued packets wait until every relay has been handed to the peer port, so that no
+  // later packet to a destination overtakes them.
+  assign pipe_pop = pipe_valid && (own_down || started_i);
+  assign relay_entry = pipe_head;
+  assign relay_go = own_down && pipe_valid && (ent_state_q[pipe_head] == EntSent) &&
+      !ent_lane_q[pipe_head] && !ent_fail_q[pipe_head] && !expire_hits[pipe_head] &&
+      !(k2_apply && (k2_entry == pipe_head));
+  assign relay_busy = pipe_valid || (ent_relay_q != '0);
+
   // Action on an expired entry
   logic c1_valid_q;
   logic [TxEntryWidth-1:0] c1_entry_q;
@@ -289,6 +332,7 @@ module qtm_tx_table
   logic c1_acked;
   logic c1_fail;
   logic c1_other_q;
+  logic c1_relay_q;
   logic c1_move;
   logic c1_sync;
   logic c1_pio;
@@ -333,6 +377,8 @@ module qtm_tx_table
       c1_action = ActFree;
     end else if (c1_fail) begin
       c1_action = ActFail;
+    end else if (c1_relay_q) begin
+      c1_action = ActRelay;
     end else if (c1_other_q) begin
       c1_action = (c1_retries_q < cfg_i.other_port_retries) ? ActForeign : ActDown;
     end else if (!c1_redirect && (c1_retries_q < cfg_i.same_port_retries)) begin
@@ -345,10 +391,11 @@ module qtm_tx_table
   end
 
   assign c1_go = c1_valid_q && queues_room &&
-      (!ho_valid_q || ((c1_action != ActForeign) && (c1_action != ActFailover)));
+      (!ho_valid_q || ((c1_action != ActForeign) && (c1_action != ActFailover) &&
+      (c1_action != ActRelay)));
 
-  // Copy the retry count and the other-port flag at the pop. They change only when this stage
-  // acts on the entry, and the copies keep their lookup off the path to the allocation.
+  // Copy the retry count and the other-port and relay flags at the pop. They change only when this
+  // stage acts on the entry, and the copies keep their lookup off the path to the allocation.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       c1_valid_q   <= 1'b0;
@@ -356,12 +403,14 @@ module qtm_tx_table
       c1_select_q  <= TxEntries'(1);
       c1_retries_q <= '0;
       c1_other_q   <= 1'b0;
+      c1_relay_q   <= 1'b0;
     end else if (retry_pop) begin
       c1_valid_q   <= 1'b1;
       c1_entry_q   <= retry_head;
       c1_select_q  <= TxEntries'(1) << retry_head;
       c1_retries_q <= ent_retries_q[retry_head];
       c1_other_q   <= ent_other_q[retry_head];
+      c1_relay_q   <= ent_relay_q[retry_head];
     end else if (c1_go) begin
       c1_valid_q <= 1'b0;
     end
@@ -407,6 +456,10 @@ module qtm_tx_table
           c1_upd = 1'b1;
           c1_evt = 1'b1;
           c1_evt_rec = make_evt(EVT_FAILOVER, {11'd0, PortIndex, 4'd0, c1_dst});
+        end
+        ActRelay: begin
+          c1_handoff  = 1'b1;
+          c1_to_other = 1'b1;
         end
         default: begin
           c1_free = 1'b1;
@@ -454,7 +507,7 @@ module qtm_tx_table
 
   assign rd_from_rt = rt_valid_q;
   assign rd_go = own_down && (rt_valid_q || np_valid_q) && !rt_doomed && !np_doomed &&
-      queues_room && !ho_valid_q && !c1_handoff;
+      queues_room && !ho_valid_q && !c1_handoff && !relay_busy;
   assign rd_entry = rd_from_rt ? rt_pkt_q.entry : np_pkt_q.entry;
   assign rd_pkt = rd_from_rt ? rt_pkt_q : np_pkt_q;
 
@@ -642,7 +695,7 @@ module qtm_tx_table
           (peer_sent && (peer_sent_entry == TxEntryWidth'(i)))) begin
         ent_state_d[i] = EntSent;
       end
-      if (expire_hits[i]) begin
+      if (expire_hits[i] || (relay_go && (relay_entry == TxEntryWidth'(i)))) begin
         ent_state_d[i] = EntRetry;
       end
       if (k2_apply && k2_sent && (k2_entry == TxEntryWidth'(i))) begin
@@ -746,6 +799,7 @@ module qtm_tx_table
       free_count_q <= (TxEntryWidth + 1)'(TxEntries);
       alloc_entry_q <= '0;
       ent_lane_q <= '0;
+      ent_relay_q <= '0;
       for (int unsigned i = 0; i < TxEntries; i++) begin
         ent_state_q[i] <= EntFree;
         ent_ts_q[i] <= '0;
@@ -786,11 +840,21 @@ module qtm_tx_table
           end else if (c1_action == ActForeign || c1_action == ActFailover) begin
             ent_retries_q[i] <= 4'd1;
             ent_other_q[i]   <= 1'b1;
+          end else if (c1_action == ActRelay && !ent_other_q[i]) begin
+            ent_retries_q[i] <= '0;
+            ent_other_q[i]   <= 1'b1;
           end
         end
         if (rd_go && (rd_entry == TxEntryWidth'(i)) && !ent_other_q[i]) begin
           ent_retries_q[i] <= '0;
           ent_other_q[i]   <= 1'b1;
+        end
+
+        // Mark relays until the action stage has handed them on
+        if (relay_go && (relay_entry == TxEntryWidth'(i))) begin
+          ent_relay_q[i] <= 1'b1;
+        end else if (c1_go && c1_select_q[i]) begin
+          ent_relay_q[i] <= 1'b0;
         end
 
         // Flags from ACKs that meet a queued retry
@@ -932,13 +996,16 @@ module qtm_tx_table
     if (!rst_ni) begin
       fatal_q <= 1'b0;
     end else begin
-      fatal_q <= c1_parity_err || ack_parity_err || retry_parity_err || report_parity_err;
+      fatal_q <= c1_parity_err || ack_parity_err || retry_parity_err || report_parity_err ||
+          pipe_parity_err;
     end
   end
   assign fatal_o = fatal_q;
 
-  // The retry queue holds every entry at most once, so it cannot overflow
+  // The retry queue holds every entry at most once, so it cannot overflow. The pipeline holds
+  // fewer packets than the pipe queue has places.
   logic unused;
-  assign unused = ^{cfg_i, retry_count, retry_overflow, late_pick.found, late_pick_kept.found};
+  assign unused = ^{cfg_i, retry_count, retry_overflow, late_pick.found, late_pick_kept.found,
+                    pipe_count, pipe_overflow};
 
 endmodule

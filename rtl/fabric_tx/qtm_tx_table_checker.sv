@@ -13,6 +13,7 @@ module qtm_tx_table_checker
     input logic [TxEntries-1:0] expire_hits,
     input logic [TxEntries-1:0] ent_lane_q,
     input logic retry_overflow,
+    input logic pipe_overflow,
     input logic upd_overflow,
     input logic evt_overflow,
     input logic c1_read_fail,
@@ -84,10 +85,10 @@ module qtm_tx_table_checker
   a_expire_lane1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(expire_hits & ent_lane_q));
 
-  // Room is checked before every push
+  // No queue overflows
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(retry_overflow || upd_overflow || evt_overflow));
+      !(retry_overflow || pipe_overflow || upd_overflow || evt_overflow));
 
   // One PIO read is pending at a time
   a_one_read_fail :
