@@ -1047,8 +1047,6 @@ module tb_fabric_tx;
     issue(1'b1, PKT_WRITE, 8'h80, 4);
     issue(1'b1, PKT_WRITE, 8'h82, 4);
     drain();
-    // Packets held in the stalled pipeline first appear after later ones
-    strict_order = 1'b0;
     ready_forced_low[0] = 1'b1;
     fork
       for (int i = 0; i < 12; i++) issue(1'b1, PKT_WRITE, 8'(8'h80 + 2 * (i % 2)), 8);
@@ -1067,6 +1065,58 @@ module tb_fabric_tx;
     $display("stall: port 0 resumes");
     ready_forced_low[0] = 1'b0;
     drain();
+  endtask
+
+  task automatic test_stall_queue();
+    int before0;
+    int before1;
+    int retries;
+    int waited;
+    int stalled;
+    $display("stall_queue: packets queued behind a stalled ACK on port 0 move to port 1 in order");
+    issue(1'b1, PKT_WRITE, 8'h20, 4);
+    issue(1'b1, PKT_WRITE, 8'h22, 4);
+    drain();
+    before0 = packets_seen[0];
+    before1 = packets_seen[1];
+    retries = events(EVT_RETRY);
+
+    // Stall port 0 on an ACK, then queue packets behind it
+    ready_forced_low[0] = 1'b1;
+    request_ack(0);
+    wait (tvalid[0]);
+    fork
+      for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'(8'h20 + 2 * (i / 4)), 2 * (i % 4) + 1);
+    join_none
+    waited  = 0;
+    stalled = 0;
+    while (stalled == 0 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+      stalled = events(EVT_LINK_STALL);
+    end
+    if (events(EVT_LINK_STALL) != 1) fail_check("no link stall event");
+    $display("stall_queue: port 0 down after %0d cycles, %0d packets already on port 1", waited,
+             packets_seen[1] - before1);
+
+    // Newer packets to the same destinations must not overtake the queued ones
+    wait fork;
+    for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'(8'h20 + 2 * (i % 2)), 8 - i);
+    waited = 0;
+    while (packets_seen[1] - before1 < 12 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("stall_queue: %0d new packets on port 1 while port 0 is stalled",
+             packets_seen[1] - before1);
+    if (packets_seen[1] - before1 != 12) fail_check("queued packets not sent on port 1");
+    if (events(EVT_RETRY) != retries) fail_check("packets queued at the stall were retried");
+
+    // The stalled ACK goes out when the link resumes, later copies are duplicates
+    $display("stall_queue: port 0 resumes");
+    ready_forced_low[0] = 1'b0;
+    drain();
+    if (packets_seen[0] != before0) fail_check("a new packet was first sent on the stalled port");
   endtask
 
   task automatic test_control();
@@ -1271,6 +1321,11 @@ module tb_fabric_tx;
         ack_delay_max = 10;
         test_stall();
       end
+      "stall_queue": begin
+        reset_hub(600, 60);
+        ack_delay_max = 10;
+        test_stall_queue();
+      end
       "control": begin
         reset_hub(300, 0);
         test_control();
@@ -1288,7 +1343,7 @@ module tb_fabric_tx;
     endcase
     if (test_name != "freeze") check_delivery();
     if (test_name == "random" || test_name == "latency" || test_name == "full" ||
-        test_name == "stall") begin
+        test_name == "stall" || test_name == "stall_queue") begin
       check_dones();
     end
     $display("tb_fabric_tx: packets %0d/%0d new, copies %0d/%0d, ACKs sent %0d/%0d, requests %0d",
