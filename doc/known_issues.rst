@@ -58,18 +58,7 @@ Targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure
-   * - ``top_link_stall_queued``
-     - The writes queued on port 0 behind a stalled ACK do not move to port
-       1 when the port is marked down. Later writes start on port 1 first,
-       and the queued ones follow only as retries at their ACK timeout, so
-       the peer drops the later ones as out of window. ``top_link_stall``
-       fails the same way at seeds 2, 3 and 4 (only seed 1 is listed).
+No test in ``dv/tests.list`` is marked ``xfail`` at present.
 
 Weaknesses
 ----------
@@ -82,6 +71,10 @@ Weaknesses
   halts the hub instead of executing. This needs two faults.
 * The skew deadline is compared over half of its 20-bit counter, so the skew
   limit must stay below 524,288 cycles (1 ms is 450,000).
+* If a timed-out packet rebinds its destination during a link stall, a
+  later packet can start on the other port ahead of an older one still
+  waiting on the stalled port. Go-back-N retries recover the order, but no
+  test covers this case.
 * The transmitters' ACK timer starts five cycles after the header is
   scheduled, not at the last beat, so a timeout comes early under link
   backpressure. With both ports stalled, a waiting retry blocks the later
