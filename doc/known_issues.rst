@@ -106,3 +106,6 @@ Weaknesses
   The RTL now reads the sequence table one cycle after taking a header and
   has a fourth bypass, which the model does not contain; the model was not
   run again.
+* The outstanding table (``qtm_tx_table``) holds about 860 lines of logic in
+  one module, past the team's limit of about 600 for one file, and the voter
+  and register block top modules are near it. They have not been split yet.
