@@ -79,28 +79,33 @@ The model leaves these out:
 Pipeline model
 --------------
 
-``model/accept_pipeline.m`` follows the stages of ``qtm_rx_accept`` from the sequence table read onwards, one rule firing per clock edge. The two receivers hand over at most one header per cycle between them. The header's source is read from the sequence table, which is a register file with one read and one write port in which a read and a write of the same entry in one cycle return the old entry. In the next cycle the verdict is formed from the stored entry and three bypasses, in this order of priority:
+``model/accept_pipeline.m`` follows the stages of ``qtm_rx_accept`` as the RTL now has them, one rule firing per clock edge. The pipeline has five stages. A header is taken in the first cycle, its source entry is read from the sequence table in the second, the read data are classified in the third, the verdict is formed in the fourth and the packet commits in the fifth. The committed entry goes to a registered write port and is written to the table in the cycle after the commit. The sequence table is a register file with one read and one write port, in which a read and a write of the same word in one cycle return the old word. The two receivers hand over at most one header per cycle between them.
+
+Because the write lands two cycles after the verdict and the read is issued two cycles before it, a header misses the updates of the four packets ahead of it. The verdict takes the newest of them for its source, in this order of priority:
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 50
+   :widths: 18 42 40
 
    * - Bypass
-     - Source of the entry
+     - Source of the entry at the verdict
      - Needed for a header of the same source taken
    * - commit
      - the packet ahead, if it commits in this cycle
      - one cycle after the earlier one
-   * - write
-     - the entry written to the table in this cycle
+   * - W
+     - the entry committed one cycle before, written to the table in this cycle
      - two cycles after the earlier one
-   * - written
-     - the entry written in the cycle of the table read
+   * - W2
+     - the entry committed two cycles before
      - three cycles after the earlier one
+   * - W3
+     - the entry committed three cycles before, written in the cycle of the table read
+     - four cycles after the earlier one
 
-In the commit stage the packet commits only if everything it needs is free (an ACK queue entry for its port, an op queue entry for a delivery, the hub enabled and not halted). A packet that does not commit leaves the entry unchanged. The committed entry is written to the table in the following cycle. There is no stall anywhere in the pipeline. A reset empties the pipeline and sweeps the table to unsynchronized, and no header is taken during the sweep.
+In the commit stage the packet commits only if everything it needs is free (an ACK queue entry for its port, an op queue entry for a delivery, the hub enabled and not halted). A packet that does not commit leaves the entry unchanged. There is no stall inside the pipeline, and a header is taken only when the table sweep is done. A reset empties the pipeline and the bypass registers, leaves the table contents as they are and sweeps the table to unsynchronized through the write port, and no header is taken until the sweep write has been issued.
 
-The check is that every verdict and every new entry equal what the same headers give when they are taken one at a time, in order, against a reference table that is updated at each commit. When the pipeline is empty the table must equal the reference.
+The check is that every verdict and every new entry equal what the same headers give when they are taken one at a time, in order, against a reference table that is updated at each commit. When the pipeline and the write register are empty the table must equal the reference.
 
 .. list-table:: Sizes of the pipeline model
    :header-rows: 1
@@ -110,10 +115,10 @@ The check is that every verdict and every new entry equal what the same headers 
      - Value
      - Hardware value
    * - sources
-     - 2
-     - 256
+     - 2, one table word
+     - 256, two a word
    * - sequence numbers
-     - modulo 3, half window 1
+     - 1 bit, half window 1
      - 16 bits, half window 32,768
    * - incarnations
      - 1 bit (a different one counts as newer)
@@ -127,17 +132,20 @@ The check is that every verdict and every new entry equal what the same headers 
 
 The model leaves these out:
 
-* The two stages before the table read, in which the access table lookup runs. They carry the header and touch no state. The lookup result is a free input in the verdict cycle.
-* The packing of two sources into one table word. The model writes an entry alone, and the RTL writes it with a bit mask.
-* Parity errors in the table or the access table, payload and slot handling, read responses, and the contents of the ACK and op queues. Whether the commit finds its resources is one free choice per cycle, which covers every combination because only one packet is in the commit stage.
+* The take cycle. The header touches no state in it, so the model starts a header at its table read, and allows a read only where a take one cycle earlier was allowed.
+* The cycle in which the RTL classifies. The RTL registers one class for the read data and one for each of W, W2 and W3, formed from the commit stage, W and W2 one cycle before the verdict. The model forms the same classes at the verdict from W, W2 and W3, which by then hold exactly those entries, and chooses the header fields there. This correspondence was established by reading the RTL and is not checked by the model.
+* Out-of-window sequence numbers. With 1-bit sequence numbers every number other than the expected one is a duplicate, so no packet is dropped for its number. A drop writes nothing and needs nothing at the commit, like a packet that does not commit, which the model has. With sequence numbers modulo 3 the model has 5,837,332 states and took 332 s in a separate run of its verifier, past the five-minute limit, so it was cut down to this size.
+* The access table lookup, which runs alongside the first stages. Its result is a free input in the verdict cycle, offered only where the pipeline's class is the next number, because any other verdict does not depend on it.
+* The packing of two sources into one table word. At two sources the model's table is the RTL's single word, and a write changes only the entry of its source, as the bit mask does.
+* Parity errors in the table or the access table, packet types other than a write, payload and slot handling, read responses, and the contents of the ACK and op queues. Whether the commit finds its resources is one free choice per cycle, which covers every combination because only one packet is in the commit stage.
 * Which receiver a header came from and the arbiter's fairness. Both receivers feed the same read port, so only the order of headers matters.
 
-The model was aligned with the RTL of ``qtm_rx_accept`` by reading it. The RTL reads the table two cycles after it takes a header, forms the verdict one cycle later, commits in the next cycle and writes the table in the cycle after that, with the commit, write and written bypasses of the table above in the same priority. No difference in stages or bypasses was found. The model was not run against the RTL.
+The two sources are a scalarset, and the verifier uses exhaustive symmetry reduction, which at two sources tries both orders.
 
 Results
 -------
 
-The figures are from runs of ``model/run_models.sh`` (the script that ``make model`` calls) on an 8-thread machine shared with other jobs, so the run times vary with its load. The protocol times are from two runs of the script. The pipeline time is from one run of the script, and a separate run of the same verifier took 164 s. The pipeline model comes within two minutes of the five-minute limit on a busy machine.
+The figures are from one run of ``model/run_models.sh`` (the script that ``make model`` calls) on an 8-thread machine shared with other jobs, so the run times vary with its load. The whole script took 2 minutes 40 seconds. The pipeline model was run against the pipeline of the current ``qtm_rx_accept`` RTL, with five stages and the commit, W, W2 and W3 bypasses.
 
 .. list-table::
    :header-rows: 1
@@ -149,11 +157,11 @@ The figures are from runs of ``model/run_models.sh`` (the script that ``make mod
      - Result
    * - ``protocol``
      - 4,015,195
-     - 55 s and 121 s
+     - 49 s
      - no error, liveness holds
    * - ``accept_pipeline``
-     - 1,019,662
-     - 191 s
+     - 1,115,220
+     - 49 s
      - no error
    * - ``protocol_no_quiet``
      - stops at the error
@@ -171,11 +179,15 @@ The figures are from runs of ``model/run_models.sh`` (the script that ``make mod
      - stops at the error
      - under 1 s
      - verdict differs from the reference
-   * - ``accept_no_BypassWrite``
+   * - ``accept_no_BypassW``
      - stops at the error
      - under 1 s
      - verdict differs from the reference
-   * - ``accept_no_BypassWritten``
+   * - ``accept_no_BypassW2``
+     - stops at the error
+     - under 1 s
+     - verdict differs from the reference
+   * - ``accept_no_BypassW3``
      - stops at the error
      - under 1 s
      - verdict differs from the reference
@@ -185,7 +197,7 @@ Findings
 
 The first run of the message model found that a reset of the receiving hub can deliver a packet twice. The protocol cannot tell a retransmitted sync packet from a first one once the receiver has lost its state. The fix is a rule for software, now in the register guide (section Setting up the hub): after a reset, the hub stays disabled for longer than any peer can spend retrying one packet, plus the fabric's packet lifetime. The model includes that rule as its quiet period and passes. The variant without it reproduces the duplicate.
 
-The pipeline model shows that a bypass for back-to-back headers alone, as the plan first stated it, is not enough. With the table read one cycle before the verdict and the table write two cycles after it, a header of the same source taken two or three cycles after another also reads a stale entry. The RTL has all three bypasses.
+The pipeline model shows that a bypass for back-to-back headers alone, as the plan first stated it, is not enough. With the table read two cycles before the verdict and the table write two cycles after it, a header of the same source taken up to four cycles after another reads a stale entry. The RTL has all four bypasses, and the model finds no error with them. Each variant without one of them fails, the one without W3 with a header taken four cycles after the earlier one.
 
 The other variants confirm rules of the design rather than find faults. Without the receiver's error state a lost DENIED becomes an OK for a message that was never delivered, and without the sync hold a lost first packet is answered RESYNC and takes the destination down.
 
@@ -223,12 +235,16 @@ Each counterexample is written below as a case that a directed test can reproduc
    * - same source, two cycles apart
      - As above, with the retransmission taken two cycles after the first packet.
      - As above.
-     - Without the write bypass the second is delivered again.
+     - Without the W bypass the second is delivered again.
    * - same source, three cycles apart
      - As above, with the retransmission taken three cycles after the first packet.
      - As above.
-     - Without the written bypass the second is delivered again. (The shortest trace the model gave has a denied first packet, and the second is then denied as a new stream start instead of from the error state.)
+     - Without the W2 bypass the second is delivered again.
    * - same source, four cycles apart
-     - As above, four cycles apart.
+     - As above, with the retransmission taken four cycles after the first packet. The first packet is written to the table in the cycle in which the second one reads it.
+     - As above.
+     - Without the W3 bypass the second is read as unsynchronized and delivered again. (The shortest trace the model gave has a denied first packet, and the second is then denied as a new stream start instead of answered DENIED from the error state.)
+   * - same source, five cycles apart
+     - As above, five cycles apart.
      - As above, now from the table itself.
      - Not a counterexample. It checks the path without a bypass.

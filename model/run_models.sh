@@ -18,12 +18,14 @@ for tool in rumur cc; do
   fi
 done
 
-# Generate, compile and run one model; print the verifier's summary
+# Generate, compile and run one model; print the verifier's summary. Arguments after the
+# expected result go to rumur.
 check() {
   local name=$1 source=$2 expect=$3
+  shift 3
   local log=$build/$name.log
   echo "model $name: generating"
-  if ! rumur --deadlock-detection stuck --output "$build/$name.c" "$source" > "$log" 2>&1; then
+  if ! rumur --deadlock-detection stuck "$@" --output "$build/$name.c" "$source" > "$log" 2>&1; then
     echo "FAIL $name: rumur could not generate the verifier (see $log)"
     failures=$((failures + 1))
     return
@@ -84,7 +86,9 @@ pipeline=$root/model/accept_pipeline.m
 
 # Models
 check protocol "$protocol" pass
-check accept_pipeline "$pipeline" pass
+# Two sources have exactly two permutations, so exhaustive symmetry reduction is cheap
+symmetry="--symmetry-reduction exhaustive"
+check accept_pipeline "$pipeline" pass $symmetry
 
 # Variants of the protocol model
 if variant protocol_no_quiet "$protocol" "QuietEnable: true;" "QuietEnable: false;"; then
@@ -106,10 +110,10 @@ else
 fi
 
 # Variants of the pipeline model
-for bypass in BypassCommit BypassWrite BypassWritten; do
+for bypass in BypassCommit BypassW BypassW2 BypassW3; do
   name=accept_no_$bypass
   if variant "$name" "$pipeline" "  $bypass: true;" "  $bypass: false;"; then
-    check "$name" "$build/$name.m" "verdict differs from the reference"
+    check "$name" "$build/$name.m" "verdict differs from the reference" $symmetry
   else
     failures=$((failures + 1))
   fi
