@@ -145,7 +145,7 @@ The two sources are a scalarset, and the verifier uses exhaustive symmetry reduc
 Results
 -------
 
-The figures are from one run of ``model/run_models.sh`` (the script that ``make model`` calls) on an 8-thread machine shared with other jobs, so the run times vary with its load. The whole script took 2 minutes 40 seconds. The pipeline model was run against the pipeline of the current ``qtm_rx_accept`` RTL, with five stages and the commit, W, W2 and W3 bypasses.
+The figures are from two runs of ``model/run_models.sh`` (the script that ``make model`` calls) on an 8-thread machine shared with other jobs, so the run times vary with its load. The whole script took 2 minutes 40 seconds and 2 minutes 27 seconds. The variants stop at the first error they reach, so their state counts differ between runs. The pipeline model was run against the pipeline of the current ``qtm_rx_accept`` RTL, with five stages and the commit, W, W2 and W3 bypasses.
 
 .. list-table::
    :header-rows: 1
@@ -157,11 +157,11 @@ The figures are from one run of ``model/run_models.sh`` (the script that ``make 
      - Result
    * - ``protocol``
      - 4,015,195
-     - 49 s
+     - 49 s and 45 s
      - no error, liveness holds
    * - ``accept_pipeline``
      - 1,115,220
-     - 49 s
+     - 49 s in both runs
      - no error
    * - ``protocol_no_quiet``
      - stops at the error
