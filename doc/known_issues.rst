@@ -102,10 +102,9 @@ Weaknesses
 * Setting ``ACC_CMD.INJECT_PARITY`` and clearing it again before a commit
   still flips the parity of that commit (found by reading the access table,
   not run).
-* The acceptance-pipeline model was written against an earlier pipeline.
-  The RTL now reads the sequence table one cycle after taking a header and
-  has a fourth bypass, which the model does not contain; the model was not
-  run again.
+* The acceptance-pipeline model runs with 1-bit sequence numbers to stay
+  under five minutes, so it does not cover out-of-window drops. Those are
+  covered by the message model and by the acceptance unit test only.
 * The outstanding table (``qtm_tx_table``) holds about 860 lines of logic in
   one module, past the team's limit of about 600 for one file, and the voter
   and register block top modules are near it. They have not been split yet.
