@@ -103,8 +103,9 @@ Weaknesses
   still flips the parity of that commit (found by reading the access table,
   not run).
 * The acceptance-pipeline model runs with 1-bit sequence numbers to stay
-  under five minutes, so it does not cover out-of-window drops. Those are
-  covered by the message model and by the acceptance unit test only.
+  under five minutes, so it has no out-of-window packets. The message model
+  and the acceptance unit test send them, but not cycle by cycle through
+  the pipeline's bypasses.
 * The outstanding table (``qtm_tx_table``) holds about 860 lines of logic in
   one module, past the team's limit of about 600 for one file, and the voter
   and register block top modules are near it. They have not been split yet.
