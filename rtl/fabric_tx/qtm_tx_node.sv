@@ -510,6 +510,6 @@ module qtm_tx_node
   assign check.rails = 2'b01;
 
   logic unused;
-  assign unused = ^{cfg_i, done_count};
+  assign unused = ^{cfg_i, done_count, pio_req.port, rsp_req.port};
 
 endmodule

@@ -360,6 +360,7 @@ module qtm_pio_exec
   assign tx_req.valid              = rst_ni && state_q == XSend;
   assign tx_req.req                = req_q;
   assign tx_req.pio                = 1'b1;
+  assign tx_req.port               = 1'b0;
 
   assign local_reg.req_valid       = rst_ni && state_q == XLocalReq;
   assign local_reg.req_write       = write_q;

@@ -21,3 +21,9 @@ rtl/pkg/qtm_slice_ctl_if.sv
 rtl/pkg/qtm_local_if.sv
 rtl/pkg/qtm_acc_prog_if.sv
 rtl/pkg/qtm_member_ctl_if.sv
+rtl/pkg/qtm_rd_open_if.sv
+rtl/pkg/qtm_fetch_if.sv
+rtl/pkg/qtm_rd_credit_if.sv
+rtl/pkg/qtm_replay_if.sv
+rtl/pkg/qtm_ring_if.sv
+rtl/pkg/qtm_port_ctl_if.sv

@@ -58,6 +58,19 @@ package qtm_pkg;
   // Access table
   localparam int unsigned NumWindows = 512;
 
+  // Inbound queue entries held in reserve for repeated fetches
+  localparam int unsigned ReserveWidth = $clog2(NumSlots + 1);
+
+  // Interrupt ring entry
+  localparam int unsigned RingEntryBytes = 16;
+  localparam int unsigned RingIndexWidth = 16;
+  typedef enum logic [7:0] {
+    RING_INTERRUPT = 8'd1,
+    RING_HUB_EVENT = 8'd2,
+    RING_OVERFLOW  = 8'd3,
+    RING_RDV_DONE  = 8'd4
+  } ring_kind_e;
+
   typedef struct packed {
     logic valid;
     logic rd;
@@ -148,9 +161,13 @@ package qtm_pkg;
     INB_IRQ     = 3'd1,  // interrupt ring entry
     INB_RDVAL   = 3'd2,  // PIO read value handed to each slice at this point
     INB_REFLECT = 3'd3,  // rendezvous block
-    INB_EVENT   = 3'd4   // hub event ring entry
+    INB_EVENT   = 3'd4,  // hub event ring entry
+    INB_READ    = 3'd5   // remote read fetched from every slice into a slot
   } inb_kind_e;
 
+  // INB_READ: addr and len give the slice range, slot the buffer slot, data is unused.
+  // INB_IRQ from acceptance: data holds ring entry bytes 0 to 13, and addr and
+  // bytes 14 and 15 are filled by the interrupt unit on its way to the replicator.
   typedef struct packed {
     inb_kind_e kind;
     logic [MemAddrWidth-1:0] addr;  // slice byte address

@@ -367,6 +367,7 @@ module qtm_top
   assign rsp_req.valid = 1'b0;
   assign rsp_req.req = '0;
   assign rsp_req.pio = 1'b0;
+  assign rsp_req.port = 1'b0;
 
   // No interrupt unit in this release
   assign irq_o = '0;
