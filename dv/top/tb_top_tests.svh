@@ -1231,6 +1231,11 @@ endtask
 
 // Dispatch ------------------------------------------------------------------
 
+`include "tb_top_read_tests.svh"
+`include "tb_top_check_tests.svh"
+`include "tb_top_random_tests.svh"
+`include "tb_top_ring_tests.svh"
+
 initial begin : main
   virtual qtm_tb_pio_if pio_v[NumSlices];
   virtual qtm_tb_mem_if mem_v[NumSlices];
@@ -1292,9 +1297,17 @@ initial begin : main
     "top_dest_reset_outstanding": test_dest_reset_outstanding();
     "top_read_after_write": test_read_after_write();
     default: begin
-      $error("unknown test %s", test_name);
-      $display("TEST FAILED tb_top (unknown test)");
-      $finish;
+      bit found;
+      found = 1'b0;
+      if (!found) run_read_test(test_name, found);
+      if (!found) run_check_test(test_name, found);
+      if (!found) run_random_test(test_name, found);
+      if (!found) run_ring_test(test_name, found);
+      if (!found) begin
+        $error("unknown test %s", test_name);
+        $display("TEST FAILED tb_top (unknown test)");
+        $finish;
+      end
     end
   endcase
 end

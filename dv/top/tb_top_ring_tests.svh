@@ -1,0 +1,9 @@
+// Interrupt ring and rendezvous tests
+
+// Run the named test if it belongs here
+task automatic run_ring_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
