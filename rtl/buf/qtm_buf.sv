@@ -18,6 +18,7 @@ module qtm_buf
           qtm_slot_if.server slot_repl,
           qtm_slot_if.server slot_tx0,
           qtm_slot_if.server slot_tx1,
+          qtm_slot_if.server slot_cmp,
           qtm_evt_if.src     evt,
           qtm_check_if.src   check
 );
@@ -25,7 +26,8 @@ module qtm_buf
   localparam int unsigned NumClients = 7;
   localparam int unsigned ClientWidth = $clog2(NumClients);
   localparam int unsigned BankWidth = $clog2(NumBanks);
-  localparam int unsigned NumFree = 5;
+  localparam int unsigned NumAlloc = 3;
+  localparam int unsigned NumFree = 6;
   localparam int unsigned CountWidth = 4;
   localparam logic [ClientWidth-1:0] AllocClient = '1;
 
@@ -261,9 +263,19 @@ module qtm_buf
     assign rsp_rpar[c] = byte_parity256(rsp_rdata[c]);
   end
 
-  // Allocate from the receive port, free from every port
-  assign slot_acc.alloc_valid = 1'b0;
-  assign slot_acc.alloc_slot = '0;
+  // Allocate to receive staging, acceptance and the comparator, free from every port
+  logic [NumAlloc-1:0] alloc_valid;
+  logic [NumAlloc-1:0] alloc_ready;
+  logic [NumAlloc-1:0][SlotWidth-1:0] alloc_slot;
+
+  assign slot_rx.alloc_valid = alloc_valid[0];
+  assign slot_rx.alloc_slot = alloc_slot[0];
+  assign slot_acc.alloc_valid = alloc_valid[1];
+  assign slot_acc.alloc_slot = alloc_slot[1];
+  assign slot_cmp.alloc_valid = alloc_valid[2];
+  assign slot_cmp.alloc_slot = alloc_slot[2];
+  assign alloc_ready = {slot_cmp.alloc_ready, slot_acc.alloc_ready, slot_rx.alloc_ready};
+
   assign slot_repl.alloc_valid = 1'b0;
   assign slot_repl.alloc_slot = '0;
   assign slot_tx0.alloc_valid = 1'b0;
@@ -272,6 +284,7 @@ module qtm_buf
   assign slot_tx1.alloc_slot = '0;
 
   assign free_valid = {
+    slot_cmp.free_valid,
     slot_tx1.free_valid,
     slot_tx0.free_valid,
     slot_repl.free_valid,
@@ -279,6 +292,7 @@ module qtm_buf
     slot_rx.free_valid
   };
   assign free_slot = {
+    slot_cmp.free_slot,
     slot_tx1.free_slot,
     slot_tx0.free_slot,
     slot_repl.free_slot,
@@ -287,14 +301,15 @@ module qtm_buf
   };
 
   qtm_buf_alloc #(
-      .NumFree(NumFree)
+      .NumAlloc(NumAlloc),
+      .NumFree (NumFree)
   ) u_alloc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .halt_i        (halt_i),
-      .alloc_valid_o (slot_rx.alloc_valid),
-      .alloc_ready_i (slot_rx.alloc_ready),
-      .alloc_slot_o  (slot_rx.alloc_slot),
+      .alloc_valid_o (alloc_valid),
+      .alloc_ready_i (alloc_ready),
+      .alloc_slot_o  (alloc_slot),
       .free_valid_i  (free_valid),
       .free_slot_i   (free_slot),
       .fatal_o       (alloc_fatal),

@@ -3,14 +3,15 @@
 module qtm_buf_alloc
   import qtm_pkg::*;
 #(
-    parameter int unsigned NumFree = 5
+    parameter int unsigned NumAlloc = 3,
+    parameter int unsigned NumFree  = 6
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                halt_i,
-    output logic                                alloc_valid_o,
-    input  logic                                alloc_ready_i,
-    output logic [SlotWidth-1:0]                alloc_slot_o,
+    output logic [ NumAlloc-1:0]                alloc_valid_o,
+    input  logic [ NumAlloc-1:0]                alloc_ready_i,
+    output logic [ NumAlloc-1:0][SlotWidth-1:0] alloc_slot_o,
     input  logic [  NumFree-1:0]                free_valid_i,
     input  logic [  NumFree-1:0][SlotWidth-1:0] free_slot_i,
     output logic                                fatal_o,
@@ -20,22 +21,36 @@ module qtm_buf_alloc
 
   logic [NumSlots-1:0] free_q;
   logic free_parity_q;
-  logic offer_valid_q;
-  logic [SlotWidth-1:0] offer_slot_q;
-  logic [NumSlots-1:0] offer_mask;
-  logic take;
-  logic need_offer;
+  logic [NumAlloc-1:0] offer_valid_q;
+  logic [NumAlloc-1:0][SlotWidth-1:0] offer_slot_q;
+  logic [NumAlloc-1:0] offer_parity_q;
+  logic [NumAlloc-1:0][NumSlots-1:0] offer_mask;
+  logic [NumSlots-1:0] offered;
+  logic [NumAlloc-1:0] take;
+  logic [NumAlloc-1:0] need_offer;
+  logic [NumAlloc-1:0] fill;
   logic [NumSlots-1:0] pick_mask;
   logic [SlotWidth-1:0] pick_slot;
   logic pick;
   logic [NumSlots-1:0] release_mask;
   logic illegal;
   logic [SlotWidth-1:0] illegal_slot;
+  logic offer_overlap;
+  logic [NumAlloc-1:0] offer_bad;
   logic state_bad;
 
-  assign take = alloc_valid_o && alloc_ready_i;
-  assign need_offer = !offer_valid_q || take;
-  assign offer_mask = offer_valid_q ? (NumSlots'(1) << offer_slot_q) : '0;
+  assign take = alloc_valid_o & alloc_ready_i;
+  assign need_offer = ~offer_valid_q | take;
+
+  always_comb begin
+    offered = '0;
+    offer_overlap = 1'b0;
+    for (int p = 0; p < NumAlloc; p++) begin
+      offer_mask[p] = offer_valid_q[p] ? (NumSlots'(1) << offer_slot_q[p]) : '0;
+      offer_overlap |= (offered & offer_mask[p]) != '0;
+      offered |= offer_mask[p];
+    end
+  end
 
   // Find the lowest free slot, from registers only
   assign pick_mask = free_q & (~free_q + 1'b1);
@@ -49,7 +64,18 @@ module qtm_buf_alloc
     end
   end
 
-  assign pick = need_offer && (free_q != '0);
+  // Refill one empty offer a cycle, in turn, so that no client starves
+  qtm_rr_arb #(
+      .Num(NumAlloc)
+  ) u_fill_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (need_offer),
+      .advance_i(pick),
+      .gnt_o    (fill)
+  );
+
+  assign pick = (need_offer != '0) && (free_q != '0);
 
   // Collect the frees; a slot that is free, offered or freed twice is illegal
   always_comb begin
@@ -58,8 +84,7 @@ module qtm_buf_alloc
     illegal_slot = '0;
     for (int i = 0; i < NumFree; i++) begin
       if (free_valid_i[i]) begin
-        if (free_q[free_slot_i[i]] || offer_mask[free_slot_i[i]] || release_mask[free_slot_i[i]])
-        begin
+        if (free_q[free_slot_i[i]] || offered[free_slot_i[i]] || release_mask[free_slot_i[i]]) begin
           illegal = 1'b1;
           illegal_slot = free_slot_i[i];
         end
@@ -73,24 +98,42 @@ module qtm_buf_alloc
     if (!rst_ni) begin
       free_q        <= '1;
       free_parity_q <= ^{NumSlots{1'b1}};
-      offer_valid_q <= 1'b0;
-      offer_slot_q  <= '0;
     end else begin
       free_q        <= (free_q | release_mask) & ~(pick ? pick_mask : '0);
       free_parity_q <= free_parity_q ^ (^(release_mask & ~free_q)) ^ pick;
-      if (need_offer) begin
-        offer_valid_q <= pick;
-        offer_slot_q  <= pick_slot;
+    end
+  end
+
+  // Keep each offer with its own parity until it is taken
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      offer_valid_q  <= '0;
+      offer_slot_q   <= '0;
+      offer_parity_q <= '0;
+    end else begin
+      for (int p = 0; p < NumAlloc; p++) begin
+        if (need_offer[p]) begin
+          offer_valid_q[p]  <= pick && fill[p];
+          offer_slot_q[p]   <= pick_slot;
+          offer_parity_q[p] <= (pick && fill[p]) ^ (^pick_slot);
+        end
       end
     end
   end
 
   // Offer nothing while halted or in reset
-  assign alloc_valid_o = offer_valid_q && !halt_i && rst_ni;
-  assign alloc_slot_o = offer_slot_q;
+  assign alloc_valid_o = offer_valid_q & {NumAlloc{!halt_i && rst_ni}};
+  assign alloc_slot_o  = offer_slot_q;
 
   // Check the stored state
-  assign state_bad = ((^free_q) != free_parity_q) || ((free_q & offer_mask) != '0);
+  always_comb begin
+    for (int p = 0; p < NumAlloc; p++) begin
+      offer_bad[p] = (^{offer_valid_q[p], offer_slot_q[p]}) != offer_parity_q[p];
+    end
+  end
+
+  assign state_bad = ((^free_q) != free_parity_q) || ((free_q & offered) != '0) ||
+      offer_overlap || (offer_bad != '0);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -100,7 +143,7 @@ module qtm_buf_alloc
     end else begin
       fatal_o        <= illegal || state_bad;
       fatal_parity_o <= state_bad;
-      fatal_slot_o   <= state_bad ? offer_slot_q : illegal_slot;
+      fatal_slot_o   <= state_bad ? offer_slot_q[0] : illegal_slot;
     end
   end
 

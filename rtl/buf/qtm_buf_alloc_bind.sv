@@ -1,10 +1,12 @@
 // Bind the slot allocator assertions
 
 bind qtm_buf_alloc qtm_buf_alloc_checker #(
-    .NumFree(NumFree)
+    .NumAlloc(NumAlloc),
+    .NumFree (NumFree)
 ) u_buf_alloc_checker (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .halt_i       (halt_i),
     .alloc_valid_o(alloc_valid_o),
     .alloc_ready_i(alloc_ready_i),
     .alloc_slot_o (alloc_slot_o),

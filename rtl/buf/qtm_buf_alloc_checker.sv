@@ -3,21 +3,23 @@
 module qtm_buf_alloc_checker
   import qtm_pkg::*;
 #(
-    parameter int unsigned NumFree = 5
+    parameter int unsigned NumAlloc = 3,
+    parameter int unsigned NumFree  = 6
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                alloc_valid_o,
-    input logic                                alloc_ready_i,
-    input logic [SlotWidth-1:0]                alloc_slot_o,
-    input logic [  NumFree-1:0]                free_valid_i,
-    input logic [  NumFree-1:0][SlotWidth-1:0] free_slot_i
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               halt_i,
+    input logic [NumAlloc-1:0]                alloc_valid_o,
+    input logic [NumAlloc-1:0]                alloc_ready_i,
+    input logic [NumAlloc-1:0][SlotWidth-1:0] alloc_slot_o,
+    input logic [ NumFree-1:0]                free_valid_i,
+    input logic [ NumFree-1:0][SlotWidth-1:0] free_slot_i
 );
 
   logic [NumSlots-1:0] allocated_q;
-  logic take;
+  logic [NumAlloc-1:0] take;
 
-  assign take = alloc_valid_o && alloc_ready_i;
+  assign take = alloc_valid_o & alloc_ready_i;
 
   // Shadow the slots held by clients
   always_ff @(posedge clk_i) begin
@@ -26,11 +28,16 @@ module qtm_buf_alloc_checker
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
         logic released;
+        logic taken;
         released = 1'b0;
+        taken = 1'b0;
         for (int i = 0; i < NumFree; i++) begin
           released |= free_valid_i[i] && (free_slot_i[i] == SlotWidth'(s));
         end
-        if (take && alloc_slot_o == SlotWidth'(s)) begin
+        for (int p = 0; p < NumAlloc; p++) begin
+          taken |= take[p] && (alloc_slot_o[p] == SlotWidth'(s));
+        end
+        if (taken) begin
           allocated_q[s] <= 1'b1;
         end else if (released) begin
           allocated_q[s] <= 1'b0;
@@ -39,11 +46,35 @@ module qtm_buf_alloc_checker
     end
   end
 
-  // Never offer a slot that a client holds
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> !allocated_q[alloc_slot_o])
-  else $error("%m: slot %0d offered while allocated", alloc_slot_o);
+  for (genvar p = 0; p < NumAlloc; p++) begin : g_port
+    // Never offer a slot that a client holds
+    a_offer_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     alloc_valid_o[p] |-> !allocated_q[alloc_slot_o[p]])
+    else $error("%m: slot %0d offered while allocated", alloc_slot_o[p]);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |=> allocated_q[$past(alloc_slot_o)])
-  else $error("%m: taken slot not recorded");
+    a_take_recorded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) take[p] |=> allocated_q[$past(
+        alloc_slot_o[p]
+    )])
+    else $error("%m: taken slot not recorded");
+
+    // An offer stays until it is taken
+    a_offer_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || halt_i)
+                     alloc_valid_o[p] && !alloc_ready_i[p] ##1 !halt_i |->
+                     alloc_valid_o[p] && $stable(
+        alloc_slot_o[p]
+    ))
+    else $error("%m: offer withdrawn");
+
+    // Two ports never hold the same offer
+    for (genvar q = p + 1; q < NumAlloc; q++) begin : g_other
+      a_offers_differ :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       alloc_valid_o[p] && alloc_valid_o[q] |-> alloc_slot_o[p] != alloc_slot_o[q])
+      else $error("%m: one slot offered on two ports");
+    end
+  end
 
 endmodule

@@ -8,7 +8,8 @@ module tb_qtm_buf;
   import qtm_pkg::*;
 
   localparam int unsigned NumClients = 7;
-  localparam int unsigned NumFreePorts = 5;
+  localparam int unsigned NumFreePorts = 6;
+  localparam int unsigned NumAllocPorts = 3;
   localparam int unsigned NumWords = NumSlots * WordsPerSlot;
   localparam int unsigned WatchdogCycles = 200000;
   localparam real TargetRate = 3.6;
@@ -68,6 +69,7 @@ module tb_qtm_buf;
       .slot_repl(slot[2]),
       .slot_tx0 (slot[3]),
       .slot_tx1 (slot[4]),
+      .slot_cmp (slot[5]),
       .evt      (evt),
       .check    (check)
   );
@@ -110,6 +112,7 @@ module tb_qtm_buf;
     vslot[2] = slot[2];
     vslot[3] = slot[3];
     vslot[4] = slot[4];
+    vslot[5] = slot[5];
   end
 
   always @(posedge clk) begin
@@ -458,30 +461,50 @@ module tb_qtm_buf;
     end
   endtask
 
-  // Allocator phases
-  int unsigned owner[NumSlots];
+  // Allocator phases: slot ports 0 (receive), 1 (acceptance) and 5 (comparator) allocate
+  int unsigned alloc_port[NumAllocPorts] = '{0, 1, 5};
   bit held[NumSlots];
   int unsigned taken = 0;
-  bit alloc_take = 1'b0;
+  int unsigned taken_by[NumAllocPorts];
+  bit offer_pending[NumAllocPorts];
+  logic [SlotWidth-1:0] offer_last[NumAllocPorts];
+
+  function automatic bit is_alloc_port(input int unsigned p);
+    foreach (alloc_port[a]) if (alloc_port[a] == p) return 1'b1;
+    return 1'b0;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (held[s]) held[s] = 1'b0;
-    end else if (vslot[0].alloc_valid && vslot[0].alloc_ready) begin
-      if (held[vslot[0].alloc_slot]) begin
-        $error("cycle %0d: slot %0d allocated twice", cycle, vslot[0].alloc_slot);
-        errors++;
+      foreach (offer_pending[a]) offer_pending[a] = 1'b0;
+    end else begin
+      for (int a = 0; a < NumAllocPorts; a++) begin
+        int unsigned p = alloc_port[a];
+        // An offer stays until taken, unless the buffer halts
+        if (offer_pending[a] && !halt &&
+            (vslot[p].alloc_valid !== 1'b1 || vslot[p].alloc_slot !== offer_last[a])) begin
+          $error("cycle %0d: port %0d withdrew its offer of slot %0d", cycle, p, offer_last[a]);
+          errors++;
+        end
+        offer_pending[a] = vslot[p].alloc_valid && !vslot[p].alloc_ready;
+        offer_last[a] = vslot[p].alloc_slot;
+        if (vslot[p].alloc_valid && vslot[p].alloc_ready) begin
+          if (held[vslot[p].alloc_slot]) begin
+            $error("cycle %0d: slot %0d allocated twice", cycle, vslot[p].alloc_slot);
+            errors++;
+          end
+          held[vslot[p].alloc_slot] = 1'b1;
+          taken++;
+          taken_by[a]++;
+        end
       end
-      held[vslot[0].alloc_slot] = 1'b1;
-      taken++;
-    end
-    if (rst_n) begin
       for (int p = 0; p < NumFreePorts; p++) begin
         if (vslot[p].free_valid) held[vslot[p].free_slot] = 1'b0;
       end
     end
-    for (int p = 1; p < NumFreePorts; p++) begin
-      if (vslot[p].alloc_valid !== 1'b0) begin
+    for (int p = 0; p < NumFreePorts; p++) begin
+      if (!is_alloc_port(p) && vslot[p].alloc_valid !== 1'b0) begin
         $error("cycle %0d: free-only port %0d offers a slot", cycle, p);
         errors++;
       end
@@ -507,17 +530,27 @@ module tb_qtm_buf;
     return count;
   endfunction
 
-  task automatic take_slots(input int unsigned count);
+  function automatic bit any_offer();
+    foreach (alloc_port[a]) if (vslot[alloc_port[a]].alloc_valid !== 1'b0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic set_ready(input bit [NumAllocPorts-1:0] ready);
+    for (int a = 0; a < NumAllocPorts; a++) vslot[alloc_port[a]].alloc_ready = ready[a];
+  endtask
+
+  // Take slots on the given allocation ports until count more are held
+  task automatic take_slots(input int unsigned count, input bit [NumAllocPorts-1:0] ports = '1);
     int unsigned start = taken;
     int unsigned waited = 0;
     #1;
-    vslot[0].alloc_ready = 1'b1;
+    set_ready(ports);
     while (taken < start + count && waited < 200) begin
       @(posedge clk);
       waited++;
     end
     #1;
-    vslot[0].alloc_ready = 1'b0;
+    set_ready('0);
     @(posedge clk);
   endtask
 
@@ -525,32 +558,65 @@ module tb_qtm_buf;
     int unsigned slots[$];
     int unsigned ports[$];
     int unsigned prior;
+    int unsigned taken_start[NumAllocPorts];
 
-    $display("tb_qtm_buf: allocate all %0d slots", NumSlots);
+    $display("tb_qtm_buf: allocate all %0d slots on three ports", NumSlots);
     take_slots(NumSlots);
     repeat (3) @(posedge clk);
-    if (count_held() != NumSlots || vslot[0].alloc_valid !== 1'b0) begin
-      $error("after exhaustion %0d slots held, alloc_valid %b", count_held(), vslot[0].alloc_valid);
+    if (count_held() != NumSlots || any_offer()) begin
+      $error("after exhaustion %0d slots held, offer %b", count_held(), any_offer());
       errors++;
     end
 
-    $display("tb_qtm_buf: five frees in one cycle");
-    slots = '{3, 17, 30, 8, 21};
-    ports = '{0, 1, 2, 3, 4};
+    $display("tb_qtm_buf: six frees in one cycle");
+    slots = '{3, 17, 30, 8, 21, 12};
+    ports = '{0, 1, 2, 3, 4, 5};
     free_slots(slots, ports);
-    repeat (2) @(posedge clk);
-    if (count_held() != NumSlots - 5) begin
-      $error("after five frees %0d held", count_held());
+    repeat (4) @(posedge clk);
+    if (count_held() != NumSlots - 6) begin
+      $error("after six frees %0d held", count_held());
       errors++;
     end
-    take_slots(5);
-    repeat (2) @(posedge clk);
-    if (count_held() != NumSlots || vslot[0].alloc_valid !== 1'b0) begin
+    // Two of the six wait in the other ports' offers
+    take_slots(4, 3'b001);
+    repeat (4) @(posedge clk);
+    if (count_held() != NumSlots - 2 || vslot[0].alloc_valid !== 1'b0 ||
+        vslot[1].alloc_valid !== 1'b1 || vslot[5].alloc_valid !== 1'b1) begin
+      $error("receive port took %0d, offers %b %b %b", count_held(), vslot[0].alloc_valid,
+             vslot[1].alloc_valid, vslot[5].alloc_valid);
+      errors++;
+    end
+    take_slots(2, 3'b110);
+    repeat (4) @(posedge clk);
+    if (count_held() != NumSlots || any_offer()) begin
       $error("freed slots not all offered again: %0d held", count_held());
       errors++;
     end
 
-    $display("tb_qtm_buf: random frees and allocations");
+    // One slot freed every few cycles while all three ports want one
+    $display("tb_qtm_buf: three ports contend for scarce slots");
+    foreach (taken_start[a]) taken_start[a] = taken_by[a];
+    #1;
+    set_ready('1);
+    for (int n = 0; n < 90; n++) begin
+      int unsigned candidates[$];
+      foreach (held[s]) if (held[s]) candidates.push_back(s);
+      candidates.shuffle();
+      free_slots('{candidates[0]}, '{$urandom_range(NumFreePorts - 1)});
+      repeat (2) @(posedge clk);
+    end
+    #1;
+    set_ready('0);
+    repeat (4) @(posedge clk);
+    for (int a = 0; a < NumAllocPorts; a++) begin
+      $display("tb_qtm_buf: port %0d took %0d of 90", alloc_port[a], taken_by[a] - taken_start[a]);
+      if (taken_by[a] - taken_start[a] < 25) begin
+        $error("port %0d starved: %0d slots of 90", alloc_port[a], taken_by[a] - taken_start[a]);
+        errors++;
+      end
+    end
+
+    $display("tb_qtm_buf: random frees and allocations on three ports");
     for (int n = 0; n < 400; n++) begin
       int unsigned candidates[$];
       slots.delete();
@@ -564,11 +630,11 @@ module tb_qtm_buf;
         end
       end
       #1;
-      vslot[0].alloc_ready = ($urandom_range(1) == 0);
+      set_ready(NumAllocPorts'($urandom));
       free_slots(slots, ports);
     end
     #1;
-    vslot[0].alloc_ready = 1'b0;
+    set_ready('0);
     repeat (2) @(posedge clk);
 
     $display("tb_qtm_buf: illegal frees");
@@ -589,9 +655,6 @@ module tb_qtm_buf;
     ports.push_back(2);
     slots = '{slots[$]};
     // Free a slot nobody holds
-    if (vslot[0].alloc_valid && vslot[0].alloc_slot == slots[0]) begin
-      $display("tb_qtm_buf: freeing the slot on offer");
-    end
     held[slots[0]] = 1'b1;
     free_slots(slots, ports);
     repeat (3) @(posedge clk);
@@ -632,6 +695,28 @@ module tb_qtm_buf;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    repeat (4) @(posedge clk);
+
+    // Flip the parity bit of an offer register, which leaves the offer itself in place so the
+    // handshake assertions stay quiet
+    for (int a = 0; a < NumAllocPorts; a++) begin
+      $display("tb_qtm_buf: corrupt the offer of port %0d, then reset", alloc_port[a]);
+      prior = evt_count[EVT_PARITY_FATAL];
+      fatal_seen = 0;
+      u_dut.u_alloc.offer_parity_q[a] = ~u_dut.u_alloc.offer_parity_q[a];
+      repeat (4) @(posedge clk);
+      if (fatal_seen < 2 || evt_count[EVT_PARITY_FATAL] < prior + 1 ||
+          last_evt[EVT_PARITY_FATAL].info[5] != 1'b1) begin
+        $error("offer corruption on port %0d: fatal %0d, events %0d", alloc_port[a], fatal_seen,
+               evt_count[EVT_PARITY_FATAL] - prior);
+        errors++;
+      end
+      rst_n <= 1'b0;
+      repeat (2) @(posedge clk);
+      rst_n <= 1'b1;
+      repeat (4) @(posedge clk);
+    end
+
     fatal_seen = 0;
     take_slots(NumSlots);
     repeat (3) @(posedge clk);
