@@ -103,7 +103,7 @@ Because the write lands two cycles after the verdict and the read is issued two 
      - the entry committed three cycles before, written in the cycle of the table read
      - four cycles after the earlier one
 
-In the commit stage the packet commits only if everything it needs is free (an ACK queue entry for its port, an op queue entry for a delivery, the hub enabled and not halted). A packet that does not commit leaves the entry unchanged. There is no stall inside the pipeline, and a header is taken only when the table sweep is done. A reset empties the pipeline and the bypass registers, leaves the table contents as they are and sweeps the table to unsynchronized through the write port, and no header is taken until the sweep write has been issued.
+In the commit stage the packet commits only if everything it needs is free (an ACK queue entry for its port, an op queue entry for a delivery, the hub enabled and not halted). A ``READ_REQ`` also needs a buffer slot on offer and a response entry in the transmitter bound to its source. These checks are made in the same commit stage and add no stage, stall or bypass, so to the model they are part of the one free choice per cycle. A packet that does not commit leaves the entry unchanged. There is no stall inside the pipeline, and a header is taken only when the table sweep is done. A reset empties the pipeline and the bypass registers, leaves the table contents as they are and sweeps the table to unsynchronized through the write port, and no header is taken until the sweep write has been issued.
 
 The check is that every verdict and every new entry equal what the same headers give when they are taken one at a time, in order, against a reference table that is updated at each commit. When the pipeline and the write register are empty the table must equal the reference.
 

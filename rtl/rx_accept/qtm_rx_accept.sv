@@ -7,6 +7,7 @@ module qtm_rx_accept
     input logic rst_ni,
     input cfg_t cfg_i,
     input logic halt_i,
+    input logic [NumNodes-1:0] bound_i,
     qtm_rx_hdr_if.dst hdr0,
     qtm_rx_hdr_if.dst hdr1,
     qtm_acc_lookup_if.acc lookup,
@@ -15,6 +16,9 @@ module qtm_rx_accept
     qtm_inb_op_if.src op,
     qtm_rdrsp_if.src rsp,
     qtm_slot_if.client slot,
+    qtm_rd_credit_if.acc credit0,
+    qtm_rd_credit_if.acc credit1,
+    qtm_rd_open_if.src rd_open,
     qtm_evt_if.src evt,
     qtm_check_if.src check
 );
@@ -140,7 +144,7 @@ module qtm_rx_accept
       end
       default: begin
         case (hdr_in.ptype)
-          PKT_WRITE: begin
+          PKT_WRITE, PKT_READ_REQ: begin
             if (acc_parity) begin
               verdict.code = EVT_ACC_PARITY;
             end else if (!acc_allowed) begin
@@ -358,6 +362,7 @@ module qtm_rx_accept
 
   // Commit stage registers
   logic d_valid_q;
+  logic d_bound_q;
   logic [MemAddrWidth-1:0] d_addr_q;
   logic [WindowWidth-1:0] d_window_q;
   logic d_writes;
@@ -391,6 +396,7 @@ module qtm_rx_accept
 
   always_ff @(posedge clk_i) begin
     if (judge_valid) begin
+      d_bound_q <= bound_i[judge_pkt.hdr.src];
       d_pkt_q <= judge_pkt;
       d_verdict_q <= (d_follows && d_commit) ? verdict_after : verdict_current;
       d_addr_q <= lookup.rsp_addr;
@@ -403,19 +409,29 @@ module qtm_rx_accept
   logic live;
   logic need_ack;
   logic need_op;
+  logic is_write;
+  logic is_read;
   logic is_rsp;
   logic ack_ready;
+  logic read_ready;
   logic go;
 
   assign shut = !cfg_i.enable || halt_i;
   assign live = d_valid_q && !shut;
   assign need_ack = d_verdict_q.action != ACT_DROP;
-  assign need_op = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_WRITE);
+  assign is_write = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_WRITE);
+  assign is_read = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_READ_REQ);
+  assign need_op = is_write || is_read;
   assign is_rsp = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_READ_RSP);
   assign ack_ready = d_pkt_q.port ? ack1.ready : ack0.ready;
 
+  // A read request also needs a slot and a response entry in the transmitter bound to the
+  // requester. The binding is sampled one cycle early, which only picks whose entry is held.
+  assign read_ready = slot.alloc_valid && (d_bound_q ? credit1.avail : credit0.avail);
+
   // A read response also needs room in the inbound queue for the value it hands over
-  assign go = live && (!need_ack || ack_ready) && (!(need_op || is_rsp) || op.ready);
+  assign go = live && (!need_ack || ack_ready) && (!(need_op || is_rsp) || op.ready) &&
+      (!is_read || read_ready);
   assign d_commit = go && d_writes;
 
   // A request is raised only with every resource it needs ready, so it is never withdrawn.
@@ -434,13 +450,27 @@ module qtm_rx_accept
   assign ack1.status = d_verdict_q.status;
 
   assign op.valid = go && need_op;
-  assign op.op.kind = INB_WRITE;
+  assign op.op.kind = is_read ? INB_READ : INB_WRITE;
   assign op.op.addr = d_addr_q;
   assign op.op.len = d_pkt_q.hdr.len;
-  assign op.op.has_slot = d_pkt_q.has_slot;
-  assign op.op.slot = d_pkt_q.slot;
-  assign op.op.data = d_pkt_q.data;
+  assign op.op.has_slot = is_read || d_pkt_q.has_slot;
+  assign op.op.slot = is_read ? slot.alloc_slot : d_pkt_q.slot;
+  assign op.op.data = is_read ? '0 : d_pkt_q.data;
   assign op.op.err = 1'b0;
+
+  // Open the read: slot, response entry and descriptor in the step that appends it
+  assign slot.alloc_ready = go && is_read;
+  assign credit0.take = go && is_read && !d_bound_q;
+  assign credit1.take = go && is_read && d_bound_q;
+
+  assign rd_open.valid = go && is_read;
+  assign rd_open.slot = slot.alloc_slot;
+  assign rd_open.node = d_pkt_q.hdr.src;
+  assign rd_open.seq = d_pkt_q.hdr.seq;
+  assign rd_open.tag = d_pkt_q.hdr.tag;
+  assign rd_open.len = d_pkt_q.hdr.len;
+  assign rd_open.addr = d_addr_q;
+  assign rd_open.port = d_bound_q;
 
   // Keep the last three state updates for the bypass
   always_ff @(posedge clk_i) begin
@@ -528,7 +558,7 @@ module qtm_rx_accept
     if (!rst_ni) begin
       free_valid_q <= 1'b0;
     end else begin
-      free_valid_q <= d_valid_q && d_pkt_q.has_slot && !(go && need_op);
+      free_valid_q <= d_valid_q && d_pkt_q.has_slot && !(go && is_write);
     end
   end
 
@@ -538,9 +568,8 @@ module qtm_rx_accept
     end
   end
 
-  assign slot.alloc_ready = 1'b0;
-  assign slot.free_valid  = free_valid_q;
-  assign slot.free_slot   = free_slot_q;
+  assign slot.free_valid = free_valid_q;
+  assign slot.free_slot  = free_slot_q;
 
   // Log the outcome
   evt_t evt_q;
@@ -577,11 +606,9 @@ module qtm_rx_accept
   assign check.rails = {1'b0, 1'b1};
   assign check.fatal = fatal_q;
 
-  // Only the enable bit of the configuration is used here; no slot is ever taken
+  // Only the enable bit of the configuration is used here
   logic unused;
 
-  assign unused = ^{
-      cfg_i, slot.alloc_valid, slot.alloc_slot, lookup.rsp_valid, lookup.rsp_window, d_pkt_q.par
-  };
+  assign unused = ^{cfg_i, lookup.rsp_valid, lookup.rsp_window, d_pkt_q.par};
 
 endmodule

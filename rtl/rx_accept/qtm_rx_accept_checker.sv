@@ -1,6 +1,8 @@
 // Acceptance assertions
 
-module qtm_rx_accept_checker (
+module qtm_rx_accept_checker
+  import qtm_pkg::*;
+(
     input logic clk_i,
     input logic rst_ni,
     input logic hdr0_valid,
@@ -19,6 +21,14 @@ module qtm_rx_accept_checker (
     input logic op_valid,
     input logic op_ready,
     input logic [9:0] op_len,
+    input inb_kind_e op_kind,
+    input logic slot_alloc_valid,
+    input logic slot_alloc_ready,
+    input logic credit0_avail,
+    input logic credit0_take,
+    input logic credit1_avail,
+    input logic credit1_take,
+    input logic rd_open_valid,
     input logic table_we,
     input logic w_valid,
     input logic [1:0] rails
@@ -40,6 +50,17 @@ module qtm_rx_accept_checker (
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ack0_valid && ack1_valid));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_valid |-> op_ready && (ack0_valid || ack1_valid) && (op_len != '0));
+
+  // A read opens with its slot, one response entry and its op in the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit0_take |-> credit0_avail);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit1_take |-> credit1_avail);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_alloc_ready |-> slot_alloc_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_open_valid == (op_valid && (op_kind == INB_READ)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_open_valid == slot_alloc_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_open_valid == (credit0_take || credit1_take));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(credit0_take && credit1_take));
 
   // Two-rail output stays a code word
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rails == 2'b01) || (rails == 2'b10));

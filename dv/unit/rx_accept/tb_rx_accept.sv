@@ -71,6 +71,10 @@ module tb_rx_accept;
   qtm_inb_op_if op ();
   qtm_rdrsp_if rsp ();
   qtm_slot_if slot ();
+  qtm_rd_credit_if credit0 ();
+  qtm_rd_credit_if credit1 ();
+  qtm_rd_open_if rd_open ();
+  logic [NumNodes-1:0] bound;
   qtm_evt_if acc_evt ();
   qtm_evt_if tbl_evt ();
   qtm_check_if acc_check ();
@@ -78,20 +82,24 @@ module tb_rx_accept;
   qtm_acc_prog_if prog ();
 
   qtm_rx_accept u_dut (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .cfg_i (cfg),
-      .halt_i(halt),
-      .hdr0  (hdr0),
-      .hdr1  (hdr1),
-      .lookup(lookup),
-      .ack0  (ack0),
-      .ack1  (ack1),
-      .op    (op),
-      .rsp   (rsp),
-      .slot  (slot),
-      .evt   (acc_evt),
-      .check (acc_check)
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .cfg_i  (cfg),
+      .halt_i (halt),
+      .bound_i(bound),
+      .hdr0   (hdr0),
+      .hdr1   (hdr1),
+      .lookup (lookup),
+      .ack0   (ack0),
+      .ack1   (ack1),
+      .op     (op),
+      .rsp    (rsp),
+      .slot   (slot),
+      .credit0(credit0),
+      .credit1(credit1),
+      .rd_open(rd_open),
+      .evt    (acc_evt),
+      .check  (acc_check)
   );
 
   qtm_access_table u_table (
@@ -103,8 +111,16 @@ module tb_rx_accept;
       .check (tbl_check)
   );
 
-  assign slot.alloc_valid = 1'b0;
-  assign slot.alloc_slot  = '0;
+  // Slot offer and response entries: an offer stays until it is taken
+  logic slot_offer;
+  logic [SlotWidth-1:0] slot_number;
+  logic slot_supply;
+  logic credit_avail[2];
+
+  assign slot.alloc_valid = slot_offer;
+  assign slot.alloc_slot = slot_number;
+  assign credit0.avail = credit_avail[0];
+  assign credit1.avail = credit_avail[1];
 
   // Reference state
   typedef enum int {
@@ -184,7 +200,7 @@ module tb_rx_accept;
     if (!starts && distance >= 1 && distance <= 32768) return X_DUPLICATE;
     if (!starts && distance != 0) return X_WINDOW;
     if (hdr_in.ptype == PKT_READ_RSP) return X_DELIVER;
-    if (hdr_in.ptype != PKT_WRITE) return X_NORES;
+    if (!(hdr_in.ptype inside {PKT_WRITE, PKT_READ_REQ})) return X_NORES;
     if (item.parity_err) return X_PARITY;
     if (!item.allowed) return X_DENY;
     return X_DELIVER;
@@ -196,6 +212,8 @@ module tb_rx_accept;
     logic off;
     logic need_ack;
     logic need_op;
+    logic is_read;
+    logic read_port;
     logic ready;
     logic go;
     ack_status_e status;
@@ -217,10 +235,13 @@ module tb_rx_accept;
           m_expected[src]
       );
     need_ack = result inside {X_DELIVER, X_DUPLICATE, X_RESYNC, X_DENY, X_DENIED};
-    need_op = (result == X_DELIVER) && (pkt.hdr.ptype == PKT_WRITE);
+    is_read = (result == X_DELIVER) && (pkt.hdr.ptype == PKT_READ_REQ);
+    need_op = (result == X_DELIVER) && (pkt.hdr.ptype inside {PKT_WRITE, PKT_READ_REQ});
+    read_port = bound[src];
     ready = ack_ready[pkt.port];
     go = !off && (!need_ack || ready) &&
-        (!(need_op || (result == X_DELIVER && pkt.hdr.ptype == PKT_READ_RSP)) || op_ready);
+        (!(need_op || (result == X_DELIVER && pkt.hdr.ptype == PKT_READ_RSP)) || op_ready) &&
+        (!is_read || (slot_offer && credit_avail[read_port]));
     status = (result == X_RESYNC) ? ACK_RESYNC : ((result inside {X_DENY, X_DENIED}) ? ACK_DENIED :
                                                   ACK_OK);
     if (off) begin
@@ -270,7 +291,36 @@ module tb_rx_accept;
       fail($sformatf(
            "src %0h seq %0d: op valid %b, expected %b", src, pkt.hdr.seq, op.valid, go && need_op));
     end
-    if (go && need_op) begin
+    if (go && is_read) begin
+      if (op.op.kind !== INB_READ || op.op.addr !== item.addr || op.op.len !== pkt.hdr.len ||
+          op.op.has_slot !== 1'b1 || op.op.slot !== slot_number || op.op.data !== '0 ||
+          op.op.err !== 1'b0) begin
+        fail($sformatf("src %0h seq %0d: read op fields", src, pkt.hdr.seq));
+      end
+      if (rd_open.slot !== slot_number || rd_open.node !== pkt.hdr.src ||
+          rd_open.seq !== pkt.hdr.seq || rd_open.tag !== pkt.hdr.tag ||
+          rd_open.len !== pkt.hdr.len || rd_open.addr !== item.addr ||
+          rd_open.port !== read_port) begin
+        fail($sformatf("src %0h seq %0d: read open fields", src, pkt.hdr.seq));
+      end
+      opened++;
+    end
+    if (rd_open.valid !== (go && is_read) || slot.alloc_ready !== (go && is_read) ||
+        credit0.take !== (go && is_read && !read_port) ||
+        credit1.take !== (go && is_read && read_port)) begin
+      fail($sformatf(
+           "src %0h seq %0d: open %b slot take %b credit take %b%b, expected %b on port %0d",
+           src,
+           pkt.hdr.seq,
+           rd_open.valid,
+           slot.alloc_ready,
+           credit1.take,
+           credit0.take,
+           go && is_read,
+           read_port
+           ));
+    end
+    if (go && need_op && !is_read) begin
       if (op.op.kind !== INB_WRITE || op.op.addr !== item.addr || op.op.len !== pkt.hdr.len ||
           op.op.has_slot !== pkt.has_slot || (pkt.has_slot && op.op.slot !== pkt.slot) ||
           (!pkt.has_slot && op.op.data !== pkt.data) || op.op.err !== 1'b0) begin
@@ -298,7 +348,7 @@ module tb_rx_accept;
     late_next.addr  = pkt.hdr.addr;
     late_next.len   = pkt.hdr.len;
     late_next.data  = pkt.data[63:0];
-    late_next.free  = pkt.has_slot && !(go && need_op);
+    late_next.free  = pkt.has_slot && !(go && need_op && !is_read);
     late_next.slot  = pkt.slot;
     late_next.evt   = 1'b1;
     late_next.info  = {3'd0, pkt.hdr.ptype, pkt.port, pkt.hdr.src, pkt.hdr.addr[31:23]};
@@ -378,8 +428,18 @@ module tb_rx_accept;
       late_next = '0;
       if (taken_queue.size() != 0 && taken_queue[0].take + CommitDelay == cycle) begin
         check_commit(taken_queue.pop_front());
-      end else if (ack0.valid !== 1'b0 || ack1.valid !== 1'b0 || op.valid !== 1'b0) begin
-        fail("ACK or op without a packet");
+      end else if (ack0.valid !== 1'b0 || ack1.valid !== 1'b0 || op.valid !== 1'b0 ||
+                   rd_open.valid !== 1'b0 || slot.alloc_ready !== 1'b0 ||
+                   credit0.take !== 1'b0 || credit1.take !== 1'b0) begin
+        fail("ACK, op or read open without a packet");
+      end
+
+      // Offer the next slot once one is taken
+      if (slot_offer && slot.alloc_ready) begin
+        slot_offer  <= slot_supply;
+        slot_number <= slot_number + SlotWidth'($urandom_range(1, 7));
+      end else if (!slot_offer) begin
+        slot_offer <= slot_supply;
       end
       check_late();
       if (acc_check.fatal !== 1'b0) begin
@@ -428,6 +488,9 @@ module tb_rx_accept;
       ack_ready[0] <= ($urandom_range(99) >= random_ready);
       ack_ready[1] <= ($urandom_range(99) >= random_ready);
       op_ready <= ($urandom_range(99) >= random_ready);
+      slot_supply <= ($urandom_range(99) >= random_ready);
+      credit_avail[0] <= ($urandom_range(99) >= random_ready);
+      credit_avail[1] <= ($urandom_range(99) >= random_ready);
     end
   end
 
@@ -524,6 +587,7 @@ module tb_rx_accept;
 
   int seq_a;
   int seq_b;
+  int opened;
 
   initial begin
     errors = 0;
@@ -533,6 +597,13 @@ module tb_rx_accept;
     ack_ready[0] = 1'b1;
     ack_ready[1] = 1'b1;
     op_ready = 1'b1;
+    slot_offer = 1'b0;
+    slot_supply = 1'b1;
+    slot_number = '0;
+    credit_avail[0] = 1'b1;
+    credit_avail[1] = 1'b1;
+    opened = 0;
+    for (int i = 0; i < NumNodes; i++) bound[i] = i[0];
     halt = 1'b0;
     cfg = '0;
     cfg.node_id = OwnNode;
@@ -658,12 +729,70 @@ module tb_rx_accept;
     drain();
     ack_ready[1] <= 1'b1;
 
-    // Inbound reads and interrupts are not built
-    $display("tb_rx_accept: READ_REQ and INTERRUPT dropped");
-    send(0, 8'h11, PKT_READ_REQ, 1'b0, 133, 4, 1, 0, 8, X_NORES);
+    // Inbound interrupts are not built
+    $display("tb_rx_accept: INTERRUPT dropped");
     send(1, 8'h11, PKT_INTERRUPT, 1'b0, 133, 4, 1, 0, 8, X_NORES);
     send(0, 8'h11, PKT_WRITE, 1'b0, 133, 4, 1, 0, 8, X_DELIVER);
     drain();
+
+    // Reads open a slot and a response entry in the transmitter bound to the requester
+    $display("tb_rx_accept: READ_REQ accepted, denied and refused for each resource");
+    send(0, 8'h1B, PKT_READ_REQ, 1'b1, 1, 0, 1, 0, 512, X_DELIVER);
+    send(1, 8'h1B, PKT_READ_REQ, 1'b0, 1, 1, 1, 4000, 96, X_DELIVER);
+    send(0, 8'h20, PKT_READ_REQ, 1'b1, 3, 0, 300, 0, 8, X_DENY);
+    send(1, 8'h1A, PKT_READ_REQ, 1'b1, 1, 0, 1, 4000, 97, X_DENY);
+    drain();
+    send(0, 8'h16, PKT_READ_REQ, 1'b1, 1, 0, 2, 0, 64, X_DELIVER);
+    drain();
+    // The slot on offer is the last one: the next read finds none
+    slot_supply <= 1'b0;
+    send(0, 8'h16, PKT_READ_REQ, 1'b0, 1, 1, 2, 0, 64, X_DELIVER);
+    send(0, 8'h16, PKT_READ_REQ, 1'b0, 1, 2, 2, 0, 64, X_NORES);
+    send(1, 8'h16, PKT_WRITE, 1'b0, 1, 2, 2, 0, 64, X_DENY);
+    send(1, 8'h17, PKT_WRITE, 1'b1, 1, 0, 5, 0, 64, X_DELIVER);
+    drain();
+    slot_supply <= 1'b1;
+    repeat (2) @(posedge clk);
+    // Node 0x18 is bound to port 0: port 1's entry does not help it
+    credit_avail[0] <= 1'b0;
+    send(1, 8'h18, PKT_READ_REQ, 1'b1, 1, 0, 5, 0, 64, X_NORES);
+    send(0, 8'h19, PKT_READ_REQ, 1'b1, 1, 0, 5, 0, 64, X_DELIVER);
+    drain();
+    credit_avail[0] <= 1'b1;
+    credit_avail[1] <= 1'b0;
+    send(1, 8'h18, PKT_READ_REQ, 1'b1, 1, 0, 5, 0, 64, X_DELIVER);
+    send(1, 8'h19, PKT_READ_REQ, 1'b0, 1, 1, 5, 0, 64, X_NORES);
+    drain();
+    credit_avail[1] <= 1'b1;
+    // Rebind node 0x19 to port 0 while idle
+    bound[8'h19] <= 1'b0;
+    credit_avail[1] <= 1'b0;
+    send(0, 8'h19, PKT_READ_REQ, 1'b0, 1, 1, 5, 0, 64, X_DELIVER);
+    drain();
+    credit_avail[1] <= 1'b1;
+    op_ready <= 1'b0;
+    send(0, 8'h19, PKT_READ_REQ, 1'b0, 1, 2, 5, 0, 64, X_NORES);
+    drain();
+    op_ready <= 1'b1;
+    ack_ready[1] <= 1'b0;
+    send(1, 8'h19, PKT_READ_REQ, 1'b0, 1, 2, 5, 0, 64, X_NORES);
+    send(0, 8'h19, PKT_READ_REQ, 1'b0, 1, 2, 5, 0, 64, X_DELIVER);
+    send(1, 8'h19, PKT_READ_REQ, 1'b0, 1, 2, 5, 0, 64, X_NORES);
+    drain();
+    ack_ready[1] <= 1'b1;
+    send(1, 8'h19, PKT_READ_REQ, 1'b0, 1, 2, 5, 0, 64, X_DUPLICATE);
+    drain();
+
+    // A read taken back to back with others from the same source, on both ports
+    $display("tb_rx_accept: back-to-back READ_REQs from one source");
+    for (int i = 0; i < 20; i++) begin
+      send(i % 2, 8'h19, (i % 5 == 4) ? PKT_WRITE : PKT_READ_REQ, 1'b0, 1, 3 + i, 5, 32 * i,
+           1 + 25 * i, X_DELIVER);
+    end
+    drain();
+    if (opened != 24) begin
+      fail($sformatf("%0d reads opened in the directed steps, expected 24", opened));
+    end
 
     // Disabled and halted
     $display("tb_rx_accept: disabled and halted");
@@ -728,7 +857,8 @@ module tb_rx_accept;
       seq = int'(m_expected[src]) +
           ((pick < 70) ? 0 : ((pick < 85) ? -$urandom_range(3) : $urandom_range(3)));
       inc = (pick < 97) ? m_inc[src] : m_inc[src] + $urandom_range(2);
-      ptype = ($urandom_range(19) == 0) ? PKT_READ_RSP : PKT_WRITE;
+      pick = $urandom_range(19);
+      ptype = (pick == 0) ? PKT_READ_RSP : ((pick < 8) ? PKT_READ_REQ : PKT_WRITE);
       sync = ($urandom_range(29) == 0);
 
       // A sender that was denied or told to resync starts a newer incarnation
@@ -749,6 +879,9 @@ module tb_rx_accept;
     ack_ready[0] <= 1'b1;
     ack_ready[1] <= 1'b1;
     op_ready <= 1'b1;
+    slot_supply <= 1'b1;
+    credit_avail[0] <= 1'b1;
+    credit_avail[1] <= 1'b1;
 
     // Reset in mid-traffic; every source is unsynchronized and every window invalid after it
     $display("tb_rx_accept: reset in mid-traffic");
@@ -788,6 +921,7 @@ module tb_rx_accept;
              seen[int'(X_DENY)], seen[int'(X_DENIED)]);
     $display("tb_rx_accept: outcomes window %0d parity %0d no-resource %0d off %0d",
              seen[int'(X_WINDOW)], seen[int'(X_PARITY)], seen[int'(X_NORES)], seen[int'(X_OFF)]);
+    $display("tb_rx_accept: %0d reads opened", opened);
     if (seen[int'(X_DELIVER)] < 100 || seen[int'(X_DUPLICATE)] < 10 || seen[int'(X_NORES)] < 10) begin
       fail("random traffic reached too few outcomes");
     end
