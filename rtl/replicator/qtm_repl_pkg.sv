@@ -3,8 +3,12 @@
 package qtm_repl_pkg;
   import qtm_pkg::*;
 
-  localparam int unsigned QueueDepth = 16;
+  // Read entries carry no data, so only 16 of the 32 entries have a data word behind them
+  localparam int unsigned QueueDepth = 32;
   localparam int unsigned PtrWidth = $clog2(QueueDepth) + 1;
+  localparam int unsigned DataDepth = 16;
+  localparam int unsigned DataIndexWidth = $clog2(DataDepth);
+  localparam int unsigned DataPtrWidth = DataIndexWidth + 1;
   localparam int unsigned BeatCountWidth = 5;
   localparam int unsigned ByteIndexWidth = $clog2(MemStrbWidth);
   localparam int unsigned ShortBytes = 16;
@@ -14,16 +18,25 @@ package qtm_repl_pkg;
     inb_kind_e kind;
     logic has_slot;
     logic [SlotWidth-1:0] slot;
+    logic [LenWidth-1:0] len;
     logic [BeatCountWidth-1:0] words;
     logic [BeatCountWidth-1:0] beats;
     logic [BeatCountWidth-1:0] first_beats;
     logic split;
     logic [ByteIndexWidth-1:0] end_byte;
+    logic has_data;
+    logic [DataIndexWidth-1:0] data_index;
   } entry_ctl_t;
 
   typedef struct packed {
     logic [127:0] data;
     logic err;
   } entry_data_t;
+
+  // Per burst: ring entry, last burst of its op
+  typedef struct packed {
+    logic ring;
+    logic last;
+  } burst_flag_t;
 
 endpackage

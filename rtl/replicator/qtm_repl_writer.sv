@@ -32,6 +32,15 @@ module qtm_repl_writer
     input logic fetch_take_i,
     input logic word_push_i,
     input logic [MemDataWidth-1:0] word_data_i,
+    input logic [MemStrbWidth-1:0] word_par_i,
+
+    // Remote read handed to the comparator
+    output logic                    read_valid_o,
+    input  logic                    read_ready_i,
+    input  logic                    read_busy_i,
+    output logic [   SlotWidth-1:0] read_slot_o,
+    output logic [MemAddrWidth-1:0] read_addr_o,
+    output logic [    LenWidth-1:0] read_len_o,
 
     output logic                    memw_aw_valid_o,
     input  logic                    memw_aw_ready_i,
@@ -50,6 +59,8 @@ module qtm_repl_writer
     output logic [PioDataWidth-1:0] rdval_data_o,
     output logic                    rdval_err_o,
 
+    output logic ring_done_o,
+    output logic par_err_o,
     output logic fault_o
 );
 
@@ -87,11 +98,13 @@ module qtm_repl_writer
   logic word_out_valid;
   logic word_pop;
   logic [MemDataWidth-1:0] word_head;
+  logic [MemStrbWidth-1:0] word_head_par;
   logic word_parity_err;
 
   // The request sits in a register, so the shared arbitration starts from flops
   assign fetch_entry_valid = (fetch_ptr_q != tail_i);
-  assign fetch_skip = fetch_entry_valid && (!fetch_ctl_i.has_slot || (fetch_ctl_i.kind == INB_RDVAL));
+  assign fetch_skip = fetch_entry_valid && (!fetch_ctl_i.has_slot ||
+                                            (fetch_ctl_i.kind inside {INB_RDVAL, INB_READ}));
   assign fetch_last_word = (fetch_word_q == fetch_ctl_i.words - 1'b1);
   assign fetch_free = !fetch_valid_q || fetch_take_i;
   assign credit = (inflight_q + WordCountWidth'(fetch_valid_q) + word_count) <
@@ -138,8 +151,9 @@ module qtm_repl_writer
     end
   end
 
+  // Words keep the buffer's byte parity up to the write data output
   qtm_fifo #(
-      .Width(MemDataWidth),
+      .Width(MemDataWidth + MemStrbWidth),
       .Depth(WordDepth)
   ) u_words (
       .clk_i       (clk_i),
@@ -147,10 +161,10 @@ module qtm_repl_writer
       .clear_i     (clear),
       .in_valid_i  (word_push_i && active_i),
       .in_ready_o  (word_in_ready),
-      .in_data_i   (word_data_i),
+      .in_data_i   ({word_par_i, word_data_i}),
       .out_valid_o (word_out_valid),
       .out_ready_i (word_pop),
-      .out_data_o  (word_head),
+      .out_data_o  ({word_head_par, word_head}),
       .count_o     (word_count),
       .parity_err_o(word_parity_err)
   );
@@ -170,18 +184,24 @@ module qtm_repl_writer
   logic aw_load;
   logic aw_last_burst;
   logic rdval_done;
+  logic read_done;
+  logic step_done;
+  logic write_hold;
 
   logic flag_in_ready;
   logic flag_out_valid;
-  logic flag_head;
+  burst_flag_t flag_head;
   logic flag_parity_err;
   logic [$clog2(BurstsOutstanding+1)-1:0] bursts_out;
 
   assign aw_free = !aw_valid_q || memw_aw_ready_i;
-  assign aw_entry_valid = (aw_ptr_q != tail_i) && (aw_ctl_i.kind != INB_RDVAL);
+  assign aw_entry_valid = (aw_ptr_q != tail_i) && !(aw_ctl_i.kind inside {INB_RDVAL, INB_READ});
+
+  // No later write starts while a handed-over read still owes R beats
+  assign write_hold = read_busy_i || read_done;
   assign aw_fence = ((aw_ctl_i.kind == INB_IRQ) || (aw_ctl_i.kind == INB_EVENT)) && !aw_second_q &&
       (bursts_out != '0);
-  assign aw_load = run && aw_entry_valid && !aw_fence && aw_free && flag_in_ready;
+  assign aw_load = run && aw_entry_valid && !aw_fence && !write_hold && aw_free && flag_in_ready;
   assign aw_last_burst = aw_second_q || !aw_ctl_i.split;
 
   always_ff @(posedge clk_i) begin
@@ -191,7 +211,7 @@ module qtm_repl_writer
     end else if (aw_load) begin
       aw_ptr_q <= aw_last_burst ? aw_ptr_q + 1'b1 : aw_ptr_q;
       aw_second_q <= !aw_last_burst;
-    end else if (rdval_done) begin
+    end else if (step_done) begin
       aw_ptr_q <= aw_ptr_q + 1'b1;
     end
   end
@@ -222,8 +242,13 @@ module qtm_repl_writer
   assign memw_aw_len_o   = aw_len_q;
 
   // One flag per burst marks the op's last burst, popped by its B
+  burst_flag_t flag_in;
+
+  assign flag_in.ring = aw_ctl_i.kind inside {INB_IRQ, INB_EVENT};
+  assign flag_in.last = aw_last_burst;
+
   qtm_fifo #(
-      .Width(1),
+      .Width($bits(burst_flag_t)),
       .Depth(BurstsOutstanding)
   ) u_flags (
       .clk_i       (clk_i),
@@ -231,7 +256,7 @@ module qtm_repl_writer
       .clear_i     (clear),
       .in_valid_i  (aw_load),
       .in_ready_o  (flag_in_ready),
-      .in_data_i   (aw_last_burst),
+      .in_data_i   (flag_in),
       .out_valid_o (flag_out_valid),
       .out_ready_i (memw_b_valid_i && active_i),
       .out_data_o  (flag_head),
@@ -246,6 +271,9 @@ module qtm_repl_writer
   logic [PtrWidth-1:0] w_ptr_q;
   logic [BeatCountWidth-1:0] w_beat_q;
   logic [MemDataWidth-1:0] prev_q;
+  logic [MemStrbWidth-1:0] prev_par_q;
+  logic [MemStrbWidth-1:0] w_par_q;
+  logic [MemStrbWidth-1:0] cur_par;
   logic w_valid_q;
   logic [MemDataWidth-1:0] w_data_q;
   logic [MemStrbWidth-1:0] w_strb_q;
@@ -253,6 +281,7 @@ module qtm_repl_writer
   logic w_free;
   logic w_entry_valid;
   logic w_is_rdval;
+  logic w_is_read;
   logic need_word;
   logic [MemDataWidth-1:0] cur_word;
   logic w_load;
@@ -263,12 +292,14 @@ module qtm_repl_writer
   /* verilator lint_off UNUSEDSIGNAL */
   // The low half only feeds the shift
   logic [2*MemDataWidth-1:0] joined;
+  logic [2*MemStrbWidth-1:0] joined_par;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [MemStrbWidth-1:0] strb;
 
   assign w_free = !w_valid_q || memw_w_ready_i;
   assign w_is_rdval = (w_ptr_q != tail_i) && (w_ctl_i.kind == INB_RDVAL) && (w_ptr_q == aw_ptr_q);
-  assign w_entry_valid = (w_ptr_q != aw_ptr_q) && (w_ctl_i.kind != INB_RDVAL);
+  assign w_is_read = (w_ptr_q != tail_i) && (w_ctl_i.kind == INB_READ) && (w_ptr_q == aw_ptr_q);
+  assign w_entry_valid = (w_ptr_q != aw_ptr_q) && !(w_ctl_i.kind inside {INB_RDVAL, INB_READ});
   assign need_word = w_ctl_i.has_slot && (w_beat_q < w_ctl_i.words);
   assign w_load = run && w_entry_valid && w_free && (!need_word || word_out_valid);
   assign w_op_done = (w_beat_q == w_ctl_i.beats - 1'b1);
@@ -278,16 +309,20 @@ module qtm_repl_writer
   always_comb begin
     if (w_ctl_i.has_slot) begin
       cur_word = word_head;
+      cur_par  = word_head_par;
     end else if (w_beat_q == '0) begin
       cur_word = {(MemDataWidth - 128)'(0), w_data_i.data};
+      cur_par  = byte_parity256(cur_word);
     end else begin
       cur_word = '0;
+      cur_par  = '0;
     end
   end
 
   // Align to the slice address and mark the bytes of the payload
   assign offset = w_addr_i[ByteIndexWidth-1:0];
   assign joined = {cur_word, prev_q} << (8 * offset);
+  assign joined_par = {cur_par, prev_par_q} << offset;
   assign low_byte = (w_beat_q == '0) ? {1'b0, offset} : '0;
   assign high_byte = (w_op_done && (w_ctl_i.end_byte != '0)) ? {1'b0, w_ctl_i.end_byte} :
       (ByteIndexWidth + 1)'(MemStrbWidth);
@@ -305,7 +340,7 @@ module qtm_repl_writer
     end else if (w_load) begin
       w_ptr_q  <= w_op_done ? w_ptr_q + 1'b1 : w_ptr_q;
       w_beat_q <= w_op_done ? '0 : w_beat_q + 1'b1;
-    end else if (rdval_done) begin
+    end else if (step_done) begin
       w_ptr_q <= w_ptr_q + 1'b1;
     end
   end
@@ -320,17 +355,34 @@ module qtm_repl_writer
 
   always_ff @(posedge clk_i) begin
     if (w_load) begin
-      w_data_q <= joined[2*MemDataWidth-1:MemDataWidth];
-      w_strb_q <= strb;
-      w_last_q <= w_op_done || (w_ctl_i.split && (w_beat_q == w_ctl_i.first_beats - 1'b1));
-      prev_q   <= cur_word;
+      w_data_q   <= joined[2*MemDataWidth-1:MemDataWidth];
+      w_par_q    <= joined_par[2*MemStrbWidth-1:MemStrbWidth];
+      w_strb_q   <= strb;
+      w_last_q   <= w_op_done || (w_ctl_i.split && (w_beat_q == w_ctl_i.first_beats - 1'b1));
+      prev_q     <= cur_word;
+      prev_par_q <= cur_par;
     end
   end
 
   assign memw_w_valid_o = w_valid_q && active_i;
-  assign memw_w_data_o  = w_data_q;
-  assign memw_w_strb_o  = w_strb_q;
-  assign memw_w_last_o  = w_last_q;
+  assign memw_w_data_o = w_data_q;
+  assign memw_w_strb_o = w_strb_q;
+  assign memw_w_last_o = w_last_q;
+
+  // Check the byte parity of every written byte at the output
+  assign par_err_o = w_valid_q && active_i && (((byte_parity256(
+      w_data_q
+  ) ^ w_par_q) & w_strb_q) != '0);
+
+  // ---------------------------------------------------------------------------
+  // Remote reads, after every earlier write has its B
+  // ---------------------------------------------------------------------------
+
+  assign read_valid_o = run && w_is_read && (bursts_out == '0) && !w_valid_q && !aw_valid_q;
+  assign read_slot_o = w_ctl_i.slot;
+  assign read_addr_o = w_addr_i;
+  assign read_len_o = w_ctl_i.len;
+  assign read_done = read_valid_o && read_ready_i;
 
   // ---------------------------------------------------------------------------
   // Read values, after every earlier write has its B
@@ -344,6 +396,7 @@ module qtm_repl_writer
 
   // A value for a slice that is not enabled is dropped, the slice port answers itself
   assign rdval_done = rdval_ready_state && (rdval_ready_i || !enable_i);
+  assign step_done = rdval_done || read_done;
 
   // ---------------------------------------------------------------------------
   // Completion
@@ -358,10 +411,13 @@ module qtm_repl_writer
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
       done_ptr_q <= tail_i;
-    end else if ((memw_b_valid_i && flag_out_valid && flag_head) || rdval_done) begin
+    end else if ((memw_b_valid_i && flag_out_valid && flag_head.last) || step_done) begin
       done_ptr_q <= done_ptr_q + 1'b1;
     end
   end
+
+  assign ring_done_o = memw_b_valid_i && active_i && flag_out_valid && flag_head.last &&
+      flag_head.ring;
 
   assign fetch_ptr_o = fetch_ptr_q;
   assign aw_ptr_o = aw_ptr_q;

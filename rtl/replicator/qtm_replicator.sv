@@ -11,6 +11,8 @@ module qtm_replicator
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic halt_i,
+    input logic [ReserveWidth-1:0] reserve_i,
+    qtm_inb_op_if.dst refetch_op,
     qtm_inb_op_if.dst acc_op,
     qtm_inb_op_if.dst rdval_op,
     qtm_buf_if.client buf_port,
@@ -21,6 +23,10 @@ module qtm_replicator
     qtm_rdval_if.src rdval0,
     qtm_rdval_if.src rdval1,
     qtm_rdval_if.src rdval2,
+    qtm_fetch_if.src fetch0,
+    qtm_fetch_if.src fetch1,
+    qtm_fetch_if.src fetch2,
+    qtm_ring_if.src ring,
     qtm_member_if.view member,
     qtm_voteout_if.src voteout,
     qtm_evt_if.src evt,
@@ -38,15 +44,23 @@ module qtm_replicator
   assign active = member.live;
 
   // ---------------------------------------------------------------------------
-  // Merge both producers, read values first in a tie
+  // Merge the producers: repeated fetches, then read values, then acceptance
   // ---------------------------------------------------------------------------
 
   ptr_t head_q;
   ptr_t tail_q;
   ptr_t occupancy;
+  ptr_t free_entries;
+  logic [DataPtrWidth-1:0] data_head_q;
+  logic [DataPtrWidth-1:0] data_tail_q;
+  logic [DataPtrWidth-1:0] data_occupancy;
   logic room;
+  logic room_above_reserve;
+  logic data_room;
+  logic take_refetch;
   logic take_rdval;
   logic take_acc;
+  logic take_any;
   inb_op_t in_op;
 
   logic stage_valid_q;
@@ -61,13 +75,33 @@ module qtm_replicator
   logic [LenWidth:0] beat_total;
   logic [PageBeatBits:0] page_room;
 
-  assign occupancy = tail_q - head_q;
-  assign room = ({1'b0, occupancy} + (PtrWidth + 1)'(stage_valid_q)) < (PtrWidth + 1)'(QueueDepth);
-  assign rdval_op.ready = rst_ni && room;
-  assign acc_op.ready = rst_ni && room && !rdval_op.valid;
+  // Entries held for repeated fetches are counted off the free ones before other producers
+  assign occupancy = tail_q - head_q + ptr_t'(stage_valid_q);
+  assign free_entries = ptr_t'(QueueDepth) - occupancy;
+  assign room = free_entries != '0;
+  assign room_above_reserve = (PtrWidth + 1)'(free_entries) > (PtrWidth + 1)'(reserve_i);
+  assign data_occupancy = data_tail_q - data_head_q +
+      DataPtrWidth'(stage_valid_q && stage_ctl_q.has_data);
+  assign data_room = data_occupancy < DataPtrWidth'(DataDepth);
+
+  assign refetch_op.ready = rst_ni && room;
+  assign rdval_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid;
+  assign acc_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid &&
+      !rdval_op.valid;
+  assign take_refetch = refetch_op.valid && refetch_op.ready;
   assign take_rdval = rdval_op.valid && rdval_op.ready;
   assign take_acc = acc_op.valid && acc_op.ready;
-  assign in_op = take_rdval ? rdval_op.op : acc_op.op;
+  assign take_any = take_refetch || take_rdval || take_acc;
+
+  always_comb begin
+    if (take_refetch) begin
+      in_op = refetch_op.op;
+    end else if (take_rdval) begin
+      in_op = rdval_op.op;
+    end else begin
+      in_op = acc_op.op;
+    end
+  end
 
   // Work out beats and the 4 KB split once, on entry
   assign byte_end = (LenWidth + 1)'(in_op.addr[ByteIndexWidth-1:0]) + (LenWidth + 1)'(in_op.len);
@@ -79,12 +113,15 @@ module qtm_replicator
     in_ctl.kind = in_op.kind;
     in_ctl.has_slot = in_op.has_slot;
     in_ctl.slot = in_op.slot;
+    in_ctl.len = in_op.len;
     in_ctl.words = BeatCountWidth'(((LenWidth + 1)'(in_op.len) + (LenWidth + 1)'(MemStrbWidth - 1)) >>
                                    ByteIndexWidth);
     in_ctl.beats = BeatCountWidth'(beat_total);
     in_ctl.split = beat_total > (LenWidth + 1)'(page_room);
     in_ctl.first_beats = in_ctl.split ? BeatCountWidth'(page_room) : BeatCountWidth'(beat_total);
     in_ctl.end_byte = byte_end[ByteIndexWidth-1:0];
+    in_ctl.has_data = (in_op.kind != INB_READ) && !in_op.has_slot;
+    in_ctl.data_index = '0;
   end
 
   // Flag an op this unit cannot carry out
@@ -92,6 +129,9 @@ module qtm_replicator
     in_bad = 1'b0;
     case (in_op.kind)
       INB_RDVAL: in_bad = 1'b0;
+      INB_READ: begin
+        in_bad = (in_op.len == '0) || ((LenWidth + 1)'(in_op.len) > MaxLen) || !in_op.has_slot;
+      end
       INB_WRITE, INB_IRQ, INB_REFLECT, INB_EVENT: begin
         in_bad = (in_op.len == '0) || ((LenWidth + 1)'(in_op.len) > MaxLen) ||
             (!in_op.has_slot && (in_op.len > LenWidth'(ShortBytes)));
@@ -104,12 +144,12 @@ module qtm_replicator
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
     end else begin
-      stage_valid_q <= take_rdval || take_acc;
+      stage_valid_q <= take_any;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_rdval || take_acc) begin
+    if (take_any) begin
       stage_ctl_q  <= in_ctl;
       stage_addr_q <= in_op.addr;
       stage_data_q <= {in_op.data, in_op.err};
@@ -118,20 +158,30 @@ module qtm_replicator
   end
 
   // ---------------------------------------------------------------------------
-  // Op queue with parity per field group
+  // Op queue with parity per field group, and the data words of the entries that have one
   // ---------------------------------------------------------------------------
 
   entry_ctl_t ctl_mem[QueueDepth];
   logic [MemAddrWidth-1:0] addr_mem[QueueDepth];
-  entry_data_t data_mem[QueueDepth];
-  logic [2:0] parity_mem[QueueDepth];
+  logic [1:0] parity_mem[QueueDepth];
+  entry_data_t data_mem[DataDepth];
+  logic data_parity_mem[DataDepth];
+  entry_ctl_t stage_entry;
+
+  always_comb begin
+    stage_entry = stage_ctl_q;
+    stage_entry.data_index = data_tail_q[DataIndexWidth-1:0];
+  end
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q) begin
-      ctl_mem[tail_q[IndexWidth-1:0]] <= stage_ctl_q;
+      ctl_mem[tail_q[IndexWidth-1:0]] <= stage_entry;
       addr_mem[tail_q[IndexWidth-1:0]] <= stage_addr_q;
-      data_mem[tail_q[IndexWidth-1:0]] <= stage_data_q;
-      parity_mem[tail_q[IndexWidth-1:0]] <= {^stage_data_q, ^stage_addr_q, ^stage_ctl_q};
+      parity_mem[tail_q[IndexWidth-1:0]] <= {^stage_addr_q, ^stage_entry};
+    end
+    if (stage_valid_q && stage_ctl_q.has_data) begin
+      data_mem[data_tail_q[DataIndexWidth-1:0]] <= stage_data_q;
+      data_parity_mem[data_tail_q[DataIndexWidth-1:0]] <= ^stage_data_q;
     end
   end
 
@@ -148,7 +198,15 @@ module qtm_replicator
   logic [NumSlices-1:0] fetch_take;
   logic [NumSlices-1:0] word_push;
   logic [NumSlices-1:0] writer_fault;
+  logic [NumSlices-1:0] writer_par_err;
   logic [NumSlices-1:0] entry_parity_err;
+  logic [NumSlices-1:0] read_valid;
+  logic [NumSlices-1:0] read_ready;
+  logic [NumSlices-1:0] read_busy;
+  logic [NumSlices-1:0][SlotWidth-1:0] read_slot;
+  logic [NumSlices-1:0][MemAddrWidth-1:0] read_addr;
+  logic [NumSlices-1:0][LenWidth-1:0] read_len;
+  logic [NumSlices-1:0] ring_done;
 
   logic [NumSlices-1:0] aw_valid;
   logic [NumSlices-1:0] aw_ready;
@@ -175,7 +233,8 @@ module qtm_replicator
     entry_data_t w_data_entry;
     logic fetch_par;
     logic [1:0] aw_par;
-    logic [2:0] w_par;
+    logic [1:0] w_par;
+    logic w_data_par;
     logic parity_err_q;
 
     // Read the entries at this writer's pointers
@@ -184,9 +243,10 @@ module qtm_replicator
     assign aw_addr_entry = addr_mem[aw_ptr[s][IndexWidth-1:0]];
     assign w_ctl = ctl_mem[w_ptr[s][IndexWidth-1:0]];
     assign w_addr_entry = addr_mem[w_ptr[s][IndexWidth-1:0]];
-    assign w_data_entry = data_mem[w_ptr[s][IndexWidth-1:0]];
+    assign w_data_entry = data_mem[w_ctl.data_index];
+    assign w_data_par = data_parity_mem[w_ctl.data_index];
     assign fetch_par = parity_mem[fetch_ptr[s][IndexWidth-1:0]][0];
-    assign aw_par = parity_mem[aw_ptr[s][IndexWidth-1:0]][1:0];
+    assign aw_par = parity_mem[aw_ptr[s][IndexWidth-1:0]];
     assign w_par = parity_mem[w_ptr[s][IndexWidth-1:0]];
 
     // Check each entry as it is used, one cycle later
@@ -198,7 +258,7 @@ module qtm_replicator
             ((fetch_ptr[s] != tail_q) && ((^fetch_ctl) != fetch_par)) ||
             ((aw_ptr[s] != tail_q) && (((^aw_ctl) != aw_par[0]) || ((^aw_addr_entry) != aw_par[1]))) ||
             ((w_ptr[s] != tail_q) && (((^w_ctl) != w_par[0]) || ((^w_addr_entry) != w_par[1]) ||
-                                      ((^w_data_entry) != w_par[2]))));
+                                      (w_ctl.has_data && ((^w_data_entry) != w_data_par)))));
       end
     end
     assign entry_parity_err[s] = parity_err_q;
@@ -225,6 +285,13 @@ module qtm_replicator
         .fetch_take_i   (fetch_take[s]),
         .word_push_i    (word_push[s]),
         .word_data_i    (buf_port.rsp_rdata),
+        .word_par_i     (buf_port.rsp_rpar),
+        .read_valid_o   (read_valid[s]),
+        .read_ready_i   (read_ready[s]),
+        .read_busy_i    (read_busy[s]),
+        .read_slot_o    (read_slot[s]),
+        .read_addr_o    (read_addr[s]),
+        .read_len_o     (read_len[s]),
         .memw_aw_valid_o(aw_valid[s]),
         .memw_aw_ready_i(aw_ready[s]),
         .memw_aw_addr_o (aw_addr[s]),
@@ -240,6 +307,8 @@ module qtm_replicator
         .rdval_ready_i  (rv_ready[s]),
         .rdval_data_o   (rv_data[s]),
         .rdval_err_o    (rv_err[s]),
+        .ring_done_o    (ring_done[s]),
+        .par_err_o      (writer_par_err[s]),
         .fault_o        (writer_fault[s])
     );
   end
@@ -293,6 +362,38 @@ module qtm_replicator
   assign rdval2.data = rv_data[2];
   assign rdval2.err = rv_err[2];
   assign rv_ready[2] = rdval2.ready;
+
+  assign fetch0.valid = read_valid[0];
+  assign fetch0.slot = read_slot[0];
+  assign fetch0.addr = read_addr[0];
+  assign fetch0.len = read_len[0];
+  assign read_ready[0] = fetch0.ready;
+  assign read_busy[0] = fetch0.busy;
+  assign fetch1.valid = read_valid[1];
+  assign fetch1.slot = read_slot[1];
+  assign fetch1.addr = read_addr[1];
+  assign fetch1.len = read_len[1];
+  assign read_ready[1] = fetch1.ready;
+  assign read_busy[1] = fetch1.busy;
+  assign fetch2.valid = read_valid[2];
+  assign fetch2.slot = read_slot[2];
+  assign fetch2.addr = read_addr[2];
+  assign fetch2.len = read_len[2];
+  assign read_ready[2] = fetch2.ready;
+  assign read_busy[2] = fetch2.busy;
+
+  // Ring entries completed per slice
+  logic [NumSlices-1:0] ring_done_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ring_done_q <= '0;
+    end else begin
+      ring_done_q <= ring_done;
+    end
+  end
+
+  assign ring.done = ring_done_q;
 
   // ---------------------------------------------------------------------------
   // Buffer reads, one request serves every writer that wants the same word
@@ -393,6 +494,9 @@ module qtm_replicator
   logic retire;
   logic free_valid_q;
   logic [SlotWidth-1:0] free_slot_q;
+  entry_ctl_t head_ctl;
+
+  assign head_ctl = ctl_mem[head_q[IndexWidth-1:0]];
 
   always_comb begin
     retire = (head_q != tail_q);
@@ -407,17 +511,27 @@ module qtm_replicator
     if (!rst_ni) begin
       head_q <= '0;
       tail_q <= '0;
+      data_head_q <= '0;
+      data_tail_q <= '0;
       free_valid_q <= 1'b0;
       free_slot_q <= '0;
     end else begin
       if (stage_valid_q) begin
         tail_q <= tail_q + 1'b1;
       end
+      if (stage_valid_q && stage_ctl_q.has_data) begin
+        data_tail_q <= data_tail_q + 1'b1;
+      end
       if (retire) begin
         head_q <= head_q + 1'b1;
       end
-      free_valid_q <= retire && ctl_mem[head_q[IndexWidth-1:0]].has_slot;
-      free_slot_q  <= ctl_mem[head_q[IndexWidth-1:0]].slot;
+      if (retire && head_ctl.has_data) begin
+        data_head_q <= data_head_q + 1'b1;
+      end
+
+      // A read's slot belongs to the comparator
+      free_valid_q <= retire && head_ctl.has_slot && (head_ctl.kind != INB_READ);
+      free_slot_q  <= head_ctl.slot;
     end
   end
 
@@ -429,12 +543,14 @@ module qtm_replicator
   // Faults, events and vote-outs
   // ---------------------------------------------------------------------------
 
+  logic logic_fault;
   logic fault;
   logic fault_q;
   evt_t evt_q;
 
-  assign fault = (entry_parity_err != '0) || (writer_fault != '0) || rsp_unexpected ||
+  assign logic_fault = (entry_parity_err != '0) || (writer_fault != '0) || rsp_unexpected ||
       (stage_valid_q && stage_bad_q);
+  assign fault = logic_fault || (writer_par_err != '0);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -446,7 +562,7 @@ module qtm_replicator
       if (fault && !fault_q) begin
         evt_q.valid <= 1'b1;
         evt_q.code  <= EVT_PARITY_FATAL;
-        evt_q.info  <= 24'(entry_parity_err);
+        evt_q.info  <= 24'({writer_par_err, entry_parity_err});
       end
     end
   end
@@ -465,7 +581,7 @@ module qtm_replicator
   /* verilator lint_off UNUSEDSIGNAL */
   (* maybe_unused *) logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_inputs = ^{memw0.b_err, memw1.b_err, memw2.b_err, buf_port.rsp_rpar, buf_port.rsp_corrected, buf_port.rsp_uncorrectable,
+  assign unused_inputs = ^{memw0.b_err, memw1.b_err, memw2.b_err, buf_port.rsp_corrected, buf_port.rsp_uncorrectable,
                         slot.alloc_valid, slot.alloc_slot, member.joining, member.probation};
 
 endmodule

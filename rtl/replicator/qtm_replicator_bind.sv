@@ -3,6 +3,7 @@
 bind qtm_replicator qtm_replicator_checker u_checker (
     .*,
     .stage_has_slot(stage_ctl_q.has_slot),
+    .stage_is_read(stage_ctl_q.kind == qtm_pkg::INB_READ),
     .stage_slot(stage_ctl_q.slot),
     .alloc_valid(slot.alloc_valid),
     .alloc_ready(slot.alloc_ready),

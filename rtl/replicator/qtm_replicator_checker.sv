@@ -11,8 +11,17 @@ module qtm_replicator_checker
     input logic [PtrWidth-1:0] head_q,
     input logic [PtrWidth-1:0] tail_q,
     input logic room,
+    input logic room_above_reserve,
+    input logic data_room,
+    input logic take_refetch,
     input logic take_rdval,
     input logic take_acc,
+    input logic [NumSlices-1:0] read_valid,
+    input logic [NumSlices-1:0] read_ready,
+    input logic [NumSlices-1:0] read_busy,
+    input logic [NumSlices-1:0][SlotWidth-1:0] read_slot,
+    input logic [NumSlices-1:0][MemAddrWidth-1:0] read_addr,
+    input logic [NumSlices-1:0][LenWidth-1:0] read_len,
     input logic [NumSlices-1:0][PtrWidth-1:0] fetch_ptr,
     input logic [NumSlices-1:0][PtrWidth-1:0] aw_ptr,
     input logic [NumSlices-1:0][PtrWidth-1:0] w_ptr,
@@ -32,9 +41,10 @@ module qtm_replicator_checker
     input logic [NumSlices-1:0] rv_err,
     input logic retire,
     input logic rsp_unexpected,
-    input logic fault,
+    input logic logic_fault,
     input logic stage_valid_q,
     input logic stage_has_slot,
+    input logic stage_is_read,
     input logic [SlotWidth-1:0] stage_slot,
     input logic free_valid_q,
     input logic [SlotWidth-1:0] free_slot_q,
@@ -59,15 +69,23 @@ module qtm_replicator_checker
       head_q, tail_q
   ) <= PtrWidth'(QueueDepth));
   a_one_producer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_rdval && take_acc));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {take_refetch, take_rdval, take_acc}
+  ));
   a_take_with_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (take_rdval || take_acc) |-> room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (take_refetch || take_rdval || take_acc) |-> room);
+
+  // Entries held for repeated fetches are not given to the other producers
+  a_reserve_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (take_rdval || take_acc) |-> room_above_reserve && data_room);
   a_retire_nonempty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> head_q != tail_q);
   a_buffer_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_unexpected);
   a_no_fault :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !fault);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !logic_fault);
 
   // Buffer request holds until granted
   a_buf_req_stable :
@@ -78,6 +96,7 @@ module qtm_replicator_checker
 
   // Track each entry's slot outside the op queue
   logic shadow_has_slot[QueueDepth];
+  logic shadow_is_read[QueueDepth];
   logic [SlotWidth-1:0] shadow_slot[QueueDepth];
   logic expect_free_q;
   logic [SlotWidth-1:0] expect_slot_q;
@@ -85,6 +104,7 @@ module qtm_replicator_checker
   always_ff @(posedge clk_i) begin
     if (stage_valid_q) begin
       shadow_has_slot[tail_q[PtrWidth-2:0]] <= stage_has_slot;
+      shadow_is_read[tail_q[PtrWidth-2:0]] <= stage_is_read;
       shadow_slot[tail_q[PtrWidth-2:0]] <= stage_slot;
     end
   end
@@ -94,7 +114,8 @@ module qtm_replicator_checker
       expect_free_q <= 1'b0;
       expect_slot_q <= '0;
     end else begin
-      expect_free_q <= retire && shadow_has_slot[head_q[PtrWidth-2:0]];
+      expect_free_q <= retire && shadow_has_slot[head_q[PtrWidth-2:0]] &&
+          !shadow_is_read[head_q[PtrWidth-2:0]];
       expect_slot_q <= shadow_slot[head_q[PtrWidth-2:0]];
     end
   end
@@ -148,6 +169,19 @@ module qtm_replicator_checker
                      rv_valid[s] && !rv_ready[s] |=> rv_valid[s] && $stable(
         {rv_data[s], rv_err[s]}
     ));
+
+    // A read is offered until taken, and no write runs beside it
+    a_read_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s] || halt_i)
+                     read_valid[s] && !read_ready[s] |=> read_valid[s] && $stable(
+        {read_slot[s], read_addr[s], read_len[s]}
+    ));
+    a_read_after_writes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     read_valid[s] |-> !aw_valid[s] && !w_valid[s]);
+    a_no_write_beside_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s])
+                     read_busy[s] |-> !aw_valid[s] && !w_valid[s]);
 
     // A burst never crosses a 4 KB page and data beats carry a strobe
     a_page :

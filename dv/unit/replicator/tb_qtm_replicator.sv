@@ -5,6 +5,7 @@ module tb_qtm_replicator;
 
   localparam int unsigned Watchdog = 600000;
   localparam int unsigned Latency = BufReadLatency;
+  localparam int QueueDepthTb = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -15,36 +16,46 @@ module tb_qtm_replicator;
 
   always #1 clk = !clk;
 
+  qtm_inb_op_if refetch_op ();
   qtm_inb_op_if acc_op ();
   qtm_inb_op_if rdval_op ();
   qtm_buf_if buf_port ();
   qtm_slot_if slot ();
   qtm_memw_if memw[NumSlices] ();
   qtm_rdval_if rdval[NumSlices] ();
+  qtm_fetch_if fetch[NumSlices] ();
+  qtm_ring_if ring ();
+  logic [ReserveWidth-1:0] reserve = '0;
   qtm_member_if member ();
   qtm_voteout_if voteout ();
   qtm_evt_if evt ();
   qtm_check_if check ();
 
   qtm_replicator dut (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .cfg_i   (cfg),
-      .halt_i  (halt),
-      .acc_op  (acc_op),
-      .rdval_op(rdval_op),
-      .buf_port(buf_port),
-      .slot    (slot),
-      .memw0   (memw[0]),
-      .memw1   (memw[1]),
-      .memw2   (memw[2]),
-      .rdval0  (rdval[0]),
-      .rdval1  (rdval[1]),
-      .rdval2  (rdval[2]),
-      .member  (member),
-      .voteout (voteout),
-      .evt     (evt),
-      .check   (check)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .cfg_i     (cfg),
+      .halt_i    (halt),
+      .reserve_i (reserve),
+      .refetch_op(refetch_op),
+      .acc_op    (acc_op),
+      .rdval_op  (rdval_op),
+      .buf_port  (buf_port),
+      .slot      (slot),
+      .memw0     (memw[0]),
+      .memw1     (memw[1]),
+      .memw2     (memw[2]),
+      .rdval0    (rdval[0]),
+      .rdval1    (rdval[1]),
+      .rdval2    (rdval[2]),
+      .fetch0    (fetch[0]),
+      .fetch1    (fetch[1]),
+      .fetch2    (fetch[2]),
+      .ring      (ring),
+      .member    (member),
+      .voteout   (voteout),
+      .evt       (evt),
+      .check     (check)
   );
 
   task automatic fail(string text);
@@ -92,6 +103,15 @@ module tb_qtm_replicator;
   logic [BufAddrWidth-1:0] req_waiting_addr;
   int unsigned split_waits = 0;
 
+  // Flip the parity of byte 0 in the next buffer response when armed
+  bit corrupt_armed = 1'b0;
+  bit corrupt_next;
+  assign corrupt_next = corrupt_armed && rsp_pipe_valid[Latency-1];
+
+  always @(posedge clk) begin
+    if (corrupt_next) corrupt_armed <= 1'b0;
+  end
+
   // Count waits while another writer wants a different word
   function automatic bit other_word_wanted();
     for (int s = 0; s < NumSlices; s++) begin
@@ -127,7 +147,7 @@ module tb_qtm_replicator;
   always_comb begin
     buf_port.rsp_valid = rsp_pipe_valid[Latency-1];
     buf_port.rsp_rdata = buffer_words[rsp_pipe[Latency-1][8:4]][rsp_pipe[Latency-1][3:0]];
-    buf_port.rsp_rpar = byte_parity256(buf_port.rsp_rdata);
+    buf_port.rsp_rpar = byte_parity256(buf_port.rsp_rdata) ^ (corrupt_next ? 32'h1 : 32'h0);
     buf_port.rsp_corrected = 1'b0;
     buf_port.rsp_uncorrectable = 1'b0;
   end
@@ -135,6 +155,10 @@ module tb_qtm_replicator;
   // ---------------------------------------------------------------------------
   // Slot allocator model
   // ---------------------------------------------------------------------------
+
+  bit fatal_expected = 1'b0;
+  int unsigned fatal_seen = 0;
+  int unsigned parity_events = 0;
 
   int slot_owner[NumSlots];  // sequence number holding the slot, -1 when free
   int unsigned slots_freed = 0;
@@ -179,14 +203,39 @@ module tb_qtm_replicator;
 
   inb_op_t acc_queue[$];
   inb_op_t rdval_queue[$];
+  inb_op_t refetch_queue[$];
   byte unsigned acc_payload[$][];
   int acc_gap = 2;
+  int unsigned refetches_taken = 0;
+
+  // Free queue entries as the producers see them
+  function automatic int queue_free();
+    return QueueDepthTb - int'(6'(dut.tail_q - dut.head_q)) - int'(dut.stage_valid_q);
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_op.valid   <= 1'b0;
+      acc_op.valid <= 1'b0;
       rdval_op.valid <= 1'b0;
+      refetch_op.valid <= 1'b0;
     end else begin
+      // Repeated fetches come first
+      if (refetch_op.valid && refetch_op.ready) begin
+        if ((rdval_op.valid && rdval_op.ready) || (acc_op.valid && acc_op.ready))
+          fail("a repeated fetch shared its cycle with another producer");
+        accept_op(refetch_op.op, '{});
+        void'(refetch_queue.pop_front());
+        refetches_taken++;
+      end
+      if (!(refetch_op.valid && !refetch_op.ready)) begin
+        refetch_op.valid <= refetch_queue.size() > 0 && $urandom_range(0, 1) == 0;
+        if (refetch_queue.size() > 0) refetch_op.op <= refetch_queue[0];
+      end
+      if ((rdval_op.valid && rdval_op.ready) || (acc_op.valid && acc_op.ready)) begin
+        if (queue_free() <= int'(reserve))
+          fail($sformatf(
+               "producer taken with %0d free entries and %0d reserved", queue_free(), reserve));
+      end
       // Record the merged order, read values first in a tie
       if (rdval_op.valid && rdval_op.ready) begin
         accept_op(rdval_op.op, '{});
@@ -239,6 +288,14 @@ module tb_qtm_replicator;
   int unsigned b_latency[NumSlices];
   bit live[NumSlices];
   bit stall_b[NumSlices];
+  int read_exp[NumSlices][$];  // reads not yet handed over, in order
+  int read_latency[NumSlices];  // cycles from a handover to its last R beat
+  int busy_until[NumSlices];
+  int unsigned fetch_ready_pct = 70;
+  int unsigned reads_handed[NumSlices];
+  int unsigned ring_expected[NumSlices];
+  int unsigned ring_seen[NumSlices];
+  int read_handed[int];  // slices that still owe the handover of a read
 
   assign member.live = {live[2], live[1], live[0]};
   assign member.joining = '0;
@@ -254,7 +311,16 @@ module tb_qtm_replicator;
     rec.bursts = 0;
     for (int s = 0; s < NumSlices; s++) rec.dest[s] = live[s];
     if (op.kind != INB_RDVAL && op.has_slot) slot_owner[op.slot] = seq;
-    if (op.kind == INB_RDVAL) begin
+    if (op.kind == INB_READ) begin
+      read_handed[seq] = 0;
+      for (int s = 0; s < NumSlices; s++) begin
+        if (live[s]) begin
+          read_exp[s].push_back(seq);
+          read_handed[seq]++;
+        end
+      end
+      if (read_handed[seq] == 0) slot_owner[op.slot] = -1;
+    end else if (op.kind == INB_RDVAL) begin
       // A hub that is not enabled hands no read values, the slice ports answer themselves
       for (int s = 0; s < NumSlices; s++) begin
         if (live[s] && cfg.enable) rdval_exp[s].push_back(seq);
@@ -295,6 +361,8 @@ module tb_qtm_replicator;
         memw[s].b_valid <= 1'b0;
         memw[s].b_err <= 1'b0;
         rdval[s].ready <= 1'b0;
+        fetch[s].ready <= 1'b0;
+        fetch[s].busy <= 1'b0;
       end else begin
         memw[s].aw_ready <= ($urandom_range(0, 99) < ready_pct[s]);
         memw[s].w_ready  <= ($urandom_range(0, 99) < ready_pct[s]);
@@ -326,6 +394,10 @@ module tb_qtm_replicator;
                 ))
               fail($sformatf(
                    "slice %0d: entry %0d written before earlier writes completed", s, e.seq));
+            if (read_exp[s].size() != 0 && read_exp[s][0] < e.seq)
+              fail($sformatf("slice %0d: op %0d passed read %0d", s, e.seq, read_exp[s][0]));
+            if (fetch[s].busy)
+              fail($sformatf("slice %0d: op %0d started while a read was busy", s, e.seq));
             for (int i = 0; i < rdval_exp[s].size(); i++) begin
               if (rdval_exp[s][i] < e.seq)
                 fail($sformatf("slice %0d: op %0d passed read value %0d", s, e.seq, rdval_exp[s][i]
@@ -395,11 +467,43 @@ module tb_qtm_replicator;
           if (live[s] && e.last) begin
             op_complete[s][e.seq] = 1;
             ops_done[s]++;
+            if (ops[e.seq].op.kind inside {INB_IRQ, INB_EVENT}) ring_expected[s]++;
           end
         end else if (!memw[s].b_valid && b_pending[s].size() > 0 && b_pending[s][0] <= cycle &&
                      !stall_b[s] && aw_seen[s] > b_seen[s]) begin
           void'(b_pending[s].pop_front());
           memw[s].b_valid <= 1'b1;
+        end
+
+        // Reads: in order, after every earlier op completed, then busy until the last R beat
+        fetch[s].ready <= ($urandom_range(0, 99) < fetch_ready_pct);
+        fetch[s].busy  <= (cycle + 1 < busy_until[s]);
+        if (live[s] && fetch[s].valid && fetch[s].ready) begin
+          int seq;
+          reads_handed[s]++;
+          if (memw[s].aw_valid || memw[s].w_valid)
+            fail($sformatf("slice %0d: write presented in the cycle of a read handover", s));
+          if (read_exp[s].size() == 0) fail($sformatf("slice %0d: unexpected read", s));
+          else begin
+            seq = read_exp[s].pop_front();
+            if (fetch[s].slot !== ops[seq].op.slot || fetch[s].addr !== ops[seq].op.addr ||
+                fetch[s].len !== ops[seq].op.len)
+              fail($sformatf("slice %0d: read %0d fields", s, seq));
+            if (!all_before_complete(s, seq))
+              fail($sformatf("slice %0d: read %0d overtook a write", s, seq));
+            op_complete[s][seq] = 1;
+            busy_until[s] = cycle + 1 + read_latency[s];
+            fetch[s].busy <= 1'b1;
+            read_handed[seq]--;
+            // The comparator frees the slot once every slice has the read
+            if (read_handed[seq] == 0) slot_owner[ops[seq].op.slot] = -1;
+          end
+        end
+        if (ring.done[s]) begin
+          ring_seen[s]++;
+          if (!live[s]) fail($sformatf("ring entry done on slice %0d after it left", s));
+          if (ring_seen[s] > ring_expected[s])
+            fail($sformatf("slice %0d: ring entry done before its B", s));
         end
 
         // Read values: in order, after every earlier op completed
@@ -437,7 +541,9 @@ module tb_qtm_replicator;
         slot_owner[slot.free_slot] = -1;
       end
     end
-    if (rst_n && check.fatal) fail("fatal check raised");
+    if (rst_n && check.fatal && !fatal_expected) fail("fatal check raised");
+    if (rst_n && check.fatal) fatal_seen++;
+    if (rst_n && evt.evt.valid && evt.evt.code == EVT_PARITY_FATAL) parity_events++;
     if (rst_n && voteout.req != 0) fail("replicator asked for a vote-out");
   end
 
@@ -447,6 +553,29 @@ module tb_qtm_replicator;
 
   int unsigned page_cross = 0;
   int unsigned rdvals_sent = 0;
+
+  // Queue one remote read on acceptance or as a repeated fetch, with a slot of its own
+  task automatic send_read(int len, logic [39:0] addr, bit repeated = 1'b0);
+    inb_op_t op;
+    int found;
+    op = '0;
+    op.kind = INB_READ;
+    op.addr = addr;
+    op.len = LenWidth'(len);
+    op.has_slot = 1'b1;
+    found = find_free_slot();
+    while (found < 0) begin
+      @(posedge clk);
+      found = find_free_slot();
+    end
+    op.slot = SlotWidth'(found);
+    slot_owner[found] = int'(next_seq + acc_queue.size() + rdval_queue.size()) + 200000;
+    if (repeated) refetch_queue.push_back(op);
+    else begin
+      acc_queue.push_back(op);
+      acc_payload.push_back('{});
+    end
+  endtask
 
   // Queue one write-type op, waiting for a free slot when it needs one
   task automatic send_write(inb_kind_e kind, int len, logic [39:0] addr);
@@ -497,6 +626,8 @@ module tb_qtm_replicator;
     return base - 40'($urandom_range(0, len + 40)) + 40'd4096;
   endfunction
 
+  int read_pct = 0;
+
   task automatic random_ops(int count, int rdval_pct);
     for (int i = 0; i < count; i++) begin
       int pick;
@@ -504,19 +635,24 @@ module tb_qtm_replicator;
       pick = $urandom_range(0, 99);
       len  = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 16) : $urandom_range(1, 512);
       if (pick < rdval_pct) send_rdval();
-      else if (pick < rdval_pct + 5) send_write(INB_IRQ, 16, {$urandom, $urandom} & ~40'hf);
-      else if (pick < rdval_pct + 8) send_write(INB_EVENT, 16, {$urandom, $urandom} & ~40'hf);
-      else if (pick < rdval_pct + 10) send_write(INB_REFLECT, 128, {$urandom, $urandom} & ~40'h7f);
-      else if (pick < rdval_pct + 50) send_write(INB_WRITE, len, near_page(len));
+      else if (pick < rdval_pct + read_pct) send_read(len, {$urandom, $urandom}, (pick % 4) == 0);
+      else if (pick < rdval_pct + read_pct + 5)
+        send_write(INB_IRQ, 16, {$urandom, $urandom} & ~40'hf);
+      else if (pick < rdval_pct + read_pct + 8)
+        send_write(INB_EVENT, 16, {$urandom, $urandom} & ~40'hf);
+      else if (pick < rdval_pct + read_pct + 10)
+        send_write(INB_REFLECT, 128, {$urandom, $urandom} & ~40'h7f);
+      else if (pick < rdval_pct + read_pct + 50) send_write(INB_WRITE, len, near_page(len));
       else send_write(INB_WRITE, len, {$urandom, $urandom});
-      while (acc_queue.size() + rdval_queue.size() > 6) @(posedge clk);
+      while (acc_queue.size() + rdval_queue.size() + refetch_queue.size() > 6) @(posedge clk);
     end
   endtask
 
   task automatic wait_idle(int limit);
     int guard;
     guard = 0;
-    while ((acc_queue.size() != 0 || rdval_queue.size() != 0 || dut.head_q != dut.tail_q ||
+    while ((acc_queue.size() != 0 || rdval_queue.size() != 0 || refetch_queue.size() != 0 ||
+            dut.head_q != dut.tail_q ||
             dut.stage_valid_q) && guard < limit) begin
       @(posedge clk);
       guard++;
@@ -526,8 +662,12 @@ module tb_qtm_replicator;
 
   task automatic check_slices_done();
     for (int s = 0; s < NumSlices; s++) begin
+      if (live[s] && ring_seen[s] != ring_expected[s])
+        fail($sformatf(
+             "slice %0d: %0d ring entries done, %0d expected", s, ring_seen[s], ring_expected[s]));
       if (live[s] && (slice_exp[s].size() != 0 || slice_w[s].size() != 0 ||
-                      b_order[s].size() != 0 || rdval_exp[s].size() != 0))
+                      b_order[s].size() != 0 || rdval_exp[s].size() != 0 ||
+                      read_exp[s].size() != 0))
         fail($sformatf(
              "slice %0d left with work: %0d %0d %0d %0d",
              s,
@@ -552,8 +692,11 @@ module tb_qtm_replicator;
       b_latency[s] = 10;
       slice_wbeat[s] = 0;
       stall_b[s] = 0;
+      read_latency[s] = 30;
+      busy_until[s] = 0;
     end
-    acc_op.op   = '0;
+    refetch_op.op = '0;
+    acc_op.op = '0;
     rdval_op.op = '0;
 
     repeat (5) @(posedge clk);
@@ -629,6 +772,113 @@ module tb_qtm_replicator;
       buf_busy_pct = 20;
     end
 
+    // Reads and writes to one slice in both orders, with slow B and long reads
+    $display("tb_qtm_replicator: reads and writes to one address in both orders");
+    ready_pct[0] = 100;
+    ready_pct[1] = 70;
+    ready_pct[2] = 40;
+    b_latency[0] = 60;
+    b_latency[1] = 20;
+    b_latency[2] = 90;
+    read_latency[0] = 80;
+    read_latency[1] = 150;
+    read_latency[2] = 10;
+    buf_busy_pct = 0;
+    for (int i = 0; i < 6; i++) begin
+      send_write(INB_WRITE, 200, 40'h40_0000_0100);
+      send_read(200, 40'h40_0000_0100);
+      send_read(64, 40'h40_0000_0100);
+      send_write(INB_WRITE, 8, 40'h40_0000_0100);
+      send_write(INB_IRQ, 16, 40'h40_0000_0800);
+    end
+    wait_idle(100000);
+    check_slices_done();
+    $display("tb_qtm_replicator: reads handed %0d/%0d/%0d, ring entries %0d/%0d/%0d",
+             reads_handed[0], reads_handed[1], reads_handed[2], ring_seen[0], ring_seen[1],
+             ring_seen[2]);
+    if (reads_handed[0] < 12 || ring_seen[0] < 6) fail("directed reads or ring entries missing");
+
+    // Random ops with reads and repeated fetches mixed in
+    $display("tb_qtm_replicator: random ops with reads and repeated fetches");
+    read_pct = 25;
+    fetch_ready_pct = 50;
+    read_latency[0] = 40;
+    read_latency[1] = 200;
+    read_latency[2] = 5;
+    b_latency[0] = 5;
+    b_latency[1] = 40;
+    b_latency[2] = 120;
+    buf_busy_pct = 20;
+    random_ops(300, 10);
+    wait_idle(400000);
+    check_slices_done();
+    read_pct = 0;
+    $display("tb_qtm_replicator: %0d ops, %0d repeated fetches, reads handed %0d/%0d/%0d",
+             next_seq, refetches_taken, reads_handed[0], reads_handed[1], reads_handed[2]);
+
+    // Entries held in reserve go only to repeated fetches
+    $display("tb_qtm_replicator: reserve and repeated-fetch priority");
+    begin
+      int unsigned held;
+      for (int s = 0; s < NumSlices; s++) ready_pct[s] = 0;
+      reserve = 10;
+      for (int i = 0; i < 24; i++) send_write(INB_WRITE, 64, 40'(i) * 40'h100);
+      repeat (200) @(posedge clk);
+      held = 32 - queue_free();
+      $display("tb_qtm_replicator: %0d entries held with 10 reserved, %0d writes waiting", held,
+               acc_queue.size());
+      if (held != 22 || acc_queue.size() != 2) fail("acceptance took reserved entries");
+      for (int i = 0; i < 8; i++) send_read(32, 40'(i) * 40'h200, 1'b1);
+      repeat (100) @(posedge clk);
+      held = 32 - queue_free();
+      $display("tb_qtm_replicator: %0d entries held after 8 repeated fetches", held);
+      if (held != 30 || refetch_queue.size() != 0 || acc_queue.size() != 2)
+        fail("repeated fetches did not take the reserved entries");
+      reserve = 0;
+      repeat (50) @(posedge clk);
+      if (acc_queue.size() != 0) fail("acceptance still held back with no reserve");
+      for (int s = 0; s < NumSlices; s++) ready_pct[s] = 100;
+      wait_idle(100000);
+      check_slices_done();
+    end
+
+    // 512-byte reads alone with a reserve of 18: the queue must not limit them
+    $display("tb_qtm_replicator: 512-byte reads with 18 entries reserved");
+    begin
+      int unsigned start_cycle;
+      reserve = 18;
+      fetch_ready_pct = 100;
+      for (int s = 0; s < NumSlices; s++) read_latency[s] = 200;
+      acc_gap = 0;
+      start_cycle = cycle;
+      for (int i = 0; i < 64; i++) send_read(512, 40'(i) * 40'h200);
+      wait_idle(100000);
+      check_slices_done();
+      $display("tb_qtm_replicator: 64 reads handed to every slice in %0d cycles",
+               cycle - start_cycle);
+      if (cycle - start_cycle > 64 * 4) fail("reads handed over slower than one per 4 cycles");
+      reserve = 0;
+      acc_gap = 2;
+      for (int s = 0; s < NumSlices; s++) read_latency[s] = 30;
+    end
+
+    // A byte parity error between the buffer and the slice write data is fatal
+    $display("tb_qtm_replicator: byte parity error on a buffer word");
+    begin
+      fatal_expected = 1'b1;
+      fatal_seen = 0;
+      parity_events = 0;
+      corrupt_armed = 1'b1;
+      send_write(INB_WRITE, 512, 40'h55_0000_0000);
+      wait_idle(100000);
+      repeat (5) @(posedge clk);
+      $display("tb_qtm_replicator: fatal for %0d cycles, %0d parity events", fatal_seen,
+               parity_events);
+      if (fatal_seen == 0 || parity_events == 0) fail("byte parity error not flagged");
+      fatal_expected = 1'b0;
+      check_slices_done();
+    end
+
     // A slow slice holds slots but never stalls the others
     $display("tb_qtm_replicator: slow slice");
     begin
@@ -666,6 +916,12 @@ module tb_qtm_replicator;
         b_order[1].delete();
         b_pending[1].delete();
         rdval_exp[1].delete();
+        for (int i = 0; i < read_exp[1].size(); i++) begin
+          int seq = read_exp[1][i];
+          read_handed[seq]--;
+          if (read_handed[seq] == 0) slot_owner[ops[seq].op.slot] = -1;
+        end
+        read_exp[1].delete();
       end
     join
     wait_idle(400000);
