@@ -144,7 +144,7 @@ module qtm_rx_accept
       end
       default: begin
         case (hdr_in.ptype)
-          PKT_WRITE, PKT_READ_REQ: begin
+          PKT_WRITE, PKT_READ_REQ, PKT_INTERRUPT: begin
             if (acc_parity) begin
               verdict.code = EVT_ACC_PARITY;
             end else if (!acc_allowed) begin
@@ -355,7 +355,7 @@ module qtm_rx_accept
   end
 
   assign data_bad = judge_valid && !judge_pkt.has_slot && (judge_pkt.hdr.len != '0) &&
-      (judge_pkt.hdr.ptype inside {PKT_WRITE, PKT_READ_RSP}) &&
+      (judge_pkt.hdr.ptype inside {PKT_WRITE, PKT_READ_RSP, PKT_INTERRUPT}) &&
       (byte_parity128(
       judge_pkt.data
   ) != judge_pkt.par);
@@ -411,6 +411,7 @@ module qtm_rx_accept
   logic need_op;
   logic is_write;
   logic is_read;
+  logic is_irq;
   logic is_rsp;
   logic ack_ready;
   logic read_ready;
@@ -421,7 +422,8 @@ module qtm_rx_accept
   assign need_ack = d_verdict_q.action != ACT_DROP;
   assign is_write = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_WRITE);
   assign is_read = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_READ_REQ);
-  assign need_op = is_write || is_read;
+  assign is_irq = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_INTERRUPT);
+  assign need_op = is_write || is_read || is_irq;
   assign is_rsp = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_READ_RSP);
   assign ack_ready = d_pkt_q.port ? ack1.ready : ack0.ready;
 
@@ -449,14 +451,49 @@ module qtm_rx_accept
   assign ack1.tag = d_pkt_q.hdr.tag;
   assign ack1.status = d_verdict_q.status;
 
-  assign op.valid = go && need_op;
-  assign op.op.kind = is_read ? INB_READ : INB_WRITE;
-  assign op.op.addr = d_addr_q;
-  assign op.op.len = d_pkt_q.hdr.len;
-  assign op.op.has_slot = is_read || d_pkt_q.has_slot;
-  assign op.op.slot = is_read ? slot.alloc_slot : d_pkt_q.slot;
-  assign op.op.data = is_read ? '0 : d_pkt_q.data;
-  assign op.op.err = 1'b0;
+  // Build ring entry bytes 0 to 13. The interrupt unit adds the index and the ring address.
+  logic [PioDataWidth-1:0] irq_payload;
+  logic [FabDataWidth-1:0] irq_entry;
+
+  always_comb begin
+    for (int b = 0; b < PioStrbWidth; b++) begin
+      irq_payload[8*b+:8] = (LenWidth'(b) < d_pkt_q.hdr.len) ? d_pkt_q.data[8*b+:8] : 8'h00;
+    end
+  end
+
+  assign irq_entry = {
+    16'h0000,
+    8'h00,
+    d_pkt_q.hdr.src,
+    16'(d_pkt_q.hdr.addr[FabAddrWidth-1:OffsetWidth]),
+    8'(d_pkt_q.hdr.len),
+    8'(RING_INTERRUPT),
+    irq_payload
+  };
+
+  always_comb begin
+    op.valid = go && need_op;
+    op.op.kind = INB_WRITE;
+    op.op.addr = d_addr_q;
+    op.op.len = d_pkt_q.hdr.len;
+    op.op.has_slot = d_pkt_q.has_slot;
+    op.op.slot = d_pkt_q.slot;
+    op.op.data = d_pkt_q.data;
+    op.op.err = 1'b0;
+    if (is_read) begin
+      op.op.kind = INB_READ;
+      op.op.has_slot = 1'b1;
+      op.op.slot = slot.alloc_slot;
+      op.op.data = '0;
+    end else if (is_irq) begin
+      op.op.kind = INB_IRQ;
+      op.op.addr = '0;
+      op.op.len = LenWidth'(RingEntryBytes);
+      op.op.has_slot = 1'b0;
+      op.op.slot = '0;
+      op.op.data = irq_entry;
+    end
+  end
 
   // Open the read: slot, response entry and descriptor in the step that appends it
   assign slot.alloc_ready = go && is_read;

@@ -147,6 +147,8 @@ module tb_rx_accept;
   logic op_ready;
   int random_ready;
   int seen[10];
+  int opened;
+  int irqs;
 
   // Pending table updates become visible to packets taken after the commit cycle
   typedef struct {
@@ -200,7 +202,7 @@ module tb_rx_accept;
     if (!starts && distance >= 1 && distance <= 32768) return X_DUPLICATE;
     if (!starts && distance != 0) return X_WINDOW;
     if (hdr_in.ptype == PKT_READ_RSP) return X_DELIVER;
-    if (!(hdr_in.ptype inside {PKT_WRITE, PKT_READ_REQ})) return X_NORES;
+    if (!(hdr_in.ptype inside {PKT_WRITE, PKT_READ_REQ, PKT_INTERRUPT})) return X_NORES;
     if (item.parity_err) return X_PARITY;
     if (!item.allowed) return X_DENY;
     return X_DELIVER;
@@ -236,7 +238,8 @@ module tb_rx_accept;
       );
     need_ack = result inside {X_DELIVER, X_DUPLICATE, X_RESYNC, X_DENY, X_DENIED};
     is_read = (result == X_DELIVER) && (pkt.hdr.ptype == PKT_READ_REQ);
-    need_op = (result == X_DELIVER) && (pkt.hdr.ptype inside {PKT_WRITE, PKT_READ_REQ});
+    need_op = (result == X_DELIVER) &&
+        (pkt.hdr.ptype inside {PKT_WRITE, PKT_READ_REQ, PKT_INTERRUPT});
     read_port = bound[src];
     ready = ack_ready[pkt.port];
     go = !off && (!need_ack || ready) &&
@@ -320,7 +323,23 @@ module tb_rx_accept;
            read_port
            ));
     end
-    if (go && need_op && !is_read) begin
+    if (go && need_op && pkt.hdr.ptype == PKT_INTERRUPT) begin
+      logic [127:0] entry;
+      entry = '0;
+      for (int b = 0; b < 8; b++)
+      entry[8*b+:8] = (b < int'(pkt.hdr.len)) ? pkt.data[8*b+:8] : 8'h00;
+      entry[64+:8]  = 8'd1;
+      entry[72+:8]  = 8'(pkt.hdr.len);
+      entry[80+:16] = 16'(pkt.hdr.addr[31:23]);
+      entry[96+:8]  = pkt.hdr.src;
+      if (op.op.kind !== INB_IRQ || op.op.addr !== '0 || op.op.len !== 10'd16 ||
+          op.op.has_slot !== 1'b0 || op.op.data !== entry || op.op.err !== 1'b0) begin
+        fail($sformatf(
+             "src %0h seq %0d: interrupt entry %h, expected %h", src, pkt.hdr.seq, op.op.data, entry
+             ));
+      end
+      irqs++;
+    end else if (go && need_op && !is_read) begin
       if (op.op.kind !== INB_WRITE || op.op.addr !== item.addr || op.op.len !== pkt.hdr.len ||
           op.op.has_slot !== pkt.has_slot || (pkt.has_slot && op.op.slot !== pkt.slot) ||
           (!pkt.has_slot && op.op.data !== pkt.data) || op.op.err !== 1'b0) begin
@@ -587,7 +606,6 @@ module tb_rx_accept;
 
   int seq_a;
   int seq_b;
-  int opened;
 
   initial begin
     errors = 0;
@@ -603,6 +621,7 @@ module tb_rx_accept;
     credit_avail[0] = 1'b1;
     credit_avail[1] = 1'b1;
     opened = 0;
+    irqs = 0;
     for (int i = 0; i < NumNodes; i++) bound[i] = i[0];
     halt = 1'b0;
     cfg = '0;
@@ -729,10 +748,22 @@ module tb_rx_accept;
     drain();
     ack_ready[1] <= 1'b1;
 
-    // Inbound interrupts are not built
-    $display("tb_rx_accept: INTERRUPT dropped");
-    send(1, 8'h11, PKT_INTERRUPT, 1'b0, 133, 4, 1, 0, 8, X_NORES);
-    send(0, 8'h11, PKT_WRITE, 1'b0, 133, 4, 1, 0, 8, X_DELIVER);
+    // Interrupts become ring entries, whatever their offset; they need the write right
+    $display("tb_rx_accept: INTERRUPT accepted, denied and refused");
+    send(1, 8'h11, PKT_INTERRUPT, 1'b0, 133, 4, 1, 23'h7F_FFFF, 3, X_DELIVER);
+    send(0, 8'h11, PKT_INTERRUPT, 1'b0, 133, 5, 1, 0, 8, X_DELIVER);
+    send(0, 8'h1C, PKT_INTERRUPT, 1'b1, 2, 0, 5, 0, 1, X_DELIVER);
+    send(1, 8'h1C, PKT_INTERRUPT, 1'b0, 2, 1, 5, 0, 7, X_DELIVER);
+    drain();
+    op_ready <= 1'b0;
+    send(0, 8'h1C, PKT_INTERRUPT, 1'b0, 2, 2, 5, 0, 4, X_NORES);
+    drain();
+    op_ready <= 1'b1;
+    send(0, 8'h1C, PKT_INTERRUPT, 1'b0, 2, 2, 5, 0, 4, X_DELIVER);
+    send(1, 8'h1D, PKT_INTERRUPT, 1'b1, 2, 0, 2, 0, 4, X_DENY);
+    drain();
+    if (irqs != 5) fail($sformatf("%0d interrupt entries, expected 5", irqs));
+    send(0, 8'h11, PKT_WRITE, 1'b0, 133, 6, 1, 0, 8, X_DELIVER);
     drain();
 
     // Reads open a slot and a response entry in the transmitter bound to the requester
@@ -797,14 +828,14 @@ module tb_rx_accept;
     // Disabled and halted
     $display("tb_rx_accept: disabled and halted");
     cfg.enable <= 1'b0;
-    send(0, 8'h11, PKT_WRITE, 1'b0, 133, 5, 1, 0, 100, X_OFF);
+    send(0, 8'h11, PKT_WRITE, 1'b0, 133, 7, 1, 0, 100, X_OFF);
     drain();
     cfg.enable <= 1'b1;
     halt <= 1'b1;
-    send(1, 8'h11, PKT_WRITE, 1'b0, 133, 5, 1, 0, 100, X_OFF);
+    send(1, 8'h11, PKT_WRITE, 1'b0, 133, 7, 1, 0, 100, X_OFF);
     drain();
     halt <= 1'b0;
-    send(1, 8'h11, PKT_WRITE, 1'b0, 133, 5, 1, 0, 100, X_DELIVER);
+    send(1, 8'h11, PKT_WRITE, 1'b0, 133, 7, 1, 0, 100, X_DELIVER);
     drain();
 
     // A commit racing lookups of the same window
@@ -858,7 +889,8 @@ module tb_rx_accept;
           ((pick < 70) ? 0 : ((pick < 85) ? -$urandom_range(3) : $urandom_range(3)));
       inc = (pick < 97) ? m_inc[src] : m_inc[src] + $urandom_range(2);
       pick = $urandom_range(19);
-      ptype = (pick == 0) ? PKT_READ_RSP : ((pick < 8) ? PKT_READ_REQ : PKT_WRITE);
+      ptype = (pick == 0) ? PKT_READ_RSP : ((pick < 8) ? PKT_READ_REQ :
+                                            ((pick < 11) ? PKT_INTERRUPT : PKT_WRITE));
       sync = ($urandom_range(29) == 0);
 
       // A sender that was denied or told to resync starts a newer incarnation
@@ -867,7 +899,8 @@ module tb_rx_accept;
         inc  = m_inc[src] + 1;
       end
       send($urandom_range(1), src, ptype, sync, inc, seq, ($urandom_range(29) == 0) ? 2 : 5,
-           $urandom_range(4095), $urandom_range(1, 512));
+           $urandom_range(4095), (ptype == PKT_INTERRUPT) ? $urandom_range(1, 8) : $urandom_range(
+           1, 512));
       if ($urandom_range(3) == 0) begin
         while (send_queue[0].size() + send_queue[1].size() > 2) @(posedge clk);
       end else begin
