@@ -494,9 +494,15 @@ module qtm_replicator
   logic retire;
   logic free_valid_q;
   logic [SlotWidth-1:0] free_slot_q;
-  entry_ctl_t head_ctl;
+  inb_kind_e head_kind;
+  logic head_has_slot;
+  logic head_has_data;
+  logic [SlotWidth-1:0] head_slot;
 
-  assign head_ctl = ctl_mem[head_q[IndexWidth-1:0]];
+  assign head_kind = ctl_mem[head_q[IndexWidth-1:0]].kind;
+  assign head_has_slot = ctl_mem[head_q[IndexWidth-1:0]].has_slot;
+  assign head_has_data = ctl_mem[head_q[IndexWidth-1:0]].has_data;
+  assign head_slot = ctl_mem[head_q[IndexWidth-1:0]].slot;
 
   always_comb begin
     retire = (head_q != tail_q);
@@ -525,13 +531,13 @@ module qtm_replicator
       if (retire) begin
         head_q <= head_q + 1'b1;
       end
-      if (retire && head_ctl.has_data) begin
+      if (retire && head_has_data) begin
         data_head_q <= data_head_q + 1'b1;
       end
 
       // A read's slot belongs to the comparator
-      free_valid_q <= retire && head_ctl.has_slot && (head_ctl.kind != INB_READ);
-      free_slot_q  <= head_ctl.slot;
+      free_valid_q <= retire && head_has_slot && (head_kind != INB_READ);
+      free_slot_q  <= head_slot;
     end
   end
 
