@@ -297,6 +297,19 @@ module qtm_top
   qtm_slot_if slot_repl ();
   qtm_slot_if slot_tx0 ();
   qtm_slot_if slot_tx1 ();
+  qtm_slot_if slot_cmp ();
+
+  // Remote reads between acceptance, replicator, comparator and transmitters
+  qtm_rd_credit_if rd_credit0 ();
+  qtm_rd_credit_if rd_credit1 ();
+  qtm_rd_open_if rd_open ();
+  qtm_inb_op_if refetch_op ();
+  qtm_fetch_if fetch0 ();
+  qtm_fetch_if fetch1 ();
+  qtm_fetch_if fetch2 ();
+  qtm_ring_if ring ();
+  logic [NumNodes-1:0] node_bound;
+  logic [ReserveWidth-1:0] refetch_reserve;
 
   // Events and checks
   qtm_evt_if evt_slice0 ();
@@ -368,6 +381,54 @@ module qtm_top
   assign rsp_req.req = '0;
   assign rsp_req.pio = 1'b0;
   assign rsp_req.port = 1'b0;
+  assign slot_cmp.alloc_ready = 1'b0;
+  assign slot_cmp.free_valid = 1'b0;
+  assign slot_cmp.free_slot = '0;
+  assign refetch_op.valid = 1'b0;
+  assign refetch_op.op = '0;
+  assign refetch_reserve = '0;
+  assign fetch0.ready = 1'b0;
+  assign fetch0.busy = 1'b0;
+  assign fetch1.ready = 1'b0;
+  assign fetch1.busy = 1'b0;
+  assign fetch2.ready = 1'b0;
+  assign fetch2.busy = 1'b0;
+
+  // The transmitters reserve no read response entries yet, so every READ_REQ is still
+  // dropped for want of one
+  assign rd_credit0.avail = 1'b0;
+  assign rd_credit1.avail = 1'b0;
+  for (genvar n = 0; n < NumNodes; n++) begin : g_node_bound
+    assign node_bound[n] = n[0];
+  end
+
+  // Read opens, reservations and ring completions have no consumer yet
+  logic unused_read_side;
+  assign unused_read_side = ^{
+      rd_credit0.take,
+      rd_credit1.take,
+      rd_open.valid,
+      rd_open.slot,
+      rd_open.node,
+      rd_open.seq,
+      rd_open.tag,
+      rd_open.len,
+      rd_open.addr,
+      rd_open.port,
+      fetch0.valid,
+      fetch0.slot,
+      fetch0.addr,
+      fetch0.len,
+      fetch1.valid,
+      fetch1.slot,
+      fetch1.addr,
+      fetch1.len,
+      fetch2.valid,
+      fetch2.slot,
+      fetch2.addr,
+      fetch2.len,
+      ring.done
+  };
 
   // No interrupt unit in this release
   assign irq_o = '0;
@@ -810,6 +871,7 @@ module qtm_top
       .rst_ni(rst_ni),
       .cfg_i(cfg),
       .halt_i(halt),
+      .bound_i(node_bound),
       .hdr0(rx_hdr0),
       .hdr1(rx_hdr1),
       .lookup(acc_lookup),
@@ -818,6 +880,9 @@ module qtm_top
       .op(acc_op),
       .rsp(fabric_rsp),
       .slot(slot_acc),
+      .credit0(rd_credit0),
+      .credit1(rd_credit1),
+      .rd_open(rd_open),
       .evt(evt_accept),
       .check(check_accept)
   );
@@ -849,6 +914,7 @@ module qtm_top
       .slot_repl(slot_repl),
       .slot_tx0(slot_tx0),
       .slot_tx1(slot_tx1),
+      .slot_cmp(slot_cmp),
       .evt(evt_buf),
       .check(check_buf)
   );
@@ -859,6 +925,8 @@ module qtm_top
       .rst_ni(rst_ni),
       .cfg_i(cfg),
       .halt_i(halt),
+      .reserve_i(refetch_reserve),
+      .refetch_op(refetch_op),
       .acc_op(acc_op),
       .rdval_op(rdval_op),
       .buf_port(buf_repl),
@@ -869,6 +937,10 @@ module qtm_top
       .rdval0(rdval0),
       .rdval1(rdval1),
       .rdval2(rdval2),
+      .fetch0(fetch0),
+      .fetch1(fetch1),
+      .fetch2(fetch2),
+      .ring(ring),
       .member(member),
       .voteout(voteout_repl),
       .evt(evt_repl),
