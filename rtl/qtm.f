@@ -11,4 +11,5 @@
 -f rtl/rx_accept/rx_accept.f
 -f rtl/replicator/replicator.f
 -f rtl/csr/csr.f
+-f rtl/rdv_irq/rdv_irq.f
 -f rtl/top/top.f

@@ -10,3 +10,4 @@
 -f rtl/rx_accept/rx_accept_sva.f
 -f rtl/replicator/replicator_sva.f
 -f rtl/csr/csr_sva.f
+-f rtl/rdv_irq/rdv_irq_sva.f

@@ -1,0 +1,543 @@
+// Rendezvous and interrupt unit
+
+module qtm_rdv_irq
+  import qtm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the node ID is used here
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    qtm_member_if.view member,
+    qtm_rdv_regs_if.rdv regs,
+
+    // Inbound order
+    qtm_inb_op_if.dst from_accept,
+    qtm_inb_op_if.src to_repl,
+    qtm_ring_if.dst   ring,
+
+    // Hub event sources
+    input evt_t member_evt_i,
+    input evt_t accept_evt_i,
+    qtm_node_upd_if.mon node_upd0,
+    qtm_node_upd_if.mon node_upd1,
+    qtm_node_upd_if.mon node_upd_sw,
+
+    output logic [NumSlices-1:0] irq_o,
+    qtm_evt_if.src evt,
+    qtm_check_if.src check
+);
+
+  localparam int unsigned IndexWidth = RingIndexWidth;
+  localparam int unsigned EntryLsb = $clog2(RingEntryBytes);
+  localparam int unsigned EntryBits = 8 * RingEntryBytes;
+  localparam int unsigned ProposalWords = 4;
+  localparam int unsigned FinalWord = ProposalWords - 1;
+  localparam int unsigned BlockBeats = 8;
+  localparam int unsigned BeatWidth = $clog2(BlockBeats);
+  localparam int unsigned ProposalBeats = 2 * NumSlices;
+  localparam int unsigned SeqWidth32 = 32;
+  localparam int unsigned ReportWidth = 8;
+  localparam int unsigned WindowInfoWidth = WindowWidth;
+  localparam int unsigned VoteInfoMask = 'h77;
+
+  // Ring entry byte positions
+  localparam int unsigned KindByte = 8;
+  localparam int unsigned CodeByte = 10;
+  localparam int unsigned NodeByte = 12;
+  localparam int unsigned IndexByte = 14;
+
+  // Trailer of the rendezvous block, in its seventh beat
+  localparam int unsigned TrailerSeqLsb = 0;
+  localparam int unsigned TrailerLiveLsb = 32;
+
+  // Destination updates, as qtm_node_upd_if encodes them
+  localparam logic [1:0] NodeOpDown = 2'd1;
+  localparam logic [1:0] NodeOpReset = 2'd2;
+
+  // Hub event lanes, in queue order within a cycle
+  typedef enum int unsigned {
+    LANE_VOTE_OUT,
+    LANE_ACC_PARITY,
+    LANE_DOWN0,
+    LANE_DOWN1,
+    LANE_RDV_DONE
+  } lane_e;
+
+  localparam int unsigned NumLanes = int'(LANE_RDV_DONE) + 1;
+  localparam int unsigned QueueDepth = 8;
+
+  typedef struct packed {
+    logic done;  // rendezvous done rather than a hub event
+    evt_code_e code;
+    logic [SeqWidth32-1:0] info;
+  } event_rec_t;
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  // Build one ring entry
+  function automatic logic [EntryBits-1:0] ring_entry(
+      input ring_kind_e kind, input logic [15:0] code, input logic [SeqWidth32-1:0] info,
+      input logic [NodeWidth-1:0] node, input index_t index);
+    logic [EntryBits-1:0] entry;
+    entry = '0;
+    entry[0+:SeqWidth32] = info;
+    entry[8*KindByte+:8] = kind;
+    entry[8*CodeByte+:16] = code;
+    entry[8*NodeByte+:NodeWidth] = node;
+    entry[8*IndexByte+:IndexWidth] = index;
+    return entry;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ring indices
+  // ---------------------------------------------------------------------------
+
+  index_t alloc_q;  // entries placed in the output register
+  index_t prod_q;  // entries handed to the replicator
+  index_t cons_q;
+  index_t [NumSlices-1:0] comp_q;  // entries whose own B each slice has
+  index_t used;
+  logic room;
+  logic last_free;
+  logic free_any;
+  logic [MemAddrWidth-1:0] entry_addr;
+
+  assign used = alloc_q - cons_q;
+  assign room = used < regs.ring_mask;
+  assign last_free = used == regs.ring_mask;
+  assign free_any = room || last_free;
+  assign entry_addr = regs.ring_base + MemAddrWidth'({alloc_q & regs.ring_mask, EntryLsb'(0)});
+
+  // ---------------------------------------------------------------------------
+  // Rendezvous proposals, one set per slice
+  // ---------------------------------------------------------------------------
+
+  logic [NumSlices-1:0][ProposalWords-1:0][PioDataWidth-1:0] proposal_q;
+  logic [NumSlices-1:0][ProposalWords-1:0] proposal_par_q;
+  logic [PioDataWidth-1:0] strobe_mask;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < PioStrbWidth; lane++) begin
+      strobe_mask[8*lane+:8] = {8{regs.proposal_strb[lane]}};
+    end
+  end
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_proposal
+    logic [PioDataWidth-1:0] merged;
+
+    assign merged = (proposal_q[s][regs.proposal_word] & ~strobe_mask) |
+        (regs.proposal_wdata[s] & strobe_mask);
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        proposal_q[s] <= '0;
+        proposal_par_q[s] <= '0;
+      end else if (regs.proposal_we) begin
+        proposal_q[s][regs.proposal_word] <= merged;
+        proposal_par_q[s][regs.proposal_word] <= ^merged;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reflection sequencer
+  // ---------------------------------------------------------------------------
+
+  logic round_q;
+  logic block_active_q;
+  logic [BeatWidth-1:0] beat_q;
+  logic [NumSlices-1:0] block_live_q;
+  logic [SeqWidth32-1:0] block_seq_q;
+  logic block_start;
+  logic block_last;
+  logic [EntryBits-1:0] block_data;
+  logic [1:0] beat_slice;
+  logic beat_half;
+
+  // Start a round once its final word is in, then send the eight beats back to back
+  assign block_start = round_q && !block_active_q;
+  assign beat_slice  = beat_q[BeatWidth-1:1];
+  assign beat_half   = beat_q[0];
+
+  always_comb begin
+    block_data = '0;
+    if (beat_q < BeatWidth'(ProposalBeats)) begin
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        if (beat_slice == 2'(s) && block_live_q[s]) begin
+          block_data = {proposal_q[s][2*beat_half+1], proposal_q[s][2*beat_half]};
+        end
+      end
+    end else if (beat_q == BeatWidth'(ProposalBeats)) begin
+      block_data[TrailerSeqLsb+:SeqWidth32] = block_seq_q;
+      block_data[TrailerLiveLsb+:NumSlices] = block_live_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hub events
+  // ---------------------------------------------------------------------------
+
+  logic [NumNodes-1:0] down_q;
+  logic [NumNodes-1:0] down_d;
+  logic seen_down0;
+  logic seen_down1;
+  logic seen_reset;
+  logic new_down0;
+  logic new_down1;
+  logic [NumLanes-1:0] lane_push;
+  event_rec_t [NumLanes-1:0] lane_data;
+  logic [NumLanes-1:0] lane_dropped;
+  logic queue_valid;
+  logic queue_pop;
+  event_rec_t queue_head;
+  logic queue_parity_err;
+
+  assign seen_down0 = node_upd0.valid && node_upd0.ready && (2'(node_upd0.op) == NodeOpDown);
+  assign seen_down1 = node_upd1.valid && node_upd1.ready && (2'(node_upd1.op) == NodeOpDown);
+  assign seen_reset = node_upd_sw.valid && node_upd_sw.ready && (2'(node_upd_sw.op) == NodeOpReset);
+
+  // Queue one entry per destination going down, however many packets fail with it
+  assign new_down0 = seen_down0 && !down_q[node_upd0.node];
+  assign new_down1 = seen_down1 && !down_q[node_upd1.node] &&
+      !(new_down0 && (node_upd0.node == node_upd1.node));
+
+  always_comb begin
+    down_d = down_q;
+    if (seen_reset) begin
+      down_d[node_upd_sw.node] = 1'b0;
+    end
+    if (seen_down0) begin
+      down_d[node_upd0.node] = 1'b1;
+    end
+    if (seen_down1) begin
+      down_d[node_upd1.node] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    lane_push = '0;
+    lane_data = '0;
+    lane_push[LANE_VOTE_OUT] = member_evt_i.valid && (member_evt_i.code == EVT_VOTE_OUT);
+    lane_data[LANE_VOTE_OUT].code = EVT_VOTE_OUT;
+    lane_data[LANE_VOTE_OUT].info = SeqWidth32'(member_evt_i.info & 24'(VoteInfoMask));
+    lane_push[LANE_ACC_PARITY] = accept_evt_i.valid && (accept_evt_i.code == EVT_ACC_PARITY);
+    lane_data[LANE_ACC_PARITY].code = EVT_ACC_PARITY;
+    lane_data[LANE_ACC_PARITY].info = SeqWidth32'(accept_evt_i.info[WindowInfoWidth-1:0]);
+    lane_push[LANE_DOWN0] = new_down0;
+    lane_data[LANE_DOWN0].code = EVT_DEST_DOWN;
+    lane_data[LANE_DOWN0].info = SeqWidth32'(node_upd0.node);
+    lane_push[LANE_DOWN1] = new_down1;
+    lane_data[LANE_DOWN1].code = EVT_DEST_DOWN;
+    lane_data[LANE_DOWN1].info = SeqWidth32'(node_upd1.node);
+    lane_push[LANE_RDV_DONE] = block_active_q && block_last;
+    lane_data[LANE_RDV_DONE].done = 1'b1;
+    lane_data[LANE_RDV_DONE].code = EVT_NONE;
+    lane_data[LANE_RDV_DONE].info = block_seq_q;
+  end
+
+  qtm_rdv_evq #(
+      .Width ($bits(event_rec_t)),
+      .Depth (QueueDepth),
+      .Writes(NumLanes)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (lane_push),
+      .data_i      (lane_data),
+      .dropped_o   (lane_dropped),
+      .valid_o     (queue_valid),
+      .pop_i       (queue_pop),
+      .data_o      (queue_head),
+      .parity_err_o(queue_parity_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Choose the next op: reflection beats, then a lost-event overflow entry, then queued events,
+  // then acceptance
+  // ---------------------------------------------------------------------------
+
+  logic out_valid_q;
+  logic out_ring_q;
+  inb_op_t out_op_q;
+  logic load;
+  logic take_block;
+  logic take_lost;
+  logic take_event;
+  logic take_accept;
+  logic accept_irq;
+  logic accept_emit;
+  logic accept_overflow;
+  logic lost_q;
+  logic next_valid;
+  logic next_ring;
+  inb_op_t next_op;
+
+  assign load = !out_valid_q || to_repl.ready;
+  assign take_block = load && block_active_q;
+  assign take_lost = load && !block_active_q && lost_q && free_any;
+  assign take_event = load && !block_active_q && !take_lost && queue_valid && room;
+  assign from_accept.ready = rst_ni && load && !block_active_q && !take_lost && !take_event;
+  assign take_accept = from_accept.valid && from_accept.ready;
+  assign queue_pop = take_event;
+  assign block_last = beat_q == BeatWidth'(BlockBeats - 1);
+
+  // A full ring drops the interrupt, and its last entry takes an overflow entry if it is free
+  assign accept_irq = from_accept.op.kind == INB_IRQ;
+  assign accept_overflow = accept_irq && !room;
+  assign accept_emit = !accept_irq || free_any;
+
+  always_comb begin
+    next_valid = 1'b0;
+    next_ring = 1'b0;
+    next_op = from_accept.op;
+    if (take_block) begin
+      next_valid = 1'b1;
+      next_op = '0;
+      next_op.kind = INB_REFLECT;
+      next_op.addr = regs.block_base | MemAddrWidth'({beat_q, EntryLsb'(0)});
+      next_op.len = LenWidth'(RingEntryBytes);
+      next_op.data = block_data;
+    end else if (take_lost) begin
+      next_valid = 1'b1;
+      next_ring = 1'b1;
+      next_op = '0;
+      next_op.kind = INB_EVENT;
+      next_op.addr = entry_addr;
+      next_op.len = LenWidth'(RingEntryBytes);
+      next_op.data = ring_entry(RING_OVERFLOW, '0, '0, cfg_i.node_id, alloc_q);
+    end else if (take_event) begin
+      next_valid = 1'b1;
+      next_ring = 1'b1;
+      next_op = '0;
+      next_op.kind = INB_EVENT;
+      next_op.addr = entry_addr;
+      next_op.len = LenWidth'(RingEntryBytes);
+      if (queue_head.done) begin
+        next_op.data = ring_entry(RING_RDV_DONE, '0, queue_head.info, cfg_i.node_id, alloc_q);
+      end else begin
+        next_op.data = ring_entry(RING_HUB_EVENT, 16'(queue_head.code), queue_head.info,
+                                  cfg_i.node_id, alloc_q);
+      end
+    end else if (take_accept && accept_irq) begin
+      next_valid = accept_emit;
+      next_ring = accept_emit;
+      next_op.addr = entry_addr;
+      next_op.len = LenWidth'(RingEntryBytes);
+      next_op.has_slot = 1'b0;
+      if (accept_overflow) begin
+        next_op.data = ring_entry(RING_OVERFLOW, '0, '0, cfg_i.node_id, alloc_q);
+      end else begin
+        next_op.data[8*IndexByte+:IndexWidth] = alloc_q;
+      end
+    end else if (take_accept) begin
+      next_valid = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_ring_q  <= 1'b0;
+    end else if (load) begin
+      out_valid_q <= next_valid;
+      out_ring_q  <= next_ring;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load && next_valid) begin
+      out_op_q <= next_op;
+    end
+  end
+
+  assign to_repl.valid = out_valid_q;
+  assign to_repl.op = out_op_q;
+
+  // ---------------------------------------------------------------------------
+  // Control state, with one parity bit over all of it
+  // ---------------------------------------------------------------------------
+
+  index_t alloc_d;
+  index_t prod_d;
+  index_t cons_d;
+  index_t [NumSlices-1:0] comp_d;
+  logic round_d;
+  logic block_active_d;
+  logic [BeatWidth-1:0] beat_d;
+  logic [NumSlices-1:0] block_live_d;
+  logic [SeqWidth32-1:0] block_seq_d;
+  logic lost_d;
+  logic [NumSlices-1:0] irq_d;
+  logic [NumSlices-1:0] irq_q;
+  logic state_parity_q;
+
+  always_comb begin
+    alloc_d = alloc_q + IndexWidth'(load && next_ring);
+    prod_d  = prod_q + IndexWidth'(out_valid_q && to_repl.ready && out_ring_q);
+    cons_d  = regs.consumer_we ? regs.consumer_wdata : cons_q;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      comp_d[s] = comp_q[s] + IndexWidth'(ring.done[s]);
+      irq_d[s]  = (member.live[s] || member.joining[s]) && (comp_q[s] != cons_q);
+    end
+
+    // Round and block
+    round_d = round_q;
+    block_active_d = block_active_q;
+    beat_d = beat_q;
+    block_live_d = block_live_q;
+    block_seq_d = block_seq_q;
+    if (block_start) begin
+      round_d = 1'b0;
+      block_active_d = 1'b1;
+      beat_d = '0;
+      block_live_d = member.live;
+      block_seq_d = block_seq_q + 1'b1;
+    end else if (take_block) begin
+      beat_d = beat_q + 1'b1;
+      block_active_d = !block_last;
+    end
+    if (regs.proposal_we && (regs.proposal_word == 2'(FinalWord))) begin
+      round_d = 1'b1;
+    end
+
+    // A hub event lost to a full queue leaves an overflow entry
+    lost_d = lost_q;
+    if (take_lost) begin
+      lost_d = 1'b0;
+    end
+    if (lane_dropped != '0) begin
+      lost_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alloc_q        <= '0;
+      prod_q         <= '0;
+      cons_q         <= '0;
+      comp_q         <= '0;
+      round_q        <= 1'b0;
+      block_active_q <= 1'b0;
+      beat_q         <= '0;
+      block_live_q   <= '0;
+      block_seq_q    <= '0;
+      lost_q         <= 1'b0;
+      down_q         <= '0;
+      irq_q          <= '0;
+      state_parity_q <= 1'b0;
+    end else begin
+      alloc_q <= alloc_d;
+      prod_q <= prod_d;
+      cons_q <= cons_d;
+      comp_q <= comp_d;
+      round_q <= round_d;
+      block_active_q <= block_active_d;
+      beat_q <= beat_d;
+      block_live_q <= block_live_d;
+      block_seq_q <= block_seq_d;
+      lost_q <= lost_d;
+      down_q <= down_d;
+      irq_q <= irq_d;
+      state_parity_q <= ^{
+        alloc_d,
+        prod_d,
+        cons_d,
+        comp_d,
+        round_d,
+        block_active_d,
+        beat_d,
+        block_live_d,
+        block_seq_d,
+        lost_d,
+        down_d
+      };
+    end
+  end
+
+  assign irq_o = irq_q;
+  assign regs.producer = prod_q;
+  assign regs.consumer = cons_q;
+  assign regs.round_busy = round_q || block_active_q;
+
+  // ---------------------------------------------------------------------------
+  // Checks and events
+  // ---------------------------------------------------------------------------
+
+  logic state_err;
+  logic proposal_err;
+  logic fault_q;
+  logic fault_reported_q;
+  logic [ReportWidth-1:0] reports_q;
+  logic [ReportWidth:0] reports_sum;
+  logic [$clog2(NumLanes+2)-1:0] drops;
+  evt_t evt_q;
+
+  assign state_err = state_parity_q != ^{
+    alloc_q,
+    prod_q,
+    cons_q,
+    comp_q,
+    round_q,
+    block_active_q,
+    beat_q,
+    block_live_q,
+    block_seq_q,
+    lost_q,
+    down_q
+  };
+
+  always_comb begin
+    proposal_err = 1'b0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      for (int unsigned w = 0; w < ProposalWords; w++) begin
+        proposal_err |= (^proposal_q[s][w]) != proposal_par_q[s][w];
+      end
+    end
+  end
+
+  // Count every dropped entry, and report them one a cycle
+  always_comb begin
+    drops = $bits(drops)'(take_accept && accept_overflow);
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      drops = drops + $bits(drops)'(lane_dropped[lane]);
+    end
+    reports_sum = (ReportWidth + 1)'(reports_q) + (ReportWidth + 1)'(drops);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fault_q <= 1'b0;
+      fault_reported_q <= 1'b0;
+      reports_q <= '0;
+      evt_q <= '0;
+    end else begin
+      fault_q <= fault_q || state_err || proposal_err || queue_parity_err;
+      evt_q   <= '0;
+      if (fault_q && !fault_reported_q) begin
+        fault_reported_q <= 1'b1;
+        evt_q.valid <= 1'b1;
+        evt_q.code <= EVT_PARITY_FATAL;
+        evt_q.info <= 24'({queue_parity_err, proposal_err, state_err});
+        reports_q <= reports_sum[ReportWidth] ? '1 : reports_sum[ReportWidth-1:0];
+      end else if (reports_sum != '0) begin
+        evt_q.valid <= 1'b1;
+        evt_q.code  <= EVT_RING_OVERFLOW;
+        evt_q.info  <= 24'(alloc_q);
+        reports_q   <= reports_sum[ReportWidth] ? '1 : reports_sum[ReportWidth-1:0] - 1'b1;
+      end
+    end
+  end
+
+  assign evt.evt = evt_q;
+  assign check.fatal = fault_q;
+  assign check.rails = '{default: 2'b01};
+
+  // Destination rebinds, syncs and the port fields do not make hub events
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{node_upd0.port, node_upd1.port, node_upd_sw.port, member.probation};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

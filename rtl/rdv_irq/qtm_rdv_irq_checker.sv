@@ -1,0 +1,79 @@
+// Interrupt unit assertions
+
+module qtm_rdv_irq_checker
+  import qtm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic out_valid,
+    input logic out_ready,
+    input inb_op_t out_op,
+    input logic out_ring,
+    input logic in_valid,
+    input logic in_ready,
+    input logic [RingIndexWidth-1:0] ring_mask,
+    input logic [RingIndexWidth-1:0] alloc,
+    input logic [RingIndexWidth-1:0] prod,
+    input logic [RingIndexWidth-1:0] cons,
+    input logic [NumSlices-1:0][RingIndexWidth-1:0] comp,
+    input logic [NumSlices-1:0] done,
+    input logic [NumSlices-1:0] live,
+    input logic [NumSlices-1:0] joining,
+    input logic [NumSlices-1:0] irq,
+    input logic proposal_we,
+    input logic round_busy,
+    input logic block_active,
+    input logic inserted
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // Output handshake holds its op
+  a_out_stable :
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_op) && $stable(out_ring));
+
+  // At most one entry sits between allocation and hand-over
+  a_alloc_ahead :
+  assert property ((alloc - prod) == RingIndexWidth'(out_valid && out_ring));
+
+  // The ring never holds more than its size, and the consumer never passes the producer
+  a_ring_bound :
+  assert property ((RingIndexWidth + 1)'(prod - cons) <= (RingIndexWidth + 1)'(ring_mask) + 1);
+
+  // Ring entries carry their own index at their own place
+  a_entry_index :
+  assert property (out_valid && out_ring |->
+      out_op.data[127:112] == prod && out_op.len == LenWidth'(RingEntryBytes) && !out_op.has_slot);
+
+  // A slice completes only entries already handed over
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    a_done_handed :
+    assert property (done[s] |-> comp[s] != prod);
+
+    a_irq_member :
+    assert property (irq[s] |-> $past(live[s] || joining[s]));
+
+    a_irq_pending :
+    assert property (irq[s] |-> $past(comp[s] != cons));
+  end
+
+  // Rendezvous words wait while a round is open
+  a_no_write_in_round :
+  assert property (proposal_we |-> !round_busy);
+
+  // Reflection beats come eight in a row
+  a_block_run :
+  assert property ($rose(block_active) |-> block_active [* 8]);
+
+  // Acceptance is never taken in reset
+  a_in_reset :
+  assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni |-> !in_ready);
+
+  // An offered op is taken once the output is free and no inserted entry is waiting
+  a_accept_free :
+  assert property (in_valid && !out_valid && !block_active && !inserted |-> in_ready);
+
+endmodule

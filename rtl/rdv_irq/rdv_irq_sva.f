@@ -1,0 +1,2 @@
+rtl/rdv_irq/qtm_rdv_irq_checker.sv
+rtl/rdv_irq/qtm_rdv_irq_bind.sv
