@@ -40,8 +40,13 @@ module qtm_csr
     qtm_acc_prog_if.ctl acc_prog,
     qtm_node_upd_if.src node_upd,
 
-    // Slice-visible registers
+    // Slice-visible registers, interrupt ring and rendezvous
     qtm_local_if.sub local_regs,
+    qtm_rdv_regs_if.csr rdv_regs,
+
+    // Fabric port state
+    qtm_port_ctl_if.ctl port0_ctl,
+    qtm_port_ctl_if.ctl port1_ctl,
 
     // Events, halt and checks
     input evt_t [NumEvents-1:0] evt_i,
@@ -69,10 +74,15 @@ module qtm_csr
     CFG_ACK_TIMEOUT,
     CFG_RETRY_LIMITS,
     CFG_LINK_STALL_LIMIT,
-    CFG_FIRST_ERR_MASK
+    CFG_FIRST_ERR_MASK,
+    CFG_RING_BASE_LO,
+    CFG_RING_BASE_HI,
+    CFG_RING_SIZE,
+    CFG_RDV_BASE_LO,
+    CFG_RDV_BASE_HI
   } cfg_reg_e;
 
-  localparam int unsigned NumCfgRegs = int'(CFG_FIRST_ERR_MASK) + 1;
+  localparam int unsigned NumCfgRegs = int'(CFG_RDV_BASE_HI) + 1;
 
   if (LimitWidth != TimerWidth || RetryWidth != unsigned'($bits(
           cfg_o.same_port_retries
@@ -148,6 +158,12 @@ module qtm_csr
   logic [RetryWidth-1:0] same_retries_q;
   logic [RetryWidth-1:0] other_retries_q;
   word_t first_err_mask_q;
+  logic [RingBaseLoBaseWidth-1:0] ring_base_lo_q;
+  logic [RingBaseHiBaseWidth-1:0] ring_base_hi_q;
+  logic [RingSizeEntriesWidth-1:0] ring_size_q;
+  logic [RdvBaseLoBaseWidth-1:0] rdv_base_lo_q;
+  logic [RdvBaseHiBaseWidth-1:0] rdv_base_hi_q;
+  logic [PortCmdUpWidth-1:0] port_up_q;
   logic parity_inject_q;
   logic [NumCfgRegs-1:0] parity_q;
 
@@ -305,6 +321,13 @@ module qtm_csr
         addr_t'(RegEvtIndex): current[EvtIndexIndexLsb+:EvtIndexIndexWidth] = evt_index_q;
         addr_t'(RegEvtCount): current[EvtCountCountLsb+:EvtCountCountWidth] = counts[evt_index_q];
         addr_t'(RegEvtClear): current = '0;
+        addr_t'(RegPortCmd):
+        current[PortCmdDownLsb+:PortCmdDownWidth] = {port1_ctl.down, port0_ctl.down};
+        addr_t'(RegRingBaseLo): current[RingBaseLoBaseLsb+:RingBaseLoBaseWidth] = ring_base_lo_q;
+        addr_t'(RegRingBaseHi): current[RingBaseHiBaseLsb+:RingBaseHiBaseWidth] = ring_base_hi_q;
+        addr_t'(RegRingSize): current[RingSizeEntriesLsb+:RingSizeEntriesWidth] = ring_size_q;
+        addr_t'(RegRdvBaseLo): current[RdvBaseLoBaseLsb+:RdvBaseLoBaseWidth] = rdv_base_lo_q;
+        addr_t'(RegRdvBaseHi): current[RdvBaseHiBaseLsb+:RdvBaseHiBaseWidth] = rdv_base_hi_q;
         default: mapped = 1'b0;
       endcase
     end
@@ -316,6 +339,15 @@ module qtm_csr
 
   assign limit_value   = merged[LimitValueLsb+:LimitWidth];
   assign limit_nonzero = limit_value != '0;
+
+  // A ring size other than a power of two from the minimum to the maximum is ignored
+  logic [RingSizeEntriesWidth-1:0] size_value;
+  logic size_valid;
+
+  assign size_value = merged[RingSizeEntriesLsb+:RingSizeEntriesWidth];
+  assign size_valid = $onehot(
+      size_value
+  ) && (32'(size_value) >= RingSizeMin) && (32'(size_value) <= RingSizeMax);
 
   // Write the configuration registers
   logic [NumCfgRegs-1:0] cfg_write;
@@ -334,6 +366,11 @@ module qtm_csr
       cfg_write[CFG_RETRY_LIMITS] = hit(apb_paddr, RegRetryLimits);
       cfg_write[CFG_LINK_STALL_LIMIT] = hit(apb_paddr, RegLinkStallLimit) && limit_nonzero;
       cfg_write[CFG_FIRST_ERR_MASK] = hit(apb_paddr, RegFirstErrMask);
+      cfg_write[CFG_RING_BASE_LO] = hit(apb_paddr, RegRingBaseLo) && !enable_q;
+      cfg_write[CFG_RING_BASE_HI] = hit(apb_paddr, RegRingBaseHi) && !enable_q;
+      cfg_write[CFG_RING_SIZE] = hit(apb_paddr, RegRingSize) && !enable_q && size_valid;
+      cfg_write[CFG_RDV_BASE_LO] = hit(apb_paddr, RegRdvBaseLo) && !enable_q;
+      cfg_write[CFG_RDV_BASE_HI] = hit(apb_paddr, RegRdvBaseHi) && !enable_q;
     end
   end
 
@@ -352,6 +389,11 @@ module qtm_csr
       same_retries_q      <= RetryWidth'(RetryLimitsReset >> RetryLimitsSameLsb);
       other_retries_q     <= RetryWidth'(RetryLimitsReset >> RetryLimitsOtherLsb);
       first_err_mask_q    <= word_t'(FirstErrMaskReset);
+      ring_base_lo_q      <= '0;
+      ring_base_hi_q      <= '0;
+      ring_size_q         <= RingSizeEntriesWidth'(RingSizeReset);
+      rdv_base_lo_q       <= '0;
+      rdv_base_hi_q       <= '0;
     end else begin
       if (cfg_write[CFG_CTRL]) begin
         enable_q        <= merged[CtrlEnableLsb];
@@ -388,6 +430,21 @@ module qtm_csr
       if (cfg_write[CFG_FIRST_ERR_MASK]) begin
         first_err_mask_q <= merged;
       end
+      if (cfg_write[CFG_RING_BASE_LO]) begin
+        ring_base_lo_q <= merged[RingBaseLoBaseLsb+:RingBaseLoBaseWidth];
+      end
+      if (cfg_write[CFG_RING_BASE_HI]) begin
+        ring_base_hi_q <= merged[RingBaseHiBaseLsb+:RingBaseHiBaseWidth];
+      end
+      if (cfg_write[CFG_RING_SIZE]) begin
+        ring_size_q <= size_value;
+      end
+      if (cfg_write[CFG_RDV_BASE_LO]) begin
+        rdv_base_lo_q <= merged[RdvBaseLoBaseLsb+:RdvBaseLoBaseWidth];
+      end
+      if (cfg_write[CFG_RDV_BASE_HI]) begin
+        rdv_base_hi_q <= merged[RdvBaseHiBaseLsb+:RdvBaseHiBaseWidth];
+      end
     end
   end
 
@@ -407,6 +464,11 @@ module qtm_csr
     cfg_contents[CFG_RETRY_LIMITS] = word_t'({other_retries_q, same_retries_q});
     cfg_contents[CFG_LINK_STALL_LIMIT] = word_t'(link_stall_limit_q);
     cfg_contents[CFG_FIRST_ERR_MASK] = first_err_mask_q;
+    cfg_contents[CFG_RING_BASE_LO] = word_t'(ring_base_lo_q);
+    cfg_contents[CFG_RING_BASE_HI] = word_t'(ring_base_hi_q);
+    cfg_contents[CFG_RING_SIZE] = word_t'(ring_size_q);
+    cfg_contents[CFG_RDV_BASE_LO] = word_t'(rdv_base_lo_q);
+    cfg_contents[CFG_RDV_BASE_HI] = word_t'(rdv_base_hi_q);
   end
 
   // Parity of the value being written, in the same packing as cfg_contents
@@ -427,6 +489,11 @@ module qtm_csr
                                        merged[RetryLimitsSameLsb+:RetryLimitsSameWidth]};
     write_parity[CFG_LINK_STALL_LIMIT] = ^limit_value;
     write_parity[CFG_FIRST_ERR_MASK] = ^merged;
+    write_parity[CFG_RING_BASE_LO] = ^merged[RingBaseLoBaseLsb+:RingBaseLoBaseWidth];
+    write_parity[CFG_RING_BASE_HI] = ^merged[RingBaseHiBaseLsb+:RingBaseHiBaseWidth];
+    write_parity[CFG_RING_SIZE] = ^size_value;
+    write_parity[CFG_RDV_BASE_LO] = ^merged[RdvBaseLoBaseLsb+:RdvBaseLoBaseWidth];
+    write_parity[CFG_RDV_BASE_HI] = ^merged[RdvBaseHiBaseLsb+:RdvBaseHiBaseWidth];
   end
 
   always_comb begin
@@ -443,6 +510,7 @@ module qtm_csr
                                        RetryWidth'(RetryLimitsReset >> RetryLimitsSameLsb)};
     reset_parity[CFG_LINK_STALL_LIMIT] = ^LimitWidth'(LinkStallLimitReset);
     reset_parity[CFG_FIRST_ERR_MASK] = ^word_t'(FirstErrMaskReset);
+    reset_parity[CFG_RING_SIZE] = ^RingSizeEntriesWidth'(RingSizeReset);
   end
 
   // Store parity, inverted once when injection is armed
@@ -515,6 +583,24 @@ module qtm_csr
     cfg_o.other_port_retries = other_retries_q;
     cfg_o.link_stall_limit = link_stall_limit_q;
   end
+
+  // Ring and rendezvous block placement
+  assign rdv_regs.ring_base  = {ring_base_hi_q, ring_base_lo_q, RingBaseLoBaseLsb'(0)};
+  assign rdv_regs.ring_mask  = ring_size_q - 1'b1;
+  assign rdv_regs.block_base = {rdv_base_hi_q, rdv_base_lo_q, RdvBaseLoBaseLsb'(0)};
+
+  // Fabric port return to service
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      port_up_q <= '0;
+    end else begin
+      port_up_q <= (do_write && hit(apb_paddr, RegPortCmd)) ?
+          written[PortCmdUpLsb+:PortCmdUpWidth] : '0;
+    end
+  end
+
+  assign port0_ctl.up_req = port_up_q[0];
+  assign port1_ctl.up_req = port_up_q[1];
 
   // Membership writes
   always_ff @(posedge clk_i) begin
@@ -728,7 +814,8 @@ module qtm_csr
       .rst_ni(rst_ni),
       .node_id_i(node_id_q),
       .live_i(member.live),
-      .local_regs(local_regs)
+      .local_regs(local_regs),
+      .rdv_regs(rdv_regs)
   );
 
 endmodule

@@ -10,7 +10,8 @@ module qtm_csr_local
     input logic [NodeWidth-1:0] node_id_i,
     input logic [NumSlices-1:0] live_i,
 
-    qtm_local_if.sub local_regs
+    qtm_local_if.sub local_regs,
+    qtm_rdv_regs_if.csr rdv_regs
 );
 
   localparam int unsigned WordLsb = $clog2(LocWordBytes);
@@ -22,6 +23,8 @@ module qtm_csr_local
   localparam word_t ScratchWord = word_t'(LocRegScratch >> WordLsb);
   localparam word_t JoinWord = word_t'(LocRegJoin >> WordLsb);
   localparam word_t RingConsumerWord = word_t'(LocRegRingConsumer >> WordLsb);
+  localparam word_t RingProducerWord = word_t'(LocRegRingProducer >> WordLsb);
+  localparam word_t ProposalLast = word_t'(LocRegRendezvous >> WordLsb) + word_t'(LocRendezvousWords) - 1;
   localparam word_t RendezvousFirst = word_t'(LocRegRendezvous >> WordLsb);
   localparam word_t RendezvousLast = word_t'((LocRegRendezvous + LocRendezvousBytes) >> WordLsb) - 1;
 
@@ -43,16 +46,22 @@ module qtm_csr_local
     end
   end
 
-  // The rendezvous registers that take each slice's own copy are not built, and the offset's byte
-  // lane comes from the strobes, so these request fields are not used.
+  // The offset's byte lane comes from the strobes, so the low address bits are not used
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_request;
-  assign unused_request = ^{local_regs.req_slice_wdata, local_regs.req_addr[WordLsb-1:0]};
+  assign unused_request = ^local_regs.req_addr[WordLsb-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign local_regs.req_ready = ready_q;
-  assign accept = local_regs.req_valid && ready_q;
+  // Hold a rendezvous write while the last round waits for its reflection, because the
+  // reflection reads the registers it would change
+  logic proposal_hit;
+  logic proposal_hold;
+
   assign word = local_regs.req_addr[PioLocalWidth-1:WordLsb];
+  assign proposal_hit = word >= RendezvousFirst && word <= ProposalLast;
+  assign proposal_hold = local_regs.req_write && proposal_hit && rdv_regs.round_busy;
+  assign local_regs.req_ready = ready_q && !proposal_hold;
+  assign accept = local_regs.req_valid && local_regs.req_ready;
 
   always_comb begin
     for (int unsigned lane = 0; lane < PioStrbWidth; lane++) begin
@@ -68,6 +77,15 @@ module qtm_csr_local
     hub_id[LocHubIdLiveLsb+:LocHubIdLiveWidth] = live_i;
   end
 
+  // Check a consumer index write against the producer index
+  typedef logic [LocRingIndexWidth-1:0] index_t;
+  index_t consumer_new;
+  logic   consumer_beyond;
+
+  assign consumer_new = (rdv_regs.consumer & ~index_t'(byte_mask)) |
+      (index_t'(local_regs.req_wdata) & index_t'(byte_mask));
+  assign consumer_beyond = (consumer_new - rdv_regs.consumer) > (rdv_regs.producer - rdv_regs.consumer);
+
   // Decode the offset
   always_comb begin
     read_data = '0;
@@ -77,8 +95,14 @@ module qtm_csr_local
       read_err  = local_regs.req_write;
     end else if (word == ScratchWord) begin
       read_data = scratch_q;
-    end else if (word == JoinWord || word == RingConsumerWord) begin
+    end else if (word == JoinWord) begin
       read_data = '0;
+    end else if (word == RingConsumerWord) begin
+      read_data[LocRingIndexLsb+:LocRingIndexWidth] = rdv_regs.consumer;
+      read_err = local_regs.req_write && consumer_beyond;
+    end else if (word == RingProducerWord) begin
+      read_data[LocRingIndexLsb+:LocRingIndexWidth] = rdv_regs.producer;
+      read_err = local_regs.req_write;
     end else if (word >= RendezvousFirst && word <= RendezvousLast) begin
       read_data = '0;
     end else begin
@@ -94,6 +118,15 @@ module qtm_csr_local
       scratch_q <= (scratch_q & ~byte_mask) | (local_regs.req_wdata & byte_mask);
     end
   end
+
+  // Pass ring and rendezvous writes on
+  assign rdv_regs.consumer_we = accept && local_regs.req_write && word == RingConsumerWord &&
+      !consumer_beyond;
+  assign rdv_regs.consumer_wdata = consumer_new;
+  assign rdv_regs.proposal_we = accept && local_regs.req_write && proposal_hit;
+  assign rdv_regs.proposal_word = 2'(word - RendezvousFirst);
+  assign rdv_regs.proposal_strb = local_regs.req_strb;
+  assign rdv_regs.proposal_wdata = local_regs.req_slice_wdata;
 
   // Respond one cycle later
   always_ff @(posedge clk_i) begin

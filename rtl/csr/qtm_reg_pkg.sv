@@ -37,12 +37,18 @@ package qtm_reg_pkg;
   localparam int unsigned RegAccBaseHi = 'h05C;
   localparam int unsigned RegAccSize = 'h060;
   localparam int unsigned RegAccCmd = 'h064;
+  localparam int unsigned RegPortCmd = 'h068;
   localparam int unsigned RegFirstErr = 'h070;
   localparam int unsigned RegFirstErrInfo = 'h074;
   localparam int unsigned RegFirstErrMask = 'h078;
   localparam int unsigned RegEvtIndex = 'h080;
   localparam int unsigned RegEvtCount = 'h084;
   localparam int unsigned RegEvtClear = 'h088;
+  localparam int unsigned RegRingBaseLo = 'h090;
+  localparam int unsigned RegRingBaseHi = 'h094;
+  localparam int unsigned RegRingSize = 'h098;
+  localparam int unsigned RegRdvBaseLo = 'h09C;
+  localparam int unsigned RegRdvBaseHi = 'h0A0;
   localparam int unsigned RegEvtCounts = 'h100;
   localparam int unsigned EvtCountsEntries = 32;
 
@@ -181,6 +187,27 @@ package qtm_reg_pkg;
   localparam int unsigned AccCmdParityErrLsb = 9;
   localparam int unsigned AccCmdParityErrWidth = 1;
 
+  // PORT_CMD
+  localparam int unsigned PortCmdDownLsb = 0;
+  localparam int unsigned PortCmdDownWidth = 2;
+  localparam int unsigned PortCmdUpLsb = 8;
+  localparam int unsigned PortCmdUpWidth = 2;
+
+  // Interrupt ring and rendezvous block placement
+  localparam int unsigned RingBaseLoBaseLsb = 4;
+  localparam int unsigned RingBaseLoBaseWidth = 28;
+  localparam int unsigned RingBaseHiBaseLsb = 0;
+  localparam int unsigned RingBaseHiBaseWidth = 8;
+  localparam int unsigned RingSizeEntriesLsb = 0;
+  localparam int unsigned RingSizeEntriesWidth = 16;
+  localparam int unsigned RingSizeReset = 'h0000_0040;
+  localparam int unsigned RingSizeMin = 2;
+  localparam int unsigned RingSizeMax = 'h8000;
+  localparam int unsigned RdvBaseLoBaseLsb = 7;
+  localparam int unsigned RdvBaseLoBaseWidth = 25;
+  localparam int unsigned RdvBaseHiBaseLsb = 0;
+  localparam int unsigned RdvBaseHiBaseWidth = 8;
+
   // First-error capture
   localparam int unsigned FirstErrCodeLsb = 0;
   localparam int unsigned FirstErrCodeWidth = 5;
@@ -207,8 +234,10 @@ package qtm_reg_pkg;
   localparam int unsigned LocRegScratch = 'h008;
   localparam int unsigned LocRegJoin = 'h010;
   localparam int unsigned LocRegRingConsumer = 'h018;
+  localparam int unsigned LocRegRingProducer = 'h020;
   localparam int unsigned LocRegRendezvous = 'h100;
   localparam int unsigned LocRendezvousBytes = 'h100;
+  localparam int unsigned LocRendezvousWords = 4;
 
   // HUB_ID
   localparam int unsigned LocHubIdIdLsb = 0;
@@ -217,6 +246,10 @@ package qtm_reg_pkg;
   localparam int unsigned LocHubIdNodeWidth = 8;
   localparam int unsigned LocHubIdLiveLsb = 48;
   localparam int unsigned LocHubIdLiveWidth = 3;
+
+  // RING_CONSUMER and RING_PRODUCER
+  localparam int unsigned LocRingIndexLsb = 0;
+  localparam int unsigned LocRingIndexWidth = 16;
 
   /* verilator lint_on UNUSEDPARAM */
 

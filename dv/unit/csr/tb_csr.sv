@@ -35,6 +35,7 @@ module tb_csr;
   localparam bit [15:0] ACC_BASE_HI = 16'h05C;
   localparam bit [15:0] ACC_SIZE = 16'h060;
   localparam bit [15:0] ACC_CMD = 16'h064;
+  localparam bit [15:0] PORT_CMD = 16'h068;
   localparam bit [15:0] FIRST_ERR = 16'h070;
   localparam bit [15:0] FIRST_ERR_INFO = 16'h074;
   localparam bit [15:0] FIRST_ERR_MASK = 16'h078;
@@ -42,6 +43,12 @@ module tb_csr;
   localparam bit [15:0] EVT_COUNT = 16'h084;
   localparam bit [15:0] EVT_CLEAR = 16'h088;
   localparam bit [15:0] EVT_COUNTS = 16'h100;
+  localparam bit [15:0] RING_BASE_LO = 16'h090;
+  localparam bit [15:0] RING_BASE_HI = 16'h094;
+  localparam bit [15:0] RING_SIZE = 16'h098;
+  localparam bit [15:0] RDV_BASE_LO = 16'h09C;
+  localparam bit [15:0] RDV_BASE_HI = 16'h0A0;
+  localparam bit [31:0] RingSizeReset = 32'h40;
   localparam bit [31:0] MaskReset = 32'h0DFF_F30E;
   localparam bit [31:0] FatalCodes = (32'd1 << 21) | (32'd1 << 22) | (32'd1 << 23) | (32'd1 << 27);
 
@@ -54,7 +61,7 @@ module tb_csr;
   } reg_desc_t;
 
   // Plain read-write registers
-  reg_desc_t plain_regs[18] = '{
+  reg_desc_t plain_regs[22] = '{
       '{CTRL, 32'h0, 32'h3, 1'b0, 1'b0},
       '{NODE_ID, 32'h0, 32'hFF, 1'b0, 1'b1},
       '{INC_BASE, 32'h0, 32'hFF, 1'b0, 1'b1},
@@ -72,7 +79,11 @@ module tb_csr;
       '{ACC_BASE_LO, 32'h0, 32'hFFFF_FFFF, 1'b0, 1'b0},
       '{ACC_BASE_HI, 32'h0, 32'hFF, 1'b0, 1'b0},
       '{ACC_SIZE, 32'h0, 32'hFF_FFFF, 1'b0, 1'b0},
-      '{EVT_INDEX, 32'h0, 32'h1F, 1'b0, 1'b0}
+      '{EVT_INDEX, 32'h0, 32'h1F, 1'b0, 1'b0},
+      '{RING_BASE_LO, 32'h0, 32'hFFFF_FFF0, 1'b0, 1'b1},
+      '{RING_BASE_HI, 32'h0, 32'hFF, 1'b0, 1'b1},
+      '{RDV_BASE_LO, 32'h0, 32'hFFFF_FF80, 1'b0, 1'b1},
+      '{RDV_BASE_HI, 32'h0, 32'hFF, 1'b0, 1'b1}
   };
 
   logic clk = 1'b0;
@@ -118,6 +129,9 @@ module tb_csr;
   qtm_acc_prog_if acc_prog ();
   qtm_node_upd_if node_upd ();
   qtm_local_if local_regs ();
+  qtm_rdv_regs_if rdv_regs ();
+  qtm_port_ctl_if port0_ctl ();
+  qtm_port_ctl_if port1_ctl ();
   qtm_evt_if csr_evt ();
   qtm_check_if #(.Rails(1)) check ();
 
@@ -147,6 +161,9 @@ module tb_csr;
       .acc_prog(acc_prog),
       .node_upd(node_upd),
       .local_regs(local_regs),
+      .rdv_regs(rdv_regs),
+      .port0_ctl(port0_ctl),
+      .port1_ctl(port1_ctl),
       .evt_i(evt_drive),
       .halt_i(halt),
       .evt(csr_evt),
@@ -315,6 +332,43 @@ module tb_csr;
     end
   end
 
+  // Interrupt unit model: consumer and producer indices, the open round and the rendezvous words
+  logic [15:0] producer = '0;
+  logic [15:0] consumer = '0;
+  logic round_busy = 1'b0;
+  bit slice_copies = 1'b0;
+  int consumer_writes = 0;
+  logic [15:0] last_consumer_wdata;
+  int proposal_writes = 0;
+  logic [1:0] last_proposal_word;
+  logic [7:0] last_proposal_strb;
+  logic [2:0][63:0] last_proposal_wdata;
+  logic [1:0] port_down = 2'b00;
+  int port_ups[2] = '{0, 0};
+
+  assign rdv_regs.producer = producer;
+  assign rdv_regs.consumer = consumer;
+  assign rdv_regs.round_busy = round_busy;
+  assign port0_ctl.down = port_down[0];
+  assign port1_ctl.down = port_down[1];
+
+  always @(posedge clk) begin
+    if (rst_n && rdv_regs.consumer_we) begin
+      consumer_writes++;
+      last_consumer_wdata = rdv_regs.consumer_wdata;
+      consumer <= rdv_regs.consumer_wdata;
+    end
+    if (rst_n && rdv_regs.proposal_we) begin
+      if (round_busy) fail("rendezvous word written while a round is open");
+      proposal_writes++;
+      last_proposal_word = rdv_regs.proposal_word;
+      last_proposal_strb = rdv_regs.proposal_strb;
+      last_proposal_wdata = rdv_regs.proposal_wdata;
+    end
+    if (rst_n && port0_ctl.up_req) port_ups[0]++;
+    if (rst_n && port1_ctl.up_req) port_ups[1]++;
+  end
+
   // Local request driver
   logic local_req_valid = 1'b0;
   logic local_req_write = 1'b0;
@@ -326,7 +380,8 @@ module tb_csr;
   assign local_regs.req_write = local_req_write;
   assign local_regs.req_addr = local_req_addr;
   assign local_regs.req_wdata = local_req_wdata;
-  assign local_regs.req_slice_wdata = {3{~local_req_wdata}};
+  logic [2:0][63:0] own_copies = '0;
+  assign local_regs.req_slice_wdata = slice_copies ? own_copies : {3{~local_req_wdata}};
   assign local_regs.req_strb = local_req_strb;
 
   task automatic local_access(input bit write, input logic [11:0] addr, input logic [63:0] data,
@@ -600,6 +655,8 @@ module tb_csr;
     rd_expect(FIRST_ERR_INFO, 32'h0, "FIRST_ERR_INFO reset");
     rd_expect(EVT_COUNT, 32'h0, "EVT_COUNT reset");
     rd_expect(EVT_CLEAR, 32'h0, "EVT_CLEAR reset");
+    rd_expect(RING_SIZE, RingSizeReset, "RING_SIZE reset");
+    rd_expect(PORT_CMD, 32'(port_down), "PORT_CMD reset");
     for (int code = 0; code < 32; code++) begin
       rd_expect(EVT_COUNTS + 16'(4 * code), 32'h0, $sformatf("counter %0d reset", code));
     end
@@ -696,8 +753,10 @@ module tb_csr;
       if (i == 9) addr = 16'h0182;
       if (i == 10) addr = 16'h0180;
       if (i == 11) addr = 16'h006C;
-      mapped = addr[1:0] == 0 && (addr <= 16'h064 || (addr >= 16'h070 && addr <= 16'h088 && addr != 16'h07C)
-                                  || (addr >= 16'h100 && addr < 16'h180));
+      if (i == 12) addr = 16'h00A4;
+      if (i == 13) addr = 16'h008C;
+      mapped = addr[1:0] == 0 && (addr <= 16'h068 || (addr >= 16'h070 && addr <= 16'h088 && addr != 16'h07C)
+                                  || (addr >= 16'h090 && addr <= 16'h0A0) || (addr >= 16'h100 && addr < 16'h180));
       if (mapped) continue;
       apb(1'b0, addr, 32'h0, 4'h0, got, err);
       expect_eq($sformatf("pslverr on read of 0x%0h", addr), err, 1'b1);
@@ -1058,7 +1117,7 @@ module tb_csr;
     logic [63:0] rdata;
     logic err;
     int events_before;
-    logic [11:0] reserved[4] = '{12'h010, 12'h018, 12'h100, 12'h1F8};
+    logic [11:0] reserved[4] = '{12'h010, 12'h120, 12'h188, 12'h1F8};
     $display("[%0d] halt cause", cycle);
     rd_expect(HALT_CAUSE, 32'h0, "HALT_CAUSE before halt");
     @(negedge clk);
@@ -1134,7 +1193,7 @@ module tb_csr;
     for (int i = 0; i < 10; i++) begin
       logic [11:0] addr;
       addr = 12'h200 + 12'($urandom_range(0, 'hDFF));
-      if (i == 0) addr = 12'h020;
+      if (i == 0) addr = 12'h028;
       if (i == 1) addr = 12'h0F8;
       local_access(1'b0, addr, 64'h0, 8'h0, rdata, err);
       expect_eq($sformatf("unmapped 0x%0h read error", addr), err, 1'b1);
@@ -1145,6 +1204,199 @@ module tb_csr;
     $display("[%0d] APB while halted", cycle);
     wr(SKEW_LIMIT, 32'h2222);
     rd_expect(SKEW_LIMIT, 32'h2222, "SKEW_LIMIT while halted");
+  endtask
+
+  // Ring and rendezvous placement, port commands
+  task automatic test_ring_regs();
+    logic [31:0] got;
+    logic [31:0] size;
+    int ups_before[2];
+    $display("[%0d] ring size accepts powers of two from 2 to 32768", cycle);
+    wr(CTRL, 32'h0);
+    size = RingSizeReset;
+    for (int i = 0; i < 40; i++) begin
+      logic [31:0] value;
+      bit valid;
+      case (i)
+        0: value = 32'h0;
+        1: value = 32'h1;
+        2: value = 32'h2;
+        3: value = 32'h3;
+        4: value = 32'h8000;
+        5: value = 32'h10000;
+        6: value = 32'h8001;
+        7: value = 32'h0001_0010;
+        default: value = ($urandom_range(0, 1) == 0) ? 32'(1) << $urandom_range(0, 17) : $urandom;
+      endcase
+      valid = $onehot(value[15:0]) && value[15:0] >= 2;
+      wr(RING_SIZE, value);
+      if (valid) size = 32'(value[15:0]);
+      rd_expect(RING_SIZE, size, $sformatf("RING_SIZE after writing 0x%0h", value));
+      idle(1);
+      expect_eq("ring mask", rdv_regs.ring_mask, 16'(size - 1));
+    end
+
+    $display("[%0d] ring and block addresses", cycle);
+    wr(RING_BASE_LO, 32'h1234_567F);
+    wr(RING_BASE_HI, 32'hFFFF_FFA5);
+    wr(RDV_BASE_LO, 32'h89AB_CDEF);
+    wr(RDV_BASE_HI, 32'h0000_013C);
+    wr(RING_SIZE, 32'h100);
+    rd_expect(RING_BASE_LO, 32'h1234_5670, "RING_BASE_LO keeps 16-byte alignment");
+    rd_expect(RING_BASE_HI, 32'hA5, "RING_BASE_HI");
+    rd_expect(RDV_BASE_LO, 32'h89AB_CD80, "RDV_BASE_LO keeps 128-byte alignment");
+    rd_expect(RDV_BASE_HI, 32'h3C, "RDV_BASE_HI");
+    idle(1);
+    expect_eq("ring base", rdv_regs.ring_base, 40'hA5_1234_5670);
+    expect_eq("block base", rdv_regs.block_base, 40'h3C_89AB_CD80);
+    expect_eq("ring mask", rdv_regs.ring_mask, 16'hFF);
+
+    $display("[%0d] ring placement is fixed while enabled", cycle);
+    wr(CTRL, 32'h1);
+    wr(RING_BASE_LO, 32'h0);
+    wr(RING_BASE_HI, 32'h0);
+    wr(RDV_BASE_LO, 32'h0);
+    wr(RDV_BASE_HI, 32'h0);
+    wr(RING_SIZE, 32'h4);
+    rd_expect(RING_BASE_LO, 32'h1234_5670, "RING_BASE_LO while enabled");
+    rd_expect(RING_BASE_HI, 32'hA5, "RING_BASE_HI while enabled");
+    rd_expect(RDV_BASE_LO, 32'h89AB_CD80, "RDV_BASE_LO while enabled");
+    rd_expect(RDV_BASE_HI, 32'h3C, "RDV_BASE_HI while enabled");
+    rd_expect(RING_SIZE, 32'h100, "RING_SIZE while enabled");
+    wr(CTRL, 32'h0);
+    expect_eq("check.fatal after ring writes", check.fatal, 1'b0);
+
+    $display("[%0d] ring size parity", cycle);
+    wr(TEST, 32'h1);
+    wr(RING_SIZE, 32'h200);
+    idle(3);
+    expect_eq("check.fatal after injection into RING_SIZE", check.fatal, 1'b1);
+    expect_eq("parity event info", parity_event_info, 24'h1 << 13);
+    wr(RING_SIZE, 32'h200);
+    idle(2);
+    expect_eq("check.fatal after rewriting RING_SIZE", check.fatal, 1'b0);
+
+    $display("[%0d] port commands", cycle);
+    foreach (ups_before[f]) ups_before[f] = port_ups[f];
+    for (int i = 0; i < 4; i++) begin
+      port_down = 2'(i);
+      idle(1);
+      rd_expect(PORT_CMD, 32'(i), "PORT_CMD down bits");
+    end
+    wr(PORT_CMD, 32'h0000_0100);
+    idle(2);
+    expect_eq("port 0 returns", port_ups[0], ups_before[0] + 1);
+    expect_eq("port 1 untouched", port_ups[1], ups_before[1]);
+    wr(PORT_CMD, 32'h0000_0303);
+    idle(2);
+    expect_eq("port 0 returns again", port_ups[0], ups_before[0] + 2);
+    expect_eq("port 1 returns", port_ups[1], ups_before[1] + 1);
+    wr(PORT_CMD, 32'h0000_0300, 4'b1101);
+    idle(2);
+    expect_eq("no return without the lane strobe", port_ups[0] + port_ups[1],
+              ups_before[0] + ups_before[1] + 3);
+    wr(PORT_CMD, 32'h0000_0000);
+    idle(2);
+    expect_eq("writing zero returns nothing", port_ups[0] + port_ups[1],
+              ups_before[0] + ups_before[1] + 3);
+    rd_expect(PORT_CMD, 32'h3, "PORT_CMD reads the down state only");
+    port_down = 2'b00;
+  endtask
+
+  // Consumer and producer indices, rendezvous words
+  task automatic test_local_ring();
+    logic [63:0] rdata;
+    logic err;
+    int writes_before;
+    $display("[%0d] ring consumer and producer", cycle);
+    for (int i = 0; i < 200; i++) begin
+      logic [15:0] value;
+      logic [7:0] strb;
+      logic [15:0] merged;
+      logic [63:0] data;
+      bit beyond;
+      producer = (i < 20) ? 16'(i * 3) : 16'($urandom);
+      consumer = producer - 16'($urandom_range(0, 40));
+      if (i % 7 == 0) consumer = producer;
+      if (i % 11 == 0) consumer = producer + 16'h8000;
+      case ($urandom_range(0, 3))
+        0: value = consumer;
+        1: value = producer;
+        2: value = consumer + 16'($urandom_range(0, 60));
+        default: value = 16'($urandom);
+      endcase
+      strb = (i % 3 == 0) ? 8'($urandom) : 8'hFF;
+      merged[7:0] = strb[0] ? value[7:0] : consumer[7:0];
+      merged[15:8] = strb[1] ? value[15:8] : consumer[15:8];
+      beyond = 16'(merged - consumer) > 16'(producer - consumer);
+      data = {48'($urandom), value};
+      writes_before = consumer_writes;
+      local_access(1'b1, 12'h018, data, strb, rdata, err);
+      expect_eq($sformatf("RING_CONSUMER write %0h over %0h, producer %0h error", merged, consumer,
+                          producer), err, beyond);
+      expect_eq("consumer writes passed on", consumer_writes, writes_before + (beyond ? 0 : 1));
+      if (!beyond) expect_eq("consumer value passed on", last_consumer_wdata, merged);
+      idle(1);
+      local_access(1'b0, 12'h018 + 12'($urandom_range(0, 7)), 64'h0, 8'h0, rdata, err);
+      expect_eq("RING_CONSUMER read", rdata, 64'(consumer));
+      expect_eq("RING_CONSUMER read error", err, 1'b0);
+      local_access(1'b0, 12'h020, 64'h0, 8'h0, rdata, err);
+      expect_eq("RING_PRODUCER read", rdata, 64'(producer));
+      expect_eq("RING_PRODUCER read error", err, 1'b0);
+    end
+    writes_before = consumer_writes;
+    local_access(1'b1, 12'h020, 64'h1, 8'hFF, rdata, err);
+    expect_eq("RING_PRODUCER write error", err, 1'b1);
+    expect_eq("RING_PRODUCER write passes nothing on", consumer_writes, writes_before);
+
+    $display("[%0d] rendezvous words carry each slice's copy", cycle);
+    slice_copies = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      logic [11:0] addr;
+      logic [7:0] strb;
+      int unsigned word;
+      word = $urandom_range(0, 3);
+      addr = 12'h100 + 12'(8 * word);
+      strb = 8'($urandom);
+      foreach (own_copies[slice]) own_copies[slice] = {$urandom, $urandom};
+      writes_before = proposal_writes;
+      local_access(1'b1, addr, 64'h0, strb, rdata, err);
+      expect_eq("rendezvous write error", err, 1'b0);
+      expect_eq("rendezvous write passed on", proposal_writes, writes_before + 1);
+      expect_eq("rendezvous word", last_proposal_word, 2'(word));
+      expect_eq("rendezvous strobes", last_proposal_strb, strb);
+      foreach (own_copies[slice])
+        expect_eq($sformatf("slice %0d copy", slice), last_proposal_wdata[slice], own_copies[slice]);
+      local_access(1'b0, addr, 64'h0, 8'h0, rdata, err);
+      expect_eq("rendezvous read", rdata, 64'h0);
+      expect_eq("rendezvous read error", err, 1'b0);
+    end
+
+    $display("[%0d] rendezvous writes wait while a round is open", cycle);
+    round_busy = 1'b1;
+    writes_before = proposal_writes;
+    fork
+      local_access(1'b1, 12'h118, 64'h0, 8'hFF, rdata, err);
+      begin
+        idle(30);
+        expect_eq("rendezvous write held", proposal_writes, writes_before);
+        expect_eq("request still waiting", local_regs.req_ready, 1'b0);
+        round_busy = 1'b0;
+      end
+    join
+    expect_eq("held write taken after the round", proposal_writes, writes_before + 1);
+    expect_eq("held write word", last_proposal_word, 2'd3);
+    round_busy = 1'b1;
+    local_access(1'b0, 12'h110, 64'h0, 8'h0, rdata, err);
+    expect_eq("rendezvous read while a round is open", err, 1'b0);
+    local_access(1'b1, 12'h008, 64'h55, 8'h01, rdata, err);
+    expect_eq("other writes pass while a round is open", err, 1'b0);
+    local_access(1'b1, 12'h120, 64'h55, 8'hFF, rdata, err);
+    expect_eq("reserved rendezvous offsets pass while a round is open", proposal_writes,
+              writes_before + 1);
+    round_busy = 1'b0;
+    slice_copies = 1'b0;
+    local_access(1'b1, 12'h008, 64'h0, 8'hFF, rdata, err);
   endtask
 
   // Reset in mid-traffic, then access in the first cycle after it
@@ -1213,6 +1465,8 @@ module tb_csr;
     test_counters();
     test_first_error();
     test_halt_and_parity();
+    test_ring_regs();
+    test_local_ring();
     test_reset_mid_traffic();
     idle(5);
     if (errors == 0) begin
