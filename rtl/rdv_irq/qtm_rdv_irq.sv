@@ -152,6 +152,7 @@ module qtm_rdv_irq
   logic [SeqWidth32-1:0] block_seq_q;
   logic block_start;
   logic block_last;
+  logic take_block;
   logic [EntryBits-1:0] block_data;
   logic [1:0] beat_slice;
   logic beat_half;
@@ -198,9 +199,12 @@ module qtm_rdv_irq
   assign seen_down1 = node_upd1.valid && node_upd1.ready && (2'(node_upd1.op) == NodeOpDown);
   assign seen_reset = node_upd_sw.valid && node_upd_sw.ready && (2'(node_upd_sw.op) == NodeOpReset);
 
-  // Queue one entry per destination going down, however many packets fail with it
-  assign new_down0 = seen_down0 && !down_q[node_upd0.node];
-  assign new_down1 = seen_down1 && !down_q[node_upd1.node] &&
+  // Queue one entry per destination going down, however many packets fail with it. A reset of
+  // the destination in the same cycle counts as earlier, so the down is reported.
+  assign new_down0 = seen_down0 &&
+      (!down_q[node_upd0.node] || (seen_reset && (node_upd_sw.node == node_upd0.node)));
+  assign new_down1 = seen_down1 &&
+      (!down_q[node_upd1.node] || (seen_reset && (node_upd_sw.node == node_upd1.node))) &&
       !(new_down0 && (node_upd0.node == node_upd1.node));
 
   always_comb begin
@@ -231,7 +235,7 @@ module qtm_rdv_irq
     lane_push[LANE_DOWN1] = new_down1;
     lane_data[LANE_DOWN1].code = EVT_DEST_DOWN;
     lane_data[LANE_DOWN1].info = SeqWidth32'(node_upd1.node);
-    lane_push[LANE_RDV_DONE] = block_active_q && block_last;
+    lane_push[LANE_RDV_DONE] = take_block && block_last;
     lane_data[LANE_RDV_DONE].done = 1'b1;
     lane_data[LANE_RDV_DONE].code = EVT_NONE;
     lane_data[LANE_RDV_DONE].info = block_seq_q;
@@ -262,7 +266,6 @@ module qtm_rdv_irq
   logic out_ring_q;
   inb_op_t out_op_q;
   logic load;
-  logic take_block;
   logic take_lost;
   logic take_event;
   logic take_accept;
@@ -456,7 +459,7 @@ module qtm_rdv_irq
     end
   end
 
-  assign irq_o = irq_q;
+  assign irq_o = rst_ni ? irq_q : '0;
   assign regs.producer = prod_q;
   assign regs.consumer = cons_q;
   assign regs.round_busy = round_q || block_active_q;
