@@ -1,0 +1,5 @@
+-f rtl/pkg/pkg.f
+rtl/csr/qtm_rdv_regs_if.sv
+-f rtl/rdv_irq/rdv_irq.f
+-f rtl/rdv_irq/rdv_irq_sva.f
+dv/unit/rdv_irq/tb_rdv_irq.sv
