@@ -97,7 +97,9 @@ module qtm_rdv_irq
   index_t alloc_q;  // entries placed in the output register
   index_t prod_q;  // entries handed to the replicator
   index_t cons_q;
-  index_t [NumSlices-1:0] comp_q;  // entries whose own B each slice has
+  // Entries whose own B each slice has. A consumer index past them, which software can write for
+  // a slice that has left, raises no interrupt.
+  index_t [NumSlices-1:0] comp_q;
   index_t used;
   logic room;
   logic last_free;
@@ -382,7 +384,8 @@ module qtm_rdv_irq
     cons_d  = regs.consumer_we ? regs.consumer_wdata : cons_q;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       comp_d[s] = comp_q[s] + IndexWidth'(ring.done[s]);
-      irq_d[s]  = (member.live[s] || member.joining[s]) && (comp_q[s] != cons_q);
+      irq_d[s]  = (member.live[s] || member.joining[s]) && (comp_q[s] != cons_q) &&
+          ((comp_q[s] - cons_q) <= (prod_q - cons_q));
     end
 
     // Round and block

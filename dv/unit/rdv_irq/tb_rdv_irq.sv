@@ -327,12 +327,16 @@ module tb_rdv_irq;
   int irq_checked = 0;
   int irq_high_cycles = 0;
 
+  bit [15:0] handed_at_edge = '0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      handed_at_edge = '0;
       foreach (comp[s]) comp[s] = '0;
       foreach (pending_history[s, k]) pending_history[s][k] = 1'b0;
       if (irq !== '0) fail("irq_o in reset");
     end else begin
+      if (to_repl.valid && to_repl.ready && to_repl.op.kind inside {INB_IRQ, INB_EVENT}) handed_at_edge++;
       for (int s = 0; s < NumSlices; s++) begin
         bit stable;
         // The output may follow the model by up to three sampled edges
@@ -349,7 +353,12 @@ module tb_rdv_irq;
         if (live[s] && 16'(comp[s] - cons) > 16'(handed - cons))
           fail($sformatf("slice %0d completed more than handed", s));
         for (int k = 3; k > 0; k--) pending_history[s][k] = pending_history[s][k-1];
-        pending_history[s][0] = live[s] && (comp[s] != (cons_we ? cons_wdata : cons));
+        begin
+          bit [15:0] next_cons;
+          next_cons = cons_we ? cons_wdata : cons;
+          pending_history[s][0] = live[s] && (comp[s] != next_cons) &&
+              (16'(comp[s] - next_cons) <= 16'(handed_at_edge - next_cons));
+        end
       end
       if (cons_we) cons = cons_wdata;
     end
