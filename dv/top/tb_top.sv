@@ -260,10 +260,18 @@ module tb_top;
   assert property (@(posedge clk_i) (!rst_ni && rst_held) |-> !(halt_o || irq_o != 0 || apb.pready))
   else $error("halt, interrupt or APB active in reset");
 
-  // No interrupt ring in this release
-  a_irq_low :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == '0)
-  else $error("irq_o raised, but this release has no interrupt ring");
+  // An interrupt output is high only for a live or joining slice, and only after that slice has
+  // completed a ring entry since reset
+  for (genvar s = 0; s < NumSlices; s++) begin : g_irq
+    a_irq_member :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o[s] |->
+        $past(dut.member.live[s] || dut.member.joining[s]))
+    else $error("irq_o[%0d] high for a slice that is neither live nor joining", s);
+    a_irq_after_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(irq_o[s]) |->
+        $past(dut.ring.done[s], 2) || $past(dut.ring.done[s], 3))
+    else $error("irq_o[%0d] rose without a completed ring entry", s);
+  end
 
   // Halt freezes both transmitters within two cycles
   a_halt_freeze :
