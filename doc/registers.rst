@@ -15,7 +15,7 @@ Bits not listed in a register read as zero, and you should write them as zero.
 Setting up the hub
 ~~~~~~~~~~~~~~~~~~
 
-After reset the hub is disabled and no slice is live. To start it, you write ``NODE_ID``, ``INC_BASE`` and ``LIVE``, adjust the limits if the reset values do not suit the system, program the access table, and then set ``CTRL.ENABLE``. ``NODE_ID``, ``INC_BASE`` and ``LIVE`` can only be written while ``CTRL.ENABLE`` is clear, and a write to them while the hub is enabled is ignored. ``INC_BASE`` must be newer than every incarnation this node has used since the other nodes last reset, because the other nodes compare it modulo 256 over half the space.
+After reset the hub is disabled and no slice is live. To start it, you write ``NODE_ID``, ``INC_BASE`` and ``LIVE``, place the interrupt ring and the rendezvous block, adjust the limits if the reset values do not suit the system, program the access table, and then set ``CTRL.ENABLE``. ``NODE_ID``, ``INC_BASE``, ``LIVE`` and the five ring and block registers can only be written while ``CTRL.ENABLE`` is clear, and a write to them while the hub is enabled is ignored. ``INC_BASE`` must be newer than every incarnation this node has used since the other nodes last reset, because the other nodes compare it modulo 256 over half the space.
 
 After a reset, keep ``CTRL.ENABLE`` clear for longer than the longest time any peer can spend retrying one packet (its ACK timeout times one plus both of its retry limits, plus the time a packet can spend in the fabric). A peer may still be retrying the sync packet of a stream whose first copy this hub delivered before the reset. Because the reset hub has lost the stream, it would accept that copy as the start of a new stream and deliver it a second time. With the reset values on every node the wait is 4,096 × 7 = 28,672 cycles (64 µs) plus the fabric's packet lifetime.
 
@@ -136,6 +136,10 @@ APB register map
      - ``ACC_CMD``
      - RW
      - Access table commit, read-back and status
+   * - 0x068
+     - ``PORT_CMD``
+     - RW
+     - Fabric port down state and return to service
    * - 0x070
      - ``FIRST_ERR``
      - RW
@@ -160,6 +164,26 @@ APB register map
      - ``EVT_CLEAR``
      - WO
      - Clears every event counter
+   * - 0x090
+     - ``RING_BASE_LO``
+     - RW
+     - Interrupt ring base in slice memory, bits [31:4], writable while disabled
+   * - 0x094
+     - ``RING_BASE_HI``
+     - RW
+     - Interrupt ring base, bits [39:32], writable while disabled
+   * - 0x098
+     - ``RING_SIZE``
+     - RW
+     - Entries in the interrupt ring, writable while disabled
+   * - 0x09C
+     - ``RDV_BASE_LO``
+     - RW
+     - Rendezvous block address in slice memory, bits [31:7], writable while disabled
+   * - 0x0A0
+     - ``RDV_BASE_HI``
+     - RW
+     - Rendezvous block address, bits [39:32], writable while disabled
    * - 0x100 to 0x17C
      - ``EVT_COUNTS``
      - RW
@@ -510,6 +534,48 @@ In the tables below, W1 marks a command bit that acts when written as one and re
      - RO
      - 0
      - The last read-back found a parity error
+   * - ``PORT_CMD``
+     - ``DOWN``
+     - 1:0
+     - RO
+     - 0
+     - Bit f is set while fabric port f is down after a link stall
+   * -
+     - ``UP``
+     - 9:8
+     - W1
+     - 0
+     - Writing 1 to bit 8 + f returns port f to service
+   * - ``RING_BASE_LO``
+     - ``BASE``
+     - 31:4
+     - RW
+     - 0
+     - Ring base bits [31:4]. Bits [3:0] of the base are zero
+   * - ``RING_BASE_HI``
+     - ``BASE``
+     - 7:0
+     - RW
+     - 0
+     - Ring base bits [39:32]
+   * - ``RING_SIZE``
+     - ``ENTRIES``
+     - 15:0
+     - RW
+     - 0x0040
+     - Number of 16-byte ring entries *N*, a power of two from 2 to 32,768
+   * - ``RDV_BASE_LO``
+     - ``BASE``
+     - 31:7
+     - RW
+     - 0
+     - Rendezvous block address bits [31:7]. Bits [6:0] of the address are zero
+   * - ``RDV_BASE_HI``
+     - ``BASE``
+     - 7:0
+     - RW
+     - 0
+     - Rendezvous block address bits [39:32]
    * - ``FIRST_ERR``
      - ``CODE``
      - 4:0
@@ -580,6 +646,18 @@ Destination commands
 ~~~~~~~~~~~~~~~~~~~~
 
 A write to ``DEST_CMD`` while ``BUSY`` is clear stores ``NODE``, ``PORT`` and ``RESET``, sets ``BUSY`` and passes the command to the destination table. ``BUSY`` clears when the table takes the command. A write while ``BUSY`` is set is ignored. A reset starts a new incarnation for the destination, marks it up and makes its next packet a sync packet. A rebind moves the destination to ``PORT`` for its later packets.
+
+Fabric port commands
+~~~~~~~~~~~~~~~~~~~~
+
+``PORT_CMD.DOWN`` shows which fabric ports a link stall has taken down. After you have repaired the link, write 1 to ``UP`` bit 8 + f to return port f to service. The write passes a single request to the transmitter of port f, which decides when the port is up again, so read ``DOWN`` to see the result. Writing 0, or writing the bit without its byte strobe, does nothing.
+
+Interrupt ring and rendezvous block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interrupt ring lies at ``RING_BASE`` in the memory of every slice and holds ``RING_SIZE`` entries of 16 bytes. The base only needs 16-byte alignment, so the ring need not be aligned to its size. A write to ``RING_SIZE`` of a value that is not a power of two from 2 to 32,768 is ignored and the register keeps its previous value. The rendezvous block of 128 bytes lies at ``RDV_BASE``. Place both where no access window reaches, because the hub writes them like any inbound write. The producer and consumer indices start at zero after reset, and the placement cannot change while the hub is enabled, so the slices see one ring from enable to the next reset.
+
+Hub events (a vote-out, a destination going down and an access table parity error) and rendezvous-done entries wait in a queue of eight entries while the ring has fewer than two free entries. An event that finds the queue full is lost. It is counted as ``EVT_RING_OVERFLOW``, and an overflow entry is written ahead of the queued events as soon as the ring has a free entry, so that software polls the event counters. A destination that goes down gives one entry, however many packets fail with it, and gives another only after ``DEST_CMD`` has reset it. The information word of ``EVT_RING_OVERFLOW`` holds the number of ring entries produced so far, modulo 65,536.
 
 Access table programming
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -719,7 +797,7 @@ The fatal codes (21, 22, 23 and 27) are also captured in ``HALT_CAUSE`` and ``HA
 Configuration parity
 ~~~~~~~~~~~~~~~~~~~~
 
-``CTRL``, ``NODE_ID``, ``INC_BASE``, the seven limit registers, ``RETRY_LIMITS`` and ``FIRST_ERR_MASK`` each store a parity bit, which is checked every cycle. A mismatch is reported to self-check as a fatal error, which halts the hub, sets ``HALT_CAUSE.CFG_PARITY`` and reports ``EVT_PARITY_FATAL`` with a mask of the failing registers in its information word. Rewriting the register clears the mismatch, but the halt stays until reset. To test the check, set ``TEST.CFG_PARITY_INJECT``. The next accepted write to one of these registers stores the wrong parity, and the bit clears.
+``CTRL``, ``NODE_ID``, ``INC_BASE``, the seven limit registers, ``RETRY_LIMITS``, ``FIRST_ERR_MASK`` and the five ring and block registers each store a parity bit, which is checked every cycle. A mismatch is reported to self-check as a fatal error, which halts the hub, sets ``HALT_CAUSE.CFG_PARITY`` and reports ``EVT_PARITY_FATAL`` with a mask of the failing registers in its information word. Rewriting the register clears the mismatch, but the halt stays until reset. To test the check, set ``TEST.CFG_PARITY_INJECT``. The next accepted write to one of these registers stores the wrong parity, and the bit clears.
 
 Slice-visible registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -762,13 +840,27 @@ A slice reaches these registers through PIO in the local region (address bits [4
      - Join register, reads zero, writes ignored
    * - 0x018
      - ``RING_CONSUMER``
+     - 15:0
+     - RW
+     - Interrupt ring consumer index, reset to zero
+   * - 0x020
+     - ``RING_PRODUCER``
+     - 15:0
+     - RO
+     - Interrupt ring producer index, reset to zero
+   * - 0x100 to 0x118
+     - ``RENDEZVOUS``
      - 63:0
-     - reserved
-     - Interrupt ring consumer index, reads zero, writes ignored
-   * - 0x100 to 0x1F8
+     - WO
+     - Words 0 to 3 of this slice's proposal, each slice's data to its own register. Reads return zero
+   * - 0x120 to 0x1F8
      - ``RENDEZVOUS``
      - 63:0
      - reserved
-     - Rendezvous registers, read zero, writes ignored
+     - Read zero, writes ignored
 
-The reserved registers belong to the join sequence, the interrupt ring and the rendezvous registers, which are not built in this version of the hub. An access to an offset in the local region that is not listed above, and a write to ``HUB_ID``, are answered with SLVERR and change nothing.
+``JOIN`` belongs to the join sequence, which is not built in this version of the hub. An access to an offset in the local region that is not listed above, and a write to ``HUB_ID`` or ``RING_PRODUCER``, are answered with SLVERR and change nothing.
+
+``RING_PRODUCER`` counts the ring entries that the hub has placed in the inbound order. A write to ``RING_CONSUMER`` that would move the consumer index past the producer index is answered with SLVERR and ignored. Because writes are posted, the slices still see ``OKAY`` on B, so read ``RING_CONSUMER`` back if you need to know that the write took effect.
+
+A write to word 3 of ``RENDEZVOUS`` (offset 0x118) completes the round, and the hub then writes the block and a rendezvous-done entry. A rendezvous write that executes before the hub has queued the previous round's block waits until it has, because the block is read from the registers that the write would change. Later operations wait behind it. The wait ends without software action, since queuing the block depends only on the replicator.
