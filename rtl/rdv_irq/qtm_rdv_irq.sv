@@ -260,8 +260,47 @@ module qtm_rdv_irq
   );
 
   // ---------------------------------------------------------------------------
+  // Hold acceptance's ops in a short queue, because acceptance drops a packet for any cycle in
+  // which its op is refused, and the sender then waits a whole ACK timeout
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned InputDepth = 4;
+  localparam int unsigned InputCountWidth = $clog2(InputDepth + 1);
+  localparam int unsigned InputUrgent = InputDepth - 1;
+
+  logic input_ready;
+  logic take_accept;
+  logic held_valid;
+  inb_op_t held_op;
+  logic [InputCountWidth-1:0] held_count;
+  logic input_parity_err;
+  logic urgent;
+
+  qtm_fifo #(
+      .Width($bits(inb_op_t)),
+      .Depth(InputDepth)
+  ) u_input (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .in_valid_i  (from_accept.valid),
+      .in_ready_o  (input_ready),
+      .in_data_i   (from_accept.op),
+      .out_valid_o (held_valid),
+      .out_ready_i (take_accept),
+      .out_data_o  (held_op),
+      .count_o     (held_count),
+      .parity_err_o(input_parity_err)
+  );
+
+  assign from_accept.ready = rst_ni && input_ready;
+
+  // Give held ops the output ahead of inserted entries once the queue is nearly full
+  assign urgent = held_valid && (held_count >= InputCountWidth'(InputUrgent));
+
+  // ---------------------------------------------------------------------------
   // Choose the next op: reflection beats, then a lost-event overflow entry, then queued events,
-  // then acceptance
+  // then held acceptance ops
   // ---------------------------------------------------------------------------
 
   logic out_valid_q;
@@ -270,7 +309,6 @@ module qtm_rdv_irq
   logic load;
   logic take_lost;
   logic take_event;
-  logic take_accept;
   logic accept_irq;
   logic accept_emit;
   logic accept_overflow;
@@ -280,23 +318,22 @@ module qtm_rdv_irq
   inb_op_t next_op;
 
   assign load = !out_valid_q || to_repl.ready;
-  assign take_block = load && block_active_q;
-  assign take_lost = load && !block_active_q && lost_q && free_any;
-  assign take_event = load && !block_active_q && !take_lost && queue_valid && room;
-  assign from_accept.ready = rst_ni && load && !block_active_q && !take_lost && !take_event;
-  assign take_accept = from_accept.valid && from_accept.ready;
+  assign take_block = load && !urgent && block_active_q;
+  assign take_lost = load && !urgent && !block_active_q && lost_q && free_any;
+  assign take_event = load && !urgent && !block_active_q && !take_lost && queue_valid && room;
+  assign take_accept = load && held_valid && !take_block && !take_lost && !take_event;
   assign queue_pop = take_event;
   assign block_last = beat_q == BeatWidth'(BlockBeats - 1);
 
   // A full ring drops the interrupt, and its last entry takes an overflow entry if it is free
-  assign accept_irq = from_accept.op.kind == INB_IRQ;
+  assign accept_irq = held_op.kind == INB_IRQ;
   assign accept_overflow = accept_irq && !room;
   assign accept_emit = !accept_irq || free_any;
 
   always_comb begin
     next_valid = 1'b0;
     next_ring = 1'b0;
-    next_op = from_accept.op;
+    next_op = held_op;
     if (take_block) begin
       next_valid = 1'b1;
       next_op = '0;
@@ -519,13 +556,13 @@ module qtm_rdv_irq
       reports_q <= '0;
       evt_q <= '0;
     end else begin
-      fault_q <= fault_q || state_err || proposal_err || queue_parity_err;
+      fault_q <= fault_q || state_err || proposal_err || queue_parity_err || input_parity_err;
       evt_q   <= '0;
       if (fault_q && !fault_reported_q) begin
         fault_reported_q <= 1'b1;
         evt_q.valid <= 1'b1;
         evt_q.code <= EVT_PARITY_FATAL;
-        evt_q.info <= 24'({queue_parity_err, proposal_err, state_err});
+        evt_q.info <= 24'({input_parity_err, queue_parity_err, proposal_err, state_err});
         reports_q <= reports_sum[ReportWidth] ? '1 : reports_sum[ReportWidth-1:0];
       end else if (reports_sum != '0) begin
         evt_q.valid <= 1'b1;

@@ -7,7 +7,6 @@ bind qtm_rdv_irq qtm_rdv_irq_checker u_checker (
     .out_ready   (to_repl.ready),
     .out_op      (out_op_q),
     .out_ring    (out_ring_q),
-    .in_valid    (from_accept.valid),
     .in_ready    (from_accept.ready),
     .ring_mask   (regs.ring_mask),
     .alloc       (alloc_q),
@@ -21,5 +20,7 @@ bind qtm_rdv_irq qtm_rdv_irq_checker u_checker (
     .proposal_we (regs.proposal_we),
     .round_busy  (regs.round_busy),
     .block_active(block_active_q),
-    .inserted    (take_lost || take_event)
+    .inserted    (take_lost || take_event),
+    .block_taken (take_block),
+    .urgent      (urgent)
 );

@@ -9,7 +9,6 @@ module qtm_rdv_irq_checker
     input logic out_ready,
     input inb_op_t out_op,
     input logic out_ring,
-    input logic in_valid,
     input logic in_ready,
     input logic [RingIndexWidth-1:0] ring_mask,
     input logic [RingIndexWidth-1:0] alloc,
@@ -23,7 +22,9 @@ module qtm_rdv_irq_checker
     input logic proposal_we,
     input logic round_busy,
     input logic block_active,
-    input logic inserted
+    input logic inserted,
+    input logic block_taken,
+    input logic urgent
 );
 
   default clocking @(posedge clk_i);
@@ -72,8 +73,8 @@ module qtm_rdv_irq_checker
   a_in_reset :
   assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni |-> !in_ready);
 
-  // An offered op is taken once the output is free and no inserted entry is waiting
-  a_accept_free :
-  assert property (in_valid && !out_valid && !block_active && !inserted |-> in_ready);
+  // A nearly full input queue goes ahead of inserted entries
+  a_urgent_first :
+  assert property (urgent && (!out_valid || out_ready) |-> !inserted && !block_taken);
 
 endmodule

@@ -1,4 +1,7 @@
 -f rtl/pkg/pkg.f
+rtl/common/qtm_fifo.sv
+rtl/common/qtm_fifo_checker.sv
+rtl/common/qtm_fifo_bind.sv
 rtl/csr/qtm_rdv_regs_if.sv
 -f rtl/rdv_irq/rdv_irq.f
 -f rtl/rdv_irq/rdv_irq_sva.f

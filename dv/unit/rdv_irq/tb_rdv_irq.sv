@@ -147,6 +147,11 @@ module tb_rdv_irq;
   hub_event_t hub_expect[$];  // hub events in queue order
   bit [31:0] done_expect[$];  // rendezvous sequence numbers in order
   int reflect_beats = 0;
+  int interleaved = 0;
+  int refusals = 0;
+  bit watch_refusals = 1'b0;
+
+  always @(posedge clk) if (watch_refusals && from_accept.valid && !from_accept.ready) refusals++;
   bit [31:0] beat_seq;
   bit [127:0] block_expect[8];
   bit [15:0] ring_count = '0;  // entries seen in the output so far
@@ -203,8 +208,8 @@ module tb_rdv_irq;
       end
       return;
     end
-    if (reflect_beats != 0) fail("reflection beats interleaved with other ops");
     if (op.kind == INB_EVENT) begin
+      if (reflect_beats != 0) fail("ring entry inserted between reflection beats");
       bit [7:0] kind = op.data[8*8+:8];
       check_entry("inserted entry", op, kind);
       if (used() >= 16'(ring_size)) fail("inserted entry into a full ring");
@@ -236,6 +241,7 @@ module tb_rdv_irq;
     end
 
     // Anything else comes from acceptance, in its order
+    if (reflect_beats != 0) interleaved++;
     skip_dropped();
     if (accepted.size() == 0) begin
       fail($sformatf("op of kind %0d that acceptance did not offer", op.kind));
@@ -684,6 +690,30 @@ module tb_rdv_irq;
     consume();
   endtask
 
+  // Acceptance is not refused while the replicator takes every op, even with entries inserted
+  task automatic test_no_refusal();
+    $display("[%0d] back-to-back acceptance ops with a reflection and hub events inserted", cycle);
+    ring_size = 256;
+    ready_percent = 100;
+    refusals = 0;
+    watch_refusals = 1'b1;
+    fork
+      offer_burst(60, 1'b0, 0);
+      begin
+        idle(5);
+        rendezvous_round(0);
+        raise_events(1'b1, 1'b1, 40, 41);
+      end
+    join
+    watch_refusals = 1'b0;
+    expect_eq("acceptance ops refused", refusals, 0);
+    check_drained("no refusal");
+    wait_complete();
+    consume();
+    ready_percent = 70;
+    $display("[%0d] %0d acceptance ops went out between reflection beats so far", cycle, interleaved);
+  endtask
+
   task automatic test_irq_traffic();
     $display("[%0d] interrupt outputs under traffic with consumer writes", cycle);
     ring_size = 1024;
@@ -784,6 +814,7 @@ module tb_rdv_irq;
     test_events_while_full();
     test_lost_events();
     test_rendezvous();
+    test_no_refusal();
     test_irq_traffic();
     test_reset();
     parity_phase = 1'b1;
