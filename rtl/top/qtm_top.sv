@@ -214,8 +214,8 @@ module qtm_top
     output logic [NumSlices-1:0] irq_o
 );
 
-  localparam int unsigned NumEvents = 15;
-  localparam int unsigned NumFatal = 15;
+  localparam int unsigned NumEvents = 16;
+  localparam int unsigned NumFatal = 16;
   localparam int unsigned NumRails = 4;
 
   // Configuration and hub state
@@ -282,6 +282,11 @@ module qtm_top
   qtm_acc_prog_if acc_prog ();
   qtm_inb_op_if acc_op ();
   qtm_inb_op_if rdval_op ();
+  qtm_inb_op_if repl_op ();
+  qtm_ring_if ring ();
+  qtm_rdv_regs_if rdv_regs ();
+  qtm_port_ctl_if port_ctl0 ();
+  qtm_port_ctl_if port_ctl1 ();
   qtm_rdrsp_if fabric_rsp ();
 
   // Shared buffer
@@ -315,6 +320,7 @@ module qtm_top
   qtm_evt_if evt_node ();
   qtm_evt_if evt_repl ();
   qtm_evt_if evt_csr ();
+  qtm_evt_if evt_rdv ();
   qtm_check_if check_slice0 ();
   qtm_check_if check_slice1 ();
   qtm_check_if check_slice2 ();
@@ -330,6 +336,7 @@ module qtm_top
   qtm_check_if check_node ();
   qtm_check_if check_repl ();
   qtm_check_if check_csr ();
+  qtm_check_if check_rdv ();
 
   evt_t [NumEvents-1:0] events;
   logic [NumFatal-1:0] fatal;
@@ -369,8 +376,15 @@ module qtm_top
   assign rsp_req.pio = 1'b0;
   assign rsp_req.port = 1'b0;
 
-  // No interrupt unit in this release
-  assign irq_o = '0;
+  // The replicator does not report ring entry completion yet, and the transmitters do not
+  // take port commands yet
+  assign ring.done = '0;
+  assign port_ctl0.down = 1'b0;
+  assign port_ctl1.down = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_port_up;
+  assign unused_port_up = ^{port_ctl0.up_req, port_ctl1.up_req};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register block
   qtm_csr #(
@@ -399,6 +413,9 @@ module qtm_top
       .acc_prog(acc_prog),
       .node_upd(node_upd_sw),
       .local_regs(local_regs),
+      .rdv_regs(rdv_regs),
+      .port0_ctl(port_ctl0),
+      .port1_ctl(port_ctl1),
       .evt_i(events),
       .halt_i(halt),
       .evt(evt_csr),
@@ -853,13 +870,33 @@ module qtm_top
       .check(check_buf)
   );
 
+  // Rendezvous and interrupts
+  qtm_rdv_irq u_rdv_irq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg),
+      .member(member),
+      .regs(rdv_regs),
+      .from_accept(acc_op),
+      .to_repl(repl_op),
+      .ring(ring),
+      .member_evt_i(evt_member.evt),
+      .accept_evt_i(evt_accept.evt),
+      .node_upd0(node_upd0),
+      .node_upd1(node_upd1),
+      .node_upd_sw(node_upd_sw),
+      .irq_o(irq_o),
+      .evt(evt_rdv),
+      .check(check_rdv)
+  );
+
   // Replicator
   qtm_replicator u_replicator (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .cfg_i(cfg),
       .halt_i(halt),
-      .acc_op(acc_op),
+      .acc_op(repl_op),
       .rdval_op(rdval_op),
       .buf_port(buf_repl),
       .slot(slot_repl),
@@ -877,6 +914,7 @@ module qtm_top
 
   // Gather events
   assign events = {
+    evt_rdv.evt,
     evt_repl.evt,
     evt_node.evt,
     evt_tx1.evt,
@@ -896,6 +934,7 @@ module qtm_top
 
   // Gather fatal checks
   assign fatal = {
+    check_rdv.fatal,
     check_csr.fatal,
     check_repl.fatal,
     check_node.fatal,
