@@ -27,6 +27,7 @@ module qtm_fabric_tx
     qtm_tx_handoff_if.src handoff_out,
     qtm_tx_handoff_if.dst handoff_in,
     qtm_evt_if.src evt,
+    qtm_port_ctl_if.tx port_ctl,
     qtm_check_if.src check
 );
 
@@ -72,8 +73,10 @@ module qtm_fabric_tx
 
   // Outstanding table
   logic port_down;
+  logic link_dead;
   logic stall_evt;
-  logic started;
+  logic own_done;
+  logic peer_done;
   logic np_valid;
   logic np_pio;
   link_pkt_t np_pkt;
@@ -103,8 +106,10 @@ module qtm_fabric_tx
       .handoff_in(handoff_in),
       .evt(evt),
       .port_down_i(port_down),
+      .link_dead_i(link_dead),
       .stall_evt_i(stall_evt),
-      .started_i(started),
+      .own_done_i(own_done),
+      .peer_done_i(peer_done),
       .np_valid_o(np_valid),
       .np_pio_o(np_pio),
       .np_pkt_o(np_pkt),
@@ -191,20 +196,25 @@ module qtm_fabric_tx
       .tx_tkeep(tx_tkeep),
       .tx_tlast(tx_tlast),
       .parity_err_o(out_parity_err),
+      .up_req_i(port_ctl.up_req),
       .port_down_o(port_down),
+      .link_dead_o(link_dead),
       .stall_evt_o(stall_evt),
-      .started_o(started)
+      .own_done_o(own_done),
+      .peer_done_o(peer_done)
   );
 
+  assign port_ctl.down = port_down;
+
   // Read response drain is not built; the buffer and slot ports stay idle
-  assign drain.req_valid  = 1'b0;
-  assign drain.req_write  = 1'b0;
-  assign drain.req_addr   = '0;
-  assign drain.req_wdata  = '0;
-  assign drain.req_wpar   = '0;
+  assign drain.req_valid = 1'b0;
+  assign drain.req_write = 1'b0;
+  assign drain.req_addr = '0;
+  assign drain.req_wdata = '0;
+  assign drain.req_wpar = '0;
   assign slot.alloc_ready = 1'b0;
-  assign slot.free_valid  = 1'b0;
-  assign slot.free_slot   = '0;
+  assign slot.free_valid = 1'b0;
+  assign slot.free_slot = '0;
 
   logic fatal_q;
   always_ff @(posedge clk_i) begin

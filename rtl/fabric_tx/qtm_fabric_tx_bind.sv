@@ -17,6 +17,7 @@ bind qtm_fabric_tx qtm_fabric_tx_checker u_checker (
     .ack_req_ready(ack_req.ready),
     .handoff_valid(handoff_out.valid),
     .handoff_ready(handoff_out.ready),
+    .handoff_withdrawn(u_table.ho_doomed),
     .handoff_pkt(handoff_out.pkt)
 );
 
@@ -37,6 +38,14 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .k2_fail_report(k2_fail_report),
     .dp_read_fail(dp_read_fail),
     .reap_read_fail(reap_read_fail),
+    .ho_read_fail(ho_read_fail),
+    .own_done_i(own_done_i),
+    .own_skip_q(own_skip_q),
+    .pipe_valid(pipe_valid),
+    .peer_done_i(peer_done_i),
+    .peer_skip_q(peer_skip_q),
+    .peer_pipe_valid(peer_pipe_valid),
+    .peer_pipe_overflow(peer_pipe_overflow),
     .sent_valid_i(sent_valid_i),
     .sent_entry_i(sent_entry_i),
     .np_valid_q(np_valid_q),

@@ -20,6 +20,7 @@ module qtm_fabric_tx_checker
     input logic ack_req_ready,
     input logic handoff_valid,
     input logic handoff_ready,
+    input logic handoff_withdrawn,
     input link_pkt_t handoff_pkt
 );
 
@@ -64,10 +65,11 @@ module qtm_fabric_tx_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (ack_req_valid && !ack_req_ready) |=> ack_req_valid);
 
+  // A handoff stays offered and unchanged until taken, unless its destination failed meanwhile
   a_handoff_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (handoff_valid && !handoff_ready) |=> handoff_valid && $stable(
+      (handoff_valid && !handoff_ready) |=> handoff_withdrawn || (handoff_valid && $stable(
       handoff_pkt
-  ));
+  )));
 
 endmodule

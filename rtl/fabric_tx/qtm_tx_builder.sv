@@ -128,6 +128,7 @@ module qtm_tx_builder
     first_beat.last = (bytes == '0);
     first_beat.first = 1'b1;
     first_beat.own_entry = pick_np || pick_rt;
+    first_beat.peer_entry = pick_fr;
     first_beat.data_bytes = short_payload ? ByteCountWidth'(HeaderBytes + 32'(bytes)) :
         ByteCountWidth'(BeatBytes);
     first_beat.crc_end = short_payload;
@@ -139,6 +140,8 @@ module qtm_tx_builder
     tail_beat.parity = byte_parity128(tail_beat.data);
     tail_beat.keep = ~({FabKeepWidth{1'b1}} << bytes);
     tail_beat.last = 1'b1;
+    tail_beat.own_entry = pick_np || pick_rt;
+    tail_beat.peer_entry = pick_fr;
     tail_beat.data_bytes = short_payload ? '0 : ByteCountWidth'(bytes - 4'(HalfPayload));
     tail_beat.crc_end = !short_payload;
     tail_beat.crc_held = short_payload;

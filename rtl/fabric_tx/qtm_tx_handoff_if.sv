@@ -8,10 +8,16 @@ interface qtm_tx_handoff_if;
   logic valid;
   logic ready;
   link_pkt_t pkt;
+  logic par;  // even parity over pkt
 
   // Header of that packet scheduled, or dropped on a down port
   logic sent_valid;
   logic [TxEntryWidth-1:0] sent_entry;
+  logic sent_drop;  // dropped: its timer starts at once
+
+  // Last beat of that packet taken, or left behind a beat stalled past the link stall limit
+  logic done_valid;
+  logic [TxEntryWidth-1:0] done_entry;
 
   // Destination updates the sender has issued, and its port state
   logic upd_valid;
@@ -19,13 +25,14 @@ interface qtm_tx_handoff_if;
   logic [NodeWidth-1:0] upd_node;
   logic upd_port;
   logic port_down;
+  logic hold;  // sender's port is down and it still has packets to hand over
 
   modport src(
-      output valid, pkt, upd_valid, upd_op, upd_node, upd_port, port_down,
-      input ready, sent_valid, sent_entry
+      output valid, pkt, par, upd_valid, upd_op, upd_node, upd_port, port_down, hold,
+      input ready, sent_valid, sent_entry, sent_drop, done_valid, done_entry
   );
   modport dst(
-      input valid, pkt, upd_valid, upd_op, upd_node, upd_port, port_down,
-      output ready, sent_valid, sent_entry
+      input valid, pkt, par, upd_valid, upd_op, upd_node, upd_port, port_down, hold,
+      output ready, sent_valid, sent_entry, sent_drop, done_valid, done_entry
   );
 endinterface

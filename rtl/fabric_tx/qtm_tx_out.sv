@@ -19,9 +19,12 @@ module qtm_tx_out
     output logic [FabKeepWidth-1:0] tx_tkeep,
     output logic tx_tlast,
     output logic parity_err_o,
+    input logic up_req_i,
     output logic port_down_o,
+    output logic link_dead_o,
     output logic stall_evt_o,
-    output logic started_o
+    output logic own_done_o,
+    output logic peer_done_o
 );
 
   typedef struct packed {
@@ -30,6 +33,7 @@ module qtm_tx_out
     logic [FabKeepWidth-1:0] keep;
     logic last;
     logic own_entry;
+    logic peer_entry;
   } out_beat_t;
 
   // Merge the CRC into its lanes
@@ -50,6 +54,7 @@ module qtm_tx_out
     merged.keep = in_beat_i.keep;
     merged.last = in_beat_i.last;
     merged.own_entry = in_beat_i.own_entry;
+    merged.peer_entry = in_beat_i.peer_entry;
     for (int unsigned i = 0; i < BeatBytes; i++) begin
       if (in_beat_i.crc_lanes[i]) begin
         merged.data[8*i+:8] = rotated[8*(i%4)+:8];
@@ -98,12 +103,13 @@ module qtm_tx_out
 
   // Freeze withdraws tvalid at once, even in mid-packet, on purpose
   assign tx_tvalid = main_valid_q && !freeze_i;
-  assign tx_tdata  = main_q.data;
-  assign tx_tkeep  = main_q.keep;
-  assign tx_tlast  = main_q.last;
+  assign tx_tdata = main_q.data;
+  assign tx_tkeep = main_q.keep;
+  assign tx_tlast = main_q.last;
 
-  // Report the first beat of an own packet taken by the link
-  assign started_o = pop && main_q.own_entry;
+  // Report the last beat of a packet taken by the link
+  assign own_done_o = pop && main_q.last && main_q.own_entry;
+  assign peer_done_o = pop && main_q.last && main_q.peer_entry;
 
   // Check byte parity at the output
   logic parity_err_q;
@@ -117,13 +123,17 @@ module qtm_tx_out
   end
   assign parity_err_o = parity_err_q;
 
-  // Detect a stalled link; a zero limit turns the check off. The port stays down until reset.
+  // Detect a stalled link; a zero limit turns the check off. The port stays down until software
+  // returns it to service, and the stall count starts again from that cycle.
   logic [TimerWidth-1:0] stall_count_q;
   logic port_down_q;
   logic stall_evt_q;
   logic stalled;
 
+  logic stall_over;
+
   assign stalled = main_valid_q && !tx_tready && !freeze_i;
+  assign stall_over = (cfg_i.link_stall_limit != '0) && (stall_count_q >= cfg_i.link_stall_limit);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -132,19 +142,23 @@ module qtm_tx_out
       stall_evt_q   <= 1'b0;
     end else begin
       stall_evt_q <= 1'b0;
-      if (!stalled) begin
+      if (!stalled || up_req_i) begin
         stall_count_q <= '0;
       end else if (stall_count_q != '1) begin
         stall_count_q <= stall_count_q + 1'b1;
       end
-      if (!port_down_q && (cfg_i.link_stall_limit != '0) &&
-                   (stall_count_q >= cfg_i.link_stall_limit)) begin
+      if (up_req_i) begin
+        port_down_q <= 1'b0;
+      end else if (!port_down_q && stall_over) begin
         port_down_q <= 1'b1;
         stall_evt_q <= 1'b1;
       end
     end
   end
   assign port_down_o = port_down_q;
+
+  // A down port whose beat is still stalled past the limit holds its packets for good
+  assign link_dead_o = port_down_q && stalled && stall_over;
   assign stall_evt_o = stall_evt_q;
 
   logic unused;

@@ -74,7 +74,8 @@ package qtm_tx_pkg;
     logic last;
     logic [ByteCountWidth-1:0] data_bytes;  // packet bytes ahead of the CRC in this beat
     logic first;
-    logic own_entry;  // first beat of a packet of this port's table
+    logic own_entry;  // packet of this port's table
+    logic peer_entry;  // packet of the peer table
     logic crc_end;  // holds the last header or payload byte
     logic [FabKeepWidth-1:0] crc_lanes;
     logic crc_held;  // CRC was computed for the previous beat

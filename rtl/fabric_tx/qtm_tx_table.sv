@@ -18,8 +18,10 @@ module qtm_tx_table
     qtm_tx_handoff_if.dst handoff_in,
     qtm_evt_if.src evt,
     input logic port_down_i,
+    input logic link_dead_i,
     input logic stall_evt_i,
-    input logic started_i,
+    input logic own_done_i,
+    input logic peer_done_i,
 
     // Packets for the link
     output logic np_valid_o,
@@ -55,7 +57,6 @@ module qtm_tx_table
   localparam int unsigned RamParity = 6;
   localparam int unsigned ParityChunk = (ReqWidth + RamParity - 1) / RamParity;
   localparam int unsigned RamWidth = ReqWidth + RamParity;
-  localparam int unsigned LinkDelay = 5;
 
   typedef struct packed {
     logic [1:0] op;
@@ -98,6 +99,10 @@ module qtm_tx_table
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic pkt_parity(input link_pkt_t pkt);
+    return ^pkt;
+  endfunction
+
   function automatic logic [RamParity-1:0] req_parity(input tx_req_t req);
     logic [RamParity*ParityChunk-1:0] padded;
     logic [RamParity-1:0] result;
@@ -131,10 +136,12 @@ module qtm_tx_table
   logic ent_acked_q[TxEntries];
   logic ent_fail_q[TxEntries];
   logic ent_move_q[TxEntries];
+  logic [TxEntries-1:0] ent_armed_q;
+  logic [TxEntries-1:0] ent_due_q;
+  logic [TxEntries-1:0] ent_gen_q;
 
   // Timer
   logic [TimerWidth-1:0] now_q;
-  logic [TimerWidth-1:0] send_time;
   logic [TimerWidth-1:0] target_q;
 
   always_ff @(posedge clk_i) begin
@@ -146,10 +153,6 @@ module qtm_tx_table
       target_q <= now_q + 1'b1 - cfg_i.ack_timeout;
     end
   end
-
-  // Count from the cycle in which the last beat of a two-beat packet leaves an idle link, five
-  // cycles after its header is scheduled. Backpressure on the link makes the timeout early.
-  assign send_time = now_q + TimerWidth'(LinkDelay);
 
   // Room in the report queues, checked before a stage may push
   logic queues_room;
@@ -197,8 +200,10 @@ module qtm_tx_table
       .parity_err_o(ack_parity_err)
   );
 
-  // Find the entries whose timers ran out this cycle. Send times differ within each lane (own
-  // link, peer link), so at most one entry of each lane matches.
+  // Find the entries whose timers ran out. Several timers can start in one cycle, so a hit is
+  // kept as due until its lane (own link, peer link) takes it, one entry a lane per cycle.
+  logic [TxEntries-1:0] timer_hits;
+  logic [TxEntries-1:0] due_now;
   logic [TxEntries-1:0] expire_hits;
   logic [1:0] expire_valid;
   logic [1:0][TxEntryWidth-1:0] expire_entry;
@@ -207,14 +212,17 @@ module qtm_tx_table
   always_comb begin
     expire_valid = '0;
     expire_entry = '0;
+    expire_hits  = '0;
     for (int unsigned i = 0; i < TxEntries; i++) begin
-      expire_hits[i] = (ent_state_q[i] == EntSent) && !ent_fail_q[i] && (ent_ts_q[i] == target_q) &&
+      timer_hits[i] = ent_armed_q[i] && (ent_state_q[i] == EntSent) && (ent_ts_q[i] == target_q);
+      due_now[i] = ent_due_q[i] && (ent_state_q[i] == EntSent) && !ent_fail_q[i] &&
           !(k2_apply && (k2_entry == TxEntryWidth'(i)));
     end
     for (int unsigned i = 0; i < TxEntries; i++) begin
-      if (expire_hits[i] && !expire_valid[ent_lane_q[i]]) begin
+      if (due_now[i] && !expire_valid[ent_lane_q[i]]) begin
         expire_valid[ent_lane_q[i]] = 1'b1;
         expire_entry[ent_lane_q[i]] = TxEntryWidth'(i);
+        expire_hits[i] = 1'b1;
       end
     end
   end
@@ -276,43 +284,70 @@ module qtm_tx_table
     end
   end
 
-  // Track own packets scheduled on the link until their first beat is taken
+  // With both ports down each table keeps its own packets. Those that meet a beat stalled past
+  // the limit are counted as sent there, so that their timers run and the retry limits are reached.
+  logic dead_both;
+  assign dead_both = link_dead_i && handoff_in.port_down && !own_down;
+
+  // Track own packets scheduled on the link until their last beat is taken. Each carries the
+  // allocation bit of its entry, so that a late beat of a freed entry starts no timer.
   localparam int unsigned PipeDepth = 8;
+  localparam int unsigned PipeCountWidth = $clog2(PipeDepth + 1);
 
   logic pipe_valid;
   logic pipe_pop;
+  logic done_pop;
+  logic down_pop;
   logic [TxEntryWidth-1:0] pipe_head;
-  logic [$clog2(PipeDepth+1)-1:0] pipe_count;
+  logic pipe_head_gen;
+  logic pipe_live;
+  logic [PipeCountWidth-1:0] pipe_count;
   logic pipe_overflow;
   logic pipe_parity_err;
+  logic [PipeCountWidth-1:0] own_skip_q;
   logic [TxEntries-1:0] ent_relay_q;
   logic relay_busy;
 
   qtm_tx_fifo #(
-      .Width (TxEntryWidth),
+      .Width (TxEntryWidth + 1),
       .Depth (PipeDepth),
       .Writes(1)
   ) u_pipe_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_i(sent_valid_i),
-      .data_i(sent_entry_i),
+      .data_i({ent_gen_q[sent_entry_i], sent_entry_i}),
       .valid_o(pipe_valid),
       .pop_i(pipe_pop),
-      .data_o(pipe_head),
+      .data_o({pipe_head_gen, pipe_head}),
       .count_o(pipe_count),
       .overflow_o(pipe_overflow),
       .parity_err_o(pipe_parity_err)
   );
 
+  // Take a packet off at its last beat, or at once while the port is down. One taken early is
+  // counted, and as many later last beats are skipped, because its beats may still leave.
+  assign done_pop = own_done_i && (own_skip_q == '0);
+  assign down_pop = pipe_valid && !done_pop && (own_down || dead_both);
+  assign pipe_pop = done_pop || down_pop;
+  assign pipe_live = (ent_gen_q[pipe_head] == pipe_head_gen) &&
+      (ent_state_q[pipe_head] == EntSent) && !ent_lane_q[pipe_head];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      own_skip_q <= '0;
+    end else begin
+      own_skip_q <= own_skip_q - PipeCountWidth'(own_done_i && (own_skip_q != '0)) +
+          PipeCountWidth'(down_pop);
+    end
+  end
+
   // Relay the packets held behind a stalled beat through the retry queue, in the order they were
   // scheduled. Queued packets wait until every relay has been handed to the peer port, so that no
   // later packet to a destination overtakes them.
-  assign pipe_pop = pipe_valid && (own_down || started_i);
   assign relay_entry = pipe_head;
-  assign relay_go = own_down && pipe_valid && (ent_state_q[pipe_head] == EntSent) &&
-      !ent_lane_q[pipe_head] && !ent_fail_q[pipe_head] && !expire_hits[pipe_head] &&
-      !(k2_apply && (k2_entry == pipe_head));
+  assign relay_go = own_down && down_pop && pipe_live && !ent_fail_q[pipe_head] &&
+      !expire_hits[pipe_head] && !(k2_apply && (k2_entry == pipe_head));
   assign relay_busy = pipe_valid || (ent_relay_q != '0);
 
   // Action on an expired entry
@@ -474,127 +509,236 @@ module qtm_tx_table
   end
 
   // Retry register
+  logic rt_par_q;
   link_pkt_t rt_pkt_q;
 
   // New packet register
   logic np_valid_q;
   logic np_pio_q;
+  logic np_par_q;
   link_pkt_t np_pkt_q;
+
+  // Handoff register
+  logic ho_par_q;
+  link_pkt_t ho_pkt_q;
 
   // Fail a queued packet whose destination went down before it was sent
   logic rt_doomed;
   logic np_doomed;
+  logic ho_doomed;
   logic dp_go;
   logic dp_from_rt;
+  logic dp_from_np;
   logic [TxEntryWidth-1:0] dp_entry;
   logic dp_read_fail;
+  logic ho_fail_go;
+  logic ho_read_fail;
 
   assign rt_doomed = rt_valid_q && ent_fail_q[rt_pkt_q.entry];
   assign np_doomed = np_valid_q && ent_fail_q[np_pkt_q.entry];
+  assign ho_doomed = ho_valid_q && ent_fail_q[ho_pkt_q.entry];
   assign dp_from_rt = rt_doomed;
+  assign dp_from_np = !rt_doomed;
   assign dp_entry = dp_from_rt ? rt_pkt_q.entry : np_pkt_q.entry;
   assign dp_go = (rt_doomed || np_doomed) && queues_room && !c1_valid_q;
   assign dp_read_fail = dp_go && ent_pio_q[dp_entry] && ent_read_q[dp_entry];
 
+  // A doomed handoff may hold up the action stage, so it goes whenever that stage does not act
+  assign ho_fail_go = ho_doomed && queues_room && !c1_go && !dp_go;
+  assign ho_read_fail = ho_fail_go && ent_pio_q[ho_pkt_q.entry] && ent_read_q[ho_pkt_q.entry];
+
   pkt_type_e dp_type;
   assign dp_type = dp_from_rt ? rt_pkt_q.hdr.ptype : np_pkt_q.hdr.ptype;
+
+  // Count queued packets that meet a dead link as sent
+  logic rt_drop;
+  logic np_drop;
+
+  assign rt_drop = rt_valid_q && dead_both && !rt_doomed;
+  assign np_drop = np_valid_q && dead_both && !np_doomed;
 
   // Send queued packets of a down port on the peer port
   logic rd_go;
   logic rd_from_rt;
   logic [TxEntryWidth-1:0] rd_entry;
   link_pkt_t rd_pkt;
+  logic rd_par;
 
   assign rd_from_rt = rt_valid_q;
   assign rd_go = own_down && (rt_valid_q || np_valid_q) && !rt_doomed && !np_doomed &&
       queues_room && !ho_valid_q && !c1_handoff && !relay_busy;
   assign rd_entry = rd_from_rt ? rt_pkt_q.entry : np_pkt_q.entry;
   assign rd_pkt = rd_from_rt ? rt_pkt_q : np_pkt_q;
+  assign rd_par = rd_from_rt ? rt_par_q : np_par_q;
 
-  // Handoff register
-  link_pkt_t ho_pkt_q;
+  // Load the handoff register
   link_pkt_t c1_pkt;
+  logic c1_pkt_par;
 
   assign c1_pkt = make_pkt(c1_req, c1_seq, c1_inc, c1_sync, c1_entry_q, cfg_i.node_id);
+  assign c1_pkt_par = pkt_parity(c1_pkt);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ho_valid_q <= 1'b0;
+      ho_par_q   <= 1'b0;
       ho_pkt_q   <= '0;
     end else if (c1_handoff) begin
       ho_valid_q <= 1'b1;
+      ho_par_q   <= c1_pkt_par;
       ho_pkt_q   <= c1_pkt;
     end else if (rd_go) begin
       ho_valid_q <= 1'b1;
+      ho_par_q   <= rd_par;
       ho_pkt_q   <= rd_pkt;
-    end else if (handoff_out.ready) begin
+    end else if ((handoff_out.valid && handoff_out.ready) || ho_fail_go) begin
       ho_valid_q <= 1'b0;
     end
   end
 
-  assign handoff_out.valid = ho_valid_q;
+  assign handoff_out.valid = ho_valid_q && !ho_doomed;
   assign handoff_out.pkt = ho_pkt_q;
+  assign handoff_out.par = ho_par_q;
   assign handoff_out.port_down = port_down_i;
   assign handoff_out.upd_valid = upd.valid && upd.ready;
   assign handoff_out.upd_op = upd.op;
   assign handoff_out.upd_node = upd.node;
   assign handoff_out.upd_port = upd.port;
 
+  // Load the retry register
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rt_valid_q <= 1'b0;
+      rt_par_q   <= 1'b0;
       rt_pkt_q   <= '0;
     end else if (c1_go && (c1_action == ActRetry)) begin
       rt_valid_q <= 1'b1;
+      rt_par_q   <= c1_pkt_par;
       rt_pkt_q   <= c1_pkt;
-    end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt)) begin
+    end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt) || rt_drop) begin
       rt_valid_q <= 1'b0;
     end
   end
 
-  assign rt_valid_o = rt_valid_q && !own_down && !rt_doomed;
+  assign rt_valid_o = rt_valid_q && !own_down && !rt_doomed && !dead_both;
   assign rt_pkt_o   = rt_pkt_q;
 
-  // Packet of the peer table, sent here; dropped while this port is down so that its own timer
-  // retries it
+  // Destination updates seen on either transmitter
+  logic own_upd_seen;
+  logic peer_upd_seen;
+  logic [1:0] own_upd_op;
+  logic txq_flush;
+  logic flush_seen;
+
+  assign own_upd_op = upd.op;
+  assign own_upd_seen = upd.valid && upd.ready;
+  assign peer_upd_seen = handoff_in.upd_valid;
+
+  // Destinations that go down or are reset now, as the owner of a handed-over packet sees them
+  function automatic logic dest_fails(input logic [NodeWidth-1:0] node);
+    return (flush_seen && !txq.req.addr[NoticeRebindBit] && (txq.req.dst == node)) ||
+        (own_upd_seen && (own_upd_op == NodeDown) && (upd.node == node)) ||
+        (peer_upd_seen && (handoff_in.upd_op == NodeDown) && (handoff_in.upd_node == node));
+  endfunction
+
+  // Packet of the peer table, sent here. It is dropped while this port is down, so that its own
+  // timer retries it, and when its destination fails, so that its own table fails it.
   logic fr_valid_q;
+  logic fr_doom_q;
+  logic fr_par_q;
   link_pkt_t fr_pkt_q;
   logic fr_drop;
 
-  assign fr_drop = fr_valid_q && own_down;
+  assign fr_drop = fr_valid_q && (own_down || link_dead_i || fr_doom_q);
   assign handoff_in.ready = rst_ni && (!fr_valid_q || fr_take_i || fr_drop);
-  logic sent_back_q;
-  logic [TxEntryWidth-1:0] sent_back_entry_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      fr_valid_q <= 1'b0;
+      fr_doom_q  <= 1'b0;
+      fr_par_q   <= 1'b0;
+      fr_pkt_q   <= '0;
+    end else if (handoff_in.valid && handoff_in.ready) begin
+      fr_valid_q <= 1'b1;
+      fr_doom_q  <= dest_fails(handoff_in.pkt.hdr.dst);
+      fr_par_q   <= handoff_in.par;
+      fr_pkt_q   <= handoff_in.pkt;
+    end else if (fr_take_i || fr_drop) begin
+      fr_valid_q <= 1'b0;
+      fr_doom_q  <= 1'b0;
+    end else if (fr_valid_q && dest_fails(fr_pkt_q.hdr.dst)) begin
+      fr_doom_q <= 1'b1;
+    end
+  end
+
+  assign fr_valid_o = fr_valid_q && !own_down && !link_dead_i && !fr_doom_q;
+  assign fr_pkt_o   = fr_pkt_q;
+
+  // Track packets of the peer table on this link until their last beat, as for own packets
+  logic peer_pipe_valid;
+  logic peer_done_pop;
+  logic peer_down_pop;
+  logic [TxEntryWidth-1:0] peer_pipe_head;
+  logic [PipeCountWidth-1:0] peer_pipe_count;
+  logic peer_pipe_overflow;
+  logic peer_pipe_parity_err;
+  logic [PipeCountWidth-1:0] peer_skip_q;
+
+  qtm_tx_fifo #(
+      .Width (TxEntryWidth),
+      .Depth (PipeDepth),
+      .Writes(1)
+  ) u_peer_pipe_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(fr_take_i),
+      .data_i(fr_pkt_q.entry),
+      .valid_o(peer_pipe_valid),
+      .pop_i(peer_done_pop || peer_down_pop),
+      .data_o(peer_pipe_head),
+      .count_o(peer_pipe_count),
+      .overflow_o(peer_pipe_overflow),
+      .parity_err_o(peer_pipe_parity_err)
+  );
+
+  assign peer_done_pop = peer_done_i && (peer_skip_q == '0);
+  assign peer_down_pop = peer_pipe_valid && !peer_done_pop && (own_down || link_dead_i);
+
+  // Report scheduled, dropped and finished packets back to the peer table
+  logic sent_back_q;
+  logic sent_back_drop_q;
+  logic [TxEntryWidth-1:0] sent_back_entry_q;
+  logic done_back_q;
+  logic [TxEntryWidth-1:0] done_back_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      peer_skip_q <= '0;
       sent_back_q <= 1'b0;
+      sent_back_drop_q <= 1'b0;
       sent_back_entry_q <= '0;
+      done_back_q <= 1'b0;
+      done_back_entry_q <= '0;
     end else begin
+      peer_skip_q <= peer_skip_q - PipeCountWidth'(peer_done_i && (peer_skip_q != '0)) +
+          PipeCountWidth'(peer_down_pop);
       sent_back_q <= fr_take_i || fr_drop;
+      sent_back_drop_q <= fr_drop;
       if (fr_take_i || fr_drop) begin
         sent_back_entry_q <= fr_pkt_q.entry;
+      end
+      done_back_q <= peer_done_pop || peer_down_pop;
+      if (peer_done_pop || peer_down_pop) begin
+        done_back_entry_q <= peer_pipe_head;
       end
     end
   end
 
   assign handoff_in.sent_valid = sent_back_q;
   assign handoff_in.sent_entry = sent_back_entry_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      fr_valid_q <= 1'b0;
-      fr_pkt_q   <= '0;
-    end else if (handoff_in.valid && handoff_in.ready) begin
-      fr_valid_q <= 1'b1;
-      fr_pkt_q   <= handoff_in.pkt;
-    end else if (fr_take_i || fr_drop) begin
-      fr_valid_q <= 1'b0;
-    end
-  end
-
-  assign fr_valid_o = fr_valid_q && !own_down;
-  assign fr_pkt_o   = fr_pkt_q;
+  assign handoff_in.sent_drop  = sent_back_drop_q;
+  assign handoff_in.done_valid = done_back_q;
+  assign handoff_in.done_entry = done_back_entry_q;
 
   // Entry allocation for new packets
   logic [TxEntryWidth-1:0] alloc_entry_q;
@@ -605,11 +749,8 @@ module qtm_tx_table
   tx_req_t np_req_in;
 
   assign np_room = rst_ni &&
-      (!np_valid_q || np_take_i || (rd_go && !rd_from_rt) || (dp_go && !dp_from_rt));
+      (!np_valid_q || np_take_i || (rd_go && !rd_from_rt) || (dp_go && dp_from_np) || np_drop);
   // A destination notice (type PKT_NONE) takes no entry and is always taken
-  logic txq_flush;
-  logic flush_seen;
-
   assign txq_flush = (txq.req.ptype == PKT_NONE);
   assign txq.ready = txq_flush ? rst_ni : np_room &&
       (txq.pio ? (free_count_q != '0) : (free_count_q > (TxEntryWidth + 1)'(TxPioReserved)));
@@ -627,29 +768,56 @@ module qtm_tx_table
     if (!rst_ni) begin
       np_valid_q <= 1'b0;
       np_pio_q   <= 1'b0;
+      np_par_q   <= 1'b0;
       np_pkt_q   <= '0;
     end else if (np_load) begin
       np_valid_q <= 1'b1;
       np_pio_q   <= txq.pio;
+      np_par_q   <= pkt_parity(np_pkt_in);
       np_pkt_q   <= np_pkt_in;
-    end else if (np_take_i || (rd_go && !rd_from_rt) || (dp_go && !dp_from_rt)) begin
+    end else if (np_take_i || (rd_go && !rd_from_rt) || (dp_go && dp_from_np) || np_drop) begin
       np_valid_q <= 1'b0;
     end
   end
 
-  assign np_valid_o = np_valid_q && !own_down && !np_doomed;
-  assign np_pio_o   = np_pio_q;
-  assign np_pkt_o   = np_pkt_q;
+  // Send a new packet only after the older packets that the peer hands over. A destination
+  // rebound from a stalled port would otherwise see a later packet first.
+  logic np_behind;
+  assign np_behind = handoff_in.hold || (fr_valid_q && (fr_pkt_q.hdr.dst == np_pkt_q.hdr.dst));
 
-  // Destination updates seen on either transmitter
-  logic own_upd_seen;
-  logic peer_upd_seen;
-  logic [1:0] own_upd_op;
+  assign np_valid_o = np_valid_q && !own_down && !np_doomed && !dead_both && !np_behind;
 
-  assign own_upd_op = upd.op;
+  // Hold the peer's new packets while this port is down and has packets still to hand over
+  assign handoff_out.hold = own_down && ((txq.valid && !txq_flush) || np_valid_q || rt_valid_q ||
+      relay_busy || ho_valid_q);
+  assign np_pio_o = np_pio_q;
+  assign np_pkt_o = np_pkt_q;
 
-  assign own_upd_seen = upd.valid && upd.ready;
-  assign peer_upd_seen = handoff_in.upd_valid;
+  // A packet that waits at the queue input while its destination goes down was decided before
+  // the destination table saw the change, so it fails when it is loaded
+  logic load_fail_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      load_fail_q <= 1'b0;
+    end else if (np_load) begin
+      load_fail_q <= 1'b0;
+    end else if (txq.valid && !txq_flush && dest_fails(txq.req.dst)) begin
+      load_fail_q <= 1'b1;
+    end
+  end
+
+  // Check the parity of the packet registers where they feed the link or the peer
+  logic reg_parity_err;
+  assign reg_parity_err = (np_valid_q && (pkt_parity(
+      np_pkt_q
+  ) != np_par_q)) || (rt_valid_q && (pkt_parity(
+      rt_pkt_q
+  ) != rt_par_q)) || (ho_valid_q && (pkt_parity(
+      ho_pkt_q
+  ) != ho_par_q)) || (fr_valid_q && (pkt_parity(
+      fr_pkt_q
+  ) != fr_par_q));
 
   logic c1_failover;
   assign c1_failover = c1_go && (c1_action == ActFailover);
@@ -688,11 +856,29 @@ module qtm_tx_table
   assign peer_sent = handoff_out.sent_valid;
   assign peer_sent_entry = handoff_out.sent_entry;
 
+  // Start timers at the last beat, or at once where the packet cannot leave
+  logic [TxEntries-1:0] own_sent_now;
+  logic [TxEntries-1:0] peer_sent_now;
+  logic [TxEntries-1:0] drop_now;
+  logic [TxEntries-1:0] arm_now;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      own_sent_now[i] = sent_valid_i && (sent_entry_i == TxEntryWidth'(i));
+      peer_sent_now[i] = peer_sent && (peer_sent_entry == TxEntryWidth'(i));
+      drop_now[i] = (rt_drop && (rt_pkt_q.entry == TxEntryWidth'(i))) ||
+          (np_drop && (np_pkt_q.entry == TxEntryWidth'(i)));
+      arm_now[i] = drop_now[i] || (peer_sent_now[i] && handoff_out.sent_drop) ||
+          (pipe_pop && !relay_go && pipe_live && (pipe_head == TxEntryWidth'(i))) ||
+          (handoff_out.done_valid && (handoff_out.done_entry == TxEntryWidth'(i)) &&
+          (ent_state_q[i] == EntSent) && ent_lane_q[i]);
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < TxEntries; i++) begin
       ent_state_d[i] = ent_state_q[i];
-      if ((sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) ||
-          (peer_sent && (peer_sent_entry == TxEntryWidth'(i)))) begin
+      if (own_sent_now[i] || peer_sent_now[i] || drop_now[i]) begin
         ent_state_d[i] = EntSent;
       end
       if (expire_hits[i] || (relay_go && (relay_entry == TxEntryWidth'(i)))) begin
@@ -713,6 +899,9 @@ module qtm_tx_table
       if (c1_free && c1_select_q[i]) begin
         ent_state_d[i] = EntFree;
       end
+      if (ho_fail_go && (ho_pkt_q.entry == TxEntryWidth'(i))) begin
+        ent_state_d[i] = EntFree;
+      end
       if (reap_go && (reap_entry == TxEntryWidth'(i))) begin
         ent_state_d[i] = EntFree;
       end
@@ -720,9 +909,9 @@ module qtm_tx_table
         ent_state_d[i] = EntQueued;
       end
     end
-    // Count frees and allocations; the four ways to free act on distinct entries
+    // Count frees and allocations; the five ways to free act on distinct entries
     free_count_d = free_count_q + (TxEntryWidth + 1)'(k2_apply && k2_sent) +
-        (TxEntryWidth + 1)'(c1_free) + (TxEntryWidth + 1)'(dp_go) +
+        (TxEntryWidth + 1)'(c1_free) + (TxEntryWidth + 1)'(dp_go) + (TxEntryWidth + 1)'(ho_fail_go) +
         (TxEntryWidth + 1)'(reap_go) - (TxEntryWidth + 1)'(np_load);
   end
 
@@ -730,7 +919,7 @@ module qtm_tx_table
   // one of the four freed now, so the search runs on registers and the go signals only pick among
   // indices. The action stage and the reaper decide last, so their frees are taken last, and
   // np_load, which comes last of all, picks between two finished results. Nothing but np_load
-  // takes a free entry.
+  // takes a free entry. A failed handoff frees only in a cycle in which the action stage does not.
   typedef struct packed {
     logic found;
     logic [TxEntryWidth-1:0] entry;
@@ -785,7 +974,7 @@ module qtm_tx_table
 
   assign k2_freed = '{found: k2_apply && k2_sent, entry: k2_entry};
   assign dp_freed = '{found: dp_go, entry: dp_entry};
-  assign c1_freed = '{found: c1_free, entry: c1_entry_q};
+  assign c1_freed = '{found: c1_free || ho_fail_go, entry: c1_free ? c1_entry_q : ho_pkt_q.entry};
   assign reap_freed = '{found: reap_go, entry: reap_entry};
 
   assign early_pick = lowest_of_three({k2_freed, dp_freed, free_first});
@@ -800,6 +989,9 @@ module qtm_tx_table
       alloc_entry_q <= '0;
       ent_lane_q <= '0;
       ent_relay_q <= '0;
+      ent_armed_q <= '0;
+      ent_due_q <= '0;
+      ent_gen_q <= '0;
       for (int unsigned i = 0; i < TxEntries; i++) begin
         ent_state_q[i] <= EntFree;
         ent_ts_q[i] <= '0;
@@ -824,14 +1016,18 @@ module qtm_tx_table
         ent_state_q[i] <= ent_state_d[i];
 
         // Start the timer
-        if (sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) begin
-          ent_ts_q[i]   <= send_time;
+        if (own_sent_now[i] || drop_now[i]) begin
           ent_lane_q[i] <= 1'b0;
         end
-        if (peer_sent && (peer_sent_entry == TxEntryWidth'(i))) begin
-          ent_ts_q[i]   <= send_time;
+        if (peer_sent_now[i]) begin
           ent_lane_q[i] <= 1'b1;
         end
+        if (arm_now[i]) begin
+          ent_ts_q[i] <= now_q;
+        end
+        ent_armed_q[i] <= arm_now[i] || (ent_armed_q[i] && !own_sent_now[i] && !peer_sent_now[i]);
+        ent_due_q[i] <= ((ent_due_q[i] && !expire_hits[i]) || timer_hits[i]) &&
+            (ent_state_d[i] == EntSent);
 
         // Count retries, restarting on the other port
         if (c1_go && c1_select_q[i]) begin
@@ -893,6 +1089,7 @@ module qtm_tx_table
         end
 
         if (np_load && (alloc_entry_q == TxEntryWidth'(i))) begin
+          ent_gen_q[i] <= !ent_gen_q[i];
           ent_dst_q[i] <= txq.req.dst;
           ent_seq_q[i] <= txq.seq;
           ent_inc_q[i] <= txq.inc;
@@ -904,7 +1101,7 @@ module qtm_tx_table
           ent_other_q[i] <= 1'b0;
           ent_retries_q[i] <= '0;
           ent_acked_q[i] <= 1'b0;
-          ent_fail_q[i] <= 1'b0;
+          ent_fail_q[i] <= load_fail_q || dest_fails(txq.req.dst);
           ent_move_q[i] <= 1'b0;
         end
       end
@@ -929,9 +1126,14 @@ module qtm_tx_table
 
     evt_push[0] = k2_evt;
     evt_data[0] = k2_evt_rec;
-    evt_push[1] = c1_evt || dp_go;
-    evt_data[1] = dp_go ? make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, dp_type, ent_dst_q[dp_entry]}) :
-        c1_evt_rec;
+    evt_push[1] = c1_evt || dp_go || ho_fail_go;
+    if (dp_go) begin
+      evt_data[1] = make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, dp_type, ent_dst_q[dp_entry]});
+    end else if (ho_fail_go) begin
+      evt_data[1] = make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, ho_pkt_q.hdr.ptype, ho_pkt_q.hdr.dst});
+    end else begin
+      evt_data[1] = c1_evt_rec;
+    end
     evt_push[2] = stall_evt_i || ack_overflow;
     evt_data[2] = stall_evt_i ? make_evt(EVT_LINK_STALL, {23'd0, PortIndex}) :
         make_evt(EVT_NO_RESOURCE, {8'd1, 15'd0, PortIndex});
@@ -961,6 +1163,10 @@ module qtm_tx_table
       fail_entry = dp_entry;
       fail_node  = ent_dst_q[dp_entry];
       fail_seq   = ent_seq_q[dp_entry];
+    end else if (ho_read_fail) begin
+      fail_entry = ho_pkt_q.entry;
+      fail_node  = ho_pkt_q.hdr.dst;
+      fail_seq   = ho_pkt_q.hdr.seq;
     end else if (reap_read_fail) begin
       fail_entry = reap_entry;
       fail_node  = ent_dst_q[reap_entry];
@@ -981,7 +1187,7 @@ module qtm_tx_table
       .evt_push_i(evt_push),
       .evt_data_i(evt_data),
       .evt(evt),
-      .fail_valid_i(c1_read_fail || k2_fail_report || dp_read_fail || reap_read_fail),
+      .fail_valid_i(c1_read_fail || k2_fail_report || dp_read_fail || ho_read_fail || reap_read_fail),
       .fail_node_i(fail_node),
       .fail_seq_i(fail_seq),
       .fail_tag_i({PortIndex, fail_entry}),
@@ -997,7 +1203,7 @@ module qtm_tx_table
       fatal_q <= 1'b0;
     end else begin
       fatal_q <= c1_parity_err || ack_parity_err || retry_parity_err || report_parity_err ||
-          pipe_parity_err;
+          pipe_parity_err || peer_pipe_parity_err || reg_parity_err;
     end
   end
   assign fatal_o = fatal_q;
@@ -1006,6 +1212,6 @@ module qtm_tx_table
   // fewer packets than the pipe queue has places.
   logic unused;
   assign unused = ^{cfg_i, retry_count, retry_overflow, late_pick.found, late_pick_kept.found,
-                    pipe_count, pipe_overflow};
+                    pipe_count, pipe_overflow, peer_pipe_count, peer_pipe_overflow};
 
 endmodule

@@ -20,6 +20,14 @@ module qtm_tx_table_checker
     input logic k2_fail_report,
     input logic dp_read_fail,
     input logic reap_read_fail,
+    input logic ho_read_fail,
+    input logic own_done_i,
+    input logic [3:0] own_skip_q,
+    input logic pipe_valid,
+    input logic peer_done_i,
+    input logic [3:0] peer_skip_q,
+    input logic peer_pipe_valid,
+    input logic peer_pipe_overflow,
     input logic sent_valid_i,
     input logic [TxEntryWidth-1:0] sent_entry_i,
     input logic np_valid_q,
@@ -88,13 +96,26 @@ module qtm_tx_table_checker
   // No queue overflows
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(retry_overflow || pipe_overflow || upd_overflow || evt_overflow));
+      !(retry_overflow || pipe_overflow || peer_pipe_overflow || upd_overflow || evt_overflow));
 
   // One PIO read is pending at a time
   a_one_read_fail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {c1_read_fail, k2_fail_report, dp_read_fail, reap_read_fail}
+      {c1_read_fail, k2_fail_report, dp_read_fail, ho_read_fail, reap_read_fail}
   ));
+
+  // Every last beat that is not skipped belongs to a tracked packet, and no more packets are
+  // skipped than the link pipeline can hold
+  a_own_done_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (own_done_i && (own_skip_q == '0)) |-> pipe_valid);
+
+  a_peer_done_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (peer_done_i && (peer_skip_q == '0)) |-> peer_pipe_valid);
+
+  a_skip_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (own_skip_q <= 4'd8) && (peer_skip_q <= 4'd8));
 
   // Only a queued or retried entry is sent
   a_sent_waiting :
