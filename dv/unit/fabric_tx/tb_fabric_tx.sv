@@ -52,6 +52,8 @@ module tb_fabric_tx;
   qtm_slot_if slot1 ();
   qtm_tx_handoff_if hand01 ();
   qtm_tx_handoff_if hand10 ();
+  qtm_port_ctl_if port_ctl0 ();
+  qtm_port_ctl_if port_ctl1 ();
 
   qtm_tx_node u_node (
       .clk_i(clk),
@@ -96,6 +98,7 @@ module tb_fabric_tx;
       .handoff_out(hand01),
       .handoff_in(hand10),
       .evt(evt0),
+      .port_ctl(port_ctl0),
       .check(check0)
   );
 
@@ -123,6 +126,7 @@ module tb_fabric_tx;
       .handoff_out(hand10),
       .handoff_in(hand01),
       .evt(evt1),
+      .port_ctl(port_ctl1),
       .check(check1)
   );
 
@@ -197,6 +201,8 @@ module tb_fabric_tx;
   int ack_delay_max;
   bit ack_port_random;
   int ready_percent[2];
+  bit expect_fatal;
+  int fatal_seen[3];
   bit [1:0] ready_forced_low;
 
   // Every copy of one (node, incarnation, sequence) must be identical
@@ -208,6 +214,7 @@ module tb_fabric_tx;
   byte unsigned rx_bytes[2][$];
   int rx_beats[2];
   int copy_end[longint];
+  int copy_cycle[longint];
   int retry_gaps[$];
   int next_new_seq[longint];
   bit sync_acked[longint];
@@ -305,6 +312,7 @@ module tb_fabric_tx;
     key = key_of(hdr.dst, hdr.inc, hdr.seq);
     stream = stream_of(hdr.dst, hdr.inc);
     copies_seen[port]++;
+    copy_cycle[key] = cycle;
     if (node == forbid_node && hdr.inc == forbid_inc && cycle > forbid_after) begin
       fail_check($sformatf(
                  "node %0h seq %0d of a reset incarnation sent after the reset", node, hdr.seq));
@@ -525,7 +533,13 @@ module tb_fabric_tx;
       if (evt0.evt.valid) evt_count[evt0.evt.code]++;
       if (evt1.evt.valid) evt_count[evt1.evt.code]++;
       if (evt0.evt.valid && evt0.evt.code == EVT_LINK_STALL) link_stall_cycle = cycle;
-      if (node_check.fatal || check0.fatal || check1.fatal) fail_check("fatal check raised");
+      if (expect_fatal) begin
+        if (node_check.fatal) fatal_seen[2]++;
+        if (check0.fatal) fatal_seen[0]++;
+        if (check1.fatal) fatal_seen[1]++;
+      end else if (node_check.fatal || check0.fatal || check1.fatal) begin
+        fail_check("fatal check raised");
+      end
       if (node_fail.valid || pio_fail0.valid || pio_fail1.valid) begin
         fail_reports++;
         if (node_fail.valid) begin
@@ -1251,6 +1265,300 @@ module tb_fabric_tx;
     issued[int'(node)].push_back(op);
   endtask
 
+  task automatic test_ack_timer();
+    int stall_cycles;
+    $display("ack_timer: the ACK timeout counts from the last beat under backpressure");
+    issue(1'b1, PKT_WRITE, 8'h24, 4);
+    drain();
+    drop_packets[8'h24] = 1;
+    retry_gaps.delete();
+    ready_forced_low[0] = 1'b1;
+    issue(1'b1, PKT_WRITE, 8'h24, 8);
+    stall_cycles = int'(cfg.ack_timeout) * 3 / 4;
+    repeat (stall_cycles) @(posedge clk);
+    ready_forced_low[0] = 1'b0;
+    drain();
+    if (retry_gaps.size() != 1) begin
+      fail_check($sformatf("%0d retries of the lost packet, expected 1", retry_gaps.size()));
+    end else begin
+      $display("ack_timer: link held %0d cycles, retry starts %0d cycles after the last beat",
+               stall_cycles, retry_gaps[0]);
+      if (retry_gaps[0] < int'(cfg.ack_timeout) || retry_gaps[0] > int'(cfg.ack_timeout) + 16) begin
+        fail_check("retry not one ACK timeout after the last beat");
+      end
+    end
+  endtask
+
+  // Wait until both tables and the destination table's queues are empty
+  task automatic wait_tables_free(input int limit, output int waited);
+    waited = 0;
+    while (waited < limit && !(u_tx0.u_table.free_count_q == TxEntries &&
+                               u_tx1.u_table.free_count_q == TxEntries &&
+                               u_node.hold_count_q == '0 && u_node.txq_reg_valid_q == '0 &&
+                               !u_node.b_valid_q)) begin
+      @(posedge clk);
+      waited++;
+    end
+    // Let the last reports leave the report queues
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic test_dead_links();
+    int bound;
+    int waited;
+    int before_fail;
+    int before_down;
+    int count;
+    $display("dead_links: both ports stall, every packet ends failed in bounded time");
+    for (int n = 0; n < 4; n++) issue(1'b1, PKT_WRITE, 8'(8'hA0 + n), 4);
+    drain();
+    before_fail = fail_reports;
+    before_down = events(EVT_DEST_DOWN);
+    ready_forced_low = 2'b11;
+    count = 0;
+    for (int i = 0; i < 64; i++) begin
+      issue(1'b1, PKT_WRITE, 8'(8'hA0 + i % 4), 8, 1'b0);
+      count++;
+    end
+    issue(1'b1, PKT_READ_REQ, 8'hA1, 8, 1'b0);
+    count++;
+
+    // Stall limit, then per send one ACK timeout and a full retry queue at three cycles an entry,
+    // then one cycle an entry to fail the rest
+    bound = int'(cfg.link_stall_limit) + (1 + int'(cfg.same_port_retries) +
+        int'(cfg.other_port_retries)) * (int'(cfg.ack_timeout) + 3 * TxEntries + 8) + TxEntries + 40;
+    wait_tables_free(bound, waited);
+    $display("dead_links: %0d packets failed after %0d cycles (bound %0d)", events(EVT_DEST_DOWN
+             ) - before_down, waited, bound);
+    if (waited >= bound) fail_check("packets still outstanding at the bound");
+    if (!port_ctl0.down || !port_ctl1.down) fail_check("ports not marked down");
+    if (events(EVT_DEST_DOWN) - before_down != count) begin
+      fail_check(
+          $sformatf(
+          "%0d destination down events, expected %0d", events(EVT_DEST_DOWN) - before_down, count));
+    end
+    if (fail_reports != before_fail + 1) fail_check("read to a dead link not failed");
+  endtask
+
+  task automatic test_handoff_fail();
+    longint held[$];
+    int waited;
+    int reset_cycle;
+    int before_down;
+    $display("handoff_fail: packets held for the other port fail when their destination resets");
+    issue(1'b1, PKT_WRITE, 8'h66, 4);
+    drain();
+    drop_packets[8'h66] = -1;
+    for (int i = 0; i < 5; i++) issue(1'b1, PKT_WRITE, 8'h66, 8, 1'b0);
+    ready_forced_low[1] = 1'b1;
+    waited = 0;
+    while (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.fr_valid_q) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.fr_valid_q)) begin
+      fail_check("no packet held in the handoff register");
+      return;
+    end
+    held.push_back(key_of(8'h66, IncBase, u_tx0.u_table.ho_pkt_q.hdr.seq));
+    held.push_back(key_of(8'h66, IncBase, u_tx1.u_table.fr_pkt_q.hdr.seq));
+    $display("handoff_fail: seq %0d in the handoff register, seq %0d at port 1",
+             u_tx0.u_table.ho_pkt_q.hdr.seq, u_tx1.u_table.fr_pkt_q.hdr.seq);
+    before_down = events(EVT_DEST_DOWN);
+    node_command(NodeReset, 8'h66, 1'b0);
+    reset_cycle = cycle;
+    repeat (50) @(posedge clk);
+    ready_forced_low[1] = 1'b0;
+    drain();
+    foreach (held[k]) begin
+      if (copy_cycle.exists(held[k]) && copy_cycle[held[k]] > reset_cycle) begin
+        fail_check($sformatf("held packet seq %0d sent after the reset", held[k] & 16'hffff));
+      end
+    end
+    if (events(EVT_DEST_DOWN) - before_down != 5) begin
+      fail_check($sformatf(
+                 "%0d destination down events, expected 5", events(EVT_DEST_DOWN) - before_down));
+    end
+    drop_packets[8'h66] = 0;
+    issue(1'b1, PKT_WRITE, 8'h66, 6);
+    drain();
+  endtask
+
+  task automatic pulse_up_req();
+    @(negedge clk);
+    port_ctl0.up_req <= 1'b1;
+    @(negedge clk);
+    port_ctl0.up_req <= 1'b0;
+  endtask
+
+  // Wait for port 0 to go down, then for its event to be counted
+  task automatic wait_port_down(output int waited);
+    waited = 0;
+    while (!port_ctl0.down && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic test_port_return();
+    int before0;
+    int waited;
+    $display("port_return: software returns a stalled port to service");
+    issue(1'b1, PKT_WRITE, 8'h28, 4);
+    drain();
+    ready_forced_low[0] = 1'b1;
+    issue(1'b1, PKT_WRITE, 8'h28, 8);
+    wait_port_down(waited);
+    if (!port_ctl0.down || events(EVT_LINK_STALL) != 1) fail_check("port 0 not down after a stall");
+    ready_forced_low[0] = 1'b0;
+    drain();
+    if (!port_ctl0.down) fail_check("port 0 left the down state without a request");
+
+    $display("port_return: up request, destination rebound to port 0 by software");
+    pulse_up_req();
+    @(posedge clk);
+    if (port_ctl0.down) fail_check("port 0 still down after the up request");
+    node_command(NodeRebind, 8'h28, 1'b0);
+    before0 = packets_seen[0];
+    for (int i = 0; i < 4; i++) issue(1'b1, PKT_WRITE, 8'h28, 8);
+    drain();
+    if (packets_seen[0] - before0 != 4) fail_check("returned port not used");
+
+    $display("port_return: a second stall marks the port down again");
+    ready_forced_low[0] = 1'b1;
+    issue(1'b1, PKT_WRITE, 8'h28, 8);
+    wait (tvalid[0]);
+    wait_port_down(waited);
+    $display("port_return: down again %0d cycles after the stall began", waited);
+    if (waited < int'(cfg.link_stall_limit) || events(EVT_LINK_STALL) != 2) begin
+      fail_check("second stall not detected at its limit");
+    end
+
+    $display("port_return: up request while the link is still stalled");
+    pulse_up_req();
+    @(posedge clk);
+    if (port_ctl0.down) fail_check("port 0 still down after the up request");
+    wait_port_down(waited);
+    $display("port_return: down again %0d cycles after the request", waited);
+    if (waited < int'(cfg.link_stall_limit) - 2 || events(EVT_LINK_STALL) != 3) begin
+      fail_check("stalled link not marked down again at its limit");
+    end
+    ready_forced_low[0] = 1'b0;
+    drain();
+  endtask
+
+  task automatic test_stall_order();
+    int prior;
+    $display("stall_order: a destination rebound during a link stall keeps its packets in order");
+    issue(1'b1, PKT_WRITE, 8'h2e, 4);
+    drain();
+    drop_packets[8'h2e] = 1;
+    prior = copies_seen[0];
+    issue(1'b1, PKT_WRITE, 8'h2e, 8);
+    wait (copies_seen[0] != prior);
+    ready_forced_low[0] = 1'b1;
+    for (int i = 0; i < 120; i++) begin
+      issue(1'b1, PKT_WRITE, 8'h2e, 1 + i % 8);
+      repeat (2) @(posedge clk);
+    end
+    $display("stall_order: %0d failovers, %0d retries while port 0 was down", events(EVT_FAILOVER),
+             events(EVT_RETRY));
+    ready_forced_low[0] = 1'b0;
+    drain();
+  endtask
+
+  // Flip a parity bit, expect the fatal check of that transmitter, then restore it
+  task automatic flip_expect(input string name, input int port);
+    int seen;
+    seen = fatal_seen[port];
+    repeat (6) @(posedge clk);
+    if (fatal_seen[port] == seen) fail_check({"no fatal check for ", name});
+    else $display("parity: %s flip raised the fatal check", name);
+  endtask
+
+  task automatic test_parity();
+    int waited;
+    int prior;
+    $display("parity: the new packet and retry registers");
+    issue(1'b1, PKT_WRITE, 8'h2a, 4);
+    drain();
+    drop_packets[8'h2a] = 1;
+    prior = copies_seen[0];
+    issue(1'b1, PKT_WRITE, 8'h2a, 8, 1'b0);
+    wait (copies_seen[0] != prior);
+    ready_forced_low[0] = 1'b1;
+    fork
+      for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'h2a, 8, 1'b0);
+    join_none
+    waited = 0;
+    while (!(u_tx0.u_table.np_valid_q && u_tx0.u_table.rt_valid_q) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(u_tx0.u_table.np_valid_q && u_tx0.u_table.rt_valid_q)) begin
+      fail_check($sformatf(
+                 "packet registers not loaded (new %0d, retry %0d)",
+                 u_tx0.u_table.np_valid_q,
+                 u_tx0.u_table.rt_valid_q
+                 ));
+      return;
+    end
+    expect_fatal = 1'b1;
+    @(negedge clk);
+    u_tx0.u_table.np_par_q = !u_tx0.u_table.np_par_q;
+    flip_expect("new packet register", 0);
+    @(negedge clk);
+    u_tx0.u_table.np_par_q = !u_tx0.u_table.np_par_q;
+    repeat (4) @(posedge clk);
+    prior = fatal_seen[0];
+    repeat (4) @(posedge clk);
+    if (fatal_seen[0] != prior) fail_check("fatal check stays after the restore");
+    u_tx0.u_table.rt_par_q = !u_tx0.u_table.rt_par_q;
+    flip_expect("retry register", 0);
+    @(negedge clk);
+    u_tx0.u_table.rt_par_q = !u_tx0.u_table.rt_par_q;
+    repeat (4) @(posedge clk);
+    expect_fatal = 1'b0;
+
+    $display("parity: the handoff register and the packet it hands over");
+    node_command(NodeDown, 8'h2a, 1'b0);
+    ready_forced_low[0] = 1'b0;
+    wait fork;
+    drain();
+    drop_packets[8'h2a] = 0;
+    issue(1'b1, PKT_WRITE, 8'h2c, 4);
+    drain();
+    drop_packets[8'h2c] = -1;
+    for (int i = 0; i < 5; i++) issue(1'b1, PKT_WRITE, 8'h2c, 8, 1'b0);
+    ready_forced_low[1] = 1'b1;
+    waited = 0;
+    while (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.fr_valid_q) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.fr_valid_q)) begin
+      fail_check("handoff registers not loaded");
+      return;
+    end
+    expect_fatal = 1'b1;
+    @(negedge clk);
+    u_tx0.u_table.ho_par_q = !u_tx0.u_table.ho_par_q;
+    flip_expect("handoff register", 0);
+    @(negedge clk);
+    u_tx0.u_table.ho_par_q = !u_tx0.u_table.ho_par_q;
+    u_tx1.u_table.fr_par_q = !u_tx1.u_table.fr_par_q;
+    flip_expect("handed-over packet", 1);
+    @(negedge clk);
+    u_tx1.u_table.fr_par_q = !u_tx1.u_table.fr_par_q;
+    repeat (4) @(posedge clk);
+    expect_fatal = 1'b0;
+    node_command(NodeDown, 8'h2c, 1'b0);
+    ready_forced_low[1] = 1'b0;
+    drain();
+    drop_packets[8'h2c] = 0;
+  endtask
+
   string test_name;
 
   initial begin
@@ -1259,6 +1567,8 @@ module tb_fabric_tx;
     cycle = 0;
     accepted_reqs = 0;
     hold_acks = 1'b0;
+    expect_fatal = 1'b0;
+    fatal_seen = '{0, 0, 0};
     forbid_node = -1;
     strict_order = 1'b1;
     ack_delay_max = 30;
@@ -1269,6 +1579,8 @@ module tb_fabric_tx;
     first_tvalid_after_txq[0] = 0;
     first_tvalid_after_txq[1] = 0;
     tready = '0;
+    port_ctl0.up_req = 1'b0;
+    port_ctl1.up_req = 1'b0;
     ack_in0.valid = 1'b0;
     ack_in1.valid = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1334,6 +1646,36 @@ module tb_fabric_tx;
         reset_hub(300, 0);
         ack_delay_max = 5;
         test_reset();
+      end
+      "ack_timer": begin
+        reset_hub(150, 0);
+        ack_delay_max = 10;
+        test_ack_timer();
+      end
+      "dead_links": begin
+        reset_hub(200, 60);
+        ack_delay_max = 10;
+        test_dead_links();
+      end
+      "handoff_fail": begin
+        reset_hub(150, 0);
+        ack_delay_max = 10;
+        test_handoff_fail();
+      end
+      "port_return": begin
+        reset_hub(300, 60);
+        ack_delay_max = 10;
+        test_port_return();
+      end
+      "stall_order": begin
+        reset_hub(300, 60);
+        ack_delay_max = 10;
+        test_stall_order();
+      end
+      "parity": begin
+        reset_hub(150, 0);
+        ack_delay_max = 10;
+        test_parity();
       end
       "freeze": begin
         reset_hub(300, 0);
