@@ -4,6 +4,14 @@ rtl/fabric_tx/qtm_tx_fifo.sv
 rtl/fabric_tx/qtm_tx_node.sv
 rtl/fabric_tx/qtm_tx_report.sv
 rtl/fabric_tx/qtm_tx_ack.sv
+rtl/fabric_tx/qtm_tx_entries.sv
+rtl/fabric_tx/qtm_tx_queue.sv
+rtl/fabric_tx/qtm_tx_link.sv
+rtl/fabric_tx/qtm_tx_action.sv
+rtl/fabric_tx/qtm_tx_alloc.sv
+rtl/fabric_tx/qtm_tx_timer.sv
+rtl/fabric_tx/qtm_tx_peer.sv
+rtl/fabric_tx/qtm_tx_notify.sv
 rtl/fabric_tx/qtm_tx_table.sv
 rtl/fabric_tx/qtm_tx_builder.sv
 rtl/fabric_tx/qtm_tx_crc.sv

@@ -17,7 +17,7 @@ bind qtm_fabric_tx qtm_fabric_tx_checker u_checker (
     .ack_req_ready(ack_req.ready),
     .handoff_valid(handoff_out.valid),
     .handoff_ready(handoff_out.ready),
-    .handoff_withdrawn(u_table.ho_doomed),
+    .handoff_withdrawn(u_table.u_queue.ho_doomed),
     .handoff_pkt(handoff_out.pkt)
 );
 
@@ -32,8 +32,8 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .ent_lane_q(ent_lane_q),
     .retry_overflow(retry_overflow),
     .pipe_overflow(pipe_overflow),
-    .upd_overflow(u_report.upd_overflow),
-    .evt_overflow(u_report.evt_overflow),
+    .upd_overflow(u_notify.u_report.upd_overflow),
+    .evt_overflow(u_notify.u_report.evt_overflow),
     .c1_read_fail(c1_read_fail),
     .k2_fail_report(k2_fail_report),
     .dp_read_fail(dp_read_fail),
@@ -49,7 +49,7 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .sent_valid_i(sent_valid_i),
     .sent_entry_i(sent_entry_i),
     .np_valid_q(np_valid_q),
-    .np_entry(np_pkt_q.entry),
+    .np_entry(np_pkt_o.entry),
     .ent_state_d(ent_state_d),
     .alloc_entry_d(alloc_entry_d),
     .c1_entry_q(c1_entry_q),

@@ -57,6 +57,21 @@ package qtm_tx_pkg;
     EntRetry    // timer ran out, action pending
   } ent_state_e;
 
+  // Action on an expired entry
+  typedef enum logic [2:0] {
+    ActFree,
+    ActFail,
+    ActRetry,
+    ActForeign,
+    ActFailover,
+    ActDown,
+    ActRelay
+  } action_e;
+
+  // Packets between scheduling and their last beat on one link
+  localparam int unsigned LinkPipeDepth = 8;
+  localparam int unsigned LinkPipeCountWidth = $clog2(LinkPipeDepth + 1);
+
   // Packet ready for the link
   typedef struct packed {
     pkt_hdr_t hdr;
@@ -90,5 +105,48 @@ package qtm_tx_pkg;
     return ^{state.sync_wait, state.sync_pending, state.down, state.port, state.inc, state.seq};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Build a table packet; the slot fields stay unused until read responses drain from the
+  // buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic link_pkt_t make_pkt(
+      input logic port, input tx_req_t req, input logic [SeqWidth-1:0] seq,
+      input logic [IncWidth-1:0] inc, input logic sync, input logic [TxEntryWidth-1:0] entry,
+      input logic [NodeWidth-1:0] src);
+    link_pkt_t pkt;
+    pkt = '0;
+    pkt.hdr.dst = req.dst;
+    pkt.hdr.src = src;
+    pkt.hdr.ptype = req.ptype;
+    pkt.hdr.sync = sync;
+    pkt.hdr.inc = inc;
+    pkt.hdr.seq = seq;
+    pkt.hdr.tag = {port, entry};
+    pkt.hdr.len = req.len;
+    pkt.hdr.addr = req.addr;
+    pkt.payload = req.data;
+    if (req.ptype == PKT_READ_REQ) begin
+      pkt.payload_bytes = '0;
+    end else if (req.len > LenWidth'(PioPayloadBytes)) begin
+      pkt.payload_bytes = 4'(PioPayloadBytes);
+    end else begin
+      pkt.payload_bytes = req.len[3:0];
+    end
+    pkt.has_entry = 1'b1;
+    pkt.entry = entry;
+    return pkt;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic pkt_parity(input link_pkt_t pkt);
+    return ^pkt;
+  endfunction
+
+  function automatic evt_rec_t make_evt(input evt_code_e code, input logic [23:0] info);
+    evt_rec_t rec;
+    rec.code = code;
+    rec.info = info;
+    return rec;
+  endfunction
 
 endpackage

@@ -1,4 +1,4 @@
-// Outstanding table, timers and retry
+// Outstanding table
 
 module qtm_tx_table
   import qtm_pkg::*;
@@ -41,67 +41,12 @@ module qtm_tx_table
     output logic fatal_o
 );
 
-  typedef enum logic [2:0] {
-    ActFree,
-    ActFail,
-    ActRetry,
-    ActForeign,
-    ActFailover,
-    ActDown,
-    ActRelay
-  } action_e;
-
   // Six parity bits make the stored word 129 bits wide, so the 32-entry store passes the
   // 4,096-bit limit of the RAM wrapper and maps to register-file macros instead of flops
   localparam int unsigned ReqWidth = unsigned'($bits(tx_req_t));
   localparam int unsigned RamParity = 6;
   localparam int unsigned ParityChunk = (ReqWidth + RamParity - 1) / RamParity;
   localparam int unsigned RamWidth = ReqWidth + RamParity;
-
-  typedef struct packed {
-    logic [1:0] op;
-    logic [NodeWidth-1:0] node;
-    logic port;
-  } upd_rec_t;
-
-  typedef struct packed {
-    evt_code_e   code;
-    logic [23:0] info;
-  } evt_rec_t;
-
-  // The slot fields stay unused until read responses drain from the buffer
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic link_pkt_t make_pkt(
-      input tx_req_t req, input logic [SeqWidth-1:0] seq, input logic [IncWidth-1:0] inc,
-      input logic sync, input logic [TxEntryWidth-1:0] entry, input logic [NodeWidth-1:0] src);
-    link_pkt_t pkt;
-    pkt = '0;
-    pkt.hdr.dst = req.dst;
-    pkt.hdr.src = src;
-    pkt.hdr.ptype = req.ptype;
-    pkt.hdr.sync = sync;
-    pkt.hdr.inc = inc;
-    pkt.hdr.seq = seq;
-    pkt.hdr.tag = {PortIndex, entry};
-    pkt.hdr.len = req.len;
-    pkt.hdr.addr = req.addr;
-    pkt.payload = req.data;
-    if (req.ptype == PKT_READ_REQ) begin
-      pkt.payload_bytes = '0;
-    end else if (req.len > LenWidth'(PioPayloadBytes)) begin
-      pkt.payload_bytes = 4'(PioPayloadBytes);
-    end else begin
-      pkt.payload_bytes = req.len[3:0];
-    end
-    pkt.has_entry = 1'b1;
-    pkt.entry = entry;
-    return pkt;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic pkt_parity(input link_pkt_t pkt);
-    return ^pkt;
-  endfunction
 
   function automatic logic [RamParity-1:0] req_parity(input tx_req_t req);
     logic [RamParity*ParityChunk-1:0] padded;
@@ -113,16 +58,8 @@ module qtm_tx_table
     return result;
   endfunction
 
-  function automatic evt_rec_t make_evt(input evt_code_e code, input logic [23:0] info);
-    evt_rec_t rec;
-    rec.code = code;
-    rec.info = info;
-    return rec;
-  endfunction
-
-  // Entry state, kept in flops
+  // Entry state
   ent_state_e ent_state_q[TxEntries];
-  logic [TimerWidth-1:0] ent_ts_q[TxEntries];
   logic [NodeWidth-1:0] ent_dst_q[TxEntries];
   logic [SeqWidth-1:0] ent_seq_q[TxEntries];
   logic [IncWidth-1:0] ent_inc_q[TxEntries];
@@ -136,23 +73,7 @@ module qtm_tx_table
   logic ent_acked_q[TxEntries];
   logic ent_fail_q[TxEntries];
   logic ent_move_q[TxEntries];
-  logic [TxEntries-1:0] ent_armed_q;
-  logic [TxEntries-1:0] ent_due_q;
   logic [TxEntries-1:0] ent_gen_q;
-
-  // Timer
-  logic [TimerWidth-1:0] now_q;
-  logic [TimerWidth-1:0] target_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-      target_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-      target_q <= now_q + 1'b1 - cfg_i.ack_timeout;
-    end
-  end
 
   // Room in the report queues, checked before a stage may push
   logic queues_room;
@@ -200,32 +121,11 @@ module qtm_tx_table
       .parity_err_o(ack_parity_err)
   );
 
-  // Find the entries whose timers ran out. Several timers can start in one cycle, so a hit is
-  // kept as due until its lane (own link, peer link) takes it, one entry a lane per cycle.
-  logic [TxEntries-1:0] timer_hits;
-  logic [TxEntries-1:0] due_now;
+  // Timers that ran out, one entry a lane per cycle
   logic [TxEntries-1:0] expire_hits;
   logic [1:0] expire_valid;
   logic [1:0][TxEntryWidth-1:0] expire_entry;
   logic [TxEntries-1:0] ent_lane_q;
-
-  always_comb begin
-    expire_valid = '0;
-    expire_entry = '0;
-    expire_hits  = '0;
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      timer_hits[i] = ent_armed_q[i] && (ent_state_q[i] == EntSent) && (ent_ts_q[i] == target_q);
-      due_now[i] = ent_due_q[i] && (ent_state_q[i] == EntSent) && !ent_fail_q[i] &&
-          !(k2_apply && (k2_entry == TxEntryWidth'(i)));
-    end
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      if (due_now[i] && !expire_valid[ent_lane_q[i]]) begin
-        expire_valid[ent_lane_q[i]] = 1'b1;
-        expire_entry[ent_lane_q[i]] = TxEntryWidth'(i);
-        expire_hits[i] = 1'b1;
-      end
-    end
-  end
 
   // Expired entries wait for action in expiry order, and so do entries relayed from a stalled port
   logic relay_go;
@@ -274,81 +174,50 @@ module qtm_tx_table
       .wmask_i('1)
   );
 
-  // Own port counts as down only while the peer port is up
+  // Own packets on the link, and the port state
   logic own_down;
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      own_down <= 1'b0;
-    end else begin
-      own_down <= port_down_i && !handoff_in.port_down;
-    end
-  end
-
-  // With both ports down each table keeps its own packets. Those that meet a beat stalled past
-  // the limit are counted as sent there, so that their timers run and the retry limits are reached.
   logic dead_both;
-  assign dead_both = link_dead_i && handoff_in.port_down && !own_down;
-
-  // Track own packets scheduled on the link until their last beat is taken. Each carries the
-  // allocation bit of its entry, so that a late beat of a freed entry starts no timer.
-  localparam int unsigned PipeDepth = 8;
-  localparam int unsigned PipeCountWidth = $clog2(PipeDepth + 1);
-
   logic pipe_valid;
   logic pipe_pop;
-  logic done_pop;
-  logic down_pop;
   logic [TxEntryWidth-1:0] pipe_head;
-  logic pipe_head_gen;
   logic pipe_live;
-  logic [PipeCountWidth-1:0] pipe_count;
+  logic [LinkPipeCountWidth-1:0] own_skip_q;
   logic pipe_overflow;
   logic pipe_parity_err;
-  logic [PipeCountWidth-1:0] own_skip_q;
   logic [TxEntries-1:0] ent_relay_q;
   logic relay_busy;
 
-  qtm_tx_fifo #(
-      .Width (TxEntryWidth + 1),
-      .Depth (PipeDepth),
-      .Writes(1)
-  ) u_pipe_queue (
+  qtm_tx_link u_link (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i(sent_valid_i),
-      .data_i({ent_gen_q[sent_entry_i], sent_entry_i}),
-      .valid_o(pipe_valid),
-      .pop_i(pipe_pop),
-      .data_o({pipe_head_gen, pipe_head}),
-      .count_o(pipe_count),
-      .overflow_o(pipe_overflow),
+      .port_down_i(port_down_i),
+      .peer_down_i(handoff_in.port_down),
+      .link_dead_i(link_dead_i),
+      .own_done_i(own_done_i),
+      .sent_valid_i(sent_valid_i),
+      .sent_entry_i(sent_entry_i),
+      .ent_state_i(ent_state_q),
+      .ent_fail_i(ent_fail_q),
+      .ent_lane_i(ent_lane_q),
+      .ent_relay_i(ent_relay_q),
+      .ent_gen_i(ent_gen_q),
+      .expire_hits_i(expire_hits),
+      .ack_apply_i(k2_apply),
+      .ack_entry_i(k2_entry),
+      .own_down_o(own_down),
+      .dead_both_o(dead_both),
+      .pipe_valid_o(pipe_valid),
+      .pipe_pop_o(pipe_pop),
+      .pipe_head_o(pipe_head),
+      .pipe_live_o(pipe_live),
+      .skip_o(own_skip_q),
+      .relay_go_o(relay_go),
+      .relay_busy_o(relay_busy),
+      .pipe_overflow_o(pipe_overflow),
       .parity_err_o(pipe_parity_err)
   );
 
-  // Take a packet off at its last beat, or at once while the port is down. One taken early is
-  // counted, and as many later last beats are skipped, because its beats may still leave.
-  assign done_pop = own_done_i && (own_skip_q == '0);
-  assign down_pop = pipe_valid && !done_pop && (own_down || dead_both);
-  assign pipe_pop = done_pop || down_pop;
-  assign pipe_live = (ent_gen_q[pipe_head] == pipe_head_gen) &&
-      (ent_state_q[pipe_head] == EntSent) && !ent_lane_q[pipe_head];
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      own_skip_q <= '0;
-    end else begin
-      own_skip_q <= own_skip_q - PipeCountWidth'(own_done_i && (own_skip_q != '0)) +
-          PipeCountWidth'(down_pop);
-    end
-  end
-
-  // Relay the packets held behind a stalled beat through the retry queue, in the order they were
-  // scheduled. Queued packets wait until every relay has been handed to the peer port, so that no
-  // later packet to a destination overtakes them.
   assign relay_entry = pipe_head;
-  assign relay_go = own_down && down_pop && pipe_live && !ent_fail_q[pipe_head] &&
-      !expire_hits[pipe_head] && !(k2_apply && (k2_entry == pipe_head));
-  assign relay_busy = pipe_valid || (ent_relay_q != '0);
 
   // Action on an expired entry
   logic c1_valid_q;
@@ -364,93 +233,10 @@ module qtm_tx_table
   logic [SeqWidth-1:0] c1_seq;
   logic [IncWidth-1:0] c1_inc;
   logic [3:0] c1_retries_q;
-  logic c1_acked;
-  logic c1_fail;
   logic c1_other_q;
-  logic c1_relay_q;
-  logic c1_move;
   logic c1_sync;
   logic c1_pio;
   logic c1_read;
-  logic c1_redirect;
-
-  assign retry_pop = retry_valid && !c1_valid_q && !rt_valid_q;
-  assign c1_req = ram_rdata[ReqWidth-1:0];
-  assign c1_parity_err = c1_valid_q && (req_parity(c1_req) != ram_rdata[RamWidth-1:ReqWidth]);
-
-  // Read the entry through a one-hot copy of its index, which saves the decode on the way to
-  // the action
-  always_comb begin
-    c1_dst   = '0;
-    c1_seq   = '0;
-    c1_inc   = '0;
-    c1_acked = 1'b0;
-    c1_fail  = 1'b0;
-    c1_move  = 1'b0;
-    c1_sync  = 1'b0;
-    c1_pio   = 1'b0;
-    c1_read  = 1'b0;
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      if (c1_select_q[i]) begin
-        c1_dst   = c1_dst | ent_dst_q[i];
-        c1_seq   = c1_seq | ent_seq_q[i];
-        c1_inc   = c1_inc | ent_inc_q[i];
-        c1_acked = c1_acked | ent_acked_q[i];
-        c1_fail  = c1_fail | ent_fail_q[i];
-        c1_move  = c1_move | ent_move_q[i];
-        c1_sync  = c1_sync | ent_sync_q[i];
-        c1_pio   = c1_pio | ent_pio_q[i];
-        c1_read  = c1_read | ent_read_q[i];
-      end
-    end
-  end
-
-  assign c1_redirect = c1_move || own_down;
-
-  always_comb begin
-    if (c1_acked) begin
-      c1_action = ActFree;
-    end else if (c1_fail) begin
-      c1_action = ActFail;
-    end else if (c1_relay_q) begin
-      c1_action = ActRelay;
-    end else if (c1_other_q) begin
-      c1_action = (c1_retries_q < cfg_i.other_port_retries) ? ActForeign : ActDown;
-    end else if (!c1_redirect && (c1_retries_q < cfg_i.same_port_retries)) begin
-      c1_action = ActRetry;
-    end else if (cfg_i.other_port_retries != '0) begin
-      c1_action = c1_redirect ? ActForeign : ActFailover;
-    end else begin
-      c1_action = ActDown;
-    end
-  end
-
-  assign c1_go = c1_valid_q && queues_room &&
-      (!ho_valid_q || ((c1_action != ActForeign) && (c1_action != ActFailover) &&
-      (c1_action != ActRelay)));
-
-  // Copy the retry count and the other-port and relay flags at the pop. They change only when this
-  // stage acts on the entry, and the copies keep their lookup off the path to the allocation.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      c1_valid_q   <= 1'b0;
-      c1_entry_q   <= '0;
-      c1_select_q  <= TxEntries'(1);
-      c1_retries_q <= '0;
-      c1_other_q   <= 1'b0;
-      c1_relay_q   <= 1'b0;
-    end else if (retry_pop) begin
-      c1_valid_q   <= 1'b1;
-      c1_entry_q   <= retry_head;
-      c1_select_q  <= TxEntries'(1) << retry_head;
-      c1_retries_q <= ent_retries_q[retry_head];
-      c1_other_q   <= ent_other_q[retry_head];
-      c1_relay_q   <= ent_relay_q[retry_head];
-    end else if (c1_go) begin
-      c1_valid_q <= 1'b0;
-    end
-  end
-
   logic c1_free;
   logic c1_upd;
   upd_rec_t c1_upd_rec;
@@ -460,168 +246,87 @@ module qtm_tx_table
   logic c1_handoff;
   logic c1_to_other;
 
-  always_comb begin
-    c1_free = 1'b0;
-    c1_upd = 1'b0;
-    c1_upd_rec = '{op: NodeRebind, node: c1_dst, port: !PortIndex};
-    c1_evt = 1'b0;
-    c1_evt_rec = make_evt(EVT_RETRY, {11'd0, PortIndex, 4'd0, c1_dst});
-    c1_fail_report = 1'b0;
-    c1_handoff = 1'b0;
-    c1_to_other = 1'b0;
-    if (c1_go) begin
-      case (c1_action)
-        ActFree:  c1_free = 1'b1;
-        ActFail: begin
-          c1_free = 1'b1;
-          c1_evt = 1'b1;
-          c1_evt_rec = make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, c1_req.ptype, c1_dst});
-          c1_fail_report = 1'b1;
-        end
-        ActRetry: c1_evt = 1'b1;
-        ActForeign: begin
-          c1_handoff = 1'b1;
-          c1_to_other = 1'b1;
-          c1_upd = own_down && !c1_other_q;
-          c1_evt = 1'b1;
-        end
-        ActFailover: begin
-          c1_handoff = 1'b1;
-          c1_to_other = 1'b1;
-          c1_upd = 1'b1;
-          c1_evt = 1'b1;
-          c1_evt_rec = make_evt(EVT_FAILOVER, {11'd0, PortIndex, 4'd0, c1_dst});
-        end
-        ActRelay: begin
-          c1_handoff  = 1'b1;
-          c1_to_other = 1'b1;
-        end
-        default: begin
-          c1_free = 1'b1;
-          c1_upd = 1'b1;
-          c1_upd_rec.op = NodeDown;
-          c1_evt = 1'b1;
-          c1_evt_rec = make_evt(EVT_DEST_DOWN, {12'd0, 1'b0, c1_req.ptype, c1_dst});
-          c1_fail_report = 1'b1;
-        end
-      endcase
-    end
-  end
+  assign c1_req = ram_rdata[ReqWidth-1:0];
+  assign c1_parity_err = c1_valid_q && (req_parity(c1_req) != ram_rdata[RamWidth-1:ReqWidth]);
 
-  // Retry register
-  logic rt_par_q;
-  link_pkt_t rt_pkt_q;
+  qtm_tx_action #(
+      .PortIndex(PortIndex)
+  ) u_action (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .same_port_retries_i(cfg_i.same_port_retries),
+      .other_port_retries_i(cfg_i.other_port_retries),
+      .own_down_i(own_down),
+      .room_i(queues_room),
+      .ho_busy_i(ho_valid_q),
+      .rt_busy_i(rt_valid_q),
+      .retry_valid_i(retry_valid),
+      .retry_head_i(retry_head),
+      .retry_pop_o(retry_pop),
+      .ent_dst_i(ent_dst_q),
+      .ent_seq_i(ent_seq_q),
+      .ent_inc_i(ent_inc_q),
+      .ent_acked_i(ent_acked_q),
+      .ent_fail_i(ent_fail_q),
+      .ent_move_i(ent_move_q),
+      .ent_sync_i(ent_sync_q),
+      .ent_pio_i(ent_pio_q),
+      .ent_read_i(ent_read_q),
+      .ent_retries_i(ent_retries_q),
+      .ent_other_i(ent_other_q),
+      .ent_relay_i(ent_relay_q),
+      .ptype_i(c1_req.ptype),
+      .valid_o(c1_valid_q),
+      .entry_o(c1_entry_q),
+      .select_o(c1_select_q),
+      .retries_o(c1_retries_q),
+      .other_o(c1_other_q),
+      .dst_o(c1_dst),
+      .seq_o(c1_seq),
+      .inc_o(c1_inc),
+      .sync_o(c1_sync),
+      .pio_o(c1_pio),
+      .read_o(c1_read),
+      .go_o(c1_go),
+      .action_o(c1_action),
+      .free_o(c1_free),
+      .upd_o(c1_upd),
+      .upd_rec_o(c1_upd_rec),
+      .evt_o(c1_evt),
+      .evt_rec_o(c1_evt_rec),
+      .fail_report_o(c1_fail_report),
+      .handoff_o(c1_handoff),
+      .to_other_o(c1_to_other)
+  );
 
-  // New packet register
+  // New packet, retry and handoff registers
   logic np_valid_q;
-  logic np_pio_q;
-  logic np_par_q;
-  link_pkt_t np_pkt_q;
-
-  // Handoff register
-  logic ho_par_q;
   link_pkt_t ho_pkt_q;
-
-  // Fail a queued packet whose destination went down before it was sent
-  logic rt_doomed;
-  logic np_doomed;
-  logic ho_doomed;
   logic dp_go;
-  logic dp_from_rt;
-  logic dp_from_np;
   logic [TxEntryWidth-1:0] dp_entry;
+  pkt_type_e dp_type;
   logic dp_read_fail;
   logic ho_fail_go;
   logic ho_read_fail;
-
-  assign rt_doomed = rt_valid_q && ent_fail_q[rt_pkt_q.entry];
-  assign np_doomed = np_valid_q && ent_fail_q[np_pkt_q.entry];
-  assign ho_doomed = ho_valid_q && ent_fail_q[ho_pkt_q.entry];
-  assign dp_from_rt = rt_doomed;
-  assign dp_from_np = !rt_doomed;
-  assign dp_entry = dp_from_rt ? rt_pkt_q.entry : np_pkt_q.entry;
-  assign dp_go = (rt_doomed || np_doomed) && queues_room && !c1_valid_q;
-  assign dp_read_fail = dp_go && ent_pio_q[dp_entry] && ent_read_q[dp_entry];
-
-  // A doomed handoff may hold up the action stage, so it goes whenever that stage does not act
-  assign ho_fail_go = ho_doomed && queues_room && !c1_go && !dp_go;
-  assign ho_read_fail = ho_fail_go && ent_pio_q[ho_pkt_q.entry] && ent_read_q[ho_pkt_q.entry];
-
-  pkt_type_e dp_type;
-  assign dp_type = dp_from_rt ? rt_pkt_q.hdr.ptype : np_pkt_q.hdr.ptype;
-
-  // Count queued packets that meet a dead link as sent
   logic rt_drop;
   logic np_drop;
-
-  assign rt_drop = rt_valid_q && dead_both && !rt_doomed;
-  assign np_drop = np_valid_q && dead_both && !np_doomed;
-
-  // Send queued packets of a down port on the peer port
   logic rd_go;
   logic rd_from_rt;
   logic [TxEntryWidth-1:0] rd_entry;
-  link_pkt_t rd_pkt;
-  logic rd_par;
-
-  assign rd_from_rt = rt_valid_q;
-  assign rd_go = own_down && (rt_valid_q || np_valid_q) && !rt_doomed && !np_doomed &&
-      queues_room && !ho_valid_q && !c1_handoff && !relay_busy;
-  assign rd_entry = rd_from_rt ? rt_pkt_q.entry : np_pkt_q.entry;
-  assign rd_pkt = rd_from_rt ? rt_pkt_q : np_pkt_q;
-  assign rd_par = rd_from_rt ? rt_par_q : np_par_q;
-
-  // Load the handoff register
+  logic [NodeWidth-1:0] rd_dst;
+  logic np_room_free;
+  logic queue_parity_err;
   link_pkt_t c1_pkt;
   logic c1_pkt_par;
 
-  assign c1_pkt = make_pkt(c1_req, c1_seq, c1_inc, c1_sync, c1_entry_q, cfg_i.node_id);
+  assign c1_pkt = make_pkt(PortIndex, c1_req, c1_seq, c1_inc, c1_sync, c1_entry_q, cfg_i.node_id);
   assign c1_pkt_par = pkt_parity(c1_pkt);
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ho_valid_q <= 1'b0;
-      ho_par_q   <= 1'b0;
-      ho_pkt_q   <= '0;
-    end else if (c1_handoff) begin
-      ho_valid_q <= 1'b1;
-      ho_par_q   <= c1_pkt_par;
-      ho_pkt_q   <= c1_pkt;
-    end else if (rd_go) begin
-      ho_valid_q <= 1'b1;
-      ho_par_q   <= rd_par;
-      ho_pkt_q   <= rd_pkt;
-    end else if ((handoff_out.valid && handoff_out.ready) || ho_fail_go) begin
-      ho_valid_q <= 1'b0;
-    end
-  end
-
-  assign handoff_out.valid = ho_valid_q && !ho_doomed;
-  assign handoff_out.pkt = ho_pkt_q;
-  assign handoff_out.par = ho_par_q;
   assign handoff_out.port_down = port_down_i;
   assign handoff_out.upd_valid = upd.valid && upd.ready;
   assign handoff_out.upd_op = upd.op;
   assign handoff_out.upd_node = upd.node;
   assign handoff_out.upd_port = upd.port;
-
-  // Load the retry register
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rt_valid_q <= 1'b0;
-      rt_par_q   <= 1'b0;
-      rt_pkt_q   <= '0;
-    end else if (c1_go && (c1_action == ActRetry)) begin
-      rt_valid_q <= 1'b1;
-      rt_par_q   <= c1_pkt_par;
-      rt_pkt_q   <= c1_pkt;
-    end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt) || rt_drop) begin
-      rt_valid_q <= 1'b0;
-    end
-  end
-
-  assign rt_valid_o = rt_valid_q && !own_down && !rt_doomed && !dead_both;
-  assign rt_pkt_o   = rt_pkt_q;
 
   // Destination updates seen on either transmitter
   logic own_upd_seen;
@@ -635,110 +340,50 @@ module qtm_tx_table
   assign peer_upd_seen = handoff_in.upd_valid;
 
   // Destinations that go down or are reset now, as the owner of a handed-over packet sees them
-  function automatic logic dest_fails(input logic [NodeWidth-1:0] node);
-    return (flush_seen && !txq.req.addr[NoticeRebindBit] && (txq.req.dst == node)) ||
-        (own_upd_seen && (own_upd_op == NodeDown) && (upd.node == node)) ||
-        (peer_upd_seen && (handoff_in.upd_op == NodeDown) && (handoff_in.upd_node == node));
-  endfunction
+  logic notice_fail;
+  logic own_down_upd;
+  logic peer_down_upd;
+  logic offered_fails;
+  logic held_fails;
+  logic queued_fails;
 
-  // Packet of the peer table, sent here. It is dropped while this port is down, so that its own
-  // timer retries it, and when its destination fails, so that its own table fails it.
-  logic fr_valid_q;
-  logic fr_doom_q;
-  logic fr_par_q;
-  link_pkt_t fr_pkt_q;
-  logic fr_drop;
+  assign notice_fail = flush_seen && !txq.req.addr[NoticeRebindBit];
+  assign own_down_upd = own_upd_seen && (own_upd_op == NodeDown);
+  assign peer_down_upd = peer_upd_seen && (handoff_in.upd_op == NodeDown);
+  assign offered_fails = (notice_fail && (txq.req.dst == handoff_in.pkt.hdr.dst)) ||
+      (own_down_upd && (upd.node == handoff_in.pkt.hdr.dst)) ||
+      (peer_down_upd && (handoff_in.upd_node == handoff_in.pkt.hdr.dst));
+  assign held_fails = (notice_fail && (txq.req.dst == fr_pkt_o.hdr.dst)) ||
+      (own_down_upd && (upd.node == fr_pkt_o.hdr.dst)) ||
+      (peer_down_upd && (handoff_in.upd_node == fr_pkt_o.hdr.dst));
+  assign queued_fails = (own_down_upd && (upd.node == txq.req.dst)) ||
+      (peer_down_upd && (handoff_in.upd_node == txq.req.dst));
 
-  assign fr_drop = fr_valid_q && (own_down || link_dead_i || fr_doom_q);
-  assign handoff_in.ready = rst_ni && (!fr_valid_q || fr_take_i || fr_drop);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      fr_valid_q <= 1'b0;
-      fr_doom_q  <= 1'b0;
-      fr_par_q   <= 1'b0;
-      fr_pkt_q   <= '0;
-    end else if (handoff_in.valid && handoff_in.ready) begin
-      fr_valid_q <= 1'b1;
-      fr_doom_q  <= dest_fails(handoff_in.pkt.hdr.dst);
-      fr_par_q   <= handoff_in.par;
-      fr_pkt_q   <= handoff_in.pkt;
-    end else if (fr_take_i || fr_drop) begin
-      fr_valid_q <= 1'b0;
-      fr_doom_q  <= 1'b0;
-    end else if (fr_valid_q && dest_fails(fr_pkt_q.hdr.dst)) begin
-      fr_doom_q <= 1'b1;
-    end
-  end
-
-  assign fr_valid_o = fr_valid_q && !own_down && !link_dead_i && !fr_doom_q;
-  assign fr_pkt_o   = fr_pkt_q;
-
-  // Track packets of the peer table on this link until their last beat, as for own packets
+  // Packet of the peer table, sent here
+  logic fr_held;
+  logic [LinkPipeCountWidth-1:0] peer_skip_q;
   logic peer_pipe_valid;
-  logic peer_done_pop;
-  logic peer_down_pop;
-  logic [TxEntryWidth-1:0] peer_pipe_head;
-  logic [PipeCountWidth-1:0] peer_pipe_count;
   logic peer_pipe_overflow;
-  logic peer_pipe_parity_err;
-  logic [PipeCountWidth-1:0] peer_skip_q;
+  logic peer_parity_err;
 
-  qtm_tx_fifo #(
-      .Width (TxEntryWidth),
-      .Depth (PipeDepth),
-      .Writes(1)
-  ) u_peer_pipe_queue (
+  qtm_tx_peer u_peer (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i(fr_take_i),
-      .data_i(fr_pkt_q.entry),
-      .valid_o(peer_pipe_valid),
-      .pop_i(peer_done_pop || peer_down_pop),
-      .data_o(peer_pipe_head),
-      .count_o(peer_pipe_count),
-      .overflow_o(peer_pipe_overflow),
-      .parity_err_o(peer_pipe_parity_err)
+      .handoff_in(handoff_in),
+      .own_down_i(own_down),
+      .link_dead_i(link_dead_i),
+      .offered_fails_i(offered_fails),
+      .held_fails_i(held_fails),
+      .fr_valid_o(fr_valid_o),
+      .fr_pkt_o(fr_pkt_o),
+      .fr_take_i(fr_take_i),
+      .peer_done_i(peer_done_i),
+      .held_o(fr_held),
+      .skip_o(peer_skip_q),
+      .pipe_valid_o(peer_pipe_valid),
+      .pipe_overflow_o(peer_pipe_overflow),
+      .parity_err_o(peer_parity_err)
   );
-
-  assign peer_done_pop = peer_done_i && (peer_skip_q == '0);
-  assign peer_down_pop = peer_pipe_valid && !peer_done_pop && (own_down || link_dead_i);
-
-  // Report scheduled, dropped and finished packets back to the peer table
-  logic sent_back_q;
-  logic sent_back_drop_q;
-  logic [TxEntryWidth-1:0] sent_back_entry_q;
-  logic done_back_q;
-  logic [TxEntryWidth-1:0] done_back_entry_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      peer_skip_q <= '0;
-      sent_back_q <= 1'b0;
-      sent_back_drop_q <= 1'b0;
-      sent_back_entry_q <= '0;
-      done_back_q <= 1'b0;
-      done_back_entry_q <= '0;
-    end else begin
-      peer_skip_q <= peer_skip_q - PipeCountWidth'(peer_done_i && (peer_skip_q != '0)) +
-          PipeCountWidth'(peer_down_pop);
-      sent_back_q <= fr_take_i || fr_drop;
-      sent_back_drop_q <= fr_drop;
-      if (fr_take_i || fr_drop) begin
-        sent_back_entry_q <= fr_pkt_q.entry;
-      end
-      done_back_q <= peer_done_pop || peer_down_pop;
-      if (peer_done_pop || peer_down_pop) begin
-        done_back_entry_q <= peer_pipe_head;
-      end
-    end
-  end
-
-  assign handoff_in.sent_valid = sent_back_q;
-  assign handoff_in.sent_entry = sent_back_entry_q;
-  assign handoff_in.sent_drop  = sent_back_drop_q;
-  assign handoff_in.done_valid = done_back_q;
-  assign handoff_in.done_entry = done_back_entry_q;
 
   // Entry allocation for new packets
   logic [TxEntryWidth-1:0] alloc_entry_q;
@@ -748,8 +393,7 @@ module qtm_tx_table
   link_pkt_t np_pkt_in;
   tx_req_t np_req_in;
 
-  assign np_room = rst_ni &&
-      (!np_valid_q || np_take_i || (rd_go && !rd_from_rt) || (dp_go && dp_from_np) || np_drop);
+  assign np_room = rst_ni && np_room_free;
   // A destination notice (type PKT_NONE) takes no entry and is always taken
   assign txq_flush = (txq.req.ptype == PKT_NONE);
   assign txq.ready = txq_flush ? rst_ni : np_room &&
@@ -757,41 +401,70 @@ module qtm_tx_table
   assign np_load = txq.valid && txq.ready && !txq_flush;
   assign flush_seen = txq.valid && txq.ready && txq_flush;
   assign np_req_in = txq.req;
-  assign np_pkt_in = make_pkt(txq.req, txq.seq, txq.inc, txq.sync, alloc_entry_q, cfg_i.node_id);
+  assign np_pkt_in = make_pkt(
+      PortIndex, txq.req, txq.seq, txq.inc, txq.sync, alloc_entry_q, cfg_i.node_id
+  );
   assign txq_entry_o = alloc_entry_q;
 
   assign ram_we = np_load;
   assign ram_waddr = alloc_entry_q;
   assign ram_wdata = {req_parity(np_req_in), np_req_in};
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      np_valid_q <= 1'b0;
-      np_pio_q   <= 1'b0;
-      np_par_q   <= 1'b0;
-      np_pkt_q   <= '0;
-    end else if (np_load) begin
-      np_valid_q <= 1'b1;
-      np_pio_q   <= txq.pio;
-      np_par_q   <= pkt_parity(np_pkt_in);
-      np_pkt_q   <= np_pkt_in;
-    end else if (np_take_i || (rd_go && !rd_from_rt) || (dp_go && dp_from_np) || np_drop) begin
-      np_valid_q <= 1'b0;
-    end
-  end
+  qtm_tx_queue u_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .own_down_i(own_down),
+      .dead_both_i(dead_both),
+      .relay_busy_i(relay_busy),
+      .room_i(queues_room),
+      .ent_fail_i(ent_fail_q),
+      .ent_pio_i(ent_pio_q),
+      .ent_read_i(ent_read_q),
+      .action_valid_i(c1_valid_q),
+      .action_go_i(c1_go),
+      .action_retry_i(c1_go && (c1_action == ActRetry)),
+      .action_handoff_i(c1_handoff),
+      .action_pkt_i(c1_pkt),
+      .action_par_i(c1_pkt_par),
+      .load_i(np_load),
+      .load_pio_i(txq.pio),
+      .load_pkt_i(np_pkt_in),
+      .txq_pending_i(txq.valid && !txq_flush),
+      .np_room_o(np_room_free),
+      .np_valid_o(np_valid_o),
+      .np_pio_o(np_pio_o),
+      .np_pkt_o(np_pkt_o),
+      .np_take_i(np_take_i),
+      .rt_valid_o(rt_valid_o),
+      .rt_pkt_o(rt_pkt_o),
+      .rt_take_i(rt_take_i),
+      .ho_valid_o(handoff_out.valid),
+      .ho_pkt_o(ho_pkt_q),
+      .ho_par_o(handoff_out.par),
+      .ho_ready_i(handoff_out.ready),
+      .hold_o(handoff_out.hold),
+      .peer_hold_i(handoff_in.hold),
+      .fr_held_i(fr_held),
+      .fr_dst_i(fr_pkt_o.hdr.dst),
+      .np_busy_o(np_valid_q),
+      .rt_busy_o(rt_valid_q),
+      .ho_busy_o(ho_valid_q),
+      .dp_go_o(dp_go),
+      .dp_entry_o(dp_entry),
+      .dp_type_o(dp_type),
+      .dp_read_fail_o(dp_read_fail),
+      .ho_fail_o(ho_fail_go),
+      .ho_read_fail_o(ho_read_fail),
+      .rt_drop_o(rt_drop),
+      .np_drop_o(np_drop),
+      .rd_go_o(rd_go),
+      .rd_from_rt_o(rd_from_rt),
+      .rd_entry_o(rd_entry),
+      .rd_dst_o(rd_dst),
+      .parity_err_o(queue_parity_err)
+  );
 
-  // Send a new packet only after the older packets that the peer hands over. A destination
-  // rebound from a stalled port would otherwise see a later packet first.
-  logic np_behind;
-  assign np_behind = handoff_in.hold || (fr_valid_q && (fr_pkt_q.hdr.dst == np_pkt_q.hdr.dst));
-
-  assign np_valid_o = np_valid_q && !own_down && !np_doomed && !dead_both && !np_behind;
-
-  // Hold the peer's new packets while this port is down and has packets still to hand over
-  assign handoff_out.hold = own_down && ((txq.valid && !txq_flush) || np_valid_q || rt_valid_q ||
-      relay_busy || ho_valid_q);
-  assign np_pio_o = np_pio_q;
-  assign np_pkt_o = np_pkt_q;
+  assign handoff_out.pkt = ho_pkt_q;
 
   // A packet that waits at the queue input while its destination goes down was decided before
   // the destination table saw the change, so it fails when it is loaded
@@ -802,22 +475,10 @@ module qtm_tx_table
       load_fail_q <= 1'b0;
     end else if (np_load) begin
       load_fail_q <= 1'b0;
-    end else if (txq.valid && !txq_flush && dest_fails(txq.req.dst)) begin
+    end else if (txq.valid && !txq_flush && queued_fails) begin
       load_fail_q <= 1'b1;
     end
   end
-
-  // Check the parity of the packet registers where they feed the link or the peer
-  logic reg_parity_err;
-  assign reg_parity_err = (np_valid_q && (pkt_parity(
-      np_pkt_q
-  ) != np_par_q)) || (rt_valid_q && (pkt_parity(
-      rt_pkt_q
-  ) != rt_par_q)) || (ho_valid_q && (pkt_parity(
-      ho_pkt_q
-  ) != ho_par_q)) || (fr_valid_q && (pkt_parity(
-      fr_pkt_q
-  ) != fr_par_q));
 
   logic c1_failover;
   assign c1_failover = c1_go && (c1_action == ActFailover);
@@ -848,8 +509,6 @@ module qtm_tx_table
 
   // Next state of every entry
   ent_state_e ent_state_d[TxEntries];
-  logic [TxEntryWidth:0] free_count_d;
-  logic [TxEntryWidth-1:0] alloc_entry_d;
   logic peer_sent;
   logic [TxEntryWidth-1:0] peer_sent_entry;
 
@@ -866,8 +525,8 @@ module qtm_tx_table
     for (int unsigned i = 0; i < TxEntries; i++) begin
       own_sent_now[i] = sent_valid_i && (sent_entry_i == TxEntryWidth'(i));
       peer_sent_now[i] = peer_sent && (peer_sent_entry == TxEntryWidth'(i));
-      drop_now[i] = (rt_drop && (rt_pkt_q.entry == TxEntryWidth'(i))) ||
-          (np_drop && (np_pkt_q.entry == TxEntryWidth'(i)));
+      drop_now[i] = (rt_drop && (rt_pkt_o.entry == TxEntryWidth'(i))) ||
+          (np_drop && (np_pkt_o.entry == TxEntryWidth'(i)));
       arm_now[i] = drop_now[i] || (peer_sent_now[i] && handoff_out.sent_drop) ||
           (pipe_pop && !relay_go && pipe_live && (pipe_head == TxEntryWidth'(i))) ||
           (handoff_out.done_valid && (handoff_out.done_entry == TxEntryWidth'(i)) &&
@@ -875,322 +534,163 @@ module qtm_tx_table
     end
   end
 
-  always_comb begin
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      ent_state_d[i] = ent_state_q[i];
-      if (own_sent_now[i] || peer_sent_now[i] || drop_now[i]) begin
-        ent_state_d[i] = EntSent;
-      end
-      if (expire_hits[i] || (relay_go && (relay_entry == TxEntryWidth'(i)))) begin
-        ent_state_d[i] = EntRetry;
-      end
-      if (k2_apply && k2_sent && (k2_entry == TxEntryWidth'(i))) begin
-        ent_state_d[i] = EntFree;
-      end
-      if (c1_to_other && c1_select_q[i]) begin
-        ent_state_d[i] = EntQueued;
-      end
-      if (rd_go && (rd_entry == TxEntryWidth'(i))) begin
-        ent_state_d[i] = EntQueued;
-      end
-      if (dp_go && (dp_entry == TxEntryWidth'(i))) begin
-        ent_state_d[i] = EntFree;
-      end
-      if (c1_free && c1_select_q[i]) begin
-        ent_state_d[i] = EntFree;
-      end
-      if (ho_fail_go && (ho_pkt_q.entry == TxEntryWidth'(i))) begin
-        ent_state_d[i] = EntFree;
-      end
-      if (reap_go && (reap_entry == TxEntryWidth'(i))) begin
-        ent_state_d[i] = EntFree;
-      end
-      if (np_load && (alloc_entry_q == TxEntryWidth'(i))) begin
-        ent_state_d[i] = EntQueued;
-      end
-    end
-    // Count frees and allocations; the five ways to free act on distinct entries
-    free_count_d = free_count_q + (TxEntryWidth + 1)'(k2_apply && k2_sent) +
-        (TxEntryWidth + 1)'(c1_free) + (TxEntryWidth + 1)'(dp_go) + (TxEntryWidth + 1)'(ho_fail_go) +
-        (TxEntryWidth + 1)'(reap_go) - (TxEntryWidth + 1)'(np_load);
-  end
+  // Entry allocation, the lowest entry free in the next cycle
+  logic [TxEntryWidth-1:0] alloc_entry_d;
 
-  // Allocate the lowest entry free in the next cycle. It is either the lowest one free now or
-  // one of the four freed now, so the search runs on registers and the go signals only pick among
-  // indices. The action stage and the reaper decide last, so their frees are taken last, and
-  // np_load, which comes last of all, picks between two finished results. Nothing but np_load
-  // takes a free entry. A failed handoff frees only in a cycle in which the action stage does not.
-  typedef struct packed {
-    logic found;
-    logic [TxEntryWidth-1:0] entry;
-  } free_pick_t;
+  qtm_tx_alloc u_alloc (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ent_state_i(ent_state_q),
+      .load_i(np_load),
+      .ack_free_i(k2_apply && k2_sent),
+      .ack_entry_i(k2_entry),
+      .queued_free_i(dp_go),
+      .queued_entry_i(dp_entry),
+      .action_free_i(c1_free || ho_fail_go),
+      .action_entry_i(c1_free ? c1_entry_q : ho_pkt_q.entry),
+      .reap_free_i(reap_go),
+      .reap_entry_i(reap_entry),
+      .alloc_entry_o(alloc_entry_q),
+      .alloc_entry_next_o(alloc_entry_d),
+      .free_count_o(free_count_q)
+  );
 
-  function automatic free_pick_t lowest_of_three(input free_pick_t [2:0] picks);
-    free_pick_t lowest;
-    logic wins;
-    lowest = '0;
-    for (int unsigned j = 0; j < 3; j++) begin
-      wins = picks[j].found;
-      for (int unsigned k = 0; k < 3; k++) begin
-        if ((k < j) && picks[k].found && (picks[k].entry <= picks[j].entry)) begin
-          wins = 1'b0;
-        end
-        if ((k > j) && picks[k].found && (picks[k].entry < picks[j].entry)) begin
-          wins = 1'b0;
-        end
-      end
-      if (wins) begin
-        lowest = picks[j];
-      end
-    end
-    return lowest;
-  endfunction
+  // Timers
+  qtm_tx_timer u_timer (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ack_timeout_i(cfg_i.ack_timeout),
+      .ent_state_i(ent_state_q),
+      .ent_state_next_i(ent_state_d),
+      .ent_fail_i(ent_fail_q),
+      .ent_lane_i(ent_lane_q),
+      .arm_i(arm_now),
+      .sent_i(own_sent_now | peer_sent_now),
+      .ack_apply_i(k2_apply),
+      .ack_entry_i(k2_entry),
+      .expire_valid_o(expire_valid),
+      .expire_entry_o(expire_entry),
+      .expire_hits_o(expire_hits)
+  );
 
-  logic [TxEntries-1:0] free_now;
-  free_pick_t free_first;
-  free_pick_t free_first_kept;
-  free_pick_t early_pick;
-  free_pick_t early_pick_kept;
-  free_pick_t late_pick;
-  free_pick_t late_pick_kept;
-  free_pick_t k2_freed;
-  free_pick_t dp_freed;
-  free_pick_t c1_freed;
-  free_pick_t reap_freed;
-
-  always_comb begin
-    free_first = '0;
-    free_first_kept = '0;
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      free_now[i] = (ent_state_q[i] == EntFree);
-      if (free_now[i] && !free_first.found) begin
-        free_first = '{found: 1'b1, entry: TxEntryWidth'(i)};
-      end
-      if (free_now[i] && (alloc_entry_q != TxEntryWidth'(i)) && !free_first_kept.found) begin
-        free_first_kept = '{found: 1'b1, entry: TxEntryWidth'(i)};
-      end
-    end
-  end
-
-  assign k2_freed = '{found: k2_apply && k2_sent, entry: k2_entry};
-  assign dp_freed = '{found: dp_go, entry: dp_entry};
-  assign c1_freed = '{found: c1_free || ho_fail_go, entry: c1_free ? c1_entry_q : ho_pkt_q.entry};
-  assign reap_freed = '{found: reap_go, entry: reap_entry};
-
-  assign early_pick = lowest_of_three({k2_freed, dp_freed, free_first});
-  assign early_pick_kept = lowest_of_three({k2_freed, dp_freed, free_first_kept});
-  assign late_pick = lowest_of_three({reap_freed, c1_freed, early_pick});
-  assign late_pick_kept = lowest_of_three({reap_freed, c1_freed, early_pick_kept});
-  assign alloc_entry_d = np_load ? late_pick_kept.entry : late_pick.entry;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      free_count_q <= (TxEntryWidth + 1)'(TxEntries);
-      alloc_entry_q <= '0;
-      ent_lane_q <= '0;
-      ent_relay_q <= '0;
-      ent_armed_q <= '0;
-      ent_due_q <= '0;
-      ent_gen_q <= '0;
-      for (int unsigned i = 0; i < TxEntries; i++) begin
-        ent_state_q[i] <= EntFree;
-        ent_ts_q[i] <= '0;
-        ent_dst_q[i] <= '0;
-        ent_seq_q[i] <= '0;
-        ent_inc_q[i] <= '0;
-        ent_par_q[i] <= 1'b0;
-        ent_sync_q[i] <= 1'b0;
-        ent_pio_q[i] <= 1'b0;
-        ent_read_q[i] <= 1'b0;
-        ent_type_q[i] <= PKT_NONE;
-        ent_other_q[i] <= 1'b0;
-        ent_retries_q[i] <= '0;
-        ent_acked_q[i] <= 1'b0;
-        ent_fail_q[i] <= 1'b0;
-        ent_move_q[i] <= 1'b0;
-      end
-    end else begin
-      free_count_q  <= free_count_d;
-      alloc_entry_q <= alloc_entry_d;
-      for (int unsigned i = 0; i < TxEntries; i++) begin
-        ent_state_q[i] <= ent_state_d[i];
-
-        // Start the timer
-        if (own_sent_now[i] || drop_now[i]) begin
-          ent_lane_q[i] <= 1'b0;
-        end
-        if (peer_sent_now[i]) begin
-          ent_lane_q[i] <= 1'b1;
-        end
-        if (arm_now[i]) begin
-          ent_ts_q[i] <= now_q;
-        end
-        ent_armed_q[i] <= arm_now[i] || (ent_armed_q[i] && !own_sent_now[i] && !peer_sent_now[i]);
-        ent_due_q[i] <= ((ent_due_q[i] && !expire_hits[i]) || timer_hits[i]) &&
-            (ent_state_d[i] == EntSent);
-
-        // Count retries, restarting on the other port
-        if (c1_go && c1_select_q[i]) begin
-          if (c1_action == ActRetry || (c1_action == ActForeign && ent_other_q[i])) begin
-            ent_retries_q[i] <= ent_retries_q[i] + 1'b1;
-          end else if (c1_action == ActForeign || c1_action == ActFailover) begin
-            ent_retries_q[i] <= 4'd1;
-            ent_other_q[i]   <= 1'b1;
-          end else if (c1_action == ActRelay && !ent_other_q[i]) begin
-            ent_retries_q[i] <= '0;
-            ent_other_q[i]   <= 1'b1;
-          end
-        end
-        if (rd_go && (rd_entry == TxEntryWidth'(i)) && !ent_other_q[i]) begin
-          ent_retries_q[i] <= '0;
-          ent_other_q[i]   <= 1'b1;
-        end
-
-        // Mark relays until the action stage has handed them on
-        if (relay_go && (relay_entry == TxEntryWidth'(i))) begin
-          ent_relay_q[i] <= 1'b1;
-        end else if (c1_go && c1_select_q[i]) begin
-          ent_relay_q[i] <= 1'b0;
-        end
-
-        // Flags from ACKs that meet a queued retry
-        if (k2_apply && !k2_sent && (k2_entry == TxEntryWidth'(i))) begin
-          if (k2_ok) begin
-            ent_acked_q[i] <= 1'b1;
-          end else begin
-            ent_fail_q[i] <= 1'b1;
-          end
-        end
-
-        // Flags from destination updates
-        if ((ent_state_q[i] != EntFree) && flush_seen && (txq.req.dst == ent_dst_q[i])) begin
-          if (!txq.req.addr[NoticeRebindBit]) begin
-            ent_fail_q[i] <= 1'b1;
-          end else if (txq.req.addr[NoticePortBit] != PortIndex) begin
-            ent_move_q[i] <= 1'b1;
-          end
-        end
-        if (ent_state_q[i] != EntFree) begin
-          if (own_upd_seen && (upd.node == ent_dst_q[i])) begin
-            if (own_upd_op == NodeDown) begin
-              ent_fail_q[i] <= 1'b1;
-            end else if ((own_upd_op == NodeRebind) && (upd.port != PortIndex)) begin
-              ent_move_q[i] <= 1'b1;
-            end
-          end
-          if (peer_upd_seen && (handoff_in.upd_node == ent_dst_q[i])) begin
-            if (handoff_in.upd_op == NodeDown) begin
-              ent_fail_q[i] <= 1'b1;
-            end else if ((handoff_in.upd_op == NodeRebind) &&
-                         (handoff_in.upd_port != PortIndex)) begin
-              ent_move_q[i] <= 1'b1;
-            end
-          end
-        end
-
-        if (np_load && (alloc_entry_q == TxEntryWidth'(i))) begin
-          ent_gen_q[i] <= !ent_gen_q[i];
-          ent_dst_q[i] <= txq.req.dst;
-          ent_seq_q[i] <= txq.seq;
-          ent_inc_q[i] <= txq.inc;
-          ent_par_q[i] <= ^{txq.req.dst, txq.seq, txq.inc};
-          ent_sync_q[i] <= txq.sync;
-          ent_pio_q[i] <= txq.pio;
-          ent_read_q[i] <= (txq.req.ptype == PKT_READ_REQ);
-          ent_type_q[i] <= txq.req.ptype;
-          ent_other_q[i] <= 1'b0;
-          ent_retries_q[i] <= '0;
-          ent_acked_q[i] <= 1'b0;
-          ent_fail_q[i] <= load_fail_q || dest_fails(txq.req.dst);
-          ent_move_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
+  // Entry state and flags
+  qtm_tx_entries #(
+      .PortIndex(PortIndex)
+  ) u_entries (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .own_sent_i(own_sent_now),
+      .peer_sent_i(peer_sent_now),
+      .drop_i(drop_now),
+      .expire_i(expire_hits),
+      .relay_i(relay_go),
+      .relay_entry_i(relay_entry),
+      .moved_i(rd_go),
+      .moved_entry_i(rd_entry),
+      .ack_apply_i(k2_apply),
+      .ack_sent_i(k2_sent),
+      .ack_ok_i(k2_ok),
+      .ack_entry_i(k2_entry),
+      .action_go_i(c1_go),
+      .action_i(c1_action),
+      .action_select_i(c1_select_q),
+      .action_to_other_i(c1_to_other),
+      .action_free_i(c1_free),
+      .queued_fail_i(dp_go),
+      .queued_fail_entry_i(dp_entry),
+      .handoff_fail_i(ho_fail_go),
+      .handoff_fail_entry_i(ho_pkt_q.entry),
+      .reap_i(reap_go),
+      .reap_entry_i(reap_entry),
+      .load_i(np_load),
+      .load_entry_i(alloc_entry_q),
+      .load_dst_i(txq.req.dst),
+      .load_type_i(txq.req.ptype),
+      .load_seq_i(txq.seq),
+      .load_inc_i(txq.inc),
+      .load_sync_i(txq.sync),
+      .load_pio_i(txq.pio),
+      .load_fails_i(load_fail_q || queued_fails),
+      .notice_i(flush_seen),
+      .notice_node_i(txq.req.dst),
+      .notice_rebind_i(txq.req.addr[NoticeRebindBit]),
+      .notice_port_i(txq.req.addr[NoticePortBit]),
+      .own_upd_i(own_upd_seen),
+      .own_upd_op_i(own_upd_op),
+      .own_upd_node_i(upd.node),
+      .own_upd_port_i(upd.port),
+      .peer_upd_i(peer_upd_seen),
+      .peer_upd_op_i(handoff_in.upd_op),
+      .peer_upd_node_i(handoff_in.upd_node),
+      .peer_upd_port_i(handoff_in.upd_port),
+      .ent_state_o(ent_state_q),
+      .ent_state_next_o(ent_state_d),
+      .ent_dst_o(ent_dst_q),
+      .ent_seq_o(ent_seq_q),
+      .ent_inc_o(ent_inc_q),
+      .ent_par_o(ent_par_q),
+      .ent_sync_o(ent_sync_q),
+      .ent_pio_o(ent_pio_q),
+      .ent_read_o(ent_read_q),
+      .ent_type_o(ent_type_q),
+      .ent_other_o(ent_other_q),
+      .ent_retries_o(ent_retries_q),
+      .ent_acked_o(ent_acked_q),
+      .ent_fail_o(ent_fail_q),
+      .ent_move_o(ent_move_q),
+      .ent_lane_o(ent_lane_q),
+      .ent_relay_o(ent_relay_q),
+      .ent_gen_o(ent_gen_q)
+  );
 
   // Reports to the destination table, the register block and the voter
-  logic [ReportWrites-1:0] upd_push;
-  logic [ReportWrites-1:0][$bits(upd_rec_t)-1:0] upd_data;
-  logic [ReportWrites-1:0] evt_push;
-  logic [ReportWrites-1:0][$bits(evt_rec_t)-1:0] evt_data;
   logic c1_read_fail;
   logic report_parity_err;
 
-  always_comb begin
-    upd_push[0] = k2_upd;
-    upd_data[0] = k2_upd_rec;
-    upd_push[1] = c1_upd;
-    upd_data[1] = c1_upd_rec;
-    upd_push[2] = rd_go && rd_from_rt && !ent_other_q[rd_entry];
-    upd_data[2] = upd_rec_t'{op: NodeRebind, node: rd_pkt.hdr.dst, port: !PortIndex};
-
-    evt_push[0] = k2_evt;
-    evt_data[0] = k2_evt_rec;
-    evt_push[1] = c1_evt || dp_go || ho_fail_go;
-    if (dp_go) begin
-      evt_data[1] = make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, dp_type, ent_dst_q[dp_entry]});
-    end else if (ho_fail_go) begin
-      evt_data[1] = make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, ho_pkt_q.hdr.ptype, ho_pkt_q.hdr.dst});
-    end else begin
-      evt_data[1] = c1_evt_rec;
-    end
-    evt_push[2] = stall_evt_i || ack_overflow;
-    evt_data[2] = stall_evt_i ? make_evt(EVT_LINK_STALL, {23'd0, PortIndex}) :
-        make_evt(EVT_NO_RESOURCE, {8'd1, 15'd0, PortIndex});
-
-    upd_push[3] = 1'b0;
-    upd_data[3] = '0;
-    // The resend at a failover counts as a retry too
-    evt_push[3] = reap_go || c1_failover;
-    evt_data[3] = c1_failover ? make_evt(EVT_RETRY, {11'd0, PortIndex, 4'd0, c1_dst}) :
-        make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, ent_type_q[reap_entry], ent_dst_q[reap_entry]});
-  end
-
   assign c1_read_fail = c1_fail_report && c1_pio && c1_read;
 
-  // One PIO read is pending at a time, so at most one of these fails in a cycle. Read each
-  // candidate's fields first and choose last, because the choice settles late.
-  logic [TxEntryWidth-1:0] fail_entry;
-  logic [NodeWidth-1:0] fail_node;
-  logic [SeqWidth-1:0] fail_seq;
-
-  always_comb begin
-    if (c1_read_fail) begin
-      fail_entry = c1_entry_q;
-      fail_node  = c1_dst;
-      fail_seq   = c1_seq;
-    end else if (dp_read_fail) begin
-      fail_entry = dp_entry;
-      fail_node  = ent_dst_q[dp_entry];
-      fail_seq   = ent_seq_q[dp_entry];
-    end else if (ho_read_fail) begin
-      fail_entry = ho_pkt_q.entry;
-      fail_node  = ho_pkt_q.hdr.dst;
-      fail_seq   = ho_pkt_q.hdr.seq;
-    end else if (reap_read_fail) begin
-      fail_entry = reap_entry;
-      fail_node  = ent_dst_q[reap_entry];
-      fail_seq   = ent_seq_q[reap_entry];
-    end else begin
-      fail_entry = k2_entry;
-      fail_node  = ent_dst_q[k2_entry];
-      fail_seq   = ent_seq_q[k2_entry];
-    end
-  end
-
-  qtm_tx_report u_report (
+  qtm_tx_notify #(
+      .PortIndex(PortIndex)
+  ) u_notify (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .upd_push_i(upd_push),
-      .upd_data_i(upd_data),
+      .ent_dst_i(ent_dst_q),
+      .ent_seq_i(ent_seq_q),
+      .ent_type_i(ent_type_q),
+      .ack_upd_i(k2_upd),
+      .ack_upd_rec_i(k2_upd_rec),
+      .ack_evt_i(k2_evt),
+      .ack_evt_rec_i(k2_evt_rec),
+      .ack_fail_i(k2_fail_report),
+      .ack_entry_i(k2_entry),
+      .ack_overflow_i(ack_overflow),
+      .action_upd_i(c1_upd),
+      .action_upd_rec_i(c1_upd_rec),
+      .action_evt_i(c1_evt),
+      .action_evt_rec_i(c1_evt_rec),
+      .action_failover_i(c1_failover),
+      .action_read_fail_i(c1_read_fail),
+      .action_entry_i(c1_entry_q),
+      .action_dst_i(c1_dst),
+      .action_seq_i(c1_seq),
+      .rebind_i(rd_go && rd_from_rt && !ent_other_q[rd_entry]),
+      .rebind_node_i(rd_dst),
+      .queued_fail_i(dp_go),
+      .queued_entry_i(dp_entry),
+      .queued_type_i(dp_type),
+      .queued_read_fail_i(dp_read_fail),
+      .handoff_fail_i(ho_fail_go),
+      .handoff_entry_i(ho_pkt_q.entry),
+      .handoff_type_i(ho_pkt_q.hdr.ptype),
+      .handoff_dst_i(ho_pkt_q.hdr.dst),
+      .handoff_seq_i(ho_pkt_q.hdr.seq),
+      .handoff_read_fail_i(ho_read_fail),
+      .reap_i(reap_go),
+      .reap_entry_i(reap_entry),
+      .reap_read_fail_i(reap_read_fail),
+      .stall_evt_i(stall_evt_i),
       .upd(upd),
-      .evt_push_i(evt_push),
-      .evt_data_i(evt_data),
       .evt(evt),
-      .fail_valid_i(c1_read_fail || k2_fail_report || dp_read_fail || ho_read_fail || reap_read_fail),
-      .fail_node_i(fail_node),
-      .fail_seq_i(fail_seq),
-      .fail_tag_i({PortIndex, fail_entry}),
       .pio_fail(pio_fail),
       .room_o(queues_room),
       .parity_err_o(report_parity_err)
@@ -1203,15 +703,17 @@ module qtm_tx_table
       fatal_q <= 1'b0;
     end else begin
       fatal_q <= c1_parity_err || ack_parity_err || retry_parity_err || report_parity_err ||
-          pipe_parity_err || peer_pipe_parity_err || reg_parity_err;
+          pipe_parity_err || peer_parity_err || queue_parity_err;
     end
   end
   assign fatal_o = fatal_q;
 
   // The retry queue holds every entry at most once, so it cannot overflow. The pipeline holds
-  // fewer packets than the pipe queue has places.
+  // fewer packets than the pipe queue has places. The action stage copies, the peer pipe state,
+  // the next allocation and the new packet state are read by the bound checker only.
   logic unused;
-  assign unused = ^{cfg_i, retry_count, retry_overflow, late_pick.found, late_pick_kept.found,
-                    pipe_count, pipe_overflow, peer_pipe_count, peer_pipe_overflow};
+  assign unused = ^{cfg_i, retry_count, retry_overflow, pipe_overflow, own_skip_q, pipe_valid,
+                    peer_pipe_overflow, c1_retries_q, c1_other_q, peer_skip_q, peer_pipe_valid,
+                    alloc_entry_d, np_valid_q};
 
 endmodule

@@ -1,0 +1,115 @@
+// Own packets on the link
+
+module qtm_tx_link
+  import qtm_pkg::*;
+  import qtm_tx_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic port_down_i,
+    input logic peer_down_i,
+    input logic link_dead_i,
+    input logic own_done_i,
+    input logic sent_valid_i,
+    input logic [TxEntryWidth-1:0] sent_entry_i,
+    input ent_state_e ent_state_i[TxEntries],
+    input logic ent_fail_i[TxEntries],
+    input logic [TxEntries-1:0] ent_lane_i,
+    input logic [TxEntries-1:0] ent_relay_i,
+    input logic [TxEntries-1:0] ent_gen_i,
+    input logic [TxEntries-1:0] expire_hits_i,
+    input logic ack_apply_i,
+    input logic [TxEntryWidth-1:0] ack_entry_i,
+    output logic own_down_o,
+    output logic dead_both_o,
+    output logic pipe_valid_o,
+    output logic pipe_pop_o,
+    output logic [TxEntryWidth-1:0] pipe_head_o,
+    output logic pipe_live_o,
+    output logic [LinkPipeCountWidth-1:0] skip_o,
+    output logic relay_go_o,
+    output logic relay_busy_o,
+    output logic pipe_overflow_o,
+    output logic parity_err_o
+);
+
+  // Own port counts as down only while the peer port is up
+  logic own_down;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      own_down <= 1'b0;
+    end else begin
+      own_down <= port_down_i && !peer_down_i;
+    end
+  end
+
+  // With both ports down each table keeps its own packets. Those that meet a beat stalled past
+  // the limit are counted as sent there, so that their timers run and the retry limits are reached.
+  logic dead_both;
+  assign dead_both = link_dead_i && peer_down_i && !own_down;
+
+  // Track own packets scheduled on the link until their last beat is taken. Each carries the
+  // allocation bit of its entry, so that a late beat of a freed entry starts no timer.
+  logic pipe_valid;
+  logic pipe_pop;
+  logic done_pop;
+  logic down_pop;
+  logic [TxEntryWidth-1:0] pipe_head;
+  logic pipe_head_gen;
+  logic pipe_live;
+  logic [LinkPipeCountWidth-1:0] pipe_count;
+  logic [LinkPipeCountWidth-1:0] own_skip_q;
+
+  qtm_tx_fifo #(
+      .Width (TxEntryWidth + 1),
+      .Depth (LinkPipeDepth),
+      .Writes(1)
+  ) u_pipe_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(sent_valid_i),
+      .data_i({ent_gen_i[sent_entry_i], sent_entry_i}),
+      .valid_o(pipe_valid),
+      .pop_i(pipe_pop),
+      .data_o({pipe_head_gen, pipe_head}),
+      .count_o(pipe_count),
+      .overflow_o(pipe_overflow_o),
+      .parity_err_o(parity_err_o)
+  );
+
+  // Take a packet off at its last beat, or at once while the port is down. One taken early is
+  // counted, and as many later last beats are skipped, because its beats may still leave.
+  assign done_pop = own_done_i && (own_skip_q == '0);
+  assign down_pop = pipe_valid && !done_pop && (own_down || dead_both);
+  assign pipe_pop = done_pop || down_pop;
+  assign pipe_live = (ent_gen_i[pipe_head] == pipe_head_gen) &&
+      (ent_state_i[pipe_head] == EntSent) && !ent_lane_i[pipe_head];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      own_skip_q <= '0;
+    end else begin
+      own_skip_q <= own_skip_q - LinkPipeCountWidth'(own_done_i && (own_skip_q != '0)) +
+          LinkPipeCountWidth'(down_pop);
+    end
+  end
+
+  // Relay the packets held behind a stalled beat through the retry queue, in the order they were
+  // scheduled. Queued packets wait until every relay has been handed to the peer port, so that no
+  // later packet to a destination overtakes them.
+  assign relay_go_o = own_down && down_pop && pipe_live && !ent_fail_i[pipe_head] &&
+      !expire_hits_i[pipe_head] && !(ack_apply_i && (ack_entry_i == pipe_head));
+  assign relay_busy_o = pipe_valid || (ent_relay_i != '0);
+
+  assign own_down_o = own_down;
+  assign dead_both_o = dead_both;
+  assign pipe_valid_o = pipe_valid;
+  assign pipe_pop_o = pipe_pop;
+  assign pipe_head_o = pipe_head;
+  assign pipe_live_o = pipe_live;
+  assign skip_o = own_skip_q;
+
+  logic unused;
+  assign unused = ^pipe_count;
+
+endmodule

@@ -1,0 +1,225 @@
+// New packet, retry and handoff registers
+
+module qtm_tx_queue
+  import qtm_pkg::*;
+  import qtm_tx_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic own_down_i,
+    input logic dead_both_i,
+    input logic relay_busy_i,
+    input logic room_i,
+    input logic ent_fail_i[TxEntries],
+    input logic ent_pio_i[TxEntries],
+    input logic ent_read_i[TxEntries],
+
+    // Action stage
+    input logic action_valid_i,
+    input logic action_go_i,
+    input logic action_retry_i,
+    input logic action_handoff_i,
+    input link_pkt_t action_pkt_i,
+    input logic action_par_i,
+
+    // New packet from the queue
+    input logic load_i,
+    input logic load_pio_i,
+    input link_pkt_t load_pkt_i,
+    input logic txq_pending_i,
+    output logic np_room_o,
+
+    // Packets for the link
+    output logic np_valid_o,
+    output logic np_pio_o,
+    output link_pkt_t np_pkt_o,
+    input logic np_take_i,
+    output logic rt_valid_o,
+    output link_pkt_t rt_pkt_o,
+    input logic rt_take_i,
+
+    // Packets for the peer port
+    output logic ho_valid_o,
+    output link_pkt_t ho_pkt_o,
+    output logic ho_par_o,
+    input logic ho_ready_i,
+    output logic hold_o,
+    input logic peer_hold_i,
+    input logic fr_held_i,
+    input logic [NodeWidth-1:0] fr_dst_i,
+
+    // Register state and outcomes
+    output logic np_busy_o,
+    output logic rt_busy_o,
+    output logic ho_busy_o,
+    output logic dp_go_o,
+    output logic [TxEntryWidth-1:0] dp_entry_o,
+    output pkt_type_e dp_type_o,
+    output logic dp_read_fail_o,
+    output logic ho_fail_o,
+    output logic ho_read_fail_o,
+    output logic rt_drop_o,
+    output logic np_drop_o,
+    output logic rd_go_o,
+    output logic rd_from_rt_o,
+    output logic [TxEntryWidth-1:0] rd_entry_o,
+    output logic [NodeWidth-1:0] rd_dst_o,
+    output logic parity_err_o
+);
+
+  // Retry register
+  logic rt_valid_q;
+  logic rt_par_q;
+  link_pkt_t rt_pkt_q;
+
+  // New packet register
+  logic np_valid_q;
+  logic np_pio_q;
+  logic np_par_q;
+  link_pkt_t np_pkt_q;
+
+  // Handoff register
+  logic ho_valid_q;
+  logic ho_par_q;
+  link_pkt_t ho_pkt_q;
+
+  // Fail a queued packet whose destination went down before it was sent
+  logic rt_doomed;
+  logic np_doomed;
+  logic ho_doomed;
+  logic dp_go;
+  logic dp_from_rt;
+  logic dp_from_np;
+  logic [TxEntryWidth-1:0] dp_entry;
+  logic ho_fail_go;
+
+  assign rt_doomed = rt_valid_q && ent_fail_i[rt_pkt_q.entry];
+  assign np_doomed = np_valid_q && ent_fail_i[np_pkt_q.entry];
+  assign ho_doomed = ho_valid_q && ent_fail_i[ho_pkt_q.entry];
+  assign dp_from_rt = rt_doomed;
+  assign dp_from_np = !rt_doomed;
+  assign dp_entry = dp_from_rt ? rt_pkt_q.entry : np_pkt_q.entry;
+  assign dp_go = (rt_doomed || np_doomed) && room_i && !action_valid_i;
+  assign dp_read_fail_o = dp_go && ent_pio_i[dp_entry] && ent_read_i[dp_entry];
+  assign dp_type_o = dp_from_rt ? rt_pkt_q.hdr.ptype : np_pkt_q.hdr.ptype;
+
+  // A doomed handoff may hold up the action stage, so it goes whenever that stage does not act
+  assign ho_fail_go = ho_doomed && room_i && !action_go_i && !dp_go;
+  assign ho_read_fail_o = ho_fail_go && ent_pio_i[ho_pkt_q.entry] && ent_read_i[ho_pkt_q.entry];
+
+  // Count queued packets that meet a dead link as sent
+  logic rt_drop;
+  logic np_drop;
+
+  assign rt_drop = rt_valid_q && dead_both_i && !rt_doomed;
+  assign np_drop = np_valid_q && dead_both_i && !np_doomed;
+
+  // Send queued packets of a down port on the peer port
+  logic rd_go;
+  logic rd_from_rt;
+  link_pkt_t rd_pkt;
+  logic rd_par;
+
+  assign rd_from_rt = rt_valid_q;
+  assign rd_go = own_down_i && (rt_valid_q || np_valid_q) && !rt_doomed && !np_doomed &&
+      room_i && !ho_valid_q && !action_handoff_i && !relay_busy_i;
+  assign rd_pkt = rd_from_rt ? rt_pkt_q : np_pkt_q;
+  assign rd_par = rd_from_rt ? rt_par_q : np_par_q;
+
+  // Load the handoff register
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ho_valid_q <= 1'b0;
+      ho_par_q   <= 1'b0;
+      ho_pkt_q   <= '0;
+    end else if (action_handoff_i) begin
+      ho_valid_q <= 1'b1;
+      ho_par_q   <= action_par_i;
+      ho_pkt_q   <= action_pkt_i;
+    end else if (rd_go) begin
+      ho_valid_q <= 1'b1;
+      ho_par_q   <= rd_par;
+      ho_pkt_q   <= rd_pkt;
+    end else if ((ho_valid_o && ho_ready_i) || ho_fail_go) begin
+      ho_valid_q <= 1'b0;
+    end
+  end
+
+  assign ho_valid_o = ho_valid_q && !ho_doomed;
+  assign ho_pkt_o   = ho_pkt_q;
+  assign ho_par_o   = ho_par_q;
+
+  // Load the retry register
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rt_valid_q <= 1'b0;
+      rt_par_q   <= 1'b0;
+      rt_pkt_q   <= '0;
+    end else if (action_retry_i) begin
+      rt_valid_q <= 1'b1;
+      rt_par_q   <= action_par_i;
+      rt_pkt_q   <= action_pkt_i;
+    end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt) || rt_drop) begin
+      rt_valid_q <= 1'b0;
+    end
+  end
+
+  assign rt_valid_o = rt_valid_q && !own_down_i && !rt_doomed && !dead_both_i;
+  assign rt_pkt_o = rt_pkt_q;
+
+  // Load the new packet register
+  assign np_room_o = !np_valid_q || np_take_i || (rd_go && !rd_from_rt) || (dp_go && dp_from_np) ||
+      np_drop;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      np_valid_q <= 1'b0;
+      np_pio_q   <= 1'b0;
+      np_par_q   <= 1'b0;
+      np_pkt_q   <= '0;
+    end else if (load_i) begin
+      np_valid_q <= 1'b1;
+      np_pio_q   <= load_pio_i;
+      np_par_q   <= pkt_parity(load_pkt_i);
+      np_pkt_q   <= load_pkt_i;
+    end else if (np_take_i || (rd_go && !rd_from_rt) || (dp_go && dp_from_np) || np_drop) begin
+      np_valid_q <= 1'b0;
+    end
+  end
+
+  // Send a new packet only after the older packets that the peer hands over. A destination
+  // rebound from a stalled port would otherwise see a later packet first.
+  logic np_behind;
+  assign np_behind = peer_hold_i || (fr_held_i && (fr_dst_i == np_pkt_q.hdr.dst));
+
+  assign np_valid_o = np_valid_q && !own_down_i && !np_doomed && !dead_both_i && !np_behind;
+  assign np_pio_o = np_pio_q;
+  assign np_pkt_o = np_pkt_q;
+
+  // Hold the peer's new packets while this port is down and has packets still to hand over
+  assign hold_o = own_down_i && (txq_pending_i || np_valid_q || rt_valid_q || relay_busy_i ||
+      ho_valid_q);
+
+  // Check the parity of the packet registers where they feed the link or the peer
+  assign parity_err_o = (np_valid_q && (pkt_parity(
+      np_pkt_q
+  ) != np_par_q)) || (rt_valid_q && (pkt_parity(
+      rt_pkt_q
+  ) != rt_par_q)) || (ho_valid_q && (pkt_parity(
+      ho_pkt_q
+  ) != ho_par_q));
+
+  assign np_busy_o = np_valid_q;
+  assign rt_busy_o = rt_valid_q;
+  assign ho_busy_o = ho_valid_q;
+  assign dp_go_o = dp_go;
+  assign dp_entry_o = dp_entry;
+  assign ho_fail_o = ho_fail_go;
+  assign rt_drop_o = rt_drop;
+  assign np_drop_o = np_drop;
+  assign rd_go_o = rd_go;
+  assign rd_from_rt_o = rd_from_rt;
+  assign rd_entry_o = rd_pkt.entry;
+  assign rd_dst_o = rd_pkt.hdr.dst;
+
+endmodule
