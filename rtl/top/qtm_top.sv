@@ -264,6 +264,8 @@ module qtm_top
   qtm_node_upd_if node_upd_sw ();
   qtm_tx_handoff_if handoff_0to1 ();
   qtm_tx_handoff_if handoff_1to0 ();
+  qtm_port_ctl_if port_ctl0 ();
+  qtm_port_ctl_if port_ctl1 ();
   qtm_local_if local_regs ();
   qtm_rdrsp_if fail_node ();
   qtm_rdrsp_if fail_tx0 ();
@@ -698,6 +700,13 @@ module qtm_top
       .check(check_node)
   );
 
+  // Tie off port control until the register block drives it
+  assign port_ctl0.up_req = 1'b0;
+  assign port_ctl1.up_req = 1'b0;
+
+  logic port_down_unused;
+  assign port_down_unused = port_ctl0.down ^ port_ctl1.down;
+
   // Transmitter 0
   qtm_fabric_tx #(
       .PortIndex(1'b0)
@@ -723,6 +732,7 @@ module qtm_top
       .handoff_out(handoff_0to1),
       .handoff_in(handoff_1to0),
       .evt(evt_tx0),
+      .port_ctl(port_ctl0),
       .check(check_tx0)
   );
 
@@ -751,6 +761,7 @@ module qtm_top
       .handoff_out(handoff_1to0),
       .handoff_in(handoff_0to1),
       .evt(evt_tx1),
+      .port_ctl(port_ctl1),
       .check(check_tx1)
   );
 
