@@ -435,14 +435,6 @@ module qtm_top
       fetch2.len
   };
 
-  // The transmitters do not take port commands yet
-  assign port_ctl0.down = 1'b0;
-  assign port_ctl1.down = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_port_up;
-  assign unused_port_up = ^{port_ctl0.up_req, port_ctl1.up_req};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Register block
   qtm_csr #(
       .NumEvents(NumEvents)
@@ -797,6 +789,7 @@ module qtm_top
       .handoff_out(handoff_0to1),
       .handoff_in(handoff_1to0),
       .evt(evt_tx0),
+      .port_ctl(port_ctl0),
       .check(check_tx0)
   );
 
@@ -825,6 +818,7 @@ module qtm_top
       .handoff_out(handoff_1to0),
       .handoff_in(handoff_0to1),
       .evt(evt_tx1),
+      .port_ctl(port_ctl1),
       .check(check_tx1)
   );
 
