@@ -1,0 +1,1090 @@
+// Read comparator testbench
+
+module tb_read_cmp;
+  import qtm_pkg::*;
+  import qtm_read_cmp_pkg::*;
+
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Latency = BufReadLatency;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic halt = 1'b0;
+  cfg_t cfg;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  string test_name;
+
+  always #1 clk = !clk;
+
+  qtm_rd_open_if open ();
+  qtm_fetch_if fetch[NumSlices] ();
+  qtm_memr_if memr[NumSlices] ();
+  qtm_buf_if buf_cmp[NumSlices] ();
+  qtm_buf_if buf_tx[NumPorts] ();
+  qtm_buf_if buf_rx ();
+  qtm_buf_if buf_repl ();
+  qtm_slot_if slot_cmp ();
+  qtm_slot_if slot_rx ();
+  qtm_slot_if slot_acc ();
+  qtm_slot_if slot_repl ();
+  qtm_slot_if slot_tx0 ();
+  qtm_slot_if slot_tx1 ();
+  qtm_inb_op_if refetch ();
+  qtm_tx_req_if rsp ();
+  qtm_replay_if replay ();
+  qtm_member_if member ();
+  qtm_voteout_if voteout ();
+  qtm_evt_if evt ();
+  qtm_evt_if buf_evt ();
+  qtm_check_if #(.Rails(ReadCmpRails)) check ();
+  qtm_check_if buf_check ();
+  logic [ReserveWidth-1:0] reserve;
+
+  qtm_read_cmp dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cfg_i    (cfg),
+      .halt_i   (halt),
+      .open     (open),
+      .fetch0   (fetch[0]),
+      .fetch1   (fetch[1]),
+      .fetch2   (fetch[2]),
+      .memr0    (memr[0]),
+      .memr1    (memr[1]),
+      .memr2    (memr[2]),
+      .buf0     (buf_cmp[0]),
+      .buf1     (buf_cmp[1]),
+      .buf2     (buf_cmp[2]),
+      .slot     (slot_cmp),
+      .refetch  (refetch),
+      .reserve_o(reserve),
+      .rsp      (rsp),
+      .replay   (replay),
+      .member   (member),
+      .voteout  (voteout),
+      .evt      (evt),
+      .check    (check)
+  );
+
+  qtm_buf u_buf (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .halt_i   (halt),
+      .port_cmp0(buf_cmp[0]),
+      .port_cmp1(buf_cmp[1]),
+      .port_cmp2(buf_cmp[2]),
+      .port_tx0 (buf_tx[0]),
+      .port_tx1 (buf_tx[1]),
+      .port_rx  (buf_rx),
+      .port_repl(buf_repl),
+      .slot_rx  (slot_rx),
+      .slot_acc (slot_acc),
+      .slot_repl(slot_repl),
+      .slot_tx0 (slot_tx0),
+      .slot_tx1 (slot_tx1),
+      .evt      (buf_evt),
+      .check    (buf_check)
+  );
+
+  // Idle buffer clients
+  assign buf_rx.req_valid = 1'b0;
+  assign buf_rx.req_write = 1'b0;
+  assign buf_rx.req_addr = '0;
+  assign buf_rx.req_wdata = '0;
+  assign buf_rx.req_wpar = '0;
+  assign buf_repl.req_valid = 1'b0;
+  assign buf_repl.req_write = 1'b0;
+  assign buf_repl.req_addr = '0;
+  assign buf_repl.req_wdata = '0;
+  assign buf_repl.req_wpar = '0;
+  assign slot_rx.alloc_ready = 1'b0;
+  assign slot_rx.free_valid = 1'b0;
+  assign slot_rx.free_slot = '0;
+  assign slot_acc.alloc_ready = 1'b0;
+  assign slot_acc.free_valid = 1'b0;
+  assign slot_acc.free_slot = '0;
+  assign slot_repl.alloc_ready = 1'b0;
+  assign slot_repl.free_valid = 1'b0;
+  assign slot_repl.free_slot = '0;
+  assign slot_tx0.alloc_ready = 1'b0;
+  assign slot_tx0.free_valid = 1'b0;
+  assign slot_tx0.free_slot = '0;
+  assign slot_tx1.alloc_ready = 1'b0;
+  assign slot_tx1.free_valid = 1'b0;
+  assign slot_tx1.free_slot = '0;
+
+  task automatic fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+    $display("TEST FAILED tb_read_cmp");
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Membership model: a vote-out request takes effect one cycle later
+  // ---------------------------------------------------------------------------
+
+  logic [NumSlices-1:0] live_q;
+  logic [NumSlices-1:0] probation_q;
+  logic [NumSlices-1:0] kill;
+  logic [NumSlices-1:0] voted_mask;
+  int unsigned voteout_count;
+  bit halt_seen;
+
+  assign member.live = live_q;
+  assign member.probation = probation_q;
+  assign member.joining = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      voted_mask <= '0;
+      voteout_count <= 0;
+      halt_seen <= 1'b0;
+    end else begin
+      live_q <= live_q & ~voteout.req & ~kill;
+      kill   <= '0;
+      if (voteout.req != '0) begin
+        voted_mask <= voted_mask | voteout.req;
+        voteout_count <= voteout_count + 1;
+        if (voteout.reason != VO_MISCOMPARE) fail("vote-out reason is not miscompare");
+      end
+      if (voteout.halt) halt_seen <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slice memory: a common pattern with per-slice flipped bytes
+  // ---------------------------------------------------------------------------
+
+  int unsigned pattern_seed;
+  byte unsigned flips[NumSlices][longint];
+
+  function automatic byte unsigned common_byte(longint unsigned addr);
+    longint unsigned h;
+    h = (addr + 64'(pattern_seed)) * 64'h9E3779B97F4A7C15;
+    h = h ^ (h >> 29);
+    h = h * 64'hBF58476D1CE4E5B9;
+    return h[39:32];
+  endfunction
+
+  function automatic byte unsigned mem_byte(int s, longint unsigned addr);
+    byte unsigned value;
+    value = common_byte(addr);
+    if (flips[s].exists(addr)) value = value ^ flips[s][addr];
+    return value;
+  endfunction
+
+  // Flip one byte of a slice; distinct values keep two dissenters apart
+  task automatic corrupt(int s, longint unsigned addr);
+    flips[s][addr] = byte'(8'h11 << s) | 8'h01;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Slice port models: per-slice latency, R gaps and stalls, read timer
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    int unsigned ready_at;
+  } ar_rec_t;
+
+  typedef struct {
+    int slot;
+    int generation;
+    int beats;
+  } fetch_rec_t;
+
+  int unsigned timer_limit;
+  int unsigned latency[NumSlices];
+  int unsigned gap_pct[NumSlices];
+  int unsigned ar_pct[NumSlices];
+  int unsigned stall_at[NumSlices];
+  int unsigned stall_cycles[NumSlices];
+  int unsigned stall_until[NumSlices];
+  int unsigned beats_taken[NumSlices];
+  int unsigned timer[NumSlices];
+  int unsigned max_timer[NumSlices];
+  int unsigned held_cycles[NumSlices];
+  ar_rec_t ar_q[NumSlices][$];
+  int beat_index[NumSlices];
+  fetch_rec_t fetch_log[NumSlices][$];
+  int fetch_beat[NumSlices];
+  int generation[NumSlots];
+  int ref_of[NumSlots][int];
+
+  logic [NumSlices-1:0] ar_valid;
+  logic [NumSlices-1:0] ar_ready;
+  logic [NumSlices-1:0][MemAddrWidth-1:0] ar_addr;
+  logic [NumSlices-1:0][7:0] ar_len;
+  logic [NumSlices-1:0] r_valid;
+  logic [NumSlices-1:0] r_ready;
+  logic [NumSlices-1:0] r_last;
+  logic [NumSlices-1:0][MemDataWidth-1:0] r_data;
+  logic [NumSlices-1:0] fetch_valid;
+  logic [NumSlices-1:0] fetch_ready;
+  logic [NumSlices-1:0][SlotWidth-1:0] fetch_slot;
+  logic [NumSlices-1:0][MemAddrWidth-1:0] fetch_addr;
+  logic [NumSlices-1:0][LenWidth-1:0] fetch_len;
+  logic [NumSlices-1:0] fetch_busy;
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    assign ar_valid[s] = memr[s].ar_valid;
+    assign memr[s].ar_ready = ar_ready[s];
+    assign ar_addr[s] = memr[s].ar_addr;
+    assign ar_len[s] = memr[s].ar_len;
+    assign memr[s].r_valid = r_valid[s];
+    assign r_ready[s] = memr[s].r_ready;
+    assign memr[s].r_data = r_data[s];
+    assign memr[s].r_err = 1'b0;
+    assign memr[s].r_last = r_last[s];
+    assign fetch[s].valid = fetch_valid[s];
+    assign fetch_ready[s] = fetch[s].ready;
+    assign fetch[s].slot = fetch_slot[s];
+    assign fetch[s].addr = fetch_addr[s];
+    assign fetch[s].len = fetch_len[s];
+    assign fetch_busy[s] = fetch[s].busy;
+  end
+
+  function automatic logic [MemDataWidth-1:0] beat_data(int s, longint unsigned addr);
+    logic [MemDataWidth-1:0] data;
+    for (int i = 0; i < MemStrbWidth; i++) data[8*i+:8] = mem_byte(s, addr + longint'(i));
+    return data;
+  endfunction
+
+  int unsigned r_count[NumSlices];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumSlices; s++) begin
+        ar_q[s].delete();
+        fetch_log[s].delete();
+        beat_index[s] = 0;
+        fetch_beat[s] = 0;
+        timer[s] = 0;
+        beats_taken[s] = 0;
+        r_count[s] = 0;
+        stall_until[s] = 0;
+      end
+      ar_ready <= '0;
+      r_valid  <= '0;
+    end else begin
+      for (int s = 0; s < NumSlices; s++) begin
+        bit taken;
+        taken = r_valid[s] && r_ready[s];
+
+        // Record fetches in the order the slice returns them
+        if (fetch_valid[s] && fetch_ready[s] && live_q[s]) begin
+          fetch_rec_t rec;
+          rec.slot = int'(fetch_slot[s]);
+          rec.generation = generation[fetch_slot[s]];
+          rec.beats = (int'(fetch_addr[s][4:0]) + int'(fetch_len[s]) + 31) / 32;
+          fetch_log[s].push_back(rec);
+        end
+
+        // Accept reads; a slice that is not live drains without data
+        if (ar_valid[s] && ar_ready[s] && live_q[s]) begin
+          ar_rec_t rec;
+          rec.addr = longint'(ar_addr[s]);
+          rec.beats = int'(ar_len[s]) + 1;
+          rec.ready_at = cycle + latency[s];
+          ar_q[s].push_back(rec);
+        end
+        ar_ready[s] <= live_q[s] ? ($urandom_range(0, 99) < ar_pct[s]) : 1'b1;
+
+        // Take the beat and find its slot
+        if (taken) begin
+          r_count[s]++;
+          if (fetch_log[s].size() == 0) begin
+            fail($sformatf("slice %0d beat taken with no fetch", s));
+          end else begin
+            fetch_rec_t rec;
+            rec = fetch_log[s][0];
+            if (fetch_beat[s] == 0 && !ref_of[rec.slot].exists(rec.generation))
+              ref_of[rec.slot][rec.generation] = s;
+            fetch_beat[s]++;
+            if (fetch_beat[s] == rec.beats) begin
+              void'(fetch_log[s].pop_front());
+              fetch_beat[s] = 0;
+            end
+          end
+          beat_index[s]++;
+          if (beat_index[s] == ar_q[s][0].beats) begin
+            void'(ar_q[s].pop_front());
+            beat_index[s] = 0;
+          end
+          beats_taken[s]++;
+          if (stall_at[s] != 0 && beats_taken[s] == stall_at[s]) begin
+            stall_until[s] = cycle + stall_cycles[s];
+            $display("cycle %0d: slice %0d stalls for %0d cycles after %0d beats", cycle, s,
+                     stall_cycles[s], beats_taken[s]);
+          end
+        end
+        if (r_valid[s] && !r_ready[s]) held_cycles[s]++;
+
+        // Present the next beat
+        if (!live_q[s]) begin
+          ar_q[s].delete();
+          fetch_log[s].delete();
+          beat_index[s] = 0;
+          fetch_beat[s] = 0;
+          r_valid[s] <= 1'b0;
+        end else if (!r_valid[s] || taken) begin
+          if (ar_q[s].size() != 0 && ar_q[s][0].ready_at <= cycle && cycle >= stall_until[s] &&
+              $urandom_range(
+                  0, 99
+              ) >= gap_pct[s]) begin
+            r_valid[s] <= 1'b1;
+            r_data[s]  <= beat_data(s, ar_q[s][0].addr + longint'(32 * beat_index[s]));
+            r_last[s]  <= (beat_index[s] == ar_q[s][0].beats - 1);
+          end else begin
+            r_valid[s] <= 1'b0;
+          end
+        end
+
+        // The slice port's read timer pauses while the hub holds R
+        if (taken || ar_q[s].size() == 0 || !live_q[s]) begin
+          timer[s] = 0;
+        end else if (!(r_valid[s] && !r_ready[s])) begin
+          timer[s]++;
+          if (timer[s] > max_timer[s]) max_timer[s] = timer[s];
+          if (timer[s] == timer_limit) fail($sformatf("read timer of slice %0d expired", s));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Inbound order: opens and repeated fetches, handed to each live slice
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int slot;
+    longint unsigned addr;
+    int len;
+  } inbound_t;
+
+  inbound_t inbound[$];
+  int fetch_ptr[NumSlices];
+  int unsigned refetch_count[NumSlots];
+  int unsigned refetch_pct;
+  int unsigned fetch_pct;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid   <= '0;
+      refetch.ready <= 1'b0;
+    end else begin
+      for (int s = 0; s < NumSlices; s++) begin
+        if (fetch_valid[s] && fetch_ready[s]) begin
+          fetch_ptr[s]++;
+          fetch_valid[s] <= 1'b0;
+        end
+      end
+      if (refetch.valid && refetch.ready) begin
+        inbound_t entry;
+        if (refetch.op.kind != INB_READ || !refetch.op.has_slot)
+          fail("repeated fetch is not a read");
+        entry.slot = int'(refetch.op.slot);
+        entry.addr = longint'(refetch.op.addr);
+        entry.len  = int'(refetch.op.len);
+        refetch_count[entry.slot]++;
+        generation[entry.slot]++;
+        inbound.push_back(entry);
+      end
+      refetch.ready <= ($urandom_range(0, 99) < refetch_pct);
+      for (int s = 0; s < NumSlices; s++) begin
+        // Skip entries while the slice is not live; a writer of a voted-out slice stops
+        if (!live_q[s]) begin
+          fetch_valid[s] <= 1'b0;
+          fetch_ptr[s] = inbound.size();
+        end else if ((!fetch_valid[s] || fetch_ready[s]) &&
+                     fetch_ptr[s] < inbound.size() &&
+                     $urandom_range(
+                0, 99
+            ) < fetch_pct) begin
+          inbound_t entry;
+          entry = inbound[fetch_ptr[s]];
+          fetch_valid[s] <= 1'b1;
+          fetch_slot[s]  <= SlotWidth'(entry.slot);
+          fetch_addr[s]  <= MemAddrWidth'(entry.addr);
+          fetch_len[s]   <= LenWidth'(entry.len);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots, opens and the expected release order
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int slot;
+    int node;
+    int seq;
+    int tag;
+    int len;
+    longint unsigned addr;
+    int port;
+  } read_t;
+
+  bit slot_busy[NumSlots];
+  read_t expect_order[NumPorts][$];
+  read_t open_read[NumSlots];
+  int expect_src[NumSlots];
+  int unsigned released;
+  int unsigned drained;
+  int unsigned opened;
+
+  function automatic int free_slot();
+    int start;
+    start = $urandom_range(0, NumSlots - 1);
+    for (int i = 0; i < NumSlots; i++) begin
+      if (!slot_busy[(start+i)%NumSlots]) return (start + i) % NumSlots;
+    end
+    return -1;
+  endfunction
+
+  task automatic open_slot(int slot, int len, longint unsigned addr, int port);
+    read_t rec;
+    inbound_t entry;
+    rec.slot = slot;
+    rec.node = $urandom_range(0, 255);
+    rec.seq = $urandom_range(0, 65535);
+    rec.tag = $urandom_range(0, 63);
+    rec.len = len;
+    rec.addr = addr;
+    rec.port = port;
+    slot_busy[slot] = 1'b1;
+    open_read[slot] = rec;
+    expect_src[slot] = -1;
+    expect_order[port].push_back(rec);
+    @(negedge clk);
+    open.valid = 1'b1;
+    open.slot  = SlotWidth'(slot);
+    open.node  = NodeWidth'(rec.node);
+    open.seq   = SeqWidth'(rec.seq);
+    open.tag   = TagWidth'(rec.tag);
+    open.len   = LenWidth'(len);
+    open.addr  = MemAddrWidth'(addr);
+    open.port  = 1'(port);
+    entry.slot = slot;
+    entry.addr = addr;
+    entry.len  = len;
+    generation[slot]++;
+    inbound.push_back(entry);
+    opened++;
+    @(negedge clk);
+    open.valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Transmitter model: release order, then drain and check the payload
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int slot;
+    int len;
+    int src;
+    longint unsigned addr;
+    bit replay;
+  } drain_t;
+
+  drain_t drain_q[NumPorts][$];
+  int unsigned rsp_pct;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp.ready <= 1'b0;
+      released  <= 0;
+    end else begin
+      if (rsp.valid && rsp.ready) begin
+        int p;
+        read_t want;
+        drain_t job;
+        p = int'(rsp.port);
+        if (expect_order[p].size() == 0) begin
+          fail($sformatf("unexpected release of slot %0d on port %0d", rsp.req.slot, p));
+        end else begin
+          want = expect_order[p].pop_front();
+          if (int'(rsp.req.slot) != want.slot)
+            fail($sformatf(
+                 "port %0d released slot %0d ahead of slot %0d", p, rsp.req.slot, want.slot));
+          if (rsp.req.ptype != PKT_READ_RSP || !rsp.req.has_slot || rsp.pio)
+            fail("release is not a READ_RSP with a slot");
+          if (int'(rsp.req.dst) != want.node || int'(rsp.req.len) != want.len ||
+              int'(rsp.req.addr[15:0]) != want.seq || int'(rsp.req.addr[21:16]) != want.tag ||
+              rsp.req.addr[31:22] != '0 || longint'(rsp.req.data[39:0]) != want.addr ||
+              rsp.req.data[63:40] != '0)
+            fail($sformatf("release fields of slot %0d differ", want.slot));
+          job.slot = want.slot;
+          job.len = want.len;
+          job.addr = want.addr;
+          job.replay = 1'b0;
+          job.src = expect_src[want.slot];
+          drain_q[p].push_back(job);
+          released <= released + 1;
+        end
+      end
+      rsp.ready <= ($urandom_range(0, 99) < rsp_pct);
+    end
+  end
+
+  // Expected payload byte of a drained slot
+  function automatic byte unsigned expected_byte(drain_t job, int k);
+    int src;
+    src = job.src;
+    if (src < 0) begin
+      if (!ref_of[job.slot].exists(generation[job.slot])) return common_byte(job.addr + k);
+      src = ref_of[job.slot][generation[job.slot]];
+    end
+    return mem_byte(src, job.addr + longint'(k));
+  endfunction
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_drain
+    drain_t pending_q[$];
+    int pending_word[$];
+
+    // Issue one word request a cycle
+    initial begin
+      buf_tx[p].req_valid = 1'b0;
+      buf_tx[p].req_write = 1'b0;
+      buf_tx[p].req_wdata = '0;
+      buf_tx[p].req_wpar  = '0;
+      buf_tx[p].req_addr  = '0;
+      forever begin
+        @(negedge clk);
+        if (rst_n && drain_q[p].size() != 0) begin
+          drain_t job;
+          int words;
+          job   = drain_q[p].pop_front();
+          words = (job.len + 31) / 32;
+          for (int j = 0; j < words; j++) begin
+            buf_tx[p].req_valid = 1'b1;
+            buf_tx[p].req_addr  = {SlotWidth'(job.slot), WordIndexWidth'(j)};
+            @(posedge clk);
+            while (!buf_tx[p].req_ready) @(posedge clk);
+            pending_q.push_back(job);
+            pending_word.push_back(j);
+            @(negedge clk);
+            buf_tx[p].req_valid = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Check each word and free the slot at its last
+    always @(posedge clk) begin
+      if (rst_n && buf_tx[p].rsp_valid) begin
+        drain_t job;
+        int j;
+        job = pending_q.pop_front();
+        j   = pending_word.pop_front();
+        if (buf_tx[p].rsp_rpar != byte_parity256(buf_tx[p].rsp_rdata))
+          fail("byte parity of a drained word is wrong");
+        for (int i = 0; i < 32; i++) begin
+          int k;
+          k = 32 * j + i;
+          if (k < job.len && buf_tx[p].rsp_rdata[8*i+:8] != expected_byte(job, k)) begin
+            fail($sformatf(
+                 "slot %0d payload byte %0d is %h, expected %h",
+                 job.slot,
+                 k,
+                 buf_tx[p].rsp_rdata[8*i+:8],
+                 expected_byte(
+                     job, k
+                 )
+                 ));
+            break;
+          end
+        end
+        if (j == (job.len + 31) / 32 - 1) begin
+          slot_busy[job.slot] = 1'b0;
+          drained++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Replays: slot offers on the comparator's slot port and answers
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int port;
+    int entry;
+    int slot;
+    bit err;
+  } replay_done_t;
+
+  replay_done_t replay_answers[$];
+  int unsigned  slot_frees;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_cmp.alloc_valid <= 1'b0;
+      slot_frees <= 0;
+    end else begin
+      if (slot_cmp.alloc_valid && slot_cmp.alloc_ready) begin
+        if (slot_busy[slot_cmp.alloc_slot]) fail("replay took a busy slot");
+        slot_busy[slot_cmp.alloc_slot]  = 1'b1;
+        expect_src[slot_cmp.alloc_slot] = -1;
+        generation[slot_cmp.alloc_slot]++;
+        slot_cmp.alloc_valid <= 1'b0;
+      end else if (!slot_cmp.alloc_valid) begin
+        int found;
+        found = free_slot();
+        if (found >= 0) begin
+          slot_cmp.alloc_valid <= 1'b1;
+          slot_cmp.alloc_slot  <= SlotWidth'(found);
+        end
+      end
+      if (slot_cmp.free_valid) begin
+        if (!slot_busy[slot_cmp.free_slot]) fail("comparator freed a free slot");
+        slot_busy[slot_cmp.free_slot] = 1'b0;
+        slot_frees <= slot_frees + 1;
+      end
+      if (replay.done_valid) begin
+        replay_done_t answer;
+        answer.port  = int'(replay.done_port);
+        answer.entry = int'(replay.done_entry);
+        answer.slot  = int'(replay.done_slot);
+        answer.err   = replay.done_err;
+        replay_answers.push_back(answer);
+      end
+    end
+  end
+
+  // Hold a slot on offer while its replay is being taken
+  task automatic send_replay(int port, int entry, longint unsigned addr, int len);
+    @(negedge clk);
+    replay.req_valid = 1'b1;
+    replay.req_port  = 1'(port);
+    replay.req_entry = TxEntryWidth'(entry);
+    replay.req_addr  = MemAddrWidth'(addr);
+    replay.req_len   = LenWidth'(len);
+    @(posedge clk);
+    while (!replay.req_ready) @(posedge clk);
+    @(negedge clk);
+    replay.req_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitors: rails, fatal, reserve
+  // ---------------------------------------------------------------------------
+
+  bit rails_expected_bad;
+  int unsigned rails_bad_cycles;
+  int unsigned rails_first_bad;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < ReadCmpRails; r++) begin
+        if (check.rails[r] == 2'b00 || check.rails[r] == 2'b11) begin
+          if (!rails_expected_bad) fail($sformatf("two-rail pair %0d is %b", r, check.rails[r]));
+          if (rails_bad_cycles == 0) rails_first_bad = cycle;
+          rails_bad_cycles++;
+        end
+      end
+      if (check.fatal) fail("comparator raised fatal");
+      if (buf_check.fatal) fail("buffer raised fatal");
+      if (reserve > ReserveWidth'(NumSlots)) fail("reserve above the slot count");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenario helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic longint unsigned rand_addr();
+    return {8'($urandom_range(0, 255)), 32'($urandom())};
+  endfunction
+
+  task automatic restart(logic [NumSlices-1:0] live, logic [NumSlices-1:0] probation);
+    rst_n = 1'b0;
+    open.valid = 1'b0;
+    replay.req_valid = 1'b0;
+    live_q = live;
+    probation_q = probation;
+    kill = '0;
+    inbound.delete();
+    for (int s = 0; s < NumSlices; s++) begin
+      fetch_ptr[s] = 0;
+      latency[s] = 30;
+      gap_pct[s] = 0;
+      ar_pct[s] = 100;
+      stall_at[s] = 0;
+      stall_cycles[s] = 0;
+      max_timer[s] = 0;
+      held_cycles[s] = 0;
+      flips[s].delete();
+    end
+    for (int x = 0; x < NumSlots; x++) begin
+      slot_busy[x] = 1'b0;
+      refetch_count[x] = 0;
+      ref_of[x].delete();
+      expect_src[x] = -1;
+      generation[x] = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      expect_order[p].delete();
+      drain_q[p].delete();
+    end
+    replay_answers.delete();
+    timer_limit = 1000;
+    refetch_pct = 80;
+    fetch_pct = 80;
+    rsp_pct = 80;
+    opened = 0;
+    drained = 0;
+    rails_expected_bad = 1'b0;
+    rails_bad_cycles = 0;
+    pattern_seed = $urandom();
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Wait until every opened read is drained, or a halt
+  task automatic settle(int unsigned limit);
+    int unsigned start;
+    start = cycle;
+    while (drained < opened && !halt_seen && cycle - start < limit) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Run one read and compare the outcome with the specification's table
+  task automatic one_read(string row, logic [NumSlices-1:0] live, logic [NumSlices-1:0] probation,
+                          logic [NumSlices-1:0] dissent, int first, logic [NumSlices-1:0] want_vote,
+                          bit want_halt, int want_refetch, bit want_release, int src);
+    int slot;
+    int len;
+    longint unsigned addr;
+    restart(live, probation);
+    len  = $urandom_range(64, 512);
+    addr = rand_addr();
+    slot = free_slot();
+    // A byte in the first word sets every dissenter apart
+    for (int s = 0; s < NumSlices; s++) begin
+      if (dissent[s]) corrupt(s, addr + longint'(s));
+      latency[s] = (s == first) ? 20 : 60 + 10 * s;
+    end
+    open_slot(slot, len, addr, $urandom_range(0, 1));
+    expect_src[slot] = src;
+    settle(20000);
+    if (ref_of[slot].exists(1) && ref_of[slot][1] != first)
+      fail($sformatf("%s: slice %0d returned first, not %0d", row, ref_of[slot][1], first));
+    if (voted_mask != want_vote)
+      fail($sformatf("%s: voted out %b, expected %b", row, voted_mask, want_vote));
+    if (halt_seen != want_halt)
+      fail($sformatf("%s: halt %0d, expected %0d", row, halt_seen, want_halt));
+    if (refetch_count[slot] != want_refetch)
+      fail($sformatf(
+           "%s: %0d repeated fetches, expected %0d", row, refetch_count[slot], want_refetch));
+    if ((drained == 1) != want_release)
+      fail($sformatf("%s: released %0d, expected %0d", row, drained, want_release));
+    $display("cycle %0d: %s done: voted %b halt %0d refetches %0d released %0d", cycle, row,
+             voted_mask, halt_seen, refetch_count[slot], drained);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_verdict();
+    // TMR
+    one_read("tmr all match", 3'b111, 3'b000, 3'b000, 0, 3'b000, 0, 0, 1, -1);
+    one_read("tmr reference dissents", 3'b111, 3'b000, 3'b010, 1, 3'b010, 0, 1, 1, 0);
+    one_read("tmr other dissents", 3'b111, 3'b000, 3'b100, 0, 3'b100, 0, 0, 1, 0);
+    one_read("tmr all differ", 3'b111, 3'b000, 3'b111, 2, 3'b100, 1, 1, 0, -1);
+    // DMR
+    one_read("dmr match", 3'b011, 3'b000, 3'b000, 1, 3'b000, 0, 0, 1, -1);
+    one_read("dmr probation on reference", 3'b101, 3'b001, 3'b001, 0, 3'b001, 0, 1, 1, 2);
+    one_read("dmr probation on other", 3'b110, 3'b100, 3'b100, 1, 3'b100, 0, 0, 1, 1);
+    one_read("dmr no probation", 3'b011, 3'b000, 3'b010, 0, 3'b000, 1, 0, 0, -1);
+    one_read("dmr both probation", 3'b011, 3'b011, 3'b001, 0, 3'b000, 1, 0, 0, -1);
+    // Simplex
+    one_read("simplex", 3'b010, 3'b000, 3'b010, 1, 3'b000, 0, 0, 1, 1);
+  endtask
+
+  // The reference stalls mid-slot and is voted out by another unit
+  task automatic ref_leaves(string row, logic [NumSlices-1:0] live, logic [NumSlices-1:0] probation,
+                            logic [NumSlices-1:0] dissent, int first, int want_refetch, int src);
+    int slot;
+    longint unsigned addr;
+    restart(live, probation);
+    addr = rand_addr() & ~64'hfff;
+    for (int s = 0; s < NumSlices; s++) begin
+      if (dissent[s]) corrupt(s, addr + 5);
+      latency[s] = (s == first) ? 20 : 40;
+    end
+    stall_at[first] = 6;
+    stall_cycles[first] = 600;
+    slot = free_slot();
+    open_slot(slot, 512, addr, 0);
+    expect_src[slot] = src;
+    repeat (300) @(posedge clk);
+    kill[first] = 1'b1;
+    settle(20000);
+    if (voted_mask != '0) fail($sformatf("%s: comparator voted out %b", row, voted_mask));
+    if (halt_seen) fail($sformatf("%s: halt", row));
+    if (refetch_count[slot] != want_refetch)
+      fail($sformatf(
+           "%s: %0d repeated fetches, expected %0d", row, refetch_count[slot], want_refetch));
+    if (drained != 1) fail($sformatf("%s: slot not released", row));
+    $display("cycle %0d: %s done: refetches %0d released %0d", cycle, row, refetch_count[slot],
+             drained);
+  endtask
+
+  task automatic test_promote();
+    int slot;
+    longint unsigned addr;
+    ref_leaves("tmr reference leaves", 3'b111, 3'b000, 3'b000, 0, 0, 1);
+    ref_leaves("dmr reference leaves, survivor matched", 3'b011, 3'b000, 3'b000, 1, 0, 0);
+    ref_leaves("dmr reference leaves, survivor mismatched", 3'b101, 3'b000, 3'b001, 2, 1, 0);
+    // After the promotion, a mismatch settled by probation in DMR
+    ref_leaves("tmr reference leaves again", 3'b111, 3'b100, 3'b000, 0, 0, 1);
+    addr = 40'h12345000;
+    corrupt(2, addr + 33);
+    latency[1] = 20;
+    latency[2] = 50;
+    slot = free_slot();
+    open_slot(slot, 128, addr, 1);
+    expect_src[slot] = 1;
+    settle(20000);
+    if (voted_mask != 3'b100) fail($sformatf("probation after promotion: voted %b", voted_mask));
+    if (drained != 2) fail("probation after promotion: slot not released");
+    $display("cycle %0d: mismatch with probation after promotion done", cycle);
+  endtask
+
+  // Random shapes in TMR: unaligned addresses, 4 KB crossings, lengths 1 to 512
+  task automatic test_shapes(int reads);
+    restart(3'b111, 3'b000);
+    for (int s = 0; s < NumSlices; s++) begin
+      latency[s] = $urandom_range(10, 120);
+      gap_pct[s] = $urandom_range(0, 40);
+      ar_pct[s]  = $urandom_range(40, 100);
+    end
+    rsp_pct = 50;
+    for (int i = 0; i < reads; i++) begin
+      int slot;
+      int len;
+      longint unsigned addr;
+      while (free_slot() < 0 || opened - drained >= 12) @(posedge clk);
+      slot = free_slot();
+      case (i % 4)
+        0: len = $urandom_range(1, 512);
+        1: len = $urandom_range(1, 40);
+        2: len = 512;
+        default: len = $urandom_range(480, 512);
+      endcase
+      if (i % 3 == 0) addr = (rand_addr() | 64'hfff) - longint'($urandom_range(0, 300));
+      else addr = rand_addr();
+      open_slot(slot, len, addr, $urandom_range(0, 1));
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+    end
+    settle(200000);
+    if (drained != opened) fail($sformatf("shapes: %0d of %0d drained", drained, opened));
+    if (voted_mask != '0 || halt_seen) fail("shapes: vote-out or halt with agreeing slices");
+    $display("cycle %0d: shapes done: %0d reads", cycle, drained);
+  endtask
+
+  // Replays: majority, the one simplex copy, or an error response
+  task automatic one_replay(string row, logic [NumSlices-1:0] live, logic [NumSlices-1:0] dissent,
+                            bit want_err, int want_refetch);
+    longint unsigned addr;
+    int len;
+    int majority;
+    restart(live, 3'b000);
+    addr = rand_addr();
+    len = $urandom_range(1, 512);
+    majority = -1;
+    for (int s = NumSlices - 1; s >= 0; s--) begin
+      if (live[s] && (!dissent[s] || $onehot(live))) majority = s;
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      if (dissent[s]) corrupt(s, addr + longint'(len - 1));
+      latency[s] = 20 + 15 * s;
+    end
+    send_replay(1, 17, addr, len);
+    while (replay_answers.size() == 0 && cycle < Watchdog) @(posedge clk);
+    repeat (10) @(posedge clk);
+    if (replay_answers.size() != 1) begin
+      fail($sformatf("%s: %0d replay answers", row, replay_answers.size()));
+    end else begin
+      replay_done_t answer;
+      answer = replay_answers.pop_front();
+      if (answer.port != 1 || answer.entry != 17)
+        fail($sformatf("%s: answer names the wrong entry", row));
+      if (answer.err != want_err)
+        fail($sformatf("%s: error %0d, expected %0d", row, answer.err, want_err));
+      if (refetch_count[answer.slot] != want_refetch)
+        fail($sformatf(
+             "%s: %0d fetches, expected %0d", row, refetch_count[answer.slot], want_refetch));
+      if (!answer.err) begin
+        drain_t job;
+        job.slot = answer.slot;
+        job.len = len;
+        job.addr = addr;
+        job.src = majority;
+        job.replay = 1'b1;
+        opened++;
+        drain_q[0].push_back(job);
+        settle(5000);
+      end else if (slot_busy[answer.slot]) begin
+        fail($sformatf("%s: slot of an error answer not freed", row));
+      end
+    end
+    if (voted_mask != '0 || halt_seen) fail($sformatf("%s: replay voted out or halted", row));
+    $display("cycle %0d: %s done", cycle, row);
+  endtask
+
+  task automatic test_replay();
+    one_replay("replay all match", 3'b111, 3'b000, 0, 1);
+    one_replay("replay one dissenter", 3'b111, 3'b100, 0, 1);
+    one_replay("replay reference dissents", 3'b111, 3'b001, 0, 2);
+    one_replay("replay all differ", 3'b111, 3'b111, 1, 2);
+    one_replay("replay dmr mismatch", 3'b110, 3'b010, 1, 1);
+    one_replay("replay simplex", 3'b001, 3'b001, 0, 1);
+  endtask
+
+  // The reference stalls twice in one read, each time shorter than the read timeout, while the
+  // others wait on a held R channel for longer than the timeout in all
+  task automatic test_stall();
+    longint unsigned addr;
+    restart(3'b111, 3'b000);
+    timer_limit = 600;
+    addr = (rand_addr() & ~64'hfff) | 64'h400;
+    latency[0] = 20;
+    latency[1] = 40;
+    latency[2] = 45;
+    stall_cycles[0] = 550;
+    stall_at[0] = 4;
+    for (int i = 0; i < 2; i++) open_slot(free_slot(), 512, addr + longint'(512 * i), i % 2);
+    while (beats_taken[0] < 4) @(posedge clk);
+    stall_at[0] = 8;
+    settle(20000);
+    if (drained != 2 || voted_mask != '0 || halt_seen) fail("stall: reads not released cleanly");
+    if (held_cycles[1] < timer_limit || held_cycles[2] < timer_limit)
+      fail($sformatf(
+           "stall: waiting slices were held only %0d and %0d cycles", held_cycles[1], held_cycles[2]
+           ));
+    $display("cycle %0d: stall done: slices 1 and 2 held %0d and %0d cycles, longest timer %0d",
+             cycle, held_cycles[1], held_cycles[2],
+             max_timer[1] > max_timer[2] ? max_timer[1] : max_timer[2]);
+  endtask
+
+  // Force one copy of the duplicated logic and watch the rails
+  task automatic test_rails();
+    int slot;
+    int unsigned forced_at;
+    restart(3'b111, 3'b000);
+    latency[0] = 20;
+    slot = free_slot();
+    open_slot(slot, 256, 40'h1000, 0);
+    while (!dut.compare_read[1]) @(posedge clk);
+    rails_expected_bad = 1'b1;
+    @(negedge clk);
+    force dut.u_compare_b.match_o = 3'b000;
+    forced_at = cycle;
+    repeat (3) @(posedge clk);
+    release dut.u_compare_b.match_o;
+    if (rails_bad_cycles == 0) fail("rails: forced compare copy not seen");
+    else if (rails_first_bad - forced_at > 2)
+      fail($sformatf("rails: compare disagreement seen %0d cycles late", rails_first_bad - forced_at
+           ));
+    $display("cycle %0d: compare copy forced at %0d, rails bad from %0d", cycle, forced_at,
+             rails_first_bad);
+    settle(20000);
+
+    // Disagree on a verdict; the copies agree while no slot is decided
+    restart(3'b111, 3'b000);
+    slot = free_slot();
+    force dut.u_verdict_b.decision_o.send = 1'b0;
+    rails_expected_bad = 1'b1;
+    open_slot(slot, 64, 40'h2000, 1);
+    while (!dut.go) @(posedge clk);
+    forced_at = cycle;
+    repeat (3) @(posedge clk);
+    release dut.u_verdict_b.decision_o.send;
+    if (rails_bad_cycles == 0) fail("rails: forced verdict copy not seen");
+    else if (rails_first_bad - forced_at > 2)
+      fail($sformatf("rails: verdict disagreement seen %0d cycles late", rails_first_bad - forced_at
+           ));
+    $display("cycle %0d: verdict at %0d with one copy forced, rails bad from %0d", cycle,
+             forced_at, rails_first_bad);
+    settle(20000);
+  endtask
+
+  // Three slices stream 512-byte reads at a 200-cycle latency
+  task automatic test_stream(int reads);
+    int unsigned start_cycle;
+    int unsigned start_beats[NumSlices];
+    int unsigned window;
+    real rate;
+    restart(3'b111, 3'b000);
+    for (int s = 0; s < NumSlices; s++) latency[s] = 200;
+    rsp_pct = 100;
+    refetch_pct = 100;
+    fetch_pct = 100;
+    for (int i = 0; i < reads; i++) begin
+      int slot;
+      while (free_slot() < 0) @(posedge clk);
+      slot = free_slot();
+      if (i == 64) begin
+        start_cycle = cycle;
+        for (int s = 0; s < NumSlices; s++) start_beats[s] = r_count[s];
+      end
+      open_slot(slot, 512, (rand_addr() & ~64'hfff) + longint'(512 * $urandom_range(0, 7)), i % 2);
+    end
+    window = cycle - start_cycle;
+    for (int s = 0; s < NumSlices; s++) begin
+      rate = real'(r_count[s] - start_beats[s]) / real'(window);
+      $display("stream: slice %0d accepted %0d R beats in %0d cycles, %0.3f beats per cycle", s,
+               r_count[s] - start_beats[s], window, rate);
+      if (rate < 0.94) fail($sformatf("stream: slice %0d R rate %0.3f below 0.94", s, rate));
+    end
+    settle(50000);
+    if (drained != opened) fail($sformatf("stream: %0d of %0d drained", drained, opened));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.allow_simplex = 1'b1;
+    open.valid = 1'b0;
+    replay.req_valid = 1'b0;
+    live_q = '0;
+    probation_q = '0;
+    kill = '0;
+    for (int x = 0; x < NumSlots; x++) generation[x] = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    $display("tb_read_cmp: test %s", test_name);
+    if (test_name == "all" || test_name == "verdict") test_verdict();
+    if (test_name == "all" || test_name == "promote") test_promote();
+    if (test_name == "all" || test_name == "shapes") test_shapes(150);
+    if (test_name == "all" || test_name == "replay") test_replay();
+    if (test_name == "all" || test_name == "stall") test_stall();
+    if (test_name == "all" || test_name == "rails") test_rails();
+    if (test_name == "all" || test_name == "stream") test_stream(400);
+    if (errors == 0) $display("TEST PASSED tb_read_cmp");
+    else $display("TEST FAILED tb_read_cmp: %0d errors", errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > Watchdog) begin
+      $error("watchdog: %0d cycles, %0d opened, %0d drained", cycle, opened, drained);
+      $display("TEST FAILED tb_read_cmp");
+      $finish;
+    end
+  end
+
+endmodule

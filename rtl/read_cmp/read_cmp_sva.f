@@ -1,0 +1,2 @@
+rtl/read_cmp/qtm_read_cmp_checker.sv
+rtl/read_cmp/qtm_read_cmp_bind.sv
