@@ -51,6 +51,7 @@ module qtm_read_cmp
   logic [NumSlices-1:0] gone_q;
   logic [NumSlices-1:0] live;
   logic several_live;
+  logic [(1<<SliceWidth)-1:0] live_slots;
 
   // Slice fetch and intake
   logic [NumSlices-1:0] claim;
@@ -169,6 +170,7 @@ module qtm_read_cmp
 
   assign live = member.live & ~gone_q;
   assign several_live = !$onehot0(live);
+  assign live_slots = {{((1 << SliceWidth) - NumSlices) {1'b0}}, live};
 
   // ---------------------------------------------------------------------------
   // Slices
@@ -264,7 +266,7 @@ module qtm_read_cmp
     assign head_state[s] = state_q[word[s].slot];
     assign position = WordCountWidth'(word[s].word);
     assign failed[s] = miss_q[s] && (miss_slot_q[s] == word[s].slot);
-    assign ref_gone[s] = !head_state[s].ref_valid || !live[head_state[s].ref_slice];
+    assign ref_gone[s] = !head_state[s].ref_valid || !live_slots[head_state[s].ref_slice];
 
     always_comb begin
       reads_pending[s] = (compare_q[s].step == STEP_READ);

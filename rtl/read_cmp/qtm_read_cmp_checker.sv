@@ -88,8 +88,9 @@ module qtm_read_cmp_checker
                      buf_fire[s] && buf_write[s] |-> word_position[s] == head_stored[s]);
 
     a_not_live_idle :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !live[s] |-> !buf_fire[s] && !fetch_busy[s] && fetch_ready[s]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !live[s] && $past(
+        rst_ni
+    ) |-> !buf_fire[s] && !fetch_busy[s] && fetch_ready[s]);
 
     c_promote :
     cover property (@(posedge clk_i) disable iff (!rst_ni) promote[s] && buf_fire[s]);

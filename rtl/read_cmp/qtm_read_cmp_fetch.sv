@@ -68,6 +68,7 @@ module qtm_read_cmp_fetch
   logic push;
   word_t push_word;
   logic word_in_ready;
+  // R is taken on the FIFO's ready, so its fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(WordFifoDepth+1)-1:0] word_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -231,7 +232,8 @@ module qtm_read_cmp_fetch
       .parity_err_o(word_parity_err)
   );
 
-  // A beat with no fetch to belong to is an illegal state
-  assign fatal_o = order_parity_err || word_parity_err || (r_take && !order_valid);
+  // A beat with no fetch to belong to, or a slot that ends inside a burst, is an illegal state
+  assign fatal_o = order_parity_err || word_parity_err || (r_take && !order_valid) ||
+      (r_good && last_beat && !memr.r_last);
 
 endmodule

@@ -32,8 +32,8 @@ module qtm_read_cmp_verdict
   // Classify the live slices
   always_comb begin
     ref_mask = '0;
-    if (ref_valid_i) begin
-      ref_mask[ref_i] = 1'b1;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      ref_mask[s] = ref_valid_i && (ref_i == SliceWidth'(s));
     end
     others = live_i & ~ref_mask;
     good = live_i & good_i;
