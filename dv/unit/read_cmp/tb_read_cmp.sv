@@ -811,7 +811,8 @@ module tb_read_cmp;
 
   // The reference stalls mid-slot and is voted out by another unit
   task automatic ref_leaves(string row, logic [NumSlices-1:0] live, logic [NumSlices-1:0] probation,
-                            logic [NumSlices-1:0] dissent, int first, int want_refetch, int src);
+                            logic [NumSlices-1:0] dissent, int first, int want_refetch, int src,
+                            int victim = -1);
     int slot;
     longint unsigned addr;
     restart(live, probation);
@@ -826,7 +827,7 @@ module tb_read_cmp;
     open_slot(slot, 512, addr, 0);
     expect_src[slot] = src;
     repeat (300) @(posedge clk);
-    kill[first] = 1'b1;
+    kill[(victim<0)?first : victim] = 1'b1;
     settle(20000);
     if (voted_mask != '0) fail($sformatf("%s: comparator voted out %b", row, voted_mask));
     if (halt_seen) fail($sformatf("%s: halt", row));
@@ -842,6 +843,8 @@ module tb_read_cmp;
     int slot;
     longint unsigned addr;
     ref_leaves("tmr reference leaves", 3'b111, 3'b000, 3'b000, 0, 0, 1);
+    ref_leaves("tmr other leaves", 3'b111, 3'b000, 3'b000, 0, 0, 0, 2);
+    ref_leaves("dmr other leaves after a mismatch", 3'b011, 3'b000, 3'b010, 0, 0, 0, 1);
     ref_leaves("dmr reference leaves, survivor matched", 3'b011, 3'b000, 3'b000, 1, 0, 0);
     ref_leaves("dmr reference leaves, survivor mismatched", 3'b101, 3'b000, 3'b001, 2, 1, 0);
     // After the promotion, a mismatch settled by probation in DMR
@@ -888,6 +891,8 @@ module tb_read_cmp;
     settle(200000);
     if (drained != opened) fail($sformatf("shapes: %0d of %0d drained", drained, opened));
     if (voted_mask != '0 || halt_seen) fail("shapes: vote-out or halt with agreeing slices");
+    if (reserve != '0)
+      fail($sformatf("shapes: %0d entries still reserved with no slot open", reserve));
     $display("cycle %0d: shapes done: %0d reads", cycle, drained);
   endtask
 
@@ -1048,6 +1053,8 @@ module tb_read_cmp;
     end
     settle(50000);
     if (drained != opened) fail($sformatf("stream: %0d of %0d drained", drained, opened));
+    if (reserve != '0)
+      fail($sformatf("stream: %0d entries still reserved with no slot open", reserve));
   endtask
 
   // ---------------------------------------------------------------------------
