@@ -275,7 +275,7 @@ module qtm_read_cmp
       end
     end
 
-    // Words the reference has stored are compared; a waiting slice holds its R channel
+    // Compare stored words, and hold a slice that is ahead of its reference
     assign want_drop[s] = word_valid[s] && (!live[s] || failed[s]);
     assign want_read[s] = word_valid[s] && live[s] && !failed[s] &&
         (position < head_state[s].stored);

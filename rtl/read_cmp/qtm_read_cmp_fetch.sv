@@ -143,7 +143,7 @@ module qtm_read_cmp_fetch
 
   assign fetch.busy = live_i && (order_count != '0);
 
-  // Take R beats while the word queue has room; hold one cycle for a flush word
+  // Take R beats while the word queue has room, pausing one cycle for a flush word
   assign memr.r_ready = rst_ni && (clear || (word_in_ready && !flush_q));
   assign r_take = memr.r_valid && memr.r_ready && !clear;
   assign r_good = r_take && order_valid && !memr.r_err;

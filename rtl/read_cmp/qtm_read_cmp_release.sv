@@ -62,7 +62,7 @@ module qtm_read_cmp_release
     assign candidate[p] = head_valid[p] && decided_i[head_slot[p]];
   end
 
-  // Take the older transmitter's turn, alternating when both are ready
+  // Alternate between the transmitters when both have a slot ready
   assign load = !halt_i && (!valid_q || rsp.ready) && (candidate != '0);
 
   always_comb begin

@@ -63,6 +63,7 @@ module qtm_read_cmp_verdict
         end else if (good_count >= CountWidth'(2)) begin
           decision_o.send = 1'b1;
         end else if ((live_count == CountWidth'(NumSlices)) && !retried_i) begin
+          // The two others may agree with each other, so fetch once more with another reference
           decision_o.refetch = 1'b1;
         end else begin
           decision_o.error = 1'b1;
@@ -81,6 +82,8 @@ module qtm_read_cmp_verdict
         if (good == live_i) begin
           decision_o.send = 1'b1;
         end else if (good == '0) begin
+          // Both survivors disagree with a reference that has left, so nothing tells them
+          // apart. Fetch again rather than halt.
           decision_o.refetch = 1'b1;
         end else if (suspect_count == CountWidth'(1)) begin
           decision_o.voteout = suspects;

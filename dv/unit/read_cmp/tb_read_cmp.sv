@@ -864,7 +864,9 @@ module tb_read_cmp;
 
   // Random shapes in TMR: unaligned addresses, 4 KB crossings, lengths 1 to 512
   task automatic test_shapes(int reads);
+    int unsigned crossings;
     restart(3'b111, 3'b000);
+    crossings = 0;
     for (int s = 0; s < NumSlices; s++) begin
       latency[s] = $urandom_range(10, 120);
       gap_pct[s] = $urandom_range(0, 40);
@@ -878,13 +880,14 @@ module tb_read_cmp;
       while (free_slot() < 0 || opened - drained >= 12) @(posedge clk);
       slot = free_slot();
       case (i % 4)
-        0: len = $urandom_range(1, 512);
+        0: len = (i < 8) ? 1 + i / 4 : $urandom_range(1, 512);
         1: len = $urandom_range(1, 40);
         2: len = 512;
         default: len = $urandom_range(480, 512);
       endcase
       if (i % 3 == 0) addr = (rand_addr() | 64'hfff) - longint'($urandom_range(0, 300));
       else addr = rand_addr();
+      if ((addr % 4096) + longint'(len) > 4096) crossings++;
       open_slot(slot, len, addr, $urandom_range(0, 1));
       repeat ($urandom_range(0, 20)) @(posedge clk);
     end
@@ -893,7 +896,9 @@ module tb_read_cmp;
     if (voted_mask != '0 || halt_seen) fail("shapes: vote-out or halt with agreeing slices");
     if (reserve != '0)
       fail($sformatf("shapes: %0d entries still reserved with no slot open", reserve));
-    $display("cycle %0d: shapes done: %0d reads", cycle, drained);
+    if (crossings == 0) fail("shapes: no read crossed a 4 KB boundary");
+    $display("cycle %0d: shapes done: %0d reads, %0d across a 4 KB boundary", cycle, drained,
+             crossings);
   endtask
 
   // Replays: majority, the one simplex copy, or an error response
