@@ -9,7 +9,7 @@ package qtm_read_cmp_pkg;
   localparam int unsigned WordCountWidth = WordIndexWidth + 1;
   localparam int unsigned BeatCountWidth = WordIndexWidth + 1;
   localparam int unsigned ByteOffsetWidth = $clog2(MemStrbWidth);
-  localparam int unsigned WordFifoDepth = 8;
+  localparam int unsigned WordFifoDepth = 4;
   localparam int unsigned SliceWidth = $clog2(NumSlices);
 
   // One rotated payload word of a slice
