@@ -143,7 +143,7 @@ module tb_read_cmp;
       voteout_count <= 0;
       halt_seen <= 1'b0;
     end else begin
-      live_q <= live_q & ~voteout.req & ~kill;
+      live_q <= live_q & ~voteout.req & ~kill & ~error_kill;
       kill   <= '0;
       if (voteout.req != '0) begin
         voted_mask <= voted_mask | voteout.req;
@@ -222,6 +222,10 @@ module tb_read_cmp;
   logic [NumSlices-1:0] r_valid;
   logic [NumSlices-1:0] r_ready;
   logic [NumSlices-1:0] r_last;
+  logic [NumSlices-1:0] r_err;
+  logic [NumSlices-1:0] error_kill;
+  int unsigned error_at[NumSlices];
+  int unsigned error_beats;
   logic [NumSlices-1:0][MemDataWidth-1:0] r_data;
   logic [NumSlices-1:0] fetch_valid;
   logic [NumSlices-1:0] fetch_ready;
@@ -238,7 +242,7 @@ module tb_read_cmp;
     assign memr[s].r_valid = r_valid[s];
     assign r_ready[s] = memr[s].r_ready;
     assign memr[s].r_data = r_data[s];
-    assign memr[s].r_err = 1'b0;
+    assign memr[s].r_err = r_err[s];
     assign memr[s].r_last = r_last[s];
     assign fetch[s].valid = fetch_valid[s];
     assign fetch_ready[s] = fetch[s].ready;
@@ -269,7 +273,9 @@ module tb_read_cmp;
         stall_until[s] = 0;
       end
       ar_ready <= '0;
-      r_valid  <= '0;
+      r_valid <= '0;
+      r_err <= '0;
+      error_kill <= '0;
     end else begin
       for (int s = 0; s < NumSlices; s++) begin
         bit taken;
@@ -324,6 +330,10 @@ module tb_read_cmp;
         end
         if (r_valid[s] && !r_ready[s]) held_cycles[s]++;
 
+        // The slice port votes its own slice out on an error beat
+        error_kill[s] <= taken && r_err[s];
+        if (taken && r_err[s]) error_beats++;
+
         // Present the next beat
         if (!live_q[s]) begin
           ar_q[s].delete();
@@ -339,6 +349,7 @@ module tb_read_cmp;
             r_valid[s] <= 1'b1;
             r_data[s]  <= beat_data(s, ar_q[s][0].addr + longint'(32 * beat_index[s]));
             r_last[s]  <= (beat_index[s] == ar_q[s][0].beats - 1);
+            r_err[s]   <= (error_at[s] != 0) && (beats_taken[s] + 1 == error_at[s]);
           end else begin
             r_valid[s] <= 1'b0;
           end
@@ -717,6 +728,7 @@ module tb_read_cmp;
       ar_pct[s] = 100;
       stall_at[s] = 0;
       stall_cycles[s] = 0;
+      error_at[s] = 0;
       max_timer[s] = 0;
       held_cycles[s] = 0;
       flips[s].delete();
@@ -986,6 +998,34 @@ module tb_read_cmp;
              max_timer[1] > max_timer[2] ? max_timer[1] : max_timer[2]);
   endtask
 
+  // An R error beat on a slice: its data is ignored and its slice port votes it out
+  task automatic test_error();
+    int slot;
+    restart(3'b111, 3'b000);
+    latency[0] = 20;
+    latency[1] = 30;
+    latency[2] = 40;
+    error_at[0] = 3;
+    error_beats = 0;
+    slot = free_slot();
+    open_slot(slot, 512, rand_addr() & ~64'h1f, 0);
+    expect_src[slot] = 1;
+    settle(20000);
+    if (drained != 1 || voted_mask != '0 || halt_seen) fail("error: reference error not handled");
+    if (live_q != 3'b110) fail($sformatf("error: live %b after the error beat", live_q));
+    if (error_beats != 1) fail($sformatf("error: %0d error beats taken", error_beats));
+    restart(3'b011, 3'b000);
+    latency[0] = 20;
+    latency[1] = 30;
+    error_at[1] = 2;
+    slot = free_slot();
+    open_slot(slot, 100, rand_addr(), 1);
+    expect_src[slot] = 0;
+    settle(20000);
+    if (drained != 1 || voted_mask != '0 || halt_seen) fail("error: dmr error not handled");
+    $display("cycle %0d: error beats done", cycle);
+  endtask
+
   // Force one copy of the duplicated logic and watch the rails
   task automatic test_rails();
     int slot;
@@ -1084,7 +1124,11 @@ module tb_read_cmp;
     if (test_name == "all" || test_name == "replay") test_replay();
     if (test_name == "all" || test_name == "stall") test_stall();
     if (test_name == "all" || test_name == "rails") test_rails();
+    if (test_name == "all" || test_name == "error") test_error();
     if (test_name == "all" || test_name == "stream") test_stream(400);
+    if (!(test_name inside {"all", "verdict", "promote", "shapes", "replay", "stall", "rails",
+                            "error", "stream"}))
+      fail($sformatf("no test named %s", test_name));
     if (errors == 0) $display("TEST PASSED tb_read_cmp");
     else $display("TEST FAILED tb_read_cmp: %0d errors", errors);
     $finish;
