@@ -998,6 +998,34 @@ module tb_read_cmp;
              max_timer[1] > max_timer[2] ? max_timer[1] : max_timer[2]);
   endtask
 
+  // A dissenter voted out while many other slots are open
+  task automatic test_mixed(int reads);
+    restart(3'b111, 3'b000);
+    for (int s = 0; s < NumSlices; s++) begin
+      latency[s] = $urandom_range(20, 100);
+      gap_pct[s] = $urandom_range(0, 30);
+    end
+    rsp_pct = 60;
+    for (int i = 0; i < reads; i++) begin
+      int slot;
+      int len;
+      longint unsigned addr;
+      while (free_slot() < 0 || opened - drained >= 20) @(posedge clk);
+      slot = free_slot();
+      len  = $urandom_range(1, 512);
+      addr = rand_addr();
+      if (i == reads / 2) corrupt(2, addr + longint'(len - 1));
+      open_slot(slot, len, addr, $urandom_range(0, 1));
+      expect_src[slot] = 0;
+    end
+    settle(200000);
+    if (drained != opened) fail($sformatf("mixed: %0d of %0d drained", drained, opened));
+    if (voted_mask != 3'b100 || halt_seen)
+      fail($sformatf("mixed: voted out %b, halt %0d", voted_mask, halt_seen));
+    if (reserve != '0) fail($sformatf("mixed: %0d entries still reserved", reserve));
+    $display("cycle %0d: mixed done: %0d reads, slice 2 voted out in mid-traffic", cycle, drained);
+  endtask
+
   // An R error beat on a slice: its data is ignored and its slice port votes it out
   task automatic test_error();
     int slot;
@@ -1125,9 +1153,10 @@ module tb_read_cmp;
     if (test_name == "all" || test_name == "stall") test_stall();
     if (test_name == "all" || test_name == "rails") test_rails();
     if (test_name == "all" || test_name == "error") test_error();
+    if (test_name == "all" || test_name == "mixed") test_mixed(120);
     if (test_name == "all" || test_name == "stream") test_stream(400);
     if (!(test_name inside {"all", "verdict", "promote", "shapes", "replay", "stall", "rails",
-                            "error", "stream"}))
+                            "error", "mixed", "stream"}))
       fail($sformatf("no test named %s", test_name));
     if (errors == 0) $display("TEST PASSED tb_read_cmp");
     else $display("TEST FAILED tb_read_cmp: %0d errors", errors);
