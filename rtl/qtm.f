@@ -10,5 +10,6 @@
 -f rtl/access_table/access_table.f
 -f rtl/rx_accept/rx_accept.f
 -f rtl/replicator/replicator.f
+-f rtl/read_cmp/read_cmp.f
 -f rtl/csr/csr.f
 -f rtl/top/top.f

@@ -9,4 +9,5 @@
 -f rtl/access_table/access_table_sva.f
 -f rtl/rx_accept/rx_accept_sva.f
 -f rtl/replicator/replicator_sva.f
+-f rtl/read_cmp/read_cmp_sva.f
 -f rtl/csr/csr_sva.f

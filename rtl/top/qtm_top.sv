@@ -3,6 +3,7 @@
 module qtm_top
   import qtm_pkg::*;
   import qtm_pio_voter_pkg::VoterRails;
+  import qtm_read_cmp_pkg::ReadCmpRails;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -214,9 +215,9 @@ module qtm_top
     output logic [NumSlices-1:0] irq_o
 );
 
-  localparam int unsigned NumEvents = 15;
-  localparam int unsigned NumFatal = 15;
-  localparam int unsigned NumRails = 4;
+  localparam int unsigned NumEvents = 16;
+  localparam int unsigned NumFatal = 16;
+  localparam int unsigned NumRails = 6;
 
   // Configuration and hub state
   cfg_t cfg;
@@ -251,6 +252,7 @@ module qtm_top
   qtm_voteout_if voteout_voter ();
   qtm_voteout_if voteout_repl ();
   qtm_voteout_if voteout_csr ();
+  qtm_voteout_if voteout_cmp ();
 
   // Outbound path
   qtm_tx_req_if pio_req ();
@@ -297,6 +299,16 @@ module qtm_top
   qtm_slot_if slot_repl ();
   qtm_slot_if slot_tx0 ();
   qtm_slot_if slot_tx1 ();
+  qtm_slot_if slot_cmp ();
+
+  // Remote reads
+  qtm_rd_open_if rd_open ();
+  qtm_fetch_if fetch0 ();
+  qtm_fetch_if fetch1 ();
+  qtm_fetch_if fetch2 ();
+  qtm_inb_op_if refetch_op ();
+  qtm_replay_if replay ();
+  logic [ReserveWidth-1:0] refetch_reserve;
 
   // Events and checks
   qtm_evt_if evt_slice0 ();
@@ -315,6 +327,7 @@ module qtm_top
   qtm_evt_if evt_node ();
   qtm_evt_if evt_repl ();
   qtm_evt_if evt_csr ();
+  qtm_evt_if evt_cmp ();
   qtm_check_if check_slice0 ();
   qtm_check_if check_slice1 ();
   qtm_check_if check_slice2 ();
@@ -330,44 +343,92 @@ module qtm_top
   qtm_check_if check_node ();
   qtm_check_if check_repl ();
   qtm_check_if check_csr ();
+  qtm_check_if #(.Rails(ReadCmpRails)) check_cmp ();
 
   evt_t [NumEvents-1:0] events;
   logic [NumFatal-1:0] fatal;
   logic [NumRails-1:0][1:0] rails;
 
-  // Idle read comparator side
-  // The read comparator is not part of this release, so its ports are held idle.
-  assign memr0.ar_valid = 1'b0;
-  assign memr0.ar_addr = '0;
-  assign memr0.ar_len = '0;
-  assign memr0.r_ready = 1'b1;
-  assign memr1.ar_valid = 1'b0;
-  assign memr1.ar_addr = '0;
-  assign memr1.ar_len = '0;
-  assign memr1.r_ready = 1'b1;
-  assign memr2.ar_valid = 1'b0;
-  assign memr2.ar_addr = '0;
-  assign memr2.ar_len = '0;
-  assign memr2.r_ready = 1'b1;
-  assign buf_cmp0.req_valid = 1'b0;
-  assign buf_cmp0.req_write = 1'b0;
-  assign buf_cmp0.req_addr = '0;
-  assign buf_cmp0.req_wdata = '0;
-  assign buf_cmp0.req_wpar = '0;
-  assign buf_cmp1.req_valid = 1'b0;
-  assign buf_cmp1.req_write = 1'b0;
-  assign buf_cmp1.req_addr = '0;
-  assign buf_cmp1.req_wdata = '0;
-  assign buf_cmp1.req_wpar = '0;
-  assign buf_cmp2.req_valid = 1'b0;
-  assign buf_cmp2.req_write = 1'b0;
-  assign buf_cmp2.req_addr = '0;
-  assign buf_cmp2.req_wdata = '0;
-  assign buf_cmp2.req_wpar = '0;
-  assign rsp_req.valid = 1'b0;
-  assign rsp_req.req = '0;
-  assign rsp_req.pio = 1'b0;
-  assign rsp_req.port = 1'b0;
+  // Read comparator ends that no unit drives yet
+  assign rd_open.valid = 1'b0;
+  assign rd_open.slot = '0;
+  assign rd_open.node = '0;
+  assign rd_open.seq = '0;
+  assign rd_open.tag = '0;
+  assign rd_open.len = '0;
+  assign rd_open.addr = '0;
+  assign rd_open.port = 1'b0;
+  assign fetch0.valid = 1'b0;
+  assign fetch0.slot = '0;
+  assign fetch0.addr = '0;
+  assign fetch0.len = '0;
+  assign fetch1.valid = 1'b0;
+  assign fetch1.slot = '0;
+  assign fetch1.addr = '0;
+  assign fetch1.len = '0;
+  assign fetch2.valid = 1'b0;
+  assign fetch2.slot = '0;
+  assign fetch2.addr = '0;
+  assign fetch2.len = '0;
+  assign refetch_op.ready = 1'b0;
+  assign replay.req_valid = 1'b0;
+  assign replay.req_port = 1'b0;
+  assign replay.req_entry = '0;
+  assign replay.req_addr = '0;
+  assign replay.req_len = '0;
+  assign slot_cmp.alloc_valid = 1'b0;
+  assign slot_cmp.alloc_slot = '0;
+
+  logic read_cmp_unused;
+  assign read_cmp_unused = ^{
+    refetch_reserve,
+    fetch0.ready,
+    fetch0.busy,
+    fetch1.ready,
+    fetch1.busy,
+    fetch2.ready,
+    fetch2.busy,
+    refetch_op.valid,
+    refetch_op.op,
+    replay.req_ready,
+    replay.done_valid,
+    replay.done_port,
+    replay.done_entry,
+    replay.done_err,
+    replay.done_slot,
+    slot_cmp.alloc_ready,
+    slot_cmp.free_valid,
+    slot_cmp.free_slot,
+    voteout_cmp.req,
+    voteout_cmp.reason,
+    voteout_cmp.halt
+  };
+
+  qtm_read_cmp u_read_cmp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg),
+      .halt_i(halt),
+      .open(rd_open),
+      .fetch0(fetch0),
+      .fetch1(fetch1),
+      .fetch2(fetch2),
+      .memr0(memr0),
+      .memr1(memr1),
+      .memr2(memr2),
+      .buf0(buf_cmp0),
+      .buf1(buf_cmp1),
+      .buf2(buf_cmp2),
+      .slot(slot_cmp),
+      .refetch(refetch_op),
+      .reserve_o(refetch_reserve),
+      .rsp(rsp_req),
+      .replay(replay),
+      .member(member),
+      .voteout(voteout_cmp),
+      .evt(evt_cmp),
+      .check(check_cmp)
+  );
 
   // No interrupt unit in this release
   assign irq_o = '0;
@@ -877,6 +938,7 @@ module qtm_top
 
   // Gather events
   assign events = {
+    evt_cmp.evt,
     evt_repl.evt,
     evt_node.evt,
     evt_tx1.evt,
@@ -896,6 +958,7 @@ module qtm_top
 
   // Gather fatal checks
   assign fatal = {
+    check_cmp.fatal,
     check_csr.fatal,
     check_repl.fatal,
     check_node.fatal,
@@ -914,7 +977,7 @@ module qtm_top
   };
 
   // Gather two-rail pairs of the duplicated logic
-  assign rails = {check_buf.rails, check_member.rails, check_voter.rails};
+  assign rails = {check_cmp.rails, check_buf.rails, check_member.rails, check_voter.rails};
 
   // Self-check
   qtm_selfcheck #(
