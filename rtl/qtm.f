@@ -10,6 +10,7 @@
 -f rtl/access_table/access_table.f
 -f rtl/rx_accept/rx_accept.f
 -f rtl/replicator/replicator.f
+-f rtl/read_cmp/read_cmp.f
 -f rtl/csr/csr.f
 -f rtl/rdv_irq/rdv_irq.f
 -f rtl/top/top.f

@@ -3,6 +3,7 @@
 module qtm_top
   import qtm_pkg::*;
   import qtm_pio_voter_pkg::VoterRails;
+  import qtm_read_cmp_pkg::ReadCmpRails;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -214,9 +215,9 @@ module qtm_top
     output logic [NumSlices-1:0] irq_o
 );
 
-  localparam int unsigned NumEvents = 16;
-  localparam int unsigned NumFatal = 16;
-  localparam int unsigned NumRails = 4;
+  localparam int unsigned NumEvents = 17;
+  localparam int unsigned NumFatal = 17;
+  localparam int unsigned NumRails = 4 + ReadCmpRails;
 
   // Configuration and hub state
   cfg_t cfg;
@@ -249,6 +250,7 @@ module qtm_top
   qtm_voteout_if voteout_slice1 ();
   qtm_voteout_if voteout_slice2 ();
   qtm_voteout_if voteout_voter ();
+  qtm_voteout_if voteout_cmp ();
   qtm_voteout_if voteout_repl ();
   qtm_voteout_if voteout_csr ();
 
@@ -312,6 +314,7 @@ module qtm_top
   qtm_fetch_if fetch0 ();
   qtm_fetch_if fetch1 ();
   qtm_fetch_if fetch2 ();
+  qtm_replay_if replay ();
   logic [NumNodes-1:0] node_bound;
   logic [ReserveWidth-1:0] refetch_reserve;
 
@@ -333,6 +336,7 @@ module qtm_top
   qtm_evt_if evt_repl ();
   qtm_evt_if evt_csr ();
   qtm_evt_if evt_rdv ();
+  qtm_evt_if evt_cmp ();
   qtm_check_if check_slice0 ();
   qtm_check_if check_slice1 ();
   qtm_check_if check_slice2 ();
@@ -349,91 +353,65 @@ module qtm_top
   qtm_check_if check_repl ();
   qtm_check_if check_csr ();
   qtm_check_if check_rdv ();
+  qtm_check_if #(.Rails(ReadCmpRails)) check_cmp ();
 
   evt_t [NumEvents-1:0] events;
   logic [NumFatal-1:0] fatal;
   logic [NumRails-1:0][1:0] rails;
 
-  // Idle read comparator side
-  // The read comparator is not part of this release, so its ports are held idle.
-  assign memr0.ar_valid = 1'b0;
-  assign memr0.ar_addr = '0;
-  assign memr0.ar_len = '0;
-  assign memr0.r_ready = 1'b1;
-  assign memr1.ar_valid = 1'b0;
-  assign memr1.ar_addr = '0;
-  assign memr1.ar_len = '0;
-  assign memr1.r_ready = 1'b1;
-  assign memr2.ar_valid = 1'b0;
-  assign memr2.ar_addr = '0;
-  assign memr2.ar_len = '0;
-  assign memr2.r_ready = 1'b1;
-  assign buf_cmp0.req_valid = 1'b0;
-  assign buf_cmp0.req_write = 1'b0;
-  assign buf_cmp0.req_addr = '0;
-  assign buf_cmp0.req_wdata = '0;
-  assign buf_cmp0.req_wpar = '0;
-  assign buf_cmp1.req_valid = 1'b0;
-  assign buf_cmp1.req_write = 1'b0;
-  assign buf_cmp1.req_addr = '0;
-  assign buf_cmp1.req_wdata = '0;
-  assign buf_cmp1.req_wpar = '0;
-  assign buf_cmp2.req_valid = 1'b0;
-  assign buf_cmp2.req_write = 1'b0;
-  assign buf_cmp2.req_addr = '0;
-  assign buf_cmp2.req_wdata = '0;
-  assign buf_cmp2.req_wpar = '0;
-  assign rsp_req.valid = 1'b0;
-  assign rsp_req.req = '0;
-  assign rsp_req.pio = 1'b0;
-  assign rsp_req.port = 1'b0;
-  assign slot_cmp.alloc_ready = 1'b0;
-  assign slot_cmp.free_valid = 1'b0;
-  assign slot_cmp.free_slot = '0;
-  assign refetch_op.valid = 1'b0;
-  assign refetch_op.op = '0;
-  assign refetch_reserve = '0;
-  assign fetch0.ready = 1'b0;
-  assign fetch0.busy = 1'b0;
-  assign fetch1.ready = 1'b0;
-  assign fetch1.busy = 1'b0;
-  assign fetch2.ready = 1'b0;
-  assign fetch2.busy = 1'b0;
+  // Read comparator
+  qtm_read_cmp u_read_cmp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg),
+      .halt_i(halt),
+      .open(rd_open),
+      .fetch0(fetch0),
+      .fetch1(fetch1),
+      .fetch2(fetch2),
+      .memr0(memr0),
+      .memr1(memr1),
+      .memr2(memr2),
+      .buf0(buf_cmp0),
+      .buf1(buf_cmp1),
+      .buf2(buf_cmp2),
+      .slot(slot_cmp),
+      .refetch(refetch_op),
+      .reserve_o(refetch_reserve),
+      .rsp(rsp_req),
+      .replay(replay),
+      .member(member),
+      .voteout(voteout_cmp),
+      .evt(evt_cmp),
+      .check(check_cmp)
+  );
 
-  // The transmitters reserve no read response entries yet, so every READ_REQ is still
-  // dropped for want of one
+  // The transmitters reserve no read response entries and ask for no replay yet, so every
+  // READ_REQ is still dropped for want of an entry
   assign rd_credit0.avail = 1'b0;
   assign rd_credit1.avail = 1'b0;
   for (genvar n = 0; n < NumNodes; n++) begin : g_node_bound
     assign node_bound[n] = n[0];
   end
+  assign replay.req_valid = 1'b0;
+  assign replay.req_port = 1'b0;
+  assign replay.req_entry = '0;
+  assign replay.req_addr = '0;
+  assign replay.req_len = '0;
 
-  // Read opens, reservations and ring completions have no consumer yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic unused_read_side;
   assign unused_read_side = ^{
       rd_credit0.take,
       rd_credit1.take,
-      rd_open.valid,
-      rd_open.slot,
-      rd_open.node,
-      rd_open.seq,
-      rd_open.tag,
-      rd_open.len,
-      rd_open.addr,
-      rd_open.port,
-      fetch0.valid,
-      fetch0.slot,
-      fetch0.addr,
-      fetch0.len,
-      fetch1.valid,
-      fetch1.slot,
-      fetch1.addr,
-      fetch1.len,
-      fetch2.valid,
-      fetch2.slot,
-      fetch2.addr,
-      fetch2.len
+      replay.req_ready,
+      replay.done_valid,
+      replay.done_port,
+      replay.done_entry,
+      replay.done_err,
+      replay.done_slot
   };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register block
   qtm_csr #(
@@ -478,6 +456,7 @@ module qtm_top
       .cfg_i(cfg),
       .ctl(member_ctl),
       .from_voter(voteout_voter),
+      .from_cmp(voteout_cmp),
       .from_slice0(voteout_slice0),
       .from_slice1(voteout_slice1),
       .from_slice2(voteout_slice2),
@@ -976,6 +955,7 @@ module qtm_top
 
   // Gather events
   assign events = {
+    evt_cmp.evt,
     evt_rdv.evt,
     evt_repl.evt,
     evt_node.evt,
@@ -996,6 +976,7 @@ module qtm_top
 
   // Gather fatal checks
   assign fatal = {
+    check_cmp.fatal,
     check_rdv.fatal,
     check_csr.fatal,
     check_repl.fatal,
@@ -1015,7 +996,7 @@ module qtm_top
   };
 
   // Gather two-rail pairs of the duplicated logic
-  assign rails = {check_buf.rails, check_member.rails, check_voter.rails};
+  assign rails = {check_cmp.rails, check_buf.rails, check_member.rails, check_voter.rails};
 
   // Self-check
   qtm_selfcheck #(

@@ -3,7 +3,7 @@
 module tb_membership;
   import qtm_pkg::*;
 
-  localparam int NumSources = 6;
+  localparam int NumSources = 7;
   localparam longint Watchdog = 10_000;
 
   logic clk;
@@ -30,13 +30,14 @@ module tb_membership;
     assign source[i].halt   = halt[i];
   end
 
-  // Sources: 0 voter, 1 slice 0, 2 slice 1, 3 slice 2, 4 replicator, 5 APB
+  // Sources: 0 voter, 1 slice 0, 2 slice 1, 3 slice 2, 4 replicator, 5 APB, 6 read comparator
   qtm_membership u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .cfg_i      (cfg),
       .ctl        (ctl),
       .from_voter (source[0]),
+      .from_cmp   (source[6]),
       .from_slice0(source[1]),
       .from_slice1(source[2]),
       .from_slice2(source[3]),
@@ -180,6 +181,31 @@ module tb_membership;
     if (evt_log.size() != 2 || evt_log[0].info[2:0] != 3'b001 || evt_log[1].info[2:0] != 3'b100 ||
         evt_log[0].info[6:4] != VO_MISCOMPARE || evt_log[1].info[6:4] != VO_MISCOMPARE) begin
       fail("events of two vote-outs wrong");
+    end
+
+    // The read comparator's reason comes after the voter's and before the replicator's
+    start("comparator_reason", 3'b111, 1'b1);
+    request(4, 3'b011, VO_MEM_TIMEOUT);
+    request(6, 3'b010, VO_MISCOMPARE);
+    apply();
+    expect_state(3'b100, 1'b0);
+    step();
+    step();
+    step();
+    if (evt_log.size() != 2 || evt_log[0].info[6:4] != VO_MEM_TIMEOUT ||
+        evt_log[1].info[6:4] != VO_MISCOMPARE) begin
+      fail("reasons of a comparator and a replicator vote-out wrong");
+    end
+
+    start("comparator_first", 3'b111, 1'b1);
+    request(0, 3'b001, VO_SKEW);
+    request(6, 3'b001, VO_MISCOMPARE);
+    apply();
+    expect_state(3'b110, 1'b0);
+    step();
+    step();
+    if (evt_log.size() != 1 || evt_log[0].info[6:4] != VO_SKEW) begin
+      fail("voter reason not ahead of the comparator's");
     end
 
     // Order within a cycle against the policy
