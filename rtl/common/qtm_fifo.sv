@@ -21,12 +21,21 @@ module qtm_fifo #(
 
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
+  localparam logic [PtrWidth:0] DepthWide = (PtrWidth + 1)'(Depth);
 
   logic [Width:0] mem[Depth];
   logic [PtrWidth-1:0] write_ptr_q;
+  logic [PtrWidth-1:0] write_ptr_d;
   logic [PtrWidth-1:0] read_ptr_q;
+  logic [PtrWidth-1:0] read_ptr_d;
   logic [CountWidth-1:0] count_q;
   logic [CountWidth-1:0] count_d;
+  logic write_ptr_parity_q;
+  logic read_ptr_parity_q;
+  logic count_parity_q;
+  logic [PtrWidth:0] ptr_distance;
+  logic [CountWidth-1:0] count_wrapped;
+  logic state_err;
   logic ready_q;
   logic push;
   logic pop;
@@ -43,17 +52,28 @@ module qtm_fifo #(
   end
 
   // Advance the pointers
+  always_comb begin
+    write_ptr_d = write_ptr_q;
+    read_ptr_d  = read_ptr_q;
+    if (push) begin
+      write_ptr_d = (write_ptr_q == LastPtr) ? '0 : write_ptr_q + 1'b1;
+    end
+    if (pop) begin
+      read_ptr_d = (read_ptr_q == LastPtr) ? '0 : read_ptr_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
+      write_ptr_q        <= '0;
+      read_ptr_q         <= '0;
+      write_ptr_parity_q <= 1'b0;
+      read_ptr_parity_q  <= 1'b0;
     end else begin
-      if (push) begin
-        write_ptr_q <= (write_ptr_q == LastPtr) ? '0 : write_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        read_ptr_q <= (read_ptr_q == LastPtr) ? '0 : read_ptr_q + 1'b1;
-      end
+      write_ptr_q        <= write_ptr_d;
+      read_ptr_q         <= read_ptr_d;
+      write_ptr_parity_q <= ^write_ptr_d;
+      read_ptr_parity_q  <= ^read_ptr_d;
     end
   end
 
@@ -80,6 +100,31 @@ module qtm_fifo #(
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      count_parity_q <= 1'b0;
+    end else begin
+      count_parity_q <= ^count_d;
+    end
+  end
+
+  // Check the pointers, the count and the ready flag against their parity and
+  // each other. The parity bits catch a flip that the distance cannot see,
+  // such as an empty count turning into a full one.
+  always_comb begin
+    ptr_distance = {1'b0, write_ptr_q} - {1'b0, read_ptr_q};
+    if (write_ptr_q < read_ptr_q) begin
+      ptr_distance = ptr_distance + DepthWide;
+    end
+    count_wrapped = (count_q == FullCount) ? '0 : count_q;
+  end
+
+  assign state_err = rst_ni && ((^{write_ptr_q, write_ptr_parity_q}) ||
+                                (^{read_ptr_q, read_ptr_parity_q}) ||
+                                (^{count_q, count_parity_q}) ||
+                                (CountWidth'(ptr_distance) != count_wrapped) ||
+                                (ready_q != (count_q != FullCount)));
+
   // Accept nothing while in reset or clearing
   assign in_ready_o = ready_q && rst_ni && !clear_i;
 
@@ -87,7 +132,7 @@ module qtm_fifo #(
   assign head = mem[read_ptr_q];
   assign out_valid_o = (count_q != '0);
   assign out_data_o = head[Width-1:0];
-  assign parity_err_o = out_valid_o && (^head);
+  assign parity_err_o = (out_valid_o && (^head)) || state_err;
   assign count_o = count_q;
 
 endmodule

@@ -25,6 +25,8 @@ module tb_qtm_fifo;
   int unsigned pushed = 0;
   int unsigned popped = 0;
   int unsigned faults_seen = 0;
+  int unsigned state_faults_seen = 0;
+  int unsigned state_faults_expected = 0;
   logic [Width-1:0] model[$];
   int unsigned push_percent = 50;
   int unsigned pop_percent = 50;
@@ -73,18 +75,18 @@ module tb_qtm_fifo;
         errors++;
       end
       model.delete();
-    end else begin
+    end else if (!faulted) begin
       if (count !== CountWidth'(model.size()) || out_valid !== (model.size() != 0) ||
           in_ready !== (model.size() < Depth)) begin
         $error("cycle %0d: count %0d valid %b ready %b, model holds %0d", cycle, count, out_valid,
                in_ready, model.size());
         errors++;
       end
-      if (out_valid && !faulted && out_data !== model[0]) begin
+      if (out_valid && out_data !== model[0]) begin
         $error("cycle %0d: head %04x, expected %04x", cycle, out_data, model[0]);
         errors++;
       end
-      if (!faulted && parity_err !== 1'b0) begin
+      if (parity_err !== 1'b0) begin
         $error("cycle %0d: parity error without a fault", cycle);
         errors++;
       end
@@ -114,7 +116,7 @@ module tb_qtm_fifo;
   task automatic inject_fault();
     logic [Width-1:0] head;
     traffic = 1'b0;
-    in_valid <= 1'b0;
+    in_valid  <= 1'b0;
     out_ready <= 1'b0;
     @(posedge clk);
     while (!out_valid) begin
@@ -141,6 +143,75 @@ module tb_qtm_fifo;
     faulted = 1'b0;
     @(posedge clk);
     traffic = 1'b1;
+  endtask
+
+  // Flip one bit of a pointer, the count or the ready flag while the FIFO
+  // holds data, expect the error in that cycle, then clear
+  task automatic inject_state_fault(input int unsigned which, input int unsigned position);
+    string name;
+    traffic = 1'b0;
+    in_valid  <= 1'b0;
+    out_ready <= 1'b0;
+    @(posedge clk);
+    for (int unsigned i = 0; i < 1 + $urandom_range(Depth - 2); i++) begin
+      if (count < Depth) begin
+        in_valid <= 1'b1;
+        in_data  <= Width'($urandom);
+        @(posedge clk);
+      end
+    end
+    in_valid <= 1'b0;
+    @(posedge clk);
+    // Flip away from the clock edge, and keep the bound checker from
+    // reporting the count that the flip puts out of range
+    @(negedge clk);
+    $assertoff(0, u_dut.u_fifo_checker);
+    faulted = 1'b1;
+    case (which)
+      0: begin
+        name = "write pointer";
+        u_dut.write_ptr_q[position] = ~u_dut.write_ptr_q[position];
+      end
+      1: begin
+        name = "read pointer";
+        u_dut.read_ptr_q[position] = ~u_dut.read_ptr_q[position];
+      end
+      2: begin
+        name = "count";
+        u_dut.count_q[position] = ~u_dut.count_q[position];
+      end
+      default: begin
+        name = "ready flag";
+        u_dut.ready_q = ~u_dut.ready_q;
+      end
+    endcase
+    #1;
+    if (parity_err !== 1'b1) begin
+      $error("cycle %0d: flip of %s bit %0d not flagged (count %0d ready %b)", cycle, name,
+             position, u_dut.count_q, u_dut.ready_q);
+      errors++;
+    end else begin
+      state_faults_seen++;
+    end
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    @(posedge clk);
+    $asserton(0, u_dut.u_fifo_checker);
+    faulted = 1'b0;
+    traffic = 1'b1;
+  endtask
+
+  // Flip every bit of the pointers, the count and the ready flag in turn
+  task automatic sweep_state_faults();
+    int unsigned widths[4];
+    widths = '{$bits(u_dut.write_ptr_q), $bits(u_dut.read_ptr_q), CountWidth, 1};
+    for (int unsigned which = 0; which < 4; which++) begin
+      for (int unsigned position = 0; position < widths[which]; position++) begin
+        inject_state_fault(which, position);
+        state_faults_expected++;
+      end
+    end
   endtask
 
   initial begin
@@ -171,6 +242,10 @@ module tb_qtm_fifo;
           $display("tb_qtm_fifo: parity fault on the head entry");
           inject_fault();
         end
+        7: begin
+          $display("tb_qtm_fifo: one flipped bit in each pointer, count and ready bit");
+          sweep_state_faults();
+        end
         default: ;
       endcase
     end
@@ -178,12 +253,14 @@ module tb_qtm_fifo;
     traffic = 1'b0;
     in_valid <= 1'b0;
     @(posedge clk);
-    if (errors == 0 && faults_seen == 2 && popped > NumCycles / 4) begin
-      $display("tb_qtm_fifo: %0d pushed, %0d popped, %0d faults flagged", pushed, popped,
-               faults_seen);
+    if (errors == 0 && faults_seen == 2 && state_faults_expected > 0 &&
+        state_faults_seen == state_faults_expected && popped > NumCycles / 4) begin
+      $display("tb_qtm_fifo: %0d pushed, %0d popped, %0d entry and %0d state faults flagged",
+               pushed, popped, faults_seen, state_faults_seen);
       $display("TEST PASSED tb_qtm_fifo");
     end else begin
-      $error("%0d errors, %0d popped, %0d faults flagged", errors, popped, faults_seen);
+      $error("%0d errors, %0d popped, %0d entry faults and %0d of %0d state faults flagged",
+             errors, popped, faults_seen, state_faults_seen, state_faults_expected);
       $display("TEST FAILED tb_qtm_fifo");
     end
     $finish;
