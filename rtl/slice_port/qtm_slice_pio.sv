@@ -58,6 +58,8 @@ module qtm_slice_pio
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [1:0] BurstReserved = 2'b11;
   localparam logic [2:0] MaxPioSize = 3'd3;
+  localparam int unsigned QueueCountWidth = $clog2(PioQueueDepth + 1);
+  localparam logic [QueueCountWidth-1:0] QueueFull = QueueCountWidth'(PioQueueDepth);
 
   // Captured address, in handshake order
   typedef struct packed {
@@ -151,9 +153,10 @@ module qtm_slice_pio
   logic op_push;
 
   logic queue_in_ready;
+  logic [QueueCountWidth-1:0] queue_count;
+  logic queue_room;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Fill levels are not needed, readiness says enough
-  (* maybe_unused *) logic [$clog2(PioQueueDepth+1)-1:0] queue_count;
+  // The fill level is not needed, readiness says enough
   (* maybe_unused *) logic [$clog2(TrackDepth+1)-1:0] track_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic queue_out_valid;
@@ -193,17 +196,24 @@ module qtm_slice_pio
 
   assign skid_rst_n = rst_ni && !clear_i;
 
-  // Address channel readiness, writes first in a tie
-  assign pio_awready = rst_ni && !block_i && !hold_valid_q;
-  assign pio_arready = rst_ni && !block_i && !hold_valid_q && !pio_awvalid;
+  // Count the op register as part of the queue
+  assign queue_room = (queue_count + QueueCountWidth'(op_valid_q)) < QueueFull;
+
+  // Address channel readiness, writes first in a tie. The capture register
+  // takes the next address in the cycle that it passes its op on, so
+  // awready follows wvalid here.
+  assign pio_awready = rst_ni && !block_i && (!hold_valid_q || hold_done);
+  assign pio_arready = rst_ni && !block_i && (!hold_valid_q || hold_done) && !pio_awvalid;
   assign aw_fire = pio_awvalid && pio_awready;
   assign ar_fire = pio_arvalid && pio_arready;
 
-  // Write data follows its own address
+  // Write data follows its own address while the queue has room
   assign w_final = (wbeat_q == hold_q.len);
-  assign pio_wready = rst_ni && !block_i && hold_valid_q && hold_q.write && (!w_final || op_free);
+  assign pio_wready = rst_ni && !block_i && hold_valid_q && hold_q.write && queue_room &&
+      (!w_final || op_free);
   assign w_fire = pio_wvalid && pio_wready;
-  assign hold_done = (w_fire && w_final) || (hold_valid_q && !hold_q.write && op_free && !block_i);
+  assign hold_done = (w_fire && w_final) ||
+      (hold_valid_q && !hold_q.write && queue_room && op_free && !block_i);
 
   // Capture the address
   always_ff @(posedge clk_i) begin

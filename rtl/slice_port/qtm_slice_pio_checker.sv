@@ -25,6 +25,9 @@ module qtm_slice_pio_checker
     input pio_op_t op_o,
     input logic op_parity_o,
     input logic queue_in_ready,
+    input logic queue_room,
+    input logic hold_valid_q,
+    input logic hold_done,
     input logic op_push,
     input logic queue_out_valid,
     input logic queue_pop,
@@ -71,6 +74,17 @@ module qtm_slice_pio_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_in_valid |-> track_in_ready);
   a_op_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_o && op_ready_i |-> queue_pop);
+  // A full queue takes one more address, then refuses every channel
+  a_full_takes_no_w :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !queue_room |-> !pio_wready);
+  a_full_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !queue_room && hold_valid_q |-> !pio_awready && !pio_arready && !pio_wready);
+
+  // The capture register frees itself in the cycle it passes its op on
+  a_address_each_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !block_i && hold_done |-> pio_awready);
+
   a_no_parity_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !parity_err_o);
 

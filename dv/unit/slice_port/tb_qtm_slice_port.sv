@@ -252,6 +252,10 @@ module tb_qtm_slice_port;
 
   bit usable_now;
   bit voter_stall = 1'b0;
+  bit voter_eager = 1'b0;
+  int unsigned aw_cycles[$];
+  int unsigned ar_cycles[$];
+  int unsigned w_cycles[$];
   bit rdval_stall = 1'b0;
   int unsigned ops_seen = 0;
   int unsigned reads_seen = 0;
@@ -314,10 +318,12 @@ module tb_qtm_slice_port;
         a.beats = 0;
         a.last_ok = 1;
         aw_pending.push_back(a);
+        aw_cycles.push_back(cycle);
         if (first_aw_cycle == 0) first_aw_cycle = cycle;
         if (pio_arvalid && pio_arready) fail("AR and AW taken in one cycle");
       end
       if (pio_wvalid && pio_wready) begin
+        w_cycles.push_back(cycle);
         if (aw_pending.size() == 0) fail("W taken with no address");
         else begin
           if (aw_pending[0].beats == 0) begin
@@ -341,6 +347,7 @@ module tb_qtm_slice_port;
       end
       if (pio_arvalid && pio_arready) begin
         access_t a;
+        ar_cycles.push_back(cycle);
         a.write = 0;
         a.id = pio_arid;
         a.addr = pio_araddr;
@@ -467,7 +474,7 @@ module tb_qtm_slice_port;
 
   // Voter readiness
   always @(posedge clk) begin
-    op.ready <= !voter_stall && ($urandom_range(0, 3) != 0);
+    op.ready <= !voter_stall && (voter_eager || $urandom_range(0, 3) != 0);
   end
 
   // ---------------------------------------------------------------------------
@@ -607,6 +614,95 @@ module tb_qtm_slice_port;
       while (aw_queue.size() > 4 || ar_queue.size() > 4) @(posedge clk);
     end
     wait_queues();
+  endtask
+
+  function automatic void clear_handshakes();
+    aw_cycles.delete();
+    ar_cycles.delete();
+    w_cycles.delete();
+  endfunction
+
+  // Addresses of one kind back to back, every one taken in its own cycle
+  task automatic address_rate(bit writes, int count);
+    wait_pio_idle();
+    pio_gaps = 0;
+    pio_bp = 0;
+    voter_eager = 1;
+    clear_handshakes();
+    for (int i = 0; i < count; i++) begin
+      if (writes) pio_write(1);
+      else pio_read(1);
+    end
+    wait_pio_idle();
+    if (writes) begin
+      if (aw_cycles.size() != count || w_cycles.size() != count)
+        fail($sformatf("%0d AW and %0d W taken of %0d", aw_cycles.size(), w_cycles.size(), count));
+      else if (aw_cycles[count-1] - aw_cycles[0] != count - 1)
+        fail($sformatf("%0d AW took %0d cycles", count, aw_cycles[count-1] - aw_cycles[0] + 1));
+      else if (w_cycles[count-1] - w_cycles[0] != count - 1)
+        fail($sformatf("%0d W took %0d cycles", count, w_cycles[count-1] - w_cycles[0] + 1));
+    end else begin
+      if (ar_cycles.size() != count)
+        fail($sformatf("%0d AR taken of %0d", ar_cycles.size(), count));
+      else if (ar_cycles[count-1] - ar_cycles[0] != count - 1)
+        fail($sformatf("%0d AR took %0d cycles", count, ar_cycles[count-1] - ar_cycles[0] + 1));
+    end
+    $display(
+        "tb_qtm_slice_port: %0d %s addresses in %0d cycles", count, writes ? "write" : "read",
+        writes ? aw_cycles[aw_cycles.size()-1] - aw_cycles[0] + 1 : ar_cycles[ar_cycles.size()-1] - ar_cycles[0] + 1);
+    voter_eager = 0;
+    pio_bp = 1;
+    pio_gaps = 1;
+  endtask
+
+  // With the voter stalled, 16 ops fill the queue, the capture register takes
+  // one more address, and then AW, AR and W all stay refused
+  task automatic full_queue(bit writes);
+    int unsigned refused;
+    wait_pio_idle();
+    pio_gaps = 0;
+    pio_bp = 0;
+    voter_stall = 1;
+    clear_handshakes();
+    for (int i = 0; i < 18; i++) begin
+      if (writes) pio_write(1);
+      else pio_read(1);
+    end
+    wait_cycles(60);
+    // One access of the other kind waits beside them
+    if (writes) pio_read(1);
+    else pio_write(1);
+    wait_cycles(5);
+    refused = 0;
+    repeat (100) begin
+      @(posedge clk);
+      #1;
+      if (pio_awready || pio_arready || pio_wready)
+        fail($sformatf(
+             "ready with a full queue: aw %b ar %b w %b", pio_awready, pio_arready, pio_wready));
+      else refused++;
+    end
+    if (writes && (aw_cycles.size() != 17 || w_cycles.size() != 16 || ar_cycles.size() != 0))
+      fail($sformatf(
+           "full queue took %0d AW, %0d W, %0d AR, expected 17, 16, 0",
+           aw_cycles.size(),
+           w_cycles.size(),
+           ar_cycles.size()
+           ));
+    if (!writes && (ar_cycles.size() != 17 || aw_cycles.size() != 0 || w_cycles.size() != 0))
+      fail($sformatf(
+           "full queue took %0d AR, %0d AW, %0d W, expected 17, 0, 0",
+           ar_cycles.size(),
+           aw_cycles.size(),
+           w_cycles.size()
+           ));
+    $display(
+        "tb_qtm_slice_port: full queue with %s: %0d AW, %0d W, %0d AR, refused for %0d cycles",
+        writes ? "writes" : "reads", aw_cycles.size(), w_cycles.size(), ar_cycles.size(), refused);
+    voter_stall = 0;
+    wait_pio_idle();
+    pio_bp   = 1;
+    pio_gaps = 1;
   endtask
 
   task automatic wait_pio_idle();
@@ -996,6 +1092,16 @@ module tb_qtm_slice_port;
     join
     wait_pio_idle();
 
+    // One address per cycle while the queue drains
+    $display("tb_qtm_slice_port: back-to-back writes, then back-to-back reads");
+    address_rate(1, 40);
+    address_rate(0, 40);
+
+    // Full queue, one more address, then nothing
+    $display("tb_qtm_slice_port: full queue with writes, then with reads");
+    full_queue(1);
+    full_queue(0);
+
     // Not live: SLVERR from the port itself
     $display("tb_qtm_slice_port: slice not live, port answers SLVERR");
     set_live(0);
@@ -1097,8 +1203,13 @@ module tb_qtm_slice_port;
     $display("tb_qtm_slice_port: soft reset waits for outstanding reads");
     set_live(1);
     slave_latency = 300;
+    ar_taken = 0;
     mem_read(40'h800, 8'd7);
     mem_read(40'h900, 8'd0);
+    // Both reads must reach the slice before it leaves, however the driver's
+    // gaps fall
+    for (int i = 0; i < 100 && ar_taken < 2; i++) @(posedge clk);
+    if (ar_taken != 2) fail($sformatf("%0d of 2 reads reached the slice", ar_taken));
     wait_cycles(5);
     set_live(0);
     apply_voteout = 0;
