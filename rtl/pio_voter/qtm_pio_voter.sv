@@ -29,13 +29,12 @@ module qtm_pio_voter
 
   localparam int unsigned OpWidth = $bits(pio_op_t);
   localparam int unsigned CompareBits = 6 * NumSlices;
-  localparam op_num_t FullCount = op_num_t'(VoterDepth);
+  localparam int unsigned StatePairs = StateWidth + DriveWidth + NumSlices + 1;
+  localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
-  localparam int unsigned ControlWidth = 1 + OpNumWidth + NumSlices + 3 * OpNumWidth +
-      NumSlices * OpNumWidth + 2 * NumSlices + NumSlices * OpNumWidth + NumSlices + 1;
 
   typedef logic [IndexWidth-1:0] index_t;
-  typedef logic [TimerWidth-1:0] time_t;
+  typedef logic [ReadTagWidth-1:0] tag_t;
 
   // Slice ports
   logic [NumSlices-1:0] port_valid;
@@ -51,61 +50,67 @@ module qtm_pio_voter
   pio_op_t [NumSlices-1:0] stage_op;
   logic [NumSlices-1:0] stage_parity;
 
-  // Leader FIFO
+  // Leader FIFO, each entry tagged with its op number
   pio_op_t entry_op_q[VoterDepth];
   logic [VoterDepth-1:0] entry_parity_q;
+  op_num_t entry_num_q[VoterDepth];
   time_t entry_deadline_q[VoterDepth];
   logic [VoterDepth-1:0] entry_deadline_parity_q;
 
-  // Op numbers
-  op_num_t head_q;
-  op_num_t head_next_q;
-  op_num_t tail_q;
-  op_num_t held;
-  op_num_t [NumSlices-1:0] done_q;
-  op_num_t [NumSlices-1:0] distance;
-  op_num_t live_max;
-  op_num_t live_max_q;
-
-  // Per-slice state
-  logic [NumSlices-1:0] bad_q;
-  logic [NumSlices-1:0] expired_q;
-  logic [NumSlices-1:0] rdv_valid_q;
-  op_num_t [NumSlices-1:0] rdv_num_q;
-  logic [NumSlices-1:0][PioDataWidth-1:0] rdv_data_q;
-
-  // Dissent register
-  logic dissent_valid_q;
-  op_num_t dissent_num_q;
-  logic [NumSlices-1:0] dissent_mask_q;
+  // Dissent copy
   pio_op_t dissent_op_q;
   logic dissent_parity_q;
+  op_num_t dissent_tag_q;
 
-  // Membership view
-  logic [NumSlices-1:0] sent_q;
+  // Rendezvous data
+  logic [NumSlices-1:0][PioDataWidth-1:0] rdv_data_q;
+
+  // Both copies of the control core
+  vote_state_t state_a;
+  vote_state_t state_b;
+  vote_state_t state_d_a;
   logic [NumSlices-1:0] live;
-  logic [NumSlices-1:0] live_prev_q;
-  logic live_changed;
-  logic live_changed_q;
-  logic flush;
-  logic halted_q;
+  logic [NumSlices-1:0] live_b;
   logic accept;
+  logic accept_b;
+  op_num_t held;
+  op_num_t [NumSlices-1:0] distance;
+  logic [NumSlices-1:0] compare_valid;
+  logic [NumSlices-1:0] compare_valid_b;
+  logic [NumSlices-1:0] dissent_here;
+  logic [NumSlices-1:0] dissent_here_b;
+  logic [NumSlices-1:0] lead;
+  logic [NumSlices-1:0] lead_b;
+  logic [NumSlices-1:0] follow_stage;
+  logic [NumSlices-1:0] follow_stage_b;
+  logic [NumSlices-1:0] capture_a;
+  logic [NumSlices-1:0] capture_b;
+  logic [NumSlices-1:0] record;
+  logic [NumSlices-1:0] record_b;
+  logic [NumSlices-1:0] agree_early;
+  logic [NumSlices-1:0] join_early;
+  logic [NumSlices-1:0] other_early;
+  logic [NumSlices-1:0] allocate_early;
+  logic [NumSlices-1:0] agree_check;
+  logic [NumSlices-1:0] join_check;
+  logic [NumSlices-1:0] other_check;
+  logic [NumSlices-1:0] allocate_check;
+  decision_t decision_a;
+  decision_t decision_b;
 
-  // Next state and its parity
-  logic dissent_valid_d;
-  op_num_t dissent_num_d;
-  logic [NumSlices-1:0] dissent_mask_d;
-  op_num_t head_d;
-  op_num_t head_next_d;
-  op_num_t tail_d;
-  op_num_t [NumSlices-1:0] done_d;
-  logic [NumSlices-1:0] bad_d;
-  logic [NumSlices-1:0] rdv_valid_d;
-  op_num_t [NumSlices-1:0] rdv_num_d;
-  logic [NumSlices-1:0] sent_d;
-  logic halted_d;
-  logic [ControlWidth-1:0] control_d;
-  logic [ControlWidth-1:0] control_q;
+  // First copy's state under the names the checker uses
+  op_num_t head_q;
+  op_num_t [NumSlices-1:0] done_q;
+  logic [NumSlices-1:0] live_prev_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  op_num_t tail_q;
+  logic [NumSlices-1:0] bad_q;
+  logic [NumSlices-1:0] expired_q;
+  logic live_changed_q;
+  logic go;
+  logic flush;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic control_parity_q;
 
   // Timers
@@ -116,51 +121,26 @@ module qtm_pio_voter
   // Comparison
   pio_op_t [NumSlices-1:0] reference_op;
   logic [NumSlices-1:0] reference_parity;
+  tag_t [NumSlices-1:0] reference_tag;
+  pio_op_t leader_op;
+  logic leader_parity;
+  op_num_t leader_num;
   logic [NumSlices-1:0] agree_entry_a;
   logic [NumSlices-1:0] agree_dissent_a;
   logic [NumSlices-1:0] agree_entry_b;
   logic [NumSlices-1:0] agree_dissent_b;
-  logic [NumSlices-1:0] compare_valid;
-  logic [NumSlices-1:0] dissent_here;
   logic [CompareBits-1:0][1:0] compare_pairs_d;
   logic [CompareBits-1:0][1:0] compare_pairs_q;
   logic [1:0] compare_z;
 
-  // Recording
-  logic [NumSlices-1:0] candidate;
-  logic [NumSlices-1:0] lead;
-  logic [NumSlices-1:0] agree;
-  logic [NumSlices-1:0] join_dissent;
-  logic [NumSlices-1:0] other;
-  logic [NumSlices-1:0] allocate;
-  logic [NumSlices-1:0] follower;
-  logic [NumSlices-1:0] below_tail;
-  logic [NumSlices-1:0] agree_early;
-  logic [NumSlices-1:0] join_early;
-  logic [NumSlices-1:0] other_early;
-  logic [NumSlices-1:0] allocate_early;
-  logic [NumSlices-1:0] agree_check;
-  logic [NumSlices-1:0] join_check;
-  logic [NumSlices-1:0] other_check;
-  logic [NumSlices-1:0] allocate_check;
-  logic [NumSlices-1:0] record;
-  logic [NumSlices-1:0] rendezvous;
-  logic leader_taken;
-  logic [NumSlices-1:0] follow_stage;
-  pio_op_t leader_op;
-  logic leader_parity;
-  logic kill;
-
-  // Decision
-  logic go;
-  decision_t decision_a;
-  decision_t decision_b;
+  // Checks
   decision_t decision_a_q;
   decision_t decision_b_q;
   logic [DecisionWidth-1:0][1:0] decision_pairs;
   logic [1:0] decision_z;
+  logic [StatePairs-1:0][1:0] state_pairs;
+  logic [1:0] state_z;
   logic [VoterRails-1:0][1:0] check_rails;
-  logic settle;
 
   // Execution
   typedef struct packed {
@@ -178,8 +158,10 @@ module qtm_pio_voter
   logic [23:0] exec_evt_info;
   logic exec_evt_ack;
   logic exec_fatal;
+  index_t head_index;
   pio_op_t head_op;
   logic head_parity;
+  tag_t head_tag;
 
   // Outputs
   logic [NumSlices-1:0] voteout_q;
@@ -202,9 +184,6 @@ module qtm_pio_voter
   assign slice2_op.ready = port_ready[2];
 
   // Take ops of live slices while running and drop the others
-  assign live = member.live & ~sent_q;
-  assign accept = cfg_i.enable && !halt_i && !halted_q;
-
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     assign stage_in_valid[s] = port_valid[s] && accept;
     assign port_ready[s] = rst_ni && (live[s] ? (accept && stage_in_ready[s]) : 1'b1);
@@ -225,39 +204,93 @@ module qtm_pio_voter
     assign stage_op[s] = pio_op_t'(stage_data[s][OpWidth-1:0]);
     assign stage_parity[s] = stage_data[s][OpWidth];
     assign stage_ready[s] = !live_prev_q[s] || record[s];
-    assign distance[s] = done_q[s] - head_q;
-    assign below_tail[s] = distance[s] < held;
-    assign rendezvous[s] = is_rendezvous_write(stage_op[s]);
     assign reference_op[s] = follow_stage[s] ? leader_op : entry_op_q[index_t'(done_q[s])];
     assign reference_parity[s] = follow_stage[s] ? leader_parity :
         entry_parity_q[index_t'(done_q[s])];
-    assign dissent_here[s] = dissent_valid_q && (dissent_num_q == done_q[s]);
+    assign reference_tag[s] = follow_stage[s] ? {1'b1, leader_num} :
+        {1'b0, entry_num_q[index_t'(done_q[s])]};
   end
 
-  // Find how far the live slices reach
-  assign held = tail_q - head_q;
+  // Run the control core twice. The first copy drives the storage and the
+  // execution, the second only feeds the checks.
+  qtm_pio_vote_core u_core_a (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (cfg_i.enable && !halt_i),
+      .allow_simplex_i (cfg_i.allow_simplex),
+      .member_live_i   (member.live),
+      .probation_i     (member.probation),
+      .exec_ready_i    (exec_in_ready),
+      .stage_valid_i   (stage_valid),
+      .stage_op_i      (stage_op),
+      .agree_entry_i   (agree_entry_a),
+      .agree_dissent_i (agree_dissent_a),
+      .passed_i        (passed),
+      .state_o         (state_a),
+      .state_d_o       (state_d_a),
+      .live_o          (live),
+      .accept_o        (accept),
+      .go_o            (go),
+      .flush_o         (flush),
+      .held_o          (held),
+      .distance_o      (distance),
+      .compare_valid_o (compare_valid),
+      .dissent_here_o  (dissent_here),
+      .lead_o          (lead),
+      .follow_stage_o  (follow_stage),
+      .capture_o       (capture_a),
+      .record_o        (record),
+      .agree_early_o   (agree_early),
+      .join_early_o    (join_early),
+      .other_early_o   (other_early),
+      .allocate_early_o(allocate_early),
+      .decision_o      (decision_a)
+  );
 
-  // Drop the ops that no live slice presented, a cycle after the mask changed.
-  // The op numbers stand still meanwhile, so the reach can be registered.
-  always_comb begin
-    live_max = '0;
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (live[s] && distance[s] > live_max) begin
-        live_max = distance[s];
-      end
-    end
-  end
+  qtm_pio_vote_core u_core_b (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (cfg_i.enable && !halt_i),
+      .allow_simplex_i (cfg_i.allow_simplex),
+      .member_live_i   (member.live),
+      .probation_i     (member.probation),
+      .exec_ready_i    (exec_in_ready),
+      .stage_valid_i   (stage_valid),
+      .stage_op_i      (stage_op),
+      .agree_entry_i   (agree_entry_b),
+      .agree_dissent_i (agree_dissent_b),
+      .passed_i        (passed),
+      .state_o         (state_b),
+      // The next state, go, flush and distances are checked through the state
+      /* verilator lint_off PINCONNECTEMPTY */
+      .state_d_o       (),
+      .live_o          (live_b),
+      .accept_o        (accept_b),
+      .go_o            (),
+      .flush_o         (),
+      .held_o          (),
+      .distance_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .compare_valid_o (compare_valid_b),
+      .dissent_here_o  (dissent_here_b),
+      .lead_o          (lead_b),
+      .follow_stage_o  (follow_stage_b),
+      .capture_o       (capture_b),
+      .record_o        (record_b),
+      .agree_early_o   (agree_check),
+      .join_early_o    (join_check),
+      .other_early_o   (other_check),
+      .allocate_early_o(allocate_check),
+      .decision_o      (decision_b)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      live_max_q <= '0;
-    end else begin
-      live_max_q <= live_max;
-    end
-  end
-
-  assign live_changed = live != live_prev_q;
-  assign flush        = live_changed_q && (live_max_q < held);
+  assign head_q         = state_a.head;
+  assign tail_q         = state_a.tail;
+  assign done_q         = state_a.done;
+  assign bad_q          = state_a.bad;
+  assign expired_q      = state_a.expired;
+  assign live_prev_q    = state_a.live_prev;
+  assign live_changed_q = state_a.live_changed;
 
   // Compare every waiting copy twice
   qtm_pio_vote_compare u_compare_a (
@@ -278,7 +311,6 @@ module qtm_pio_voter
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      compare_valid[s] = stage_valid[s] && live[s] && ((distance[s] < held) || follow_stage[s]);
       compare_pairs_d[s] = compare_valid[s] ? {agree_entry_a[s], !agree_entry_b[s]} : RailGood;
       compare_pairs_d[NumSlices+s] = (compare_valid[s] && dissent_here[s]) ?
           {agree_dissent_a[s], !agree_dissent_b[s]} : RailGood;
@@ -289,116 +321,19 @@ module qtm_pio_voter
     end
   end
 
-  // Decide the head op twice
-  // Hold records and decisions for two cycles after a change of the live mask
-  assign settle = live_changed || live_changed_q;
-  assign go     = accept && !settle && exec_in_ready;
-
-  qtm_pio_vote_decide u_decide_a (
-      .go_i           (go),
-      .allow_simplex_i(cfg_i.allow_simplex),
-      .live_i         (live),
-      .probation_i    (member.probation),
-      .head_i         (head_q),
-      .head_next_i    (head_next_q),
-      .tail_i         (tail_q),
-      .done_i         (done_q),
-      .bad_i          (bad_q),
-      .expired_i      (expired_q),
-      .dissent_valid_i(dissent_valid_q),
-      .dissent_num_i  (dissent_num_q),
-      .dissent_mask_i (dissent_mask_q),
-      .decision_o     (decision_a)
-  );
-
-  qtm_pio_vote_decide u_decide_b (
-      .go_i           (go),
-      .allow_simplex_i(cfg_i.allow_simplex),
-      .live_i         (live),
-      .probation_i    (member.probation),
-      .head_i         (head_q),
-      .head_next_i    (head_next_q),
-      .tail_i         (tail_q),
-      .done_i         (done_q),
-      .bad_i          (bad_q),
-      .expired_i      (expired_q),
-      .dissent_valid_i(dissent_valid_q),
-      .dissent_num_i  (dissent_num_q),
-      .dissent_mask_i (dissent_mask_q),
-      .decision_o     (decision_b)
-  );
-
-  // Hold back every record in a cycle that changes the held ops. The leader
-  // choice and the comparison do not wait for this, to keep them off the path.
-  assign kill = settle || decision_a.discard || decision_a.halt || decision_a.use_dissent ||
-      (decision_a.voteout != '0);
-
-  // Pick the leader of a new op; later slices with it compare against its copy.
-  // This uses last cycle's live mask to stay off the membership path, which is
-  // safe because a change of the mask holds back every record.
-  always_comb begin
-    candidate    = '0;
-    lead         = '0;
-    follow_stage = '0;
-    leader_taken = 1'b0;
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      candidate[s] = stage_valid[s] && live_prev_q[s] && !bad_q[s] &&
-          !(rendezvous[s] && rdv_valid_q[s]);
-      if (candidate[s] && distance[s] == held && held != FullCount) begin
-        if (!leader_taken) begin
-          lead[s]      = 1'b1;
-          leader_taken = 1'b1;
-        end else begin
-          follow_stage[s] = 1'b1;
-        end
-      end
-    end
-  end
-
   // Select the new leader's copy
   always_comb begin
     leader_op     = '0;
     leader_parity = 1'b0;
+    leader_num    = '0;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (lead[s]) begin
         leader_op     = stage_op[s];
         leader_parity = stage_parity[s];
+        leader_num    = done_q[s];
       end
     end
   end
-
-  // Sort every compared copy twice, from each comparison
-  assign follower = candidate & (below_tail | follow_stage);
-
-  qtm_pio_vote_classify u_classify_a (
-      .follower_i     (follower),
-      .agree_entry_i  (agree_entry_a),
-      .agree_dissent_i(agree_dissent_a),
-      .dissent_here_i (dissent_here),
-      .dissent_valid_i(dissent_valid_q),
-      .agree_o        (agree_early),
-      .join_o         (join_early),
-      .other_o        (other_early),
-      .allocate_o     (allocate_early)
-  );
-
-  qtm_pio_vote_classify u_classify_b (
-      .follower_i     (follower),
-      .agree_entry_i  (agree_entry_b),
-      .agree_dissent_i(agree_dissent_b),
-      .dissent_here_i (dissent_here),
-      .dissent_valid_i(dissent_valid_q),
-      .agree_o        (agree_check),
-      .join_o         (join_check),
-      .other_o        (other_check),
-      .allocate_o     (allocate_check)
-  );
-
-  assign agree        = kill ? '0 : agree_early;
-  assign join_dissent = kill ? '0 : join_early;
-  assign other        = kill ? '0 : other_early;
-  assign allocate     = kill ? '0 : allocate_early;
-  assign record       = (kill ? '0 : lead) | agree | join_dissent | other | allocate;
 
   // Write the leader's copy
   always_ff @(posedge clk_i) begin
@@ -407,6 +342,7 @@ module qtm_pio_voter
       if (lead[s]) begin
         entry_op_q[index_t'(done_q[s])]              <= stage_op[s];
         entry_parity_q[index_t'(done_q[s])]          <= stage_parity[s];
+        entry_num_q[index_t'(done_q[s])]             <= done_q[s];
         entry_deadline_q[index_t'(done_q[s])]        <= deadline_base_q;
         entry_deadline_parity_q[index_t'(done_q[s])] <= ^deadline_base_q;
       end
@@ -419,152 +355,15 @@ module qtm_pio_voter
       if (allocate_early[s]) begin
         dissent_op_q     <= stage_op[s];
         dissent_parity_q <= stage_parity[s];
+        dissent_tag_q    <= done_q[s];
       end
     end
   end
 
-  always_comb begin
-    dissent_valid_d = dissent_valid_q;
-    dissent_num_d   = dissent_num_q;
-    dissent_mask_d  = dissent_mask_q;
-    if ((decision_a.execute || decision_a.discard) && dissent_num_q == head_q) begin
-      dissent_valid_d = 1'b0;
-    end
-    if ((flush && (dissent_num_q - head_q) >= live_max_q) ||
-        (dissent_mask_q & live_prev_q) == '0) begin
-      dissent_valid_d = 1'b0;
-    end
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (join_dissent[s]) begin
-        dissent_mask_d[s] = 1'b1;
-      end
-      if (allocate[s]) begin
-        dissent_valid_d = 1'b1;
-        dissent_num_d   = done_q[s];
-        dissent_mask_d  = NumSlices'(1'b1) << s;
-      end
-    end
-  end
-
-  // Advance the op numbers
-  always_comb begin
-    head_d      = head_q;
-    head_next_d = head_next_q;
-    tail_d      = tail_q;
-    if (decision_a.execute) begin
-      head_d      = head_next_q;
-      head_next_d = head_next_q + op_num_t'(1);
-    end
-    if (flush) begin
-      tail_d = head_q + live_max_q;
-    end else if (decision_a.discard) begin
-      tail_d = head_q;
-    end else if (leader_taken && !kill) begin
-      tail_d = tail_q + op_num_t'(1);
-    end
-  end
-
-  always_comb begin
-    done_d      = done_q;
-    bad_d       = bad_q;
-    rdv_valid_d = rdv_valid_q;
-    rdv_num_d   = rdv_num_q;
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (!live[s]) begin
-        done_d[s] = head_q;
-      end else if (record[s]) begin
-        done_d[s] = done_q[s] + op_num_t'(1);
-      end
-
-      // A new record wins over a clear, because it needs the flag free
-      if (!live[s]) begin
-        bad_d[s] = 1'b0;
-      end else if (join_dissent[s] || other[s] || allocate[s]) begin
-        bad_d[s] = 1'b1;
-      end else if ((decision_a.execute || decision_a.discard) && distance[s] == op_num_t'(1)) begin
-        bad_d[s] = 1'b0;
-      end
-
-      if (!live[s]) begin
-        rdv_valid_d[s] = 1'b0;
-      end else if (record[s] && rendezvous[s]) begin
-        rdv_valid_d[s] = 1'b1;
-        rdv_num_d[s]   = done_q[s];
-      end else if (((decision_a.execute || decision_a.discard) && rdv_num_q[s] == head_q) ||
-                   (flush && (rdv_num_q[s] - head_q) >= live_max_q)) begin
-        rdv_valid_d[s] = 1'b0;
-      end
-    end
-  end
-
-  assign sent_d = (sent_q & member.live) | decision_a.voteout;
-  assign halted_d = halted_q || decision_a.halt;
-
-  // Register the control state with one parity bit over all of it
-  assign control_d = {
-    dissent_valid_d,
-    dissent_num_d,
-    dissent_mask_d,
-    head_d,
-    head_next_d,
-    tail_d,
-    done_d,
-    bad_d,
-    rdv_valid_d,
-    rdv_num_d,
-    sent_d,
-    halted_d
-  };
-  assign control_q = {
-    dissent_valid_q,
-    dissent_num_q,
-    dissent_mask_q,
-    head_q,
-    head_next_q,
-    tail_q,
-    done_q,
-    bad_q,
-    rdv_valid_q,
-    rdv_num_q,
-    sent_q,
-    halted_q
-  };
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      dissent_valid_q  <= 1'b0;
-      dissent_num_q    <= '0;
-      dissent_mask_q   <= '0;
-      head_q           <= '0;
-      head_next_q      <= op_num_t'(1);
-      tail_q           <= '0;
-      done_q           <= '0;
-      bad_q            <= '0;
-      rdv_valid_q      <= '0;
-      rdv_num_q        <= '0;
-      sent_q           <= '0;
-      halted_q         <= 1'b0;
-      control_parity_q <= 1'b1;
-    end else begin
-      dissent_valid_q  <= dissent_valid_d;
-      dissent_num_q    <= dissent_num_d;
-      dissent_mask_q   <= dissent_mask_d;
-      head_q           <= head_d;
-      head_next_q      <= head_next_d;
-      tail_q           <= tail_d;
-      done_q           <= done_d;
-      bad_q            <= bad_d;
-      rdv_valid_q      <= rdv_valid_d;
-      rdv_num_q        <= rdv_num_d;
-      sent_q           <= sent_d;
-      halted_q         <= halted_d;
-      control_parity_q <= ^control_d;
-    end
-  end
-
+  // Keep each slice's rendezvous data
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (candidate[s] && rendezvous[s]) begin
+      if (capture_a[s]) begin
         rdv_data_q[s] <= stage_op[s].data;
       end
     end
@@ -583,31 +382,17 @@ module qtm_pio_voter
     if (!rst_ni) begin
       now_q           <= '0;
       deadline_base_q <= '0;
-      expired_q       <= '0;
     end else begin
       now_q           <= now_q + time_t'(1);
       deadline_base_q <= now_q + time_t'(1) + cfg_i.skew_limit;
-      for (int unsigned s = 0; s < NumSlices; s++) begin
-        expired_q[s] <= live[s] && !bad_q[s] && !stage_valid[s] && (distance[s] < held) &&
-            !kill && (expired_q[s] || passed[s]);
-      end
     end
   end
 
-  // Track membership and own vote-outs
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      live_prev_q    <= '0;
-      live_changed_q <= 1'b0;
-    end else begin
-      live_prev_q    <= live;
-      live_changed_q <= live_changed;
-    end
-  end
-
-  // Register the decision for execution
-  assign head_op = decision_a.use_dissent ? dissent_op_q : entry_op_q[index_t'(head_q)];
-  assign head_parity = decision_a.use_dissent ? dissent_parity_q : entry_parity_q[index_t'(head_q)];
+  // Read the head op with its tag
+  assign head_index = index_t'(head_q);
+  assign head_op = decision_a.use_dissent ? dissent_op_q : entry_op_q[head_index];
+  assign head_parity = decision_a.use_dissent ? dissent_parity_q : entry_parity_q[head_index];
+  assign head_tag = decision_a.use_dissent ? {1'b1, dissent_tag_q} : {1'b0, entry_num_q[head_index]};
 
   always_comb begin
     exec_in.parity = head_parity;
@@ -615,8 +400,8 @@ module qtm_pio_voter
     for (int unsigned s = 0; s < NumSlices; s++) begin
       exec_in.slice_data[s] = head_op.data;
       if (is_rendezvous_write(head_op)) begin
-        exec_in.slice_data[s] = (live[s] && !decision_a.voteout[s] && rdv_valid_q[s] &&
-                                 rdv_num_q[s] == head_q) ? rdv_data_q[s] : '0;
+        exec_in.slice_data[s] = (live[s] && !decision_a.voteout[s] && state_a.rdv_valid[s] &&
+                                 state_a.rdv_num[s] == head_q) ? rdv_data_q[s] : '0;
       end
     end
   end
@@ -727,12 +512,12 @@ module qtm_pio_voter
     if (op_valid_q && (^{exec_out.op, exec_out.parity})) begin
       fatal_d = 1'b1;
     end
-    if ((^control_q) != control_parity_q) begin
+    if ((^state_a) != control_parity_q) begin
       fatal_d = 1'b1;
     end
   end
 
-  // Register the rail pairs of both copies
+  // Register the rail pairs of both decisions
   always_comb begin
     for (int unsigned i = 0; i < DecisionWidth; i++) begin
       decision_pairs[i] = {decision_a_q[i], !decision_b_q[i]};
@@ -741,16 +526,43 @@ module qtm_pio_voter
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      compare_pairs_q <= '{default: RailGood};
-      decision_a_q    <= '0;
-      decision_b_q    <= '0;
-      fatal_q         <= 1'b0;
+      compare_pairs_q  <= '{default: RailGood};
+      decision_a_q     <= '0;
+      decision_b_q     <= '0;
+      fatal_q          <= 1'b0;
+      control_parity_q <= 1'b1;
     end else begin
-      compare_pairs_q <= compare_pairs_d;
-      decision_a_q    <= decision_a;
-      decision_b_q    <= decision_b;
-      fatal_q         <= fatal_d;
+      compare_pairs_q  <= compare_pairs_d;
+      decision_a_q     <= decision_a;
+      decision_b_q     <= decision_b;
+      fatal_q          <= fatal_d;
+      control_parity_q <= ^state_d_a;
     end
+  end
+
+  // Pair both copies of the state and of the storage writes, and check the
+  // tags of the FIFO reads against the second copy. These pairs come from
+  // flops or from short paths, so they go to self-check unregistered.
+  always_comb begin
+    for (int unsigned i = 0; i < StateWidth; i++) begin
+      state_pairs[i] = {state_a[i], !state_b[i]};
+    end
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      state_pairs[StateWidth+s] = {lead[s], !lead_b[s]};
+      state_pairs[StateWidth+NumSlices+s] = {record[s], !record_b[s]};
+      state_pairs[StateWidth+2*NumSlices+s] = {capture_a[s], !capture_b[s]};
+      state_pairs[StateWidth+3*NumSlices+s] = {live[s], !live_b[s]};
+      state_pairs[StateWidth+4*NumSlices+s] = {compare_valid[s], !compare_valid_b[s]};
+      state_pairs[StateWidth+5*NumSlices+s] = {dissent_here[s], !dissent_here_b[s]};
+      state_pairs[StateWidth+6*NumSlices+s] = {follow_stage[s], !follow_stage_b[s]};
+      state_pairs[StateWidth+DriveWidth+s] = {
+        !compare_valid_b[s] || (reference_tag[s] == {follow_stage_b[s], state_b.done[s]}), 1'b0
+      };
+    end
+    state_pairs[StateWidth+7*NumSlices] = {accept, !accept_b};
+    state_pairs[StateWidth+DriveWidth+NumSlices] = {
+      !decision_b.execute || (head_tag == {decision_b.use_dissent, state_b.head}), 1'b0
+    };
   end
 
   qtm_tworail_tree #(
@@ -767,9 +579,17 @@ module qtm_pio_voter
       .z_o    (decision_z)
   );
 
+  qtm_tworail_tree #(
+      .Num(StatePairs)
+  ) u_state_tree (
+      .rails_i(state_pairs),
+      .z_o    (state_z)
+  );
+
   always_comb begin
     check_rails[0] = compare_z;
     check_rails[1] = decision_z;
+    check_rails[2] = state_z;
   end
 
   assign check.rails = check_rails;

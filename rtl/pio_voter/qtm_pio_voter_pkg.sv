@@ -3,8 +3,8 @@
 package qtm_pio_voter_pkg;
   import qtm_pkg::*;
 
-  // Two-rail pairs on the check port: compare, then decision
-  localparam int unsigned VoterRails = 2;
+  // Two-rail pairs on the check port: compare, decision, then state
+  localparam int unsigned VoterRails = 3;
 
   // Leader FIFO
   localparam int unsigned VoterDepth = 16;
@@ -19,6 +19,7 @@ package qtm_pio_voter_pkg;
   localparam int unsigned DeadlineSign = TimerWidth - 1;
 
   typedef logic [OpNumWidth-1:0] op_num_t;
+  typedef logic [TimerWidth-1:0] time_t;
 
   // Discarded read responses waiting for the event slot
   localparam int unsigned DropWidth = 4;
@@ -34,6 +35,33 @@ package qtm_pio_voter_pkg;
   } decision_t;
 
   localparam int unsigned DecisionWidth = $bits(decision_t);
+
+  // Control state, held once in each copy of the core
+  typedef struct packed {
+    logic dissent_valid;
+    op_num_t dissent_num;
+    logic [NumSlices-1:0] dissent_mask;
+    op_num_t head;
+    op_num_t head_next;
+    op_num_t tail;
+    op_num_t [NumSlices-1:0] done;
+    logic [NumSlices-1:0] bad;
+    logic [NumSlices-1:0] rdv_valid;
+    op_num_t [NumSlices-1:0] rdv_num;
+    logic [NumSlices-1:0] sent;
+    logic halted;
+    logic [NumSlices-1:0] expired;
+    logic [NumSlices-1:0] live_prev;
+    logic live_changed;
+    op_num_t live_max;
+  } vote_state_t;
+
+  localparam int unsigned StateWidth = $bits(vote_state_t);
+
+  // Controls that only the first copy drives into storage and execution: per
+  // slice the leader write, stage pop, rendezvous capture, live bit, compare
+  // valid, dissent match and reference select, then the accept flag
+  localparam int unsigned DriveWidth = 7 * NumSlices + 1;
 
   // Only the write flag and the address take part
   /* verilator lint_off UNUSEDSIGNAL */

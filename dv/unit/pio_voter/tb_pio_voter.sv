@@ -608,6 +608,128 @@ module tb_pio_voter;
   logic flipped_bit;
 
   // Cases
+  // Values forced by the fault cases
+  logic [NumSlices-1:0] fault_lead;
+  logic [IndexWidth-1:0] fault_index;
+  vote_state_t fault_state;
+
+  // Copies of the control core that differ, or a FIFO read whose entry is not
+  // the head op that the second copy expects
+  function automatic logic copies_disagree();
+    logic wrong_read;
+    wrong_read = u_dut.decision_b.execute && !u_dut.decision_b.use_dissent &&
+        (u_dut.exec_in.op !== u_dut.entry_op_q[u_dut.state_b.head[IndexWidth-1:0]]);
+    return (u_dut.state_a !== u_dut.state_b) || (u_dut.lead !== u_dut.lead_b) ||
+        (u_dut.record !== u_dut.record_b) || (u_dut.decision_a !== u_dut.decision_b) ||
+        wrong_read;
+  endfunction
+
+  // Force one fault in the first control copy while three ops are voted, then
+  // check freeze and halt within two cycles and that no wrong op could leave
+  task automatic voter_fault(input string path);
+    pio_op_t ops[3];
+    longint disagree_at;
+    longint freeze_at;
+    longint halt_at;
+    int executed;
+    bit injected;
+
+    start_case({"fault_", path}, 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+
+    // The voter's own assertions see the faulty copy and are switched off
+    $assertoff(0, u_dut.u_checker);
+    ops[0] = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
+    ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
+    for (int i = 0; i < 3; i++) begin
+      present_all(3'b111, ops[i], 1 + 6 * i);
+    end
+
+    // Inject at a negative edge, on the third op's leader or head decision
+    disagree_at = -1;
+    freeze_at = -1;
+    halt_at = -1;
+    executed = 0;
+    injected = 1'b0;
+    for (int i = 0; i < 60; i++) begin
+      @(negedge clk);
+      if (!injected) begin
+        case (path)
+          "leader_choice": begin
+            if (u_dut.lead_b != '0 && u_dut.tail_q == op_num_t'(2)) begin
+              fault_lead = {u_dut.lead_b[NumSlices-2:0], u_dut.lead_b[NumSlices-1]};
+              force u_dut.u_core_a.lead = fault_lead;
+              injected = 1'b1;
+            end
+          end
+          "read_select": begin
+            if (u_dut.decision_b.execute && u_dut.head_q == op_num_t'(2)) begin
+              fault_index = u_dut.head_index - 1'b1;
+              force u_dut.head_index = fault_index;
+              injected = 1'b1;
+            end
+          end
+          "op_number": begin
+            if (u_dut.decision_b.execute && u_dut.head_q == op_num_t'(1)) begin
+              fault_state = u_dut.u_core_a.state_d;
+              fault_state.head = fault_state.head + op_num_t'(1);
+              fault_state.head_next = fault_state.head_next + op_num_t'(1);
+              force u_dut.u_core_a.state_d = fault_state;
+              injected = 1'b1;
+            end
+          end
+          default: begin
+            if (u_dut.decision_b.execute && u_dut.head_q == op_num_t'(1)) begin
+              fault_state = u_dut.u_core_a.state_d;
+              fault_state.bad[2] = 1'b1;
+              force u_dut.u_core_a.state_d = fault_state;
+              injected = 1'b1;
+            end
+          end
+        endcase
+      end else begin
+        release u_dut.u_core_a.lead;
+        release u_dut.head_index;
+        release u_dut.u_core_a.state_d;
+      end
+      @(posedge clk);
+      if (copies_disagree() && disagree_at < 0) begin
+        disagree_at = cycle;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+      if (selfcheck_halt && halt_at < 0) begin
+        halt_at = cycle;
+      end
+    end
+
+    $asserton(0, u_dut.u_checker);
+
+    // Report and judge
+    $display("  %s: disagreement at %0d, freeze at +%0d, halt at +%0d, %0d requests", path,
+             disagree_at, freeze_at - disagree_at, halt_at - disagree_at, tx_log.size());
+    if (!injected || disagree_at < 0) begin
+      fail($sformatf("%s: the fault was not injected or made no disagreement", path));
+    end else if (freeze_at < 0 || freeze_at - disagree_at > 2 || halt_at < 0 ||
+                 halt_at - disagree_at > 2) begin
+      fail($sformatf("%s: no freeze and halt within two cycles", path));
+    end
+    foreach (tx_log[i]) begin
+      bit known;
+      known = 1'b0;
+      if (i < 3) begin
+        known = tx_log[i].req.data == ops[i].data && tx_log[i].req.addr[31:0] == ops[i].addr[31:0];
+      end
+      // The first flit can leave no earlier than 1 + 5 cycles after the request
+      if (!known && (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("%s: wrong request %0d could leave before the freeze", path, i));
+      end
+    end
+  endtask
+
   initial begin
     longint  start;
     longint  latency;
@@ -1608,17 +1730,32 @@ module tb_pio_voter;
       fail("deadline parity error was not reported");
     end
 
-    // Upset of a control flop
+    // Upset of a control flop in the first copy: parity and the state rail
     start_case("control_parity", 3'b111, 3'b000, 1'b1, 40);
     fatal_expected = 1'b1;
+    fault_expected = 1'b1;
     wait_cycles(4);
-    force u_dut.bad_q = 3'b010;
-    wait_cycles(1);
-    release u_dut.bad_q;
+    begin
+      @(negedge clk);
+      fault_state = u_dut.u_core_a.state_q;
+      fault_state.bad[1] = !fault_state.bad[1];
+      force u_dut.u_core_a.state_q = fault_state;
+      @(negedge clk);
+      release u_dut.u_core_a.state_q;
+    end
     wait_cycles(4);
     if (!fatal_seen) begin
       fail("control state upset was not reported");
     end
+    if (!rail_flagged[2]) begin
+      fail("state rail did not flag the upset");
+    end
+
+    // One fault in each undoubled path of the first control copy
+    voter_fault("leader_choice");
+    voter_fault("read_select");
+    voter_fault("op_number");
+    voter_fault("state_update");
 
     rst_n = 1'b0;
     wait_cycles(2);
