@@ -1,9 +1,140 @@
 // Self-check fault tests
 
+// Values forced into the voter by the fault tests
+logic [NumSlices-1:0] voter_fault_lead;
+logic [qtm_pio_voter_pkg::IndexWidth-1:0] voter_fault_index;
+qtm_pio_voter_pkg::vote_state_t voter_fault_state;
+longint voter_injected_at;
+
+// Copies of the voter's control core that differ, or a FIFO read whose entry
+// is not the head op that the second copy expects
+function automatic bit voter_copies_disagree();
+  bit wrong_read;
+  wrong_read = dut.u_pio_voter.decision_b.execute && !dut.u_pio_voter.decision_b.use_dissent &&
+      (dut.u_pio_voter.exec_in.op !==
+       dut.u_pio_voter.entry_op_q[dut.u_pio_voter.state_b.head[qtm_pio_voter_pkg::IndexWidth-1:0]]);
+  return (dut.u_pio_voter.state_a !== dut.u_pio_voter.state_b) ||
+      (dut.u_pio_voter.lead !== dut.u_pio_voter.lead_b) || (dut.u_pio_voter.record !== dut.u_pio_voter.record_b) ||
+      (dut.u_pio_voter.decision_a !== dut.u_pio_voter.decision_b) || wrong_read;
+endfunction
+
+function automatic bit voter_remote_write(pio_op_t op);
+  return op.write && op.addr[PioRegionLsb+:2] == PIO_REGION_MEMORY;
+endfunction
+
+// Force one fault into the first control copy of the voter in mid-traffic
+task automatic voter_inject(string path);
+  voter_injected_at = -1;
+  while (voter_injected_at < 0) begin
+    @(negedge clk_i);
+    case (path)
+      "leader_choice": begin
+        if (dut.u_pio_voter.lead_b != '0 && dut.u_pio_voter.tail_q >= 5) begin
+          voter_fault_lead = {dut.u_pio_voter.lead_b[NumSlices-2:0], dut.u_pio_voter.lead_b[NumSlices-1]};
+          force dut.u_pio_voter.u_core_a.lead = voter_fault_lead;
+          voter_injected_at = cycle;
+        end
+      end
+      "read_select": begin
+        // Pick a head whose neighbour in the FIFO is another remote write, so
+        // that the wrong entry would put wrong bytes on the fabric
+        voter_fault_index = dut.u_pio_voter.head_index - 1'b1;
+        if (dut.u_pio_voter.decision_b.execute && !dut.u_pio_voter.decision_b.use_dissent &&
+            dut.u_pio_voter.head_q >= 5 && voter_remote_write(dut.u_pio_voter.entry_op_q[voter_fault_index]) &&
+            voter_remote_write(dut.u_pio_voter.entry_op_q[dut.u_pio_voter.head_index]) &&
+            dut.u_pio_voter.entry_op_q[voter_fault_index].data != dut.u_pio_voter.entry_op_q[dut.u_pio_voter.head_index].data) begin
+          force dut.u_pio_voter.head_index = voter_fault_index;
+          voter_injected_at = cycle;
+        end
+      end
+      "op_number": begin
+        if (dut.u_pio_voter.decision_b.execute && dut.u_pio_voter.head_q >= 5) begin
+          voter_fault_state = dut.u_pio_voter.u_core_a.state_d;
+          voter_fault_state.head = voter_fault_state.head + 1'b1;
+          voter_fault_state.head_next = voter_fault_state.head_next + 1'b1;
+          force dut.u_pio_voter.u_core_a.state_d = voter_fault_state;
+          voter_injected_at = cycle;
+        end
+      end
+      default: begin
+        if (dut.u_pio_voter.decision_b.execute && dut.u_pio_voter.head_q >= 5) begin
+          voter_fault_state = dut.u_pio_voter.u_core_a.state_d;
+          voter_fault_state.bad = ~voter_fault_state.bad;
+          force dut.u_pio_voter.u_core_a.state_d = voter_fault_state;
+          voter_injected_at = cycle;
+        end
+      end
+    endcase
+  end
+  @(negedge clk_i);
+  release dut.u_pio_voter.u_core_a.lead;
+  release dut.u_pio_voter.head_index;
+  release dut.u_pio_voter.u_core_a.state_d;
+endtask
+
+// One fault in a path of the voter that has a single copy in front of the
+// storage: freeze and halt within two cycles, no flit after, no wrong packet
+task automatic test_voter_fault(string path);
+  longint disagree_at = -1;
+  longint freeze_at = -1;
+  longint halt_at = -1;
+  longint flits_after = 0;
+  cfg.weight_read = 0;
+  cfg.num_ops = 60;
+  start_program(cfg.num_ops);
+  voter_injected_at = -1;
+  bring_up();
+
+  // The voter's own assertions see the faulty copy and stay off to the end
+  $assertoff(0, dut.u_pio_voter.u_checker);
+  fork
+    env.run_slices();
+    voter_inject(path);
+    begin
+      // Watch until 200 cycles after the halt, or 2000 after the fault without one
+      while (halt_at >= 0 ? cycle < halt_at + 200 : (voter_injected_at < 0 || cycle < voter_injected_at + 2000)) begin
+        @(posedge clk_i);
+        if (voter_injected_at >= 0 && disagree_at < 0 && voter_copies_disagree()) disagree_at = cycle;
+        if (dut.freeze && freeze_at < 0) freeze_at = cycle;
+        if (halt_o && halt_at < 0) halt_at = cycle;
+        if (halt_at >= 0 && cycle >= halt_at + 2 && (tx[0].tvalid || tx[1].tvalid))
+          flits_after++;
+      end
+    end
+  join
+  $display("[%0d] %s: injected at %0d, disagreement at %0d, freeze at +%0d, halt_o at +%0d", cycle, test_name,
+           voter_injected_at, disagree_at, freeze_at - disagree_at, halt_at - disagree_at);
+  if (disagree_at < 0) fail("the fault made the copies disagree nowhere");
+  else if (freeze_at < 0 || freeze_at - disagree_at > 2) fail("no freeze within two cycles of the disagreement");
+  else if (halt_at < 0 || halt_at - disagree_at > 2) fail("halt_o not raised within two cycles of the disagreement");
+  if (flits_after != 0) fail($sformatf("%0d flits left more than two cycles after the halt", flits_after));
+
+  // Every packet that started on the fabric has been matched against the
+  // voted ops as it arrived. The model does not predict which PIO ops were
+  // answered before a self-check halt, so only those presented after it are
+  // checked, and each must get SLVERR.
+  env.ref_model.halt = 1;
+  env.wait_quiet();
+  foreach (env.slices[s]) begin
+    foreach (env.slices[s].results[i]) begin
+      qtm_slice_result result = env.slices[s].results[i];
+      int resp = result.op.is_write() ? result.bresp : result.rresp;
+      if (halt_at >= 0 && result.aw_cycle > halt_at + 2 && result.w_cycle > halt_at + 2 && resp != RSP_SLVERR)
+        fail($sformatf("slice %0d %s presented after the halt and answered %0d", s, result.op.describe(), resp));
+    end
+    env.slices[s].results.delete();
+  end
+  finish_test(0);
+endtask
+
 // Run the named test if it belongs here
 task automatic run_check_test(string name, output bit found);
   found = 1'b1;
   case (name)
+    "top_voter_fault_leader_choice": test_voter_fault("leader_choice");
+    "top_voter_fault_read_select": test_voter_fault("read_select");
+    "top_voter_fault_op_number": test_voter_fault("op_number");
+    "top_voter_fault_state_update": test_voter_fault("state_update");
     default: found = 1'b0;
   endcase
 endtask
