@@ -25,7 +25,8 @@ module qtm_pio_exec
     output evt_code_e evt_code_o,
     output logic [23:0] evt_info_o,
     input logic evt_ack_i,
-    output logic fatal_o
+    output logic fatal_o,
+    output logic [1:0] request_z_o
 );
 
   typedef enum logic [2:0] {
@@ -40,12 +41,16 @@ module qtm_pio_exec
 
   localparam int unsigned PendingWidth = 4;
   localparam int unsigned LaneWidth = $clog2(PioStrbWidth);
+  localparam logic [1:0] RailGood = 2'b01;
 
   exec_state_e state_q;
   exec_state_e state_d;
   logic write_q;
   tx_req_t req_q;
   tx_req_t req_d;
+  tx_req_t req_check_q;
+  tx_req_t req_check_d;
+  logic [$bits(tx_req_t)-1:0][1:0] request_pairs;
   logic [PioLocalWidth-1:0] local_addr_q;
   logic [PioDataWidth-1:0] local_wdata_q;
   logic [NumSlices-1:0][PioDataWidth-1:0] local_slice_wdata_q;
@@ -75,11 +80,8 @@ module qtm_pio_exec
   /* verilator lint_off UNUSEDSIGNAL */
   pio_op_t op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic lane_found;
   pio_region_e region;
   logic invalid;
-  logic [LaneWidth-1:0] first_lane;
-  logic [LenWidth-1:0] write_len;
   logic tx_fire;
   logic timer_done;
   logic rsp_valid_q;
@@ -103,38 +105,16 @@ module qtm_pio_exec
   assign invalid = op.err || (region == PIO_REGION_INVALID) ||
       (!op.write && (region == PIO_REGION_IRQ));
 
-  // Find the first strobed lane and the byte count
-  always_comb begin
-    first_lane = '0;
-    write_len  = '0;
-    lane_found = 1'b0;
-    for (int unsigned i = 0; i < PioStrbWidth; i++) begin
-      if (op.strb[i] && !lane_found) begin
-        first_lane = LaneWidth'(i);
-        lane_found = 1'b1;
-      end
-    end
-    for (int unsigned i = 0; i < PioStrbWidth; i++) begin
-      write_len = write_len + LenWidth'(op.strb[i]);
-    end
-  end
+  // Build the packet request twice
+  qtm_pio_vote_request u_request_a (
+      .op_i (op),
+      .req_o(req_d)
+  );
 
-  // Build the packet request
-  always_comb begin
-    req_d          = '0;
-    req_d.dst      = op.addr[PioNodeLsb+:NodeWidth];
-    req_d.has_slot = 1'b0;
-    if (op.write) begin
-      req_d.ptype = (region == PIO_REGION_IRQ) ? PKT_INTERRUPT : PKT_WRITE;
-      req_d.addr  = {op.addr[FabAddrWidth-1:LaneWidth], first_lane};
-      req_d.len   = write_len;
-      req_d.data  = op.data >> {first_lane, 3'b000};
-    end else begin
-      req_d.ptype = PKT_READ_REQ;
-      req_d.addr  = op.addr[FabAddrWidth-1:0];
-      req_d.len   = LenWidth'(1'b1) << op.size;
-    end
-  end
+  qtm_pio_vote_request u_request_b (
+      .op_i (op),
+      .req_o(req_check_d)
+  );
 
   // Take the next op once the current one is done
   always_comb begin
@@ -273,6 +253,7 @@ module qtm_pio_exec
     if (load && !sink) begin
       write_q             <= op.write;
       req_q               <= req_d;
+      req_check_q         <= req_check_d;
       local_addr_q        <= op.addr[PioLocalWidth-1:0];
       local_wdata_q       <= op.data;
       local_slice_wdata_q <= slice_data_i;
@@ -352,9 +333,23 @@ module qtm_pio_exec
     end
   end
 
-  assign evt_valid_o               = evt_valid_q || (drop_count_q != '0);
-  assign evt_code_o                = evt_valid_q ? EVT_PIO_READ_FAIL : EVT_RX_DROP;
-  assign evt_info_o                = evt_valid_q ? evt_info_q : {16'd0, drop_node_q};
+  assign evt_valid_o = evt_valid_q || (drop_count_q != '0);
+  assign evt_code_o  = evt_valid_q ? EVT_PIO_READ_FAIL : EVT_RX_DROP;
+  assign evt_info_o  = evt_valid_q ? evt_info_q : {16'd0, drop_node_q};
+
+  // Pair both requests while one is offered
+  always_comb begin
+    for (int unsigned i = 0; i < $bits(tx_req_t); i++) begin
+      request_pairs[i] = tx_req.valid ? {req_q[i], !req_check_q[i]} : RailGood;
+    end
+  end
+
+  qtm_tworail_tree #(
+      .Num($bits(tx_req_t))
+  ) u_request_tree (
+      .rails_i(request_pairs),
+      .z_o    (request_z_o)
+  );
 
   // Drive the outputs, all valids low in reset
   assign tx_req.valid              = rst_ni && state_q == XSend;

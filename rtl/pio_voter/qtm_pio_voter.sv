@@ -29,7 +29,7 @@ module qtm_pio_voter
 
   localparam int unsigned OpWidth = $bits(pio_op_t);
   localparam int unsigned CompareBits = 6 * NumSlices;
-  localparam int unsigned StatePairs = StateWidth + DriveWidth + NumSlices + 1;
+  localparam int unsigned StatePairs = StateWidth + DriveWidth + NumSlices + 2;
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
 
@@ -158,6 +158,7 @@ module qtm_pio_voter
   logic [23:0] exec_evt_info;
   logic exec_evt_ack;
   logic exec_fatal;
+  logic [1:0] request_z;
   index_t head_index;
   pio_op_t head_op;
   logic head_parity;
@@ -441,7 +442,8 @@ module qtm_pio_voter
       .evt_code_o    (exec_evt_code),
       .evt_info_o    (exec_evt_info),
       .evt_ack_i     (exec_evt_ack),
-      .fatal_o       (exec_fatal)
+      .fatal_o       (exec_fatal),
+      .request_z_o   (request_z)
   );
 
   // Request vote-outs and halt
@@ -563,6 +565,7 @@ module qtm_pio_voter
     state_pairs[StateWidth+DriveWidth+NumSlices] = {
       !decision_b.execute || (head_tag == {decision_b.use_dissent, state_b.head}), 1'b0
     };
+    state_pairs[StateWidth+DriveWidth+NumSlices+1] = request_z;
   end
 
   qtm_tworail_tree #(

@@ -612,6 +612,7 @@ module tb_pio_voter;
   logic [NumSlices-1:0] fault_lead;
   logic [IndexWidth-1:0] fault_index;
   vote_state_t fault_state;
+  tx_req_t fault_request;
 
   // Copies of the control core that differ, or a FIFO read whose entry is not
   // the head op that the second copy expects
@@ -621,7 +622,7 @@ module tb_pio_voter;
         (u_dut.exec_in.op !== u_dut.entry_op_q[u_dut.state_b.head[IndexWidth-1:0]]);
     return (u_dut.state_a !== u_dut.state_b) || (u_dut.lead !== u_dut.lead_b) ||
         (u_dut.record !== u_dut.record_b) || (u_dut.decision_a !== u_dut.decision_b) ||
-        wrong_read;
+        wrong_read || (tx.valid && u_dut.u_exec.req_q !== u_dut.u_exec.req_check_q);
   endfunction
 
   // Force one fault in the first control copy while three ops are voted, then
@@ -680,6 +681,14 @@ module tb_pio_voter;
               injected = 1'b1;
             end
           end
+          "request": begin
+            if (u_dut.u_exec.load && tx_log.size() == 1) begin
+              fault_request = u_dut.u_exec.req_d;
+              fault_request.data[0] = !fault_request.data[0];
+              force u_dut.u_exec.req_d = fault_request;
+              injected = 1'b1;
+            end
+          end
           default: begin
             if (u_dut.decision_b.execute && u_dut.head_q == op_num_t'(1)) begin
               fault_state = u_dut.u_core_a.state_d;
@@ -693,6 +702,7 @@ module tb_pio_voter;
         release u_dut.u_core_a.lead;
         release u_dut.head_index;
         release u_dut.u_core_a.state_d;
+        release u_dut.u_exec.req_d;
       end
       @(posedge clk);
       if (copies_disagree() && disagree_at < 0) begin
@@ -1756,6 +1766,7 @@ module tb_pio_voter;
     voter_fault("read_select");
     voter_fault("op_number");
     voter_fault("state_update");
+    voter_fault("request");
 
     rst_n = 1'b0;
     wait_cycles(2);
