@@ -4,6 +4,7 @@
 logic [NumSlices-1:0] voter_fault_lead;
 logic [qtm_pio_voter_pkg::IndexWidth-1:0] voter_fault_index;
 qtm_pio_voter_pkg::vote_state_t voter_fault_state;
+tx_req_t voter_fault_request;
 longint voter_injected_at;
 
 // Copies of the voter's control core that differ, or a FIFO read whose entry
@@ -15,7 +16,9 @@ function automatic bit voter_copies_disagree();
        dut.u_pio_voter.entry_op_q[dut.u_pio_voter.state_b.head[qtm_pio_voter_pkg::IndexWidth-1:0]]);
   return (dut.u_pio_voter.state_a !== dut.u_pio_voter.state_b) ||
       (dut.u_pio_voter.lead !== dut.u_pio_voter.lead_b) || (dut.u_pio_voter.record !== dut.u_pio_voter.record_b) ||
-      (dut.u_pio_voter.decision_a !== dut.u_pio_voter.decision_b) || wrong_read;
+      (dut.u_pio_voter.decision_a !== dut.u_pio_voter.decision_b) || wrong_read ||
+      (dut.u_pio_voter.u_exec.state_q == dut.u_pio_voter.u_exec.XSend &&
+       dut.u_pio_voter.u_exec.req_q !== dut.u_pio_voter.u_exec.req_check_q);
 endfunction
 
 function automatic bit voter_remote_write(pio_op_t op);
@@ -38,11 +41,13 @@ task automatic voter_inject(string path);
       "read_select": begin
         // Pick a head whose neighbour in the FIFO is another remote write, so
         // that the wrong entry would put wrong bytes on the fabric
+        pio_op_t head_op = dut.u_pio_voter.entry_op_q[dut.u_pio_voter.head_index];
+        pio_op_t wrong_op;
         voter_fault_index = dut.u_pio_voter.head_index - 1'b1;
+        wrong_op = dut.u_pio_voter.entry_op_q[voter_fault_index];
         if (dut.u_pio_voter.decision_b.execute && !dut.u_pio_voter.decision_b.use_dissent &&
-            dut.u_pio_voter.head_q >= 5 && voter_remote_write(dut.u_pio_voter.entry_op_q[voter_fault_index]) &&
-            voter_remote_write(dut.u_pio_voter.entry_op_q[dut.u_pio_voter.head_index]) &&
-            dut.u_pio_voter.entry_op_q[voter_fault_index].data != dut.u_pio_voter.entry_op_q[dut.u_pio_voter.head_index].data) begin
+            dut.u_pio_voter.head_q >= 5 && voter_remote_write(wrong_op) && voter_remote_write(head_op) &&
+            wrong_op.data != head_op.data) begin
           force dut.u_pio_voter.head_index = voter_fault_index;
           voter_injected_at = cycle;
         end
@@ -53,6 +58,15 @@ task automatic voter_inject(string path);
           voter_fault_state.head = voter_fault_state.head + 1'b1;
           voter_fault_state.head_next = voter_fault_state.head_next + 1'b1;
           force dut.u_pio_voter.u_core_a.state_d = voter_fault_state;
+          voter_injected_at = cycle;
+        end
+      end
+      "request": begin
+        if (dut.u_pio_voter.u_exec.load && voter_remote_write(dut.u_pio_voter.u_exec.op) &&
+            !dut.u_pio_voter.u_exec.invalid && dut.u_pio_voter.head_q >= 5) begin
+          voter_fault_request = dut.u_pio_voter.u_exec.req_d;
+          voter_fault_request.data[0] = !voter_fault_request.data[0];
+          force dut.u_pio_voter.u_exec.req_d = voter_fault_request;
           voter_injected_at = cycle;
         end
       end
@@ -70,6 +84,7 @@ task automatic voter_inject(string path);
   release dut.u_pio_voter.u_core_a.lead;
   release dut.u_pio_voter.head_index;
   release dut.u_pio_voter.u_core_a.state_d;
+  release dut.u_pio_voter.u_exec.req_d;
 endtask
 
 // One fault in a path of the voter that has a single copy in front of the
@@ -135,6 +150,7 @@ task automatic run_check_test(string name, output bit found);
     "top_voter_fault_read_select": test_voter_fault("read_select");
     "top_voter_fault_op_number": test_voter_fault("op_number");
     "top_voter_fault_state_update": test_voter_fault("state_update");
+    "top_voter_fault_request": test_voter_fault("request");
     default: found = 1'b0;
   endcase
 endtask
