@@ -216,7 +216,7 @@ module qtm_top
 
   localparam int unsigned NumEvents = 15;
   localparam int unsigned NumFatal = 15;
-  localparam int unsigned NumRails = 4;
+  localparam int unsigned NumRails = VoterRails + 2;
 
   // Configuration and hub state
   cfg_t cfg;
