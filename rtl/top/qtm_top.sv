@@ -217,7 +217,7 @@ module qtm_top
 
   localparam int unsigned NumEvents = 17;
   localparam int unsigned NumFatal = 17;
-  localparam int unsigned NumRails = 4 + ReadCmpRails;
+  localparam int unsigned NumRails = VoterRails + 2 + ReadCmpRails;
 
   // Configuration and hub state
   cfg_t cfg;
