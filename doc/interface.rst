@@ -621,14 +621,22 @@ Link stall
 
 A transmitter whose ``tready`` stays low for the link stall limit while it has
 a beat valid marks its port down (``EVT_LINK_STALL``). The port stays down
-until the global reset. While it is down, and the other port is up, every
+until software returns it to service with ``PORT_CMD`` (see `Registers`_) or
+the global reset. While it is down, and the other port is up, every
 packet bound to it (queued, first sent or retried) leaves on the other port,
 and destinations whose packets time out are rebound to the other port.
 Packets already sent on the stalled port are retried on the other port when
 their ACK timeout runs out. The stalled beat stays valid, as the stream
 protocol requires, and the rest of that packet is sent if the link resumes.
 A copy that then arrives twice is acknowledged as a duplicate. If both ports
-are down, each sends its own packets.
+are down, each sends its own packets. A packet that cannot leave on a dead
+link still counts its retries, so its destination goes down once its limits
+run out and every packet ends delivered or failed.
+
+A port returned to service carries only the destinations still bound to it.
+Destinations that were rebound during the stall stay on the other port until
+software rebinds them. If the link still holds ``tready`` low, the port goes
+down again after the link stall limit.
 
 
 PIO access
@@ -1168,23 +1176,14 @@ handled like any other: the slice is not live, so it is answered ``SLVERR``.
 Rendezvous and interrupts
 -------------------------
 
-.. note::
-
-   The rendezvous and interrupt unit is specified here for the next release.
-   In this release an inbound ``INTERRUPT`` is dropped at acceptance without
-   an ACK (``EVT_NO_RESOURCE``), no ring entry or reflection is written,
-   ``irq_o`` stays low, and the join, ring consumer and rendezvous registers
-   read zero and ignore writes.
-
 Hub registers for slices
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Region 00 of the PIO map holds the slice-visible registers listed in
-`Registers`_. Every access to them is a voted op. The join register, the ring
-consumer index and the rendezvous registers are reserved in this release.
-The next release uses them as described below and adds four registers to the
-map: the ring base and the ring size (*N* entries) and the rendezvous block
-address on APB, and a read-only ring producer index for the slices.
+`Registers`_: the join register, the ring consumer index, the read-only ring
+producer index and the rendezvous registers. Every access to them is a voted
+op. The ring base, the ring size (*N* entries) and the rendezvous block
+address are APB registers.
 
 Rendezvous
 ~~~~~~~~~~
@@ -1249,7 +1248,9 @@ Software reads the producer index (a voted read, so every slice gets the
 same value, and only after its own entries up to that value are written),
 processes the entries up to it and then writes ``RING_CONSUMER``. A write to
 ``RING_CONSUMER`` that would move the consumer index beyond the producer
-index is answered ``SLVERR`` and ignored.
+index is ignored. Because PIO writes are posted, its B is ``OKAY`` like that
+of every valid write, so read ``RING_CONSUMER`` back if you must know that
+the write took effect.
 
 ``irq_o[s]`` is high while slice *s* is live or joining and has entries whose
 writes have their B and that lie beyond the consumer index. It rises only

@@ -861,6 +861,6 @@ A slice reaches these registers through PIO in the local region (address bits [4
 
 ``JOIN`` belongs to the join sequence, which is not built in this version of the hub. An access to an offset in the local region that is not listed above, and a write to ``HUB_ID`` or ``RING_PRODUCER``, are answered with SLVERR and change nothing.
 
-``RING_PRODUCER`` counts the ring entries that the hub has placed in the inbound order. A write to ``RING_CONSUMER`` that would move the consumer index past the producer index is answered with SLVERR and ignored. Because writes are posted, the slices still see ``OKAY`` on B, so read ``RING_CONSUMER`` back if you need to know that the write took effect.
+``RING_PRODUCER`` counts the ring entries that the hub has placed in the inbound order. A write to ``RING_CONSUMER`` that would move the consumer index past the producer index is ignored. Because writes are posted, the slices see ``OKAY`` on its B as on any valid write, so read ``RING_CONSUMER`` back if you need to know that the write took effect.
 
 A write to word 3 of ``RENDEZVOUS`` (offset 0x118) completes the round, and the hub then writes the block and a rendezvous-done entry. A rendezvous write that executes before the hub has queued the previous round's block waits until it has, because the block is read from the registers that the write would change. Later operations wait behind it. The wait ends without software action, since queuing the block depends only on the replicator.
