@@ -24,6 +24,9 @@ module qtm_fabric_tx
     qtm_rdrsp_if.src pio_fail,
     qtm_buf_if.client drain,
     qtm_slot_if.client slot,
+    qtm_rd_credit_if.tx credit,
+    qtm_replay_if.tx replay,
+    output logic rsp_room_o,
     qtm_tx_handoff_if.src handoff_out,
     qtm_tx_handoff_if.dst handoff_in,
     qtm_evt_if.src evt,
@@ -87,6 +90,21 @@ module qtm_fabric_tx
   logic sent_valid;
   logic [TxEntryWidth-1:0] sent_entry;
   logic table_fatal;
+  logic nr_valid;
+  logic nr_own;
+  link_pkt_t nr_pkt;
+  logic np_behind;
+  logic nr_take;
+  logic job_valid;
+  logic [SlotWidth-1:0] job_slot;
+  logic [LenWidth-1:0] job_len;
+  logic job_take;
+  logic drain_free;
+  logic [SlotWidth-1:0] drain_free_slot;
+  logic [TxEntryWidth:0] reserved;
+  logic [TxEntryWidth:0] free_count;
+  logic rsp_alloc;
+  logic rsp_release;
 
   qtm_tx_table #(
       .PortIndex(PortIndex)
@@ -117,12 +135,69 @@ module qtm_fabric_tx
       .fr_take_i(fr_take),
       .sent_valid_i(sent_valid),
       .sent_entry_i(sent_entry),
+      .nr_valid_o(nr_valid),
+      .nr_own_o(nr_own),
+      .nr_pkt_o(nr_pkt),
+      .np_behind_o(np_behind),
+      .nr_take_i(nr_take),
+      .job_valid_o(job_valid),
+      .job_slot_o(job_slot),
+      .job_len_o(job_len),
+      .job_take_i(job_take),
+      .drain_free_i(drain_free),
+      .drain_free_slot_i(drain_free_slot),
+      .slot(slot),
+      .replay(replay),
+      .reserved_i(reserved),
+      .free_count_o(free_count),
+      .rsp_alloc_o(rsp_alloc),
+      .rsp_release_o(rsp_release),
+      .rsp_room_o(rsp_room_o),
       .txq_entry_o(txq_entry_o),
       .fatal_o(table_fatal)
   );
 
-  // Scheduler and beats
+  // Read response reservations
+  logic credit_fatal;
+
+  qtm_tx_credit u_credit (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .credit(credit),
+      .free_count_i(free_count),
+      .rsp_alloc_i(rsp_alloc),
+      .rsp_release_i(rsp_release),
+      .reserved_o(reserved),
+      .fatal_o(credit_fatal)
+  );
+
+  // Read response drain
   logic  advance;
+  logic  rsp_ready;
+  logic  rsp_busy;
+  logic  rsp_beat_valid;
+  beat_t rsp_beat;
+
+  qtm_tx_drain u_drain (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .job_valid_i(job_valid),
+      .job_slot_i(job_slot),
+      .job_len_i(job_len),
+      .job_take_o(job_take),
+      .ready_o(rsp_ready),
+      .start_i(nr_take),
+      .hdr_i(nr_pkt.hdr),
+      .advance_i(advance),
+      .busy_o(rsp_busy),
+      .beat_valid_o(rsp_beat_valid),
+      .beat_o(rsp_beat),
+      .drain(drain),
+      .free_valid_o(drain_free),
+      .free_slot_o(drain_free_slot)
+  );
+
+  // Scheduler and beats
   logic  beat_valid;
   beat_t beat;
 
@@ -141,6 +216,15 @@ module qtm_fabric_tx
       .fr_valid_i(fr_valid),
       .fr_pkt_i(fr_pkt),
       .fr_take_o(fr_take),
+      .nr_valid_i(nr_valid),
+      .nr_own_i(nr_own),
+      .nr_pkt_i(nr_pkt),
+      .np_behind_i(np_behind),
+      .nr_take_o(nr_take),
+      .rsp_ready_i(rsp_ready),
+      .rsp_busy_i(rsp_busy),
+      .rsp_beat_valid_i(rsp_beat_valid),
+      .rsp_beat_i(rsp_beat),
       .ack_valid_i(ack_valid),
       .ack_node_i(ack_head.node),
       .ack_seq_i(ack_head.seq),
@@ -196,22 +280,12 @@ module qtm_fabric_tx
       .started_o(started)
   );
 
-  // Read response drain is not built; the buffer and slot ports stay idle
-  assign drain.req_valid  = 1'b0;
-  assign drain.req_write  = 1'b0;
-  assign drain.req_addr   = '0;
-  assign drain.req_wdata  = '0;
-  assign drain.req_wpar   = '0;
-  assign slot.alloc_ready = 1'b0;
-  assign slot.free_valid  = 1'b0;
-  assign slot.free_slot   = '0;
-
   logic fatal_q;
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       fatal_q <= 1'b0;
     end else begin
-      fatal_q <= table_fatal || out_parity_err || ack_parity_err;
+      fatal_q <= table_fatal || out_parity_err || ack_parity_err || credit_fatal;
     end
   end
 
@@ -219,8 +293,6 @@ module qtm_fabric_tx
   assign check.rails = 2'b01;
 
   logic unused;
-  assign unused = ^{drain.req_ready, drain.rsp_valid, drain.rsp_rdata, drain.rsp_rpar,
-                    drain.rsp_corrected, drain.rsp_uncorrectable, slot.alloc_valid,
-                    slot.alloc_slot, ack_overflow};
+  assign unused = ack_overflow;
 
 endmodule

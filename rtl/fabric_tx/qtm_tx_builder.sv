@@ -25,6 +25,17 @@ module qtm_tx_builder
     input link_pkt_t fr_pkt_i,
     output logic fr_take_o,
 
+    // Read response with a payload, and its drain
+    input logic nr_valid_i,
+    input logic nr_own_i,
+    input link_pkt_t nr_pkt_i,
+    input logic np_behind_i,
+    output logic nr_take_o,
+    input logic rsp_ready_i,
+    input logic rsp_busy_i,
+    input logic rsp_beat_valid_i,
+    input beat_t rsp_beat_i,
+
     // ACK to send
     input logic ack_valid_i,
     input logic [NodeWidth-1:0] ack_node_i,
@@ -51,16 +62,22 @@ module qtm_tx_builder
   logic pick_ack;
   logic pick_rt;
   logic pick_fr;
+  logic pick_nr;
+  logic np_ok;
   link_pkt_t ack_pkt;
   link_pkt_t pkt;
+
+  // A new packet never overtakes an older response to its destination
+  assign np_ok = np_valid_i && !np_behind_i;
 
   always_comb begin
     pick_np  = 1'b0;
     pick_ack = 1'b0;
     pick_rt  = 1'b0;
     pick_fr  = 1'b0;
-    if (advance_i && !cont_valid_q) begin
-      if (np_valid_i && np_pio_i) begin
+    pick_nr  = 1'b0;
+    if (advance_i && !cont_valid_q && !rsp_busy_i) begin
+      if (np_ok && np_pio_i) begin
         pick_np = 1'b1;
       end else if (ack_valid_i) begin
         pick_ack = 1'b1;
@@ -68,7 +85,9 @@ module qtm_tx_builder
         pick_rt = 1'b1;
       end else if (fr_valid_i) begin
         pick_fr = 1'b1;
-      end else if (np_valid_i) begin
+      end else if (nr_valid_i && rsp_ready_i) begin
+        pick_nr = 1'b1;
+      end else if (np_ok) begin
         pick_np = 1'b1;
       end
     end
@@ -78,8 +97,17 @@ module qtm_tx_builder
   assign np_take_o = pick_np;
   assign rt_take_o = pick_rt;
   assign fr_take_o = pick_fr;
-  assign sent_valid_o = pick_np || pick_rt;
-  assign sent_entry_o = pick_rt ? rt_pkt_i.entry : np_pkt_i.entry;
+  assign nr_take_o = pick_nr;
+  assign sent_valid_o = pick_np || pick_rt || (pick_nr && nr_own_i);
+  always_comb begin
+    if (pick_rt) begin
+      sent_entry_o = rt_pkt_i.entry;
+    end else if (pick_nr) begin
+      sent_entry_o = nr_pkt_i.entry;
+    end else begin
+      sent_entry_o = np_pkt_i.entry;
+    end
+  end
 
   always_comb begin
     ack_pkt = '0;
@@ -160,10 +188,19 @@ module qtm_tx_builder
     end
   end
 
-  assign beat_valid_o = cont_valid_q || pick_np || pick_ack || pick_rt || pick_fr;
-  assign beat_o = cont_valid_q ? cont_beat_q : first_beat;
+  // Response beats come from the drain, the first one with its table flag
+  always_comb begin
+    if (pick_nr || rsp_busy_i) begin
+      beat_valid_o = rsp_beat_valid_i;
+      beat_o = rsp_beat_i;
+      beat_o.own_entry = pick_nr && nr_own_i;
+    end else begin
+      beat_valid_o = cont_valid_q || pick_np || pick_ack || pick_rt || pick_fr;
+      beat_o = cont_valid_q ? cont_beat_q : first_beat;
+    end
+  end
 
   logic unused;
-  assign unused = ^{pkt.has_entry, pkt.entry};
+  assign unused = ^{pkt.has_entry, pkt.entry, pkt.has_slot, pkt.slot, nr_pkt_i};
 
 endmodule

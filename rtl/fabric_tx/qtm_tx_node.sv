@@ -14,6 +14,8 @@ module qtm_tx_node
     qtm_txq_if.src txq1,
     input logic [TxEntryWidth-1:0] txq0_entry_i,
     input logic [TxEntryWidth-1:0] txq1_entry_i,
+    input logic [NumPorts-1:0] rsp_room_i,
+    output logic [NumNodes-1:0] bound_o,
     qtm_node_upd_if.dst upd0,
     qtm_node_upd_if.dst upd1,
     qtm_node_upd_if.dst sw_upd,
@@ -32,6 +34,7 @@ module qtm_tx_node
     logic from_pio;  // came from pio_req, else rsp_req
     logic replay;  // head of the hold queue, tried again
     logic from_sw;  // software destination command
+    logic rsp_port;  // READ_RSP: transmitter holding its reserved entry
     tx_req_t req;
     logic pio;
     logic [1:0] upd_op;
@@ -66,6 +69,13 @@ module qtm_tx_node
   node_op_t a_op;
   logic a_valid;
 
+  // Take one read response from a slot at a time, and only while its transmitter has room to
+  // take it at once, so that a response never waits in the port queues ahead of a PIO packet.
+  // A response with its payload in the request is sent like a PIO packet.
+  logic rsp_inflight_q;
+  logic rsp_ok;
+
+  assign rsp_ok = !rsp_req.req.has_slot || (!rsp_inflight_q && rsp_room_i[rsp_req.port]);
   assign enabled = rst_ni && cfg_i.enable;
   assign accept_req = enabled && !halt_i && (hold_count_q == '0);
   assign replay_candidate = rst_ni && !halt_i && (hold_count_q != '0) &&
@@ -110,12 +120,13 @@ module qtm_tx_node
       a_valid = 1'b1;
       a_op = hold_q[0];
       a_op.replay = 1'b1;
-    end else if (accept_req && rsp_req.valid) begin
+    end else if (accept_req && rsp_req.valid && rsp_ok) begin
       rsp_req.ready = 1'b1;
       a_valid = 1'b1;
       a_op.is_req = 1'b1;
       a_op.req = rsp_req.req;
       a_op.pio = 1'b0;
+      a_op.rsp_port = rsp_req.port;
       a_op.node = rsp_req.req.dst;
     end
   end
@@ -207,11 +218,18 @@ module qtm_tx_node
   logic b_push;
   logic b_pop;
   logic b_update;
+  logic b_rsp;
+  logic b_target;
   node_state_t next_state;
   txq_entry_t b_entry;
 
   assign txq_ready = {txq1.ready, txq0.ready};
   assign b_req = b_valid_q && b_op_q.is_req;
+
+  // A read response goes to the table holding its reservation, also when it fails
+  assign b_rsp = b_req && !b_op_q.from_pio && (b_op_q.req.ptype == PKT_READ_RSP) &&
+      b_op_q.req.has_slot;
+  assign b_target = b_rsp ? b_op_q.rsp_port : cur_state.port;
 
   always_comb begin
     b_fail = 1'b0;
@@ -220,10 +238,11 @@ module qtm_tx_node
     if (b_req) begin
       if (!b_op_q.replay && (hold_count_q != '0)) begin
         b_wait = 1'b1;
+      end else if (b_rsp && (txq_reg_valid_q[b_target] || flush_q[b_target])) begin
+        b_wait = 1'b1;
       end else if (cur_state.down) begin
         b_fail = 1'b1;
-      end else if (cur_state.sync_wait || txq_reg_valid_q[cur_state.port] ||
-                   flush_q[cur_state.port]) begin
+      end else if (cur_state.sync_wait || txq_reg_valid_q[b_target] || flush_q[b_target]) begin
         b_wait = 1'b1;
       end else begin
         b_dispatch = 1'b1;
@@ -267,6 +286,10 @@ module qtm_tx_node
     b_entry.seq = cur_state.seq;
     b_entry.inc = cur_state.inc;
     b_entry.sync = cur_state.sync_pending;
+    if (b_rsp) begin
+      b_entry.req.data[RspBoundBit] = cur_state.port;
+      b_entry.req.data[RspFailBit]  = b_fail;
+    end
   end
 
   // Write back from a register, because the macro's write setup leaves no room after the decision
@@ -323,8 +346,8 @@ module qtm_tx_node
 
   // Port queues
   logic [NumPorts-1:0] b_to_port;
-  assign b_to_port[0] = b_dispatch && !cur_state.port;
-  assign b_to_port[1] = b_dispatch && cur_state.port;
+  assign b_to_port[0] = (b_dispatch || (b_fail && b_rsp)) && !b_target;
+  assign b_to_port[1] = (b_dispatch || (b_fail && b_rsp)) && b_target;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -431,7 +454,9 @@ module qtm_tx_node
     done_push[0] = b_fail;
     done_data[0] = {b_op_q.from_pio, cur_state.seq, cur_state.port, {(TagWidth - 1) {1'b0}}};
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      done_push[p+1] = txq_fire[p] && (txq_out[p].req.ptype != PKT_NONE);
+      done_push[p+1] = txq_fire[p] && (txq_out[p].req.ptype != PKT_NONE) &&
+          !((txq_out[p].req.ptype == PKT_READ_RSP) && txq_out[p].req.has_slot &&
+          txq_out[p].req.data[RspFailBit]);
       done_data[p+1] = {txq_out[p].from_pio, txq_out[p].seq, 1'(p), txq_entry[p]};
     end
   end
@@ -459,6 +484,71 @@ module qtm_tx_node
   assign rsp_req.done_valid = done_valid && !done_head.from_pio;
   assign rsp_req.done_seq   = done_head.seq;
   assign rsp_req.done_tag   = done_head.tag;
+
+  // Count the read response in flight from its acceptance to its transmit queue
+  logic rsp_fire;
+  assign rsp_fire = (txq_fire[0] && (txq_out[0].req.ptype == PKT_READ_RSP) &&
+      txq_out[0].req.has_slot) || (txq_fire[1] && (txq_out[1].req.ptype == PKT_READ_RSP) &&
+      txq_out[1].req.has_slot);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rsp_inflight_q <= 1'b0;
+    end else if (rsp_req.valid && rsp_req.ready && rsp_req.req.has_slot) begin
+      rsp_inflight_q <= 1'b1;
+    end else if (rsp_fire) begin
+      rsp_inflight_q <= 1'b0;
+    end
+  end
+
+  // Bound port of every destination, in flops beside the table for acceptance. Each group of
+  // 32 destinations carries a parity bit.
+  localparam int unsigned BoundGroup = 32;
+  localparam int unsigned BoundGroups = NumNodes / BoundGroup;
+
+  function automatic logic [NumNodes-1:0] initial_binding();
+    logic [NumNodes-1:0] bits;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      bits[n] = n[0];
+    end
+    return bits;
+  endfunction
+
+  localparam logic [NumNodes-1:0] InitialBinding = initial_binding();
+
+  logic [NumNodes-1:0] bound_q;
+  logic [BoundGroups-1:0] bound_par_q;
+  logic bound_flip;
+  logic bound_parity_err;
+
+  assign bound_flip = b_write && (bound_q[b_op_q.node] != next_state.port);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !cfg_i.enable) begin
+      bound_q <= InitialBinding;
+      for (int unsigned g = 0; g < BoundGroups; g++) begin
+        bound_par_q[g] <= ^InitialBinding[g*BoundGroup+:BoundGroup];
+      end
+    end else if (bound_flip) begin
+      bound_q[b_op_q.node] <= next_state.port;
+      bound_par_q[b_op_q.node[NodeWidth-1:$clog2(
+          BoundGroup
+      )]] <= !bound_par_q[b_op_q.node[NodeWidth-1:$clog2(
+          BoundGroup
+      )]];
+    end
+  end
+
+  always_comb begin
+    bound_parity_err = 1'b0;
+    for (int unsigned g = 0; g < BoundGroups; g++) begin
+      if ((^bound_q[g*BoundGroup+:BoundGroup]) != bound_par_q[g]) begin
+        bound_parity_err = 1'b1;
+      end
+    end
+  end
+
+  assign bound_o = bound_q;
 
   // Failure and event reports
   logic fail_valid_q;
@@ -493,7 +583,7 @@ module qtm_tx_node
         evt_q.code  <= EVT_DEST_DOWN;
         evt_q.info  <= {12'd0, 1'b1, b_op_q.req.ptype, b_op_q.node};
       end
-      fatal_q <= state_parity_err || done_parity_err || done_overflow;
+      fatal_q <= state_parity_err || done_parity_err || done_overflow || bound_parity_err;
     end
   end
 
@@ -510,6 +600,6 @@ module qtm_tx_node
   assign check.rails = 2'b01;
 
   logic unused;
-  assign unused = ^{cfg_i, done_count, pio_req.port, rsp_req.port};
+  assign unused = ^{cfg_i, done_count, pio_req.port};
 
 endmodule

@@ -35,6 +35,10 @@ package qtm_tx_pkg;
   localparam int unsigned NoticeRebindBit = 0;  // 1: rebind to the port below, 0: fail
   localparam int unsigned NoticePortBit = 1;
 
+  // READ_RSP request on a transmit queue: data bits above the slice address
+  localparam int unsigned RspBoundBit = 63;  // port the destination is bound to
+  localparam int unsigned RspFailBit = 62;  // destination down, release the reservation and slot
+
   // Destination update and event records queued for report
   localparam int unsigned ReportWrites = 4;
 
@@ -64,6 +68,8 @@ package qtm_tx_pkg;
     logic [3:0] payload_bytes;  // 0 to 8
     logic has_entry;  // not an ACK
     logic [TxEntryWidth-1:0] entry;
+    logic has_slot;  // READ_RSP payload drained from a buffer slot
+    logic [SlotWidth-1:0] slot;
   } link_pkt_t;
 
   // One beat on its way to the output

@@ -35,18 +35,39 @@ module qtm_tx_table
     input logic sent_valid_i,
     input logic [TxEntryWidth-1:0] sent_entry_i,
 
+    // Read responses
+    output logic nr_valid_o,
+    output logic nr_own_o,
+    output link_pkt_t nr_pkt_o,
+    output logic np_behind_o,
+    input logic nr_take_i,
+    output logic job_valid_o,
+    output logic [SlotWidth-1:0] job_slot_o,
+    output logic [LenWidth-1:0] job_len_o,
+    input logic job_take_i,
+    input logic drain_free_i,
+    input logic [SlotWidth-1:0] drain_free_slot_i,
+    qtm_slot_if.client slot,
+    qtm_replay_if.tx replay,
+    input logic [TxEntryWidth:0] reserved_i,
+    output logic [TxEntryWidth:0] free_count_o,
+    output logic rsp_alloc_o,
+    output logic rsp_release_o,
+    output logic rsp_room_o,
+
     output logic [TxEntryWidth-1:0] txq_entry_o,
     output logic fatal_o
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ActFree,
     ActFail,
     ActRetry,
     ActForeign,
     ActFailover,
     ActDown,
-    ActRelay
+    ActRelay,
+    ActResend
   } action_e;
 
   // Six parity bits make the stored word 129 bits wide, so the 32-entry store passes the
@@ -68,8 +89,6 @@ module qtm_tx_table
     logic [23:0] info;
   } evt_rec_t;
 
-  // The slot fields stay unused until read responses drain from the buffer
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic link_pkt_t make_pkt(
       input tx_req_t req, input logic [SeqWidth-1:0] seq, input logic [IncWidth-1:0] inc,
       input logic sync, input logic [TxEntryWidth-1:0] entry, input logic [NodeWidth-1:0] src);
@@ -85,7 +104,7 @@ module qtm_tx_table
     pkt.hdr.len = req.len;
     pkt.hdr.addr = req.addr;
     pkt.payload = req.data;
-    if (req.ptype == PKT_READ_REQ) begin
+    if ((req.ptype == PKT_READ_REQ) || ((req.ptype == PKT_READ_RSP) && req.has_slot)) begin
       pkt.payload_bytes = '0;
     end else if (req.len > LenWidth'(PioPayloadBytes)) begin
       pkt.payload_bytes = 4'(PioPayloadBytes);
@@ -94,9 +113,10 @@ module qtm_tx_table
     end
     pkt.has_entry = 1'b1;
     pkt.entry = entry;
+    pkt.has_slot = req.has_slot && (req.ptype == PKT_READ_RSP) && (req.len != '0);
+    pkt.slot = req.slot;
     return pkt;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [RamParity-1:0] req_parity(input tx_req_t req);
     logic [RamParity*ParityChunk-1:0] padded;
@@ -132,6 +152,16 @@ module qtm_tx_table
   logic ent_fail_q[TxEntries];
   logic ent_move_q[TxEntries];
 
+  // Read response entries: slot held and not yet drained, replay asked, replay answered,
+  // error verdict, and resend on the peer port
+  logic ent_slot_rsp_q[TxEntries];
+  logic ent_hold_q[TxEntries];
+  logic [SlotWidth-1:0] ent_slot_q[TxEntries];
+  logic ent_wait_q[TxEntries];
+  logic ent_done_q[TxEntries];
+  logic ent_err_q[TxEntries];
+  logic ent_peer_q[TxEntries];
+
   // Timer
   logic [TimerWidth-1:0] now_q;
   logic [TimerWidth-1:0] send_time;
@@ -151,8 +181,25 @@ module qtm_tx_table
   // cycles after its header is scheduled. Backpressure on the link makes the timeout early.
   assign send_time = now_q + TimerWidth'(LinkDelay);
 
-  // Room in the report queues, checked before a stage may push
+  // Room in the report and slot queues, checked before a stage may push
   logic queues_room;
+  logic report_room;
+  logic free_room;
+  logic np_load;
+  logic txq_rsp;
+  logic txq_flush;
+  link_pkt_t np_pkt_in;
+  logic rt_valid_q;
+  link_pkt_t rt_pkt_q;
+  logic rt_doomed;
+  logic fr_valid_q;
+  link_pkt_t fr_pkt_q;
+  logic np_valid_q;
+  link_pkt_t np_pkt_q;
+  logic rt_to_nr;
+  logic fr_to_nr;
+  logic nr_own_q;
+  link_pkt_t nr_pkt_q;
 
   // ACKs from both receivers
   logic k2_apply;
@@ -228,16 +275,28 @@ module qtm_tx_table
   logic retry_parity_err;
   logic [TxEntryWidth:0] retry_count;
   logic retry_overflow;
+  logic done_hit;
+  logic [TxEntryWidth-1:0] done_entry;
+  logic c1_requeue;
+  logic [TxEntryWidth-1:0] c1_entry_q;
+  logic load_relay;
+  logic [TxEntryWidth-1:0] alloc_entry_q;
+
+  // A replay verdict sends its entry through the action stage again, and so does a new read
+  // response whose destination is bound to the peer port
+  assign done_hit = replay.done_valid && (replay.done_port == PortIndex) &&
+      ent_wait_q[replay.done_entry];
+  assign done_entry = replay.done_entry;
 
   qtm_tx_fifo #(
       .Width (TxEntryWidth),
       .Depth (TxEntries),
-      .Writes(3)
+      .Writes(6)
   ) u_retry_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i({relay_go, expire_valid}),
-      .data_i({relay_entry, expire_entry}),
+      .push_i({c1_requeue, load_relay, done_hit, relay_go, expire_valid}),
+      .data_i({c1_entry_q, alloc_entry_q, done_entry, relay_entry, expire_entry}),
       .valid_o(retry_valid),
       .pop_i(retry_pop),
       .data_o(retry_head),
@@ -317,14 +376,12 @@ module qtm_tx_table
 
   // Action on an expired entry
   logic c1_valid_q;
-  logic [TxEntryWidth-1:0] c1_entry_q;
   logic [TxEntries-1:0] c1_select_q;
   tx_req_t c1_req;
   logic c1_parity_err;
   action_e c1_action;
   logic c1_go;
   logic ho_valid_q;
-  logic rt_valid_q;
   logic [NodeWidth-1:0] c1_dst;
   logic [SeqWidth-1:0] c1_seq;
   logic [IncWidth-1:0] c1_inc;
@@ -338,6 +395,16 @@ module qtm_tx_table
   logic c1_pio;
   logic c1_read;
   logic c1_redirect;
+  logic c1_rsp;
+  logic c1_hold;
+  logic [SlotWidth-1:0] c1_slot;
+  logic c1_done;
+  logic c1_err;
+  logic c1_peer;
+  logic c1_replay;
+  logic c1_resend_peer;
+  logic c1_needs_ho;
+  logic rq_valid_q;
 
   assign retry_pop = retry_valid && !c1_valid_q && !rt_valid_q;
   assign c1_req = ram_rdata[ReqWidth-1:0];
@@ -355,8 +422,20 @@ module qtm_tx_table
     c1_sync  = 1'b0;
     c1_pio   = 1'b0;
     c1_read  = 1'b0;
+    c1_rsp   = 1'b0;
+    c1_hold  = 1'b0;
+    c1_slot  = '0;
+    c1_done  = 1'b0;
+    c1_err   = 1'b0;
+    c1_peer  = 1'b0;
     for (int unsigned i = 0; i < TxEntries; i++) begin
       if (c1_select_q[i]) begin
+        c1_rsp   = c1_rsp | ent_slot_rsp_q[i];
+        c1_hold  = c1_hold | ent_hold_q[i];
+        c1_slot  = c1_slot | ent_slot_q[i];
+        c1_done  = c1_done | ent_done_q[i];
+        c1_err   = c1_err | ent_err_q[i];
+        c1_peer  = c1_peer | ent_peer_q[i];
         c1_dst   = c1_dst | ent_dst_q[i];
         c1_seq   = c1_seq | ent_seq_q[i];
         c1_inc   = c1_inc | ent_inc_q[i];
@@ -377,6 +456,8 @@ module qtm_tx_table
       c1_action = ActFree;
     end else if (c1_fail) begin
       c1_action = ActFail;
+    end else if (c1_done) begin
+      c1_action = ActResend;
     end else if (c1_relay_q) begin
       c1_action = ActRelay;
     end else if (c1_other_q) begin
@@ -390,9 +471,34 @@ module qtm_tx_table
     end
   end
 
-  assign c1_go = c1_valid_q && queues_room &&
-      (!ho_valid_q || ((c1_action != ActForeign) && (c1_action != ActFailover) &&
-      (c1_action != ActRelay)));
+  // A read response whose slot was drained is fetched again before any resend. The resend of
+  // a replayed response goes to the port chosen when the replay was asked, unless this port went
+  // down or the destination moved since.
+  assign c1_replay = c1_rsp && !c1_hold && ((c1_action == ActRetry) ||
+      (c1_action == ActForeign) || (c1_action == ActFailover) || (c1_action == ActRelay));
+  assign c1_resend_peer = c1_peer || c1_redirect;
+  assign c1_needs_ho = c1_replay ? 1'b0 : (((c1_action == ActForeign) ||
+      (c1_action == ActFailover) || (c1_action == ActRelay)) ||
+      ((c1_action == ActResend) && c1_resend_peer));
+
+  // A retry waits behind the replay of a response to the same destination, so that it does not
+  // arrive ahead of the resent response and get dropped out of order once more. It goes to the
+  // back of the queue, which keeps the stage free for other destinations.
+  logic [TxEntries-1:0] replay_hits;
+  logic c1_behind_replay;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      replay_hits[i] = (ent_wait_q[i] || ent_done_q[i]) && (ent_dst_q[i] == c1_dst) &&
+          !c1_select_q[i];
+    end
+  end
+
+  assign c1_behind_replay = (replay_hits != '0) && !c1_acked && !c1_fail && !c1_done;
+  assign c1_requeue = c1_valid_q && c1_behind_replay;
+
+  assign c1_go = c1_valid_q && !c1_behind_replay && queues_room &&
+      !(c1_needs_ho && ho_valid_q) && !(c1_replay && rq_valid_q);
 
   // Copy the retry count and the other-port and relay flags at the pop. They change only when this
   // stage acts on the entry, and the copies keep their lookup off the path to the allocation.
@@ -411,7 +517,7 @@ module qtm_tx_table
       c1_retries_q <= ent_retries_q[retry_head];
       c1_other_q   <= ent_other_q[retry_head];
       c1_relay_q   <= ent_relay_q[retry_head];
-    end else if (c1_go) begin
+    end else if (c1_go || c1_requeue) begin
       c1_valid_q <= 1'b0;
     end
   end
@@ -436,29 +542,36 @@ module qtm_tx_table
     c1_to_other = 1'b0;
     if (c1_go) begin
       case (c1_action)
-        ActFree:  c1_free = 1'b1;
+        ActFree: c1_free = 1'b1;
         ActFail: begin
           c1_free = 1'b1;
           c1_evt = 1'b1;
           c1_evt_rec = make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, c1_req.ptype, c1_dst});
           c1_fail_report = 1'b1;
         end
-        ActRetry: c1_evt = 1'b1;
+        ActRetry: begin
+          c1_evt = 1'b1;
+          c1_to_other = c1_replay;
+        end
         ActForeign: begin
-          c1_handoff = 1'b1;
+          c1_handoff = !c1_replay;
           c1_to_other = 1'b1;
           c1_upd = own_down && !c1_other_q;
           c1_evt = 1'b1;
         end
         ActFailover: begin
-          c1_handoff = 1'b1;
+          c1_handoff = !c1_replay;
           c1_to_other = 1'b1;
           c1_upd = 1'b1;
           c1_evt = 1'b1;
           c1_evt_rec = make_evt(EVT_FAILOVER, {11'd0, PortIndex, 4'd0, c1_dst});
         end
         ActRelay: begin
-          c1_handoff  = 1'b1;
+          c1_handoff  = !c1_replay;
+          c1_to_other = 1'b1;
+        end
+        ActResend: begin
+          c1_handoff  = c1_resend_peer;
           c1_to_other = 1'b1;
         end
         default: begin
@@ -473,16 +586,43 @@ module qtm_tx_table
     end
   end
 
+  // Ask for a replay of a read response, and free the slot of an entry that ends while it
+  // still holds one
+  logic [MemAddrWidth-1:0] rq_addr_q;
+  logic [LenWidth-1:0] rq_len_q;
+  logic [TxEntryWidth-1:0] rq_entry_q;
+  logic c1_slot_free;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rq_valid_q <= 1'b0;
+      rq_addr_q  <= '0;
+      rq_len_q   <= '0;
+      rq_entry_q <= '0;
+    end else if (c1_go && c1_replay) begin
+      rq_valid_q <= 1'b1;
+      rq_addr_q  <= c1_req.data[MemAddrWidth-1:0];
+      rq_len_q   <= c1_req.len;
+      rq_entry_q <= c1_entry_q;
+    end else if (replay.req_ready) begin
+      rq_valid_q <= 1'b0;
+    end
+  end
+
+  assign replay.req_valid = rq_valid_q;
+  assign replay.req_port = PortIndex;
+  assign replay.req_entry = rq_entry_q;
+  assign replay.req_addr = rq_addr_q;
+  assign replay.req_len = rq_len_q;
+
+  assign c1_slot_free = c1_free && c1_hold;
+
   // Retry register
-  link_pkt_t rt_pkt_q;
 
   // New packet register
-  logic np_valid_q;
   logic np_pio_q;
-  link_pkt_t np_pkt_q;
 
   // Fail a queued packet whose destination went down before it was sent
-  logic rt_doomed;
   logic np_doomed;
   logic dp_go;
   logic dp_from_rt;
@@ -515,7 +655,18 @@ module qtm_tx_table
   link_pkt_t ho_pkt_q;
   link_pkt_t c1_pkt;
 
-  assign c1_pkt = make_pkt(c1_req, c1_seq, c1_inc, c1_sync, c1_entry_q, cfg_i.node_id);
+  // A replayed response carries the verdict's slot, or no payload and the error flag
+  always_comb begin
+    c1_pkt = make_pkt(c1_req, c1_seq, c1_inc, c1_sync, c1_entry_q, cfg_i.node_id);
+    if (c1_rsp) begin
+      c1_pkt.has_slot = c1_hold;
+      c1_pkt.slot = c1_slot;
+      if (c1_done && c1_err) begin
+        c1_pkt.hdr.len = '0;
+        c1_pkt.hdr.addr[RspErrBit] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -544,35 +695,40 @@ module qtm_tx_table
     if (!rst_ni) begin
       rt_valid_q <= 1'b0;
       rt_pkt_q   <= '0;
-    end else if (c1_go && (c1_action == ActRetry)) begin
+    end else if (c1_go && (((c1_action == ActRetry) && !c1_replay) ||
+                           ((c1_action == ActResend) && !c1_resend_peer))) begin
       rt_valid_q <= 1'b1;
       rt_pkt_q   <= c1_pkt;
-    end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt)) begin
+    end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt) || rt_to_nr) begin
       rt_valid_q <= 1'b0;
     end
   end
 
-  assign rt_valid_o = rt_valid_q && !own_down && !rt_doomed;
+  assign rt_valid_o = rt_valid_q && !own_down && !rt_doomed && !rt_pkt_q.has_slot;
   assign rt_pkt_o   = rt_pkt_q;
 
   // Packet of the peer table, sent here; dropped while this port is down so that its own timer
   // retries it
-  logic fr_valid_q;
-  link_pkt_t fr_pkt_q;
   logic fr_drop;
 
   assign fr_drop = fr_valid_q && own_down;
-  assign handoff_in.ready = rst_ni && (!fr_valid_q || fr_take_i || fr_drop);
+  assign handoff_in.ready = rst_ni && (!fr_valid_q || fr_take_i || fr_drop || fr_to_nr);
   logic sent_back_q;
   logic [TxEntryWidth-1:0] sent_back_entry_q;
+  logic nr_sent_back;
+
+  // A peer response is reported sent when its first beat is scheduled
+  assign nr_sent_back = nr_take_i && !nr_own_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       sent_back_q <= 1'b0;
       sent_back_entry_q <= '0;
     end else begin
-      sent_back_q <= fr_take_i || fr_drop;
-      if (fr_take_i || fr_drop) begin
+      sent_back_q <= fr_take_i || fr_drop || nr_sent_back;
+      if (nr_sent_back) begin
+        sent_back_entry_q <= nr_pkt_q.entry;
+      end else if (fr_take_i || fr_drop) begin
         sent_back_entry_q <= fr_pkt_q.entry;
       end
     end
@@ -588,33 +744,122 @@ module qtm_tx_table
     end else if (handoff_in.valid && handoff_in.ready) begin
       fr_valid_q <= 1'b1;
       fr_pkt_q   <= handoff_in.pkt;
-    end else if (fr_take_i || fr_drop) begin
+    end else if (fr_take_i || fr_drop || fr_to_nr) begin
       fr_valid_q <= 1'b0;
     end
   end
 
-  assign fr_valid_o = fr_valid_q && !own_down;
+  assign fr_valid_o = fr_valid_q && !own_down && !fr_pkt_q.has_slot;
   assign fr_pkt_o   = fr_pkt_q;
 
+  // Response register: read responses with a payload wait here while the drain reads their
+  // slot, whether new, replayed or from the peer table. Replays and peer packets go first.
+  logic nr_valid_q;
+  logic nr_committed_q;
+  logic nr_free;
+  logic rt_want_nr;
+  logic fr_want_nr;
+  logic txq_to_nr;
+  logic np_young_q;
+
+  assign nr_free = !nr_valid_q || nr_take_i;
+  assign rt_want_nr = rt_valid_q && rt_pkt_q.has_slot && !own_down && !rt_doomed;
+  assign fr_want_nr = fr_valid_q && fr_pkt_q.has_slot && !own_down;
+  assign rt_to_nr = rt_want_nr && nr_free;
+  assign fr_to_nr = fr_want_nr && nr_free && !rt_want_nr;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      nr_valid_q <= 1'b0;
+      nr_own_q <= 1'b0;
+      nr_committed_q <= 1'b0;
+      nr_pkt_q <= '0;
+    end else begin
+      if (rt_to_nr || fr_to_nr || txq_to_nr) begin
+        nr_valid_q <= 1'b1;
+        nr_own_q <= !fr_to_nr;
+        nr_committed_q <= 1'b0;
+        if (rt_to_nr) begin
+          nr_pkt_q <= rt_pkt_q;
+        end else if (fr_to_nr) begin
+          nr_pkt_q <= fr_pkt_q;
+        end else begin
+          nr_pkt_q <= np_pkt_in;
+        end
+      end else if (nr_take_i) begin
+        nr_valid_q <= 1'b0;
+      end else if (job_take_i) begin
+        nr_committed_q <= 1'b1;
+      end
+    end
+  end
+
+  // Keep a new packet behind an older response to the same destination
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      np_young_q <= 1'b0;
+    end else if (rt_to_nr || fr_to_nr || txq_to_nr) begin
+      np_young_q <= np_load && !txq_rsp;
+    end else if (np_load && !txq_rsp) begin
+      np_young_q <= nr_valid_q && !nr_take_i;
+    end else if (nr_take_i) begin
+      np_young_q <= 1'b0;
+    end
+  end
+
+  assign nr_valid_o = nr_valid_q && nr_committed_q;
+  assign nr_own_o = nr_own_q;
+  assign nr_pkt_o = nr_pkt_q;
+  assign np_behind_o = np_young_q && nr_valid_q && (nr_pkt_q.hdr.dst == np_pkt_q.hdr.dst);
+  assign job_valid_o = nr_valid_q && !nr_committed_q;
+  assign job_slot_o = nr_pkt_q.slot;
+  assign job_len_o = nr_pkt_q.hdr.len;
+  assign rsp_room_o = rst_ni && !nr_valid_q && !rt_want_nr && !fr_want_nr;
+
   // Entry allocation for new packets
-  logic [TxEntryWidth-1:0] alloc_entry_q;
   logic [TxEntryWidth:0] free_count_q;
   logic np_room;
-  logic np_load;
-  link_pkt_t np_pkt_in;
   tx_req_t np_req_in;
 
   assign np_room = rst_ni &&
       (!np_valid_q || np_take_i || (rd_go && !rd_from_rt) || (dp_go && !dp_from_rt));
   // A destination notice (type PKT_NONE) takes no entry and is always taken
-  logic txq_flush;
   logic flush_seen;
 
+  // A read response takes the entry reserved for it at acceptance, and one that failed at the
+  // destination table only returns its reservation and slot. Other packets leave the
+  // reservations alone.
+  logic txq_rsp_fail;
+  logic txq_bound_own;
+  logic rsp_fail_seen;
+
+  assign txq_rsp = (txq.req.ptype == PKT_READ_RSP) && txq.req.has_slot;
+  assign txq_rsp_fail = txq_rsp && txq.req.data[RspFailBit];
+  assign txq_bound_own = (txq.req.data[RspBoundBit] == PortIndex);
+
+  always_comb begin
+    if (txq_flush) begin
+      txq.ready = rst_ni;
+    end else if (txq_rsp_fail) begin
+      txq.ready = rst_ni && free_room;
+    end else if (txq_rsp) begin
+      txq.ready = rst_ni && (!txq_bound_own || (nr_free && !rt_want_nr && !fr_want_nr));
+    end else if (txq.pio) begin
+      txq.ready = np_room && (free_count_q > reserved_i);
+    end else begin
+      txq.ready = np_room && (free_count_q > (TxEntryWidth + 1)'(TxPioReserved) + reserved_i);
+    end
+  end
+
   assign txq_flush = (txq.req.ptype == PKT_NONE);
-  assign txq.ready = txq_flush ? rst_ni : np_room &&
-      (txq.pio ? (free_count_q != '0) : (free_count_q > (TxEntryWidth + 1)'(TxPioReserved)));
-  assign np_load = txq.valid && txq.ready && !txq_flush;
+  assign np_load = txq.valid && txq.ready && !txq_flush && !txq_rsp_fail;
   assign flush_seen = txq.valid && txq.ready && txq_flush;
+  assign rsp_fail_seen = txq.valid && txq.ready && txq_rsp_fail;
+  assign txq_to_nr = np_load && txq_rsp && txq_bound_own;
+  assign load_relay = np_load && txq_rsp && !txq_bound_own;
+  assign rsp_alloc_o = np_load && txq_rsp;
+  assign rsp_release_o = rsp_fail_seen;
+  assign free_count_o = free_count_q;
   assign np_req_in = txq.req;
   assign np_pkt_in = make_pkt(txq.req, txq.seq, txq.inc, txq.sync, alloc_entry_q, cfg_i.node_id);
   assign txq_entry_o = alloc_entry_q;
@@ -628,7 +873,7 @@ module qtm_tx_table
       np_valid_q <= 1'b0;
       np_pio_q   <= 1'b0;
       np_pkt_q   <= '0;
-    end else if (np_load) begin
+    end else if (np_load && !txq_rsp) begin
       np_valid_q <= 1'b1;
       np_pio_q   <= txq.pio;
       np_pkt_q   <= np_pkt_in;
@@ -717,7 +962,7 @@ module qtm_tx_table
         ent_state_d[i] = EntFree;
       end
       if (np_load && (alloc_entry_q == TxEntryWidth'(i))) begin
-        ent_state_d[i] = EntQueued;
+        ent_state_d[i] = load_relay ? EntRetry : EntQueued;
       end
     end
     // Count frees and allocations; the four ways to free act on distinct entries
@@ -816,6 +1061,13 @@ module qtm_tx_table
         ent_acked_q[i] <= 1'b0;
         ent_fail_q[i] <= 1'b0;
         ent_move_q[i] <= 1'b0;
+        ent_slot_rsp_q[i] <= 1'b0;
+        ent_hold_q[i] <= 1'b0;
+        ent_slot_q[i] <= '0;
+        ent_wait_q[i] <= 1'b0;
+        ent_done_q[i] <= 1'b0;
+        ent_err_q[i] <= 1'b0;
+        ent_peer_q[i] <= 1'b0;
       end
     end else begin
       free_count_q  <= free_count_d;
@@ -851,7 +1103,8 @@ module qtm_tx_table
         end
 
         // Mark relays until the action stage has handed them on
-        if (relay_go && (relay_entry == TxEntryWidth'(i))) begin
+        if ((relay_go && (relay_entry == TxEntryWidth'(i))) ||
+            (load_relay && (alloc_entry_q == TxEntryWidth'(i)))) begin
           ent_relay_q[i] <= 1'b1;
         end else if (c1_go && c1_select_q[i]) begin
           ent_relay_q[i] <= 1'b0;
@@ -892,7 +1145,34 @@ module qtm_tx_table
           end
         end
 
+        // Follow the slot of a read response until it is drained or freed
+        if (((sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) ||
+             (peer_sent && (peer_sent_entry == TxEntryWidth'(i))))) begin
+          ent_hold_q[i] <= 1'b0;
+        end
+        if (c1_go && c1_select_q[i]) begin
+          ent_done_q[i] <= 1'b0;
+          if (c1_replay) begin
+            ent_wait_q[i] <= 1'b1;
+            ent_peer_q[i] <= (c1_action != ActRetry);
+          end
+        end
+        if (done_hit && (done_entry == TxEntryWidth'(i))) begin
+          ent_wait_q[i] <= 1'b0;
+          ent_done_q[i] <= 1'b1;
+          ent_err_q[i]  <= replay.done_err;
+          ent_slot_q[i] <= replay.done_slot;
+          ent_hold_q[i] <= !replay.done_err;
+        end
+
         if (np_load && (alloc_entry_q == TxEntryWidth'(i))) begin
+          ent_slot_rsp_q[i] <= txq_rsp;
+          ent_hold_q[i] <= txq_rsp;
+          ent_slot_q[i] <= txq.req.slot;
+          ent_wait_q[i] <= 1'b0;
+          ent_done_q[i] <= 1'b0;
+          ent_err_q[i] <= 1'b0;
+          ent_peer_q[i] <= 1'b0;
           ent_dst_q[i] <= txq.req.dst;
           ent_seq_q[i] <= txq.seq;
           ent_inc_q[i] <= txq.inc;
@@ -986,9 +1266,58 @@ module qtm_tx_table
       .fail_seq_i(fail_seq),
       .fail_tag_i({PortIndex, fail_entry}),
       .pio_fail(pio_fail),
-      .room_o(queues_room),
+      .room_o(report_room),
       .parity_err_o(report_parity_err)
   );
+
+  // Slots to free, one a cycle
+  localparam int unsigned FreeWrites = 5;
+  localparam int unsigned FreeDepth = 8;
+  localparam int unsigned FreeRoom = FreeDepth - FreeWrites - 1;
+
+  logic [FreeWrites-1:0] free_push;
+  logic [FreeWrites-1:0][SlotWidth-1:0] free_data;
+  logic free_valid;
+  logic [SlotWidth-1:0] free_head;
+  logic [$clog2(FreeDepth+1)-1:0] free_count;
+  logic free_overflow;
+  logic free_parity_err;
+
+  always_comb begin
+    free_push[0] = drain_free_i;
+    free_data[0] = drain_free_slot_i;
+    free_push[1] = c1_slot_free;
+    free_data[1] = c1_slot;
+    free_push[2] = dp_go && ent_hold_q[dp_entry];
+    free_data[2] = ent_slot_q[dp_entry];
+    free_push[3] = fr_drop && fr_pkt_q.has_slot;
+    free_data[3] = fr_pkt_q.slot;
+    free_push[4] = rsp_fail_seen;
+    free_data[4] = txq.req.slot;
+  end
+
+  qtm_tx_fifo #(
+      .Width (SlotWidth),
+      .Depth (FreeDepth),
+      .Writes(FreeWrites)
+  ) u_free_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(free_push),
+      .data_i(free_data),
+      .valid_o(free_valid),
+      .pop_i(1'b1),
+      .data_o(free_head),
+      .count_o(free_count),
+      .overflow_o(free_overflow),
+      .parity_err_o(free_parity_err)
+  );
+
+  assign free_room = (free_count <= ($clog2(FreeDepth + 1))'(FreeRoom));
+  assign queues_room = report_room && free_room;
+  assign slot.free_valid = free_valid;
+  assign slot.free_slot = free_head;
+  assign slot.alloc_ready = 1'b0;
 
   // Fatal errors
   logic fatal_q;
@@ -997,7 +1326,7 @@ module qtm_tx_table
       fatal_q <= 1'b0;
     end else begin
       fatal_q <= c1_parity_err || ack_parity_err || retry_parity_err || report_parity_err ||
-          pipe_parity_err;
+          pipe_parity_err || free_parity_err;
     end
   end
   assign fatal_o = fatal_q;
@@ -1006,6 +1335,6 @@ module qtm_tx_table
   // fewer packets than the pipe queue has places.
   logic unused;
   assign unused = ^{cfg_i, retry_count, retry_overflow, late_pick.found, late_pick_kept.found,
-                    pipe_count, pipe_overflow};
+                    pipe_count, pipe_overflow, free_overflow, slot.alloc_valid, slot.alloc_slot};
 
 endmodule
