@@ -2,3 +2,7 @@ rtl/fabric_tx/qtm_fabric_tx_checker.sv
 rtl/fabric_tx/qtm_tx_table_checker.sv
 rtl/fabric_tx/qtm_tx_node_checker.sv
 rtl/fabric_tx/qtm_fabric_tx_bind.sv
+rtl/fabric_tx/qtm_tx_drain_checker.sv
+rtl/fabric_tx/qtm_tx_credit_checker.sv
+rtl/fabric_tx/qtm_tx_rsp_checker.sv
+rtl/fabric_tx/qtm_tx_read_bind.sv

@@ -1,0 +1,47 @@
+// Bind the read response path assertions
+
+bind qtm_tx_drain qtm_tx_drain_checker #(
+    .Depth(Depth)
+) u_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_valid(drain.req_valid),
+    .req_ready(drain.req_ready),
+    .req_addr(drain.req_addr),
+    .rsp_valid(drain.rsp_valid),
+    .flight_read(flight_q[BufReadLatency-1].read),
+    .count_q(count_q),
+    .held_q(held_q),
+    .pop(pop),
+    .start(start_i),
+    .busy(active_q),
+    .job_take(job_take_o),
+    .rd_active(rd_active_q)
+);
+
+bind qtm_tx_credit qtm_tx_credit_checker u_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .avail(credit.avail),
+    .take(credit.take),
+    .free_count(free_count_i),
+    .reserved_q(reserved_q),
+    .rsp_alloc(rsp_alloc_i),
+    .rsp_release(rsp_release_i)
+);
+
+bind qtm_tx_table qtm_tx_rsp_checker u_rsp_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .replay_req_valid(replay.req_valid),
+    .replay_req_ready(replay.req_ready),
+    .replay_req_entry(replay.req_entry),
+    .replay_done_valid(replay.done_valid),
+    .replay_done_mine(replay.done_port == PortIndex),
+    .done_hit(done_hit),
+    .free_overflow(free_overflow),
+    .nr_take(nr_take_i),
+    .nr_valid(nr_valid_o),
+    .job_take(job_take_i),
+    .job_valid(job_valid_o)
+);

@@ -1,0 +1,42 @@
+// Read response table assertions
+
+module qtm_tx_rsp_checker
+  import qtm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic replay_req_valid,
+    input logic replay_req_ready,
+    input logic [TxEntryWidth-1:0] replay_req_entry,
+    input logic replay_done_valid,
+    input logic replay_done_mine,
+    input logic done_hit,
+    input logic free_overflow,
+    input logic nr_take,
+    input logic nr_valid,
+    input logic job_take,
+    input logic job_valid
+);
+
+  // Hold a replay request until it is taken
+  a_replay_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (replay_req_valid && !replay_req_ready) |=> replay_req_valid && $stable(
+      replay_req_entry
+  ));
+
+  // Every verdict for this table names an entry that asked for a replay
+  a_done_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (replay_done_valid && replay_done_mine) |-> done_hit);
+
+  a_free_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !free_overflow);
+
+  a_nr_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nr_take |-> nr_valid);
+
+  a_job_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_take |-> job_valid);
+
+endmodule
