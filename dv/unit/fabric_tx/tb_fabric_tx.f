@@ -4,3 +4,4 @@
 -f rtl/fabric_tx/fabric_tx.f
 -f rtl/fabric_tx/fabric_tx_sva.f
 dv/unit/fabric_tx/tb_fabric_tx.sv
++incdir+dv/unit/fabric_tx

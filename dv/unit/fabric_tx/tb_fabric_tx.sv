@@ -52,6 +52,12 @@ module tb_fabric_tx;
   qtm_slot_if slot1 ();
   qtm_tx_handoff_if hand01 ();
   qtm_tx_handoff_if hand10 ();
+  qtm_rd_credit_if credit0 ();
+  qtm_rd_credit_if credit1 ();
+  qtm_replay_if replay0 ();
+  qtm_replay_if replay1 ();
+  logic [1:0] rsp_room;
+  logic [NumNodes-1:0] bound;
 
   qtm_tx_node u_node (
       .clk_i(clk),
@@ -64,6 +70,8 @@ module tb_fabric_tx;
       .txq1(txq1),
       .txq0_entry_i(txq_entry[0]),
       .txq1_entry_i(txq_entry[1]),
+      .rsp_room_i(rsp_room),
+      .bound_o(bound),
       .upd0(upd0),
       .upd1(upd1),
       .sw_upd(sw_upd),
@@ -93,6 +101,9 @@ module tb_fabric_tx;
       .pio_fail(pio_fail0),
       .drain(drain0),
       .slot(slot0),
+      .credit(credit0),
+      .replay(replay0),
+      .rsp_room_o(rsp_room[0]),
       .handoff_out(hand01),
       .handoff_in(hand10),
       .evt(evt0),
@@ -120,29 +131,14 @@ module tb_fabric_tx;
       .pio_fail(pio_fail1),
       .drain(drain1),
       .slot(slot1),
+      .credit(credit1),
+      .replay(replay1),
+      .rsp_room_o(rsp_room[1]),
       .handoff_out(hand10),
       .handoff_in(hand01),
       .evt(evt1),
       .check(check1)
   );
-
-  // Idle buffer and slot servers
-  assign drain0.req_ready = 1'b0;
-  assign drain0.rsp_valid = 1'b0;
-  assign drain0.rsp_rdata = '0;
-  assign drain0.rsp_rpar = '0;
-  assign drain0.rsp_corrected = 1'b0;
-  assign drain0.rsp_uncorrectable = 1'b0;
-  assign drain1.req_ready = 1'b0;
-  assign drain1.rsp_valid = 1'b0;
-  assign drain1.rsp_rdata = '0;
-  assign drain1.rsp_rpar = '0;
-  assign drain1.rsp_corrected = 1'b0;
-  assign drain1.rsp_uncorrectable = 1'b0;
-  assign slot0.alloc_valid = 1'b0;
-  assign slot0.alloc_slot = '0;
-  assign slot1.alloc_valid = 1'b0;
-  assign slot1.alloc_slot = '0;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -317,7 +313,18 @@ module tb_fabric_tx;
       retry_gaps.push_back(cycle - (rx_beats[port] - 1) - copy_end[key]);
       copy_end[key] = -1;
     end
-    if (first_copy.exists(key)) begin
+    // A resent read response is fetched again, so only its header fields stay the same
+    if (first_copy.exists(key) && is_slot_rsp(hdr)) begin
+      if (first_copy[key].hdr.dst != hdr.dst || first_copy[key].hdr.tag != hdr.tag ||
+          first_copy[key].hdr.ptype != hdr.ptype || rsp_key(
+              first_copy[key].hdr.addr
+          ) != rsp_key(
+              hdr.addr
+          )) begin
+        fail_check($sformatf("resent response to %0h seq %0d differs from the first", node, hdr.seq
+                   ));
+      end
+    end else if (first_copy.exists(key)) begin
       if (first_copy[key] != copy) begin
         fail_check($sformatf("copy of node %0h seq %0d differs from the first", node, hdr.seq));
       end
@@ -439,6 +446,7 @@ module tb_fabric_tx;
     end
     payload = '0;
     for (int i = 0; i < plen && i < 8; i++) payload[8*i+:8] = bytes[HeaderBytes+i];
+    if (is_slot_rsp(hdr)) check_rsp_payload(port, hdr, bytes);
     wire_order[port].push_back(hdr.ptype);
     if (hdr.ptype == PKT_ACK) begin
       acks_seen[port]++;
@@ -1251,6 +1259,8 @@ module tb_fabric_tx;
     issued[int'(node)].push_back(op);
   endtask
 
+  `include "tb_fabric_tx_read.svh"
+
   string test_name;
 
   initial begin
@@ -1335,6 +1345,41 @@ module tb_fabric_tx;
         ack_delay_max = 5;
         test_reset();
       end
+      "read": begin
+        reset_hub(400, 0);
+        ready_percent[0]  = 90;
+        ready_percent[1]  = 85;
+        buf_ready_percent = 70;
+        ack_port_random   = 1'b1;
+        test_read_mixed(300);
+      end
+      "read_rate": begin
+        reset_hub(400, 0);
+        test_read_rate(40);
+      end
+      "read_pio": begin
+        reset_hub(400, 0);
+        test_read_pio();
+      end
+      "read_replay": begin
+        reset_hub(300, 0);
+        ack_delay_max = 10;
+        test_read_replay();
+      end
+      "read_down": begin
+        reset_hub(300, 0);
+        ack_delay_max = 10;
+        test_read_down();
+      end
+      "read_handoff": begin
+        reset_hub(300, 0);
+        ack_delay_max = 10;
+        test_read_handoff();
+      end
+      "read_credit": begin
+        reset_hub(300, 0);
+        test_read_credit();
+      end
       "freeze": begin
         reset_hub(300, 0);
         test_freeze();
@@ -1343,7 +1388,8 @@ module tb_fabric_tx;
     endcase
     if (test_name != "freeze") check_delivery();
     if (test_name == "random" || test_name == "latency" || test_name == "full" ||
-        test_name == "stall" || test_name == "stall_queue") begin
+        test_name == "stall" || test_name == "stall_queue" || test_name == "read" ||
+        test_name == "read_rate") begin
       check_dones();
     end
     $display("tb_fabric_tx: packets %0d/%0d new, copies %0d/%0d, ACKs sent %0d/%0d, requests %0d",

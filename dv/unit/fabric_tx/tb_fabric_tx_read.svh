@@ -1,0 +1,633 @@
+// Read response models and tests of the transmit testbench
+
+// Buffer model: 32 slots of 16 words shared by both drain ports
+logic [MemDataWidth-1:0] slot_mem[NumSlots][WordsPerSlot];
+bit slot_busy[NumSlots];
+int slots_used;
+int buf_ready_percent;
+int slot_frees;
+logic rd_valid[2][BufReadLatency];
+logic [MemDataWidth-1:0] rd_data[2][BufReadLatency];
+
+// Responses issued: payload bytes, node and request ID by their address field
+byte unsigned rsp_payload[logic [31:0]][$];
+logic [NodeWidth-1:0] rsp_node[logic [31:0]];
+logic [31:0] rsp_of_entry[2][TxEntries];
+bit rsp_entry_known[2][TxEntries];
+logic [31:0] rsp_first_tag[logic [31:0]];
+int rsp_id;
+int rsp_packets_seen;
+int taken_credits[2];
+
+// Replay model
+typedef struct {
+  int due;
+  logic port;
+  logic [TxEntryWidth-1:0] entry;
+  logic err;
+  logic [SlotWidth-1:0] slot;
+} replay_done_t;
+replay_done_t replay_pending[$];
+int replay_mode;  // 0: good data, 1: error verdict
+int replay_delay;
+int replays_asked;
+int replays_err;
+
+function automatic logic [31:0] rsp_key(input logic [31:0] addr);
+  return addr & ~(32'd1 << RspErrBit);
+endfunction
+
+function automatic bit is_slot_rsp(input pkt_hdr_t hdr);
+  return (hdr.ptype == PKT_READ_RSP) && rsp_node.exists(rsp_key(hdr.addr));
+endfunction
+
+// Fill a slot with new random data and note it as the response's payload
+function automatic void fill_slot(input logic [SlotWidth-1:0] slot, input logic [31:0] key,
+                                  input int len);
+  rsp_payload[key].delete();
+  for (int w = 0; w < int'(WordsPerSlot); w++) begin
+    for (int b = 0; b < int'(MemStrbWidth); b++) begin
+      slot_mem[slot][w][8*b+:8] = 8'($urandom());
+      if (w * int'(MemStrbWidth) + b < len) rsp_payload[key].push_back(slot_mem[slot][w][8*b+:8]);
+    end
+  end
+endfunction
+
+function automatic logic [PioDataWidth-1:0] first_bytes(input logic [31:0] key);
+  logic [PioDataWidth-1:0] value;
+  value = '0;
+  for (int i = 0; i < 8 && i < rsp_payload[key].size(); i++) value[8*i+:8] = rsp_payload[key][i];
+  return value;
+endfunction
+
+function automatic int free_slot_pick();
+  int picks[$];
+  for (int s = 0; s < int'(NumSlots); s++) if (!slot_busy[s]) picks.push_back(s);
+  if (picks.size() == 0) return -1;
+  return picks[$urandom_range(0, picks.size()-1)];
+endfunction
+
+// Check the payload of a response taken from a slot
+function automatic void check_rsp_payload(input int port, input pkt_hdr_t hdr,
+                                          input byte unsigned bytes[MaxPacketBytes]);
+  logic [31:0] key;
+  key = rsp_key(hdr.addr);
+  rsp_packets_seen++;
+  rsp_of_entry[hdr.tag[TagPortBit]][hdr.tag[TxEntryWidth-1:0]] = key;
+  rsp_entry_known[hdr.tag[TagPortBit]][hdr.tag[TxEntryWidth-1:0]] = 1'b1;
+  if (!rsp_first_tag.exists(key)) begin
+    rsp_first_tag[key] = 32'(hdr.tag);
+  end else if (rsp_first_tag[key] != 32'(hdr.tag)) begin
+    fail_check($sformatf(
+               "port %0d: response %08h resent with tag %0h, first %0h",
+               port,
+               key,
+               hdr.tag,
+               rsp_first_tag[key]
+               ));
+  end
+  if (hdr.addr[RspErrBit]) begin
+    if (hdr.len != 0) fail_check($sformatf("port %0d: error response with length", port));
+    return;
+  end
+  if (int'(hdr.len) != rsp_payload[key].size()) begin
+    fail_check(
+        $sformatf(
+        "port %0d: response %08h len %0d, expected %0d", port, key, hdr.len, rsp_payload[key].size()
+        ));
+    return;
+  end
+  for (int i = 0; i < int'(hdr.len); i++) begin
+    if (bytes[HeaderBytes+i] != rsp_payload[key][i]) begin
+      fail_check($sformatf(
+                 "port %0d: response %08h byte %0d is %02h, expected %02h",
+                 port,
+                 key,
+                 i,
+                 bytes[HeaderBytes+i],
+                 rsp_payload[key][i]
+                 ));
+      return;
+    end
+  end
+endfunction
+
+// Drain ports: ready at random, data BufReadLatency cycles after the handshake
+always @(negedge clk) begin
+  drain0.req_ready  <= ($urandom_range(1, 100) <= buf_ready_percent);
+  drain1.req_ready  <= ($urandom_range(1, 100) <= buf_ready_percent);
+  replay0.req_ready <= 1'b1;
+  replay1.req_ready <= 1'b1;
+end
+
+always @(posedge clk) begin
+  logic [SlotWidth-1:0] slot;
+  logic [WordIndexWidth-1:0] word;
+  if (!rst_n) begin
+    for (int p = 0; p < 2; p++)
+    for (int k = 0; k < int'(BufReadLatency); k++) rd_valid[p][k] <= 1'b0;
+  end else begin
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 1; k < int'(BufReadLatency); k++) begin
+        rd_valid[p][k] <= rd_valid[p][k-1];
+        rd_data[p][k]  <= rd_data[p][k-1];
+      end
+    end
+    rd_valid[0][0] <= drain0.req_valid && drain0.req_ready;
+    rd_valid[1][0] <= drain1.req_valid && drain1.req_ready;
+    {slot, word} = drain0.req_addr;
+    rd_data[0][0] <= slot_mem[slot][word];
+    if (drain0.req_valid && drain0.req_ready && (!slot_busy[slot] || drain0.req_write)) begin
+      fail_check($sformatf("port 0 drain reads slot %0d, which is not in use", slot));
+    end
+    {slot, word} = drain1.req_addr;
+    rd_data[1][0] <= slot_mem[slot][word];
+    if (drain1.req_valid && drain1.req_ready && (!slot_busy[slot] || drain1.req_write)) begin
+      fail_check($sformatf("port 1 drain reads slot %0d, which is not in use", slot));
+    end
+
+    // Slot frees
+    if (slot0.free_valid) release_slot(0, slot0.free_slot);
+    if (slot1.free_valid) release_slot(1, slot1.free_slot);
+  end
+end
+
+assign drain0.rsp_valid = rd_valid[0][BufReadLatency-1];
+assign drain0.rsp_rdata = rd_data[0][BufReadLatency-1];
+assign drain0.rsp_rpar = byte_parity256(drain0.rsp_rdata);
+assign drain0.rsp_corrected = 1'b0;
+assign drain0.rsp_uncorrectable = 1'b0;
+assign drain1.rsp_valid = rd_valid[1][BufReadLatency-1];
+assign drain1.rsp_rdata = rd_data[1][BufReadLatency-1];
+assign drain1.rsp_rpar = byte_parity256(drain1.rsp_rdata);
+assign drain1.rsp_corrected = 1'b0;
+assign drain1.rsp_uncorrectable = 1'b0;
+assign slot0.alloc_valid = 1'b0;
+assign slot0.alloc_slot = '0;
+assign slot1.alloc_valid = 1'b0;
+assign slot1.alloc_slot = '0;
+
+function automatic void release_slot(input int port, input logic [SlotWidth-1:0] slot);
+  if (!slot_busy[slot]) begin
+    fail_check($sformatf("port %0d frees slot %0d, which is not in use", port, slot));
+    return;
+  end
+  slot_busy[slot] = 1'b0;
+  slots_used--;
+  slot_frees++;
+endfunction
+
+// Replay requests: answer after a delay with a new slot or an error verdict
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (replay0.req_valid && replay0.req_ready)
+      take_replay(0, replay0.req_port, replay0.req_entry, replay0.req_len);
+    if (replay1.req_valid && replay1.req_ready)
+      take_replay(1, replay1.req_port, replay1.req_entry, replay1.req_len);
+  end
+end
+
+function automatic void take_replay(input int port, input logic req_port,
+                                    input logic [TxEntryWidth-1:0] entry,
+                                    input logic [LenWidth-1:0] len);
+  replay_done_t done;
+  logic [31:0] key;
+  int slot;
+  replays_asked++;
+  if (int'(req_port) != port)
+    fail_check($sformatf("replay of port %0d names port %0d", port, req_port));
+  if (!rsp_entry_known[port][entry]) begin
+    fail_check($sformatf("replay of port %0d entry %0d, no response seen", port, entry));
+    return;
+  end
+  key = rsp_of_entry[port][entry];
+  if (int'(len) != rsp_payload[key].size() && !(replay_mode == 1)) begin
+    fail_check($sformatf("replay length %0d, response has %0d", len, rsp_payload[key].size()));
+  end
+  done.due = cycle + replay_delay;
+  done.port = 1'(port);
+  done.entry = entry;
+  slot = free_slot_pick();
+  done.err = (replay_mode == 1) || (slot < 0);
+  done.slot = '0;
+  if (!done.err) begin
+    done.slot = SlotWidth'(slot);
+    slot_busy[slot] = 1'b1;
+    slots_used++;
+    fill_slot(done.slot, key, int'(len));
+    for (int i = 0; i < issued[rsp_node[key]].size(); i++) begin
+      if (issued[rsp_node[key]][i].addr == key) issued[rsp_node[key]][i].data = first_bytes(key);
+    end
+  end else begin
+    replays_err++;
+    for (int i = 0; i < issued[rsp_node[key]].size(); i++) begin
+      if (issued[rsp_node[key]][i].addr == key) begin
+        issued[rsp_node[key]][i].addr = key | (32'd1 << RspErrBit);
+        issued[rsp_node[key]][i].len  = '0;
+        issued[rsp_node[key]][i].data = '0;
+      end
+    end
+  end
+  replay_pending.push_back(done);
+endfunction
+
+always @(negedge clk) begin
+  int pick;
+  pick = -1;
+  foreach (replay_pending[i]) begin
+    if (pick < 0 && replay_pending[i].due <= cycle) pick = i;
+  end
+  replay0.done_valid <= 1'b0;
+  replay1.done_valid <= 1'b0;
+  if (pick >= 0) begin
+    replay0.done_valid <= 1'b1;
+    replay0.done_port  <= replay_pending[pick].port;
+    replay0.done_entry <= replay_pending[pick].entry;
+    replay0.done_err   <= replay_pending[pick].err;
+    replay0.done_slot  <= replay_pending[pick].slot;
+    replay1.done_valid <= 1'b1;
+    replay1.done_port  <= replay_pending[pick].port;
+    replay1.done_entry <= replay_pending[pick].entry;
+    replay1.done_err   <= replay_pending[pick].err;
+    replay1.done_slot  <= replay_pending[pick].slot;
+    replay_pending.delete(pick);
+  end
+end
+
+// Reservations never exceed the entries outside the PIO reserve
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (credit0.avail && u_tx0.u_table.free_count_q <= TxPioReserved + u_tx0.u_credit.reserved_q)
+      fail_check("port 0 offers a credit it cannot keep");
+    if (credit1.avail && u_tx1.u_table.free_count_q <= TxPioReserved + u_tx1.u_credit.reserved_q)
+      fail_check("port 1 offers a credit it cannot keep");
+    if (u_tx0.u_table.free_count_q < u_tx0.u_credit.reserved_q ||
+          u_tx1.u_table.free_count_q < u_tx1.u_credit.reserved_q)
+      fail_check("reservations exceed the free entries");
+  end
+end
+
+initial begin
+  buf_ready_percent = 100;
+  replay_mode = 0;
+  replay_delay = 40;
+  credit0.take = 1'b0;
+  credit1.take = 1'b0;
+  replay0.done_valid = 1'b0;
+  replay1.done_valid = 1'b0;
+  rsp_id = 1;
+end
+
+// Take a credit as acceptance would
+task automatic take_credit(input int port);
+  @(negedge clk);
+  while (!(port == 0 ? credit0.avail : credit1.avail)) @(negedge clk);
+  if (port == 0) credit0.take <= 1'b1;
+  else credit1.take <= 1'b1;
+  @(negedge clk);
+  credit0.take <= 1'b0;
+  credit1.take <= 1'b0;
+  taken_credits[port]++;
+endtask
+
+// Release a response from a new slot to the transmitter holding its credit
+task automatic issue_rsp(input logic [NodeWidth-1:0] node, input int len, input int port,
+                         input bit expect_delivery = 1'b1, input bit with_credit = 1'b1);
+  op_t op;
+  logic [31:0] key;
+  int slot;
+  if (with_credit) take_credit(port);
+  slot = free_slot_pick();
+  while (slot < 0) begin
+    @(posedge clk);
+    slot = free_slot_pick();
+  end
+  slot_busy[slot] = 1'b1;
+  slots_used++;
+  key = {1'b0, 9'd0, 6'($urandom()), 16'(rsp_id)};
+  rsp_id++;
+  rsp_node[key] = node;
+  fill_slot(SlotWidth'(slot), key, len);
+  op.ptype = PKT_READ_RSP;
+  op.addr  = key;
+  op.len   = LenWidth'(len);
+  op.data  = first_bytes(key);
+  @(negedge clk);
+  rsp_req.valid <= 1'b1;
+  rsp_req.pio <= 1'b0;
+  rsp_req.port <= 1'(port);
+  rsp_req.req <= '{
+      ptype: PKT_READ_RSP,
+      dst: node,
+      addr: key,
+      len: op.len,
+      data: {24'd0, 40'($urandom()) << 5},
+      has_slot: 1'b1,
+      slot: SlotWidth'(slot)
+  };
+  @(posedge clk);
+  while (!rsp_req.ready) @(posedge clk);
+  rsp_req.valid <= 1'b0;
+  rsp_req.req.has_slot <= 1'b0;
+  accepted_reqs++;
+  if (expect_delivery) issued[int'(node)].push_back(op);
+endtask
+
+// Wait until every slot is back and no reservation is left
+task automatic check_read_idle(input string what);
+  if (slots_used != 0) fail_check($sformatf("%s: %0d slots still in use", what, slots_used));
+  if (u_tx0.u_credit.reserved_q != 0 || u_tx1.u_credit.reserved_q != 0) begin
+    fail_check($sformatf(
+               "%s: reservations left (%0d, %0d)",
+               what,
+               u_tx0.u_credit.reserved_q,
+               u_tx1.u_credit.reserved_q
+               ));
+  end
+  if (replay_pending.size() != 0) fail_check($sformatf("%s: replays still pending", what));
+endtask
+
+// Warm up destinations so that their sync packets are acknowledged
+task automatic sync_nodes(input int first, input int count);
+  for (int n = first; n < first + count; n++) issue(1'b1, PKT_WRITE, 8'(n), 1);
+  drain();
+endtask
+
+task automatic test_read_mixed(input int count);
+  $display("read: %0d responses of 1 to 512 bytes among PIO packets, on both ports", count);
+  sync_nodes(8'h30, 8);
+  fork
+    begin
+      for (int i = 0; i < count; i++) begin
+        logic [NodeWidth-1:0] node;
+        int kind;
+        node = 8'($urandom_range(8'h30, 8'h37));
+        kind = $urandom_range(0, 9);
+        if (kind < 6) begin
+          issue_rsp(node, $urandom_range(1, 512), node[0]);
+        end else if (kind < 8) begin
+          issue(1'b1, PKT_WRITE, node, $urandom_range(1, 8));
+        end else begin
+          issue(1'b1, PKT_READ_REQ, node, 8);
+        end
+      end
+    end
+    begin
+      for (int i = 0; i < count / 8; i++) begin
+        request_ack($urandom_range(0, 1));
+        repeat ($urandom_range(0, 40)) @(posedge clk);
+      end
+    end
+  join
+  drain();
+  $display("read: %0d responses seen, %0d slots freed", rsp_packets_seen, slot_frees);
+  check_read_idle("read");
+endtask
+
+task automatic test_read_rate(input int count);
+  int first_beat[2];
+  int last_beat[2];
+  int beats[2];
+  int idle[2];
+  int packets[2];
+  $display("read_rate: %0d responses of 512 bytes on each port, tready high", count);
+  sync_nodes(8'h40, 4);
+  first_beat = '{-1, -1};
+  last_beat = '{0, 0};
+  beats = '{0, 0};
+  idle = '{0, 0};
+  packets = '{0, 0};
+  fork
+    begin
+      for (int i = 0; i < 2 * count; i++) issue_rsp(8'(8'h40 + (i % 4)), 512, i % 2);
+    end
+    begin
+      while (packets[0] < count || packets[1] < count) begin
+        @(posedge clk);
+        for (int p = 0; p < 2; p++) begin
+          if (packets[p] < count) begin
+            if (tvalid[p] && tready[p]) begin
+              if (first_beat[p] < 0) first_beat[p] = cycle;
+              beats[p]++;
+              last_beat[p] = cycle;
+              if (tlast[p]) packets[p]++;
+            end else if (first_beat[p] >= 0) begin
+              idle[p]++;
+            end
+          end
+        end
+      end
+    end
+  join
+  for (int p = 0; p < 2; p++) begin
+    $display(
+        "read_rate: port %0d: %0d beats in %0d cycles, %0d idle, %0.3f beats per cycle, %0.1f payload bytes per cycle",
+        p, beats[p], last_beat[p] - first_beat[p] + 1, idle[p],
+        real'(beats[p]) / real'(last_beat[p] - first_beat[p] + 1),
+        512.0 * count / real'(last_beat[p] - first_beat[p] + 1));
+    if (beats[p] != 33 * count) fail_check($sformatf("port %0d: %0d beats", p, beats[p]));
+    if (idle[p] != 0)
+      fail_check($sformatf("port %0d: %0d idle cycles between responses", p, idle[p]));
+  end
+  drain();
+  check_read_idle("read_rate");
+endtask
+
+task automatic test_read_pio();
+  int pio_fire;
+  int pio_beat;
+  int beats;
+  bit in_packet;
+  $display("read_pio: a PIO packet goes first at the end of the response in progress");
+  sync_nodes(8'h50, 4);
+  wire_order[0].delete();
+  fork
+    for (int i = 0; i < 4; i++) issue_rsp(8'h50, 512, 0);
+  join_none
+  wait (tvalid[0]);
+  repeat (10) @(posedge clk);
+  issue(1'b1, PKT_WRITE, 8'h52, 8);
+  pio_fire = cycle;
+  beats = 0;
+  pio_beat = -1;
+  in_packet = 1'b1;
+  while (pio_beat < 0) begin
+    @(posedge clk);
+    if (tvalid[0] && tready[0]) begin
+      beats++;
+      if (!in_packet && tdata[0][18:16] == 3'(PKT_WRITE) && tdata[0][7:0] == 8'h52)
+        pio_beat = cycle;
+      in_packet = !tlast[0];
+    end
+  end
+  $display("read_pio: PIO packet on the link %0d cycles after its request, %0d beats later",
+           pio_beat - pio_fire, beats);
+  wait fork;
+  drain();
+  if (wire_order[0].size() < 2 || wire_order[0][1] != PKT_WRITE) begin
+    fail_check("PIO packet not first at the response boundary");
+  end
+  if (beats > 34 + 1) fail_check($sformatf("PIO packet waited %0d beats", beats));
+
+  $display("read_pio: a PIO packet to the requester stays behind its older response");
+  wire_order[0].delete();
+  fork
+    for (int i = 0; i < 3; i++) issue_rsp(8'h50, 256, 0);
+  join_none
+  wait (tvalid[0]);
+  issue(1'b1, PKT_WRITE, 8'h50, 4);
+  wait fork;
+  drain();
+  check_read_idle("read_pio");
+endtask
+
+task automatic test_read_replay();
+  int replays;
+  int retries;
+  $display("read_replay: a lost response is fetched again and resent with its seq and tag");
+  sync_nodes(8'h60, 2);
+  replays = replays_asked;
+  retries = events(EVT_RETRY);
+  replay_mode = 0;
+  drop_packets[8'h60] = 1;
+  issue_rsp(8'h60, 300, 0);
+  drain();
+  if (replays_asked - replays != 1) fail_check("good verdict: no replay asked");
+  if (events(EVT_RETRY) - retries != 1) fail_check("good verdict: resend not counted");
+
+  $display("read_replay: an error verdict is sent as an error response without payload");
+  replay_mode = 1;
+  drop_packets[8'h61] = 1;
+  issue_rsp(8'h61, 64, 1);
+  drain();
+  if (replays_err != 1) fail_check("error verdict not given");
+  replay_mode = 0;
+
+  $display("read_replay: a response lost on both ports fails over and is replayed each time");
+  drop_packets[8'h60] = 3;
+  replays = replays_asked;
+  issue_rsp(8'h60, 512, 0);
+  drain();
+  if (replays_asked - replays != 3) begin
+    fail_check($sformatf("%0d replays for three losses", replays_asked - replays));
+  end
+  node_command(NodeRebind, 8'h60, 1'b0);
+  sync_nodes(8'h60, 1);
+  check_read_idle("read_replay");
+endtask
+
+task automatic test_read_down();
+  int down_before;
+  int failed;
+  $display("read_down: a destination goes down with responses queued");
+  sync_nodes(8'h70, 2);
+  force_status[8'h70] = ACK_DENIED;
+  force_count[8'h70] = -1;
+  down_before = events(EVT_DEST_DOWN);
+  hold_acks = 1'b1;
+  for (int i = 0; i < 6; i++) issue_rsp(8'h70, 128 * (i % 4 + 1), 0, 1'b0);
+  repeat (50) @(posedge clk);
+  hold_acks = 1'b0;
+  repeat (200) @(posedge clk);
+  for (int i = 0; i < 3; i++) issue_rsp(8'h70, 64, 0, 1'b0);
+  drain();
+  failed = events(EVT_DEST_DOWN) - down_before;
+  $display("read_down: %0d destination down events for 9 responses", failed);
+  if (failed != 9) fail_check($sformatf("%0d responses failed, expected 9", failed));
+  check_read_idle("read_down");
+  force_count[8'h70] = 0;
+  node_command(NodeReset, 8'h70, 1'b0);
+
+  $display("read_down: a destination is reset while its replays are pending");
+  replay_delay = 600;
+  drop_packets[8'h71] = -1;
+  down_before = events(EVT_DEST_DOWN);
+  for (int i = 0; i < 3; i++) issue_rsp(8'h71, 200, 1, 1'b0);
+  while (replay_pending.size() == 0) @(posedge clk);
+  repeat (100) @(posedge clk);
+  forbid_node  = 8'h71;
+  forbid_inc   = IncBase;
+  forbid_after = cycle + 10;
+  node_command(NodeReset, 8'h71, 1'b1);
+  drain();
+  failed = events(EVT_DEST_DOWN) - down_before;
+  if (failed != 3) fail_check($sformatf("%0d responses failed at the reset, expected 3", failed));
+  drop_packets[8'h71] = 0;
+  replay_delay = 40;
+  check_read_idle("read_down");
+  issue_rsp(8'h71, 100, 1);
+  drain();
+  check_read_idle("read_down");
+endtask
+
+// Responses whose reservation is in the table of the port their requester is not bound to
+// leave on the bound port through the peer transmitter. A later packet can overtake them there,
+// which the receiver drops and the sender retries, so this test does not check arrival order.
+task automatic test_read_handoff();
+  int start0;
+  int start1;
+  $display("read_handoff: responses reserved on the other port leave on the bound port");
+  sync_nodes(8'h44, 2);
+  strict_order = 1'b0;
+  start0 = packets_seen[0];
+  start1 = packets_seen[1];
+  for (int i = 0; i < 6; i++) begin
+    issue_rsp(8'(8'h44 + (i % 2)), 64 * (i + 1), !(i % 2));
+    if (i % 3 == 2) issue(1'b1, PKT_WRITE, 8'(8'h44 + (i % 2)), 8);
+  end
+  drain();
+  $display("read_handoff: %0d packets on port 0, %0d on port 1", packets_seen[0] - start0,
+           packets_seen[1] - start1);
+  if (packets_seen[0] - start0 != 4 || packets_seen[1] - start1 != 4) begin
+    fail_check("responses not sent on the bound ports");
+  end
+  strict_order = 1'b1;
+  check_read_idle("read_handoff");
+endtask
+
+task automatic test_read_credit();
+  int got;
+  int accepted;
+  $display("read_credit: reservations stop at the PIO reserve and are always kept");
+  sync_nodes(8'h20, 2);
+  hold_acks = 1'b1;
+  got = 0;
+  repeat (4) @(negedge clk);
+  while (credit0.avail) begin
+    credit0.take <= 1'b1;
+    @(negedge clk);
+    credit0.take <= 1'b0;
+    got++;
+  end
+  taken_credits[0] += got;
+  $display("read_credit: %0d reservations on an empty table", got);
+  if (got != TxEntries - TxPioReserved) fail_check("reservations do not stop at the PIO reserve");
+
+  // The PIO reserve takes four packets, and a fifth may not take a reserved entry
+  accepted = accepted_reqs;
+  for (int i = 0; i < int'(TxPioReserved); i++) issue(1'b1, PKT_WRITE, 8'h20, 8);
+  fork
+    issue(1'b1, PKT_WRITE, 8'h20, 8);
+  join_none
+  repeat (200) @(posedge clk);
+  if (u_tx0.u_table.free_count_q != TxEntries - TxPioReserved) begin
+    fail_check("a PIO packet took a reserved entry");
+  end
+  if (credit0.avail) fail_check("credit offered with the table reserved");
+  hold_acks = 1'b0;
+  wait fork;
+  drain();
+
+  // Every reserved response gets its entry while the ACKs are held
+  hold_acks = 1'b1;
+  for (int i = 0; i < int'(TxEntries - TxPioReserved); i++) issue_rsp(8'h20, 32, 0, 1'b1, 1'b0);
+  repeat (20) @(posedge clk);
+  $display("read_credit: %0d entries free with every reserved response sent",
+           u_tx0.u_table.free_count_q);
+  if (u_tx0.u_table.free_count_q != TxPioReserved) begin
+    fail_check("reserved responses did not get their entries");
+  end
+  hold_acks = 1'b0;
+  drain();
+  check_read_idle("read_credit");
+endtask
