@@ -232,6 +232,8 @@ module tb_fabric_tx;
 
   // Events and failures
   int evt_count[evt_code_e];
+  bit expect_fatal;
+  int fatal_seen;
   int fail_reports;
   int link_stall_cycle;
   logic [SeqWidth-1:0] last_fail_seq;
@@ -533,7 +535,10 @@ module tb_fabric_tx;
       if (evt0.evt.valid) evt_count[evt0.evt.code]++;
       if (evt1.evt.valid) evt_count[evt1.evt.code]++;
       if (evt0.evt.valid && evt0.evt.code == EVT_LINK_STALL) link_stall_cycle = cycle;
-      if (node_check.fatal || check0.fatal || check1.fatal) fail_check("fatal check raised");
+      if (node_check.fatal || check0.fatal || check1.fatal) begin
+        if (expect_fatal) fatal_seen++;
+        else fail_check("fatal check raised");
+      end
       if (node_fail.valid || pio_fail0.valid || pio_fail1.valid) begin
         fail_reports++;
         if (node_fail.valid) begin
@@ -1376,6 +1381,10 @@ module tb_fabric_tx;
         ack_delay_max = 10;
         test_read_handoff();
       end
+      "read_parity": begin
+        reset_hub(300, 0);
+        test_read_parity();
+      end
       "read_credit": begin
         reset_hub(300, 0);
         test_read_credit();
@@ -1386,7 +1395,7 @@ module tb_fabric_tx;
       end
       default: fail_check({"unknown test ", test_name});
     endcase
-    if (test_name != "freeze") check_delivery();
+    if (test_name != "freeze" && test_name != "read_parity") check_delivery();
     if (test_name == "random" || test_name == "latency" || test_name == "full" ||
         test_name == "stall" || test_name == "stall_queue" || test_name == "read" ||
         test_name == "read_rate") begin

@@ -8,6 +8,8 @@ int buf_ready_percent;
 int slot_frees;
 logic rd_valid[2][BufReadLatency];
 logic [MemDataWidth-1:0] rd_data[2][BufReadLatency];
+logic rd_flip[2][BufReadLatency];
+int flip_reads;  // port 0 reads whose byte 0 parity is flipped
 
 // Responses issued: payload bytes, node and request ID by their address field
 byte unsigned rsp_payload[logic [31:0]][$];
@@ -131,10 +133,14 @@ always @(posedge clk) begin
       for (int k = 1; k < int'(BufReadLatency); k++) begin
         rd_valid[p][k] <= rd_valid[p][k-1];
         rd_data[p][k]  <= rd_data[p][k-1];
+        rd_flip[p][k]  <= rd_flip[p][k-1];
       end
     end
     rd_valid[0][0] <= drain0.req_valid && drain0.req_ready;
     rd_valid[1][0] <= drain1.req_valid && drain1.req_ready;
+    rd_flip[0][0]  <= (flip_reads > 0);
+    rd_flip[1][0]  <= 1'b0;
+    if (drain0.req_valid && drain0.req_ready && flip_reads > 0) flip_reads--;
     {slot, word} = drain0.req_addr;
     rd_data[0][0] <= slot_mem[slot][word];
     if (drain0.req_valid && drain0.req_ready && (!slot_busy[slot] || drain0.req_write)) begin
@@ -154,7 +160,9 @@ end
 
 assign drain0.rsp_valid = rd_valid[0][BufReadLatency-1];
 assign drain0.rsp_rdata = rd_data[0][BufReadLatency-1];
-assign drain0.rsp_rpar = byte_parity256(drain0.rsp_rdata);
+assign drain0.rsp_rpar = byte_parity256(
+    drain0.rsp_rdata
+) ^ MemStrbWidth'(rd_flip[0][BufReadLatency-1]);
 assign drain0.rsp_corrected = 1'b0;
 assign drain0.rsp_uncorrectable = 1'b0;
 assign drain1.rsp_valid = rd_valid[1][BufReadLatency-1];
@@ -269,6 +277,7 @@ end
 
 initial begin
   buf_ready_percent = 100;
+  flip_reads = 0;
   replay_mode = 0;
   replay_delay = 40;
   credit0.take = 1'b0;
@@ -583,6 +592,27 @@ task automatic test_read_handoff();
   end
   strict_order = 1'b1;
   check_read_idle("read_handoff");
+endtask
+
+// The byte parity of the buffer reaches the link with the payload and is checked there
+task automatic test_read_parity();
+  int fatal_cycles;
+  $display("read_parity: a payload byte with bad parity raises a fatal error at the output");
+  sync_nodes(8'h24, 1);
+  issue_rsp(8'h24, 96, 0);
+  drain();
+  if (fatal_seen != 0) fail_check("fatal error on good parity");
+  expect_fatal = 1'b1;
+  flip_reads   = 1;
+  issue_rsp(8'h24, 96, 0, 1'b0);
+  fatal_cycles = 0;
+  while (fatal_seen == 0 && fatal_cycles < 500) begin
+    @(posedge clk);
+    fatal_cycles++;
+  end
+  $display("read_parity: fatal error %0d cycles after the response was released", fatal_cycles);
+  if (fatal_seen == 0) fail_check("bad payload parity not flagged");
+  if (check1.fatal || node_check.fatal) fail_check("fatal error raised by the wrong unit");
 endtask
 
 task automatic test_read_credit();
