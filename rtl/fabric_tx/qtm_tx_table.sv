@@ -761,6 +761,7 @@ module qtm_tx_table
   logic fr_want_nr;
   logic txq_to_nr;
   logic np_young_q;
+  logic nr_drop;
 
   assign nr_free = !nr_valid_q || nr_take_i;
   assign rt_want_nr = rt_valid_q && rt_pkt_q.has_slot && !own_down && !rt_doomed;
@@ -786,7 +787,7 @@ module qtm_tx_table
         end else begin
           nr_pkt_q <= np_pkt_in;
         end
-      end else if (nr_take_i) begin
+      end else if (nr_take_i || nr_drop) begin
         nr_valid_q <= 1'b0;
       end else if (job_take_i) begin
         nr_committed_q <= 1'b1;
@@ -807,11 +808,16 @@ module qtm_tx_table
     end
   end
 
+  // Drop an own response whose destination went down before its slot was read. It then counts
+  // as sent, so the reaper frees its entry and counts it.
+  assign nr_drop = nr_valid_q && nr_own_q && !nr_committed_q && ent_fail_q[nr_pkt_q.entry] &&
+      free_room;
+
   assign nr_valid_o = nr_valid_q && nr_committed_q;
   assign nr_own_o = nr_own_q;
   assign nr_pkt_o = nr_pkt_q;
   assign np_behind_o = np_young_q && nr_valid_q && (nr_pkt_q.hdr.dst == np_pkt_q.hdr.dst);
-  assign job_valid_o = nr_valid_q && !nr_committed_q;
+  assign job_valid_o = nr_valid_q && !nr_committed_q && !ent_fail_q[nr_pkt_q.entry];
   assign job_slot_o = nr_pkt_q.slot;
   assign job_len_o = nr_pkt_q.hdr.len;
   assign rsp_room_o = rst_ni && !nr_valid_q && !rt_want_nr && !fr_want_nr;
@@ -937,7 +943,8 @@ module qtm_tx_table
     for (int unsigned i = 0; i < TxEntries; i++) begin
       ent_state_d[i] = ent_state_q[i];
       if ((sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) ||
-          (peer_sent && (peer_sent_entry == TxEntryWidth'(i)))) begin
+          (peer_sent && (peer_sent_entry == TxEntryWidth'(i))) ||
+          (nr_drop && (nr_pkt_q.entry == TxEntryWidth'(i)))) begin
         ent_state_d[i] = EntSent;
       end
       if (expire_hits[i] || (relay_go && (relay_entry == TxEntryWidth'(i)))) begin
@@ -1147,7 +1154,8 @@ module qtm_tx_table
 
         // Follow the slot of a read response until it is drained or freed
         if (((sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) ||
-             (peer_sent && (peer_sent_entry == TxEntryWidth'(i))))) begin
+             (peer_sent && (peer_sent_entry == TxEntryWidth'(i))) ||
+             (nr_drop && (nr_pkt_q.entry == TxEntryWidth'(i))))) begin
           ent_hold_q[i] <= 1'b0;
         end
         if (c1_go && c1_select_q[i]) begin
@@ -1271,7 +1279,7 @@ module qtm_tx_table
   );
 
   // Slots to free, one a cycle
-  localparam int unsigned FreeWrites = 5;
+  localparam int unsigned FreeWrites = 6;
   localparam int unsigned FreeDepth = 8;
   localparam int unsigned FreeRoom = FreeDepth - FreeWrites - 1;
 
@@ -1294,6 +1302,8 @@ module qtm_tx_table
     free_data[3] = fr_pkt_q.slot;
     free_push[4] = rsp_fail_seen;
     free_data[4] = txq.req.slot;
+    free_push[5] = nr_drop;
+    free_data[5] = nr_pkt_q.slot;
   end
 
   qtm_tx_fifo #(
