@@ -528,6 +528,7 @@ endtask
 task automatic test_read_down();
   int down_before;
   int failed;
+  int old_copies;
   $display("read_down: a destination goes down with responses queued");
   sync_nodes(8'h70, 2);
   force_status[8'h70] = ACK_DENIED;
@@ -566,6 +567,33 @@ task automatic test_read_down();
   check_read_idle("read_down");
   issue_rsp(8'h71, 100, 1);
   drain();
+  check_read_idle("read_down");
+
+  // The first response is held at the stalled link with its slot being read, the second waits
+  // in the response register, and both fail at the reset. The first has its beat valid on the
+  // link, so the stream rules make it leave and the peer takes it.
+  $display("read_down: a destination is reset with a response waiting for the drain");
+  sync_nodes(8'h72, 1);
+  down_before = events(EVT_DEST_DOWN);
+  old_copies = copies_seen[0];
+  ready_forced_low[0] = 1'b1;
+  issue_rsp(8'h72, 512, 0);
+  issue_rsp(8'h72, 512, 0, 1'b0);
+  repeat (50) @(posedge clk);
+  if (!u_tx0.u_table.nr_valid_q || u_tx0.u_table.nr_committed_q) begin
+    fail_check("second response not waiting for the drain");
+  end
+  node_command(NodeReset, 8'h72, 1'b0);
+  repeat (20) @(posedge clk);
+  if (slots_used != 1) begin
+    fail_check($sformatf("%0d slots held after the reset, expected 1", slots_used));
+  end
+  ready_forced_low[0] = 1'b0;
+  drain();
+  failed = events(EVT_DEST_DOWN) - down_before;
+  $display("read_down: %0d responses failed, %0d copies sent", failed, copies_seen[0] - old_copies);
+  if (failed != 2) fail_check($sformatf("%0d responses failed at the reset, expected 2", failed));
+  if (copies_seen[0] - old_copies != 1) fail_check("the waiting response was sent");
   check_read_idle("read_down");
 endtask
 
