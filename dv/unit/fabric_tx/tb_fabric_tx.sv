@@ -1381,6 +1381,11 @@ module tb_fabric_tx;
         ack_delay_max = 10;
         test_read_handoff();
       end
+      "read_reset": begin
+        reset_hub(300, 0);
+        ack_delay_max = 5;
+        test_read_reset();
+      end
       "read_parity": begin
         reset_hub(300, 0);
         test_read_parity();

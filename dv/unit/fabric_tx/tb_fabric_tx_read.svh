@@ -597,6 +597,61 @@ task automatic test_read_down();
   check_read_idle("read_down");
 endtask
 
+task automatic test_read_reset();
+  bit in_reset_busy;
+  $display("read_reset: hub reset with responses in flight on both ports");
+  sync_nodes(8'h48, 2);
+  fork
+    for (int i = 0; i < 20; i++) issue_rsp(8'(8'h48 + (i % 2)), 512, i % 2);
+  join_none
+  repeat (150) @(posedge clk);
+  disable fork;
+
+  // Present a transfer on every new input while reset is low
+  @(negedge clk);
+  rst_n <= 1'b0;
+  cfg.inc_base <= IncBase + 8'h10;
+  rsp_req.valid <= 1'b1;
+  credit0.take <= 1'b1;
+  credit1.take <= 1'b1;
+  in_reset_busy = 1'b0;
+  repeat (6) begin
+    @(negedge clk);
+    if (rsp_req.ready || credit0.avail || credit1.avail || replay0.req_valid ||
+        replay1.req_valid || drain0.req_valid || drain1.req_valid || slot0.free_valid ||
+        slot1.free_valid)
+      in_reset_busy = 1'b1;
+  end
+  if (in_reset_busy) fail_check("read path active in reset");
+
+  // Forget what was in flight, the buffer included
+  issued.delete();
+  delivered.delete();
+  pending.delete();
+  dones.delete();
+  rx_bytes[0].delete();
+  rx_bytes[1].delete();
+  rx_beats = '{0, 0};
+  replay_pending.delete();
+  for (int s = 0; s < int'(NumSlots); s++) slot_busy[s] = 1'b0;
+  slots_used = 0;
+
+  // Take a credit in the first cycle after reset, then send its response
+  @(negedge clk);
+  rsp_req.valid <= 1'b0;
+  credit1.take <= 1'b0;
+  rst_n <= 1'b1;
+  @(posedge clk);
+  if (!credit0.avail) fail_check("no credit in the first cycle after reset");
+  @(negedge clk);
+  credit0.take <= 1'b0;
+  if (u_tx0.u_credit.reserved_q != 1) fail_check("credit taken in the first cycle not counted");
+  issue_rsp(8'h48, 200, 0, 1'b1, 1'b0);
+  issue_rsp(8'h49, 300, 1);
+  drain();
+  check_read_idle("read_reset");
+endtask
+
 // Responses whose reservation is in the table of the port their requester is not bound to
 // leave on the bound port through the peer transmitter. A later packet can overtake them there,
 // which the receiver drops and the sender retries, so this test does not check arrival order.
