@@ -50,7 +50,7 @@ module qtm_tx_drain
   } flight_t;
 
   function automatic logic [WordIndexWidth:0] words_of(input logic [LenWidth-1:0] len);
-    return (WordIndexWidth + 1)'((32'(len) + WordBytes - 1) / WordBytes);
+    return (WordIndexWidth + 1)'((32'(len) + WordBytes - 1) >> $clog2(WordBytes));
   endfunction
 
   // Reader
