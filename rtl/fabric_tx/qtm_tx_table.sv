@@ -200,6 +200,8 @@ module qtm_tx_table
   logic fr_to_nr;
   logic nr_own_q;
   link_pkt_t nr_pkt_q;
+  logic nr_redirect;
+  logic nr_fr_drop;
 
   // ACKs from both receivers
   logic k2_apply;
@@ -678,6 +680,9 @@ module qtm_tx_table
     end else if (rd_go) begin
       ho_valid_q <= 1'b1;
       ho_pkt_q   <= rd_pkt;
+    end else if (nr_redirect) begin
+      ho_valid_q <= 1'b1;
+      ho_pkt_q   <= nr_pkt_q;
     end else if (handoff_out.ready) begin
       ho_valid_q <= 1'b0;
     end
@@ -725,8 +730,8 @@ module qtm_tx_table
       sent_back_q <= 1'b0;
       sent_back_entry_q <= '0;
     end else begin
-      sent_back_q <= fr_take_i || fr_drop || nr_sent_back;
-      if (nr_sent_back) begin
+      sent_back_q <= fr_take_i || fr_drop || nr_sent_back || nr_fr_drop;
+      if (nr_sent_back || nr_fr_drop) begin
         sent_back_entry_q <= nr_pkt_q.entry;
       end else if (fr_take_i || fr_drop) begin
         sent_back_entry_q <= fr_pkt_q.entry;
@@ -787,7 +792,7 @@ module qtm_tx_table
         end else begin
           nr_pkt_q <= np_pkt_in;
         end
-      end else if (nr_take_i || nr_drop) begin
+      end else if (nr_take_i || nr_drop || nr_redirect || nr_fr_drop) begin
         nr_valid_q <= 1'b0;
       end else if (job_take_i) begin
         nr_committed_q <= 1'b1;
@@ -817,7 +822,13 @@ module qtm_tx_table
   assign nr_own_o = nr_own_q;
   assign nr_pkt_o = nr_pkt_q;
   assign np_behind_o = np_young_q && nr_valid_q && (nr_pkt_q.hdr.dst == np_pkt_q.hdr.dst);
-  assign job_valid_o = nr_valid_q && !nr_committed_q && !ent_fail_q[nr_pkt_q.entry];
+  assign job_valid_o = nr_valid_q && !nr_committed_q && !ent_fail_q[nr_pkt_q.entry] && !own_down;
+
+  // While this port is down, move an own response whose slot is not being read to the peer
+  // port, and drop a peer response so that the peer's timer replays it
+  assign nr_redirect = own_down && nr_valid_q && nr_own_q && !nr_committed_q &&
+      !ent_fail_q[nr_pkt_q.entry] && !ho_valid_q && !c1_handoff && !rd_go && !relay_busy;
+  assign nr_fr_drop = own_down && nr_valid_q && !nr_own_q && !nr_committed_q && free_room;
   assign job_slot_o = nr_pkt_q.slot;
   assign job_len_o = nr_pkt_q.hdr.len;
   assign rsp_room_o = rst_ni && !nr_valid_q && !rt_want_nr && !fr_want_nr;
@@ -1104,7 +1115,8 @@ module qtm_tx_table
             ent_other_q[i]   <= 1'b1;
           end
         end
-        if (rd_go && (rd_entry == TxEntryWidth'(i)) && !ent_other_q[i]) begin
+        if (((rd_go && (rd_entry == TxEntryWidth'(i))) ||
+             (nr_redirect && (nr_pkt_q.entry == TxEntryWidth'(i)))) && !ent_other_q[i]) begin
           ent_retries_q[i] <= '0;
           ent_other_q[i]   <= 1'b1;
         end
@@ -1302,7 +1314,7 @@ module qtm_tx_table
     free_data[3] = fr_pkt_q.slot;
     free_push[4] = rsp_fail_seen;
     free_data[4] = txq.req.slot;
-    free_push[5] = nr_drop;
+    free_push[5] = nr_drop || nr_fr_drop;
     free_data[5] = nr_pkt_q.slot;
   end
 
