@@ -1386,6 +1386,11 @@ module tb_fabric_tx;
         ack_delay_max = 5;
         test_read_reset();
       end
+      "read_stall": begin
+        reset_hub(600, 60);
+        ack_delay_max = 10;
+        test_read_stall();
+      end
       "read_parity": begin
         reset_hub(300, 0);
         test_read_parity();

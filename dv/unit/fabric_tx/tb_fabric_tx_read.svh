@@ -652,6 +652,38 @@ task automatic test_read_reset();
   check_read_idle("read_reset");
 endtask
 
+// Responses released after a link stall leave on the other port
+task automatic test_read_stall();
+  int start1;
+  int waited;
+  $display("read_stall: port 0 stalls, its later responses leave on port 1");
+  sync_nodes(8'h2a, 1);
+  start1 = packets_seen[1];
+  ready_forced_low[0] = 1'b1;
+  issue(1'b1, PKT_WRITE, 8'h2a, 8);
+  waited = 0;
+  while (events(
+      EVT_LINK_STALL
+  ) == 0 && waited < 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (events(EVT_LINK_STALL) != 1) fail_check("no link stall event");
+  for (int i = 0; i < 3; i++) issue_rsp(8'h2a, 100 * (i + 1), 0);
+  waited = 0;
+  while (packets_seen[1] - start1 < 4 && waited < 3000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("read_stall: %0d new packets on port 1 while port 0 is stalled",
+           packets_seen[1] - start1);
+  if (packets_seen[1] - start1 != 4) fail_check("responses not sent on port 1");
+  $display("read_stall: port 0 resumes");
+  ready_forced_low[0] = 1'b0;
+  drain();
+  check_read_idle("read_stall");
+endtask
+
 // Responses whose reservation is in the table of the port their requester is not bound to
 // leave on the bound port through the peer transmitter. A later packet can overtake them there,
 // which the receiver drops and the sender retries, so this test does not check arrival order.
