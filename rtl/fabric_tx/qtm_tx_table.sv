@@ -200,6 +200,8 @@ module qtm_tx_table
   logic fr_to_nr;
   logic nr_own_q;
   link_pkt_t nr_pkt_q;
+  logic nr_valid_q;
+  logic nr_resend_q;
   logic nr_redirect;
   logic nr_fr_drop;
 
@@ -496,7 +498,13 @@ module qtm_tx_table
     end
   end
 
-  assign c1_behind_replay = (replay_hits != '0) && !c1_acked && !c1_fail && !c1_done;
+  // A resent response still waiting for the link counts too, because retries leave first
+  logic resend_ahead;
+  assign resend_ahead = (nr_valid_q && nr_own_q && nr_resend_q && (nr_pkt_q.hdr.dst == c1_dst)) ||
+      (rt_valid_q && rt_pkt_q.has_slot && (rt_pkt_q.hdr.dst == c1_dst));
+
+  assign c1_behind_replay = ((replay_hits != '0) || resend_ahead) && !c1_acked && !c1_fail &&
+      !c1_done;
   assign c1_requeue = c1_valid_q && c1_behind_replay;
 
   assign c1_go = c1_valid_q && !c1_behind_replay && queues_room &&
@@ -759,7 +767,6 @@ module qtm_tx_table
 
   // Response register: read responses with a payload wait here while the drain reads their
   // slot, whether new, replayed or from the peer table. Replays and peer packets go first.
-  logic nr_valid_q;
   logic nr_committed_q;
   logic nr_free;
   logic rt_want_nr;
@@ -778,12 +785,14 @@ module qtm_tx_table
     if (!rst_ni) begin
       nr_valid_q <= 1'b0;
       nr_own_q <= 1'b0;
+      nr_resend_q <= 1'b0;
       nr_committed_q <= 1'b0;
       nr_pkt_q <= '0;
     end else begin
       if (rt_to_nr || fr_to_nr || txq_to_nr) begin
         nr_valid_q <= 1'b1;
         nr_own_q <= !fr_to_nr;
+        nr_resend_q <= rt_to_nr;
         nr_committed_q <= 1'b0;
         if (rt_to_nr) begin
           nr_pkt_q <= rt_pkt_q;
@@ -822,7 +831,8 @@ module qtm_tx_table
   assign nr_own_o = nr_own_q;
   assign nr_pkt_o = nr_pkt_q;
   assign np_behind_o = np_young_q && nr_valid_q && (nr_pkt_q.hdr.dst == np_pkt_q.hdr.dst);
-  assign job_valid_o = nr_valid_q && !nr_committed_q && !ent_fail_q[nr_pkt_q.entry] && !own_down;
+  assign job_valid_o = nr_valid_q && !nr_committed_q && !(nr_own_q && ent_fail_q[nr_pkt_q.entry]) &&
+      !own_down;
 
   // While this port is down, move an own response whose slot is not being read to the peer
   // port, and drop a peer response so that the peer's timer replays it
