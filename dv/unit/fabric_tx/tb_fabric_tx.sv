@@ -391,6 +391,7 @@ module tb_fabric_tx;
       op.len   = hdr.len;
       op.data  = payload;
       delivered[node].push_back(op);
+      if (is_slot_rsp(hdr)) rsp_delivered[rsp_key(hdr.addr)] = 1'b1;
     end else if (behind > 16'd32768) begin
       return;
     end
@@ -1357,6 +1358,19 @@ module tb_fabric_tx;
         buf_ready_percent = 70;
         ack_port_random   = 1'b1;
         test_read_mixed(300);
+      end
+      "read_lossy": begin
+        reset_hub(400, 0);
+        cfg.same_port_retries  <= 4'd4;
+        cfg.other_port_retries <= 4'd4;
+        ready_percent[0] = 90;
+        ready_percent[1] = 90;
+        buf_ready_percent = 80;
+        ack_port_random = 1'b1;
+        ack_delay_max = 20;
+        loss_permille = 20;
+        test_read_mixed(200);
+        if (replays_asked == 0) fail_check("no replays under loss");
       end
       "read_rate": begin
         reset_hub(400, 0);

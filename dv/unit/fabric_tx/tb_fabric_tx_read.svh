@@ -17,6 +17,7 @@ logic [NodeWidth-1:0] rsp_node[logic [31:0]];
 logic [31:0] rsp_of_entry[2][TxEntries];
 bit rsp_entry_known[2][TxEntries];
 logic [31:0] rsp_first_tag[logic [31:0]];
+bit rsp_delivered[logic [31:0]];
 int rsp_id;
 int rsp_packets_seen;
 int taken_credits[2];
@@ -223,12 +224,12 @@ function automatic void take_replay(input int port, input logic req_port,
     slot_busy[slot] = 1'b1;
     slots_used++;
     fill_slot(done.slot, key, int'(len));
-    for (int i = 0; i < issued[rsp_node[key]].size(); i++) begin
+    for (int i = 0; i < issued[rsp_node[key]].size() && !rsp_delivered.exists(key); i++) begin
       if (issued[rsp_node[key]][i].addr == key) issued[rsp_node[key]][i].data = first_bytes(key);
     end
   end else begin
     replays_err++;
-    for (int i = 0; i < issued[rsp_node[key]].size(); i++) begin
+    for (int i = 0; i < issued[rsp_node[key]].size() && !rsp_delivered.exists(key); i++) begin
       if (issued[rsp_node[key]][i].addr == key) begin
         issued[rsp_node[key]][i].addr = key | (32'd1 << RspErrBit);
         issued[rsp_node[key]][i].len  = '0;
