@@ -281,26 +281,20 @@ module qtm_tx_table
   logic retry_overflow;
   logic done_hit;
   logic [TxEntryWidth-1:0] done_entry;
-  logic c1_requeue;
-  logic [TxEntryWidth-1:0] c1_entry_q;
   logic load_relay;
   logic [TxEntryWidth-1:0] alloc_entry_q;
 
-  // A replay verdict sends its entry through the action stage again, and so does a new read
-  // response whose destination is bound to the peer port
-  assign done_hit = replay.done_valid && (replay.done_port == PortIndex) &&
-      ent_wait_q[replay.done_entry];
-  assign done_entry = replay.done_entry;
-
+  // A new read response whose destination is bound to the peer port goes through the action
+  // stage as a relay
   qtm_tx_fifo #(
       .Width (TxEntryWidth),
       .Depth (TxEntries),
-      .Writes(6)
+      .Writes(4)
   ) u_retry_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i({c1_requeue, load_relay, done_hit, relay_go, expire_valid}),
-      .data_i({c1_entry_q, alloc_entry_q, done_entry, relay_entry, expire_entry}),
+      .push_i({load_relay, relay_go, expire_valid}),
+      .data_i({alloc_entry_q, relay_entry, expire_entry}),
       .valid_o(retry_valid),
       .pop_i(retry_pop),
       .data_o(retry_head),
@@ -309,7 +303,38 @@ module qtm_tx_table
       .parity_err_o(retry_parity_err)
   );
 
+  // Replay verdicts wait for the action stage in their own queue, ahead of the retries
+  logic resend_valid;
+  logic resend_pop;
+  logic [TxEntryWidth-1:0] resend_head;
+  logic resend_parity_err;
+  logic [TxEntryWidth:0] resend_count;
+  logic resend_overflow;
+
+  assign done_hit = replay.done_valid && (replay.done_port == PortIndex) &&
+      ent_wait_q[replay.done_entry];
+  assign done_entry = replay.done_entry;
+
+  qtm_tx_fifo #(
+      .Width (TxEntryWidth),
+      .Depth (TxEntries),
+      .Writes(1)
+  ) u_resend_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(done_hit),
+      .data_i(done_entry),
+      .valid_o(resend_valid),
+      .pop_i(resend_pop),
+      .data_o(resend_head),
+      .count_o(resend_count),
+      .overflow_o(resend_overflow),
+      .parity_err_o(resend_parity_err)
+  );
+
   // Packet store
+  logic pop;
+  logic [TxEntryWidth-1:0] pop_entry;
   logic ram_we;
   logic [TxEntryWidth-1:0] ram_waddr;
   logic [RamWidth-1:0] ram_wdata;
@@ -320,8 +345,8 @@ module qtm_tx_table
       .Depth(TxEntries)
   ) u_store (
       .clk_i(clk_i),
-      .re_i(retry_pop),
-      .raddr_i(retry_head),
+      .re_i(pop),
+      .raddr_i(pop_entry),
       .rdata_o(ram_rdata),
       .we_i(ram_we),
       .waddr_i(ram_waddr),
@@ -380,6 +405,7 @@ module qtm_tx_table
 
   // Action on an expired entry
   logic c1_valid_q;
+  logic [TxEntryWidth-1:0] c1_entry_q;
   logic [TxEntries-1:0] c1_select_q;
   tx_req_t c1_req;
   logic c1_parity_err;
@@ -410,7 +436,33 @@ module qtm_tx_table
   logic c1_needs_ho;
   logic rq_valid_q;
 
-  assign retry_pop = retry_valid && !c1_valid_q && !rt_valid_q;
+  // A retry waits at the head of its queue while a response to the same destination waits for
+  // its replay or for the link, so that it does not arrive ahead of that response and get
+  // dropped out of order once more. Waiting at the head keeps the retries in expiry order.
+  logic [NodeWidth-1:0] head_dst;
+  logic [TxEntries-1:0] replay_hits;
+  logic resend_ahead;
+  logic head_blocked;
+
+  assign head_dst = ent_dst_q[retry_head];
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      replay_hits[i] = (ent_wait_q[i] || ent_done_q[i]) && (ent_dst_q[i] == head_dst) &&
+          (retry_head != TxEntryWidth'(i));
+    end
+  end
+
+  assign resend_ahead = (nr_valid_q && nr_own_q && nr_resend_q &&
+      (nr_pkt_q.hdr.dst == head_dst)) ||
+      (rt_valid_q && rt_pkt_q.has_slot && (rt_pkt_q.hdr.dst == head_dst));
+  assign head_blocked = ((replay_hits != '0) || resend_ahead) && !ent_acked_q[retry_head] &&
+      !ent_fail_q[retry_head];
+
+  assign resend_pop = resend_valid && !c1_valid_q && !rt_valid_q;
+  assign retry_pop = retry_valid && !c1_valid_q && !rt_valid_q && !resend_valid && !head_blocked;
+  assign pop = resend_pop || retry_pop;
+  assign pop_entry = resend_valid ? resend_head : retry_head;
   assign c1_req = ram_rdata[ReqWidth-1:0];
   assign c1_parity_err = c1_valid_q && (req_parity(c1_req) != ram_rdata[RamWidth-1:ReqWidth]);
 
@@ -485,30 +537,8 @@ module qtm_tx_table
       (c1_action == ActFailover) || (c1_action == ActRelay)) ||
       ((c1_action == ActResend) && c1_resend_peer));
 
-  // A retry waits behind the replay of a response to the same destination, so that it does not
-  // arrive ahead of the resent response and get dropped out of order once more. It goes to the
-  // back of the queue, which keeps the stage free for other destinations.
-  logic [TxEntries-1:0] replay_hits;
-  logic c1_behind_replay;
-
-  always_comb begin
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      replay_hits[i] = (ent_wait_q[i] || ent_done_q[i]) && (ent_dst_q[i] == c1_dst) &&
-          !c1_select_q[i];
-    end
-  end
-
-  // A resent response still waiting for the link counts too, because retries leave first
-  logic resend_ahead;
-  assign resend_ahead = (nr_valid_q && nr_own_q && nr_resend_q && (nr_pkt_q.hdr.dst == c1_dst)) ||
-      (rt_valid_q && rt_pkt_q.has_slot && (rt_pkt_q.hdr.dst == c1_dst));
-
-  assign c1_behind_replay = ((replay_hits != '0) || resend_ahead) && !c1_acked && !c1_fail &&
-      !c1_done;
-  assign c1_requeue = c1_valid_q && c1_behind_replay;
-
-  assign c1_go = c1_valid_q && !c1_behind_replay && queues_room &&
-      !(c1_needs_ho && ho_valid_q) && !(c1_replay && rq_valid_q);
+  assign c1_go = c1_valid_q && queues_room && !(c1_needs_ho && ho_valid_q) &&
+      !(c1_replay && rq_valid_q);
 
   // Copy the retry count and the other-port and relay flags at the pop. They change only when this
   // stage acts on the entry, and the copies keep their lookup off the path to the allocation.
@@ -520,14 +550,14 @@ module qtm_tx_table
       c1_retries_q <= '0;
       c1_other_q   <= 1'b0;
       c1_relay_q   <= 1'b0;
-    end else if (retry_pop) begin
+    end else if (pop) begin
       c1_valid_q   <= 1'b1;
-      c1_entry_q   <= retry_head;
-      c1_select_q  <= TxEntries'(1) << retry_head;
-      c1_retries_q <= ent_retries_q[retry_head];
-      c1_other_q   <= ent_other_q[retry_head];
-      c1_relay_q   <= ent_relay_q[retry_head];
-    end else if (c1_go || c1_requeue) begin
+      c1_entry_q   <= pop_entry;
+      c1_select_q  <= TxEntries'(1) << pop_entry;
+      c1_retries_q <= ent_retries_q[pop_entry];
+      c1_other_q   <= ent_other_q[pop_entry];
+      c1_relay_q   <= ent_relay_q[pop_entry];
+    end else if (c1_go) begin
       c1_valid_q <= 1'b0;
     end
   end
@@ -1358,7 +1388,7 @@ module qtm_tx_table
       fatal_q <= 1'b0;
     end else begin
       fatal_q <= c1_parity_err || ack_parity_err || retry_parity_err || report_parity_err ||
-          pipe_parity_err || free_parity_err;
+          pipe_parity_err || free_parity_err || resend_parity_err;
     end
   end
   assign fatal_o = fatal_q;
@@ -1367,6 +1397,7 @@ module qtm_tx_table
   // fewer packets than the pipe queue has places.
   logic unused;
   assign unused = ^{cfg_i, retry_count, retry_overflow, late_pick.found, late_pick_kept.found,
-                    pipe_count, pipe_overflow, free_overflow, slot.alloc_valid, slot.alloc_slot};
+                    pipe_count, pipe_overflow, free_overflow, slot.alloc_valid, slot.alloc_slot,
+                    resend_count, resend_overflow};
 
 endmodule
