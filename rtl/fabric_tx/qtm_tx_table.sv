@@ -202,6 +202,12 @@ module qtm_tx_table
   link_pkt_t nr_pkt_q;
   logic nr_valid_q;
   logic nr_resend_q;
+  logic cp_valid_q;
+  logic cp_own_q;
+  logic cp_resend_q;
+  logic cp_orphan_q;
+  link_pkt_t cp_pkt_q;
+  logic cp_abandon;
   logic nr_redirect;
   logic nr_fr_drop;
 
@@ -455,6 +461,7 @@ module qtm_tx_table
 
   assign resend_ahead = (nr_valid_q && nr_own_q && nr_resend_q &&
       (nr_pkt_q.hdr.dst == head_dst)) ||
+      (cp_valid_q && cp_own_q && cp_resend_q && !cp_orphan_q && (cp_pkt_q.hdr.dst == head_dst)) ||
       (rt_valid_q && rt_pkt_q.has_slot && (rt_pkt_q.hdr.dst == head_dst));
   assign head_blocked = ((replay_hits != '0) || resend_ahead) && !ent_acked_q[retry_head] &&
       !ent_fail_q[retry_head];
@@ -760,16 +767,21 @@ module qtm_tx_table
   logic [TxEntryWidth-1:0] sent_back_entry_q;
   logic nr_sent_back;
 
-  // A peer response is reported sent when its first beat is scheduled
-  assign nr_sent_back = nr_take_i && !nr_own_q;
+  // A peer response is reported sent when its first beat is scheduled, or when it is left on a
+  // stalled link
+  logic cp_sent_back;
+  assign nr_sent_back = nr_take_i && !cp_own_q && !cp_orphan_q;
+  assign cp_sent_back = nr_sent_back || (cp_abandon && !cp_own_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       sent_back_q <= 1'b0;
       sent_back_entry_q <= '0;
     end else begin
-      sent_back_q <= fr_take_i || fr_drop || nr_sent_back || nr_fr_drop;
-      if (nr_sent_back || nr_fr_drop) begin
+      sent_back_q <= fr_take_i || fr_drop || cp_sent_back || nr_fr_drop;
+      if (cp_sent_back) begin
+        sent_back_entry_q <= cp_pkt_q.entry;
+      end else if (nr_fr_drop) begin
         sent_back_entry_q <= nr_pkt_q.entry;
       end else if (fr_take_i || fr_drop) begin
         sent_back_entry_q <= fr_pkt_q.entry;
@@ -795,17 +807,15 @@ module qtm_tx_table
   assign fr_valid_o = fr_valid_q && !own_down && !fr_pkt_q.has_slot;
   assign fr_pkt_o   = fr_pkt_q;
 
-  // Response register: read responses with a payload wait here while the drain reads their
-  // slot, whether new, replayed or from the peer table. Replays and peer packets go first.
-  logic nr_committed_q;
+  // Response register: read responses with a payload wait here until the drain starts to read
+  // their slot, whether new, replayed or from the peer table. Replays and peer packets go first.
   logic nr_free;
   logic rt_want_nr;
   logic fr_want_nr;
   logic txq_to_nr;
-  logic np_young_q;
   logic nr_drop;
 
-  assign nr_free = !nr_valid_q || nr_take_i;
+  assign nr_free = !nr_valid_q || job_take_i;
   assign rt_want_nr = rt_valid_q && rt_pkt_q.has_slot && !own_down && !rt_doomed;
   assign fr_want_nr = fr_valid_q && fr_pkt_q.has_slot && !own_down;
   assign rt_to_nr = rt_want_nr && nr_free;
@@ -816,14 +826,12 @@ module qtm_tx_table
       nr_valid_q <= 1'b0;
       nr_own_q <= 1'b0;
       nr_resend_q <= 1'b0;
-      nr_committed_q <= 1'b0;
       nr_pkt_q <= '0;
     end else begin
       if (rt_to_nr || fr_to_nr || txq_to_nr) begin
         nr_valid_q <= 1'b1;
         nr_own_q <= !fr_to_nr;
         nr_resend_q <= rt_to_nr;
-        nr_committed_q <= 1'b0;
         if (rt_to_nr) begin
           nr_pkt_q <= rt_pkt_q;
         end else if (fr_to_nr) begin
@@ -831,44 +839,86 @@ module qtm_tx_table
         end else begin
           nr_pkt_q <= np_pkt_in;
         end
-      end else if (nr_take_i || nr_drop || nr_redirect || nr_fr_drop) begin
+      end else if (job_take_i || nr_drop || nr_redirect || nr_fr_drop) begin
         nr_valid_q <= 1'b0;
-      end else if (job_take_i) begin
-        nr_committed_q <= 1'b1;
       end
     end
   end
 
-  // Keep a new packet behind an older response to the same destination
+  // Committed response: its slot is being read and it waits for the link. One left on a stalled
+  // link is given up, so that its entry times out and is replayed on the other port. It still
+  // leaves if the link resumes, and is then not reported.
+  assign cp_abandon = own_down && cp_valid_q && !cp_orphan_q && !nr_take_i && !sent_valid_i &&
+      !fr_drop && !nr_fr_drop;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      np_young_q <= 1'b0;
-    end else if (rt_to_nr || fr_to_nr || txq_to_nr) begin
-      np_young_q <= np_load && !txq_rsp;
-    end else if (np_load && !txq_rsp) begin
-      np_young_q <= nr_valid_q && !nr_take_i;
+      cp_valid_q  <= 1'b0;
+      cp_own_q    <= 1'b0;
+      cp_resend_q <= 1'b0;
+      cp_orphan_q <= 1'b0;
+      cp_pkt_q    <= '0;
+    end else if (job_take_i) begin
+      cp_valid_q  <= 1'b1;
+      cp_own_q    <= nr_own_q;
+      cp_resend_q <= nr_resend_q;
+      cp_orphan_q <= 1'b0;
+      cp_pkt_q    <= nr_pkt_q;
     end else if (nr_take_i) begin
-      np_young_q <= 1'b0;
+      cp_valid_q <= 1'b0;
+    end else if (cp_abandon) begin
+      cp_orphan_q <= 1'b1;
+    end
+  end
+
+  // Keep a new packet behind an older response to the same destination
+  logic np_load_np;
+  logic nr_leaving;
+  logic np_after_nr_q;
+  logic np_after_cp_q;
+
+  assign np_load_np = np_load && !txq_rsp;
+  assign nr_leaving = job_take_i || nr_drop || nr_redirect || nr_fr_drop;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      np_after_nr_q <= 1'b0;
+      np_after_cp_q <= 1'b0;
+    end else begin
+      if (rt_to_nr || fr_to_nr || txq_to_nr) begin
+        np_after_nr_q <= np_load_np;
+      end else if (np_load_np) begin
+        np_after_nr_q <= nr_valid_q && !nr_leaving;
+      end else if (nr_leaving) begin
+        np_after_nr_q <= 1'b0;
+      end
+      if (job_take_i) begin
+        np_after_cp_q <= np_after_nr_q || np_load_np;
+      end else if (np_load_np) begin
+        np_after_cp_q <= cp_valid_q && !nr_take_i;
+      end else if (nr_take_i) begin
+        np_after_cp_q <= 1'b0;
+      end
     end
   end
 
   // Drop an own response whose destination went down before its slot was read. It then counts
   // as sent, so the reaper frees its entry and counts it.
-  assign nr_drop = nr_valid_q && nr_own_q && !nr_committed_q && ent_fail_q[nr_pkt_q.entry] &&
-      free_room;
+  assign nr_drop = nr_valid_q && nr_own_q && ent_fail_q[nr_pkt_q.entry] && free_room;
 
-  assign nr_valid_o = nr_valid_q && nr_committed_q;
-  assign nr_own_o = nr_own_q;
-  assign nr_pkt_o = nr_pkt_q;
-  assign np_behind_o = np_young_q && nr_valid_q && (nr_pkt_q.hdr.dst == np_pkt_q.hdr.dst);
-  assign job_valid_o = nr_valid_q && !nr_committed_q && !(nr_own_q && ent_fail_q[nr_pkt_q.entry]) &&
-      !own_down;
+  assign nr_valid_o = cp_valid_q;
+  assign nr_own_o = cp_own_q && !cp_orphan_q;
+  assign nr_pkt_o = cp_pkt_q;
+  assign np_behind_o = (np_after_nr_q && nr_valid_q && (nr_pkt_q.hdr.dst == np_pkt_q.hdr.dst)) ||
+      (np_after_cp_q && cp_valid_q && (cp_pkt_q.hdr.dst == np_pkt_q.hdr.dst));
+  assign job_valid_o = nr_valid_q && !(nr_own_q && ent_fail_q[nr_pkt_q.entry]) && !own_down &&
+      (!cp_valid_q || nr_take_i);
 
   // While this port is down, move an own response whose slot is not being read to the peer
   // port, and drop a peer response so that the peer's timer replays it
-  assign nr_redirect = own_down && nr_valid_q && nr_own_q && !nr_committed_q &&
-      !ent_fail_q[nr_pkt_q.entry] && !ho_valid_q && !c1_handoff && !rd_go && !relay_busy;
-  assign nr_fr_drop = own_down && nr_valid_q && !nr_own_q && !nr_committed_q && free_room;
+  assign nr_redirect = own_down && nr_valid_q && nr_own_q && !ent_fail_q[nr_pkt_q.entry] &&
+      !ho_valid_q && !c1_handoff && !rd_go && !relay_busy;
+  assign nr_fr_drop = own_down && nr_valid_q && !nr_own_q && free_room && !fr_drop && !nr_sent_back;
   assign job_slot_o = nr_pkt_q.slot;
   assign job_len_o = nr_pkt_q.hdr.len;
   assign rsp_room_o = rst_ni && !nr_valid_q && !rt_want_nr && !fr_want_nr;
@@ -995,7 +1045,8 @@ module qtm_tx_table
       ent_state_d[i] = ent_state_q[i];
       if ((sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) ||
           (peer_sent && (peer_sent_entry == TxEntryWidth'(i))) ||
-          (nr_drop && (nr_pkt_q.entry == TxEntryWidth'(i)))) begin
+          (nr_drop && (nr_pkt_q.entry == TxEntryWidth'(i))) ||
+          (cp_abandon && cp_own_q && (cp_pkt_q.entry == TxEntryWidth'(i)))) begin
         ent_state_d[i] = EntSent;
       end
       if (expire_hits[i] || (relay_go && (relay_entry == TxEntryWidth'(i)))) begin
@@ -1134,7 +1185,8 @@ module qtm_tx_table
         ent_state_q[i] <= ent_state_d[i];
 
         // Start the timer
-        if (sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) begin
+        if ((sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) ||
+            (cp_abandon && cp_own_q && (cp_pkt_q.entry == TxEntryWidth'(i)))) begin
           ent_ts_q[i]   <= send_time;
           ent_lane_q[i] <= 1'b0;
         end
@@ -1207,7 +1259,8 @@ module qtm_tx_table
         // Follow the slot of a read response until it is drained or freed
         if (((sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) ||
              (peer_sent && (peer_sent_entry == TxEntryWidth'(i))) ||
-             (nr_drop && (nr_pkt_q.entry == TxEntryWidth'(i))))) begin
+             (nr_drop && (nr_pkt_q.entry == TxEntryWidth'(i))) ||
+             (cp_abandon && cp_own_q && (cp_pkt_q.entry == TxEntryWidth'(i))))) begin
           ent_hold_q[i] <= 1'b0;
         end
         if (c1_go && c1_select_q[i]) begin
