@@ -201,6 +201,7 @@ module tb_fabric_tx;
     logic [PioDataWidth-1:0] payload;
   } copy_t;
   copy_t first_copy[longint];
+  bit rsp_delivered[logic [31:0]];
   byte unsigned rx_bytes[2][$];
   int rx_beats[2];
   int copy_end[longint];
@@ -1404,6 +1405,11 @@ module tb_fabric_tx;
         reset_hub(600, 60);
         ack_delay_max = 10;
         test_read_stall();
+      end
+      "read_stall_drain": begin
+        reset_hub(600, 60);
+        ack_delay_max = 10;
+        test_read_stall_drain();
       end
       "read_parity": begin
         reset_hub(300, 0);

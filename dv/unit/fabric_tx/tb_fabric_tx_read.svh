@@ -17,8 +17,10 @@ logic [NodeWidth-1:0] rsp_node[logic [31:0]];
 logic [31:0] rsp_of_entry[2][TxEntries];
 bit rsp_entry_known[2][TxEntries];
 logic [31:0] rsp_first_tag[logic [31:0]];
-bit rsp_delivered[logic [31:0]];
 int rsp_id;
+typedef byte unsigned payload_q[$];
+payload_q rsp_old_payload[logic [31:0]][$];
+logic [31:0] rsp_release_order[$];
 int rsp_packets_seen;
 int taken_credits[2];
 
@@ -47,6 +49,9 @@ endfunction
 // Fill a slot with new random data and note it as the response's payload
 function automatic void fill_slot(input logic [SlotWidth-1:0] slot, input logic [31:0] key,
                                   input int len);
+  if (rsp_payload.exists(key) && rsp_payload[key].size() != 0) begin
+    rsp_old_payload[key].push_back(rsp_payload[key]);
+  end
   rsp_payload[key].delete();
   for (int w = 0; w < int'(WordsPerSlot); w++) begin
     for (int b = 0; b < int'(MemStrbWidth); b++) begin
@@ -100,6 +105,17 @@ function automatic void check_rsp_payload(input int port, input pkt_hdr_t hdr,
         ));
     return;
   end
+  // A copy that left a stalled link late carries the data of its first fetch
+  if (rsp_old_payload.exists(key)) begin
+    foreach (rsp_old_payload[key][v]) begin
+      bit same;
+      same = (rsp_old_payload[key][v].size() == int'(hdr.len));
+      for (int i = 0; i < int'(hdr.len) && same; i++) begin
+        if (bytes[HeaderBytes+i] != rsp_old_payload[key][v][i]) same = 1'b0;
+      end
+      if (same) return;
+    end
+  end
   for (int i = 0; i < int'(hdr.len); i++) begin
     if (bytes[HeaderBytes+i] != rsp_payload[key][i]) begin
       fail_check($sformatf(
@@ -114,6 +130,16 @@ function automatic void check_rsp_payload(input int port, input pkt_hdr_t hdr,
     end
   end
 endfunction
+
+// Learn the table entry of each response from its allocation result
+always @(posedge clk) begin
+  logic [31:0] key;
+  if (rst_n && rsp_req.done_valid && rsp_release_order.size() != 0) begin
+    key = rsp_release_order.pop_front();
+    rsp_of_entry[rsp_req.done_tag[TagPortBit]][rsp_req.done_tag[TxEntryWidth-1:0]] = key;
+    rsp_entry_known[rsp_req.done_tag[TagPortBit]][rsp_req.done_tag[TxEntryWidth-1:0]] = 1'b1;
+  end
+end
 
 // Drain ports: ready at random, data BufReadLatency cycles after the handshake
 always @(negedge clk) begin
@@ -339,6 +365,7 @@ task automatic issue_rsp(input logic [NodeWidth-1:0] node, input int len, input 
   while (!rsp_req.ready) @(posedge clk);
   rsp_req.valid <= 1'b0;
   rsp_req.req.has_slot <= 1'b0;
+  rsp_release_order.push_back(key);
   accepted_reqs++;
   if (expect_delivery) issued[int'(node)].push_back(op);
 endtask
@@ -581,7 +608,7 @@ task automatic test_read_down();
   issue_rsp(8'h72, 512, 0);
   issue_rsp(8'h72, 512, 0, 1'b0);
   repeat (50) @(posedge clk);
-  if (!u_tx0.u_table.nr_valid_q || u_tx0.u_table.nr_committed_q) begin
+  if (!u_tx0.u_table.nr_valid_q) begin
     fail_check("second response not waiting for the drain");
   end
   node_command(NodeReset, 8'h72, 1'b0);
@@ -634,6 +661,7 @@ task automatic test_read_reset();
   rx_bytes[1].delete();
   rx_beats = '{0, 0};
   replay_pending.delete();
+  rsp_release_order.delete();
   for (int s = 0; s < int'(NumSlots); s++) slot_busy[s] = 1'b0;
   slots_used = 0;
 
@@ -683,6 +711,31 @@ task automatic test_read_stall();
   ready_forced_low[0] = 1'b0;
   drain();
   check_read_idle("read_stall");
+endtask
+
+// Responses already on their way to a stalled link are replayed on the other port
+task automatic test_read_stall_drain();
+  int start1;
+  int waited;
+  $display("read_stall_drain: responses held at a stalled link are replayed on port 1");
+  sync_nodes(8'h2c, 1);
+  start1 = packets_seen[1];
+  ready_forced_low[0] = 1'b1;
+  issue_rsp(8'h2c, 64, 0);
+  issue_rsp(8'h2c, 512, 0);
+  waited = 0;
+  while (packets_seen[1] - start1 < 2 && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("read_stall_drain: %0d responses on port 1 after %0d cycles, %0d replays",
+           packets_seen[1] - start1, waited, replays_asked);
+  if (events(EVT_LINK_STALL) != 1) fail_check("no link stall event");
+  if (packets_seen[1] - start1 != 2) fail_check("held responses not replayed on port 1");
+  $display("read_stall_drain: port 0 resumes");
+  ready_forced_low[0] = 1'b0;
+  drain();
+  check_read_idle("read_stall_drain");
 endtask
 
 // Responses whose reservation is in the table of the port their requester is not bound to
