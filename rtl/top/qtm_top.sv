@@ -268,6 +268,12 @@ module qtm_top
   qtm_rdrsp_if fail_node ();
   qtm_rdrsp_if fail_tx0 ();
   qtm_rdrsp_if fail_tx1 ();
+  qtm_rd_credit_if credit_tx0 ();
+  qtm_rd_credit_if credit_tx1 ();
+  qtm_replay_if replay_tx0 ();
+  qtm_replay_if replay_tx1 ();
+  logic [NumPorts-1:0] rsp_room;
+  logic [NumNodes-1:0] tx_bound;
 
   // Inbound path
   qtm_rx_hdr_if rx_hdr0 ();
@@ -368,6 +374,20 @@ module qtm_top
   assign rsp_req.req = '0;
   assign rsp_req.pio = 1'b0;
   assign rsp_req.port = 1'b0;
+  assign credit_tx0.take = 1'b0;
+  assign credit_tx1.take = 1'b0;
+  assign replay_tx0.req_ready = 1'b0;
+  assign replay_tx0.done_valid = 1'b0;
+  assign replay_tx0.done_port = 1'b0;
+  assign replay_tx0.done_entry = '0;
+  assign replay_tx0.done_err = 1'b0;
+  assign replay_tx0.done_slot = '0;
+  assign replay_tx1.req_ready = 1'b0;
+  assign replay_tx1.done_valid = 1'b0;
+  assign replay_tx1.done_port = 1'b0;
+  assign replay_tx1.done_entry = '0;
+  assign replay_tx1.done_err = 1'b0;
+  assign replay_tx1.done_slot = '0;
 
   // No interrupt unit in this release
   assign irq_o = '0;
@@ -690,6 +710,8 @@ module qtm_top
       .txq1(txq1),
       .txq0_entry_i(txq0_entry),
       .txq1_entry_i(txq1_entry),
+      .rsp_room_i(rsp_room),
+      .bound_o(tx_bound),
       .upd0(node_upd0),
       .upd1(node_upd1),
       .sw_upd(node_upd_sw),
@@ -720,6 +742,9 @@ module qtm_top
       .pio_fail(fail_tx0),
       .drain(buf_tx0),
       .slot(slot_tx0),
+      .credit(credit_tx0),
+      .replay(replay_tx0),
+      .rsp_room_o(rsp_room[0]),
       .handoff_out(handoff_0to1),
       .handoff_in(handoff_1to0),
       .evt(evt_tx0),
@@ -748,6 +773,9 @@ module qtm_top
       .pio_fail(fail_tx1),
       .drain(buf_tx1),
       .slot(slot_tx1),
+      .credit(credit_tx1),
+      .replay(replay_tx1),
+      .rsp_room_o(rsp_room[1]),
       .handoff_out(handoff_1to0),
       .handoff_in(handoff_0to1),
       .evt(evt_tx1),
@@ -932,5 +960,12 @@ module qtm_top
   );
 
   assign halt_o = halt;
+
+  // Read reservations, replays and bound ports wait for acceptance and the read comparator
+  logic unused_read_path;
+  assign unused_read_path = ^{credit_tx0.avail, credit_tx1.avail, tx_bound, replay_tx0.req_valid,
+                              replay_tx0.req_port, replay_tx0.req_entry, replay_tx0.req_addr,
+                              replay_tx0.req_len, replay_tx1.req_valid, replay_tx1.req_port,
+                              replay_tx1.req_entry, replay_tx1.req_addr, replay_tx1.req_len};
 
 endmodule
