@@ -50,6 +50,7 @@ module qtm_tx_entries
     input logic load_sync_i,
     input logic load_pio_i,
     input logic load_fails_i,
+    input logic load_relay_i,
 
     // Destination notices and updates
     input logic notice_i,
@@ -136,7 +137,7 @@ module qtm_tx_entries
         ent_state_d[i] = EntFree;
       end
       if (load_i && (load_entry_i == TxEntryWidth'(i))) begin
-        ent_state_d[i] = EntQueued;
+        ent_state_d[i] = load_relay_i ? EntRetry : EntQueued;
       end
     end
   end
@@ -192,7 +193,8 @@ module qtm_tx_entries
         end
 
         // Mark relays until the action stage has handed them on
-        if (relay_i && (relay_entry_i == TxEntryWidth'(i))) begin
+        if ((relay_i && (relay_entry_i == TxEntryWidth'(i))) ||
+            (load_i && load_relay_i && (load_entry_i == TxEntryWidth'(i)))) begin
           ent_relay_q[i] <= 1'b1;
         end else if (action_go_i && action_select_i[i]) begin
           ent_relay_q[i] <= 1'b0;

@@ -35,6 +35,10 @@ package qtm_tx_pkg;
   localparam int unsigned NoticeRebindBit = 0;  // 1: rebind to the port below, 0: fail
   localparam int unsigned NoticePortBit = 1;
 
+  // READ_RSP request on a transmit queue: data bits above the slice address
+  localparam int unsigned RspBoundBit = 63;  // port the destination is bound to
+  localparam int unsigned RspFailBit = 62;  // destination down, release the reservation and slot
+
   // Destination update and event records queued for report
   localparam int unsigned ReportWrites = 4;
 
@@ -58,14 +62,15 @@ package qtm_tx_pkg;
   } ent_state_e;
 
   // Action on an expired entry
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ActFree,
     ActFail,
     ActRetry,
     ActForeign,
     ActFailover,
     ActDown,
-    ActRelay
+    ActRelay,
+    ActResend
   } action_e;
 
   // Packets between scheduling and their last beat on one link
@@ -79,6 +84,8 @@ package qtm_tx_pkg;
     logic [3:0] payload_bytes;  // 0 to 8
     logic has_entry;  // not an ACK
     logic [TxEntryWidth-1:0] entry;
+    logic has_slot;  // READ_RSP payload drained from a buffer slot
+    logic [SlotWidth-1:0] slot;
   } link_pkt_t;
 
   // One beat on its way to the output
@@ -106,9 +113,7 @@ package qtm_tx_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Build a table packet; the slot fields stay unused until read responses drain from the
-  // buffer
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Build a table packet
   function automatic link_pkt_t make_pkt(
       input logic port, input tx_req_t req, input logic [SeqWidth-1:0] seq,
       input logic [IncWidth-1:0] inc, input logic sync, input logic [TxEntryWidth-1:0] entry,
@@ -125,7 +130,7 @@ package qtm_tx_pkg;
     pkt.hdr.len = req.len;
     pkt.hdr.addr = req.addr;
     pkt.payload = req.data;
-    if (req.ptype == PKT_READ_REQ) begin
+    if ((req.ptype == PKT_READ_REQ) || ((req.ptype == PKT_READ_RSP) && req.has_slot)) begin
       pkt.payload_bytes = '0;
     end else if (req.len > LenWidth'(PioPayloadBytes)) begin
       pkt.payload_bytes = 4'(PioPayloadBytes);
@@ -134,9 +139,10 @@ package qtm_tx_pkg;
     end
     pkt.has_entry = 1'b1;
     pkt.entry = entry;
+    pkt.has_slot = req.has_slot && (req.ptype == PKT_READ_RSP) && (req.len != '0);
+    pkt.slot = req.slot;
     return pkt;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic pkt_parity(input link_pkt_t pkt);
     return ^pkt;
