@@ -5,4 +5,5 @@ rtl/fabric_tx/qtm_fabric_tx_bind.sv
 rtl/fabric_tx/qtm_tx_drain_checker.sv
 rtl/fabric_tx/qtm_tx_credit_checker.sv
 rtl/fabric_tx/qtm_tx_rsp_checker.sv
+rtl/fabric_tx/qtm_tx_replay_arb_checker.sv
 rtl/fabric_tx/qtm_tx_read_bind.sv

@@ -45,3 +45,20 @@ bind qtm_tx_rsp qtm_tx_rsp_checker u_rsp_checker (
     .job_take(job_take_i),
     .job_valid(job_valid_o)
 );
+
+bind qtm_tx_replay_arb qtm_tx_replay_arb_checker u_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .tx0_valid(tx0.req_valid),
+    .tx0_ready(tx0.req_ready),
+    .tx0_port(tx0.req_port),
+    .tx1_valid(tx1.req_valid),
+    .tx1_ready(tx1.req_ready),
+    .tx1_port(tx1.req_port),
+    .cmp_valid(cmp.req_valid),
+    .cmp_ready(cmp.req_ready),
+    .cmp_port(cmp.req_port),
+    .cmp_entry(cmp.req_entry),
+    .cmp_addr(cmp.req_addr),
+    .cmp_len(cmp.req_len)
+);
