@@ -42,6 +42,7 @@ class qtm_peer;
   qtm_packet wire_first[bit [IncWidth+SeqWidth-1:0]];
   int wire_ordinal[bit [IncWidth+SeqWidth-1:0]];
   int next_ordinal;
+  int next_rsp_ordinal;
   int delivered;
   int duplicates;
   int out_of_window;
@@ -458,6 +459,12 @@ class qtm_peer;
   // A packet of ours starts on a transmit channel: new packets start in sequence order.
   // Order is taken at the first beat, because a packet stuck on a stalled port completes
   // after later packets that leave on the other port.
+  // Number read responses apart from the voted packets, whose numbers follow the voted order
+  function int take_ordinal(qtm_packet hdr);
+    if (hdr.ptype == PKT_READ_RSP) return next_rsp_ordinal++;
+    return next_ordinal++;
+  endfunction
+
   function void note_start(qtm_packet hdr);
     bit [IncWidth+SeqWidth-1:0] key = {hdr.inc, hdr.seq};
     if (hdr.ptype == PKT_ACK) return;
@@ -465,7 +472,7 @@ class qtm_peer;
     if (wire_seen && hdr.inc != wire_inc && !newer(hdr.inc, wire_inc)) begin
       report($sformatf("packet of incarnation %0d after incarnation %0d started: %s", hdr.inc, wire_inc,
                        hdr.describe()));
-      wire_ordinal[key] = next_ordinal++;
+      wire_ordinal[key] = take_ordinal(hdr);
       return;
     end
     if (!wire_seen || hdr.inc != wire_inc) begin
@@ -482,7 +489,7 @@ class qtm_peer;
       wire_max = hdr.seq;
       wire_sync_acked = 0;
       wire_sync_seq = hdr.seq;
-      wire_ordinal[key] = next_ordinal++;
+      wire_ordinal[key] = take_ordinal(hdr);
       return;
     end
     if (hdr.seq != wire_max + 1)
@@ -491,7 +498,7 @@ class qtm_peer;
       report($sformatf("%s started before the sync packet %0d was acknowledged", hdr.describe(), wire_sync_seq));
     if (hdr.sync) report($sformatf("sync flag on a later packet: %s", hdr.describe()));
     wire_max = hdr.seq;
-    wire_ordinal[key] = next_ordinal++;
+    wire_ordinal[key] = take_ordinal(hdr);
   endfunction
 
   // A complete packet: the first copy goes to the scoreboard, a resend must match it
@@ -515,6 +522,7 @@ class qtm_peer;
     wire_ordinal.delete();
     wire_first.delete();
     next_ordinal = 0;
+    next_rsp_ordinal = 0;
   endfunction
 
   function bit newer(bit [IncWidth-1:0] a, bit [IncWidth-1:0] b);

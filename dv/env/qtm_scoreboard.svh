@@ -27,6 +27,10 @@ class qtm_scoreboard;
   int latency[$];
   int latency_from = -1;
 
+  // Read responses, numbered in the order they started, apart from the voted packets
+  qtm_packet read_rsps[NumPorts][int];
+  int rsp_delivered[NumPorts];
+
   // Inbound: every WRITE each peer sent, in sending order
   qtm_inbound inbound[NumPorts][$];
   bit probes[NumPorts][bit [SeqWidth-1:0]];
@@ -49,6 +53,8 @@ class qtm_scoreboard;
       delivered[p] = 0;
       next_delivery[p] = 0;
       failed[p].delete();
+      read_rsps[p].delete();
+      rsp_delivered[p] = 0;
     end
   endfunction
 
@@ -68,6 +74,10 @@ class qtm_scoreboard;
   function void hub_packet(int peer, qtm_packet pkt, bit first, int n);
     if (!first) begin
       resends[peer]++;
+      return;
+    end
+    if (pkt.ptype == PKT_READ_RSP) begin
+      read_rsps[peer][n] = pkt;
       return;
     end
     seen_pkts[peer][n] = pkt;
@@ -126,6 +136,10 @@ class qtm_scoreboard;
 
   // Deliveries follow the first appearances, less the packets that the hub failed
   function void hub_delivered(int peer, qtm_packet pkt);
+    if (pkt.ptype == PKT_READ_RSP) begin
+      rsp_delivered[peer]++;
+      return;
+    end
     for (int n = 0; n < ref_model.packets[peer].size(); n++) begin
       if (failed[peer].exists(n) && seen_pkts[peer].exists(n) && seen_pkts[peer][n].same_content(pkt)) begin
         report($sformatf("peer %0d got packet %0d, which the hub had to fail: %s", peer, n, pkt.describe()));

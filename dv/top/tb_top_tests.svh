@@ -907,6 +907,7 @@ endtask
 
 // This release drops inbound INTERRUPT and READ_REQ at acceptance without an ACK
 task automatic test_inbound_unsupported();
+  qtm_packet read_req;
   cfg.peer_ack_timeout = 600;
   cfg.weight_read = 0;
   start_program(10);
@@ -915,13 +916,17 @@ task automatic test_inbound_unsupported();
   env.queue_peer_writes(1, 4, 0);
   env.queue_peer_writes(0, 4, 0);
   env.fabric.peers[0].queue_other(PKT_READ_REQ, cfg.in_window[0], 'h80, 64);
+  read_req = env.fabric.peers[0].pending[$];
   env.queue_peer_writes(0, 4, 0);
   bring_up();
   env.run_slices();
   env.wait_quiet();
-  foreach (env.fabric.peers[p])
-    if (env.fabric.peers[p].downs == 0) fail($sformatf("peer %0d had its unsupported packet acknowledged", p));
-  expect_event(EVT_NO_RESOURCE, 2 * cfg.peer_max_sends);
+
+  // The INTERRUPT is dropped on every send; the READ_REQ is acknowledged and answered
+  if (env.fabric.peers[1].downs == 0) fail("peer 1 had its unsupported packet acknowledged");
+  if (env.fabric.peers[0].downs != 0) fail("peer 0 gave up on its READ_REQ");
+  check_read_rsp(0, read_req, 'h80);
+  expect_event(EVT_NO_RESOURCE, cfg.peer_max_sends);
   finish_test();
 endtask
 
