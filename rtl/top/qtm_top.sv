@@ -270,12 +270,9 @@ module qtm_top
   qtm_rdrsp_if fail_node ();
   qtm_rdrsp_if fail_tx0 ();
   qtm_rdrsp_if fail_tx1 ();
-  qtm_rd_credit_if credit_tx0 ();
-  qtm_rd_credit_if credit_tx1 ();
   qtm_replay_if replay_tx0 ();
   qtm_replay_if replay_tx1 ();
   logic [NumPorts-1:0] rsp_room;
-  logic [NumNodes-1:0] tx_bound;
 
   // Inbound path
   qtm_rx_hdr_if rx_hdr0 ();
@@ -392,32 +389,14 @@ module qtm_top
       .check(check_cmp)
   );
 
-  // The transmitters reserve no read response entries and ask for no replay yet, so every
-  // READ_REQ is still dropped for want of an entry
-  assign rd_credit0.avail = 1'b0;
-  assign rd_credit1.avail = 1'b0;
-  for (genvar n = 0; n < NumNodes; n++) begin : g_node_bound
-    assign node_bound[n] = n[0];
-  end
-  assign replay.req_valid = 1'b0;
-  assign replay.req_port = 1'b0;
-  assign replay.req_entry = '0;
-  assign replay.req_addr = '0;
-  assign replay.req_len = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_read_side;
-  assign unused_read_side = ^{
-      rd_credit0.take,
-      rd_credit1.take,
-      replay.req_ready,
-      replay.done_valid,
-      replay.done_port,
-      replay.done_entry,
-      replay.done_err,
-      replay.done_slot
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Replay requests of both transmitters
+  qtm_tx_replay_arb u_replay_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tx0(replay_tx0),
+      .tx1(replay_tx1),
+      .cmp(replay)
+  );
 
   // Register block
   qtm_csr #(
@@ -742,7 +721,7 @@ module qtm_top
       .txq0_entry_i(txq0_entry),
       .txq1_entry_i(txq1_entry),
       .rsp_room_i(rsp_room),
-      .bound_o(tx_bound),
+      .bound_o(node_bound),
       .upd0(node_upd0),
       .upd1(node_upd1),
       .sw_upd(node_upd_sw),
@@ -773,7 +752,7 @@ module qtm_top
       .pio_fail(fail_tx0),
       .drain(buf_tx0),
       .slot(slot_tx0),
-      .credit(credit_tx0),
+      .credit(rd_credit0),
       .replay(replay_tx0),
       .rsp_room_o(rsp_room[0]),
       .handoff_out(handoff_0to1),
@@ -805,7 +784,7 @@ module qtm_top
       .pio_fail(fail_tx1),
       .drain(buf_tx1),
       .slot(slot_tx1),
-      .credit(credit_tx1),
+      .credit(rd_credit1),
       .replay(replay_tx1),
       .rsp_room_o(rsp_room[1]),
       .handoff_out(handoff_1to0),
@@ -1028,12 +1007,5 @@ module qtm_top
   );
 
   assign halt_o = halt;
-
-  // Read reservations, replays and bound ports wait for acceptance and the read comparator
-  logic unused_read_path;
-  assign unused_read_path = ^{credit_tx0.avail, credit_tx1.avail, tx_bound, replay_tx0.req_valid,
-                              replay_tx0.req_port, replay_tx0.req_entry, replay_tx0.req_addr,
-                              replay_tx0.req_len, replay_tx1.req_valid, replay_tx1.req_port,
-                              replay_tx1.req_entry, replay_tx1.req_addr, replay_tx1.req_len};
 
 endmodule
