@@ -456,15 +456,15 @@ class qtm_peer;
     sequence_rx(pkt, port);
   endfunction
 
-  // A packet of ours starts on a transmit channel: new packets start in sequence order.
-  // Order is taken at the first beat, because a packet stuck on a stalled port completes
-  // after later packets that leave on the other port.
   // Number read responses apart from the voted packets, whose numbers follow the voted order
   function int take_ordinal(qtm_packet hdr);
     if (hdr.ptype == PKT_READ_RSP) return next_rsp_ordinal++;
     return next_ordinal++;
   endfunction
 
+  // A packet of ours starts on a transmit channel: new packets start in sequence order.
+  // Order is taken at the first beat, because a packet stuck on a stalled port completes
+  // after later packets that leave on the other port.
   function void note_start(qtm_packet hdr);
     bit [IncWidth+SeqWidth-1:0] key = {hdr.inc, hdr.seq};
     if (hdr.ptype == PKT_ACK) return;

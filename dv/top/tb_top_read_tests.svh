@@ -20,8 +20,6 @@ task automatic check_read_rsp(int peer, qtm_packet req, int unsigned offset);
                    req.seq, req.tag));
     return;
   end
-  if (env.sb.rsp_delivered[peer] != 1) fail($sformatf("%0d READ_RSPs delivered to peer %0d",
-                                                      env.sb.rsp_delivered[peer], peer));
   if (rsp.addr[RspErrBit]) fail("READ_RSP carries the error flag");
   if (rsp.len != req.len || rsp.payload.size() != int'(req.len)) begin
     fail($sformatf("READ_RSP len %0d with %0d payload bytes, expected %0d", rsp.len,
@@ -40,10 +38,14 @@ task automatic check_read_rsp(int peer, qtm_packet req, int unsigned offset);
            test_name, rsp.len, base);
 endtask
 
-// A peer reads an unaligned range of its window while the slices write to the fabric
+// A peer reads an unaligned range of its window while the slices write to the fabric. A second
+// read loses its first READ_RSP at the peer, so the hub replays it after the ACK timeout.
 task automatic test_read_smoke();
   qtm_packet req;
+  qtm_packet lost_req;
   int unsigned offset = 'h413;
+  int unsigned lost_offset = 'h1000;
+  int replays;
   cfg.weight_read = 0;
   start_program(6);
   env.fabric.peers[0].queue_other(PKT_READ_REQ, cfg.in_window[0], offset, 200);
@@ -52,6 +54,28 @@ task automatic test_read_smoke();
   env.run_slices();
   env.wait_quiet();
   check_read_rsp(0, req, offset);
+
+  $display("[%0d] %s: second read, its first READ_RSP lost at the peer", cycle, test_name);
+  replays = 0;
+  env.fabric.peers[0].queue_other(PKT_READ_REQ, cfg.in_window[0], lost_offset, 96);
+  lost_req = env.fabric.peers[0].pending[$];
+  env.fabric.peers[0].blackhole = 1;
+  fork
+    begin
+      while (env.sb.read_rsps[0].size() < 2) @(posedge clk_i);
+      env.fabric.peers[0].blackhole = 0;
+      $display("[%0d] %s: first copy dropped", cycle, test_name);
+    end
+    while (env.sb.resends[0] == 0) begin
+      @(posedge clk_i);
+      if (dut.replay.req_valid && dut.replay.req_ready) replays++;
+    end
+  join
+  env.wait_quiet();
+  if (replays != 1) fail($sformatf("%0d replay requests reached the comparator, expected 1", replays));
+  check_read_rsp(0, lost_req, lost_offset);
+  if (env.sb.rsp_delivered[0] != 2) fail($sformatf("%0d READ_RSPs delivered, expected 2",
+                                                   env.sb.rsp_delivered[0]));
   expect_event(EVT_NO_RESOURCE, 0, 0);
   finish_test();
 endtask

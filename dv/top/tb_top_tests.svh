@@ -926,6 +926,8 @@ task automatic test_inbound_unsupported();
   if (env.fabric.peers[1].downs == 0) fail("peer 1 had its unsupported packet acknowledged");
   if (env.fabric.peers[0].downs != 0) fail("peer 0 gave up on its READ_REQ");
   check_read_rsp(0, read_req, 'h80);
+  if (env.sb.rsp_delivered[0] != 1) fail($sformatf("%0d READ_RSPs delivered, expected 1",
+                                                   env.sb.rsp_delivered[0]));
   expect_event(EVT_NO_RESOURCE, cfg.peer_max_sends);
   finish_test();
 endtask
