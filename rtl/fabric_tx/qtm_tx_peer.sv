@@ -38,7 +38,9 @@ module qtm_tx_peer
   link_pkt_t fr_pkt_q;
   logic fr_drop;
 
-  assign fr_drop = fr_valid_q && (own_down_i || link_dead_i || fr_doom_q);
+  // A drop waits one cycle behind a peer response scheduled from the response register, which
+  // takes the one report back to the peer table in that cycle.
+  assign fr_drop = fr_valid_q && (own_down_i || link_dead_i || fr_doom_q) && !back_push_i;
   assign handoff_in.ready = rst_ni && (!fr_valid_q || fr_take_i || fr_drop || fr_to_nr_i);
 
   always_ff @(posedge clk_i) begin
