@@ -12,8 +12,12 @@ rtl/fabric_tx/qtm_tx_alloc.sv
 rtl/fabric_tx/qtm_tx_timer.sv
 rtl/fabric_tx/qtm_tx_peer.sv
 rtl/fabric_tx/qtm_tx_notify.sv
+rtl/fabric_tx/qtm_tx_rsp.sv
+rtl/fabric_tx/qtm_tx_credit.sv
+rtl/fabric_tx/qtm_tx_drain.sv
 rtl/fabric_tx/qtm_tx_table.sv
 rtl/fabric_tx/qtm_tx_builder.sv
 rtl/fabric_tx/qtm_tx_crc.sv
 rtl/fabric_tx/qtm_tx_out.sv
 rtl/fabric_tx/qtm_fabric_tx.sv
+rtl/fabric_tx/qtm_tx_replay_arb.sv
