@@ -278,14 +278,19 @@ task automatic test_interrupt_order();
   for (int b = 0; b < 300; b++) data.push_back(8'($urandom()));
   env.fabric.peers[0].queue_write(cfg.in_window[0], 'h400, data);
   env.fabric.peers[0].queue_other(PKT_INTERRUPT, cfg.in_window[0], 0, 6);
+  // Keep the disable inside its own process, or it also ends the models that env.start forked
   fork
-    env.wait_quiet(400);
-    forever begin
-      @(posedge clk_i);
-      foreach (rise[s]) if (irq_o[s] && rise[s] < 0) rise[s] = cycle;
+    begin
+      fork
+        env.wait_quiet(400);
+        forever begin
+          @(posedge clk_i);
+          foreach (rise[s]) if (irq_o[s] && rise[s] < 0) rise[s] = cycle;
+        end
+      join_any
+      disable fork;
     end
-  join_any
-  disable fork;
+  join
   foreach (env.mems[s]) begin
     foreach (env.mems[s].log[w]) begin
       qtm_mem_write write = env.mems[s].log[w];
@@ -321,6 +326,7 @@ task automatic test_interrupt_order();
     end
   join
   env.wait_quiet(200);
+  env.ref_model.final_live = cfg.live_mask;
   finish_test();
 endtask
 
@@ -340,6 +346,7 @@ task automatic test_ring_full();
     if (ring_entry(s, 3, 4, 8'd3, entry) && entry[63:0] != 0) fail("overflow entry bytes 0 to 7 not zero");
     if (irq_o[s] != 1'b1) fail($sformatf("irq_o[%0d] low with four unread entries", s));
   end
+  env.ref_model.final_live = cfg.live_mask;
   read_event(EVT_RING_OVERFLOW, overflows);
   if (overflows != 4) fail($sformatf("EVT_RING_OVERFLOW counted %0d, expected 4", overflows));
   finish_test();

@@ -905,7 +905,7 @@ task automatic test_read_errors();
   finish_test();
 endtask
 
-// This release drops inbound INTERRUPT and READ_REQ at acceptance without an ACK
+// An INTERRUPT becomes one ring entry, while a READ_REQ is dropped without an ACK
 task automatic test_inbound_unsupported();
   cfg.peer_ack_timeout = 600;
   cfg.weight_read = 0;
@@ -919,9 +919,21 @@ task automatic test_inbound_unsupported();
   bring_up();
   env.run_slices();
   env.wait_quiet();
-  foreach (env.fabric.peers[p])
-    if (env.fabric.peers[p].downs == 0) fail($sformatf("peer %0d had its unsupported packet acknowledged", p));
-  expect_event(EVT_NO_RESOURCE, 2 * cfg.peer_max_sends);
+
+  // Check the INTERRUPT was acknowledged and left one entry at the reset ring placement
+  if (env.fabric.peers[1].downs != 0) fail("peer 1 had its INTERRUPT refused");
+  for (int s = 0; s < NumSlices; s++) begin
+    logic [127:0] entry;
+    if (!read_bytes(s, 0, 16, entry)) fail($sformatf("slice %0d: no ring entry for the INTERRUPT", s));
+    else if (entry[8*8+:8] != 8'd1 || entry[8*9+:8] != 8'd8 || entry[8*12+:8] != cfg.peer_node[1] ||
+             entry[8*10+:16] != 16'(cfg.in_window[1]) || entry[8*14+:16] != 16'd0)
+      fail($sformatf("slice %0d: ring entry %032h", s, entry));
+    if (read_bytes(s, 16, 16, entry)) fail($sformatf("slice %0d: a second ring entry", s));
+  end
+
+  // Check the READ_REQ is still refused until the read path is wired
+  if (env.fabric.peers[0].downs == 0) fail("peer 0 had its READ_REQ acknowledged");
+  expect_event(EVT_NO_RESOURCE, cfg.peer_max_sends);
   finish_test();
 endtask
 
