@@ -16,20 +16,24 @@ module qtm_membership
     qtm_voteout_if.dst from_slice2,
     qtm_voteout_if.dst from_repl,
     qtm_voteout_if.dst from_csr,
+    qtm_voteout_if.dst from_join,
+    input logic [NumSlices-1:0] join_set_i,
+    input logic [NumSlices-1:0] join_live_i,
     qtm_member_if.owner member,
     qtm_evt_if.src evt,
     qtm_check_if.src check
 );
 
   // Requesters in the order that sets the recorded reason. The read
-  // comparator goes in after the voter when it is built.
+  // comparator goes in after the voter when it is built. A join failure comes last.
   localparam int unsigned SrcVoter = 0;
   localparam int unsigned SrcRepl = 1;
   localparam int unsigned SrcSlice0 = 2;
   localparam int unsigned SrcSlice1 = 3;
   localparam int unsigned SrcSlice2 = 4;
   localparam int unsigned SrcCsr = 5;
-  localparam int unsigned NumSources = 6;
+  localparam int unsigned SrcJoin = 6;
+  localparam int unsigned NumSources = 7;
   localparam int unsigned NumCheckBits = 2 * NumSlices + 1;
 
   logic [NumSources-1:0][NumSlices-1:0] source_req;
@@ -37,6 +41,11 @@ module qtm_membership
   logic [NumSources-1:0] source_halt;
 
   logic [NumSlices-1:0] live_q;
+  logic [NumSlices-1:0] joining_q;
+  logic [NumSlices-1:0] joining_d;
+  logic [NumSlices-1:0] join_dropped;
+  logic [NumSlices-1:0] join_committed;
+  logic join_start;
   logic [NumSlices-1:0] probation_q;
   logic halt_q;
   logic state_parity_q;
@@ -76,18 +85,21 @@ module qtm_membership
   assign source_req[SrcSlice1]    = from_slice1.req;
   assign source_req[SrcSlice2]    = from_slice2.req;
   assign source_req[SrcCsr]       = from_csr.req;
+  assign source_req[SrcJoin]      = from_join.req;
   assign source_reason[SrcVoter]  = from_voter.reason;
   assign source_reason[SrcRepl]   = from_repl.reason;
   assign source_reason[SrcSlice0] = from_slice0.reason;
   assign source_reason[SrcSlice1] = from_slice1.reason;
   assign source_reason[SrcSlice2] = from_slice2.reason;
   assign source_reason[SrcCsr]    = from_csr.reason;
+  assign source_reason[SrcJoin]   = from_join.reason;
   assign source_halt[SrcVoter]    = from_voter.halt;
   assign source_halt[SrcRepl]     = from_repl.halt;
   assign source_halt[SrcSlice0]   = from_slice0.halt;
   assign source_halt[SrcSlice1]   = from_slice1.halt;
   assign source_halt[SrcSlice2]   = from_slice2.halt;
   assign source_halt[SrcCsr]      = from_csr.halt;
+  assign source_halt[SrcJoin]     = from_join.halt;
 
   // Merge requests per slice, first requester's reason
   always_comb begin
@@ -143,14 +155,31 @@ module qtm_membership
       .z_o    (check_z)
   );
 
+  // Start one join at a time, for a slice that is out, in a running hub
+  assign join_start = cfg_i.enable && !halt_q && $onehot(
+      join_set_i
+  ) && ((join_set_i & (live_q | joining_q)) == '0) && (joining_q == '0);
+
+  // Drop a joining slice on any request, or make it live once its join commits
+  assign join_dropped = joining_q & request;
+  assign join_committed = joining_q & join_live_i & ~request & ~{NumSlices{halt_a}};
+
+  always_comb begin
+    joining_d = (joining_q & ~join_dropped & ~join_committed) | (join_start ? join_set_i : '0);
+    if (halt_q) begin
+      joining_d = '0;
+    end
+  end
+
   // Register the state
-  assign live_d      = live_a;
+  assign live_d      = live_a | join_committed;
   assign probation_d = ctl.probation_we ? ctl.probation_wdata : probation_q;
   assign halt_d      = halt_q || halt_a;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       live_q         <= '0;
+      joining_q      <= '0;
       probation_q    <= '0;
       halt_q         <= 1'b0;
       state_parity_q <= 1'b0;
@@ -158,16 +187,17 @@ module qtm_membership
       fatal_q        <= 1'b0;
     end else begin
       live_q         <= live_d;
+      joining_q      <= joining_d;
       probation_q    <= probation_d;
       halt_q         <= halt_d;
-      state_parity_q <= ^{live_d, probation_d, halt_d};
+      state_parity_q <= ^{live_d, joining_d, probation_d, halt_d};
       rail_q         <= check_z;
-      fatal_q        <= ^{live_q, probation_q, halt_q, state_parity_q};
+      fatal_q        <= ^{live_q, joining_q, probation_q, halt_q, state_parity_q};
     end
   end
 
   assign member.live      = rst_ni ? live_q : '0;
-  assign member.joining   = '0;
+  assign member.joining   = rst_ni ? joining_q : '0;
   assign member.probation = rst_ni ? probation_q : '0;
   assign ctl.halt_req     = rst_ni && halt_q;
   assign check.rails      = rail_q;
@@ -181,7 +211,7 @@ module qtm_membership
         report[s] = 1'b1;
       end
     end
-    pending_d = (pending_q & ~report) | removed_a;
+    pending_d = (pending_q & ~report) | removed_a | join_dropped;
     evt_d = '0;
     if (|report) begin
       evt_d.valid = 1'b1;
@@ -207,7 +237,7 @@ module qtm_membership
 
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (removed_a[s]) begin
+      if (removed_a[s] || join_dropped[s]) begin
         pending_reason_q[s] <= request_reason[s];
       end
     end

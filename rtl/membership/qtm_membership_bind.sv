@@ -9,6 +9,7 @@ bind qtm_membership qtm_membership_checker u_checker (
     .request      (request),
     .live         (live_q),
     .joining      (member.joining),
+    .committed    (join_committed),
     .halt         (halt_q),
     .evt          (evt_q)
 );

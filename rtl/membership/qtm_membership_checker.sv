@@ -11,6 +11,7 @@ module qtm_membership_checker
     input logic [NumSlices-1:0] request,
     input logic [NumSlices-1:0] live,
     input logic [NumSlices-1:0] joining,
+    input logic [NumSlices-1:0] committed,
     input logic halt,
     input evt_t evt
 );
@@ -19,13 +20,17 @@ module qtm_membership_checker
     return $countones(mask);
   endfunction
 
-  // Live bits rise only by a software write while disabled
+  // Live bits rise only by a software write while disabled or by a committed join
   a_live_rise :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (live & ~$past(
       live
   )) != '0 |-> $past(
       live_we && !enable
-  ));
+  ) || ((live & ~$past(
+      live
+  ) & ~$past(
+      committed
+  )) == '0));
 
   // Live bits fall only for a requested slice or a software write
   a_live_fall :
@@ -54,8 +59,11 @@ module qtm_membership_checker
   a_halt_sticky :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt |=> halt);
 
-  a_no_join :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) joining == '0);
+  // One slice joins at a time, and a joining slice is never live
+  a_one_join :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      joining
+  ) && ((joining & live) == '0));
 
   a_one_slice_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -3,7 +3,7 @@
 module tb_membership;
   import qtm_pkg::*;
 
-  localparam int NumSources = 6;
+  localparam int NumSources = 7;
   localparam longint Watchdog = 10_000;
 
   logic clk;
@@ -21,6 +21,8 @@ module tb_membership;
   logic [NumSources-1:0][NumSlices-1:0] req;
   vo_reason_e [NumSources-1:0] reason;
   logic [NumSources-1:0] halt;
+  logic [NumSlices-1:0] join_set;
+  logic [NumSlices-1:0] join_live;
   evt_t evt_log[$];
   logic fault_expected;
 
@@ -30,7 +32,7 @@ module tb_membership;
     assign source[i].halt   = halt[i];
   end
 
-  // Sources: 0 voter, 1 slice 0, 2 slice 1, 3 slice 2, 4 replicator, 5 APB
+  // Sources: 0 voter, 1 slice 0, 2 slice 1, 3 slice 2, 4 replicator, 5 APB, 6 join failure
   qtm_membership u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -42,6 +44,9 @@ module tb_membership;
       .from_slice2(source[3]),
       .from_repl  (source[4]),
       .from_csr   (source[5]),
+      .from_join  (source[6]),
+      .join_set_i (join_set),
+      .join_live_i(join_live),
       .member     (member),
       .evt        (evt),
       .check      (check)
@@ -93,6 +98,8 @@ module tb_membership;
     cfg.allow_simplex = allow_simplex;
     ctl.live_we = 1'b0;
     ctl.probation_we = 1'b0;
+    join_set = '0;
+    join_live = '0;
     fault_expected = 1'b0;
     step();
     step();
@@ -117,6 +124,20 @@ module tb_membership;
     step();
     req  = '0;
     halt = '0;
+  endtask
+
+  task automatic expect_join(input logic [NumSlices-1:0] joining, input string what);
+    if (member.joining != joining) begin
+      fail($sformatf("%s: joining %b, expected %b", what, member.joining, joining));
+    end
+  endtask
+
+  task automatic set_join(input logic [NumSlices-1:0] mask, input logic [NumSlices-1:0] live);
+    join_set  = mask;
+    join_live = live;
+    step();
+    join_set  = '0;
+    join_live = '0;
   endtask
 
   task automatic expect_state(input logic [NumSlices-1:0] live, input logic halted);
@@ -221,6 +242,69 @@ module tb_membership;
     step();
     step();
     expect_state(3'b111, 1'b1);
+
+    // A join sets the joining bit, and the commit makes the slice live
+    start("join_commit", 3'b011, 1'b0);
+    set_join(3'b100, '0);
+    expect_join(3'b100, "after the request");
+    expect_state(3'b011, 1'b0);
+    set_join('0, 3'b100);
+    expect_join(3'b000, "after the commit");
+    expect_state(3'b111, 1'b0);
+    step();
+    if (evt_log.size() != 0) begin
+      fail("a commit reported an event");
+    end
+
+    // Requests for a live slice, for two slices, or beside a join, are ignored
+    start("join_refused", 3'b011, 1'b0);
+    set_join(3'b001, '0);
+    expect_join(3'b000, "live slice");
+    set_join(3'b100, '0);
+    expect_join(3'b100, "first request");
+    start("join_two", 3'b001, 1'b1);
+    set_join(3'b110, '0);
+    expect_join(3'b000, "two slices at once");
+    set_join(3'b010, '0);
+    set_join(3'b100, '0);
+    expect_join(3'b010, "second request while joining");
+    start("join_disabled", 3'b011, 1'b0);
+    cfg.enable = 1'b0;
+    set_join(3'b100, '0);
+    expect_join(3'b000, "disabled hub");
+
+    // A join failure drops the slice with its reason, outside the policy count
+    start("join_fail", 3'b011, 1'b0);
+    set_join(3'b100, '0);
+    request(6, 3'b100, VO_JOIN_FAIL);
+    apply();
+    expect_join(3'b000, "after the failure");
+    expect_state(3'b011, 1'b0);
+    step();
+    step();
+    if (evt_log.size() != 1 || evt_log[0].info[2:0] != 3'b100 || evt_log[0].info[6:4] != VO_JOIN_FAIL) begin
+      fail("join failure event wrong");
+    end
+
+    // A memory timeout of the joining slice wins over its commit in the same cycle
+    start("join_drop_at_commit", 3'b011, 1'b0);
+    set_join(3'b100, '0);
+    request(3, 3'b100, VO_MEM_TIMEOUT);
+    join_live = 3'b100;
+    apply();
+    join_live = '0;
+    expect_join(3'b000, "dropped at its commit");
+    expect_state(3'b011, 1'b0);
+    step();
+    step();
+    if (evt_log.size() != 1 || evt_log[0].info[6:4] != VO_MEM_TIMEOUT) begin
+      fail("drop event wrong");
+    end
+
+    // A commit for a slice that is not joining changes nothing
+    start("commit_not_joining", 3'b011, 1'b0);
+    set_join('0, 3'b100);
+    expect_state(3'b011, 1'b0);
 
     // A forced fault in the second update copy
     start("fault_update_copy", 3'b111, 1'b1);
