@@ -29,6 +29,8 @@ module qtm_csr
     qtm_member_ctl_if.ctl member_ctl,
     qtm_member_if.view member,
     qtm_voteout_if.src sw_voteout,
+    output logic [NumSlices-1:0] join_set_o,
+    input logic [NumSlices-1:0] join_started_i,
 
     // Slice ports
     qtm_slice_ctl_if.ctl slice0_ctl,
@@ -249,7 +251,10 @@ module qtm_csr
         addr_t'(RegIncBase): current[IncBaseIncLsb+:IncBaseIncWidth] = inc_base_q;
         addr_t'(RegLive): current[LiveMaskLsb+:LiveMaskWidth] = member.live;
         addr_t'(RegProbation): current[ProbationMaskLsb+:ProbationMaskWidth] = member.probation;
-        addr_t'(RegJoining): current = '0;
+        addr_t'(RegJoining): begin
+          current[JoiningMaskLsb+:JoiningMaskWidth] = member.joining;
+          current[JoiningStartedLsb+:JoiningStartedWidth] = member.joining & join_started_i;
+        end
         addr_t'(RegStatus): begin
           current[StatusLiveLsb+:StatusLiveWidth] = member.live;
           current[StatusJoiningLsb+:StatusJoiningWidth] = member.joining;
@@ -655,6 +660,37 @@ module qtm_csr
   assign slice1_ctl.soft_reset_req = soft_reset_q[1];
   assign slice2_ctl.soft_reset_req = soft_reset_q[2];
   assign force_clear_o = force_clear_q;
+
+  // Start a join only for a slice whose soft reset has completed since it last took part
+  logic [NumSlices-1:0] reset_done_q;
+  logic [NumSlices-1:0] join_mask;
+  logic join_write;
+  logic [NumSlices-1:0] join_set_q;
+
+  assign join_mask = written[JoiningMaskLsb+:JoiningMaskWidth];
+  assign join_write = do_write && hit(
+      apb_paddr, RegJoining
+  ) && enable_q && !halt_i && $onehot(
+      join_mask
+  ) && ((join_mask & slice_fenced & reset_done_q) == join_mask) && (member.joining == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_done_q <= '0;
+      join_set_q   <= '0;
+    end else begin
+      join_set_q <= join_write ? join_mask : '0;
+      for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+        if (!slice_fenced[slice] || join_set_q[slice]) begin
+          reset_done_q[slice] <= 1'b0;
+        end else if (soft_reset_q[slice] && soft_reset_done[slice]) begin
+          reset_done_q[slice] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign join_set_o = join_set_q;
 
   assign sw_voteout.req = vote_out_q;
   assign sw_voteout.reason = VO_SOFTWARE;

@@ -82,6 +82,8 @@ package qtm_reg_pkg;
   localparam int unsigned ProbationMaskWidth = 3;
   localparam int unsigned JoiningMaskLsb = 0;
   localparam int unsigned JoiningMaskWidth = 3;
+  localparam int unsigned JoiningStartedLsb = 4;
+  localparam int unsigned JoiningStartedWidth = 3;
 
   // STATUS
   localparam int unsigned StatusLiveLsb = 0;
