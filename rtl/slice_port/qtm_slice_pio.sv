@@ -8,6 +8,7 @@ module qtm_slice_pio
     input logic clear_i,
     input logic block_i,
     input logic usable_i,
+    input logic joining_i,
 
     input  logic                    pio_awvalid,
     output logic                    pio_awready,
@@ -49,6 +50,7 @@ module qtm_slice_pio
     input  logic [PioDataWidth-1:0] rdval_data_i,
     input  logic                    rdval_err_i,
 
+    output logic marker_o,
     output logic parity_err_o
 );
 
@@ -289,6 +291,25 @@ module qtm_slice_pio
     end
   end
 
+  // Recognise the join marker, a valid write to the join register
+  localparam int unsigned WordLsb = $clog2(PioStrbWidth);
+
+  // Only the flags and the address take part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_marker(input pio_op_t op);
+    return op.write && !op.err && (op.addr[PioRegionLsb+:2] == PIO_REGION_LOCAL) &&
+        (op.addr[PioRegionLsb-1:PioLocalWidth] == '0) &&
+        (op.addr[PioLocalWidth-1:WordLsb] ==
+         qtm_reg_pkg::LocRegJoin[PioLocalWidth-1:WordLsb]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic marker_in_q;
+  logic marker_out_q;
+  logic marker_push;
+  logic marker_pop;
+  logic after_marker;
+
   // Op register ahead of the queue
   assign op_push = op_valid_q && queue_in_ready && (!op_q.op.write || b_in_ready) && !block_i;
   assign op_free = !op_valid_q || op_push;
@@ -310,7 +331,19 @@ module qtm_slice_pio
   // Post the write response on queue entry
   assign b_in_valid = op_push && op_q.op.write;
   assign b_in.id = op_q.op.id;
-  assign b_in.resp = (op_q.op.err || !usable_i) ? RespSlverr : RespOkay;
+  assign b_in.resp = (op_q.op.err || !(usable_i || after_marker)) ? RespSlverr : RespOkay;
+
+  // A joining slice's marker and the ops behind it are answered OKAY, earlier ops SLVERR
+  assign marker_push = op_push && joining_i && !marker_in_q && is_marker(op_q.op);
+  assign after_marker = joining_i && (marker_in_q || is_marker(op_q.op));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i || !joining_i) begin
+      marker_in_q <= 1'b0;
+    end else if (marker_push) begin
+      marker_in_q <= 1'b1;
+    end
+  end
 
   qtm_fifo #(
       .Width($bits(queue_t)),
@@ -329,12 +362,25 @@ module qtm_slice_pio
       .parity_err_o(queue_parity_err)
   );
 
-  // Present the head to the voter, or drain it while the slice is not usable
-  assign head_can_go = queue_out_valid && !block_i && (queue_head.op.write || track_in_ready);
+  // Present the head to the voter, or drain it while the slice is not usable. A joining slice
+  // drains up to its marker and keeps the ops behind it until the join commits.
+  assign head_can_go = queue_out_valid && !block_i && (queue_head.op.write || track_in_ready) &&
+      !(joining_i && marker_out_q);
   assign op_valid_o = head_can_go && usable_i;
   assign op_o = queue_head.op;
   assign op_parity_o = queue_head.parity;
   assign queue_pop = head_can_go && (op_ready_i || !usable_i);
+  assign marker_pop = queue_pop && !usable_i && joining_i && is_marker(queue_head.op);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i || !joining_i) begin
+      marker_out_q <= 1'b0;
+    end else if (marker_pop) begin
+      marker_out_q <= 1'b1;
+    end
+  end
+
+  assign marker_o = marker_pop;
 
   // Track reads that owe a response
   assign track_in_valid = queue_pop && !queue_head.op.write;

@@ -71,6 +71,7 @@ module qtm_slice_port
     input logic [MemDataWidth-1:0] mem_rdata,
     input logic [1:0] mem_rresp,
     input logic mem_rlast,
+    output logic join_marker_o,
     qtm_pio_op_if.src op,
     qtm_rdval_if.dst rdval,
     qtm_memw_if.sub memw,
@@ -93,6 +94,7 @@ module qtm_slice_port
   soft_state_e state_d;
   logic in_member;
   logic usable;
+  logic joinable;
   logic fence;
   logic pio_block;
   logic mem_block;
@@ -116,6 +118,7 @@ module qtm_slice_port
   // Membership and hub state seen by this slice
   assign in_member = member.live[SliceIndex] || member.joining[SliceIndex];
   assign usable = cfg_i.enable && member.live[SliceIndex] && !halt_i;
+  assign joinable = cfg_i.enable && member.joining[SliceIndex] && !halt_i;
 
   // Sequence the soft reset
   always_comb begin
@@ -164,6 +167,7 @@ module qtm_slice_port
       .clear_i      (clear),
       .block_i      (pio_block),
       .usable_i     (usable),
+      .joining_i    (joinable),
       .pio_awvalid  (pio_awvalid),
       .pio_awready  (pio_awready),
       .pio_awid     (pio_awid),
@@ -201,6 +205,7 @@ module qtm_slice_port
       .rdval_ready_o(rdval.ready),
       .rdval_data_i (rdval.data),
       .rdval_err_i  (rdval.err),
+      .marker_o     (join_marker_o),
       .parity_err_o (pio_parity_err)
   );
 
