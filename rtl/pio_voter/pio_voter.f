@@ -3,4 +3,5 @@ rtl/pio_voter/qtm_pio_vote_compare.sv
 rtl/pio_voter/qtm_pio_vote_classify.sv
 rtl/pio_voter/qtm_pio_vote_decide.sv
 rtl/pio_voter/qtm_pio_exec.sv
+rtl/pio_voter/qtm_pio_join.sv
 rtl/pio_voter/qtm_pio_voter.sv

@@ -11,6 +11,9 @@ module qtm_pio_voter
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic halt_i,
+    input logic join_hold_i,
+    output logic decided_o,
+    output pio_op_t decided_op_o,
     qtm_pio_op_if.dst slice0_op,
     qtm_pio_op_if.dst slice1_op,
     qtm_pio_op_if.dst slice2_op,
@@ -292,7 +295,7 @@ module qtm_pio_voter
   // Decide the head op twice
   // Hold records and decisions for two cycles after a change of the live mask
   assign settle = live_changed || live_changed_q;
-  assign go     = accept && !settle && exec_in_ready;
+  assign go     = accept && !settle && exec_in_ready && !join_hold_i;
 
   qtm_pio_vote_decide u_decide_a (
       .go_i           (go),
@@ -620,6 +623,10 @@ module qtm_pio_voter
       end
     end
   end
+
+  // Show executed ops to the join logic
+  assign decided_o = decision_a.execute;
+  assign decided_op_o = head_op;
 
   // Buffer two decided ops so that the decision never waits on a ready
   qtm_reg_slice #(
