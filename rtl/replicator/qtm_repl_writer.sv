@@ -7,6 +7,7 @@ module qtm_repl_writer
     input logic clk_i,
     input logic rst_ni,
     input logic active_i,
+    input logic joining_i,
     input logic halt_i,
     input logic enable_i,
     input logic [PtrWidth-1:0] tail_i,
@@ -378,11 +379,36 @@ module qtm_repl_writer
   // Remote reads, after every earlier write has its B
   // ---------------------------------------------------------------------------
 
-  assign read_valid_o = run && w_is_read && (bursts_out == '0) && !w_valid_q && !aw_valid_q;
+  // A joining slice takes no reads or read values. Entries queued before its join committed are
+  // stepped over as well, since its slice port never asked for them.
+  logic skip_q;
+  logic [PtrWidth-1:0] skip_end_q;
+  logic skip;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      skip_q <= 1'b0;
+    end else if (joining_i) begin
+      skip_q <= 1'b1;
+    end else if (w_ptr_q == skip_end_q) begin
+      skip_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (joining_i) begin
+      skip_end_q <= tail_i;
+    end
+  end
+
+  assign skip = joining_i || (skip_q && (w_ptr_q != skip_end_q));
+
+  assign read_valid_o = run && w_is_read && !skip && (bursts_out == '0) && !w_valid_q &&
+      !aw_valid_q;
   assign read_slot_o = w_ctl_i.slot;
   assign read_addr_o = w_addr_i;
   assign read_len_o = w_ctl_i.len;
-  assign read_done = read_valid_o && read_ready_i;
+  assign read_done = (read_valid_o && read_ready_i) || (run && w_is_read && skip);
 
   // ---------------------------------------------------------------------------
   // Read values, after every earlier write has its B
@@ -390,12 +416,12 @@ module qtm_repl_writer
 
   logic rdval_ready_state;
   assign rdval_ready_state = run && w_is_rdval && (bursts_out == '0) && !w_valid_q && !aw_valid_q;
-  assign rdval_valid_o = rdval_ready_state && enable_i;
+  assign rdval_valid_o = rdval_ready_state && enable_i && !skip;
   assign rdval_data_o = w_data_i.data[PioDataWidth-1:0];
   assign rdval_err_o = w_data_i.err;
 
   // A value for a slice that is not enabled is dropped, the slice port answers itself
-  assign rdval_done = rdval_ready_state && (rdval_ready_i || !enable_i);
+  assign rdval_done = rdval_ready_state && (rdval_ready_i || !enable_i || skip);
   assign step_done = rdval_done || read_done;
 
   // ---------------------------------------------------------------------------

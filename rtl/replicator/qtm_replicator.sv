@@ -27,6 +27,8 @@ module qtm_replicator
     qtm_fetch_if.src fetch1,
     qtm_fetch_if.src fetch2,
     qtm_ring_if.src ring,
+    output logic [NumSlices-1:0] join_start_o,
+    output logic [NumSlices-1:0] join_started_o,
     qtm_member_if.view member,
     qtm_voteout_if.src voteout,
     qtm_evt_if.src evt,
@@ -41,7 +43,9 @@ module qtm_replicator
   typedef logic [PtrWidth-1:0] ptr_t;
 
   logic [NumSlices-1:0] active;
-  assign active = member.live;
+  logic [NumSlices-1:0] joined_q;
+
+  assign active = member.live | joined_q;
 
   // ---------------------------------------------------------------------------
   // Merge the producers: repeated fetches, then read values, then acceptance
@@ -267,6 +271,7 @@ module qtm_replicator
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .active_i       (active[s]),
+        .joining_i      (member.joining[s]),
         .halt_i         (halt_i),
         .enable_i       (cfg_i.enable),
         .tail_i         (tail_q),
@@ -394,6 +399,49 @@ module qtm_replicator
   end
 
   assign ring.done = ring_done_q;
+
+  // ---------------------------------------------------------------------------
+  // Joins: the writer starts at the tail in a cycle with nothing staged, so it takes exactly
+  // the ops handed over from that cycle on, and the join has started once the head reaches it
+  // ---------------------------------------------------------------------------
+
+  logic [NumSlices-1:0] join_begin;
+  logic [NumSlices-1:0] started_q;
+  ptr_t [NumSlices-1:0] join_ptr_q;
+
+  assign join_begin = member.joining & ~joined_q & {NumSlices{!stage_valid_q && !halt_i}};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      joined_q  <= '0;
+      started_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        if (!member.joining[s]) begin
+          joined_q[s]  <= 1'b0;
+          started_q[s] <= 1'b0;
+        end else begin
+          if (join_begin[s]) begin
+            joined_q[s] <= 1'b1;
+          end
+          if (joined_q[s] && (head_q == join_ptr_q[s])) begin
+            started_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (join_begin[s]) begin
+        join_ptr_q[s] <= tail_q;
+      end
+    end
+  end
+
+  assign join_start_o   = join_begin;
+  assign join_started_o = started_q;
 
   // ---------------------------------------------------------------------------
   // Buffer reads, one request serves every writer that wants the same word
@@ -582,12 +630,11 @@ module qtm_replicator
   assign voteout.reason = VO_MEM_TIMEOUT;
   assign voteout.halt = 1'b0;
 
-  // The buffer reports its own ECC errors, the slice ports vote out on error responses, and
-  // joining slices are not served yet
+  // The buffer reports its own ECC errors, and the slice ports vote out on error responses
   /* verilator lint_off UNUSEDSIGNAL */
   (* maybe_unused *) logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_inputs = ^{memw0.b_err, memw1.b_err, memw2.b_err, buf_port.rsp_corrected, buf_port.rsp_uncorrectable,
-                        slot.alloc_valid, slot.alloc_slot, member.joining, member.probation};
+                        slot.alloc_valid, slot.alloc_slot, member.probation};
 
 endmodule
