@@ -15,7 +15,8 @@ module qtm_rdv_irq
     // Inbound order
     qtm_inb_op_if.dst from_accept,
     qtm_inb_op_if.src to_repl,
-    qtm_ring_if.dst   ring,
+    qtm_ring_if.dst ring,
+    input logic [NumSlices-1:0] join_start_i,
 
     // Hub event sources
     input evt_t member_evt_i,
@@ -100,6 +101,8 @@ module qtm_rdv_irq
   // Entries whose own B each slice has. A consumer index past them, which software can write for
   // a slice that has left, raises no interrupt.
   index_t [NumSlices-1:0] comp_q;
+  logic [NumSlices-1:0] fresh_q;
+  logic [NumSlices-1:0] fresh_d;
   index_t used;
   logic room;
   logic last_free;
@@ -420,8 +423,11 @@ module qtm_rdv_irq
     prod_d  = prod_q + IndexWidth'(out_valid_q && to_repl.ready && out_ring_q);
     cons_d  = regs.consumer_we ? regs.consumer_wdata : cons_q;
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      comp_d[s] = comp_q[s] + IndexWidth'(ring.done[s]);
-      irq_d[s]  = (member.live[s] || member.joining[s]) && (comp_q[s] != cons_q) &&
+      // A joining slice gets the entries from its writer's start on, and the earlier ones from
+      // the memory copy. It counts those as completed but raises irq_o only after its own.
+      comp_d[s] = join_start_i[s] ? prod_q : comp_q[s] + IndexWidth'(ring.done[s]);
+      fresh_d[s] = join_start_i[s] || (fresh_q[s] && !ring.done[s]);
+      irq_d[s]   = (member.live[s] || member.joining[s]) && !fresh_q[s] && (comp_q[s] != cons_q) &&
           ((comp_q[s] - cons_q) <= (prod_q - cons_q));
     end
 
@@ -461,6 +467,7 @@ module qtm_rdv_irq
       prod_q         <= '0;
       cons_q         <= '0;
       comp_q         <= '0;
+      fresh_q        <= '0;
       round_q        <= 1'b0;
       block_active_q <= 1'b0;
       beat_q         <= '0;
@@ -475,6 +482,7 @@ module qtm_rdv_irq
       prod_q <= prod_d;
       cons_q <= cons_d;
       comp_q <= comp_d;
+      fresh_q <= fresh_d;
       round_q <= round_d;
       block_active_q <= block_active_d;
       beat_q <= beat_d;
@@ -488,6 +496,7 @@ module qtm_rdv_irq
         prod_d,
         cons_d,
         comp_d,
+        fresh_d,
         round_d,
         block_active_d,
         beat_d,
@@ -522,6 +531,7 @@ module qtm_rdv_irq
     prod_q,
     cons_q,
     comp_q,
+    fresh_q,
     round_q,
     block_active_q,
     beat_q,

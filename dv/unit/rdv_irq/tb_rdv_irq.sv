@@ -58,6 +58,7 @@ module tb_rdv_irq;
       .from_accept(from_accept),
       .to_repl(to_repl),
       .ring(ring),
+      .join_start_i('0),
       .member_evt_i(member_evt),
       .accept_evt_i(accept_evt),
       .node_upd0(upd0),
