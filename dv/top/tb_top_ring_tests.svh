@@ -352,6 +352,323 @@ task automatic test_ring_full();
   finish_test();
 endtask
 
+// Joins ----------------------------------------------------------------------
+
+localparam int unsigned JoinSlice = 2;
+localparam int unsigned JoiningStartedBit = qtm_reg_pkg::JoiningStartedLsb + JoinSlice;
+
+// Local ops per slice with an expected response each, run to completion
+task automatic run_each(qtm_pio_op ops[NumSlices][$], int unsigned pauses[NumSlices][$],
+                        int expect_resp[NumSlices][$], output bit [63:0] rdata[NumSlices][$]);
+  foreach (env.slices[s]) begin
+    env.slices[s].load(ops[s], 0);
+    foreach (pauses[s][i]) env.slices[s].pause[i] = pauses[s][i];
+    env.slices[s].finished = 0;
+  end
+  env.run_slices();
+  foreach (env.slices[s]) begin
+    foreach (env.slices[s].results[i]) begin
+      qtm_slice_result result = env.slices[s].results[i];
+      int resp = result.op.is_write() ? result.bresp : result.rresp;
+      if (!result.done) fail($sformatf("slice %0d op %0d got no response", s, i));
+      else if (resp != expect_resp[s][i])
+        fail($sformatf("slice %0d op %0d at %03h answered %0d, expected %0d", s, i, result.op.axaddr[11:0], resp,
+                       expect_resp[s][i]));
+      rdata[s].push_back(result.rdata);
+    end
+    env.slices[s].results.delete();
+  end
+endtask
+
+// Inbound writes to both peers' windows and a few interrupts
+task automatic join_traffic(int unsigned writes, int unsigned interrupts);
+  env.queue_peer_writes(0, writes, 0);
+  env.queue_peer_writes(1, writes, 1);
+  for (int i = 0; i < interrupts; i++)
+    env.fabric.peers[i % 2].queue_other(PKT_INTERRUPT, cfg.in_window[i % 2], 8 * i, 1 + i % 8);
+endtask
+
+task automatic read_joining(output bit [ApbDataWidth-1:0] value);
+  env.apb.read(qtm_reg_pkg::RegJoining, value);
+endtask
+
+// Poll the live and joining masks until they reach the given values
+task automatic wait_members(bit [NumSlices-1:0] live, bit [NumSlices-1:0] joining, string what);
+  bit [ApbDataWidth-1:0] status;
+  int polls = 0;
+  do begin
+    env.regs.read_status(status);
+    if (status[qtm_reg_pkg::StatusLiveLsb+:NumSlices] == live &&
+        status[qtm_reg_pkg::StatusJoiningLsb+:NumSlices] == joining)
+      break;
+    repeat (50) @(posedge clk_i);
+    polls++;
+  end while (polls < 400);
+  if (status[qtm_reg_pkg::StatusLiveLsb+:NumSlices] != live ||
+      status[qtm_reg_pkg::StatusJoiningLsb+:NumSlices] != joining)
+    fail($sformatf("%s: live %03b joining %03b, expected %03b and %03b", what,
+                   status[qtm_reg_pkg::StatusLiveLsb+:NumSlices], status[qtm_reg_pkg::StatusJoiningLsb+:NumSlices],
+                   live, joining));
+endtask
+
+// Vote slice 2 out by software, or by a memory timeout with responses outstanding, then reset it
+task automatic join_prepare(bit force_clear);
+  bit [ApbDataWidth-1:0] value;
+  int polls = 0;
+  if (force_clear) begin
+    env.mems[JoinSlice].hold_b = 1;
+    join_traffic(10, 0);
+    wait_members(3'b011, 3'b000, "memory timeout of slice 2");
+    if (env.mems[JoinSlice].b_q.size() == 0) fail("slice 2 had no responses outstanding at its vote-out");
+    env.regs.slice_ctl(JoinSlice, 1, 0, 0);
+    repeat (200) @(posedge clk_i);
+    env.apb.read(qtm_reg_pkg::RegSliceCtl, value);
+    if (!value[JoinSlice*8+qtm_reg_pkg::SliceCtlSoftResetLsb]) fail("soft reset completed with responses outstanding");
+
+    // Refuse a join while the soft reset is still pending
+    env.apb.write(qtm_reg_pkg::RegJoining, 1 << JoinSlice);
+    read_joining(value);
+    if (value[qtm_reg_pkg::JoiningMaskLsb+:NumSlices] != 0) fail("join started before the soft reset was done");
+    env.mems[JoinSlice].flush();
+    env.regs.slice_ctl(JoinSlice, 0, 1, 0);
+    env.mems[JoinSlice].hold_b = 0;
+  end else begin
+    join_traffic(6, 2);
+    env.regs.slice_ctl(JoinSlice, 0, 0, 1);
+    wait_members(3'b011, 3'b000, "software vote-out of slice 2");
+
+    // Refuse a join before any soft reset
+    env.apb.write(qtm_reg_pkg::RegJoining, 1 << JoinSlice);
+    read_joining(value);
+    if (value[qtm_reg_pkg::JoiningMaskLsb+:NumSlices] != 0) fail("join started without a soft reset");
+    env.regs.slice_ctl(JoinSlice, 1, 0, 0);
+  end
+  do begin
+    env.apb.read(qtm_reg_pkg::RegSliceCtl, value);
+    polls++;
+  end while (value[JoinSlice*8+qtm_reg_pkg::SliceCtlSoftResetLsb] && polls < 2000);
+  if (value[JoinSlice*8+qtm_reg_pkg::SliceCtlSoftResetLsb]) fail("soft reset did not complete");
+  $display("[%0d] %s: slice 2 out and reset", cycle, test_name);
+endtask
+
+// Set the joining bit under traffic and wait until the join has started
+task automatic join_start(output int log_start);
+  bit [ApbDataWidth-1:0] value;
+  int polls = 0;
+  join_traffic(12, 3);
+  repeat (40) @(posedge clk_i);
+  log_start = env.mems[JoinSlice].log.size();
+  env.apb.write(qtm_reg_pkg::RegJoining, 1 << JoinSlice);
+  do begin
+    read_joining(value);
+    polls++;
+  end while (!value[JoiningStartedBit] && value[qtm_reg_pkg::JoiningMaskLsb+JoinSlice] && polls < 2000);
+  if (!value[qtm_reg_pkg::JoiningMaskLsb+JoinSlice]) fail("joining bit not set");
+  if (!value[JoiningStartedBit]) fail("join did not start");
+  $display("[%0d] %s: join of slice 2 started, JOINING %03h", cycle, test_name, value);
+
+  // A second request while one slice joins is ignored
+  env.apb.write(qtm_reg_pkg::RegJoining, 1 << 0);
+  read_joining(value);
+  if (value[qtm_reg_pkg::JoiningMaskLsb+:NumSlices] != 3'b100) fail("second joining request not ignored");
+endtask
+
+// The joining slice's writes since the join are the tail of a live slice's writes, in order
+function automatic void check_join_writes(int live_slice, int log_start);
+  int count = env.mems[JoinSlice].log.size() - log_start;
+  int offset = env.mems[live_slice].log.size() - count;
+  if (count <= 0) begin
+    fail("the joining slice received no writes after the join");
+    return;
+  end
+  if (offset < 0) begin
+    fail("the joining slice received more writes than a live slice");
+    return;
+  end
+  for (int i = 0; i < count; i++) begin
+    qtm_mem_write mine = env.mems[JoinSlice].log[log_start+i];
+    qtm_mem_write theirs = env.mems[live_slice].log[offset+i];
+    if (mine.addr != theirs.addr || mine.data != theirs.data) begin
+      fail($sformatf("joining slice write %0d at %010h differs from slice %0d write %0d at %010h", i, mine.awaddr,
+                     live_slice, offset + i, theirs.awaddr));
+      return;
+    end
+  end
+  $display("[%0d] %s: slice 2 received the last %0d of slice %0d's %0d writes", cycle, test_name, count, live_slice,
+           env.mems[live_slice].log.size());
+endfunction
+
+// Compare two slices' memories byte by byte
+function automatic void check_same_memory(int a, int b, string what);
+  int differ = 0;
+  foreach (env.mems[a].mem[addr])
+    if (!env.mems[b].mem.exists(addr) || env.mems[b].mem[addr] != env.mems[a].mem[addr]) differ++;
+  foreach (env.mems[b].mem[addr]) if (!env.mems[a].mem.exists(addr)) differ++;
+  if (differ != 0) fail($sformatf("%s: memories of slices %0d and %0d differ in %0d bytes", what, a, b, differ));
+endfunction
+
+// Reason of the last vote-out hub event in a slice's ring, or -1
+function automatic int last_voteout_info(int slice);
+  logic [127:0] entry;
+  int info = -1;
+  for (int index = 0; index < 64; index++) begin
+    if (!read_bytes(slice, entry_addr(index, 64), 16, entry)) break;
+    if (entry[8*8+:8] == 8'd2 && entry[8*10+:16] == 16'd15) info = int'(entry[23:0]);
+  end
+  return info;
+endfunction
+
+// A voted-out slice is reset, joins under traffic, gets a memory copy and then votes
+task automatic test_join(bit force_clear);
+  qtm_pio_op ops[NumSlices][$];
+  int unsigned pauses[NumSlices][$];
+  int expect_resp[NumSlices][$];
+  bit [63:0] rdata[NumSlices][$];
+  bit [63:0] first = {$urandom, $urandom};
+  bit [63:0] second = {$urandom, $urandom};
+  int log_start;
+  cfg.skew_limit = 3000;
+  cfg.mem_write_timeout = 2000;
+  ring_bring_up(64);
+  join_prepare(force_clear);
+  join_start(log_start);
+
+  // Copy memory once the traffic has settled, after checking what the joining slice received
+  env.wait_quiet(300);
+  check_join_writes(0, log_start);
+  env.mems[JoinSlice].mem = env.mems[0].mem;
+
+  $display("[%0d] %s: commit and marker (%s first), with a slice 2 op ahead of its marker", cycle, test_name,
+           force_clear ? "commit" : "marker");
+  for (int s = 0; s < NumSlices; s++) begin
+    if (s == JoinSlice) begin
+      ops[s].push_back(local_op(0, 12'(qtm_reg_pkg::LocRegScratch), 0, 0));
+      pauses[s].push_back(0);
+      expect_resp[s].push_back(RSP_SLVERR);
+    end
+    // The plain join has the marker first, the force-clear variant the commit first
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegJoin), 0, 1));
+    pauses[s].push_back((s == JoinSlice) != force_clear ? 20 + 10 * s : 600);
+    expect_resp[s].push_back(RSP_OKAY);
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegScratch), first, 2));
+    pauses[s].push_back(10 * s);
+    expect_resp[s].push_back(RSP_OKAY);
+    ops[s].push_back(local_op(0, 12'(qtm_reg_pkg::LocRegScratch), 0, 3));
+    pauses[s].push_back(0);
+    expect_resp[s].push_back(RSP_OKAY);
+  end
+  fork
+    run_each(ops, pauses, expect_resp, rdata);
+    join_traffic(6, 2);
+  join
+  for (int s = 0; s < NumSlices; s++)
+    if (rdata[s][$] != first) fail($sformatf("slice %0d read scratch %016h, expected %016h", s, rdata[s][$], first));
+  wait_members(3'b111, 3'b000, "after the commit");
+
+  $display("[%0d] %s: slice 0 miscompares, slices 1 and 2 outvote it", cycle, test_name);
+  foreach (ops[s]) begin
+    ops[s].delete();
+    pauses[s].delete();
+    expect_resp[s].delete();
+    rdata[s].delete();
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegScratch), s == 0 ? ~second : second, 0));
+    pauses[s].push_back(20 * s);
+    expect_resp[s].push_back(RSP_OKAY);
+    if (s != 0) begin
+      ops[s].push_back(local_op(0, 12'(qtm_reg_pkg::LocRegScratch), 0, 1));
+      pauses[s].push_back(0);
+      expect_resp[s].push_back(RSP_OKAY);
+    end
+  end
+  run_each(ops, pauses, expect_resp, rdata);
+  for (int s = 1; s < NumSlices; s++)
+    if (rdata[s][$] != second) fail($sformatf("slice %0d read scratch %016h, expected %016h", s, rdata[s][$], second));
+  wait_members(3'b110, 3'b000, "after the miscompare");
+
+  // More traffic, then the joined slice must hold the same memory as slice 1
+  join_traffic(6, 2);
+  env.wait_quiet(300);
+  check_same_memory(1, JoinSlice, "end of test");
+  if (irq_o[JoinSlice] != irq_o[1]) fail($sformatf("irq_o %03b differs between slices 1 and 2", irq_o));
+
+  // Slice 2 missed the writes while it was out, so only its own check above covers it
+  cfg.live_mask[JoinSlice] = 0;
+  env.ref_model.final_live = 3'b110;
+  expect_event(EVT_VOTE_OUT, 2, 2);
+  finish_test();
+endtask
+
+// A joining slice stalls on a replicated write: it is dropped and the live slices carry on
+task automatic test_join_stall();
+  bit [ApbDataWidth-1:0] value;
+  int log_start;
+  int info;
+  cfg.mem_write_timeout = 1500;
+  ring_bring_up(64);
+  join_prepare(0);
+  join_start(log_start);
+  env.mems[JoinSlice].hold_b = 1;
+  join_traffic(20, 2);
+  wait_members(3'b011, 3'b000, "joining slice stalled");
+  env.mems[JoinSlice].hold_b = 0;
+  join_traffic(10, 2);
+  env.wait_quiet(300);
+  read_joining(value);
+  if (value != 0) fail($sformatf("JOINING %03h after the join was dropped", value));
+  info = last_voteout_info(0);
+  if (info != ((int'(VO_MEM_TIMEOUT) << 4) | (1 << JoinSlice)))
+    fail($sformatf("vote-out entry info %0h, expected a memory timeout of slice 2", info));
+  check_same_memory(0, 1, "live slices");
+  cfg.live_mask[JoinSlice] = 0;
+  env.ref_model.final_live = 3'b011;
+  expect_event(EVT_MEM_TIMEOUT, 1, 1);
+  expect_event(EVT_VOTE_OUT, 2, 2);
+  finish_test();
+endtask
+
+// Commit and marker more than the skew limit apart fail the join, in either order
+task automatic test_join_fail(bit commit_first);
+  qtm_pio_op ops[NumSlices][$];
+  int unsigned pauses[NumSlices][$];
+  int expect_resp[NumSlices][$];
+  bit [63:0] rdata[NumSlices][$];
+  bit [63:0] value = {$urandom, $urandom};
+  int log_start;
+  int info;
+  cfg.skew_limit = 400;
+  ring_bring_up(64);
+  join_prepare(0);
+  join_start(log_start);
+  env.wait_quiet(200);
+  for (int s = 0; s < NumSlices; s++) begin
+    bit late = (s == JoinSlice) == commit_first;
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegJoin), 0, 0));
+    pauses[s].push_back(late ? 1500 : 10 * s);
+    // A late marker finds the join failed and the slice out
+    expect_resp[s].push_back((s == JoinSlice && commit_first) ? RSP_SLVERR : RSP_OKAY);
+    if (s != JoinSlice) begin
+      ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegScratch), value, 1));
+      pauses[s].push_back(0);
+      expect_resp[s].push_back(RSP_OKAY);
+      ops[s].push_back(local_op(0, 12'(qtm_reg_pkg::LocRegScratch), 0, 2));
+      pauses[s].push_back(0);
+      expect_resp[s].push_back(RSP_OKAY);
+    end
+  end
+  run_each(ops, pauses, expect_resp, rdata);
+  for (int s = 0; s < NumSlices; s++)
+    if (s != JoinSlice && rdata[s][$] != value) fail($sformatf("slice %0d read scratch %016h", s, rdata[s][$]));
+  wait_members(3'b011, 3'b000, "after the failed join");
+  env.wait_quiet(200);
+  info = last_voteout_info(0);
+  if (info != ((int'(VO_JOIN_FAIL) << 4) | (1 << JoinSlice)))
+    fail($sformatf("vote-out entry info %0h, expected a join failure of slice 2", info));
+  cfg.live_mask[JoinSlice] = 0;
+  env.ref_model.final_live = 3'b011;
+  expect_event(EVT_VOTE_OUT, 2, 2);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_ring_test(string name, output bit found);
   found = 1'b1;
@@ -360,6 +677,11 @@ task automatic run_ring_test(string name, output bit found);
     "top_hub_events": test_hub_events();
     "top_interrupt_order": test_interrupt_order();
     "top_ring_full": test_ring_full();
+    "top_join": test_join(0);
+    "top_join_force_clear": test_join(1);
+    "top_join_stall": test_join_stall();
+    "top_join_fail_commit_first": test_join_fail(1);
+    "top_join_fail_marker_first": test_join_fail(0);
     default: found = 1'b0;
   endcase
 endtask
