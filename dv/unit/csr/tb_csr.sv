@@ -120,6 +120,18 @@ module tb_csr;
   evt_t [NumEvents-1:0] evt_drive = '0;
   logic halt = 1'b0;
 
+  logic [NumSlices-1:0] join_set;
+  logic [NumSlices-1:0] join_started = '0;
+  int join_sets = 0;
+  logic [NumSlices-1:0] join_set_mask = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && join_set != '0) begin
+      join_sets++;
+      join_set_mask = join_set;
+    end
+  end
+
   qtm_member_ctl_if member_ctl ();
   qtm_member_if member ();
   qtm_voteout_if sw_voteout ();
@@ -154,6 +166,8 @@ module tb_csr;
       .member_ctl(member_ctl),
       .member(member),
       .sw_voteout(sw_voteout),
+      .join_set_o(join_set),
+      .join_started_i(join_started),
       .slice0_ctl(slice0_ctl),
       .slice1_ctl(slice1_ctl),
       .slice2_ctl(slice2_ctl),
@@ -875,6 +889,73 @@ module tb_csr;
     rd(SLICE_CTL, got);
   endtask
 
+  // Ask for a join and report whether the register block passed it on
+  task automatic try_join(input logic [31:0] mask, input bit want, input string what);
+    int count_before = join_sets;
+    wr(JOINING, mask);
+    idle(3);
+    if (want) begin
+      expect_eq({what, ": join requests"}, join_sets, count_before + 1);
+      expect_eq({what, ": join mask"}, join_set_mask, mask[2:0]);
+    end else begin
+      expect_eq({what, ": join requests"}, join_sets, count_before);
+    end
+  endtask
+
+  task automatic soft_reset_slice(input int slice);
+    wr(SLICE_CTL, 32'h1 << (8 * slice));
+    idle(12);
+    expect_eq("soft reset done before a join", soft_req[slice], 1'b0);
+  endtask
+
+  task automatic test_join();
+    logic [2:0] live_before = live_q;
+    $display("[%0d] join requests", cycle);
+    wr(CTRL, 32'h0);
+    idle(2);
+    live_q = 3'b011;
+    joining_q = 3'b000;
+
+    // Refuse a slice that has had no soft reset, and any request while disabled
+    wr(CTRL, 32'h1);
+    try_join(32'h4, 0, "no soft reset");
+    soft_reset_slice(2);
+    wr(CTRL, 32'h0);
+    try_join(32'h4, 0, "hub disabled");
+    wr(CTRL, 32'h1);
+
+    // Refuse two slices at once, a live slice, a request beside a joining slice and a halted hub
+    try_join(32'h6, 0, "two slices");
+    try_join(32'h1, 0, "live slice");
+    joining_q = 3'b010;
+    live_q = 3'b001;
+    try_join(32'h4, 0, "another slice joining");
+    joining_q = 3'b000;
+    live_q = 3'b011;
+    halt = 1'b1;
+    try_join(32'h4, 0, "halted hub");
+    halt = 1'b0;
+
+    // Pass on a valid request, then report the mask and join-started
+    try_join(32'h4, 1, "valid request");
+    joining_q = 3'b100;
+    rd_expect(JOINING, 32'h04, "JOINING while joining");
+    join_started = 3'b100;
+    rd_expect(JOINING, 32'h44, "JOINING after join-started");
+    rd_expect(STATUS, 32'h0000_a043, "STATUS while slice 2 joins");
+
+    // A dropped slice needs a new soft reset before it can join again
+    joining_q = 3'b000;
+    join_started = 3'b000;
+    idle(2);
+    try_join(32'h4, 0, "dropped slice without a new soft reset");
+    soft_reset_slice(2);
+    try_join(32'h4, 1, "dropped slice after a new soft reset");
+    rd_expect(JOINING, 32'h00, "JOINING once the slice is neither joining nor started");
+    wr(CTRL, 32'h0);
+    live_q = live_before;
+  endtask
+
   task automatic test_dest_cmd();
     dest_cmd_t cmd;
     logic [31:0] got;
@@ -1460,6 +1541,7 @@ module tb_csr;
     test_read_write();
     test_enable_lock();
     test_slice_control();
+    test_join();
     test_dest_cmd();
     test_access_table();
     test_counters();
