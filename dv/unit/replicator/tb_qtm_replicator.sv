@@ -297,8 +297,16 @@ module tb_qtm_replicator;
   int unsigned ring_seen[NumSlices];
   int read_handed[int];  // slices that still owe the handover of a read
 
+  // A joining slice is served from its writer's start, but takes no reads or read values
+  bit joining[NumSlices];
+  bit joined[NumSlices];
+
+  function automatic bit served(int s);
+    return live[s] || joined[s];
+  endfunction
+
   assign member.live = {live[2], live[1], live[0]};
-  assign member.joining = '0;
+  assign member.joining = {joining[2], joining[1], joining[0]};
   assign member.probation = '0;
 
   // Append an accepted op to every live slice's expectation
@@ -309,7 +317,7 @@ module tb_qtm_replicator;
     rec.op = op;
     rec.payload = payload;
     rec.bursts = 0;
-    for (int s = 0; s < NumSlices; s++) rec.dest[s] = live[s];
+    for (int s = 0; s < NumSlices; s++) rec.dest[s] = served(s);
     if (op.kind != INB_RDVAL && op.has_slot) slot_owner[op.slot] = seq;
     if (op.kind == INB_READ) begin
       read_handed[seq] = 0;
@@ -317,6 +325,8 @@ module tb_qtm_replicator;
         if (live[s]) begin
           read_exp[s].push_back(seq);
           read_handed[seq]++;
+        end else if (joined[s]) begin
+          op_complete[s][seq] = 1;
         end
       end
       if (read_handed[seq] == 0) slot_owner[op.slot] = -1;
@@ -324,7 +334,7 @@ module tb_qtm_replicator;
       // A hub that is not enabled hands no read values, the slice ports answer themselves
       for (int s = 0; s < NumSlices; s++) begin
         if (live[s] && cfg.enable) rdval_exp[s].push_back(seq);
-        else if (live[s]) op_complete[s][seq] = 1;
+        else if (served(s)) op_complete[s][seq] = 1;
       end
     end else begin
       int total;
@@ -333,7 +343,7 @@ module tb_qtm_replicator;
       first = first_burst(op);
       rec.bursts = (first < total) ? 2 : 1;
       for (int s = 0; s < NumSlices; s++) begin
-        if (!live[s]) continue;
+        if (!served(s)) continue;
         slice_exp[s].push_back('{seq, {op.addr[39:5], 5'd0}, first, 0, first == total});
         slice_w[s].push_back('{seq, {op.addr[39:5], 5'd0}, first, 0, first == total});
         if (first < total) begin
@@ -348,7 +358,7 @@ module tb_qtm_replicator;
   // Count bursts and completions seen by a slice for every op before seq
   function automatic bit all_before_complete(int s, int seq);
     for (int i = 0; i < seq; i++) begin
-      if (ops.exists(i) && ops[i].dest[s] && live[s] && !op_complete[s].exists(i)) return 0;
+      if (ops.exists(i) && ops[i].dest[s] && served(s) && !op_complete[s].exists(i)) return 0;
     end
     return 1;
   endfunction
@@ -368,11 +378,11 @@ module tb_qtm_replicator;
         memw[s].w_ready  <= ($urandom_range(0, 99) < ready_pct[s]);
         rdval[s].ready   <= ($urandom_range(0, 1) == 0);
 
-        if (!live[s] && (memw[s].aw_valid || memw[s].w_valid || rdval[s].valid))
+        if (!served(s) && (memw[s].aw_valid || memw[s].w_valid || rdval[s].valid))
           fail($sformatf("slice %0d driven after it left", s));
 
         // Address: the next burst in op order, after every fence it needs
-        if (live[s] && memw[s].aw_valid && memw[s].aw_ready) begin
+        if (served(s) && memw[s].aw_valid && memw[s].aw_ready) begin
           burst_exp_t e;
           aw_seen[s]++;
           if (slice_exp[s].size() == 0) fail($sformatf("slice %0d: unexpected burst", s));
@@ -407,7 +417,7 @@ module tb_qtm_replicator;
         end
 
         // Data: strobes and bytes from the reference alignment
-        if (live[s] && memw[s].w_valid && memw[s].w_ready) begin
+        if (served(s) && memw[s].w_valid && memw[s].w_ready) begin
           beats_seen[s]++;
           if (slice_w[s].size() == 0) fail($sformatf("slice %0d: data with no op", s));
           else begin
@@ -464,7 +474,7 @@ module tb_qtm_replicator;
           memw[s].b_valid <= 1'b0;
           b_seen[s]++;
           if (b_order[s].size() > 0) e = b_order[s].pop_front();
-          if (live[s] && e.last) begin
+          if (served(s) && e.last) begin
             op_complete[s][e.seq] = 1;
             ops_done[s]++;
             if (ops[e.seq].op.kind inside {INB_IRQ, INB_EVENT}) ring_expected[s]++;
@@ -478,7 +488,7 @@ module tb_qtm_replicator;
         // Reads: in order, after every earlier op completed, then busy until the last R beat
         fetch[s].ready <= ($urandom_range(0, 99) < fetch_ready_pct);
         fetch[s].busy  <= (cycle + 1 < busy_until[s]);
-        if (live[s] && fetch[s].valid && fetch[s].ready) begin
+        if (served(s) && fetch[s].valid && fetch[s].ready) begin
           int seq;
           reads_handed[s]++;
           if (memw[s].aw_valid || memw[s].w_valid)
@@ -501,13 +511,13 @@ module tb_qtm_replicator;
         end
         if (ring.done[s]) begin
           ring_seen[s]++;
-          if (!live[s]) fail($sformatf("ring entry done on slice %0d after it left", s));
+          if (!served(s)) fail($sformatf("ring entry done on slice %0d after it left", s));
           if (ring_seen[s] > ring_expected[s])
             fail($sformatf("slice %0d: ring entry done before its B", s));
         end
 
         // Read values: in order, after every earlier op completed
-        if (live[s] && rdval[s].valid && rdval[s].ready) begin
+        if (served(s) && rdval[s].valid && rdval[s].ready) begin
           int seq;
           rdvals_seen[s]++;
           if (rdval_exp[s].size() == 0) fail($sformatf("slice %0d: unexpected read value", s));
@@ -535,7 +545,7 @@ module tb_qtm_replicator;
       if (seq < 0) fail($sformatf("slot %0d freed twice", slot.free_slot));
       else begin
         for (int s = 0; s < NumSlices; s++) begin
-          if (ops[seq].dest[s] && live[s] && !op_complete[s].exists(seq))
+          if (ops[seq].dest[s] && served(s) && !op_complete[s].exists(seq))
             fail($sformatf("slot of op %0d freed before slice %0d completed it", seq, s));
         end
         slot_owner[slot.free_slot] = -1;
@@ -662,10 +672,10 @@ module tb_qtm_replicator;
 
   task automatic check_slices_done();
     for (int s = 0; s < NumSlices; s++) begin
-      if (live[s] && ring_seen[s] != ring_expected[s])
+      if (served(s) && ring_seen[s] != ring_expected[s])
         fail($sformatf(
              "slice %0d: %0d ring entries done, %0d expected", s, ring_seen[s], ring_expected[s]));
-      if (live[s] && (slice_exp[s].size() != 0 || slice_w[s].size() != 0 ||
+      if (served(s) && (slice_exp[s].size() != 0 || slice_w[s].size() != 0 ||
                       b_order[s].size() != 0 || rdval_exp[s].size() != 0 ||
                       read_exp[s].size() != 0))
         fail($sformatf(
@@ -963,6 +973,71 @@ module tb_qtm_replicator;
       join
       wait_idle(200000);
       check_slices_done();
+    end
+
+    // Slice 1 joins behind queued writes, then commits with read values still queued for it
+    $display("tb_qtm_replicator: slice 1 joins under traffic");
+    begin
+      int out_seq;
+      int first_seq;
+      int start_cycle;
+      int unsigned aw_before;
+      out_seq = next_seq;
+      read_pct = 5;
+      ring_seen[1] = 0;
+      ring_expected[1] = 0;
+      slice_wbeat[1] = 0;
+      ready_pct[1] = 100;
+      b_latency[1] = 10;
+      // Keep the queue short of full while slice 0 holds its responses
+      stall_b[0] = 1;
+      random_ops(8, 10);
+      while (acc_queue.size() + rdval_queue.size() + refetch_queue.size() != 0) @(posedge clk);
+      repeat (3) @(posedge clk);
+      @(negedge clk);
+      joining[1] = 1'b1;
+      start_cycle = cycle;
+      while (!dut.join_start_o[1] && cycle < start_cycle + 1000) @(posedge clk);
+      if (!dut.join_start_o[1]) fail("the joining writer never started");
+      start_cycle = cycle;
+      first_seq = next_seq;
+      $display("tb_qtm_replicator: joining writer started at op %0d", first_seq);
+      @(negedge clk);
+      joined[1] = 1'b1;
+
+      // Ops from before the join are not the joining slice's, including those it left unfinished
+      for (int i = out_seq; i < first_seq; i++)
+        if (ops.exists(i) && ops[i].dest[1]) fail($sformatf("op %0d went to slice 1 while it was out", i));
+      for (int i = 0; i < first_seq; i++) if (ops.exists(i)) ops[i].dest[1] = 1'b0;
+      aw_before = aw_seen[1];
+
+      // Join-started waits for slice 0's held responses
+      random_ops(6, 10);
+      repeat (200) @(posedge clk);
+      if (dut.join_started_o[1]) fail("join started while slice 0 owed responses of earlier ops");
+      if (aw_seen[1] == aw_before) fail("the joining slice received nothing while slice 0 stalled");
+      stall_b[0] = 0;
+      while (!dut.join_started_o[1] && cycle < start_cycle + 100000) @(posedge clk);
+      if (!dut.join_started_o[1]) fail("join never started");
+      if (!all_before_complete(0, first_seq) || !all_before_complete(2, first_seq))
+        fail("join started before every earlier op had its B from the live slices");
+
+      // Read values and reads queued behind a slow joining slice, then the commit
+      $display("tb_qtm_replicator: join started, %0d ops queued behind the joining slice", next_seq - first_seq);
+      stall_b[1] = 1;
+      random_ops(12, 40);
+      while (acc_queue.size() + rdval_queue.size() + refetch_queue.size() != 0) @(posedge clk);
+      repeat (5) @(posedge clk);
+      @(negedge clk);
+      joining[1] = 1'b0;
+      joined[1] = 1'b0;
+      live[1] = 1'b1;
+      stall_b[1] = 0;
+      $display("tb_qtm_replicator: slice 1 live at op %0d", next_seq);
+      random_ops(40, 10);
+      wait_idle(400000);
+      check_slices_done();
+      read_pct = 0;
     end
 
     // Everything retired and every slot back
