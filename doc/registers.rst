@@ -58,8 +58,8 @@ APB register map
      - Probation vector
    * - 0x018
      - ``JOINING``
-     - RO
-     - Joining mask, reserved for the join sequence, reads zero
+     - RW
+     - Joining mask and join-started status
    * - 0x01C
      - ``STATUS``
      - RO
@@ -261,9 +261,15 @@ In the tables below, W1 marks a command bit that acts when written as one and re
    * - ``JOINING``
      - ``MASK``
      - 2:0
+     - RW
+     - 0
+     - Reads the joining mask. Writing one bit starts the join of that slice, see `Joins`_
+   * -
+     - ``STARTED``
+     - 6:4
      - RO
      - 0
-     - Reserved for the join sequence, reads zero
+     - Set for the joining slice once every earlier inbound op has its B from every live slice
    * - ``STATUS``
      - ``LIVE``
      - 2:0
@@ -642,6 +648,13 @@ Slice port control
 
 ``SLICE_CTL`` has one byte per slice, slice s in bits [8s+7:8s]. A soft reset request and a force-clear are accepted only while slice s is neither live nor joining, and are ignored otherwise. A soft reset request stays pending, and ``SOFT_RESET`` reads 1, until the slice port reports that the reset took effect, which it does only once its memory manager has no transaction outstanding. If the slice's link controller never returns its responses, you hold that link controller in reset and write ``FORCE_CLEAR``. The slice port then drops its outstanding counts and pending AXI outputs and completes the soft reset at once. ``VOTE_OUT`` passes a software vote-out of slice s to membership, which applies it like any other vote-out.
 
+Joins
+~~~~~
+
+A write to ``JOINING`` starts a join when ``MASK`` has exactly one bit set, for slice s, and all of these hold: the hub is enabled and not halted, slice s is neither live nor joining, no other slice is joining, and a soft reset of slice s (requested through ``SLICE_CTL``, completed by the slice port or by a force-clear) has completed since slice s was last live or joining. Any other write is ignored. A slice that leaves a join therefore needs a new soft reset before it can join again.
+
+``STARTED`` is set for the joining slice once every inbound op ahead of its writer's starting point has its B from every live slice. Copy memory to the joining slice only after that. ``MASK`` and ``STARTED`` clear when the slice becomes live or leaves the join. A joining slice that is dropped, by a memory timeout, a memory error or a failed join, is recorded like a vote-out (``EVT_VOTE_OUT`` with reason 2, 3 or 5), so it is counted, captured as the first error when ``FIRST_ERR_MASK`` selects ``EVT_VOTE_OUT``, and reported in the rings of the live slices.
+
 Destination commands
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -836,8 +849,8 @@ A slice reaches these registers through PIO in the local region (address bits [4
    * - 0x010
      - ``JOIN``
      - 63:0
-     - reserved
-     - Join register, reads zero, writes ignored
+     - WO
+     - Join commit (live slices) and join marker (joining slice). Reads return zero
    * - 0x018
      - ``RING_CONSUMER``
      - 15:0
@@ -859,7 +872,7 @@ A slice reaches these registers through PIO in the local region (address bits [4
      - reserved
      - Read zero, writes ignored
 
-``JOIN`` belongs to the join sequence, which is not built in this version of the hub. An access to an offset in the local region that is not listed above, and a write to ``HUB_ID`` or ``RING_PRODUCER``, are answered with SLVERR and change nothing.
+A voted write to ``JOIN`` by the live slices commits the join of the joining slice, and the joining slice's own write to ``JOIN`` is its marker. The written data is ignored. A commit while no slice is joining has no effect. An access to an offset in the local region that is not listed above, and a write to ``HUB_ID`` or ``RING_PRODUCER``, are answered with SLVERR and change nothing.
 
 ``RING_PRODUCER`` counts the ring entries that the hub has placed in the inbound order. A write to ``RING_CONSUMER`` that would move the consumer index past the producer index is answered with SLVERR and ignored. Because writes are posted, the slices still see ``OKAY`` on B, so read ``RING_CONSUMER`` back if you need to know that the write took effect.
 
