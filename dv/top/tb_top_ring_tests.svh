@@ -533,6 +533,29 @@ task automatic test_join(bit force_clear);
   join_prepare(force_clear);
   join_start(log_start);
 
+  // A rendezvous of the live slices while slice 2 joins reaches slice 2 as well
+  begin
+    bit [63:0] words[NumSlices][4];
+    foreach (words[s, w]) words[s][w] = s == JoinSlice ? 64'd0 : {$urandom, $urandom};
+    for (int s = 0; s < NumSlices; s++) begin
+      if (s == JoinSlice) continue;
+      for (int w = 0; w < 4; w++) begin
+        ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegRendezvous + 8 * w), words[s][w], w));
+        pauses[s].push_back(w == 0 ? 30 * s : 5);
+        expect_resp[s].push_back(RSP_OKAY);
+      end
+    end
+    run_each(ops, pauses, expect_resp, rdata);
+    env.wait_quiet(300);
+    check_block(JoinSlice, words, 3'b011, 1, "rendezvous while joining");
+    foreach (ops[s]) begin
+      ops[s].delete();
+      pauses[s].delete();
+      expect_resp[s].delete();
+      rdata[s].delete();
+    end
+  end
+
   // Copy memory once the traffic has settled, after checking what the joining slice received
   env.wait_quiet(300);
   check_join_writes(0, log_start);
