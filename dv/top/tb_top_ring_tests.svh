@@ -692,6 +692,102 @@ task automatic test_join_fail(bit commit_first);
   finish_test();
 endtask
 
+// Resets with an access in their first cycle -----------------------------------
+
+// Present one PIO write from a slice in the cycle after the current one
+task automatic probe_write(int slice, output int resp);
+  qtm_pio_op single[$];
+  single.push_back(local_op(1, 12'(qtm_reg_pkg::LocRegScratch), 64'h5a5a, 0));
+  env.slices[slice].load(single, 0);
+  env.slices[slice].eager = 1;
+  env.slices[slice].finished = 0;
+  env.slices[slice].run_program();
+  resp = env.slices[slice].results[0].bresp;
+  env.slices[slice].results.delete();
+  env.slices[slice].eager = 0;
+endtask
+
+// Global reset of an idle hub, then an APB read and a PIO write from every slice in its first cycle
+task automatic test_reset_global_idle();
+  bit [ApbDataWidth-1:0] id_value;
+  bit slverr;
+  int resp[NumSlices];
+  ring_bring_up(16);
+  env.wait_quiet(100);
+  $display("[%0d] %s: global reset of an idle hub", cycle, test_name);
+  env.cov.sample_reset(RESET_GLOBAL);
+  env.idle();
+  reset_hub(6);
+  fork
+    env.apb.transfer(0, qtm_reg_pkg::RegId, 0, id_value, slverr);
+    probe_write(0, resp[0]);
+    probe_write(1, resp[1]);
+    probe_write(2, resp[2]);
+  join
+  if (id_value != qtm_reg_pkg::IdValue || slverr) fail($sformatf("ID read in the first cycle: %08h", id_value));
+  foreach (resp[s]) if (resp[s] != RSP_SLVERR) fail($sformatf("slice %0d write in the first cycle answered %0d", s, resp[s]));
+  if (irq_o != 0 || halt_o) fail("irq_o or halt_o high after reset");
+  env.ref_model.final_live = 3'b000;
+  finish_test();
+endtask
+
+// Soft reset or force-clear of slice 2, alone or with inbound traffic, then a write in its first cycle
+task automatic test_reset_slice(bit force_clear, bit traffic);
+  bit [ApbDataWidth-1:0] value;
+  int resp;
+  int polls = 0;
+  cfg.mem_write_timeout = 2000;
+  ring_bring_up(64);
+  if (traffic) begin
+    // Slice 2 times out on held responses while both peers keep writing
+    env.mems[JoinSlice].hold_b = 1;
+    join_traffic(30, 2);
+    wait_members(3'b011, 3'b000, "memory timeout of slice 2");
+    if (env.mems[JoinSlice].b_q.size() == 0) fail("slice 2 had no responses outstanding");
+    join_traffic(20, 2);
+  end else begin
+    env.regs.slice_ctl(JoinSlice, 0, 0, 1);
+    wait_members(3'b011, 3'b000, "software vote-out of slice 2");
+    env.wait_quiet(200);
+  end
+  $display("[%0d] %s: %s of slice 2%s", cycle, test_name, force_clear ? "force-clear" : "soft reset",
+           traffic ? " in mid-traffic" : "");
+  env.cov.sample_reset(force_clear ? RESET_FORCE_CLEAR : RESET_SOFT);
+  fork
+    begin
+      if (force_clear) begin
+        // The link controller is held in reset, so its responses never come
+        if (traffic) env.mems[JoinSlice].flush();
+        env.regs.slice_ctl(JoinSlice, 1, 1, 0);
+      end else begin
+        env.regs.slice_ctl(JoinSlice, 1, 0, 0);
+        if (traffic) begin
+          repeat (300) @(posedge clk_i);
+          env.mems[JoinSlice].hold_b = 0;
+        end
+      end
+    end
+    begin
+      while (!dut.slice2_ctl.soft_reset_done && polls < 20000) begin
+        @(posedge clk_i);
+        polls++;
+      end
+      if (!dut.slice2_ctl.soft_reset_done) fail("the slice port never completed its reset");
+      else probe_write(JoinSlice, resp);
+    end
+  join
+  env.mems[JoinSlice].hold_b = 0;
+  if (resp != RSP_SLVERR) fail($sformatf("write in the first cycle after the reset answered %0d", resp));
+  env.apb.read(qtm_reg_pkg::RegSliceCtl, value);
+  if (value[JoinSlice*8+qtm_reg_pkg::SliceCtlSoftResetLsb]) fail("SOFT_RESET still set");
+  env.wait_quiet(300);
+  check_same_memory(0, 1, "live slices");
+  cfg.live_mask[JoinSlice] = 0;
+  env.ref_model.final_live = 3'b011;
+  expect_event(EVT_VOTE_OUT, 1, 1);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_ring_test(string name, output bit found);
   found = 1'b1;
@@ -705,6 +801,11 @@ task automatic run_ring_test(string name, output bit found);
     "top_join_stall": test_join_stall();
     "top_join_fail_commit_first": test_join_fail(1);
     "top_join_fail_marker_first": test_join_fail(0);
+    "top_reset_global_idle": test_reset_global_idle();
+    "top_reset_soft_idle": test_reset_slice(0, 0);
+    "top_reset_soft_traffic": test_reset_slice(0, 1);
+    "top_reset_force_clear_idle": test_reset_slice(1, 0);
+    "top_reset_force_clear_traffic": test_reset_slice(1, 1);
     default: found = 1'b0;
   endcase
 endtask
