@@ -44,8 +44,12 @@ module qtm_replicator
 
   logic [NumSlices-1:0] active;
   logic [NumSlices-1:0] joined_q;
+  logic join_wait;
 
-  assign active = member.live | joined_q;
+  assign active = member.live | (joined_q & member.joining);
+
+  // Take nothing while a joining writer waits for its start, so the stage empties
+  assign join_wait = (member.joining & ~joined_q) != '0;
 
   // ---------------------------------------------------------------------------
   // Merge the producers: repeated fetches, then read values, then acceptance
@@ -88,10 +92,11 @@ module qtm_replicator
       DataPtrWidth'(stage_valid_q && stage_ctl_q.has_data);
   assign data_room = data_occupancy < DataPtrWidth'(DataDepth);
 
-  assign refetch_op.ready = rst_ni && room;
-  assign rdval_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid;
+  assign refetch_op.ready = rst_ni && room && !join_wait;
+  assign rdval_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid &&
+      !join_wait;
   assign acc_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid &&
-      !rdval_op.valid;
+      !rdval_op.valid && !join_wait;
   assign take_refetch = refetch_op.valid && refetch_op.ready;
   assign take_rdval = rdval_op.valid && rdval_op.ready;
   assign take_acc = acc_op.valid && acc_op.ready;
@@ -401,8 +406,9 @@ module qtm_replicator
   assign ring.done = ring_done_q;
 
   // ---------------------------------------------------------------------------
-  // Joins: the writer starts at the tail in a cycle with nothing staged, so it takes exactly
-  // the ops handed over from that cycle on, and the join has started once the head reaches it
+  // Joins: the writer starts at the tail in a cycle with nothing staged and nothing taken, so
+  // it takes exactly the ops handed over after that cycle, and the join has started once the
+  // head reaches it
   // ---------------------------------------------------------------------------
 
   logic [NumSlices-1:0] join_begin;
