@@ -788,6 +788,65 @@ task automatic test_reset_slice(bit force_clear, bit traffic);
   finish_test();
 endtask
 
+// Destination reset of an idle destination, then PIO writes to it from the first cycle after
+task automatic test_reset_dest_idle();
+  localparam int Half = 8;
+  bit [ApbDataWidth-1:0] value;
+  qtm_pio_op ops[NumSlices][$];
+  int polls = 0;
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  env.build_program(2 * Half);
+  foreach (env.plan[i]) begin
+    env.plan[i].peer = 1;
+    env.plan[i].build(cfg);
+  end
+  env.deal('{0, 0, 0});
+
+  // Run the first half of the program
+  foreach (env.slices[s]) begin
+    ops[s] = env.ref_model.slice_ops[s];
+    env.slices[s].load(ops[s][0:Half-1], 4 * s);
+  end
+  bring_up();
+  env.run_slices();
+  while (env.sb.delivered[1] < Half && cycle < 100000) @(posedge clk_i);
+  while (!env.fabric.peers[1].idle() && cycle < 100000) @(posedge clk_i);
+  repeat (200) @(posedge clk_i);
+  if (env.sb.delivered[1] != Half) fail($sformatf("%0d packets of the first half delivered", env.sb.delivered[1]));
+  env.sb.check_responses();
+
+  // Every slice presents the second half from the first cycle after the reset
+  foreach (env.slices[s]) begin
+    env.ref_model.slice_expect[s] = env.ref_model.slice_expect[s][Half:$];
+    env.slices[s].load(ops[s][Half:$], 0);
+    env.slices[s].eager = 1;
+  end
+  $display("[%0d] %s: reset of idle destination %02h", cycle, test_name, cfg.peer_node[1]);
+  fork
+    begin
+      value = 0;
+      value[qtm_reg_pkg::DestCmdNodeLsb+:8] = cfg.peer_node[1];
+      value[qtm_reg_pkg::DestCmdResetLsb] = 1;
+      env.apb.write(qtm_reg_pkg::RegDestCmd, value);
+    end
+    begin
+      while (!(dut.node_upd_sw.valid && dut.node_upd_sw.ready) && polls < 5000) begin
+        @(posedge clk_i);
+        polls++;
+      end
+      if (!(dut.node_upd_sw.valid && dut.node_upd_sw.ready)) fail("the destination table never took the reset");
+      env.run_slices();
+    end
+  join
+  foreach (env.slices[s]) env.slices[s].eager = 0;
+  env.wait_quiet(300);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_ring_test(string name, output bit found);
   found = 1'b1;
@@ -802,6 +861,7 @@ task automatic run_ring_test(string name, output bit found);
     "top_join_fail_commit_first": test_join_fail(1);
     "top_join_fail_marker_first": test_join_fail(0);
     "top_reset_global_idle": test_reset_global_idle();
+    "top_reset_dest_idle": test_reset_dest_idle();
     "top_reset_soft_idle": test_reset_slice(0, 0);
     "top_reset_soft_traffic": test_reset_slice(0, 1);
     "top_reset_force_clear_idle": test_reset_slice(1, 0);
