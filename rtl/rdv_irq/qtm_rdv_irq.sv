@@ -17,6 +17,7 @@ module qtm_rdv_irq
     qtm_inb_op_if.src to_repl,
     qtm_ring_if.dst ring,
     input logic [NumSlices-1:0] join_start_i,
+    input logic [RingIndexWidth-1:0] join_ring_skip_i,
 
     // Hub event sources
     input evt_t member_evt_i,
@@ -425,7 +426,7 @@ module qtm_rdv_irq
     for (int unsigned s = 0; s < NumSlices; s++) begin
       // A joining slice gets the entries from its writer's start on, and the earlier ones from
       // the memory copy. It counts those as completed but raises irq_o only after its own.
-      comp_d[s] = join_start_i[s] ? prod_q : comp_q[s] + IndexWidth'(ring.done[s]);
+      comp_d[s] = join_start_i[s] ? prod_q - join_ring_skip_i : comp_q[s] + IndexWidth'(ring.done[s]);
       fresh_d[s] = join_start_i[s] || (fresh_q[s] && !ring.done[s]);
       irq_d[s]   = (member.live[s] || member.joining[s]) && !fresh_q[s] && (comp_q[s] != cons_q) &&
           ((comp_q[s] - cons_q) <= (prod_q - cons_q));

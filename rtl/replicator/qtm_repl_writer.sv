@@ -11,6 +11,8 @@ module qtm_repl_writer
     input logic halt_i,
     input logic enable_i,
     input logic [PtrWidth-1:0] tail_i,
+    input logic [PtrWidth-1:0] start_ptr_i,
+    output logic [PtrWidth-1:0] begun_ptr_o,
 
     // Queue entries at the walkers' pointers
     /* verilator lint_off UNUSEDSIGNAL */
@@ -116,7 +118,7 @@ module qtm_repl_writer
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
-      fetch_ptr_q  <= tail_i;
+      fetch_ptr_q  <= start_ptr_i;
       fetch_word_q <= '0;
     end else if (run && fetch_skip) begin
       fetch_ptr_q <= fetch_ptr_q + 1'b1;
@@ -207,7 +209,7 @@ module qtm_repl_writer
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
-      aw_ptr_q <= tail_i;
+      aw_ptr_q <= start_ptr_i;
       aw_second_q <= 1'b0;
     end else if (aw_load) begin
       aw_ptr_q <= aw_last_burst ? aw_ptr_q + 1'b1 : aw_ptr_q;
@@ -336,7 +338,7 @@ module qtm_repl_writer
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
-      w_ptr_q  <= tail_i;
+      w_ptr_q  <= start_ptr_i;
       w_beat_q <= '0;
     end else if (w_load) begin
       w_ptr_q  <= w_op_done ? w_ptr_q + 1'b1 : w_ptr_q;
@@ -436,7 +438,7 @@ module qtm_repl_writer
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
-      done_ptr_q <= tail_i;
+      done_ptr_q <= start_ptr_i;
     end else if ((memw_b_valid_i && flag_out_valid && flag_head.last) || step_done) begin
       done_ptr_q <= done_ptr_q + 1'b1;
     end
@@ -444,6 +446,9 @@ module qtm_repl_writer
 
   assign ring_done_o = memw_b_valid_i && active_i && flag_out_valid && flag_head.last &&
       flag_head.ring;
+
+  // Ops below this pointer have been begun at the slice, by an address or a handover
+  assign begun_ptr_o = aw_ptr_q + PtrWidth'(aw_second_q);
 
   assign fetch_ptr_o = fetch_ptr_q;
   assign aw_ptr_o = aw_ptr_q;

@@ -28,6 +28,7 @@ module qtm_replicator
     qtm_fetch_if.src fetch2,
     qtm_ring_if.src ring,
     output logic [NumSlices-1:0] join_start_o,
+    output logic [RingIndexWidth-1:0] join_ring_skip_o,
     output logic [NumSlices-1:0] join_started_o,
     qtm_member_if.view member,
     qtm_voteout_if.src voteout,
@@ -170,6 +171,32 @@ module qtm_replicator
   // Op queue with parity per field group, and the data words of the entries that have one
   // ---------------------------------------------------------------------------
 
+  // Ring entries written before each entry, modulo the queue size, so that a joining slice can
+  // tell how many of the ring entries ahead of its start it skips
+  typedef logic [PtrWidth-1:0] ring_ord_t;
+
+  ring_ord_t ring_count_q;
+  ring_ord_t ring_ord_mem[QueueDepth];
+  logic ring_ord_par_mem[QueueDepth];
+  logic stage_ring;
+
+  assign stage_ring = stage_ctl_q.kind inside {INB_IRQ, INB_EVENT};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ring_count_q <= '0;
+    end else if (stage_valid_q && stage_ring) begin
+      ring_count_q <= ring_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q) begin
+      ring_ord_mem[tail_q[IndexWidth-1:0]] <= ring_count_q;
+      ring_ord_par_mem[tail_q[IndexWidth-1:0]] <= ^ring_count_q;
+    end
+  end
+
   entry_ctl_t ctl_mem[QueueDepth];
   logic [MemAddrWidth-1:0] addr_mem[QueueDepth];
   logic [1:0] parity_mem[QueueDepth];
@@ -202,6 +229,8 @@ module qtm_replicator
   ptr_t [NumSlices-1:0] aw_ptr;
   ptr_t [NumSlices-1:0] w_ptr;
   ptr_t [NumSlices-1:0] done_ptr;
+  ptr_t [NumSlices-1:0] begun_ptr;
+  ptr_t [NumSlices-1:0] start_ptr;
   logic [NumSlices-1:0] fetch_req;
   logic [NumSlices-1:0][BufAddrWidth-1:0] fetch_addr;
   logic [NumSlices-1:0] fetch_take;
@@ -280,6 +309,8 @@ module qtm_replicator
         .halt_i         (halt_i),
         .enable_i       (cfg_i.enable),
         .tail_i         (tail_q),
+        .start_ptr_i    (start_ptr[s]),
+        .begun_ptr_o    (begun_ptr[s]),
         .fetch_ptr_o    (fetch_ptr[s]),
         .fetch_ctl_i    (fetch_ctl),
         .aw_ptr_o       (aw_ptr[s]),
@@ -406,14 +437,52 @@ module qtm_replicator
   assign ring.done = ring_done_q;
 
   // ---------------------------------------------------------------------------
-  // Joins: the writer starts at the tail in a cycle with nothing staged and nothing taken, so
-  // it takes exactly the ops handed over after that cycle, and the join has started once the
-  // head reaches it
+  // Joins: the writer starts at the first op no live writer has begun, in a cycle with nothing
+  // staged and nothing taken, and the join has started once the head reaches that op
   // ---------------------------------------------------------------------------
 
   logic [NumSlices-1:0] join_begin;
   logic [NumSlices-1:0] started_q;
   ptr_t [NumSlices-1:0] join_ptr_q;
+  ptr_t begun_reach;
+  ptr_t join_point;
+  ring_ord_t join_point_ord;
+  logic join_point_par;
+  logic join_ord_err_q;
+
+  // Find the first op that no live writer has begun
+  always_comb begin
+    begun_reach = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (member.live[s] && (ptr_t'(begun_ptr[s] - head_q) > begun_reach)) begin
+        begun_reach = ptr_t'(begun_ptr[s] - head_q);
+      end
+    end
+  end
+
+  assign join_point = head_q + begun_reach;
+  assign join_point_ord = ring_ord_mem[join_point[IndexWidth-1:0]];
+  assign join_point_par = ring_ord_par_mem[join_point[IndexWidth-1:0]];
+
+  // The joining writer starts there, the others keep following the tail
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      start_ptr[s] = join_begin[s] ? join_point : tail_q;
+    end
+  end
+
+  // Ring entries from the start point to the tail reach the joining slice through its writer
+  assign join_ring_skip_o = (join_point == tail_q) ? '0 :
+      RingIndexWidth'(ptr_t'(ring_count_q - join_point_ord));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      join_ord_err_q <= 1'b0;
+    end else begin
+      join_ord_err_q <= (join_begin != '0) && (join_point != tail_q) &&
+          ((^join_point_ord) != join_point_par);
+    end
+  end
 
   assign join_begin = member.joining & ~joined_q & {NumSlices{!stage_valid_q && !halt_i}};
 
@@ -441,7 +510,7 @@ module qtm_replicator
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (join_begin[s]) begin
-        join_ptr_q[s] <= tail_q;
+        join_ptr_q[s] <= join_point;
       end
     end
   end
@@ -609,7 +678,7 @@ module qtm_replicator
   evt_t evt_q;
 
   assign logic_fault = (entry_parity_err != '0) || (writer_fault != '0) || rsp_unexpected ||
-      (stage_valid_q && stage_bad_q);
+      (stage_valid_q && stage_bad_q) || join_ord_err_q;
   assign fault = logic_fault || (writer_par_err != '0);
 
   always_ff @(posedge clk_i) begin

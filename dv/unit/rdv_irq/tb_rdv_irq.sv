@@ -59,6 +59,7 @@ module tb_rdv_irq;
       .to_repl(to_repl),
       .ring(ring),
       .join_start_i('0),
+      .join_ring_skip_i('0),
       .member_evt_i(member_evt),
       .accept_evt_i(accept_evt),
       .node_upd0(upd0),
