@@ -301,6 +301,9 @@ module tb_qtm_replicator;
   bit joining[NumSlices];
   bit joined[NumSlices];
 
+  logic [NumSlices-1:0] slice_aw_valid;
+  assign slice_aw_valid = {memw[2].aw_valid, memw[1].aw_valid, memw[0].aw_valid};
+
   function automatic bit served(int s);
     return live[s] || joined[s];
   endfunction
@@ -342,18 +345,22 @@ module tb_qtm_replicator;
       total = beats_of(op);
       first = first_burst(op);
       rec.bursts = (first < total) ? 2 : 1;
-      for (int s = 0; s < NumSlices; s++) begin
-        if (!served(s)) continue;
-        slice_exp[s].push_back('{seq, {op.addr[39:5], 5'd0}, first, 0, first == total});
-        slice_w[s].push_back('{seq, {op.addr[39:5], 5'd0}, first, 0, first == total});
-        if (first < total) begin
-          slice_exp[s].push_back('{seq, {op.addr[39:12] + 28'd1, 12'd0}, total - first, first, 1});
-          slice_w[s].push_back('{seq, {op.addr[39:12] + 28'd1, 12'd0}, total - first, first, 1});
-        end
-      end
+      for (int s = 0; s < NumSlices; s++) if (served(s)) add_bursts(s, seq, op);
     end
     ops[seq] = rec;
   endtask
+
+  // Expect the bursts of one write-type op on a slice
+  function automatic void add_bursts(int s, int seq, inb_op_t op);
+    int total = beats_of(op);
+    int first = first_burst(op);
+    slice_exp[s].push_back('{seq, {op.addr[39:5], 5'd0}, first, 0, first == total});
+    slice_w[s].push_back('{seq, {op.addr[39:5], 5'd0}, first, 0, first == total});
+    if (first < total) begin
+      slice_exp[s].push_back('{seq, {op.addr[39:12] + 28'd1, 12'd0}, total - first, first, 1});
+      slice_w[s].push_back('{seq, {op.addr[39:12] + 28'd1, 12'd0}, total - first, first, 1});
+    end
+  endfunction
 
   // Count bursts and completions seen by a slice for every op before seq
   function automatic bit all_before_complete(int s, int seq);
@@ -983,35 +990,60 @@ module tb_qtm_replicator;
       int start_cycle;
       int unsigned aw_before;
       out_seq = next_seq;
-      read_pct = 5;
       ring_seen[1] = 0;
       ring_expected[1] = 0;
       slice_wbeat[1] = 0;
       ready_pct[1] = 100;
       b_latency[1] = 10;
-      // Keep the queue short of full while slice 0 holds its responses
+
+      // Freeze the live slices' address channels, so that the begun ops stay put, and queue
+      // ops behind them. Slice 0 also holds its responses, which holds back join-started.
       stall_b[0] = 1;
-      random_ops(8, 10);
+      random_ops(6, 0);
       while (acc_queue.size() + rdval_queue.size() + refetch_queue.size() != 0) @(posedge clk);
-      repeat (3) @(posedge clk);
+      repeat (20) @(posedge clk);
+      ready_pct[0] = 0;
+      ready_pct[2] = 0;
+      repeat (10) @(posedge clk);
+      random_ops(5, 0);
+      while (acc_queue.size() + rdval_queue.size() + refetch_queue.size() != 0) @(posedge clk);
+      repeat (5) @(posedge clk);
+
+      // The joining writer must start at the first op that neither live slice has begun
+      first_seq = out_seq;
+      for (int s = 0; s < NumSlices; s += 2) begin
+        int reach;
+        if (slice_exp[s].size() == 0) reach = next_seq;
+        else if (slice_aw_valid[s]) reach = slice_exp[s][0].seq + 1;
+        else reach = slice_exp[s][0].seq;
+        if (reach > first_seq) first_seq = reach;
+      end
       @(negedge clk);
       joining[1] = 1'b1;
       start_cycle = cycle;
       while (!dut.join_start_o[1] && cycle < start_cycle + 1000) @(posedge clk);
       if (!dut.join_start_o[1]) fail("the joining writer never started");
       start_cycle = cycle;
-      first_seq = next_seq;
-      $display("tb_qtm_replicator: joining writer started at op %0d", first_seq);
+      $display("tb_qtm_replicator: joining writer started at op %0d with ops up to %0d queued", first_seq,
+               next_seq - 1);
+      if (first_seq == next_seq) fail("no queued op was left for the joining slice");
       @(negedge clk);
       joined[1] = 1'b1;
 
-      // Ops from before the join are not the joining slice's, including those it left unfinished
+      // Ops from before the start are not the joining slice's, including those it left unfinished
       for (int i = out_seq; i < first_seq; i++)
         if (ops.exists(i) && ops[i].dest[1]) fail($sformatf("op %0d went to slice 1 while it was out", i));
       for (int i = 0; i < first_seq; i++) if (ops.exists(i)) ops[i].dest[1] = 1'b0;
+      for (int i = first_seq; i < next_seq; i++) begin
+        ops[i].dest[1] = 1'b1;
+        add_bursts(1, i, ops[i].op);
+      end
       aw_before = aw_seen[1];
+      ready_pct[0] = 100;
+      ready_pct[2] = 100;
 
       // Join-started waits for slice 0's held responses
+      read_pct = 5;
       random_ops(6, 10);
       repeat (200) @(posedge clk);
       if (dut.join_started_o[1]) fail("join started while slice 0 owed responses of earlier ops");
