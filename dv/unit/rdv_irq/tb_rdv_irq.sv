@@ -58,8 +58,8 @@ module tb_rdv_irq;
       .from_accept(from_accept),
       .to_repl(to_repl),
       .ring(ring),
-      .join_start_i('0),
-      .join_ring_skip_i('0),
+      .join_start_i(join_start),
+      .join_ring_skip_i(join_skip),
       .member_evt_i(member_evt),
       .accept_evt_i(accept_evt),
       .node_upd0(upd0),
@@ -85,6 +85,9 @@ module tb_rdv_irq;
 
   // Configuration and membership, driven by the test
   logic [NumSlices-1:0] live = 3'b111;
+  logic [NumSlices-1:0] joining = '0;
+  logic [NumSlices-1:0] join_start = '0;
+  logic [15:0] join_skip = '0;
   logic [39:0] ring_base = 40'h12_3456_7890;
   int unsigned ring_size = 8;
   logic [39:0] block_base = 40'h7_0000_0080;
@@ -102,7 +105,7 @@ module tb_rdv_irq;
   end
 
   assign member.live = live;
-  assign member.joining = '0;
+  assign member.joining = joining;
   assign member.probation = '0;
   assign regs.ring_base = ring_base;
   assign regs.ring_mask = 16'(ring_size - 1);
@@ -298,7 +301,7 @@ module tb_rdv_irq;
         if (op.kind inside {INB_IRQ, INB_EVENT}) begin
           handed++;
           for (int s = 0; s < NumSlices; s++) begin
-            if (live[s]) begin
+            if (live[s] || joining[s]) begin
               longint when;
               when = cycle + $urandom_range(2, done_delay_max);
               if (due[s].size() != 0 && due[s][$] >= when) when = due[s][$] + 1;
@@ -319,8 +322,8 @@ module tb_rdv_irq;
   always @(negedge clk) begin
     for (int s = 0; s < NumSlices; s++) begin
       done[s] <= 1'b0;
-      if (!live[s]) due[s].delete();
-      if (rst_n && live[s] && due[s].size() != 0 && due[s][0] <= cycle) begin
+      if (!live[s] && !joining[s]) due[s].delete();
+      if (rst_n && (live[s] || joining[s]) && due[s].size() != 0 && due[s][0] <= cycle) begin
         void'(due[s].pop_front());
         done[s] <= 1'b1;
       end
@@ -332,6 +335,7 @@ module tb_rdv_irq;
   // ---------------------------------------------------------------------------
 
   bit pending_history[NumSlices][4];
+  bit fresh[NumSlices] = '{default: 0};
   int irq_checked = 0;
   int irq_high_cycles = 0;
 
@@ -357,14 +361,21 @@ module tb_rdv_irq;
           fail($sformatf("irq_o[%0d] rose without a completed entry beyond the consumer", s));
         irq_checked++;
         if (irq[s]) irq_high_cycles++;
-        if (done[s]) comp[s]++;
-        if (live[s] && 16'(comp[s] - cons) > 16'(handed - cons))
+        // A joining slice starts with the entries ahead of its writer counted as completed
+        if (join_start[s]) begin
+          comp[s]  = handed_at_edge - join_skip;
+          fresh[s] = 1'b1;
+        end else if (done[s]) begin
+          comp[s]++;
+          fresh[s] = 1'b0;
+        end
+        if ((live[s] || joining[s]) && 16'(comp[s] - cons) > 16'(handed - cons))
           fail($sformatf("slice %0d completed more than handed", s));
         for (int k = 3; k > 0; k--) pending_history[s][k] = pending_history[s][k-1];
         begin
           bit [15:0] next_cons;
           next_cons = cons_we ? cons_wdata : cons;
-          pending_history[s][0] = live[s] && (comp[s] != next_cons) &&
+          pending_history[s][0] = (live[s] || joining[s]) && !fresh[s] && (comp[s] != next_cons) &&
               (16'(comp[s] - next_cons) <= 16'(handed_at_edge - next_cons));
         end
       end
@@ -736,6 +747,51 @@ module tb_rdv_irq;
     done_delay_max = 30;
   endtask
 
+  // Slice 2 joins with two ring entries still to be written by its own writer
+  task automatic test_join();
+    int skipped = 2;
+    $display("[%0d] a joining slice's interrupt output", cycle);
+    ring_size = 1024;
+    live = 3'b011;
+    offer_burst(8, 1'b1, 10);
+    settle();
+    wait_complete();
+    consume(3);
+    idle(5);
+    expect_eq("irq_o before the join", irq, 3'b011);
+
+    @(negedge clk);
+    joining = 3'b100;
+    join_start = 3'b100;
+    join_skip = 16'(skipped);
+    for (int i = 0; i < skipped; i++) due[2].push_back(cycle + 40 + 10 * i);
+    @(negedge clk);
+    join_start = '0;
+    idle(20);
+    expect_eq("irq_o of the joining slice before its own entries", irq[2], 1'b0);
+    wait_complete();
+    idle(5);
+    expect_eq("irq_o of the joining slice after its own entries", irq[2], 1'b1);
+
+    // Entries while joining reach every slice, then the slice becomes live
+    offer_burst(6, 1'b1, 10);
+    settle();
+    wait_complete();
+    consume();
+    idle(5);
+    expect_eq("irq_o after consuming everything", irq, 3'b000);
+    live = 3'b111;
+    joining = '0;
+    offer_burst(4, 1'b1, 10);
+    settle();
+    wait_complete();
+    idle(5);
+    expect_eq("irq_o with new entries after the join", irq, 3'b111);
+    consume();
+    idle(5);
+    check_drained("join");
+  endtask
+
   task automatic test_reset();
     $display("[%0d] reset in mid-traffic, then an op in the first cycle after it", cycle);
     ring_size = 8;
@@ -818,6 +874,7 @@ module tb_rdv_irq;
     test_rendezvous();
     test_no_refusal();
     test_irq_traffic();
+    test_join();
     test_reset();
     parity_phase = 1'b1;
     test_parity();
