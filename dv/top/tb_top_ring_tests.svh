@@ -788,9 +788,11 @@ task automatic test_reset_slice(bit force_clear, bit traffic);
   finish_test();
 endtask
 
-// Destination reset of an idle destination, then PIO writes to it from the first cycle after
-task automatic test_reset_dest_idle();
+// Destination reset, idle or with the last packets unacknowledged, then PIO writes to it from
+// the first cycle after
+task automatic test_reset_dest(bit traffic);
   localparam int Half = 8;
+  localparam int Lost = 2;
   bit [ApbDataWidth-1:0] value;
   qtm_pio_op ops[NumSlices][$];
   int polls = 0;
@@ -812,11 +814,26 @@ task automatic test_reset_dest_idle();
     env.slices[s].load(ops[s][0:Half-1], 4 * s);
   end
   bring_up();
-  env.run_slices();
-  while (env.sb.delivered[1] < Half && cycle < 100000) @(posedge clk_i);
-  while (!env.fabric.peers[1].idle() && cycle < 100000) @(posedge clk_i);
-  repeat (200) @(posedge clk_i);
-  if (env.sb.delivered[1] != Half) fail($sformatf("%0d packets of the first half delivered", env.sb.delivered[1]));
+  if (traffic) begin
+    // Lose every copy of the last packets of the first half
+    fork
+      env.run_slices();
+      begin
+        while (env.sb.delivered[1] < Half - Lost && cycle < 100000) @(posedge clk_i);
+        env.fabric.peers[1].blackhole = 1;
+      end
+    join
+    while (env.sb.seen_pkts[1].num() < Half && cycle < 100000) @(posedge clk_i);
+    for (int n = Half - Lost; n < Half; n++) env.sb.expect_failed(1, n);
+    repeat (100) @(posedge clk_i);
+    if (env.sb.delivered[1] != Half - Lost) fail($sformatf("%0d packets delivered before the reset", env.sb.delivered[1]));
+  end else begin
+    env.run_slices();
+    while (env.sb.delivered[1] < Half && cycle < 100000) @(posedge clk_i);
+    while (!env.fabric.peers[1].idle() && cycle < 100000) @(posedge clk_i);
+    repeat (200) @(posedge clk_i);
+    if (env.sb.delivered[1] != Half) fail($sformatf("%0d packets of the first half delivered", env.sb.delivered[1]));
+  end
   env.sb.check_responses();
 
   // Every slice presents the second half from the first cycle after the reset
@@ -825,7 +842,8 @@ task automatic test_reset_dest_idle();
     env.slices[s].load(ops[s][Half:$], 0);
     env.slices[s].eager = 1;
   end
-  $display("[%0d] %s: reset of idle destination %02h", cycle, test_name, cfg.peer_node[1]);
+  $display("[%0d] %s: reset of destination %02h%s", cycle, test_name, cfg.peer_node[1],
+           traffic ? " with packets unacknowledged" : "");
   fork
     begin
       value = 0;
@@ -839,6 +857,7 @@ task automatic test_reset_dest_idle();
         polls++;
       end
       if (!(dut.node_upd_sw.valid && dut.node_upd_sw.ready)) fail("the destination table never took the reset");
+      env.fabric.peers[1].blackhole = 0;
       env.run_slices();
     end
   join
@@ -861,7 +880,8 @@ task automatic run_ring_test(string name, output bit found);
     "top_join_fail_commit_first": test_join_fail(1);
     "top_join_fail_marker_first": test_join_fail(0);
     "top_reset_global_idle": test_reset_global_idle();
-    "top_reset_dest_idle": test_reset_dest_idle();
+    "top_reset_dest_idle": test_reset_dest(0);
+    "top_reset_dest_traffic": test_reset_dest(1);
     "top_reset_soft_idle": test_reset_slice(0, 0);
     "top_reset_soft_traffic": test_reset_slice(0, 1);
     "top_reset_force_clear_idle": test_reset_slice(1, 0);
