@@ -251,6 +251,18 @@ module qtm_top
   qtm_voteout_if voteout_voter ();
   qtm_voteout_if voteout_repl ();
   qtm_voteout_if voteout_csr ();
+  qtm_voteout_if voteout_join ();
+
+  // Join signals
+  logic [NumSlices-1:0] join_set;
+  logic [NumSlices-1:0] join_live;
+  logic [NumSlices-1:0] join_marker;
+  logic [NumSlices-1:0] join_start;
+  logic [NumSlices-1:0] join_started;
+  logic [RingIndexWidth-1:0] join_ring_skip;
+  logic join_hold;
+  logic voter_decided;
+  pio_op_t voter_decided_op;
 
   // Outbound path
   qtm_tx_req_if pio_req ();
@@ -463,6 +475,8 @@ module qtm_top
       .member_ctl(member_ctl),
       .member(member),
       .sw_voteout(voteout_csr),
+      .join_set_o(join_set),
+      .join_started_i(join_started),
       .slice0_ctl(slice0_ctl),
       .slice1_ctl(slice1_ctl),
       .slice2_ctl(slice2_ctl),
@@ -491,6 +505,9 @@ module qtm_top
       .from_slice2(voteout_slice2),
       .from_repl(voteout_repl),
       .from_csr(voteout_csr),
+      .from_join(voteout_join),
+      .join_set_i(join_set),
+      .join_live_i(join_live),
       .member(member),
       .evt(evt_member),
       .check(check_member)
@@ -505,6 +522,7 @@ module qtm_top
       .cfg_i(cfg),
       .halt_i(halt),
       .force_clear_i(force_clear[0]),
+      .join_marker_o(join_marker[0]),
       .pio_awvalid(s0_pio_awvalid),
       .pio_awready(s0_pio_awready),
       .pio_awid(s0_pio_awid),
@@ -583,6 +601,7 @@ module qtm_top
       .cfg_i(cfg),
       .halt_i(halt),
       .force_clear_i(force_clear[1]),
+      .join_marker_o(join_marker[1]),
       .pio_awvalid(s1_pio_awvalid),
       .pio_awready(s1_pio_awready),
       .pio_awid(s1_pio_awid),
@@ -661,6 +680,7 @@ module qtm_top
       .cfg_i(cfg),
       .halt_i(halt),
       .force_clear_i(force_clear[2]),
+      .join_marker_o(join_marker[2]),
       .pio_awvalid(s2_pio_awvalid),
       .pio_awready(s2_pio_awready),
       .pio_awid(s2_pio_awid),
@@ -736,6 +756,9 @@ module qtm_top
       .rst_ni(rst_ni),
       .cfg_i(cfg),
       .halt_i(halt),
+      .join_hold_i(join_hold),
+      .decided_o(voter_decided),
+      .decided_op_o(voter_decided_op),
       .slice0_op(slice0_op),
       .slice1_op(slice1_op),
       .slice2_op(slice2_op),
@@ -750,6 +773,21 @@ module qtm_top
       .voteout(voteout_voter),
       .evt(evt_voter),
       .check(check_voter)
+  );
+
+  // Join commit and marker
+  qtm_pio_join u_pio_join (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .skew_limit_i(cfg.skew_limit),
+      .halt_i(halt),
+      .decided_i(voter_decided),
+      .decided_op_i(voter_decided_op),
+      .marker_i(join_marker),
+      .member(member),
+      .hold_o(join_hold),
+      .join_live_o(join_live),
+      .voteout(voteout_join)
   );
 
   // Destination table
@@ -942,6 +980,8 @@ module qtm_top
       .from_accept(acc_op),
       .to_repl(repl_op),
       .ring(ring),
+      .join_start_i(join_start),
+      .join_ring_skip_i(join_ring_skip),
       .member_evt_i(evt_member.evt),
       .accept_evt_i(evt_accept.evt),
       .node_upd0(node_upd0),
@@ -974,6 +1014,9 @@ module qtm_top
       .fetch1(fetch1),
       .fetch2(fetch2),
       .ring(ring),
+      .join_start_o(join_start),
+      .join_ring_skip_o(join_ring_skip),
+      .join_started_o(join_started),
       .member(member),
       .voteout(voteout_repl),
       .evt(evt_repl),
