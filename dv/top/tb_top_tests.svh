@@ -905,7 +905,7 @@ task automatic test_read_errors();
   finish_test();
 endtask
 
-// This release drops inbound INTERRUPT and READ_REQ at acceptance without an ACK
+// An INTERRUPT becomes one ring entry and a READ_REQ is answered
 task automatic test_inbound_unsupported();
   qtm_packet read_req;
   cfg.peer_ack_timeout = 600;
@@ -922,13 +922,23 @@ task automatic test_inbound_unsupported();
   env.run_slices();
   env.wait_quiet();
 
-  // The INTERRUPT is dropped on every send; the READ_REQ is acknowledged and answered
-  if (env.fabric.peers[1].downs == 0) fail("peer 1 had its unsupported packet acknowledged");
+  // Check the INTERRUPT was acknowledged and left one entry at the reset ring placement
+  if (env.fabric.peers[1].downs != 0) fail("peer 1 had its INTERRUPT refused");
+  for (int s = 0; s < NumSlices; s++) begin
+    logic [127:0] entry;
+    if (!read_bytes(s, 0, 16, entry)) fail($sformatf("slice %0d: no ring entry for the INTERRUPT", s));
+    else if (entry[8*8+:8] != 8'd1 || entry[8*9+:8] != 8'd8 || entry[8*12+:8] != cfg.peer_node[1] ||
+             entry[8*10+:16] != 16'(cfg.in_window[1]) || entry[8*14+:16] != 16'd0)
+      fail($sformatf("slice %0d: ring entry %032h", s, entry));
+    if (read_bytes(s, 16, 16, entry)) fail($sformatf("slice %0d: a second ring entry", s));
+  end
+
+  // Check the READ_REQ was acknowledged and answered with the slices' bytes
   if (env.fabric.peers[0].downs != 0) fail("peer 0 gave up on its READ_REQ");
   check_read_rsp(0, read_req, 'h80);
   if (env.sb.rsp_delivered[0] != 1) fail($sformatf("%0d READ_RSPs delivered, expected 1",
                                                    env.sb.rsp_delivered[0]));
-  expect_event(EVT_NO_RESOURCE, cfg.peer_max_sends);
+  expect_event(EVT_NO_RESOURCE, 0, 0);
   finish_test();
 endtask
 
