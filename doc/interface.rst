@@ -1026,13 +1026,6 @@ Reads may overlap other reads and writes may overlap other writes.
 Remote reads
 ~~~~~~~~~~~~
 
-.. note::
-
-   Remote reads served from slice memory are specified here for the next
-   release. In this release an inbound ``READ_REQ`` is dropped at acceptance
-   without an ACK (``EVT_NO_RESOURCE``), so its sender's retries run out and
-   it takes this node down.
-
 An accepted ``READ_REQ`` of *L* bytes holds a buffer slot and a transmitter
 table entry from acceptance. It is fetched from every live slice, at its
 place in the inbound order, as reads split at 4 KB boundaries. Every slice
@@ -1081,6 +1074,10 @@ fill the slot.
      - release if the survivor wrote or matched every stored word, otherwise
        fetch again
 
+In DMR, when the reference has left and the two surviving copies both
+differ from the stored words, no slice is voted out and the hub does not
+halt. The slot is fetched again.
+
 A released slot is sent as a ``READ_RSP`` of *L* bytes. Released slots of one
 transmitter leave in acceptance order. The slot is freed when its last word
 has been sent.
@@ -1103,6 +1100,12 @@ halts. The replay sends the majority data if at least two live slices agree,
 or the one copy in simplex. Otherwise it sends a ``READ_RSP`` with the error
 flag and no payload. The retried packet keeps its sequence number and tag.
 
+Because only the reference's copy is stored, a TMR replay in which the two
+other slices agree with each other but not with the reference is fetched
+once more with another slice as the reference. The error response is sent
+only when that second fetch has no majority either. A simplex replay whose survivor did not write or
+match every stored word is fetched again.
+
 Timeouts and AXI errors during a replay are slice faults as in a first fetch.
 
 
@@ -1112,20 +1115,17 @@ Membership changes
 Join
 ~~~~
 
-.. note::
-
-   Joins are specified here for the next release. In this release the
-   joining mask is reserved and reads zero, and the join register ignores
-   writes, so no slice can join a running hub.
-
 Software starts a join by setting a slice's joining bit over APB. The slice
-must be neither live nor joining, its soft reset must be done (``SOFT_RESET``
-reads 0 after a request), no other slice may be joining, and the hub must be
-enabled. Otherwise the write is ignored.
+must be neither live nor joining, a soft reset of it must have completed
+since it was last live or joining (``SOFT_RESET`` reads 0 after a request;
+a force-clear alone does not count), no other slice may be joining, and the
+hub must be enabled and not halted. Otherwise the write is ignored.
 
 #. The join starts at an op boundary. The joining slice's writer starts at
-   the first inbound op that no writer has begun. From then on the slice gets
-   every inbound write, reflection and ring entry.
+   the first inbound op that no writer has begun (an op is begun once a
+   writer has issued its first AW or handed it to the read comparator). From
+   then on the slice gets every inbound write, reflection and ring entry.
+   It gets no inbound read and no PIO read value until it is live.
 #. The join-started status bit is set once every inbound op before that
    point has its B from every live slice. Software copies memory to the
    joining slice only after that, so the copy includes every op that the
@@ -1242,7 +1242,9 @@ arrives when *N* - 1 entries are in use is still accepted and acknowledged,
 its entry is dropped and counted (``EVT_RING_OVERFLOW``), and an overflow
 entry is written in the last entry if it is free. The overflow entry tells
 software to poll its sources. Hub events and rendezvous-done entries wait in a
-small queue until fewer than *N* - 1 entries are in use.
+queue of eight until fewer than *N* - 1 entries are in use. An event that
+finds that queue full is lost, counted (``EVT_RING_OVERFLOW``) and reported
+by an overflow entry like a dropped ``INTERRUPT``.
 
 Software reads the producer index (a voted read, so every slice gets the
 same value, and only after its own entries up to that value are written),
@@ -1436,28 +1438,9 @@ payload bytes per cycle averaged over the measurement.
 This release
 ------------
 
-This document specifies the full hub. The following parts are described for
-the next release and are not built in this one.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Part
-     - Behavior in this release
-   * - read comparator (`Remote reads`_, `Repeated fetches`_, `Replayed
-       read responses`_)
-     - an inbound ``READ_REQ`` is dropped at acceptance without an ACK
-       (``EVT_NO_RESOURCE``). PIO remote reads that the hub issues to other
-       nodes work
-   * - rendezvous and interrupt unit (`Rendezvous and interrupts`_)
-     - an inbound ``INTERRUPT`` is dropped at acceptance without an ACK
-       (``EVT_NO_RESOURCE``). No ring entry, hub event entry or reflection is
-       written, ``irq_o`` stays low, and the join, ring consumer and
-       rendezvous registers read zero and ignore writes. Events are still
-       counted and logged over APB
-   * - joins (`Join`_)
-     - the joining mask reads zero and cannot be set, so a slice can become
-       live only through the live mask while the hub is disabled
+This release builds every part that this document specifies: remote reads
+with the read comparator, the rendezvous and interrupt unit, and joins. The
+targets that it misses and the weaknesses that are known are listed in
+*Known issues*.
 
 .. include:: registers.rst
