@@ -1,36 +1,16 @@
 Known issues
 ============
 
-This is the one list of what the hub does not yet do, the targets it misses
-and the weaknesses that were found by tests, by the protocol models or by
-reading the design. Tests that fail stay in ``dv/tests.list`` marked
-``xfail``, so ``make test`` reports them without failing.
+This is the one list of the targets the hub misses and the weaknesses that
+were found by tests, by the protocol models or by reading the design. Tests
+that fail stay in ``dv/tests.list`` marked ``xfail``, so ``make test``
+reports them without failing.
 
-Features not built
-------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - Behavior in this release
-   * - read comparator
-     - An inbound ``READ_REQ`` is dropped at acceptance without an ACK and
-       counted as ``EVT_NO_RESOURCE``, so the requester retries and then
-       takes this hub down. The buffer's three comparator ports and the
-       slice ports' read side are held idle at the top. The transmitters do
-       not drain ``READ_RSP`` payloads from the buffer.
-   * - rendezvous and interrupt unit
-     - An inbound ``INTERRUPT`` is dropped at acceptance without an ACK.
-       ``irq_o`` is held low. No ring entry is written for hub events, so
-       an access-table parity error and a destination going down are only
-       counted and logged over APB. The rendezvous, join and ring consumer
-       registers read zero.
-   * - joins
-     - The joining mask reads zero. A slice becomes live only through the
-       live mask while the hub is disabled, and the replicator serves live
-       slices only.
+Every unit of the specification is built and runs at the top level in this
+release: the slice ports, the voter, the read comparator, the shared buffer,
+the replicator, the rendezvous and interrupt unit, membership with joins,
+the transmitters and receivers, acceptance, the access table, self-check
+and the register block.
 
 Targets
 -------
@@ -42,18 +22,21 @@ Targets
    * - Target
      - Requirement
      - Status
-   * - clock
-     - 450 MHz at the slow corner
+   * - standard-cell area
+     - at most 0.05 mm²
      - see the README for the figure of ``make synth``
    * - read throughput
      - 90% of 7.2 GB/s per port
-     - not measured, because it needs the read comparator
+     - see the README for the figure of ``make test`` (``top_read_throughput``)
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
      - not measured; no fault simulation has been run
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
      - not run; there is no ``make pnr`` target yet
+   * - coverage and formal
+     - 90% line and branch coverage, proofs of ordering and progress
+     - not run; ``make coverage`` and ``make formal`` do not exist yet
 
 Failing tests
 -------------
@@ -63,49 +46,123 @@ No test in ``dv/tests.list`` is marked ``xfail`` at present.
 Weaknesses
 ----------
 
-* The voter's leader choice, FIFO read select and state update are not
-  duplicated. They are covered by parity over the held copies and the
-  control state only, so a logic fault there can go unflagged.
-* When the dissent register is busy with one op, a second disagreeing copy
-  of another op is recorded without its data, so a later majority on it
-  halts the hub instead of executing. This needs two faults.
-* The skew deadline is compared over half of its 20-bit counter, so the skew
-  limit must stay below 524,288 cycles (1 ms is 450,000).
-* If a timed-out packet rebinds its destination during a link stall, a
-  later packet can start on the other port ahead of an older one still
-  waiting on the stalled port. Go-back-N retries recover the order, but no
-  test covers this case.
-* The transmitters' ACK timer starts five cycles after the header is
-  scheduled, not at the last beat, so a timeout comes early under link
-  backpressure. With both ports stalled, a waiting retry blocks the later
-  retries of its transmitter, so the retry limits are never reached.
-* A packet held in the other transmitter's handoff register when its
-  destination is reset or goes down is still sent once.
+Remote reads
+~~~~~~~~~~~~
+
+* Ordering of read responses is kept within one transmitter's table. A
+  response reserved in the table of the port that the requester was bound to
+  at acceptance, and sent after a rebind on the other port, can be overtaken
+  by a later packet to the same node. The receiver drops the overtaking
+  packet as out of window and the sender's retry recovers, at the cost of a
+  timeout.
+* While one destination's response waits for its replay, retries to other
+  destinations on the same transmitter wait too. This only happens under
+  packet loss.
+* A response whose first beat is already on the link is still sent after its
+  destination goes down or is reset. Its ACK is then counted as stale.
+* A response starts once two words are queued, so a buffer stall of more than
+  about four cycles leaves an idle beat inside a packet.
+* The transmitters' drain and the comparator's compare reads do not look at
+  the buffer's corrected and uncorrectable flags. The buffer reports both
+  itself, and an uncorrectable word halts the hub.
+* The comparator loses one R cycle per slot when the address is unaligned and
+  the tail of the range fits in the last beat. Aligned reads and 512-byte
+  reads are not affected.
+* Up to two buffer slots can sit unused in the allocation offers to
+  acceptance and to the comparator.
+* The destination table takes one read response every three cycles at most.
+
+Interrupt ring, rendezvous and joins
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Hub events and reflection beats are placed only between accepted ops, so a
+  stream of one accepted op every cycle can put them off without bound. An
+  event that then finds the queue of eight full is lost and reported by an
+  overflow entry.
+* Between a join commit and a late marker the voter decides nothing, skew
+  timeouts of live slices included, for up to the skew limit.
+* A joining slice that stalls holds the retirement of inbound queue entries
+  until its write timeout drops it. The live writers do not wait for it, but
+  the queue can fill, and acceptance then drops packets without an ACK until
+  the slice is dropped.
+* At a join start the replicator takes nothing from its producers for about
+  two cycles, repeated fetches included, where the specification says that a
+  repeated fetch never waits for queue space.
+* A write to ``RING_CONSUMER`` past the producer index is ignored, but its B
+  is ``OKAY`` because PIO writes are posted, so software sees no error.
+* Join failures and joining slices dropped for a memory fault count as
+  ``EVT_VOTE_OUT`` with their reason. There is no event code of their own.
+
+Voter and self-check
+~~~~~~~~~~~~~~~~~~~~
+
+The leader choice, the FIFO read select, the op number and the state update
+are duplicated and checked. These single faults are believed to stay
+unflagged, found by reading the design, not by fault simulation:
+
+* faults in inputs that both copies share (stage valid bits, the live and
+  probation masks, the configuration, the execution ready and the deadline
+  comparison). Most give a wrong vote-out. In simplex a stuck valid bit can
+  run an op twice.
+* faults in the deadline FIFO read select, which has parity but no tag. They
+  give a wrong skew timeout, not wrong bytes.
+* faults in the single execution state machine and in the request lines from
+  its register to the transmitters, which carry no check. A stuck state bit
+  can send a packet twice or drop one.
+* faults in the single-copy outputs (rendezvous data path, vote-out, reason
+  and halt-request registers, event register).
+* latent faults in the checkers themselves, such as a tag comparator stuck at
+  equal, which show nothing alone.
+* a stuck stage pop past the comparison point, which loses or repeats one
+  slice's op. That is a miscompare in TMR but can run a wrong op in simplex.
+
+When the dissent register is busy with one op, a second disagreeing copy of
+another op is recorded without its data, so a later majority on it halts the
+hub instead of executing. This needs two faults.
+
+Transmitters
+~~~~~~~~~~~~
+
+* While one port is down and still hands packets over to the other, the live
+  port's new packets wait for the handover, PIO packets included, so the
+  12-cycle PIO latency does not hold in that state. This has not been
+  measured.
+* A packet taken off a stalled port and sent again on the same link after the
+  port returns, or an entry reused while an old copy is still on the other
+  port's link, can have its ACK timer started a few beats early by the old
+  copy's last beat.
+* Every packet ends delivered or failed within a bound set by the link stall
+  limit, the retry limits and the ACK timeout. With a link stall limit of 0
+  stall detection is off and a dead link never times out.
 * ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
   running timer can be delayed by up to 2^20 cycles.
-* The transmitters' new-packet, retry and handoff registers, the common
-  FIFO pointers, the allocator's offer register, the event counters and the
-  capture registers carry no parity.
-* The buffer does not write corrected words back. An address fault
-  combined with a data bit error can be miscorrected, which the code cannot
-  avoid.
-* The replicator does not check the buffer's byte parity on the slice write
-  path. The buffer raises an uncorrectable error itself, which halts the hub.
-* Inbound throughput on short writes is bounded by the 16-entry inbound
-  queue divided by the slowest slice's B latency.
-* The slice port takes one PIO address every two cycles. With the leading
-  slice far ahead, the port takes a write's AW and then holds ``wready`` low
-  until the op queue has room, where the specification says that
-  ``awready`` stays low.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination
-  going down can count several times.
+  going down can count several times. The ring gets one entry per
+  destination down.
+* The event counters and the capture registers carry no parity. Only software
+  reads them.
+
+Other units
+~~~~~~~~~~~
+
+* The skew deadline is compared over half of its 20-bit counter, so the skew
+  limit must stay below 524,288 cycles (1 ms is 450,000).
+* The buffer does not write corrected words back. An address fault combined
+  with a data bit error can be miscorrected, which the code cannot avoid.
+* Short inbound writes (16 bytes or less) are limited to 16 in flight by the
+  data array of the inbound queue, and inbound throughput on short writes is
+  bounded by that number divided by the slowest slice's B latency.
 * Setting ``ACC_CMD.INJECT_PARITY`` and clearing it again before a commit
   still flips the parity of that commit (found by reading the access table,
   not run).
 * The acceptance-pipeline model runs with 1-bit sequence numbers to stay
   under five minutes, so it has no out-of-window packets. The message model
-  and the acceptance unit test send them, but not cycle by cycle through
-  the pipeline's bypasses.
-* The outstanding table (``qtm_tx_table``) holds about 860 lines of logic in
-  one module, past the team's limit of about 600 for one file, and the voter
-  and register block top modules are near it. They have not been split yet.
+  and the acceptance unit test send them, but not cycle by cycle through the
+  pipeline's bypasses.
+* The mutant table holds 31 faults, one more than the 30 the plan shares out,
+  because the transmitters' replay arbiter got a row of its own after their
+  five were drawn. Two rows are waived as equivalent: M10 by reasoning, and
+  M28, whose line only drives a sink for unused fields, by the open
+  synthesis tool's equivalence commands (``equiv_simple`` and
+  ``equiv_induct``). The equivalence flow named for this, eqy, split the
+  module into more than 3,000 partitions and was stopped.
