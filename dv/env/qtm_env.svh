@@ -20,12 +20,14 @@ class qtm_env;
     cov = new();
     ref_model = new(cfg, cov);
     sb = new(cfg, ref_model, cov);
+    sb.reads = new(cfg);
     fabric = new(cfg, cov);
     for (int s = 0; s < NumSlices; s++) begin
       slices[s] = new(s, pio[s], cfg, cov);
       mems[s] = new(s, mem[s], cfg, cov);
       sb.slices[s] = slices[s];
       sb.mems[s] = mems[s];
+      sb.reads.mems[s] = mems[s];
     end
     for (int p = 0; p < NumPorts; p++) begin
       fabric.sinks[p] = new(p, tx[p], cfg, fabric, cov);
@@ -204,7 +206,7 @@ class qtm_env;
   endfunction
 
   function int errors();
-    int total = sb.errors + fabric.errors + apb.errors;
+    int total = sb.errors + sb.reads.errors + fabric.errors + apb.errors;
     foreach (slices[s]) total += slices[s].errors + mems[s].errors;
     foreach (fabric.sinks[p]) total += fabric.sinks[p].errors;
     foreach (fabric.peers[p]) total += fabric.peers[p].errors;
@@ -215,6 +217,7 @@ class qtm_env;
     sb.check_responses();
     sb.check_outbound(complete);
     sb.check_slices_inbound();
+    sb.reads.check(complete, ref_model.halt, ref_model.final_live);
     sb.summary();
     cov.summary();
     foreach (slices[s])

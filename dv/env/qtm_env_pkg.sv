@@ -21,6 +21,7 @@ package qtm_env_pkg;
   `include "qtm_coverage.svh"
   `include "qtm_slice_agent.svh"
   `include "qtm_mem_agent.svh"
+  `include "qtm_read_sb.svh"
   `include "qtm_stream_agent.svh"
   `include "qtm_ref_model.svh"
   `include "qtm_scoreboard.svh"

@@ -11,6 +11,31 @@ class qtm_mem_write;
   byte unsigned data[$];
 endclass
 
+// Where a slice's read data differs from its memory
+typedef enum int {
+  DIVERGE_NONE,
+  DIVERGE_WHOLE,
+  DIVERGE_FIRST,
+  DIVERGE_LAST,
+  DIVERGE_MID
+} diverge_e;
+
+// One read burst as the memory answered it
+class qtm_mem_read;
+  int order;
+  longint ar_cycle;
+  longint last_cycle = -1;
+  bit [MemAddrWidth-1:0] addr;
+  int beats;
+  int beats_done;
+  int writes_before;
+  bit error;
+  diverge_e diverge = DIVERGE_NONE;
+  int diverge_lane;
+  byte unsigned data[$];
+  byte unsigned clean[$];
+endclass
+
 class qtm_mem_burst;
   bit [MemIdWidth-1:0] id;
   bit [MemAddrWidth-1:0] addr;
@@ -18,6 +43,7 @@ class qtm_mem_burst;
   bit [2:0] size;
   bit [1:0] burst;
   longint ready_cycle;
+  qtm_mem_read record;
 endclass
 
 class qtm_mem_agent;
@@ -46,6 +72,25 @@ class qtm_mem_agent;
   int unsigned stall_percent;
   int unsigned latency;
 
+  // Read side: burst log, issue order of W and R bursts, and fault knobs
+  qtm_mem_read reads[$];
+  string events[$];
+  bit check_order = 1;
+  int read_latency = -1;
+  int unsigned r_gap;
+  longint r_gap_until;
+  int error_r;
+  diverge_e diverge_mode = DIVERGE_NONE;
+  bit diverge_any;
+  bit [MemAddrWidth-1:0] diverge_addr;
+  int diverge_count;
+  int diverge_lane;
+  bit [MemAddrWidth-1:0] stall_addr;
+  int stall_beat = -1;
+  longint stalled_cycle = -1;
+  longint r_wait;
+  longint r_wait_max;
+
   function new(int slice, virtual qtm_tb_mem_if vif, qtm_env_cfg cfg, qtm_coverage cov);
     this.slice = slice;
     this.vif = vif;
@@ -70,6 +115,7 @@ class qtm_mem_agent;
   endfunction
 
   function void flush();
+    events.delete();
     aw_q.delete();
     b_q.delete();
     ar_q.delete();
@@ -124,6 +170,8 @@ class qtm_mem_agent;
   endfunction
 
   function void sample_handshakes();
+    watch_reads();
+
     // Address channels
     if (vif.awvalid && vif.awready) begin
       qtm_mem_burst burst = new();
@@ -135,6 +183,7 @@ class qtm_mem_agent;
       check_burst("AW", burst);
       if (vif.awid != 0) report($sformatf("write ID %0d", vif.awid));
       aw_q.push_back(burst);
+      events.push_back($sformatf("W %010h %0d", burst.addr, burst.len + 1));
     end
     if (vif.arvalid && vif.arready) begin
       qtm_mem_burst burst = new();
@@ -147,6 +196,7 @@ class qtm_mem_agent;
       check_burst("AR", burst);
       if (vif.arid != 1) report($sformatf("read ID %0d", vif.arid));
       ar_q.push_back(burst);
+      note_read(burst);
     end
 
     // Write data
@@ -197,6 +247,7 @@ class qtm_mem_agent;
       if (b_log < log.size()) log[b_log++].b_cycle = cycle;
     end
     if (vif.rvalid && vif.rready) begin
+      note_read_beat();
       ar_q[0].len--;
       ar_q[0].addr = (ar_q[0].addr >> ar_q[0].size << ar_q[0].size) + (1 << ar_q[0].size);
       if (vif.rlast) void'(ar_q.pop_front());
@@ -220,18 +271,117 @@ class qtm_mem_agent;
     end else if (!(vif.bvalid && !vif.bready) || b_q.size() == 0) begin
       vif.bvalid <= 0;
     end
-    if (ar_q.size() != 0 && ar_q[0].ready_cycle <= cycle && !hold_r && !(vif.rvalid && !vif.rready)) begin
+    if (ar_q.size() != 0 && ar_q[0].ready_cycle <= cycle && read_may_go() && !(vif.rvalid && !vif.rready)) begin
       bit [MemDataWidth-1:0] word;
+      bit [1:0] resp;
       bit [MemAddrWidth-1:0] base = {ar_q[0].addr[MemAddrWidth-1:5], 5'd0};
       for (int i = 0; i < MemStrbWidth; i++) word[8*i+:8] = peek(base + i);
       if (corrupt_reads) word[7:0] = ~word[7:0];
+      shape_read(word, resp);
       vif.rvalid <= !stall();
       vif.rid <= ar_q[0].id;
       vif.rdata <= word;
-      vif.rresp <= 0;
+      vif.rresp <= resp;
       vif.rlast <= ar_q[0].len == 0;
     end else if (!(vif.rvalid && !vif.rready) || ar_q.size() == 0) begin
       vif.rvalid <= 0;
     end
+  endfunction
+
+  // Read side ----------------------------------------------------------------
+
+  // Reads and writes to one slice never overlap: each waits for the other's last response.
+  // Also measure the longest time a beat waited with RREADY low.
+  function void watch_reads();
+    int writes_open = aw_q.size() + b_q.size() - ((vif.bvalid && vif.bready) ? 1 : 0);
+    int reads_open = ar_q.size() - ((vif.rvalid && vif.rready && vif.rlast) ? 1 : 0);
+    bit ar_taken = vif.arvalid && vif.arready;
+    bit aw_taken = vif.awvalid && vif.awready;
+    if (vif.rvalid && !vif.rready) r_wait++;
+    else r_wait = 0;
+    if (r_wait > r_wait_max) r_wait_max = r_wait;
+    if (!check_order) return;
+    if (ar_taken && aw_taken) report("AW and AR issued in one cycle");
+    else if (ar_taken && writes_open > 0)
+      report($sformatf("AR %010h issued with %0d writes still owing their B", vif.araddr, writes_open));
+    else if (aw_taken && reads_open > 0)
+      report($sformatf("AW %010h issued with %0d reads still owing their last R", vif.awaddr, reads_open));
+  endfunction
+
+  // Open a log record for a new read burst and arm the fault knobs on it
+  function void note_read(qtm_mem_burst burst);
+    qtm_mem_read record = new();
+    record.order = reads.size();
+    record.ar_cycle = cycle;
+    record.addr = burst.addr;
+    record.beats = burst.len + 1;
+    record.writes_before = log.size();
+    if (read_latency >= 0) burst.ready_cycle = cycle + read_latency;
+    if (diverge_mode != DIVERGE_NONE && diverge_count != 0 && (diverge_any || burst.addr == diverge_addr)) begin
+      record.diverge = diverge_mode;
+      record.diverge_lane = diverge_lane;
+      diverge_count--;
+      $display("[%0d] slice %0d memory: read %010h of %0d beats diverges (%s)", cycle, slice, burst.addr,
+               record.beats, diverge_mode.name());
+    end
+    burst.record = record;
+    reads.push_back(record);
+    events.push_back($sformatf("R %010h %0d", burst.addr, burst.len + 1));
+  endfunction
+
+  // Record one R beat as it was taken, with the memory bytes it should have carried
+  function void note_read_beat();
+    qtm_mem_read record = ar_q[0].record;
+    bit [MemAddrWidth-1:0] base = {ar_q[0].addr[MemAddrWidth-1:5], 5'd0};
+    if (record == null) return;
+    for (int i = 0; i < MemStrbWidth; i++) begin
+      record.data.push_back(vif.rdata[8*i+:8]);
+      record.clean.push_back(peek(base + i));
+    end
+    if (vif.rresp != 0) begin
+      record.error = 1;
+      if (error_r != 0) error_r--;
+    end
+    record.beats_done++;
+    if (vif.rlast) record.last_cycle = cycle;
+    r_gap_until = r_gap == 0 ? 0 : cycle + r_gap;
+  endfunction
+
+  // Whether the head read may present its next beat this cycle
+  function bit read_may_go();
+    qtm_mem_read record = ar_q[0].record;
+    if (hold_r || cycle < r_gap_until) return 0;
+    if (stall_beat >= 0 && record != null && record.addr == stall_addr && record.beats_done == stall_beat) begin
+      hold_r = 1;
+      stall_beat = -1;
+      stalled_cycle = cycle;
+      $display("[%0d] slice %0d memory: R channel stalls before beat %0d of read %010h", cycle, slice,
+               record.beats_done, record.addr);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Apply divergence and error injection to the beat about to be presented
+  function void shape_read(ref bit [MemDataWidth-1:0] word, output bit [1:0] resp);
+    qtm_mem_read record = ar_q[0].record;
+    resp = error_r != 0 ? 2'b10 : 2'b00;
+    if (record == null) return;
+    case (record.diverge)
+      DIVERGE_WHOLE: word = ~word;
+      DIVERGE_FIRST: if (record.beats_done == 0) word[8*record.diverge_lane+:8] ^= 8'hff;
+      DIVERGE_LAST: if (record.beats_done == record.beats - 1) word[8*record.diverge_lane+:8] ^= 8'hff;
+      DIVERGE_MID: if (record.beats_done == record.beats / 2) word[8*record.diverge_lane+:8] ^= 8'hff;
+      default: ;
+    endcase
+  endfunction
+
+  // Arm a divergence on the next count reads of the burst at addr, or of any burst
+  function void diverge(diverge_e mode, bit [MemAddrWidth-1:0] addr, int lane, int count = 1, bit any = 0);
+    diverge_mode = mode;
+    diverge_addr = addr;
+    diverge_lane = lane;
+    diverge_count = count;
+    diverge_any = any;
   endfunction
 endclass

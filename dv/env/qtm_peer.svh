@@ -76,6 +76,8 @@ class qtm_peer;
   qtm_packet held[$];
   int held_port[$];
   int drop_sync;
+  int drop_rsp_acks;
+  int next_rsp_ordinal;
   int errors;
   int next_tag;
 
@@ -147,7 +149,7 @@ class qtm_peer;
       entry.pkt.seal();
       tx_need_sync = 0;
       outstanding.push_back(entry);
-      if (entry.pkt.ptype == PKT_WRITE && sb != null) sb.peer_sent(index, entry.pkt);
+      if (entry.pkt.ptype inside {PKT_WRITE, PKT_READ_REQ} && sb != null) sb.peer_sent(index, entry.pkt);
       transmit(entry, pick_port());
     end
   endfunction
@@ -465,7 +467,7 @@ class qtm_peer;
     if (wire_seen && hdr.inc != wire_inc && !newer(hdr.inc, wire_inc)) begin
       report($sformatf("packet of incarnation %0d after incarnation %0d started: %s", hdr.inc, wire_inc,
                        hdr.describe()));
-      wire_ordinal[key] = next_ordinal++;
+      wire_ordinal[key] = next_wire_ordinal(hdr.ptype);
       return;
     end
     if (!wire_seen || hdr.inc != wire_inc) begin
@@ -482,7 +484,7 @@ class qtm_peer;
       wire_max = hdr.seq;
       wire_sync_acked = 0;
       wire_sync_seq = hdr.seq;
-      wire_ordinal[key] = next_ordinal++;
+      wire_ordinal[key] = next_wire_ordinal(hdr.ptype);
       return;
     end
     if (hdr.seq != wire_max + 1)
@@ -491,7 +493,7 @@ class qtm_peer;
       report($sformatf("%s started before the sync packet %0d was acknowledged", hdr.describe(), wire_sync_seq));
     if (hdr.sync) report($sformatf("sync flag on a later packet: %s", hdr.describe()));
     wire_max = hdr.seq;
-    wire_ordinal[key] = next_ordinal++;
+    wire_ordinal[key] = next_wire_ordinal(hdr.ptype);
   endfunction
 
   // A complete packet: the first copy goes to the scoreboard, a resend must match it
@@ -499,7 +501,8 @@ class qtm_peer;
     bit [IncWidth+SeqWidth-1:0] key = {pkt.inc, pkt.seq};
     if (!wire_ordinal.exists(key)) note_start(pkt);
     if (wire_first.exists(key)) begin
-      if (!pkt.same_content(wire_first[key]))
+      // A replayed READ_RSP is fetched again, so its data or error flag may differ from the first copy
+      if (!pkt.same_content(wire_first[key]) && pkt.ptype != PKT_READ_RSP)
         report($sformatf("resend differs: %s, first %s", pkt.describe(), wire_first[key].describe()));
       $display("[%0d] peer %02h: resend on port %0d: %s", cycle, node, pkt.port, pkt.describe());
       if (sb != null) sb.hub_packet(index, pkt, 0, wire_ordinal[key]);
@@ -515,6 +518,13 @@ class qtm_peer;
     wire_ordinal.delete();
     wire_first.delete();
     next_ordinal = 0;
+    next_rsp_ordinal = 0;
+  endfunction
+
+  // READ_RSPs are numbered apart from the packets of voted ops
+  function int next_wire_ordinal(pkt_type_e ptype);
+    if (ptype == PKT_READ_RSP) return next_rsp_ordinal++;
+    return next_ordinal++;
   endfunction
 
   function bit newer(bit [IncWidth-1:0] a, bit [IncWidth-1:0] b);
@@ -604,6 +614,11 @@ class qtm_peer;
     ack.seal();
     if (cov != null) cov.sample_ack(0, status, port);
     if ($urandom_range(99) < cfg.fault_ack_drop_percent) return;
+    if (pkt.ptype == PKT_READ_RSP && drop_rsp_acks != 0) begin
+      drop_rsp_acks--;
+      $display("[%0d] peer %02h: ACK of %s lost", cycle, node, pkt.describe());
+      return;
+    end
     ack.wire_bytes(bytes);
     beats.from_bytes(bytes);
     beats.pkt = ack;

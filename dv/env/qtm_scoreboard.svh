@@ -16,6 +16,7 @@ class qtm_scoreboard;
   qtm_coverage cov;
   qtm_slice_agent slices[NumSlices];
   qtm_mem_agent mems[NumSlices];
+  qtm_read_sb reads;
   int errors;
 
   // Outbound: packets seen on the wire and delivered, per peer
@@ -25,6 +26,7 @@ class qtm_scoreboard;
   bit failed[NumPorts][int];
   int resends[NumPorts];
   int latency[$];
+  int latency_port[$];
   int latency_from = -1;
 
   // Inbound: every WRITE each peer sent, in sending order
@@ -66,6 +68,10 @@ class qtm_scoreboard;
 
   // Packet n to a peer, in the order the packets started on the wire
   function void hub_packet(int peer, qtm_packet pkt, bit first, int n);
+    if (pkt.ptype == PKT_READ_RSP) begin
+      reads.rsp_seen(peer, pkt, first);
+      return;
+    end
     if (!first) begin
       resends[peer]++;
       return;
@@ -119,6 +125,7 @@ class qtm_scoreboard;
     end
     cycles = int'(pkt.first_cycle - last);
     latency.push_back(cycles);
+    latency_port.push_back(pkt.port);
     if (cov != null) cov.sample_latency(cycles);
     $display("[%0d] latency op %0d to port %0d: %0d cycles from the last W handshake to the first flit", cycle,
              index, pkt.port, cycles);
@@ -126,6 +133,10 @@ class qtm_scoreboard;
 
   // Deliveries follow the first appearances, less the packets that the hub failed
   function void hub_delivered(int peer, qtm_packet pkt);
+    if (pkt.ptype == PKT_READ_RSP) begin
+      reads.rsp_delivered(peer, pkt);
+      return;
+    end
     for (int n = 0; n < ref_model.packets[peer].size(); n++) begin
       if (failed[peer].exists(n) && seen_pkts[peer].exists(n) && seen_pkts[peer][n].same_content(pkt)) begin
         report($sformatf("peer %0d got packet %0d, which the hub had to fail: %s", peer, n, pkt.describe()));
@@ -146,6 +157,7 @@ class qtm_scoreboard;
 
   // A refused packet must never reach a slice
   function void peer_refused(int peer, qtm_packet pkt);
+    reads.req_refused(peer, pkt);
     for (int i = 0; i < inbound[peer].size(); i++) begin
       if (inbound[peer][i].pkt == pkt) begin
         inbound[peer].delete(i);
@@ -158,6 +170,10 @@ class qtm_scoreboard;
 
   function void peer_sent(int peer, qtm_packet pkt);
     qtm_inbound item;
+    if (pkt.ptype == PKT_READ_REQ) begin
+      reads.req_sent(peer, pkt);
+      return;
+    end
     for (int i = 0; i < inbound[peer].size(); i++) if (inbound[peer][i].pkt == pkt) return;
     item = new();
     item.peer = peer;
@@ -169,11 +185,13 @@ class qtm_scoreboard;
   endfunction
 
   function void peer_acked(int peer, qtm_packet pkt);
+    reads.req_acked(peer, pkt);
     for (int i = 0; i < inbound[peer].size(); i++) if (inbound[peer][i].pkt == pkt) inbound[peer][i].acked = 1;
   endfunction
 
   // A packet its sender gave up on may or may not have been delivered
   function void peer_failed(int peer, qtm_packet pkt);
+    reads.req_failed(peer, pkt);
     for (int i = 0; i < inbound[peer].size(); i++) if (inbound[peer][i].pkt == pkt) inbound[peer][i].optional = 1;
   endfunction
 
