@@ -905,8 +905,9 @@ task automatic test_read_errors();
   finish_test();
 endtask
 
-// This release drops inbound INTERRUPT and READ_REQ at acceptance without an ACK
+// An INTERRUPT is dropped at acceptance without an ACK in this release; a READ_REQ among writes is answered
 task automatic test_inbound_unsupported();
+  qtm_read_req req;
   cfg.peer_ack_timeout = 600;
   cfg.weight_read = 0;
   start_program(10);
@@ -918,10 +919,13 @@ task automatic test_inbound_unsupported();
   env.queue_peer_writes(0, 4, 0);
   bring_up();
   env.run_slices();
+  wait_reads();
   env.wait_quiet();
-  foreach (env.fabric.peers[p])
-    if (env.fabric.peers[p].downs == 0) fail($sformatf("peer %0d had its unsupported packet acknowledged", p));
-  expect_event(EVT_NO_RESOURCE, 2 * cfg.peer_max_sends);
+  if (env.fabric.peers[1].downs == 0) fail("peer 1 had its INTERRUPT acknowledged");
+  if (env.fabric.peers[0].downs != 0) fail("peer 0 gave up on its READ_REQ");
+  req = env.sb.reads.reqs[0].size() != 0 ? env.sb.reads.reqs[0][0] : null;
+  if (req == null || req.delivered != 1) fail("the READ_REQ was not answered exactly once");
+  expect_event(EVT_NO_RESOURCE, cfg.peer_max_sends);
   finish_test();
 endtask
 
