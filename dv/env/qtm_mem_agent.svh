@@ -24,6 +24,7 @@ typedef enum int {
 class qtm_mem_read;
   int order;
   longint ar_cycle;
+  longint first_cycle = -1;
   longint last_cycle = -1;
   bit [MemAddrWidth-1:0] addr;
   int beats;
@@ -342,6 +343,7 @@ class qtm_mem_agent;
       record.error = 1;
       if (error_r != 0) error_r--;
     end
+    if (record.beats_done == 0) record.first_cycle = cycle;
     record.beats_done++;
     if (vif.rlast) record.last_cycle = cycle;
     r_gap_until = r_gap == 0 ? 0 : cycle + r_gap;

@@ -187,10 +187,14 @@ class qtm_read_sb;
     end
   endfunction
 
-  // Every complete fetch of the request's range on one slice between two cycles
+  // Every complete fetch of the request's range on one slice between two cycles: a burst that
+  // starts at the first word, then the bursts that continue it until the range is covered
   function void fetches(int slice, qtm_read_req req, longint from, longint end_cycle, ref qtm_read_copy found[$]);
     bit [MemAddrWidth-1:0] starts[$];
     int beats[$];
+    bit [MemAddrWidth-1:0] first_word = {req.slice_addr[MemAddrWidth-1:5], 5'd0};
+    bit [MemAddrWidth-1:0] end_word = {req.slice_addr[MemAddrWidth-1:5], 5'd0} +
+        ((int'(req.slice_addr[4:0]) + req.pkt.len + 31) / 32) * 32;
     int offset = int'(req.slice_addr[4:0]);
     found.delete();
     split(req.slice_addr, req.pkt.len, starts, beats);
@@ -199,30 +203,37 @@ class qtm_read_sb;
       qtm_read_copy copy;
       byte unsigned data[$];
       byte unsigned clean[$];
-      int next = i;
+      bit [MemAddrWidth-1:0] next_word = first_word;
+      int shape = 0;
       bit complete = 1;
-      if (first.ar_cycle < from || first.addr != starts[0] || first.beats != beats[0]) continue;
+      bit same_shape = 1;
+      if (first.ar_cycle < from || first.addr != first_word) continue;
       copy = new();
       copy.slice = slice;
       copy.ar_cycle = first.ar_cycle;
-      foreach (starts[b]) begin
-        while (next < mems[slice].reads.size() &&
-               !(mems[slice].reads[next].addr == starts[b] && mems[slice].reads[next].beats == beats[b]))
-          next++;
-        if (next >= mems[slice].reads.size() || mems[slice].reads[next].last_cycle < 0 ||
-            mems[slice].reads[next].last_cycle >= end_cycle) begin
+      for (int j = i; j < mems[slice].reads.size() && next_word < end_word; j++) begin
+        qtm_mem_read burst = mems[slice].reads[j];
+        if (burst.addr != next_word) continue;
+        if (burst.last_cycle < 0 || burst.last_cycle >= end_cycle) begin
           complete = 0;
           break;
         end
-        foreach (mems[slice].reads[next].data[k]) begin
-          data.push_back(mems[slice].reads[next].data[k]);
-          clean.push_back(mems[slice].reads[next].clean[k]);
+        if (shape >= starts.size() || starts[shape] != burst.addr || beats[shape] != burst.beats) same_shape = 0;
+        shape++;
+        foreach (burst.data[k]) begin
+          data.push_back(burst.data[k]);
+          clean.push_back(burst.clean[k]);
         end
-        copy.error |= mems[slice].reads[next].error;
-        copy.last_cycle = mems[slice].reads[next].last_cycle;
-        next++;
+        copy.error |= burst.error;
+        copy.last_cycle = burst.last_cycle;
+        next_word = burst.addr + 32 * burst.beats;
       end
-      if (!complete) continue;
+      if (!complete || next_word < end_word) continue;
+      if (!same_shape || shape != starts.size()) begin
+        report($sformatf("slice %0d fetched %s in %0d bursts, not split only at 4 KB into %0d", slice,
+                         req.describe(), shape, starts.size()));
+        continue;
+      end
       for (int k = 0; k < req.pkt.len; k++) begin
         copy.data.push_back(data[offset+k]);
         copy.clean.push_back(clean[offset+k]);
