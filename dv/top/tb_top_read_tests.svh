@@ -253,6 +253,10 @@ task automatic test_read_diverge();
   start_program(10);
   if (role == "reference") set_latency(60, 90, 20);
   else set_latency(20, 50, 110);
+  bring_up();
+  env.run_slices();
+
+  // The vote-out comes after the PIO program, so the voted program needs no change
   for (int i = 0; i < 24; i++) begin
     int unsigned offset;
     draw_page_read(offset, len);
@@ -260,13 +264,11 @@ task automatic test_read_diverge();
     queue_read(0, offset, len);
   end
   lane = mode == DIVERGE_FIRST ? offsets[target] % 32 : mode == DIVERGE_LAST ? (offsets[target] + len - 1) % 32 : 0;
-  env.mems[2].diverge(mode, {slice_addr(0, offsets[target])} & ~40'h1f, lane);
+  env.mems[2].diverge(mode, slice_addr(0, offsets[target]) & ~40'h1f, lane);
   env.queue_peer_writes(1, 10, 0);
   expect_live(3'b011);
-  $display("%s: slice 2 is the %s slice and diverges (%s, lane %0d) on read %0d at %010h", test_name, role,
-           mode.name(), lane, target, slice_addr(0, offsets[target]));
-  bring_up();
-  env.run_slices();
+  $display("[%0d] %s: slice 2 is the %s slice and diverges (%s, lane %0d) on read %0d at %010h", cycle, test_name,
+           role, mode.name(), lane, target, slice_addr(0, offsets[target]));
   wait_reads();
   env.wait_quiet();
   expect_event(EVT_MISCOMPARE, 1);
@@ -342,6 +344,8 @@ task automatic test_read_probation();
   if (which == "reference") set_latency(80, 20, 20);
   else set_latency(20, 80, 20);
   env.sb.reads.min_agree = 1;
+  bring_up();
+  env.run_slices();
   for (int i = 0; i < 16; i++) begin
     int unsigned offset;
     draw_page_read(offset, 256);
@@ -349,10 +353,8 @@ task automatic test_read_probation();
     queue_read(0, offset, 256);
   end
   env.mems[dissenter].diverge(DIVERGE_WHOLE, slice_addr(0, offsets[target]) & ~40'h1f, 0);
-  $display("%s: slice 1 diverges on read %0d, probation %03b, slice 1 is the %s", test_name, target, cfg.probation,
-           which == "reference" ? "reference" : "other slice");
-  bring_up();
-  env.run_slices();
+  $display("[%0d] %s: slice 1 diverges on read %0d, probation %03b, slice 1 is the %s", cycle, test_name, target,
+           cfg.probation, which == "reference" ? "reference" : "other slice");
   if (which == "none") begin
     qtm_read_req req;
     while (!halt_o && cycle < 80000) @(posedge clk_i);
@@ -380,8 +382,8 @@ task automatic test_reference_stall();
   cfg.mem_read_timeout = 2000;
   cfg.weight_read = 0;
   start_program(6);
-  // The others trail the reference by a cycle, so timers that ran while waiting would fire with its own
-  set_latency(20, 21, 22);
+  // The others trail the reference by two cycles, so timers that ran while waiting would fire with its own
+  set_latency(20, 22, 22);
   bring_up();
   env.run_slices();
   slow_reference_phase(0, 3, 1500);
@@ -389,6 +391,7 @@ task automatic test_reference_stall();
   draw_page_read(offset, 320);
   env.mems[0].stall_addr = slice_addr(0, offset) & ~40'h1f;
   env.mems[0].stall_beat = 3;
+  foreach (env.mems[s]) env.mems[s].r_wait_max = 0;
   queue_read(0, offset, 320);
   for (int i = 0; i < 8; i++) begin
     int unsigned other;
@@ -399,12 +402,25 @@ task automatic test_reference_stall();
   expect_live(3'b110);
   wait_reads();
   env.mems[0].hold_r = 0;
+  report_first_beats(slice_addr(0, offset) & ~40'h1f);
   env.wait_quiet();
   expect_event(EVT_MEM_TIMEOUT, 1, 1);
   expect_event(EVT_VOTE_OUT, 1, 1);
   expect_event(EVT_HALT, 0, 0);
   finish_test();
 endtask
+
+// Slice 0 must have returned the first beat of the stalled slot first, or the case was not reached
+function automatic void report_first_beats(bit [MemAddrWidth-1:0] addr);
+  longint first[NumSlices] = '{-1, -1, -1};
+  foreach (env.mems[s])
+    foreach (env.mems[s].reads[i])
+      if (env.mems[s].reads[i].addr == addr && first[s] < 0) first[s] = env.mems[s].reads[i].first_cycle;
+  $display("[%0d] %s: first beat of %010h at cycles %0d, %0d and %0d; slices 1 and 2 waited up to %0d and %0d cycles",
+           cycle, test_name, addr, first[0], first[1], first[2], env.mems[1].r_wait_max, env.mems[2].r_wait_max);
+  if (first[0] < 0 || (first[1] >= 0 && first[1] < first[0]) || (first[2] >= 0 && first[2] < first[0]))
+    fail("slice 0 was not the reference of the stalled slot");
+endfunction
 
 // The reference is voted out mid-slot, then the two survivors mismatch with a probation bit set
 task automatic test_reference_promotion();
