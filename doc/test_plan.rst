@@ -293,10 +293,11 @@ Tests
        too many, which must also fail. ``top_read_rsp_late_count`` also
        requires the late answer to be counted as ``EVT_RX_DROP``
    * - ``top_inbound_unsupported``
-     - Each peer sends one ``INTERRUPT`` or ``READ_REQ`` among its writes.
-       This release drops them at acceptance without an ACK
-       (``EVT_NO_RESOURCE`` for every copy), so the peers' retries run out
-       and they restart their streams
+     - Peer 1 sends one ``INTERRUPT`` and peer 0 one ``READ_REQ`` among their
+       writes. The ``INTERRUPT`` is dropped at acceptance without an ACK
+       (``EVT_NO_RESOURCE`` for every copy), so peer 1's retries run out and
+       it restarts its stream. The ``READ_REQ`` must be acknowledged and
+       answered once, and peer 0 must not give up
    * - ``top_dest_down_read``
      - The peer loses every copy of a ``READ_REQ`` until the retries run
        out. The pending PIO read must return ``SLVERR`` to every slice, and
@@ -309,6 +310,142 @@ Tests
      - An inbound write is followed by the value of a PIO remote read from
        the same peer, with slice 1's memory 400 cycles slow. Each slice must
        get its R only after its own B of that write
+
+Remote read tests
+-----------------
+
+The remote read tests send ``READ_REQ`` packets from the peers into windows
+with the read right and check every ``READ_RSP`` that the hub sends back.
+They are in ``dv/top/tb_top_read_tests.svh`` and use the read scoreboard
+``qtm_read_sb``.
+
+The memory models log every read burst: its AR cycle, the bytes that each R
+beat carried and the bytes that the memory held there when the beat was
+taken. A memory model can have its own read latency, leave idle cycles after
+every R beat, stall its R channel before a chosen beat of a chosen burst,
+answer R beats with ``SLVERR``, and return wrong data for one burst, either
+in every byte or in one byte of the first, the last or a middle beat.
+
+.. list-table:: Read checks, made in every test
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Rule
+   * - majority
+     - Each ``READ_RSP`` payload must equal the bytes that at least two slices
+       returned for one fetch of the request's range, and the bytes that
+       their memories held at that time. One slice is enough when only one is
+       live, and in the tests that expect the hub to fall to simplex. The
+       fetch must lie between the request and the first beat of the response,
+       or, for a resend, between the previous copy and this one.
+   * - error responses
+     - An error ``READ_RSP`` (error flag, length 0, no payload) is allowed
+       only on a resend, and only when no two slices returned the same bytes
+       in their latest fetch.
+   * - header and order
+     - The request's sequence number and tag are echoed, address bits
+       [30:22] are zero, and a successful response has the request's length.
+       With no failover in the test, the response leaves on the requester's
+       bound port, and first copies to one requester leave in request order.
+       A request gets one sequence number from the hub, however often it is
+       resent.
+   * - fetch shape
+     - A fetch is split at 4 KB boundaries of the slice address and nowhere
+       else.
+   * - one inbound order
+     - No AR is issued to a slice while one of its writes has no B, and no AW
+       while one of its reads has not had its last R beat. Every live slice
+       gets the same W and R bursts in the same order, and a slice that left
+       holds a prefix of them.
+   * - exactly once
+     - Every acknowledged request reaches its requester exactly once. A
+       request whose sender gives up after every retry is an error. A denied
+       request gets no ``READ_RSP``.
+
+.. list-table:: Remote read tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it does
+   * - ``top_read_basic``, ``_seed2``, ``_dmr``, ``_simplex``
+     - 48 reads from each peer of 1 to 512 bytes at any start, one in three
+       across a 4 KB boundary, mixed with writes and a PIO program, in TMR,
+       DMR and simplex (``+live=MASK``). Memory latency 40 to 70 cycles and
+       30% backpressure on every slice memory channel and on both transmit
+       channels. Nobody may be voted out and no request may be refused
+   * - ``top_read_throughput``
+     - Both peers keep 15 reads of 512 bytes in flight, each bound to its
+       own port, every slice memory at 200 cycles latency with no
+       backpressure. After 60 responses per port the test counts the
+       ``READ_RSP`` payload bytes of the next 1,000 responses on each port
+       and fails below 14.4 bytes per cycle
+   * - ``top_pio_latency_rsp_load``
+     - 40 PIO writes and interrupts to both peers while peer 0 keeps 12
+       reads of 512 bytes in flight, so port 0 is busy with responses and
+       port 1 is idle. It fails above 12 cycles on port 1 and above 12 plus
+       34 on port 0, measured as in ``top_pio_latency``
+   * - ``top_read_diverge`` and three variants
+     - Slice 2 returns wrong data for one read of 200 bytes, as the reference
+       (the fastest memory) or as another slice (the slowest), in every
+       byte, the first word, the last word or a middle word
+       (``+role``, ``+mode``). Slice 2 must be voted out and only the
+       majority data may leave. ``EVT_MISCOMPARE`` and exactly one
+       ``EVT_VOTE_OUT``, no halt
+   * - ``top_read_lag_timeout``
+     - The reference delivers each beat 1,500 cycles apart with a read
+       timeout of 2,000, while the other slices wait ahead of it with
+       ``RREADY`` low. Nobody may be timed out, and the waiting slices must
+       be seen waiting. Then slice 2 stops its R channel while slices 0 and
+       1 agree. Slice 2 alone is voted out (``EVT_MEM_TIMEOUT``) and every
+       read is answered
+   * - ``top_read_probation``, ``_reference``, ``_none``
+     - DMR, slice 1 returns wrong data for one read. With slice 1 on
+       probation as the other slice, it is voted out and the read released.
+       With slice 1 on probation as the reference, it is voted out and the
+       read fetched again from slice 0. Without a probation bit the hub must
+       halt and the read must never be answered
+   * - ``top_reference_stall``
+     - A slow reference as in ``top_read_lag_timeout``, then the reference
+       stalls its R channel before beat 3 of a 320-byte read while the
+       others, two cycles behind it, wait ahead. Only the reference may be
+       timed out, no halt, and the slot is released by the promoted slice.
+       The test fails if slice 0 did not return the slot's first beat first
+   * - ``top_reference_promotion``
+     - TMR with slice 1 on probation. The reference stalls mid-slot and is
+       timed out, then slices 1 and 2 mismatch in the last word. Slice 1 is
+       voted out and only slice 2's data may leave, released or fetched
+       again. Exactly two ``EVT_VOTE_OUT``, no halt
+   * - ``top_refetch_order``
+     - A ``READ_REQ`` and then a ``WRITE`` to the same 96 bytes from one peer.
+       Slice 0, the reference, returns corrupt data, so it is voted out and
+       the slot is fetched again. The response must carry the written bytes
+   * - ``top_replay_mismatch``, ``_tmr``
+     - The peer loses the ACK of a ``READ_RSP``. The bytes are then written
+       again and slice 1 returns different data on the replay. In DMR
+       without probation the replay must be an error response, in TMR the
+       new majority data. Both keep the sequence number and tag. No vote-out
+       and no halt
+   * - ``top_read_write_order``
+     - Peer 0 writes 64 bytes and peer 1 reads them through a read-only
+       window, the read queued 6 cycles before to 6 cycles after the write.
+       Each response must hold either the old or the new bytes, both orders
+       must occur, and every slice must see the same order. Then one peer
+       reads before and after its own write, which must read old and new
+       bytes
+   * - ``top_read_lossy``, ``_seed2``
+     - 40 reads and 13 writes from each peer with drops, corruption,
+       duplicates and delays on both ports and in both directions, so that
+       responses are replayed. No vote-out and no halt
+   * - ``top_read_mem_error``
+     - Slice 1 answers one R beat with ``SLVERR`` and is voted out
+       (``EVT_MEM_ERROR``). The reads go on in DMR
+
+The cover group ``cg_read`` of the read scoreboard counts responses by
+length (1, 2 to 31, 32, 33 to 511, 512), word-aligned start, 4 KB crossing,
+port, error flag and resend, with length crossed with alignment and with
+port.
 
 Protocol model cases
 --------------------
@@ -402,19 +539,6 @@ interface specification.
 
    * - Test
      - Case and expected outcome
-   * - ``top_replay_mismatch``
-     - Two slices live, no probation bit. The hub sends a ``READ_RSP``, the
-       peer accepts it and drops the ACK, then both slices reuse the buffer
-       at different times. The replay fetch sees different data. Expected:
-       no vote-out and no halt; a ``READ_RSP`` with its error flag and no
-       payload is sent (or the majority data with three live slices).
-   * - ``top_refetch_order``
-     - Three slices live. A read is accepted, then a write to the same
-       bytes. Slice 0 returns corrupt data first and becomes the reference,
-       slices 1 and 2 mismatch it, so slice 0 is voted out and the range is
-       fetched again. Expected: the repeated fetch is appended to the
-       inbound order as a new read, so both slices read it after the write,
-       the copies agree and the hub does not halt.
    * - ``top_ring_full_read``
      - The interrupt ring is full while a PIO remote read is pending.
        Expected: the ``INTERRUPT`` is accepted and counted, the overflow
@@ -428,13 +552,17 @@ What is not tested
 
 The following are not covered by these tests:
 
-* inbound ``READ_REQ`` and ``INTERRUPT`` packets beyond their refusal, the
-  read comparator, replayed read responses, the read throughput target, the
-  interrupt ring, rendezvous and joins, because this release of the hub does
-  not build them;
-* read error responses and data divergence in slice memory (the memory
-  models can return different read data, but nothing in this release reads
-  slice memory for the fabric);
+* inbound ``INTERRUPT`` packets beyond their refusal, the interrupt ring,
+  rendezvous and joins, because this release of the hub does not build them;
+* a global reset, a slice-port soft reset or a halt other than the
+  probation case in the middle of a remote read;
+* a replay that finds the requester down, and a replay under a link stall;
+* which slice is promoted when two slices qualify, because it is not
+  visible at the ports. ``top_reference_promotion`` accepts either outcome;
+* a waiting slice's read timer beyond the reference's own timeout. A slice
+  can only wait longer than the timeout while the reference is silent for
+  longer, which times the reference out, so ``top_reference_stall`` checks
+  the pause only in that case, with the waiting slices two cycles behind;
 * the self-check halt causes other than configuration parity (two-rail
   disagreement, buffer ECC, control-state parity), which cannot be caused
   from the ports;
