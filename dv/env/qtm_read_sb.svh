@@ -16,6 +16,7 @@ class qtm_read_req;
   int delivered;
   longint last_copy_cycle = -1;
   bit closed;
+  bit failed;
   qtm_packet first_rsp;
   qtm_packet rsps[$];
   qtm_packet delivered_rsp;
@@ -151,6 +152,16 @@ class qtm_read_sb;
     close(req);
     if (!allow_failed && req.known_window)
       report($sformatf("%s was never acknowledged, its sender gave up", req.describe()));
+  endfunction
+
+  // The hub must fail every open request of a peer (its destination goes down)
+  function void expect_failed(int peer);
+    for (int i = 0; i < reqs[peer].size(); i++) begin
+      if (reqs[peer][i].closed) continue;
+      reqs[peer][i].failed = 1;
+      reqs[peer][i].optional = 1;
+      close(reqs[peer][i]);
+    end
   endfunction
 
   function void req_refused(int peer, qtm_packet pkt);
@@ -336,6 +347,7 @@ class qtm_read_sb;
     if (req == null) return;
     req.delivered++;
     if (req.delivered > 1) report($sformatf("%s delivered %0d times", req.describe(), req.delivered));
+    if (req.failed) report($sformatf("%s delivered after its destination went down", req.describe()));
     close(req);
     req.delivered_rsp = rsp;
   endfunction
