@@ -674,6 +674,66 @@ task automatic test_read_mem_error();
   finish_test();
 endtask
 
+// The requester goes down with responses outstanding; after a destination reset more reads than slots succeed
+task automatic test_read_dest_down();
+  bit [ApbDataWidth-1:0] value;
+  int unsigned count;
+  int polls = 0;
+  cfg.ack_timeout = 600;
+  cfg.weight_read = 0;
+  start_program(6);
+  bring_up();
+  env.run_slices();
+  for (int i = 0; i < 10; i++) begin
+    int unsigned offset;
+    int unsigned len;
+    draw_read(offset, len, i % 2);
+    queue_read(0, offset, len);
+    queue_read(1, offset, len);
+  end
+  wait_reads();
+
+  // Peer 0 loses every packet of the hub's from now on, ACKs for its own requests excepted
+  env.fabric.peers[0].blackhole = 1;
+  for (int i = 0; i < 8; i++) begin
+    int unsigned offset;
+    int unsigned len;
+    draw_read(offset, len, 0);
+    queue_read(0, offset, len);
+  end
+  $display("[%0d] %s: peer 0 drops every response from now on", cycle, test_name);
+  do begin
+    repeat (500) @(posedge clk_i);
+    read_event(EVT_DEST_DOWN, count);
+    polls++;
+  end while (count == 0 && polls < 100);
+  if (count == 0) fail("the requester never went down");
+  while (env.fabric.peers[0].pending.size() + env.fabric.peers[0].outstanding.size() != 0) @(posedge clk_i);
+  repeat (200) @(posedge clk_i);
+  env.sb.reads.expect_failed(0);
+  value = 0;
+  value[qtm_reg_pkg::DestCmdNodeLsb+:8] = cfg.peer_node[0];
+  value[qtm_reg_pkg::DestCmdResetLsb] = 1;
+  env.apb.write(qtm_reg_pkg::RegDestCmd, value);
+  do env.apb.read(qtm_reg_pkg::RegDestCmd, value); while (value[qtm_reg_pkg::DestCmdBusyLsb]);
+  env.fabric.peers[0].blackhole = 0;
+  $display("[%0d] %s: destination %02h reset, 40 more reads from each peer", cycle, test_name, cfg.peer_node[0]);
+
+  // More reads than buffer slots: a slot held by a failed response would stall them
+  for (int i = 0; i < 40; i++) begin
+    int unsigned offset;
+    int unsigned len;
+    draw_read(offset, len, i % 3 == 0);
+    queue_read(0, offset, len);
+    queue_read(1, offset, len);
+  end
+  wait_reads();
+  env.wait_quiet();
+  expect_event(EVT_DEST_DOWN, 1);
+  expect_event(EVT_VOTE_OUT, 0, 0);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_read_test(string name, output bit found);
   found = 1'b1;
@@ -691,6 +751,7 @@ task automatic run_read_test(string name, output bit found);
     "top_read_write_order": test_read_write_order();
     "top_read_lossy": test_read_lossy();
     "top_read_mem_error": test_read_mem_error();
+    "top_read_dest_down": test_read_dest_down();
     default: found = 1'b0;
   endcase
 endtask
