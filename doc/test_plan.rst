@@ -441,6 +441,13 @@ in every byte or in one byte of the first, the last or a middle beat.
    * - ``top_read_mem_error``
      - Slice 1 answers one R beat with ``SLVERR`` and is voted out
        (``EVT_MEM_ERROR``). The reads go on in DMR
+   * - ``top_read_dest_down``
+     - Peer 0 loses every response of the hub's while 8 of its reads are in
+       flight, so the hub retries them until peer 0 goes down
+       (``EVT_DEST_DOWN``). None of them may be delivered later. After
+       software resets the destination, 40 more reads from each peer, more
+       than the 32 slots, must all be answered, which fails if a failed
+       response kept its slot
 
 The cover group ``cg_read`` of the read scoreboard counts responses by
 length (1, 2 to 31, 32, 33 to 511, 512), word-aligned start, 4 KB crossing,
