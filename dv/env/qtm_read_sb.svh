@@ -371,31 +371,31 @@ class qtm_read_sb;
 
   // Every live slice got the same W and R bursts in the same order; a slice that left holds a prefix
   function void check_order(bit [NumSlices-1:0] final_live, bit halted);
-    int reference = -1;
-    for (int s = 0; s < NumSlices; s++) if (cfg.live_mask[s] && final_live[s] && reference < 0) reference = s;
-    if (reference < 0)
+    int leader = -1;
+    for (int s = 0; s < NumSlices; s++) if (cfg.live_mask[s] && final_live[s] && leader < 0) leader = s;
+    if (leader < 0)
       for (int s = 0; s < NumSlices; s++)
-        if (cfg.live_mask[s] && (reference < 0 || mems[s].events.size() > mems[reference].events.size()))
-          reference = s;
-    if (reference < 0) return;
+        if (cfg.live_mask[s] && (leader < 0 || mems[s].events.size() > mems[leader].events.size()))
+          leader = s;
+    if (leader < 0) return;
     for (int s = 0; s < NumSlices; s++) begin
       int n;
-      if (!cfg.live_mask[s] || s == reference) continue;
-      n = mems[s].events.size() < mems[reference].events.size() ? mems[s].events.size() :
-          mems[reference].events.size();
+      if (!cfg.live_mask[s] || s == leader) continue;
+      n = mems[s].events.size() < mems[leader].events.size() ? mems[s].events.size() :
+          mems[leader].events.size();
       for (int i = 0; i < n; i++) begin
-        if (mems[s].events[i] != mems[reference].events[i]) begin
+        if (mems[s].events[i] != mems[leader].events[i]) begin
           report($sformatf("slice %0d burst %0d is %s, slice %0d burst %0d is %s", s, i, mems[s].events[i],
-                           reference, i, mems[reference].events[i]));
+                           leader, i, mems[leader].events[i]));
           break;
         end
       end
-      if (final_live[s] && final_live[reference] && !halted && mems[s].events.size() != mems[reference].events.size())
-        report($sformatf("slice %0d got %0d bursts, slice %0d got %0d", s, mems[s].events.size(), reference,
-                         mems[reference].events.size()));
-      else if (!final_live[s] && final_live[reference] && mems[s].events.size() > mems[reference].events.size())
+      if (final_live[s] && final_live[leader] && !halted && mems[s].events.size() != mems[leader].events.size())
+        report($sformatf("slice %0d got %0d bursts, slice %0d got %0d", s, mems[s].events.size(), leader,
+                         mems[leader].events.size()));
+      else if (!final_live[s] && final_live[leader] && mems[s].events.size() > mems[leader].events.size())
         report($sformatf("slice %0d left with %0d bursts, more than the %0d of slice %0d", s, mems[s].events.size(),
-                         mems[reference].events.size(), reference));
+                         mems[leader].events.size(), leader));
     end
   endfunction
 
