@@ -279,9 +279,9 @@ endtask
 
 // The reference delivers each beat just inside the read timeout while the others wait ahead of it.
 // Nobody may be timed out, and the others must be seen waiting with RREADY low.
-task automatic slow_reference_phase(int reference, int reads, int unsigned gap);
+task automatic slow_reference_phase(int leader, int reads, int unsigned gap);
   longint wait_max[NumSlices];
-  env.mems[reference].r_gap = gap;
+  env.mems[leader].r_gap = gap;
   foreach (env.mems[s]) env.mems[s].r_wait_max = 0;
   for (int i = 0; i < reads; i++) begin
     int unsigned offset;
@@ -289,14 +289,14 @@ task automatic slow_reference_phase(int reference, int reads, int unsigned gap);
     queue_read(0, offset, 160);
   end
   wait_reads();
-  env.mems[reference].r_gap = 0;
+  env.mems[leader].r_gap = 0;
   foreach (env.mems[s]) begin
     wait_max[s] = env.mems[s].r_wait_max;
     $display("[%0d] %s: slice %0d waited at most %0d cycles with RVALID high and RREADY low", cycle, test_name, s,
              wait_max[s]);
   end
   foreach (env.mems[s])
-    if (s != reference && cfg.live_mask[s] && wait_max[s] < gap / 2)
+    if (s != leader && cfg.live_mask[s] && wait_max[s] < gap / 2)
       fail($sformatf("slice %0d never waited on the slow reference, so the case was not reached", s));
   expect_event(EVT_MEM_TIMEOUT, 0, 0);
   expect_event(EVT_VOTE_OUT, 0, 0);
@@ -734,6 +734,47 @@ task automatic test_read_dest_down();
   finish_test();
 endtask
 
+// A READ_REQ to a window without the read right gets DENIED and no READ_REQ reaches a slice
+task automatic test_read_denied();
+  int unsigned write_only = 9;
+  int bursts[NumSlices];
+  cfg.weight_read = 0;
+  start_program(4);
+  bring_up();
+  // Window 9 grants peer 0 the write right only
+  env.regs.window(write_only, cfg.peer_node[0], cfg.in_base[0], cfg.in_size, 0, 1);
+  env.sb.reads.add_window(write_only, cfg.in_base[0]);
+  env.run_slices();
+  for (int i = 0; i < 6; i++) begin
+    int unsigned offset;
+    int unsigned len;
+    draw_read(offset, len, 0);
+    queue_read(0, offset, len);
+  end
+  wait_reads();
+  foreach (env.mems[s]) bursts[s] = env.mems[s].reads.size();
+  env.fabric.peers[0].allow_denied = 1;
+  env.fabric.peers[0].queue_other(PKT_READ_REQ, write_only, 'h100, 64);
+  $display("[%0d] %s: peer 0 reads through write-only window %0d", cycle, test_name, write_only);
+  wait_reads();
+  repeat (2000) @(posedge clk_i);
+  foreach (env.mems[s])
+    if (env.mems[s].reads.size() != bursts[s]) fail($sformatf("slice %0d was read for a denied request", s));
+  if (env.fabric.peers[0].denied_seen == 0) fail("the READ_REQ was not answered DENIED");
+
+  // The peer's next incarnation reads normally
+  for (int i = 0; i < 6; i++) begin
+    int unsigned offset;
+    int unsigned len;
+    draw_read(offset, len, 1);
+    queue_read(0, offset, len);
+  end
+  wait_reads();
+  env.wait_quiet();
+  expect_event(EVT_DENIED_SENT, 1);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_read_test(string name, output bit found);
   found = 1'b1;
@@ -752,6 +793,7 @@ task automatic run_read_test(string name, output bit found);
     "top_read_lossy": test_read_lossy();
     "top_read_mem_error": test_read_mem_error();
     "top_read_dest_down": test_read_dest_down();
+    "top_read_denied": test_read_denied();
     default: found = 1'b0;
   endcase
 endtask
