@@ -448,6 +448,10 @@ in every byte or in one byte of the first, the last or a middle beat.
        software resets the destination, 40 more reads from each peer, more
        than the 32 slots, must all be answered, which fails if a failed
        response kept its slot
+   * - ``top_read_denied``
+     - Peer 0 reads through a window that grants it the write right only.
+       The request must be answered ``DENIED`` with no ``READ_RSP`` and no
+       read of any slice, and the peer's next incarnation must read normally
 
 The cover group ``cg_read`` of the read scoreboard counts responses by
 length (1, 2 to 31, 32, 33 to 511, 512), word-aligned start, 4 KB crossing,
