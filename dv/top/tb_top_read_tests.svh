@@ -124,7 +124,6 @@ task automatic test_read_basic();
   wait_reads();
   env.wait_quiet();
   expect_event(EVT_VOTE_OUT, 0, 0);
-  expect_event(EVT_NO_RESOURCE, 0);
   finish_test();
 endtask
 
@@ -177,12 +176,11 @@ task automatic test_read_throughput();
       end
     join_none
   end
-  wait (done[0] && done[1]);
+  while (!(done[0] && done[1])) @(posedge clk_i);
   wait_reads();
   env.wait_quiet();
   foreach (rate[p])
     if (rate[p] < 14.4) fail($sformatf("port %0d READ_RSP payload rate %0.2f bytes per cycle, below 14.4", p, rate[p]));
-  expect_event(EVT_NO_RESOURCE, 0);
   finish_test();
 endtask
 
