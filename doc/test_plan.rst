@@ -374,7 +374,7 @@ in every byte or in one byte of the first, the last or a middle beat.
        across a 4 KB boundary, mixed with writes and a PIO program, in TMR,
        DMR and simplex (``+live=MASK``). Memory latency 40 to 70 cycles and
        30% backpressure on every slice memory channel and on both transmit
-       channels. Nobody may be voted out and no request may be refused
+       channels. Nobody may be voted out and every request must be answered
    * - ``top_read_throughput``
      - Both peers keep 15 reads of 512 bytes in flight, each bound to its
        own port, every slice memory at 200 cycles latency with no
