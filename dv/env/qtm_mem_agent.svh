@@ -301,6 +301,8 @@ class qtm_mem_agent;
     if (vif.rvalid && !vif.rready) r_wait++;
     else r_wait = 0;
     if (r_wait > r_wait_max) r_wait_max = r_wait;
+    if (ar_taken && reads_open >= MemReadsOutstanding)
+      report($sformatf("AR %010h issued with %0d reads outstanding", vif.araddr, reads_open));
     if (!check_order) return;
     if (ar_taken && aw_taken) report("AW and AR issued in one cycle");
     else if (ar_taken && writes_open > 0)
