@@ -334,6 +334,7 @@ task automatic test_read_probation();
   int target = 6;
   int unsigned offsets[$];
   int dissenter = 1;
+  int bursts[NumSlices];
   void'($value$plusargs("probation=%s", which));
   cfg.live_mask = 3'b011;
   cfg.probation = which == "none" ? 3'b000 : 3'b010;
@@ -357,7 +358,14 @@ task automatic test_read_probation();
     qtm_read_req req;
     while (!halt_o && cycle < 80000) @(posedge clk_i);
     if (!halt_o) fail("no halt after a two-slice read miscompare without a probation bit");
+
+    // A halted hub issues no new slice memory requests
+    repeat (2) @(posedge clk_i);
+    foreach (env.mems[s]) bursts[s] = env.mems[s].events.size();
     repeat (2000) @(posedge clk_i);
+    foreach (env.mems[s])
+      if (env.mems[s].events.size() != bursts[s])
+        fail($sformatf("slice %0d got %0d new bursts after the halt", s, env.mems[s].events.size() - bursts[s]));
     req = read_req(0, target);
     if (req != null && req.copies != 0) fail("the read that miscompared was answered");
     env.ref_model.halt = 1;
