@@ -352,7 +352,7 @@ in every byte or in one byte of the first, the last or a middle beat.
        resent.
    * - fetch shape
      - A fetch is split at 4 KB boundaries of the slice address and nowhere
-       else.
+       else. No slice has more than 32 reads outstanding.
    * - one inbound order
      - No AR is issued to a slice while one of its writes has no B, and no AW
        while one of its reads has not had its last R beat. Every live slice
@@ -405,7 +405,8 @@ in every byte or in one byte of the first, the last or a middle beat.
        probation as the other slice, it is voted out and the read released.
        With slice 1 on probation as the reference, it is voted out and the
        read fetched again from slice 0. Without a probation bit the hub must
-       halt and the read must never be answered
+       halt, the read must never be answered, and no slice may get a new
+       burst from two cycles after the halt on
    * - ``top_reference_stall``
      - A slow reference as in ``top_read_lag_timeout``, then the reference
        stalls its R channel before beat 3 of a 320-byte read while the
