@@ -699,8 +699,10 @@ task automatic test_read_dest_down();
   end
   wait_reads();
 
-  // Peer 0 loses every packet of the hub's from now on, ACKs for its own requests excepted
+  // Peer 0 loses every packet of the hub's from now on, ACKs for its own requests excepted.
+  // The retries fail over, and a destination reset keeps the new binding.
   env.fabric.peers[0].blackhole = 1;
+  env.sb.reads.check_port = 0;
   for (int i = 0; i < 8; i++) begin
     int unsigned offset;
     int unsigned len;
