@@ -9,4 +9,6 @@
 -f rtl/access_table/access_table_sva.f
 -f rtl/rx_accept/rx_accept_sva.f
 -f rtl/replicator/replicator_sva.f
+-f rtl/read_cmp/read_cmp_sva.f
 -f rtl/csr/csr_sva.f
+-f rtl/rdv_irq/rdv_irq_sva.f

@@ -3,6 +3,7 @@
 module qtm_top
   import qtm_pkg::*;
   import qtm_pio_voter_pkg::VoterRails;
+  import qtm_read_cmp_pkg::ReadCmpRails;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -214,9 +215,9 @@ module qtm_top
     output logic [NumSlices-1:0] irq_o
 );
 
-  localparam int unsigned NumEvents = 15;
-  localparam int unsigned NumFatal = 15;
-  localparam int unsigned NumRails = 4;
+  localparam int unsigned NumEvents = 17;
+  localparam int unsigned NumFatal = 17;
+  localparam int unsigned NumRails = VoterRails + 2 + ReadCmpRails;
 
   // Configuration and hub state
   cfg_t cfg;
@@ -249,6 +250,7 @@ module qtm_top
   qtm_voteout_if voteout_slice1 ();
   qtm_voteout_if voteout_slice2 ();
   qtm_voteout_if voteout_voter ();
+  qtm_voteout_if voteout_cmp ();
   qtm_voteout_if voteout_repl ();
   qtm_voteout_if voteout_csr ();
 
@@ -282,6 +284,11 @@ module qtm_top
   qtm_acc_prog_if acc_prog ();
   qtm_inb_op_if acc_op ();
   qtm_inb_op_if rdval_op ();
+  qtm_inb_op_if repl_op ();
+  qtm_ring_if ring ();
+  qtm_rdv_regs_if rdv_regs ();
+  qtm_port_ctl_if port_ctl0 ();
+  qtm_port_ctl_if port_ctl1 ();
   qtm_rdrsp_if fabric_rsp ();
 
   // Shared buffer
@@ -297,6 +304,19 @@ module qtm_top
   qtm_slot_if slot_repl ();
   qtm_slot_if slot_tx0 ();
   qtm_slot_if slot_tx1 ();
+  qtm_slot_if slot_cmp ();
+
+  // Remote reads between acceptance, replicator, comparator and transmitters
+  qtm_rd_credit_if rd_credit0 ();
+  qtm_rd_credit_if rd_credit1 ();
+  qtm_rd_open_if rd_open ();
+  qtm_inb_op_if refetch_op ();
+  qtm_fetch_if fetch0 ();
+  qtm_fetch_if fetch1 ();
+  qtm_fetch_if fetch2 ();
+  qtm_replay_if replay ();
+  logic [NumNodes-1:0] node_bound;
+  logic [ReserveWidth-1:0] refetch_reserve;
 
   // Events and checks
   qtm_evt_if evt_slice0 ();
@@ -315,6 +335,8 @@ module qtm_top
   qtm_evt_if evt_node ();
   qtm_evt_if evt_repl ();
   qtm_evt_if evt_csr ();
+  qtm_evt_if evt_rdv ();
+  qtm_evt_if evt_cmp ();
   qtm_check_if check_slice0 ();
   qtm_check_if check_slice1 ();
   qtm_check_if check_slice2 ();
@@ -330,47 +352,66 @@ module qtm_top
   qtm_check_if check_node ();
   qtm_check_if check_repl ();
   qtm_check_if check_csr ();
+  qtm_check_if check_rdv ();
+  qtm_check_if #(.Rails(ReadCmpRails)) check_cmp ();
 
   evt_t [NumEvents-1:0] events;
   logic [NumFatal-1:0] fatal;
   logic [NumRails-1:0][1:0] rails;
 
-  // Idle read comparator side
-  // The read comparator is not part of this release, so its ports are held idle.
-  assign memr0.ar_valid = 1'b0;
-  assign memr0.ar_addr = '0;
-  assign memr0.ar_len = '0;
-  assign memr0.r_ready = 1'b1;
-  assign memr1.ar_valid = 1'b0;
-  assign memr1.ar_addr = '0;
-  assign memr1.ar_len = '0;
-  assign memr1.r_ready = 1'b1;
-  assign memr2.ar_valid = 1'b0;
-  assign memr2.ar_addr = '0;
-  assign memr2.ar_len = '0;
-  assign memr2.r_ready = 1'b1;
-  assign buf_cmp0.req_valid = 1'b0;
-  assign buf_cmp0.req_write = 1'b0;
-  assign buf_cmp0.req_addr = '0;
-  assign buf_cmp0.req_wdata = '0;
-  assign buf_cmp0.req_wpar = '0;
-  assign buf_cmp1.req_valid = 1'b0;
-  assign buf_cmp1.req_write = 1'b0;
-  assign buf_cmp1.req_addr = '0;
-  assign buf_cmp1.req_wdata = '0;
-  assign buf_cmp1.req_wpar = '0;
-  assign buf_cmp2.req_valid = 1'b0;
-  assign buf_cmp2.req_write = 1'b0;
-  assign buf_cmp2.req_addr = '0;
-  assign buf_cmp2.req_wdata = '0;
-  assign buf_cmp2.req_wpar = '0;
-  assign rsp_req.valid = 1'b0;
-  assign rsp_req.req = '0;
-  assign rsp_req.pio = 1'b0;
-  assign rsp_req.port = 1'b0;
+  // Read comparator
+  qtm_read_cmp u_read_cmp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg),
+      .halt_i(halt),
+      .open(rd_open),
+      .fetch0(fetch0),
+      .fetch1(fetch1),
+      .fetch2(fetch2),
+      .memr0(memr0),
+      .memr1(memr1),
+      .memr2(memr2),
+      .buf0(buf_cmp0),
+      .buf1(buf_cmp1),
+      .buf2(buf_cmp2),
+      .slot(slot_cmp),
+      .refetch(refetch_op),
+      .reserve_o(refetch_reserve),
+      .rsp(rsp_req),
+      .replay(replay),
+      .member(member),
+      .voteout(voteout_cmp),
+      .evt(evt_cmp),
+      .check(check_cmp)
+  );
 
-  // No interrupt unit in this release
-  assign irq_o = '0;
+  // The transmitters reserve no read response entries and ask for no replay yet, so every
+  // READ_REQ is still dropped for want of an entry
+  assign rd_credit0.avail = 1'b0;
+  assign rd_credit1.avail = 1'b0;
+  for (genvar n = 0; n < NumNodes; n++) begin : g_node_bound
+    assign node_bound[n] = n[0];
+  end
+  assign replay.req_valid = 1'b0;
+  assign replay.req_port = 1'b0;
+  assign replay.req_entry = '0;
+  assign replay.req_addr = '0;
+  assign replay.req_len = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_read_side;
+  assign unused_read_side = ^{
+      rd_credit0.take,
+      rd_credit1.take,
+      replay.req_ready,
+      replay.done_valid,
+      replay.done_port,
+      replay.done_entry,
+      replay.done_err,
+      replay.done_slot
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register block
   qtm_csr #(
@@ -399,6 +440,9 @@ module qtm_top
       .acc_prog(acc_prog),
       .node_upd(node_upd_sw),
       .local_regs(local_regs),
+      .rdv_regs(rdv_regs),
+      .port0_ctl(port_ctl0),
+      .port1_ctl(port_ctl1),
       .evt_i(events),
       .halt_i(halt),
       .evt(evt_csr),
@@ -412,6 +456,7 @@ module qtm_top
       .cfg_i(cfg),
       .ctl(member_ctl),
       .from_voter(voteout_voter),
+      .from_cmp(voteout_cmp),
       .from_slice0(voteout_slice0),
       .from_slice1(voteout_slice1),
       .from_slice2(voteout_slice2),
@@ -723,6 +768,7 @@ module qtm_top
       .handoff_out(handoff_0to1),
       .handoff_in(handoff_1to0),
       .evt(evt_tx0),
+      .port_ctl(port_ctl0),
       .check(check_tx0)
   );
 
@@ -751,6 +797,7 @@ module qtm_top
       .handoff_out(handoff_1to0),
       .handoff_in(handoff_0to1),
       .evt(evt_tx1),
+      .port_ctl(port_ctl1),
       .check(check_tx1)
   );
 
@@ -810,6 +857,7 @@ module qtm_top
       .rst_ni(rst_ni),
       .cfg_i(cfg),
       .halt_i(halt),
+      .bound_i(node_bound),
       .hdr0(rx_hdr0),
       .hdr1(rx_hdr1),
       .lookup(acc_lookup),
@@ -818,6 +866,9 @@ module qtm_top
       .op(acc_op),
       .rsp(fabric_rsp),
       .slot(slot_acc),
+      .credit0(rd_credit0),
+      .credit1(rd_credit1),
+      .rd_open(rd_open),
       .evt(evt_accept),
       .check(check_accept)
   );
@@ -849,8 +900,29 @@ module qtm_top
       .slot_repl(slot_repl),
       .slot_tx0(slot_tx0),
       .slot_tx1(slot_tx1),
+      .slot_cmp(slot_cmp),
       .evt(evt_buf),
       .check(check_buf)
+  );
+
+  // Rendezvous and interrupts
+  qtm_rdv_irq u_rdv_irq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg),
+      .member(member),
+      .regs(rdv_regs),
+      .from_accept(acc_op),
+      .to_repl(repl_op),
+      .ring(ring),
+      .member_evt_i(evt_member.evt),
+      .accept_evt_i(evt_accept.evt),
+      .node_upd0(node_upd0),
+      .node_upd1(node_upd1),
+      .node_upd_sw(node_upd_sw),
+      .irq_o(irq_o),
+      .evt(evt_rdv),
+      .check(check_rdv)
   );
 
   // Replicator
@@ -859,7 +931,9 @@ module qtm_top
       .rst_ni(rst_ni),
       .cfg_i(cfg),
       .halt_i(halt),
-      .acc_op(acc_op),
+      .reserve_i(refetch_reserve),
+      .refetch_op(refetch_op),
+      .acc_op(repl_op),
       .rdval_op(rdval_op),
       .buf_port(buf_repl),
       .slot(slot_repl),
@@ -869,6 +943,10 @@ module qtm_top
       .rdval0(rdval0),
       .rdval1(rdval1),
       .rdval2(rdval2),
+      .fetch0(fetch0),
+      .fetch1(fetch1),
+      .fetch2(fetch2),
+      .ring(ring),
       .member(member),
       .voteout(voteout_repl),
       .evt(evt_repl),
@@ -877,6 +955,8 @@ module qtm_top
 
   // Gather events
   assign events = {
+    evt_cmp.evt,
+    evt_rdv.evt,
     evt_repl.evt,
     evt_node.evt,
     evt_tx1.evt,
@@ -896,6 +976,8 @@ module qtm_top
 
   // Gather fatal checks
   assign fatal = {
+    check_cmp.fatal,
+    check_rdv.fatal,
     check_csr.fatal,
     check_repl.fatal,
     check_node.fatal,
@@ -914,7 +996,7 @@ module qtm_top
   };
 
   // Gather two-rail pairs of the duplicated logic
-  assign rails = {check_buf.rails, check_member.rails, check_voter.rails};
+  assign rails = {check_cmp.rails, check_buf.rails, check_member.rails, check_voter.rails};
 
   // Self-check
   qtm_selfcheck #(
