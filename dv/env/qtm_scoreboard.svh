@@ -29,6 +29,10 @@ class qtm_scoreboard;
   int latency_port[$];
   int latency_from = -1;
 
+  // Read responses, numbered in the order they started, apart from the voted packets
+  qtm_packet read_rsps[NumPorts][int];
+  int rsp_delivered[NumPorts];
+
   // Inbound: every WRITE each peer sent, in sending order
   qtm_inbound inbound[NumPorts][$];
   bit probes[NumPorts][bit [SeqWidth-1:0]];
@@ -51,6 +55,8 @@ class qtm_scoreboard;
       delivered[p] = 0;
       next_delivery[p] = 0;
       failed[p].delete();
+      read_rsps[p].delete();
+      rsp_delivered[p] = 0;
     end
   endfunction
 
@@ -68,12 +74,13 @@ class qtm_scoreboard;
 
   // Packet n to a peer, in the order the packets started on the wire
   function void hub_packet(int peer, qtm_packet pkt, bit first, int n);
-    if (pkt.ptype == PKT_READ_RSP) begin
-      reads.rsp_seen(peer, pkt, first);
-      return;
-    end
+    if (pkt.ptype == PKT_READ_RSP) reads.rsp_seen(peer, pkt, first);
     if (!first) begin
       resends[peer]++;
+      return;
+    end
+    if (pkt.ptype == PKT_READ_RSP) begin
+      read_rsps[peer][n] = pkt;
       return;
     end
     seen_pkts[peer][n] = pkt;
@@ -135,6 +142,7 @@ class qtm_scoreboard;
   function void hub_delivered(int peer, qtm_packet pkt);
     if (pkt.ptype == PKT_READ_RSP) begin
       reads.rsp_delivered(peer, pkt);
+      rsp_delivered[peer]++;
       return;
     end
     for (int n = 0; n < ref_model.packets[peer].size(); n++) begin

@@ -907,7 +907,7 @@ endtask
 
 // An INTERRUPT is dropped at acceptance without an ACK in this release; a READ_REQ among writes is answered
 task automatic test_inbound_unsupported();
-  qtm_read_req req;
+  qtm_packet read_req;
   cfg.peer_ack_timeout = 600;
   cfg.weight_read = 0;
   start_program(10);
@@ -916,15 +916,19 @@ task automatic test_inbound_unsupported();
   env.queue_peer_writes(1, 4, 0);
   env.queue_peer_writes(0, 4, 0);
   env.fabric.peers[0].queue_other(PKT_READ_REQ, cfg.in_window[0], 'h80, 64);
+  read_req = env.fabric.peers[0].pending[$];
   env.queue_peer_writes(0, 4, 0);
   bring_up();
   env.run_slices();
   wait_reads();
   env.wait_quiet();
-  if (env.fabric.peers[1].downs == 0) fail("peer 1 had its INTERRUPT acknowledged");
+
+  // The INTERRUPT is dropped on every send; the READ_REQ is acknowledged and answered
+  if (env.fabric.peers[1].downs == 0) fail("peer 1 had its unsupported packet acknowledged");
   if (env.fabric.peers[0].downs != 0) fail("peer 0 gave up on its READ_REQ");
-  req = env.sb.reads.reqs[0].size() != 0 ? env.sb.reads.reqs[0][0] : null;
-  if (req == null || req.delivered != 1) fail("the READ_REQ was not answered exactly once");
+  check_read_rsp(0, read_req, 'h80);
+  if (env.sb.rsp_delivered[0] != 1) fail($sformatf("%0d READ_RSPs delivered, expected 1",
+                                                   env.sb.rsp_delivered[0]));
   expect_event(EVT_NO_RESOURCE, cfg.peer_max_sends);
   finish_test();
 endtask

@@ -15,10 +15,23 @@ module qtm_tx_action
     input logic ho_busy_i,
     input logic rt_busy_i,
 
-    // Head of the retry queue
+    // Heads of the retry and resend queues
     input logic retry_valid_i,
     input logic [TxEntryWidth-1:0] retry_head_i,
+    input logic head_blocked_i,
     output logic retry_pop_o,
+    input logic resend_valid_i,
+    input logic [TxEntryWidth-1:0] resend_head_i,
+    output logic resend_pop_o,
+    output logic pop_o,
+    output logic [TxEntryWidth-1:0] pop_entry_o,
+
+    // Read response state of the entry in the stage
+    input logic rsp_i,
+    input logic hold_i,
+    input logic done_i,
+    input logic peer_i,
+    input logic rq_busy_i,
 
     // Entry fields
     input logic [NodeWidth-1:0] ent_dst_i[TxEntries],
@@ -58,7 +71,9 @@ module qtm_tx_action
     output evt_rec_t evt_rec_o,
     output logic fail_report_o,
     output logic handoff_o,
-    output logic to_other_o
+    output logic to_other_o,
+    output logic retry_load_o,
+    output logic replay_o
 );
 
   logic c1_valid_q;
@@ -80,7 +95,20 @@ module qtm_tx_action
   logic c1_read;
   logic c1_redirect;
 
-  assign retry_pop_o = retry_valid_i && !c1_valid_q && !rt_busy_i;
+  logic c1_replay;
+  logic c1_resend_peer;
+  logic c1_needs_ho;
+  logic pop;
+  logic [TxEntryWidth-1:0] pop_entry;
+
+  // Take replay verdicts ahead of the retries
+  assign resend_pop_o = resend_valid_i && !c1_valid_q && !rt_busy_i;
+  assign retry_pop_o = retry_valid_i && !c1_valid_q && !rt_busy_i && !resend_valid_i &&
+      !head_blocked_i;
+  assign pop = resend_pop_o || retry_pop_o;
+  assign pop_entry = resend_valid_i ? resend_head_i : retry_head_i;
+  assign pop_o = pop;
+  assign pop_entry_o = pop_entry;
 
   // Read the entry through a one-hot copy of its index, which saves the decode on the way to
   // the action
@@ -116,6 +144,8 @@ module qtm_tx_action
       c1_action = ActFree;
     end else if (c1_fail) begin
       c1_action = ActFail;
+    end else if (done_i) begin
+      c1_action = ActResend;
     end else if (c1_relay_q) begin
       c1_action = ActRelay;
     end else if (c1_other_q) begin
@@ -129,9 +159,17 @@ module qtm_tx_action
     end
   end
 
-  assign c1_go = c1_valid_q && room_i &&
-      (!ho_busy_i || ((c1_action != ActForeign) && (c1_action != ActFailover) &&
-      (c1_action != ActRelay)));
+  // A read response whose slot was drained is fetched again before any resend. The resend of
+  // a replayed response goes to the port chosen when the replay was asked, unless this port went
+  // down or the destination moved since.
+  assign c1_replay = rsp_i && !hold_i && ((c1_action == ActRetry) ||
+      (c1_action == ActForeign) || (c1_action == ActFailover) || (c1_action == ActRelay));
+  assign c1_resend_peer = peer_i || c1_redirect;
+  assign c1_needs_ho = !c1_replay && ((c1_action == ActForeign) ||
+      (c1_action == ActFailover) || (c1_action == ActRelay) ||
+      ((c1_action == ActResend) && c1_resend_peer));
+
+  assign c1_go = c1_valid_q && room_i && !(c1_needs_ho && ho_busy_i) && !(c1_replay && rq_busy_i);
 
   // Copy the retry count and the other-port and relay flags at the pop. They change only when this
   // stage acts on the entry, and the copies keep their lookup off the path to the allocation.
@@ -143,13 +181,13 @@ module qtm_tx_action
       c1_retries_q <= '0;
       c1_other_q   <= 1'b0;
       c1_relay_q   <= 1'b0;
-    end else if (retry_pop_o) begin
+    end else if (pop) begin
       c1_valid_q   <= 1'b1;
-      c1_entry_q   <= retry_head_i;
-      c1_select_q  <= TxEntries'(1) << retry_head_i;
-      c1_retries_q <= ent_retries_i[retry_head_i];
-      c1_other_q   <= ent_other_i[retry_head_i];
-      c1_relay_q   <= ent_relay_i[retry_head_i];
+      c1_entry_q   <= pop_entry;
+      c1_select_q  <= TxEntries'(1) << pop_entry;
+      c1_retries_q <= ent_retries_i[pop_entry];
+      c1_other_q   <= ent_other_i[pop_entry];
+      c1_relay_q   <= ent_relay_i[pop_entry];
     end else if (c1_go) begin
       c1_valid_q <= 1'b0;
     end
@@ -167,29 +205,36 @@ module qtm_tx_action
     to_other_o = 1'b0;
     if (c1_go) begin
       case (c1_action)
-        ActFree:  free_o = 1'b1;
+        ActFree: free_o = 1'b1;
         ActFail: begin
           free_o = 1'b1;
           evt_o = 1'b1;
           evt_rec_o = make_evt(EVT_DEST_DOWN, {12'd0, 1'b1, ptype_i, c1_dst});
           fail_report_o = 1'b1;
         end
-        ActRetry: evt_o = 1'b1;
+        ActRetry: begin
+          evt_o = 1'b1;
+          to_other_o = c1_replay;
+        end
         ActForeign: begin
-          handoff_o = 1'b1;
+          handoff_o = !c1_replay;
           to_other_o = 1'b1;
           upd_o = own_down_i && !c1_other_q;
           evt_o = 1'b1;
         end
         ActFailover: begin
-          handoff_o = 1'b1;
+          handoff_o = !c1_replay;
           to_other_o = 1'b1;
           upd_o = 1'b1;
           evt_o = 1'b1;
           evt_rec_o = make_evt(EVT_FAILOVER, {11'd0, PortIndex, 4'd0, c1_dst});
         end
         ActRelay: begin
-          handoff_o  = 1'b1;
+          handoff_o  = !c1_replay;
+          to_other_o = 1'b1;
+        end
+        ActResend: begin
+          handoff_o  = c1_resend_peer;
           to_other_o = 1'b1;
         end
         default: begin
@@ -217,5 +262,8 @@ module qtm_tx_action
   assign read_o = c1_read;
   assign go_o = c1_go;
   assign action_o = c1_action;
+  assign replay_o = c1_replay;
+  assign retry_load_o = c1_go && (((c1_action == ActRetry) && !c1_replay) ||
+      ((c1_action == ActResend) && !c1_resend_peer));
 
 endmodule

@@ -14,6 +14,14 @@ module qtm_tx_peer
     output logic fr_valid_o,
     output link_pkt_t fr_pkt_o,
     input logic fr_take_i,
+    output logic fr_ok_o,
+    output logic fr_par_o,
+    output logic fr_drop_o,
+    input logic fr_to_nr_i,
+    input logic back_valid_i,
+    input logic back_drop_i,
+    input logic back_push_i,
+    input logic [TxEntryWidth-1:0] back_entry_i,
     input logic peer_done_i,
     output logic held_o,
     output logic [LinkPipeCountWidth-1:0] skip_o,
@@ -30,8 +38,10 @@ module qtm_tx_peer
   link_pkt_t fr_pkt_q;
   logic fr_drop;
 
-  assign fr_drop = fr_valid_q && (own_down_i || link_dead_i || fr_doom_q);
-  assign handoff_in.ready = rst_ni && (!fr_valid_q || fr_take_i || fr_drop);
+  // A drop waits one cycle behind a peer response scheduled from the response register, which
+  // takes the one report back to the peer table in that cycle.
+  assign fr_drop = fr_valid_q && (own_down_i || link_dead_i || fr_doom_q) && !back_push_i;
+  assign handoff_in.ready = rst_ni && (!fr_valid_q || fr_take_i || fr_drop || fr_to_nr_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -44,7 +54,7 @@ module qtm_tx_peer
       fr_doom_q  <= offered_fails_i;
       fr_par_q   <= handoff_in.par;
       fr_pkt_q   <= handoff_in.pkt;
-    end else if (fr_take_i || fr_drop) begin
+    end else if (fr_take_i || fr_drop || fr_to_nr_i) begin
       fr_valid_q <= 1'b0;
       fr_doom_q  <= 1'b0;
     end else if (fr_valid_q && held_fails_i) begin
@@ -52,9 +62,13 @@ module qtm_tx_peer
     end
   end
 
-  assign fr_valid_o = fr_valid_q && !own_down_i && !link_dead_i && !fr_doom_q;
-  assign fr_pkt_o   = fr_pkt_q;
-  assign held_o     = fr_valid_q;
+  // A response with a payload leaves through the response register
+  assign fr_valid_o = fr_valid_q && !own_down_i && !link_dead_i && !fr_doom_q && !fr_pkt_q.has_slot;
+  assign fr_ok_o = !link_dead_i && !fr_doom_q;
+  assign fr_par_o = fr_par_q;
+  assign fr_drop_o = fr_drop;
+  assign fr_pkt_o = fr_pkt_q;
+  assign held_o = fr_valid_q;
 
   // Track packets of the peer table on this link until their last beat, as for own packets
   logic peer_pipe_valid;
@@ -72,8 +86,8 @@ module qtm_tx_peer
   ) u_peer_pipe_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i(fr_take_i),
-      .data_i(fr_pkt_q.entry),
+      .push_i(fr_take_i || back_push_i),
+      .data_i(back_push_i ? back_entry_i : fr_pkt_q.entry),
       .valid_o(peer_pipe_valid),
       .pop_i(peer_done_pop || peer_down_pop),
       .data_o(peer_pipe_head),
@@ -103,9 +117,11 @@ module qtm_tx_peer
     end else begin
       peer_skip_q <= peer_skip_q - LinkPipeCountWidth'(peer_done_i && (peer_skip_q != '0)) +
           LinkPipeCountWidth'(peer_down_pop);
-      sent_back_q <= fr_take_i || fr_drop;
-      sent_back_drop_q <= fr_drop;
-      if (fr_take_i || fr_drop) begin
+      sent_back_q <= fr_take_i || fr_drop || back_valid_i;
+      sent_back_drop_q <= fr_drop || (back_valid_i && back_drop_i);
+      if (back_valid_i) begin
+        sent_back_entry_q <= back_entry_i;
+      end else if (fr_take_i || fr_drop) begin
         sent_back_entry_q <= fr_pkt_q.entry;
       end
       done_back_q <= peer_done_pop || peer_down_pop;

@@ -37,6 +37,27 @@ module qtm_tx_table
     input logic sent_valid_i,
     input logic [TxEntryWidth-1:0] sent_entry_i,
 
+    // Read responses
+    output logic nr_valid_o,
+    output logic nr_own_o,
+    output logic nr_peer_o,
+    output link_pkt_t nr_pkt_o,
+    output logic np_behind_o,
+    input logic nr_take_i,
+    output logic job_valid_o,
+    output logic [SlotWidth-1:0] job_slot_o,
+    output logic [LenWidth-1:0] job_len_o,
+    input logic job_take_i,
+    input logic drain_free_i,
+    input logic [SlotWidth-1:0] drain_free_slot_i,
+    qtm_slot_if.client slot,
+    qtm_replay_if.tx replay,
+    input logic [TxEntryWidth:0] reserved_i,
+    output logic [TxEntryWidth:0] free_count_o,
+    output logic rsp_alloc_o,
+    output logic rsp_release_o,
+    output logic rsp_room_o,
+
     output logic [TxEntryWidth-1:0] txq_entry_o,
     output logic fatal_o
 );
@@ -75,8 +96,12 @@ module qtm_tx_table
   logic ent_move_q[TxEntries];
   logic [TxEntries-1:0] ent_gen_q;
 
-  // Room in the report queues, checked before a stage may push
+  // Room in the report and slot queues, checked before a stage may push
   logic queues_room;
+  logic report_room;
+  logic free_room;
+
+  assign queues_room = report_room && free_room;
 
   // ACKs from both receivers
   logic k2_apply;
@@ -127,7 +152,11 @@ module qtm_tx_table
   logic [1:0][TxEntryWidth-1:0] expire_entry;
   logic [TxEntries-1:0] ent_lane_q;
 
-  // Expired entries wait for action in expiry order, and so do entries relayed from a stalled port
+  // Expired entries wait for action in expiry order, and so do entries relayed from a stalled
+  // port. A new read response whose destination is bound to the peer port goes through the
+  // action stage as a relay.
+  logic load_relay;
+  logic [TxEntryWidth-1:0] alloc_entry_q;
   logic relay_go;
   logic [TxEntryWidth-1:0] relay_entry;
   logic retry_valid;
@@ -140,12 +169,12 @@ module qtm_tx_table
   qtm_tx_fifo #(
       .Width (TxEntryWidth),
       .Depth (TxEntries),
-      .Writes(3)
+      .Writes(4)
   ) u_retry_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i({relay_go, expire_valid}),
-      .data_i({relay_entry, expire_entry}),
+      .push_i({load_relay, relay_go, expire_valid}),
+      .data_i({alloc_entry_q, relay_entry, expire_entry}),
       .valid_o(retry_valid),
       .pop_i(retry_pop),
       .data_o(retry_head),
@@ -155,6 +184,8 @@ module qtm_tx_table
   );
 
   // Packet store
+  logic pop;
+  logic [TxEntryWidth-1:0] pop_entry;
   logic ram_we;
   logic [TxEntryWidth-1:0] ram_waddr;
   logic [RamWidth-1:0] ram_wdata;
@@ -165,8 +196,8 @@ module qtm_tx_table
       .Depth(TxEntries)
   ) u_store (
       .clk_i(clk_i),
-      .re_i(retry_pop),
-      .raddr_i(retry_head),
+      .re_i(pop),
+      .raddr_i(pop_entry),
       .rdata_o(ram_rdata),
       .we_i(ram_we),
       .waddr_i(ram_waddr),
@@ -219,6 +250,23 @@ module qtm_tx_table
 
   assign relay_entry = pipe_head;
 
+  // Read response paths between the registers
+  logic rt_to_nr;
+  logic rt_par;
+  logic rt_doomed;
+  logic fr_to_nr;
+  logic fr_ok;
+  logic fr_par;
+  logic fr_drop;
+  logic nr_redirect;
+  link_pkt_t redirect_pkt;
+  logic redirect_par;
+  logic back_valid;
+  logic back_drop;
+  logic back_push;
+  logic [TxEntryWidth-1:0] back_entry;
+  logic [TxEntries-1:0] rsp_drop;
+
   // Action on an expired entry
   logic c1_valid_q;
   logic [TxEntryWidth-1:0] c1_entry_q;
@@ -245,6 +293,19 @@ module qtm_tx_table
   logic c1_fail_report;
   logic c1_handoff;
   logic c1_to_other;
+  logic c1_retry_load;
+  logic c1_replay;
+  logic c1_rsp;
+  logic c1_hold;
+  logic [SlotWidth-1:0] c1_slot;
+  logic c1_done;
+  logic c1_err;
+  logic c1_peer;
+  logic head_blocked;
+  logic resend_valid;
+  logic [TxEntryWidth-1:0] resend_head;
+  logic resend_pop;
+  logic rq_busy;
 
   assign c1_req = ram_rdata[ReqWidth-1:0];
   assign c1_parity_err = c1_valid_q && (req_parity(c1_req) != ram_rdata[RamWidth-1:ReqWidth]);
@@ -262,7 +323,18 @@ module qtm_tx_table
       .rt_busy_i(rt_valid_q),
       .retry_valid_i(retry_valid),
       .retry_head_i(retry_head),
+      .head_blocked_i(head_blocked),
       .retry_pop_o(retry_pop),
+      .resend_valid_i(resend_valid),
+      .resend_head_i(resend_head),
+      .resend_pop_o(resend_pop),
+      .pop_o(pop),
+      .pop_entry_o(pop_entry),
+      .rsp_i(c1_rsp),
+      .hold_i(c1_hold),
+      .done_i(c1_done),
+      .peer_i(c1_peer),
+      .rq_busy_i(rq_busy),
       .ent_dst_i(ent_dst_q),
       .ent_seq_i(ent_seq_q),
       .ent_inc_i(ent_inc_q),
@@ -296,7 +368,9 @@ module qtm_tx_table
       .evt_rec_o(c1_evt_rec),
       .fail_report_o(c1_fail_report),
       .handoff_o(c1_handoff),
-      .to_other_o(c1_to_other)
+      .to_other_o(c1_to_other),
+      .retry_load_o(c1_retry_load),
+      .replay_o(c1_replay)
   );
 
   // New packet, retry and handoff registers
@@ -319,7 +393,19 @@ module qtm_tx_table
   link_pkt_t c1_pkt;
   logic c1_pkt_par;
 
-  assign c1_pkt = make_pkt(PortIndex, c1_req, c1_seq, c1_inc, c1_sync, c1_entry_q, cfg_i.node_id);
+  // A replayed response carries the verdict's slot, or no payload and the error flag
+  always_comb begin
+    c1_pkt = make_pkt(PortIndex, c1_req, c1_seq, c1_inc, c1_sync, c1_entry_q, cfg_i.node_id);
+    if (c1_rsp) begin
+      c1_pkt.has_slot = c1_hold;
+      c1_pkt.slot = c1_slot;
+      if (c1_done && c1_err) begin
+        c1_pkt.hdr.len = '0;
+        c1_pkt.hdr.addr[RspErrBit] = 1'b1;
+      end
+    end
+  end
+
   assign c1_pkt_par = pkt_parity(c1_pkt);
 
   assign handoff_out.port_down = port_down_i;
@@ -377,6 +463,14 @@ module qtm_tx_table
       .fr_valid_o(fr_valid_o),
       .fr_pkt_o(fr_pkt_o),
       .fr_take_i(fr_take_i),
+      .fr_ok_o(fr_ok),
+      .fr_par_o(fr_par),
+      .fr_drop_o(fr_drop),
+      .fr_to_nr_i(fr_to_nr),
+      .back_valid_i(back_valid),
+      .back_drop_i(back_drop),
+      .back_push_i(back_push),
+      .back_entry_i(back_entry),
       .peer_done_i(peer_done_i),
       .held_o(fr_held),
       .skip_o(peer_skip_q),
@@ -386,20 +480,50 @@ module qtm_tx_table
   );
 
   // Entry allocation for new packets
-  logic [TxEntryWidth-1:0] alloc_entry_q;
   logic [TxEntryWidth:0] free_count_q;
   logic np_room;
   logic np_load;
   link_pkt_t np_pkt_in;
   tx_req_t np_req_in;
 
+  // A read response takes the entry reserved for it at acceptance, and one that failed at the
+  // destination table only returns its reservation and slot. Other packets leave the
+  // reservations alone.
+  logic txq_rsp;
+  logic txq_rsp_fail;
+  logic txq_bound_own;
+  logic rsp_fail_seen;
+  logic rsp_load_ready;
+
+  assign txq_rsp = (txq.req.ptype == PKT_READ_RSP) && txq.req.has_slot;
+  assign txq_rsp_fail = txq_rsp && txq.req.data[RspFailBit];
+  assign txq_bound_own = (txq.req.data[RspBoundBit] == PortIndex);
+
   assign np_room = rst_ni && np_room_free;
   // A destination notice (type PKT_NONE) takes no entry and is always taken
   assign txq_flush = (txq.req.ptype == PKT_NONE);
-  assign txq.ready = txq_flush ? rst_ni : np_room &&
-      (txq.pio ? (free_count_q != '0) : (free_count_q > (TxEntryWidth + 1)'(TxPioReserved)));
-  assign np_load = txq.valid && txq.ready && !txq_flush;
+
+  always_comb begin
+    if (txq_flush) begin
+      txq.ready = rst_ni;
+    end else if (txq_rsp_fail) begin
+      txq.ready = rst_ni && free_room;
+    end else if (txq_rsp) begin
+      txq.ready = rst_ni && rsp_load_ready;
+    end else if (txq.pio) begin
+      txq.ready = np_room && (free_count_q > reserved_i);
+    end else begin
+      txq.ready = np_room && (free_count_q > (TxEntryWidth + 1)'(TxPioReserved) + reserved_i);
+    end
+  end
+
+  assign np_load = txq.valid && txq.ready && !txq_flush && !txq_rsp_fail;
   assign flush_seen = txq.valid && txq.ready && txq_flush;
+  assign rsp_fail_seen = txq.valid && txq.ready && txq_rsp_fail;
+  assign load_relay = np_load && txq_rsp && !txq_bound_own;
+  assign rsp_alloc_o = np_load && txq_rsp;
+  assign rsp_release_o = rsp_fail_seen;
+  assign free_count_o = free_count_q;
   assign np_req_in = txq.req;
   assign np_pkt_in = make_pkt(
       PortIndex, txq.req, txq.seq, txq.inc, txq.sync, alloc_entry_q, cfg_i.node_id
@@ -422,11 +546,15 @@ module qtm_tx_table
       .ent_read_i(ent_read_q),
       .action_valid_i(c1_valid_q),
       .action_go_i(c1_go),
-      .action_retry_i(c1_go && (c1_action == ActRetry)),
+      .action_retry_i(c1_retry_load),
       .action_handoff_i(c1_handoff),
       .action_pkt_i(c1_pkt),
       .action_par_i(c1_pkt_par),
-      .load_i(np_load),
+      .rt_to_nr_i(rt_to_nr),
+      .redirect_i(nr_redirect),
+      .redirect_pkt_i(redirect_pkt),
+      .redirect_par_i(redirect_par),
+      .load_i(np_load && !txq_rsp),
       .load_pio_i(txq.pio),
       .load_pkt_i(np_pkt_in),
       .txq_pending_i(txq.valid && !txq_flush),
@@ -448,6 +576,8 @@ module qtm_tx_table
       .fr_dst_i(fr_pkt_o.hdr.dst),
       .np_busy_o(np_valid_q),
       .rt_busy_o(rt_valid_q),
+      .rt_par_o(rt_par),
+      .rt_doomed_o(rt_doomed),
       .ho_busy_o(ho_valid_q),
       .dp_go_o(dp_go),
       .dp_entry_o(dp_entry),
@@ -526,7 +656,7 @@ module qtm_tx_table
       own_sent_now[i] = sent_valid_i && (sent_entry_i == TxEntryWidth'(i));
       peer_sent_now[i] = peer_sent && (peer_sent_entry == TxEntryWidth'(i));
       drop_now[i] = (rt_drop && (rt_pkt_o.entry == TxEntryWidth'(i))) ||
-          (np_drop && (np_pkt_o.entry == TxEntryWidth'(i)));
+          (np_drop && (np_pkt_o.entry == TxEntryWidth'(i))) || rsp_drop[i];
       arm_now[i] = drop_now[i] || (peer_sent_now[i] && handoff_out.sent_drop) ||
           (pipe_pop && !relay_go && pipe_live && (pipe_head == TxEntryWidth'(i))) ||
           (handoff_out.done_valid && (handoff_out.done_entry == TxEntryWidth'(i)) &&
@@ -585,8 +715,8 @@ module qtm_tx_table
       .expire_i(expire_hits),
       .relay_i(relay_go),
       .relay_entry_i(relay_entry),
-      .moved_i(rd_go),
-      .moved_entry_i(rd_entry),
+      .moved_i(rd_go || nr_redirect),
+      .moved_entry_i(rd_go ? rd_entry : redirect_pkt.entry),
       .ack_apply_i(k2_apply),
       .ack_sent_i(k2_sent),
       .ack_ok_i(k2_ok),
@@ -611,6 +741,7 @@ module qtm_tx_table
       .load_sync_i(txq.sync),
       .load_pio_i(txq.pio),
       .load_fails_i(load_fail_q || queued_fails),
+      .load_relay_i(load_relay),
       .notice_i(flush_seen),
       .notice_node_i(txq.req.dst),
       .notice_rebind_i(txq.req.addr[NoticeRebindBit]),
@@ -641,6 +772,100 @@ module qtm_tx_table
       .ent_lane_o(ent_lane_q),
       .ent_relay_o(ent_relay_q),
       .ent_gen_o(ent_gen_q)
+  );
+
+  // Read response registers, replays and slot release
+  logic rsp_parity_err;
+
+  qtm_tx_rsp #(
+      .PortIndex(PortIndex)
+  ) u_rsp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .own_down_i(own_down),
+      .dead_both_i(dead_both),
+      .replay(replay),
+      .slot(slot),
+      .ent_dst_i(ent_dst_q),
+      .ent_fail_i(ent_fail_q),
+      .ent_acked_i(ent_acked_q),
+      .own_sent_i(own_sent_now),
+      .peer_sent_i(peer_sent_now),
+      .load_i(np_load),
+      .load_rsp_i(txq_rsp),
+      .load_own_i(txq_bound_own),
+      .load_entry_i(alloc_entry_q),
+      .load_slot_i(txq.req.slot),
+      .load_pkt_i(np_pkt_in),
+      .load_fail_i(rsp_fail_seen),
+      .load_fail_slot_i(txq.req.slot),
+      .load_ready_o(rsp_load_ready),
+      .np_valid_i(np_valid_q),
+      .np_dst_i(np_pkt_o.hdr.dst),
+      .retry_head_i(retry_head),
+      .head_blocked_o(head_blocked),
+      .resend_valid_o(resend_valid),
+      .resend_head_o(resend_head),
+      .resend_pop_i(resend_pop),
+      .rq_busy_o(rq_busy),
+      .action_select_i(c1_select_q),
+      .action_entry_i(c1_entry_q),
+      .action_go_i(c1_go),
+      .action_replay_i(c1_replay),
+      .action_retry_i(c1_action == ActRetry),
+      .action_free_i(c1_free),
+      .action_handoff_i(c1_handoff),
+      .action_addr_i(c1_req.data[MemAddrWidth-1:0]),
+      .action_len_i(c1_req.len),
+      .c1_rsp_o(c1_rsp),
+      .c1_hold_o(c1_hold),
+      .c1_slot_o(c1_slot),
+      .c1_done_o(c1_done),
+      .c1_err_o(c1_err),
+      .c1_peer_o(c1_peer),
+      .rt_valid_i(rt_valid_q),
+      .rt_doomed_i(rt_doomed),
+      .rt_pkt_i(rt_pkt_o),
+      .rt_par_i(rt_par),
+      .rt_to_nr_o(rt_to_nr),
+      .fr_valid_i(fr_held),
+      .fr_ok_i(fr_ok),
+      .fr_pkt_i(fr_pkt_o),
+      .fr_par_i(fr_par),
+      .fr_to_nr_o(fr_to_nr),
+      .fr_drop_i(fr_drop),
+      .ho_busy_i(ho_valid_q),
+      .rd_go_i(rd_go),
+      .relay_busy_i(relay_busy),
+      .redirect_o(nr_redirect),
+      .redirect_pkt_o(redirect_pkt),
+      .redirect_par_o(redirect_par),
+      .dp_go_i(dp_go),
+      .dp_entry_i(dp_entry),
+      .ho_fail_i(ho_fail_go),
+      .ho_entry_i(ho_pkt_q.entry),
+      .reap_i(reap_go),
+      .reap_entry_i(reap_entry),
+      .drop_o(rsp_drop),
+      .back_valid_o(back_valid),
+      .back_drop_o(back_drop),
+      .back_push_o(back_push),
+      .back_entry_o(back_entry),
+      .nr_valid_o(nr_valid_o),
+      .nr_own_o(nr_own_o),
+      .nr_peer_o(nr_peer_o),
+      .nr_pkt_o(nr_pkt_o),
+      .np_behind_o(np_behind_o),
+      .nr_take_i(nr_take_i),
+      .job_valid_o(job_valid_o),
+      .job_slot_o(job_slot_o),
+      .job_len_o(job_len_o),
+      .job_take_i(job_take_i),
+      .drain_free_i(drain_free_i),
+      .drain_free_slot_i(drain_free_slot_i),
+      .rsp_room_o(rsp_room_o),
+      .free_room_o(free_room),
+      .parity_err_o(rsp_parity_err)
   );
 
   // Reports to the destination table, the register block and the voter
@@ -692,7 +917,7 @@ module qtm_tx_table
       .upd(upd),
       .evt(evt),
       .pio_fail(pio_fail),
-      .room_o(queues_room),
+      .room_o(report_room),
       .parity_err_o(report_parity_err)
   );
 
@@ -703,7 +928,7 @@ module qtm_tx_table
       fatal_q <= 1'b0;
     end else begin
       fatal_q <= c1_parity_err || ack_parity_err || retry_parity_err || report_parity_err ||
-          pipe_parity_err || peer_parity_err || queue_parity_err;
+          pipe_parity_err || peer_parity_err || queue_parity_err || rsp_parity_err;
     end
   end
   assign fatal_o = fatal_q;
@@ -714,6 +939,6 @@ module qtm_tx_table
   logic unused;
   assign unused = ^{cfg_i, retry_count, retry_overflow, pipe_overflow, own_skip_q, pipe_valid,
                     peer_pipe_overflow, c1_retries_q, c1_other_q, peer_skip_q, peer_pipe_valid,
-                    alloc_entry_d, np_valid_q};
+                    alloc_entry_d};
 
 endmodule
