@@ -780,6 +780,8 @@ task automatic test_read_denied();
   wait_reads();
   env.wait_quiet();
   expect_event(EVT_DENIED_SENT, 1);
+  finish_test();
+endtask
 
 // Check the READ_RSP that answers a peer's READ_REQ against every slice's memory
 task automatic check_read_rsp(int peer, qtm_packet req, int unsigned offset);
