@@ -198,14 +198,12 @@ class qtm_read_sb;
     end
   endfunction
 
-  // Every complete fetch of the request's range on one slice between two cycles: a burst that
-  // starts at the first word, then the bursts that continue it until the range is covered
+  // Every complete fetch of the request's range on one slice between two cycles: bursts split at
+  // 4 KB and nowhere else, the first starting at the range's first word. A fetch split any other
+  // way is not found, so its response fails the majority check.
   function void fetches(int slice, qtm_read_req req, longint from, longint end_cycle, ref qtm_read_copy found[$]);
     bit [MemAddrWidth-1:0] starts[$];
     int beats[$];
-    bit [MemAddrWidth-1:0] first_word = {req.slice_addr[MemAddrWidth-1:5], 5'd0};
-    bit [MemAddrWidth-1:0] end_word = {req.slice_addr[MemAddrWidth-1:5], 5'd0} +
-        ((int'(req.slice_addr[4:0]) + req.pkt.len + 31) / 32) * 32;
     int offset = int'(req.slice_addr[4:0]);
     found.delete();
     split(req.slice_addr, req.pkt.len, starts, beats);
@@ -214,37 +212,28 @@ class qtm_read_sb;
       qtm_read_copy copy;
       byte unsigned data[$];
       byte unsigned clean[$];
-      bit [MemAddrWidth-1:0] next_word = first_word;
-      int shape = 0;
+      int next = i;
       bit complete = 1;
-      bit same_shape = 1;
-      if (first.ar_cycle < from || first.addr != first_word) continue;
+      if (first.ar_cycle < from || first.addr != starts[0] || first.beats != beats[0]) continue;
       copy = new();
       copy.slice = slice;
       copy.ar_cycle = first.ar_cycle;
-      for (int j = i; j < mems[slice].reads.size() && next_word < end_word; j++) begin
-        qtm_mem_read burst = mems[slice].reads[j];
-        if (burst.addr != next_word) continue;
-        if (burst.last_cycle < 0 || burst.last_cycle >= end_cycle) begin
+      foreach (starts[b]) begin
+        while (next < mems[slice].reads.size() && mems[slice].reads[next].addr != starts[b]) next++;
+        if (next >= mems[slice].reads.size() || mems[slice].reads[next].beats != beats[b] ||
+            mems[slice].reads[next].last_cycle < 0 || mems[slice].reads[next].last_cycle >= end_cycle) begin
           complete = 0;
           break;
         end
-        if (shape >= starts.size() || starts[shape] != burst.addr || beats[shape] != burst.beats) same_shape = 0;
-        shape++;
-        foreach (burst.data[k]) begin
-          data.push_back(burst.data[k]);
-          clean.push_back(burst.clean[k]);
+        foreach (mems[slice].reads[next].data[k]) begin
+          data.push_back(mems[slice].reads[next].data[k]);
+          clean.push_back(mems[slice].reads[next].clean[k]);
         end
-        copy.error |= burst.error;
-        copy.last_cycle = burst.last_cycle;
-        next_word = burst.addr + 32 * burst.beats;
+        copy.error |= mems[slice].reads[next].error;
+        copy.last_cycle = mems[slice].reads[next].last_cycle;
+        next++;
       end
-      if (!complete || next_word < end_word) continue;
-      if (!same_shape || shape != starts.size()) begin
-        report($sformatf("slice %0d fetched %s in %0d bursts, not split only at 4 KB into %0d", slice,
-                         req.describe(), shape, starts.size()));
-        continue;
-      end
+      if (!complete) continue;
       for (int k = 0; k < req.pkt.len; k++) begin
         copy.data.push_back(data[offset+k]);
         copy.clean.push_back(clean[offset+k]);
