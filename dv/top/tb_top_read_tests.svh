@@ -136,6 +136,7 @@ task automatic test_read_throughput();
   real rate[NumPorts];
   bit done[NumPorts] = '{0, 0};
   void'($value$plusargs("reads=%d", per_port));
+  void'($value$plusargs("window=%d", window));
   cfg.weight_read = 0;
   cfg.rx_gap_percent = 0;
   cfg.peer_window = 32;
@@ -166,9 +167,10 @@ task automatic test_read_throughput();
             end
             if (env.sb.reads.metering[port] && env.sb.reads.meter_rsps[port] >= per_port) begin
               rate[port] = env.sb.reads.meter_stop(port);
-              $display({"[%0d] %s: port %0d carried %0d READ_RSP payload bytes in %0d cycles (%0d responses), ",
-                        "%0.2f bytes per cycle (limit 14.4)"}, cycle, test_name, port,
-                       env.sb.reads.meter_bytes[port], cycle - started, env.sb.reads.meter_rsps[port], rate[port]);
+              $display("[%0d] %s: port %0d carried %0d READ_RSP payload bytes in %0d cycles (%0d responses)", cycle,
+                       test_name, port, env.sb.reads.meter_bytes[port], cycle - started, env.sb.reads.meter_rsps[port]);
+              $display("[%0d] %s: port %0d READ_RSP payload %0.2f bytes per cycle (limit 14.4)", cycle, test_name, port,
+                       rate[port]);
               done[port] = 1;
             end
             @(posedge clk_i);
@@ -221,9 +223,10 @@ task automatic test_pio_latency_rsp_load();
     count[port]++;
     if (env.sb.latency[i] > worst[port]) worst[port] = env.sb.latency[i];
   end
-  $display({"[%0d] %s: PIO write to first flit, busy port 0: %0d packets, worst %0d cycles (limit 12 + 34), ",
-            "idle port 1: %0d packets, worst %0d cycles (limit 12)"}, cycle, test_name, count[0], worst[0], count[1],
-           worst[1]);
+  $display("[%0d] %s: PIO write to first flit on busy port 0: %0d packets, worst %0d cycles (limit 12 + 34)", cycle,
+           test_name, count[0], worst[0]);
+  $display("[%0d] %s: PIO write to first flit on idle port 1: %0d packets, worst %0d cycles (limit 12)", cycle,
+           test_name, count[1], worst[1]);
   if (count[0] == 0 || count[1] == 0) fail("no latency measured on one of the ports");
   if (worst[0] > 12 + 34) fail($sformatf("busy port latency %0d cycles exceeds 12 + 34", worst[0]));
   if (worst[1] > 12) fail($sformatf("idle port latency %0d cycles exceeds 12", worst[1]));
@@ -288,6 +291,7 @@ task automatic slow_reference_phase(int leader, int reads, int unsigned gap);
   end
   wait_reads();
   env.mems[leader].r_gap = 0;
+  env.mems[leader].r_gap_until = 0;
   foreach (env.mems[s]) begin
     wait_max[s] = env.mems[s].r_wait_max;
     $display("[%0d] %s: slice %0d waited at most %0d cycles with RVALID high and RREADY low", cycle, test_name, s,
