@@ -131,7 +131,7 @@ endtask
 task automatic test_read_throughput();
   int unsigned per_port = 1000;
   int unsigned warmup = 60;
-  int unsigned window = 15;
+  int unsigned window = 12;
   int issued[NumPorts] = '{0, 0};
   real rate[NumPorts];
   bit done[NumPorts] = '{0, 0};
