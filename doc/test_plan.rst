@@ -375,12 +375,12 @@ in every byte or in one byte of the first, the last or a middle beat.
        DMR and simplex (``+live=MASK``). Memory latency 40 to 70 cycles and
        30% backpressure on every slice memory channel and on both transmit
        channels. Nobody may be voted out and every request must be answered
-   * - ``top_read_throughput``
-     - Both peers keep 15 reads of 512 bytes in flight, each bound to its
-       own port, every slice memory at 200 cycles latency with no
-       backpressure. After 60 responses per port the test counts the
-       ``READ_RSP`` payload bytes of the next 1,000 responses on each port
-       and fails below 14.4 bytes per cycle
+   * - ``top_read_throughput``, ``_deep``
+     - Both peers keep 12 reads of 512 bytes in flight (15 in ``_deep``,
+       ``+window=N``), each peer bound to its own port, every slice memory
+       at 200 cycles latency with no backpressure. After 60 responses per
+       port the test counts the ``READ_RSP`` payload bytes of the next 1,000
+       responses on each port and fails below 14.4 bytes per cycle
    * - ``top_pio_latency_rsp_load``
      - 40 PIO writes and interrupts to both peers while peer 0 keeps 12
        reads of 512 bytes in flight, so port 0 is busy with responses and
