@@ -5,4 +5,5 @@ rtl/pio_voter/qtm_pio_vote_decide.sv
 rtl/pio_voter/qtm_pio_vote_core.sv
 rtl/pio_voter/qtm_pio_vote_request.sv
 rtl/pio_voter/qtm_pio_exec.sv
+rtl/pio_voter/qtm_pio_join.sv
 rtl/pio_voter/qtm_pio_voter.sv

@@ -7,9 +7,12 @@ module qtm_repl_writer
     input logic clk_i,
     input logic rst_ni,
     input logic active_i,
+    input logic joining_i,
     input logic halt_i,
     input logic enable_i,
     input logic [PtrWidth-1:0] tail_i,
+    input logic [PtrWidth-1:0] start_ptr_i,
+    output logic [PtrWidth-1:0] begun_ptr_o,
 
     // Queue entries at the walkers' pointers
     /* verilator lint_off UNUSEDSIGNAL */
@@ -115,7 +118,7 @@ module qtm_repl_writer
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
-      fetch_ptr_q  <= tail_i;
+      fetch_ptr_q  <= start_ptr_i;
       fetch_word_q <= '0;
     end else if (run && fetch_skip) begin
       fetch_ptr_q <= fetch_ptr_q + 1'b1;
@@ -206,7 +209,7 @@ module qtm_repl_writer
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
-      aw_ptr_q <= tail_i;
+      aw_ptr_q <= start_ptr_i;
       aw_second_q <= 1'b0;
     end else if (aw_load) begin
       aw_ptr_q <= aw_last_burst ? aw_ptr_q + 1'b1 : aw_ptr_q;
@@ -335,7 +338,7 @@ module qtm_repl_writer
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
-      w_ptr_q  <= tail_i;
+      w_ptr_q  <= start_ptr_i;
       w_beat_q <= '0;
     end else if (w_load) begin
       w_ptr_q  <= w_op_done ? w_ptr_q + 1'b1 : w_ptr_q;
@@ -378,11 +381,36 @@ module qtm_repl_writer
   // Remote reads, after every earlier write has its B
   // ---------------------------------------------------------------------------
 
-  assign read_valid_o = run && w_is_read && (bursts_out == '0) && !w_valid_q && !aw_valid_q;
+  // A joining slice takes no reads or read values. Entries queued before its join committed are
+  // stepped over as well, since its slice port never asked for them.
+  logic skip_q;
+  logic [PtrWidth-1:0] skip_end_q;
+  logic skip;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      skip_q <= 1'b0;
+    end else if (joining_i) begin
+      skip_q <= 1'b1;
+    end else if (w_ptr_q == skip_end_q) begin
+      skip_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (joining_i) begin
+      skip_end_q <= tail_i;
+    end
+  end
+
+  assign skip = joining_i || (skip_q && (w_ptr_q != skip_end_q));
+
+  assign read_valid_o = run && w_is_read && !skip && (bursts_out == '0) && !w_valid_q &&
+      !aw_valid_q;
   assign read_slot_o = w_ctl_i.slot;
   assign read_addr_o = w_addr_i;
   assign read_len_o = w_ctl_i.len;
-  assign read_done = read_valid_o && read_ready_i;
+  assign read_done = (read_valid_o && read_ready_i) || (run && w_is_read && skip);
 
   // ---------------------------------------------------------------------------
   // Read values, after every earlier write has its B
@@ -390,12 +418,12 @@ module qtm_repl_writer
 
   logic rdval_ready_state;
   assign rdval_ready_state = run && w_is_rdval && (bursts_out == '0) && !w_valid_q && !aw_valid_q;
-  assign rdval_valid_o = rdval_ready_state && enable_i;
+  assign rdval_valid_o = rdval_ready_state && enable_i && !skip;
   assign rdval_data_o = w_data_i.data[PioDataWidth-1:0];
   assign rdval_err_o = w_data_i.err;
 
   // A value for a slice that is not enabled is dropped, the slice port answers itself
-  assign rdval_done = rdval_ready_state && (rdval_ready_i || !enable_i);
+  assign rdval_done = rdval_ready_state && (rdval_ready_i || !enable_i || skip);
   assign step_done = rdval_done || read_done;
 
   // ---------------------------------------------------------------------------
@@ -410,7 +438,7 @@ module qtm_repl_writer
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
-      done_ptr_q <= tail_i;
+      done_ptr_q <= start_ptr_i;
     end else if ((memw_b_valid_i && flag_out_valid && flag_head.last) || step_done) begin
       done_ptr_q <= done_ptr_q + 1'b1;
     end
@@ -418,6 +446,9 @@ module qtm_repl_writer
 
   assign ring_done_o = memw_b_valid_i && active_i && flag_out_valid && flag_head.last &&
       flag_head.ring;
+
+  // Ops below this pointer have been begun at the slice, by an address or a handover
+  assign begun_ptr_o = aw_ptr_q + PtrWidth'(aw_second_q);
 
   assign fetch_ptr_o = fetch_ptr_q;
   assign aw_ptr_o = aw_ptr_q;

@@ -27,6 +27,9 @@ module qtm_replicator
     qtm_fetch_if.src fetch1,
     qtm_fetch_if.src fetch2,
     qtm_ring_if.src ring,
+    output logic [NumSlices-1:0] join_start_o,
+    output logic [RingIndexWidth-1:0] join_ring_skip_o,
+    output logic [NumSlices-1:0] join_started_o,
     qtm_member_if.view member,
     qtm_voteout_if.src voteout,
     qtm_evt_if.src evt,
@@ -41,7 +44,13 @@ module qtm_replicator
   typedef logic [PtrWidth-1:0] ptr_t;
 
   logic [NumSlices-1:0] active;
-  assign active = member.live;
+  logic [NumSlices-1:0] joined_q;
+  logic join_wait;
+
+  assign active = member.live | (joined_q & member.joining);
+
+  // Take nothing while a joining writer waits for its start, so the stage empties
+  assign join_wait = (member.joining & ~joined_q) != '0;
 
   // ---------------------------------------------------------------------------
   // Merge the producers: repeated fetches, then read values, then acceptance
@@ -84,10 +93,11 @@ module qtm_replicator
       DataPtrWidth'(stage_valid_q && stage_ctl_q.has_data);
   assign data_room = data_occupancy < DataPtrWidth'(DataDepth);
 
-  assign refetch_op.ready = rst_ni && room;
-  assign rdval_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid;
+  assign refetch_op.ready = rst_ni && room && !join_wait;
+  assign rdval_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid &&
+      !join_wait;
   assign acc_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid &&
-      !rdval_op.valid;
+      !rdval_op.valid && !join_wait;
   assign take_refetch = refetch_op.valid && refetch_op.ready;
   assign take_rdval = rdval_op.valid && rdval_op.ready;
   assign take_acc = acc_op.valid && acc_op.ready;
@@ -161,6 +171,32 @@ module qtm_replicator
   // Op queue with parity per field group, and the data words of the entries that have one
   // ---------------------------------------------------------------------------
 
+  // Ring entries written before each entry, modulo the queue size, so that a joining slice can
+  // tell how many of the ring entries ahead of its start it skips
+  typedef logic [PtrWidth-1:0] ring_ord_t;
+
+  ring_ord_t ring_count_q;
+  ring_ord_t ring_ord_mem[QueueDepth];
+  logic ring_ord_par_mem[QueueDepth];
+  logic stage_ring;
+
+  assign stage_ring = stage_ctl_q.kind inside {INB_IRQ, INB_EVENT};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ring_count_q <= '0;
+    end else if (stage_valid_q && stage_ring) begin
+      ring_count_q <= ring_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q) begin
+      ring_ord_mem[tail_q[IndexWidth-1:0]] <= ring_count_q;
+      ring_ord_par_mem[tail_q[IndexWidth-1:0]] <= ^ring_count_q;
+    end
+  end
+
   entry_ctl_t ctl_mem[QueueDepth];
   logic [MemAddrWidth-1:0] addr_mem[QueueDepth];
   logic [1:0] parity_mem[QueueDepth];
@@ -193,6 +229,8 @@ module qtm_replicator
   ptr_t [NumSlices-1:0] aw_ptr;
   ptr_t [NumSlices-1:0] w_ptr;
   ptr_t [NumSlices-1:0] done_ptr;
+  ptr_t [NumSlices-1:0] begun_ptr;
+  ptr_t [NumSlices-1:0] start_ptr;
   logic [NumSlices-1:0] fetch_req;
   logic [NumSlices-1:0][BufAddrWidth-1:0] fetch_addr;
   logic [NumSlices-1:0] fetch_take;
@@ -267,9 +305,12 @@ module qtm_replicator
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .active_i       (active[s]),
+        .joining_i      (member.joining[s]),
         .halt_i         (halt_i),
         .enable_i       (cfg_i.enable),
         .tail_i         (tail_q),
+        .start_ptr_i    (start_ptr[s]),
+        .begun_ptr_o    (begun_ptr[s]),
         .fetch_ptr_o    (fetch_ptr[s]),
         .fetch_ctl_i    (fetch_ctl),
         .aw_ptr_o       (aw_ptr[s]),
@@ -394,6 +435,88 @@ module qtm_replicator
   end
 
   assign ring.done = ring_done_q;
+
+  // ---------------------------------------------------------------------------
+  // Joins: the writer starts at the first op no live writer has begun, in a cycle with nothing
+  // staged and nothing taken, and the join has started once the head reaches that op
+  // ---------------------------------------------------------------------------
+
+  logic [NumSlices-1:0] join_begin;
+  logic [NumSlices-1:0] started_q;
+  ptr_t [NumSlices-1:0] join_ptr_q;
+  ptr_t begun_reach;
+  ptr_t join_point;
+  ring_ord_t join_point_ord;
+  logic join_point_par;
+  logic join_ord_err_q;
+
+  // Find the first op that no live writer has begun
+  always_comb begin
+    begun_reach = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (member.live[s] && (ptr_t'(begun_ptr[s] - head_q) > begun_reach)) begin
+        begun_reach = ptr_t'(begun_ptr[s] - head_q);
+      end
+    end
+  end
+
+  assign join_point = head_q + begun_reach;
+  assign join_point_ord = ring_ord_mem[join_point[IndexWidth-1:0]];
+  assign join_point_par = ring_ord_par_mem[join_point[IndexWidth-1:0]];
+
+  // The joining writer starts there, the others keep following the tail
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      start_ptr[s] = join_begin[s] ? join_point : tail_q;
+    end
+  end
+
+  // Ring entries from the start point to the tail reach the joining slice through its writer
+  assign join_ring_skip_o = (join_point == tail_q) ? '0 :
+      RingIndexWidth'(ptr_t'(ring_count_q - join_point_ord));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      join_ord_err_q <= 1'b0;
+    end else begin
+      join_ord_err_q <= (join_begin != '0) && (join_point != tail_q) &&
+          ((^join_point_ord) != join_point_par);
+    end
+  end
+
+  assign join_begin = member.joining & ~joined_q & {NumSlices{!stage_valid_q && !halt_i}};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      joined_q  <= '0;
+      started_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        if (!member.joining[s]) begin
+          joined_q[s]  <= 1'b0;
+          started_q[s] <= 1'b0;
+        end else begin
+          if (join_begin[s]) begin
+            joined_q[s] <= 1'b1;
+          end
+          if (joined_q[s] && (head_q == join_ptr_q[s])) begin
+            started_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (join_begin[s]) begin
+        join_ptr_q[s] <= join_point;
+      end
+    end
+  end
+
+  assign join_start_o   = join_begin;
+  assign join_started_o = started_q;
 
   // ---------------------------------------------------------------------------
   // Buffer reads, one request serves every writer that wants the same word
@@ -555,7 +678,7 @@ module qtm_replicator
   evt_t evt_q;
 
   assign logic_fault = (entry_parity_err != '0) || (writer_fault != '0) || rsp_unexpected ||
-      (stage_valid_q && stage_bad_q);
+      (stage_valid_q && stage_bad_q) || join_ord_err_q;
   assign fault = logic_fault || (writer_par_err != '0);
 
   always_ff @(posedge clk_i) begin
@@ -582,12 +705,11 @@ module qtm_replicator
   assign voteout.reason = VO_MEM_TIMEOUT;
   assign voteout.halt = 1'b0;
 
-  // The buffer reports its own ECC errors, the slice ports vote out on error responses, and
-  // joining slices are not served yet
+  // The buffer reports its own ECC errors, and the slice ports vote out on error responses
   /* verilator lint_off UNUSEDSIGNAL */
   (* maybe_unused *) logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_inputs = ^{memw0.b_err, memw1.b_err, memw2.b_err, buf_port.rsp_corrected, buf_port.rsp_uncorrectable,
-                        slot.alloc_valid, slot.alloc_slot, member.joining, member.probation};
+                        slot.alloc_valid, slot.alloc_slot, member.probation};
 
 endmodule
