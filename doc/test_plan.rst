@@ -294,10 +294,9 @@ Tests
        requires the late answer to be counted as ``EVT_RX_DROP``
    * - ``top_inbound_unsupported``
      - Peer 1 sends one ``INTERRUPT`` and peer 0 one ``READ_REQ`` among their
-       writes. The ``INTERRUPT`` is dropped at acceptance without an ACK
-       (``EVT_NO_RESOURCE`` for every copy), so peer 1's retries run out and
-       it restarts its stream. The ``READ_REQ`` must be acknowledged and
-       answered once, and peer 0 must not give up
+       writes. The ``INTERRUPT`` must leave exactly one ring entry in every
+       slice, and the ``READ_REQ`` must be acknowledged and answered once
+       with the slices' bytes
    * - ``top_dest_down_read``
      - The peer loses every copy of a ``READ_REQ`` until the retries run
        out. The pending PIO read must return ``SLVERR`` to every slice, and
