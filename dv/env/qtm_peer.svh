@@ -77,6 +77,7 @@ class qtm_peer;
   qtm_packet held[$];
   int held_port[$];
   int drop_sync;
+  int drop_rsp_acks;
   int errors;
   int next_tag;
 
@@ -148,7 +149,7 @@ class qtm_peer;
       entry.pkt.seal();
       tx_need_sync = 0;
       outstanding.push_back(entry);
-      if (entry.pkt.ptype == PKT_WRITE && sb != null) sb.peer_sent(index, entry.pkt);
+      if (entry.pkt.ptype inside {PKT_WRITE, PKT_READ_REQ} && sb != null) sb.peer_sent(index, entry.pkt);
       transmit(entry, pick_port());
     end
   endfunction
@@ -506,7 +507,8 @@ class qtm_peer;
     bit [IncWidth+SeqWidth-1:0] key = {pkt.inc, pkt.seq};
     if (!wire_ordinal.exists(key)) note_start(pkt);
     if (wire_first.exists(key)) begin
-      if (!pkt.same_content(wire_first[key]))
+      // A replayed READ_RSP is fetched again, so its data or error flag may differ from the first copy
+      if (!pkt.same_content(wire_first[key]) && pkt.ptype != PKT_READ_RSP)
         report($sformatf("resend differs: %s, first %s", pkt.describe(), wire_first[key].describe()));
       $display("[%0d] peer %02h: resend on port %0d: %s", cycle, node, pkt.port, pkt.describe());
       if (sb != null) sb.hub_packet(index, pkt, 0, wire_ordinal[key]);
@@ -612,6 +614,11 @@ class qtm_peer;
     ack.seal();
     if (cov != null) cov.sample_ack(0, status, port);
     if ($urandom_range(99) < cfg.fault_ack_drop_percent) return;
+    if (pkt.ptype == PKT_READ_RSP && drop_rsp_acks != 0) begin
+      drop_rsp_acks--;
+      $display("[%0d] peer %02h: ACK of %s lost", cycle, node, pkt.describe());
+      return;
+    end
     ack.wire_bytes(bytes);
     beats.from_bytes(bytes);
     beats.pkt = ack;

@@ -920,6 +920,7 @@ task automatic test_inbound_unsupported();
   env.queue_peer_writes(0, 4, 0);
   bring_up();
   env.run_slices();
+  wait_reads();
   env.wait_quiet();
 
   // Check the INTERRUPT was acknowledged and left one entry at the reset ring placement
