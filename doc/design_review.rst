@@ -32,9 +32,9 @@ updated. The model runs are those reported in *Protocol models*.
        been voted out. PIO latency is counted from the last live slice's W
        handshake.
      - ``top_lag_within`` (no packet leaves before the last live slice has
-       presented its op, nobody voted out), ``pio_voter``. The remote read
-       of the buffer being written waits for the read comparator and is not
-       yet written
+       presented its op, nobody voted out), ``pio_voter``,
+       ``top_read_write_order`` (a remote read of bytes that an inbound write
+       changes, in both orders)
    * - 2
      - The interrupt ring is full, so an ``INTERRUPT`` is refused without an
        ACK. The sender's next packet, the response to a pending PIO read, is
@@ -45,8 +45,9 @@ updated. The model runs are those reported in *Protocol models*.
        ring accepts the ``INTERRUPT``, drops and counts its entry and leaves
        an overflow entry in the reserved last slot. A PIO remote read has a
        response timer that ends in ``SLVERR``.
-     - not yet written (top-level test: ring full with a PIO remote read
-       pending)
+     - ``top_ring_full`` (the ring fills while a PIO remote read is
+       pending; nothing is refused, the overflow entry appears and the read
+       completes), ``rdv_irq``
    * - 3
      - The reference slice stalls while the other two, ahead of it, wait with
        ``rready`` low, so all three read timers expire together and TMR
@@ -58,8 +59,8 @@ updated. The model runs are those reported in *Protocol models*.
        matched every stored word replaces a reference that leaves. A slot is
        released only if every surviving slice wrote or matched every stored
        word, otherwise it is fetched again.
-     - not yet written (comparator unit test and top-level test: reference
-       stall; reference voted out mid-slot, then a mismatch with probation)
+     - ``read_cmp_stall``, ``read_cmp_promote``, ``top_reference_stall``,
+       ``top_reference_promotion``, ``top_read_lag_timeout``
    * - 4
      - A ``READ_REQ`` is denied and the ``DENIED`` ACK is lost. The retry is a
        duplicate and is acknowledged as delivered, so the PIO read never gets
@@ -95,8 +96,8 @@ updated. The model runs are those reported in *Protocol models*.
      - critical
      - Inbound reads and writes reach each slice in acceptance order in both
        directions. A retried read response may include later writes.
-     - not yet written (top-level test: read then write to one address from
-       two sources)
+     - ``top_read_write_order`` (a read and a write to the same bytes from
+       two sources one cycle apart, in both orders)
    * - 7
      - A node writes 64 bytes and then returns a PIO read value. Slice 0 has
        the write's B and slice 1 does not when both get the value, so their
@@ -116,8 +117,10 @@ updated. The model runs are those reported in *Protocol models*.
        the join is reported started. Ops after the marker wait for the
        commit. Each slice has its own writer, so a slow slice only holds
        slots.
-     - not yet written (top-level test: join under inbound traffic; joining
-       slice stalls on a replicated write)
+     - ``top_join`` (join under inbound writes, interrupts and a
+       rendezvous, memory copied after join-started), ``top_join_stall``,
+       ``top_join_force_clear``, ``top_join_fail_commit_first``,
+       ``top_join_fail_marker_first``
    * - 9
      - An access-table parity error drops the packet without an ACK. The bad
        bit stays, so every retry fails and later packets from that source
@@ -201,7 +204,8 @@ updated. The model runs are those reported in *Protocol models*.
      - A mismatch on a replay never votes out a slice or halts. The replay
        sends the majority data, or an error ``READ_RSP`` without payload if
        there is no majority.
-     - not yet written; planned as ``top_replay_mismatch`` in the test plan
+     - ``top_replay_mismatch``, ``top_replay_mismatch_tmr``,
+       ``read_cmp_replay``
    * - 17
      - After a reference vote-out the repeated fetch has no place in the
        inbound order, so a later write to the same bytes lands between the
@@ -210,7 +214,7 @@ updated. The model runs are those reported in *Protocol models*.
      - Every repeated fetch is appended to the inbound order as a new read,
        with a queue entry kept in reserve for it, so it falls between the
        same writes on every live slice.
-     - not yet written; planned as ``top_refetch_order`` in the test plan
+     - ``top_refetch_order``, ``read_cmp_verdict``
    * - 18
      - A slice dies with memory transactions outstanding. Its soft reset
        waits for them and never completes, so the slice can never rejoin.
