@@ -85,11 +85,13 @@ module qtm_read_cmp
 
   // Buffer wait and compare stage
   step_t [NumSlices-1:0][Latency-1:0] pipe_q;
-  step_t [NumSlices-1:0] compare_q;
-  logic [NumSlices-1:0][MemDataWidth-1:0] stored_word_q;
+  logic [NumSlices-1:0][Latency-1:0][MemDataWidth-1:0] copy_q;
   logic [NumSlices-1:0][MemDataWidth-1:0] compare_copy;
+  step_t [NumSlices-1:0] compare_q;
   logic [NumSlices-1:0] match_a;
   logic [NumSlices-1:0] match_b;
+  logic [NumSlices-1:0] match_a_q;
+  logic [NumSlices-1:0] match_b_q;
   logic [NumSlices-1:0] compare_read;
   logic [NumSlices-1:0] miss_q;
   logic [NumSlices-1:0][SlotWidth-1:0] miss_slot_q;
@@ -298,7 +300,6 @@ module qtm_read_cmp
       issued[s] = '0;
       issued[s].slot = word[s].slot;
       issued[s].last = word[s].last;
-      issued[s].data = word[s].data;
       if (buf_fire[s]) begin
         issued[s].step = buf_write[s] ? STEP_WRITE : STEP_READ;
       end else if (want_drop[s] && live[s]) begin
@@ -306,7 +307,7 @@ module qtm_read_cmp
       end
     end
 
-    // Wait for the stored word, then compare
+    // Wait for the stored word
     always_ff @(posedge clk_i) begin
       if (!rst_ni || !live[s]) begin
         pipe_q[s] <= '0;
@@ -320,16 +321,20 @@ module qtm_read_cmp
       end
     end
 
+    // Carry the copy without reset, only a read step uses it
     always_ff @(posedge clk_i) begin
-      stored_word_q[s] <= buf_rsp_data[s];
+      copy_q[s][0] <= word[s].data;
+      for (int unsigned i = 1; i < Latency; i++) begin
+        copy_q[s][i] <= copy_q[s][i-1];
+      end
     end
 
     assign rsp_missing[s] = (pipe_q[s][Latency-1].step == STEP_READ) && !buf_rsp_valid[s];
-    assign compare_copy[s] = compare_q[s].data;
+    assign compare_copy[s] = copy_q[s][Latency-1];
     assign compare_read[s] = (compare_q[s].step == STEP_READ);
 
     // Collect the slice's result for its slot
-    assign miss_next[s] = miss_q[s] || (compare_read[s] && !match_a[s]) ||
+    assign miss_next[s] = miss_q[s] || (compare_read[s] && !match_a_q[s]) ||
         (compare_q[s].step == STEP_DROP);
     assign report[s] = live[s] && (compare_q[s].step != STEP_NONE) && compare_q[s].last;
     assign report_ok[s] = !miss_next[s];
@@ -345,22 +350,32 @@ module qtm_read_cmp
     end
   end
 
-  // Compare twice
+  // Compare twice as the stored word arrives, and keep only the results
   qtm_read_cmp_compare u_compare_a (
       .copy_i  (compare_copy),
-      .stored_i(stored_word_q),
+      .stored_i(buf_rsp_data),
       .match_o (match_a)
   );
 
   qtm_read_cmp_compare u_compare_b (
       .copy_i  (compare_copy),
-      .stored_i(stored_word_q),
+      .stored_i(buf_rsp_data),
       .match_o (match_b)
   );
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      match_a_q <= '0;
+      match_b_q <= '0;
+    end else begin
+      match_a_q <= match_a;
+      match_b_q <= match_b;
+    end
+  end
+
   always_comb begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      compare_pairs_d[s] = compare_read[s] ? {match_a[s], !match_b[s]} : RailGood;
+      compare_pairs_d[s] = compare_read[s] ? {match_a_q[s], !match_b_q[s]} : RailGood;
     end
   end
 

@@ -33,7 +33,6 @@ package qtm_read_cmp_pkg;
     step_e step;
     logic [SlotWidth-1:0] slot;
     logic last;
-    logic [MemDataWidth-1:0] data;
   } step_t;
 
   // Verdict of one slot
