@@ -3,6 +3,7 @@
 module qtm_ram_1r1w #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
+    parameter bit Macros = 1'b0,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -17,7 +18,8 @@ module qtm_ram_1r1w #(
 
   localparam int unsigned FlopLimit = 4096;
 
-  if (Width * Depth <= FlopLimit) begin : g_flops
+  // Small memories are flops unless the instance asks for macros
+  if (!Macros && (Width * Depth <= FlopLimit)) begin : g_flops
 
     logic [Width-1:0] mem[Depth];
     logic [Width-1:0] rdata_q;

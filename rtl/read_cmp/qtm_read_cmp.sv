@@ -133,6 +133,7 @@ module qtm_read_cmp
 
   // Descriptor reads: release, repeated fetch, verdict
   logic [2:0] desc_read;
+  logic [1:0] desc_check;
   logic [2:0][SlotWidth-1:0] desc_read_slot;
   desc_t [2:0] desc_read_data;
   logic desc_parity_err;
@@ -439,7 +440,8 @@ module qtm_read_cmp
   // Slot state
   // ---------------------------------------------------------------------------
 
-  assign replay.req_ready = rst_ni && !halt_i && slot.alloc_valid;
+  // The descriptors have one write port, so a replay waits while a read opens
+  assign replay.req_ready = rst_ni && !halt_i && slot.alloc_valid && !open.valid;
   assign replay_take = replay.req_valid && replay.req_ready;
   assign slot.alloc_ready = replay_take;
 
@@ -559,15 +561,23 @@ module qtm_read_cmp
   assign desc_read_slot[2] = verdict_slot;
 
   qtm_read_cmp_desc u_desc (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_i     ({replay_take, open.valid}),
-      .write_slot_i({slot.alloc_slot, open.slot}),
-      .write_desc_i({replay_desc, open_desc}),
-      .read_i      (desc_read),
-      .read_slot_i (desc_read_slot),
-      .read_desc_o (desc_read_data),
-      .parity_err_o(desc_parity_err)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (open.valid || replay_take),
+      .write_slot_i   (open.valid ? open.slot : slot.alloc_slot),
+      .write_desc_i   (open.valid ? open_desc : replay_desc),
+      .release_read_i (desc_read[0]),
+      .release_slot_i (desc_read_slot[0]),
+      .release_check_i(desc_check[0]),
+      .release_desc_o (desc_read_data[0]),
+      .refetch_read_i (desc_read[1]),
+      .refetch_slot_i (desc_read_slot[1]),
+      .refetch_check_i(desc_check[1]),
+      .refetch_desc_o (desc_read_data[1]),
+      .done_read_i    (desc_read[2]),
+      .done_slot_i    (desc_read_slot[2]),
+      .done_desc_o    (desc_read_data[2]),
+      .parity_err_o   (desc_parity_err)
   );
 
   qtm_read_cmp_release u_release (
@@ -580,6 +590,7 @@ module qtm_read_cmp
       .decided_i  (decided_mask),
       .read_o     (desc_read[0]),
       .read_slot_o(desc_read_slot[0]),
+      .check_o    (desc_check[0]),
       .read_desc_i(desc_read_data[0]),
       .rsp        (rsp),
       .sent_o     (release_sent),
@@ -595,6 +606,7 @@ module qtm_read_cmp
       .holding_i  (holding),
       .read_o     (desc_read[1]),
       .read_slot_o(desc_read_slot[1]),
+      .check_o    (desc_check[1]),
       .read_desc_i(desc_read_data[1]),
       .refetch    (refetch),
       .reserve_o  (reserve_o),

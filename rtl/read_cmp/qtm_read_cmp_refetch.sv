@@ -11,6 +11,7 @@ module qtm_read_cmp_refetch
     input  logic             [    NumSlots-1:0] holding_i,
     output logic                                read_o,
     output logic             [   SlotWidth-1:0] read_slot_o,
+    output logic                                check_o,
     input  desc_t                               read_desc_i,
            qtm_inb_op_if.src                    refetch,
     output logic             [ReserveWidth-1:0] reserve_o,
@@ -21,6 +22,9 @@ module qtm_read_cmp_refetch
   logic [NumSlots-1:0] pick;
   logic [SlotWidth-1:0] pick_slot;
   logic load;
+  logic advance;
+  logic fill_q;
+  logic [SlotWidth-1:0] fill_slot_q;
   logic valid_q;
   inb_op_t op_q;
   inb_op_t next_op;
@@ -40,9 +44,24 @@ module qtm_read_cmp_refetch
     end
   end
 
-  assign load = !halt_i && (!valid_q || refetch.ready) && (pending_q != '0);
+  // The descriptor arrives a cycle after the pick
+  assign advance = fill_q && (!valid_q || refetch.ready);
+  assign load = !halt_i && (!fill_q || advance) && (pending_q != '0);
   assign read_o = load;
   assign read_slot_o = pick_slot;
+  assign check_o = advance;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fill_q      <= 1'b0;
+      fill_slot_q <= '0;
+    end else if (load) begin
+      fill_q      <= 1'b1;
+      fill_slot_q <= pick_slot;
+    end else if (advance) begin
+      fill_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -59,14 +78,14 @@ module qtm_read_cmp_refetch
     next_op.addr = read_desc_i.addr;
     next_op.len = read_desc_i.len;
     next_op.has_slot = 1'b1;
-    next_op.slot = pick_slot;
+    next_op.slot = fill_slot_q;
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
       op_q    <= '0;
-    end else if (load) begin
+    end else if (advance) begin
       valid_q <= 1'b1;
       op_q    <= next_op;
     end else if (refetch.ready) begin

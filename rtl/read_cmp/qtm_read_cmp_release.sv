@@ -13,6 +13,7 @@ module qtm_read_cmp_release
     input  logic             [ NumSlots-1:0] decided_i,
     output logic                             read_o,
     output logic             [SlotWidth-1:0] read_slot_o,
+    output logic                             check_o,
     input  desc_t                            read_desc_i,
            qtm_tx_req_if.src                 rsp,
     output logic                             sent_o,
@@ -31,8 +32,12 @@ module qtm_read_cmp_release
   logic [NumPorts-1:0] candidate;
   logic [NumPorts-1:0][CountWidth-1:0] count;
   logic load;
+  logic advance;
   logic pick;
   logic prefer_q;
+  logic fill_q;
+  logic fill_port_q;
+  logic [SlotWidth-1:0] fill_slot_q;
   logic valid_q;
   tx_req_t req_q;
   logic port_q;
@@ -62,8 +67,10 @@ module qtm_read_cmp_release
     assign candidate[p] = head_valid[p] && decided_i[head_slot[p]];
   end
 
-  // Alternate between the transmitters when both have a slot ready
-  assign load = !halt_i && (!valid_q || rsp.ready) && (candidate != '0);
+  // Alternate between the transmitters when both have a slot ready. The descriptor arrives a
+  // cycle after the pop, so a popped slot waits in the fill stage for the output register.
+  assign advance = fill_q && (!valid_q || rsp.ready);
+  assign load = !halt_i && (!fill_q || advance) && (candidate != '0);
 
   always_comb begin
     if (candidate == 2'b11) begin
@@ -87,20 +94,38 @@ module qtm_read_cmp_release
     next_req.len = read_desc_i.len;
     next_req.data[MemAddrWidth-1:0] = read_desc_i.addr;
     next_req.has_slot = 1'b1;
-    next_req.slot = head_slot[pick];
+    next_req.slot = fill_slot_q;
   end
 
+  // Wait for the descriptor
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      valid_q  <= 1'b0;
-      req_q    <= '0;
-      port_q   <= 1'b0;
-      prefer_q <= 1'b0;
+      fill_q      <= 1'b0;
+      fill_port_q <= 1'b0;
+      fill_slot_q <= '0;
+      prefer_q    <= 1'b0;
     end else if (load) begin
-      valid_q  <= 1'b1;
-      req_q    <= next_req;
-      port_q   <= pick;
-      prefer_q <= !pick;
+      fill_q      <= 1'b1;
+      fill_port_q <= pick;
+      fill_slot_q <= head_slot[pick];
+      prefer_q    <= !pick;
+    end else if (advance) begin
+      fill_q <= 1'b0;
+    end
+  end
+
+  assign check_o = advance;
+
+  // Offer the request
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      req_q   <= '0;
+      port_q  <= 1'b0;
+    end else if (advance) begin
+      valid_q <= 1'b1;
+      req_q   <= next_req;
+      port_q  <= fill_port_q;
     end else if (rsp.ready) begin
       valid_q <= 1'b0;
     end
