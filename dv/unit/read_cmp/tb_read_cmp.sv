@@ -695,6 +695,9 @@ module tb_read_cmp;
   bit rails_expected_bad;
   int unsigned rails_bad_cycles;
   int unsigned rails_first_bad;
+  bit fatal_expected;
+  bit fatal_seen;
+  bit desc_event_seen;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -705,7 +708,10 @@ module tb_read_cmp;
           rails_bad_cycles++;
         end
       end
-      if (check.fatal) fail("comparator raised fatal");
+      if (check.fatal && !fatal_expected) fail("comparator raised fatal");
+      if (check.fatal) fatal_seen = 1'b1;
+      if (evt.evt.valid && (evt.evt.code == EVT_PARITY_FATAL) && evt.evt.info[4])
+        desc_event_seen = 1'b1;
       if (buf_check.fatal) fail("buffer raised fatal");
       if (reserve > ReserveWidth'(NumSlots)) fail("reserve above the slot count");
     end
@@ -759,6 +765,9 @@ module tb_read_cmp;
     drained = 0;
     rails_expected_bad = 1'b0;
     rails_bad_cycles = 0;
+    fatal_expected = 1'b0;
+    fatal_seen = 1'b0;
+    desc_event_seen = 1'b0;
     pattern_seed = $urandom();
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -1060,6 +1069,53 @@ module tb_read_cmp;
     $display("cycle %0d: error beats done", cycle);
   endtask
 
+  // Flip one stored bit of a descriptor copy and wait for the parity fault
+  task automatic desc_fault(string row, int copy);
+    int slot;
+    int unsigned start;
+    longint unsigned addr;
+    restart(3'b111, 3'b000);
+    fatal_expected = 1'b1;
+    rsp_pct = 0;
+    refetch_pct = 0;
+    addr = rand_addr();
+    for (int s = 0; s < NumSlices; s++) latency[s] = 100 + 20 * s;
+    // A dissenting reference makes the read fetch again, which reads the refetch copy
+    if (copy == 1) corrupt(0, addr);
+    if (copy == 2) begin
+      // A replay is fetched through the inbound order before its verdict
+      refetch_pct = 100;
+      send_replay(0, 5, addr, 64);
+    end else begin
+      slot = free_slot();
+      open_slot(slot, 64, addr, 0);
+    end
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    case (copy)
+      0: begin
+        dut.u_desc.u_release_ram.g_macros.g_row[0].g_col[0].u_tile.g_32x46.u_macro.mem[slot][3] ^= 1'b1;
+      end
+      1: begin
+        dut.u_desc.u_refetch_ram.g_macros.g_row[0].g_col[0].u_tile.g_32x46.u_macro.mem[slot][3] ^= 1'b1;
+      end
+      default: dut.u_desc.done_parity_q = ~dut.u_desc.done_parity_q;
+    endcase
+    start = cycle;
+    while (!fatal_seen && cycle - start < 5000) @(posedge clk);
+    repeat (2) @(posedge clk);
+    if (!fatal_seen) fail($sformatf("%s: no fatal error in %0d cycles", row, cycle - start));
+    else if (!desc_event_seen) fail($sformatf("%s: fatal without the descriptor event", row));
+    else $display("cycle %0d: %s: fatal after %0d cycles", cycle, row, cycle - start);
+  endtask
+
+  task automatic test_desc_parity();
+    desc_fault("release copy", 0);
+    desc_fault("refetch copy", 1);
+    desc_fault("replay answer", 2);
+    restart(3'b111, 3'b000);
+  endtask
+
   // Force one copy of the duplicated logic and watch the rails
   task automatic test_rails();
     int slot;
@@ -1161,8 +1217,9 @@ module tb_read_cmp;
     if (test_name == "all" || test_name == "error") test_error();
     if (test_name == "all" || test_name == "mixed") test_mixed(120);
     if (test_name == "all" || test_name == "stream") test_stream(400);
+    if (test_name == "all" || test_name == "desc_parity") test_desc_parity();
     if (!(test_name inside {"all", "verdict", "promote", "shapes", "replay", "stall", "rails",
-                            "error", "mixed", "stream"}))
+                            "error", "mixed", "stream", "desc_parity"}))
       fail($sformatf("no test named %s", test_name));
     if (errors == 0) $display("TEST PASSED tb_read_cmp");
     else $display("TEST FAILED tb_read_cmp: %0d errors", errors);
