@@ -9,10 +9,10 @@ package qtm_env_pkg;
   );
 
   // Mirrors of the testbench clock, reset and halt, written by the top
-  longint cycle;
-  longint reset_release;
-  bit rst_n;
-  bit halt;
+  longint cycle = 0;
+  longint reset_release = 0;
+  bit rst_n = 0;
+  bit halt = 0;
   longint halt_cycle = -1;
 
   `include "qtm_cfg.svh"

@@ -16,6 +16,7 @@ class qtm_packet;
   bit crc_ok;
   int port;
   longint first_cycle;
+  bit recorded;
 
   // Payload bytes that a type carries on the wire
   static function int wire_payload(pkt_type_e ptype, int len, bit [FabAddrWidth-1:0] addr);

@@ -67,10 +67,13 @@ class qtm_ref_model;
     return 1;
   endfunction
 
+  // Lookups by op index, so that long programs predict in linear time
+  qtm_pio_op copies_by_index[NumSlices][longint];
+  qtm_expect_op outcome_by_index[int];
+
   function qtm_pio_op copy_of(int slice, int index, bit extra);
-    for (int i = 0; i < slice_ops[slice].size(); i++) begin
-      if (slice_ops[slice][i].index == index && slice_ops[slice][i].extra == extra) return slice_ops[slice][i];
-    end
+    longint key = 2 * longint'(index) + extra;
+    if (copies_by_index[slice].exists(key)) return copies_by_index[slice][key];
     return null;
   endfunction
 
@@ -248,6 +251,12 @@ class qtm_ref_model;
     scratch = 0;
     halt = 0;
     halt_op = -1;
+    outcome_by_index.delete();
+    for (int s = 0; s < NumSlices; s++) begin
+      copies_by_index[s].delete();
+      for (int i = slice_ops[s].size() - 1; i >= 0; i--)
+        copies_by_index[s][2*longint'(slice_ops[s][i].index)+slice_ops[s][i].extra] = slice_ops[s][i];
+    end
     for (int k = 0; k < plan.size() && !halt; k++) begin
       qtm_expect_op result = new();
       for (int s = 0; s < NumSlices && !halt; s++) begin
@@ -268,6 +277,7 @@ class qtm_ref_model;
         for (int t = 0; t < NumSlices; t++) if (live_before[t] && !live[t] && out_at[t] < 0) out_at[t] = k;
       end
       outcomes.push_back(result);
+      outcome_by_index[result.index] = result;
       if (result.halt) begin
         halt = 1;
         halt_op = k;
@@ -293,7 +303,7 @@ class qtm_ref_model;
   endfunction
 
   function qtm_expect_op outcome_of(int index);
-    foreach (outcomes[i]) if (outcomes[i].index == index) return outcomes[i];
+    if (outcome_by_index.exists(index)) return outcome_by_index[index];
     return null;
   endfunction
 endclass

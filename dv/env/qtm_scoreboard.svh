@@ -92,10 +92,13 @@ class qtm_scoreboard;
     for (int s = 0; s < NumSlices; s++) begin
       longint last = -1;
       if (!outcome.live[s] || outcome.voted_out[s]) continue;
-      foreach (slices[s].results[i]) begin
+      // A slice's result for op index sits at position index or later, after its extra ops
+      for (int i = index; i < slices[s].results.size(); i++) begin
         qtm_slice_result result = slices[s].results[i];
-        if (result.op.index == index && !result.op.extra) last = result.w_cycle > result.aw_cycle ? result.w_cycle :
-            result.aw_cycle;
+        if (result.op.index == index && !result.op.extra) begin
+          last = result.w_cycle > result.aw_cycle ? result.w_cycle : result.aw_cycle;
+          break;
+        end
       end
       if (last < 0 || last >= pkt.first_cycle)
         report($sformatf("op %0d left at cycle %0d before slice %0d presented it (%0d)", index, pkt.first_cycle, s,
@@ -126,11 +129,15 @@ class qtm_scoreboard;
 
   // Deliveries follow the first appearances, less the packets that the hub failed
   function void hub_delivered(int peer, qtm_packet pkt);
-    for (int n = 0; n < ref_model.packets[peer].size(); n++) begin
-      if (failed[peer].exists(n) && seen_pkts[peer].exists(n) && seen_pkts[peer][n].same_content(pkt)) begin
-        report($sformatf("peer %0d got packet %0d, which the hub had to fail: %s", peer, n, pkt.describe()));
-        return;
-      end
+    int n;
+    if (failed[peer].first(n)) begin
+      do begin
+        if (n < ref_model.packets[peer].size() && seen_pkts[peer].exists(n) && seen_pkts[peer][n].same_content(pkt))
+        begin
+          report($sformatf("peer %0d got packet %0d, which the hub had to fail: %s", peer, n, pkt.describe()));
+          return;
+        end
+      end while (failed[peer].next(n));
     end
     while (failed[peer].exists(next_delivery[peer])) next_delivery[peer]++;
     if (!seen_pkts[peer].exists(next_delivery[peer]) || !seen_pkts[peer][next_delivery[peer]].same_content(pkt))
@@ -158,7 +165,8 @@ class qtm_scoreboard;
 
   function void peer_sent(int peer, qtm_packet pkt);
     qtm_inbound item;
-    for (int i = 0; i < inbound[peer].size(); i++) if (inbound[peer][i].pkt == pkt) return;
+    if (pkt.recorded) return;
+    pkt.recorded = 1;
     item = new();
     item.peer = peer;
     item.number = inbound[peer].size();
@@ -168,8 +176,14 @@ class qtm_scoreboard;
     if (cov != null) cov.sample_in_packet(pkt, pkt.port);
   endfunction
 
+  // Recent packets are acknowledged first, so search from the newest
   function void peer_acked(int peer, qtm_packet pkt);
-    for (int i = 0; i < inbound[peer].size(); i++) if (inbound[peer][i].pkt == pkt) inbound[peer][i].acked = 1;
+    for (int i = inbound[peer].size() - 1; i >= 0; i--) begin
+      if (inbound[peer][i].pkt == pkt) begin
+        inbound[peer][i].acked = 1;
+        break;
+      end
+    end
   endfunction
 
   // A packet its sender gave up on may or may not have been delivered

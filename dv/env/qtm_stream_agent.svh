@@ -18,6 +18,7 @@ class qtm_stream_sink;
   bit held_last;
   int unsigned stall_percent;
   int unsigned stall_burst;
+  int unsigned hold_after_first;
   int packets;
   int beats;
   int errors;
@@ -120,6 +121,11 @@ class qtm_stream_sink;
       if (vif.tkeep[i]) bytes.push_back(vif.tdata[8*i+:8]);
       else if (vif.tdata[8*i+:8] != 0) report($sformatf("byte %0d outside tkeep is %02h, not zero", i,
                                                         vif.tdata[8*i+:8]));
+    end
+    // Hold the rest of a packet behind its first beat when asked
+    if (!in_packet && !vif.tlast && hold_after_first != 0) begin
+      stall_burst = hold_after_first;
+      hold_after_first = 0;
     end
     in_packet = !vif.tlast;
     if (vif.tlast) begin

@@ -238,7 +238,7 @@ module tb_top;
   always @(posedge clk_i) if (halt_o && halt_cycle < 0) halt_cycle <= cycle;
 
   // No port accepts a transfer while the hub is in reset
-  logic rst_held;
+  logic rst_held = 1'b0;
   always @(posedge clk_i) rst_held <= !rst_ni;
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_reset_quiet_slice

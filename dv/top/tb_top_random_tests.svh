@@ -1,9 +1,620 @@
 // Random and liveness tests
 
+// Knobs of the random test, set from plusargs
+class qtm_random_knobs;
+  int unsigned ops = 20000;
+  int unsigned peer_writes = 1200;
+  int unsigned fault_percent = 1;
+  bit diverge = 1;
+  bit lag_out = 1;
+  int unsigned lags_within = 6;
+
+  // Features that land later; the testbench refuses them until it can check them
+  int unsigned inbound_read_percent = 0;
+  int unsigned interrupt_percent = 0;
+  int unsigned rendezvous_percent = 0;
+  bit joins = 0;
+
+  function void from_plusargs();
+    int value;
+    if ($value$plusargs("random_ops=%d", value)) ops = value;
+    if ($value$plusargs("random_writes=%d", value)) peer_writes = value;
+    if ($value$plusargs("fault_percent=%d", value)) fault_percent = value;
+    if ($value$plusargs("lags_within=%d", value)) lags_within = value;
+    if ($value$plusargs("inbound_reads=%d", value)) inbound_read_percent = value;
+    if ($value$plusargs("interrupts=%d", value)) interrupt_percent = value;
+    if ($value$plusargs("rendezvous=%d", value)) rendezvous_percent = value;
+    if ($test$plusargs("no_diverge")) diverge = 0;
+    if ($test$plusargs("no_lag_out")) lag_out = 0;
+    if ($test$plusargs("joins")) joins = 1;
+  endfunction
+endclass
+
+// Draw one program op with $urandom; randomize() is too slow for long programs in Verilator
+function automatic qtm_pio_op draw_op(int index);
+  qtm_pio_op op = new();
+  int unsigned weights[7] = '{cfg.weight_write, cfg.weight_irq, cfg.weight_read, cfg.weight_local / 2,
+                              cfg.weight_local - cfg.weight_local / 2, cfg.weight_bad, cfg.weight_bad};
+  op_kind_e kinds[7] = '{OP_WRITE, OP_IRQ, OP_READ, OP_LOC_WRITE, OP_LOC_READ, OP_BAD_WRITE, OP_BAD_READ};
+  int unsigned loc_weights[6] = '{3, 6, 1, 1, 1, 1};
+  bad_kind_e bad_writes[5] = '{BAD_REGION, BAD_STROBE_GAP, BAD_STROBE_ALIGN, BAD_RESERVED_BITS, BAD_BURST};
+  bad_kind_e bad_reads[5] = '{BAD_REGION, BAD_READ_ALIGN, BAD_IRQ_READ, BAD_RESERVED_BITS, BAD_BURST};
+  int unsigned total = 0;
+  int unsigned roll;
+
+  // Pick the kind and the local register by weight
+  foreach (weights[i]) total += weights[i];
+  roll = $urandom_range(total - 1);
+  op.kind = OP_WRITE;
+  foreach (weights[i]) begin
+    if (roll < weights[i]) begin
+      op.kind = kinds[i];
+      break;
+    end
+    roll -= weights[i];
+  end
+  roll = $urandom_range(12);
+  op.loc_reg = 0;
+  foreach (loc_weights[i]) begin
+    if (roll < loc_weights[i]) begin
+      op.loc_reg = i;
+      break;
+    end
+    roll -= loc_weights[i];
+  end
+
+  // Fill the remaining fields
+  op.peer = $urandom_range(NumPorts - 1);
+  op.size_log = 2'($urandom_range(3));
+  op.window = WindowWidth'($urandom());
+  op.offset = OffsetWidth'($urandom_range('h1fff));
+  op.data = {$urandom(), $urandom()};
+  op.id = PioIdWidth'($urandom());
+  op.bus_aligned = 1'($urandom());
+  op.bad = op.kind == OP_BAD_WRITE ? bad_writes[$urandom_range(4)] : bad_reads[$urandom_range(4)];
+  op.index = index;
+  op.build(cfg);
+  return op;
+endfunction
+
+// Build the program without randomize() and deal it to the slices
+task automatic draw_program(int unsigned count);
+  env.plan.delete();
+  for (int i = 0; i < count; i++) begin
+    qtm_pio_op op = draw_op(i);
+    env.plan.push_back(op);
+    env.cov.sample_op(op);
+  end
+endtask
+
+// First program write at or after index that a miscompare can be seen on
+function automatic int data_write_from(int index);
+  while (index < env.plan.size() && env.plan[index].kind != OP_WRITE) index++;
+  return index;
+endfunction
+
+// Keep the peers supplied with inbound writes until each has sent its share
+task automatic feed_peer_writes(int unsigned per_peer, ref bit done);
+  int unsigned queued[NumPorts] = '{0, 0};
+  done = 0;
+  while (queued[0] < per_peer || queued[1] < per_peer) begin
+    foreach (env.fabric.peers[p]) begin
+      if (queued[p] < per_peer && env.fabric.peers[p].pending.size() < 3) begin
+        env.queue_peer_writes(p, 1, 1);
+        queued[p]++;
+      end
+    end
+    repeat (4) @(posedge clk_i);
+  end
+  done = 1;
+endtask
+
+// Every feature at once on one long program, checked by the scoreboard's three invariants
+task automatic test_random();
+  qtm_random_knobs knobs = new();
+  int unsigned skews[NumSlices];
+  int diverge_op = -1;
+  int lag_op = -1;
+  int lag_slice = -1;
+  int order;
+  bit feeding_done;
+  longint started;
+  int unsigned retries;
+  int unsigned dups;
+  int unsigned crcs;
+  int executed = 0;
+  int reads = 0;
+  int packets_out = 0;
+
+  knobs.from_plusargs();
+  if (knobs.inbound_read_percent != 0 || knobs.interrupt_percent != 0 || knobs.rendezvous_percent != 0 ||
+      knobs.joins)
+    $fatal(1, "%s: inbound reads, inbound interrupts, rendezvous and joins are not checked by this testbench yet",
+           test_name);
+
+  // Limits and fault rates for a long run
+  cfg.watchdog_cycles = 40 * longint'(knobs.ops) + 2000000;
+  cfg.skew_limit = 3000;
+  cfg.ack_timeout = 1200;
+  cfg.peer_ack_timeout = 2000;
+  cfg.pio_read_timeout = 200000;
+  cfg.allow_simplex = 1;
+  cfg.tx_stall_percent = 10;
+  cfg.rx_gap_percent = 10;
+  cfg.fault_drop_percent = knobs.fault_percent;
+  cfg.fault_corrupt_percent = knobs.fault_percent;
+  cfg.fault_dup_percent = knobs.fault_percent;
+  cfg.fault_delay_percent = knobs.fault_percent;
+  cfg.fault_rx_drop_percent = knobs.fault_percent;
+  cfg.fault_ack_drop_percent = knobs.fault_percent;
+  cfg.other_port_percent = 20;
+  cfg.weight_write = 50;
+  cfg.weight_irq = 10;
+  cfg.weight_read = 10;
+  cfg.weight_local = 10;
+  cfg.weight_bad = 4;
+  foreach (env.fabric.sinks[p]) env.fabric.sinks[p].stall_percent = cfg.tx_stall_percent;
+  foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = cfg.rx_gap_percent;
+
+  // Program, then the membership story: one slice diverges, another lags past the limit.
+  // The seed picks the order; the second vote-out relies on the probation bit in DMR.
+  draw_program(knobs.ops);
+  order = $urandom_range(1);
+  if (knobs.diverge) begin
+    cfg.diverge_slice = $urandom_range(NumSlices - 1);
+    diverge_op = data_write_from(knobs.ops * (order == 0 ? 1 : 2) / 3);
+    if (diverge_op >= knobs.ops) diverge_op = -1;
+    cfg.diverge_op = diverge_op;
+    if (diverge_op < 0) cfg.diverge_slice = -1;
+  end
+  if (knobs.lag_out) begin
+    lag_slice = (cfg.diverge_slice < 0 ? 0 : cfg.diverge_slice) + 1 + $urandom_range(1);
+    lag_slice = lag_slice % NumSlices;
+    lag_op = knobs.ops * (order == 0 ? 2 : 1) / 3 + $urandom_range(50);
+    if (lag_op >= knobs.ops) lag_op = -1;
+  end
+
+  // The slice that leaves second must be on probation
+  cfg.probation = '0;
+  if (diverge_op >= 0 && lag_op >= 0) begin
+    if (diverge_op < lag_op) cfg.probation[lag_slice] = 1;
+    else cfg.probation[cfg.diverge_slice] = 1;
+  end
+  env.draw_skews(skews);
+  if (lag_op >= 0) env.ref_model.absent_from[lag_slice] = lag_op;
+  env.deal(skews);
+  if (lag_op >= 0) env.slices[lag_slice].pause[lag_op] = cfg.skew_limit + 3000;
+
+  // Lags within the skew limit on any slice, away from the vote-outs
+  for (int i = 0; i < knobs.lags_within; i++) begin
+    int at = $urandom_range(knobs.ops - 1, 1);
+    int slice = $urandom_range(NumSlices - 1);
+    if ((lag_op >= 0 && at >= lag_op - 40 && at <= lag_op + 40) ||
+        (diverge_op >= 0 && at >= diverge_op - 40 && at <= diverge_op + 40))
+      continue;
+    env.slices[slice].pause[at] = cfg.skew_limit * 7 / 10;
+  end
+  $display("%s: %0d ops, %0d inbound writes per peer, faults %0d%% each, probation %03b", test_name, knobs.ops,
+           knobs.peer_writes, knobs.fault_percent, cfg.probation);
+  $display("%s: slice %0d diverges at op %0d, slice %0d lags past the skew limit at op %0d, expect live %03b",
+           test_name, cfg.diverge_slice, diverge_op, lag_slice, lag_op, env.ref_model.final_live);
+
+  // Run the slices and the peers together
+  bring_up();
+  started = cycle;
+  fork
+    env.run_slices();
+    feed_peer_writes(knobs.peer_writes, feeding_done);
+  join
+  $display("[%0d] %s: slices and peers done after %0d cycles", cycle, test_name, cycle - started);
+  env.wait_quiet(800, 600000);
+
+  // Counts for the log
+  foreach (env.ref_model.outcomes[i]) begin
+    if (env.ref_model.outcomes[i].exec) executed++;
+    if (env.ref_model.outcomes[i].op != null && env.ref_model.outcomes[i].op.kind == OP_READ) reads++;
+  end
+  foreach (env.ref_model.packets[p]) packets_out += env.ref_model.packets[p].size();
+  read_event(EVT_RETRY, retries);
+  read_event(EVT_DUPLICATE, dups);
+  read_event(EVT_CRC, crcs);
+  $display("[%0d] %s: %0d program ops, %0d executed, %0d remote reads, %0d packets out, %0d inbound writes in, %0d cycles",
+           cycle, test_name, knobs.ops, executed, reads, packets_out,
+           env.sb.inbound[0].size() + env.sb.inbound[1].size(), cycle - started);
+  $display("[%0d] %s: %0d retries, %0d duplicates, %0d CRC errors at the hub, %0d corrupted by the peers", cycle,
+           test_name, retries, dups, crcs, env.fabric.peers[0].corrupted + env.fabric.peers[1].corrupted);
+
+  // Vote-outs as planned
+  if (!env.ref_model.halt) begin
+    int leaving = (diverge_op >= 0) + (lag_op >= 0);
+    expect_event(EVT_VOTE_OUT, leaving, leaving);
+    if (diverge_op >= 0) expect_event(EVT_MISCOMPARE, 1);
+    if (lag_op >= 0) expect_event(EVT_SKEW_TIMEOUT, 1);
+  end
+  foreach (env.fabric.peers[p]) if (env.fabric.peers[p].downs != 0) fail($sformatf("peer %0d gave up on the hub", p));
+  expect_event(EVT_DEST_DOWN, 0, 0);
+  finish_test();
+endtask
+
+// Liveness -----------------------------------------------------------------
+
+// Port control register (PORT_CMD): down state after a link stall, and return to service
+localparam int unsigned PortCmdAddr = 'h068;
+localparam int unsigned PortCmdDownLsb = 0;
+localparam int unsigned PortCmdReturnLsb = 8;
+
+// Monitor state: last beat of every packet by destination, incarnation and sequence; resends checked and
+// too early; the cycle after which old-incarnation packets are refused, and how many were seen
+longint last_beat_of[bit [31:0]];
+int resends_checked;
+int resends_early;
+int held_past_timeout;
+longint old_watch_from = -1;
+int old_started;
+
+// Destination command: reset, or rebind to a port; waits until the table takes it
+task automatic dest_command(bit [NodeWidth-1:0] node, int port, bit reset);
+  bit [ApbDataWidth-1:0] value = 0;
+  value[qtm_reg_pkg::DestCmdNodeLsb+:8] = node;
+  value[qtm_reg_pkg::DestCmdPortLsb] = 1'(port);
+  value[qtm_reg_pkg::DestCmdResetLsb] = reset;
+  env.apb.write(qtm_reg_pkg::RegDestCmd, value);
+  do env.apb.read(qtm_reg_pkg::RegDestCmd, value); while (value[qtm_reg_pkg::DestCmdBusyLsb]);
+endtask
+
+task automatic read_port_down(output bit [NumPorts-1:0] down);
+  bit [ApbDataWidth-1:0] value;
+  env.apb.read(16'(PortCmdAddr), value);
+  down = value[PortCmdDownLsb+:NumPorts];
+endtask
+
+// A program of writes only, each to the peer that peer_of picks (-1 alternates)
+task automatic write_program(int unsigned count, int peer, int unsigned skews[NumSlices]);
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  env.build_program(count);
+  foreach (env.plan[i]) begin
+    env.plan[i].kind = OP_WRITE;
+    env.plan[i].peer = peer < 0 ? i % NumPorts : peer;
+    env.plan[i].build(cfg);
+  end
+  env.deal(skews);
+endtask
+
+// Header fields of a first beat
+function automatic bit [31:0] beat_key(bit [FabDataWidth-1:0] beat);
+  return {beat[7:0], beat[31:24], beat[47:32]};
+endfunction
+
+// Watch one transmit port: a resend must start no earlier than the ACK timeout after the last beat of
+// the copy before it
+task automatic watch_retry_gaps(int port, int unsigned timeout);
+  virtual qtm_tb_stream_if vif = env.fabric.sinks[port].vif;
+  bit presenting = 0;
+  bit [31:0] key;
+  bit is_ack;
+  longint first_valid;
+  forever begin
+    @(posedge clk_i);
+    if (!rst_n || !vif.tvalid) continue;
+    if (!presenting) begin
+      presenting = 1;
+      first_valid = cycle;
+      key = beat_key(vif.tdata);
+      is_ack = vif.tdata[18:16] == PKT_ACK;
+      if (!is_ack && last_beat_of.exists(key)) begin
+        longint gap = cycle - last_beat_of[key];
+        resends_checked++;
+        if (gap < timeout) begin
+          resends_early++;
+          fail($sformatf("port %0d resent dst %02h inc %0d seq %0d %0d cycles after the last beat of its copy",
+                         port, key[31:24], key[23:16], key[15:0], gap));
+        end
+      end
+    end
+    if (vif.tready && vif.tlast) begin
+      if (!is_ack) last_beat_of[key] = cycle;
+      if (!is_ack && cycle - first_valid > timeout) held_past_timeout++;
+      presenting = 0;
+    end
+  end
+endtask
+
+// Watch one transmit port for packets to node of incarnation inc that start after the given cycle
+task automatic watch_old_incarnation(int port, bit [NodeWidth-1:0] node, bit [IncWidth-1:0] inc);
+  virtual qtm_tb_stream_if vif = env.fabric.sinks[port].vif;
+  bit presenting = 0;
+  forever begin
+    @(posedge clk_i);
+    if (!rst_n || !vif.tvalid) continue;
+    if (!presenting) begin
+      presenting = 1;
+      if (old_watch_from >= 0 && cycle > old_watch_from && vif.tdata[7:0] == node && vif.tdata[31:24] == inc &&
+          vif.tdata[18:16] != PKT_ACK) begin
+        old_started++;
+        fail($sformatf("port %0d started seq %0d to %02h of incarnation %0d at cycle %0d, after the destination was reset or down at %0d",
+                       port, vif.tdata[47:32], node, inc, cycle, old_watch_from));
+      end
+    end
+    if (vif.tready && vif.tlast) presenting = 0;
+  end
+endtask
+
+// Both links stall with writes and a PIO remote read outstanding
+task automatic test_both_links_stall();
+  int read_op = 15;
+  int first_lost_op = 12;
+  int read_packet = -1;
+  int first_lost = -1;
+  int unsigned failed_count;
+  int unsigned undelivered;
+  longint last_ar = -1;
+  longint deadline;
+  longint started;
+  cfg.ack_timeout = 600;
+  cfg.link_stall_limit = 2000;
+  cfg.pio_read_timeout = 20000;
+  cfg.peer_ack_timeout = 3000;
+  write_program(24, -1, '{0, 4, 8});
+  env.plan[read_op].kind = OP_READ;
+  env.plan[read_op].peer = 0;
+  env.plan[read_op].size_log = 3;
+  env.plan[read_op].build(cfg);
+  env.deal('{0, 4, 8});
+  for (int s = 0; s < NumSlices; s++) env.ref_model.slice_expect[s][read_op] = EXP_SLVERR;
+  foreach (env.slices[s]) env.slices[s].pause[first_lost_op] = 400;
+  foreach (env.ref_model.packet_op[0][n]) if (env.ref_model.packet_op[0][n] == read_op) read_packet = n;
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      // Lose everything from the op before the read on, then stall both links once the READ_REQ is out
+      while (env.slices[0].results.size() <= first_lost_op) @(posedge clk_i);
+      foreach (env.fabric.peers[p]) env.fabric.peers[p].blackhole = 1;
+      while (!env.sb.seen_pkts[0].exists(read_packet)) @(posedge clk_i);
+      foreach (env.fabric.sinks[p]) env.fabric.sinks[p].stall_burst = 40000;
+      started = cycle;
+      $display("[%0d] %s: both links held for 40000 cycles with the READ_REQ and %0d writes unacknowledged", cycle,
+               test_name, env.ref_model.packets[0].size() + env.ref_model.packets[1].size() - env.sb.delivered[0] -
+               env.sb.delivered[1]);
+    end
+  join
+
+  // The read fails within the PIO read timeout of its hand-off, which follows the last AR
+  foreach (env.slices[s]) begin
+    qtm_slice_result result = env.slices[s].results[read_op];
+    if (result.aw_cycle > last_ar) last_ar = result.aw_cycle;
+  end
+  deadline = last_ar + cfg.pio_read_timeout + 64;
+  foreach (env.slices[s]) begin
+    qtm_slice_result result = env.slices[s].results[read_op];
+    $display("%s: slice %0d read R %0d at cycle %0d, %0d cycles after the last AR (timeout %0d)", test_name, s,
+             result.rresp, result.rsp_cycle, result.rsp_cycle - last_ar, cfg.pio_read_timeout);
+    if (result.rsp_cycle > deadline) fail($sformatf("slice %0d got its read response after cycle %0d", s, deadline));
+  end
+
+  // Every voted packet is delivered once or failed
+  do begin
+    repeat (500) @(posedge clk_i);
+    read_event(EVT_DEST_DOWN, failed_count);
+    undelivered = 0;
+    foreach (env.ref_model.packets[p]) undelivered += env.ref_model.packets[p].size() - env.sb.delivered[p];
+  end while (failed_count < undelivered && cycle < started + 250000);
+  $display("[%0d] %s: %0d voted packets undelivered, %0d failed by the hub", cycle, test_name, undelivered,
+           failed_count);
+  if (failed_count != undelivered)
+    fail($sformatf("%0d packets neither delivered nor failed", int'(undelivered) - int'(failed_count)));
+  foreach (env.fabric.peers[p]) env.fabric.peers[p].blackhole = 0;
+  while (!env.fabric.peers[0].idle() || !env.fabric.peers[1].idle()) @(posedge clk_i);
+  expect_event(EVT_PIO_READ_FAIL, 1, 1);
+  expect_event(EVT_LINK_STALL, 2, 2);
+  finish_test(0);
+endtask
+
+// A timed-out packet rebinds its destination while its port stalls: packets start and arrive in order
+task automatic test_rebind_stall_order();
+  cfg.ack_timeout = 500;
+  cfg.same_port_retries = 1;
+  cfg.other_port_retries = 3;
+  write_program(80, 0, '{0, 3, 6});
+  foreach (env.slices[s]) foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 40;
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      // Lose every copy for 700 cycles, then stall port 0 with packets still arriving for it
+      while (env.sb.delivered[0] < 10) @(posedge clk_i);
+      env.fabric.peers[0].blackhole = 1;
+      repeat (700) @(posedge clk_i);
+      env.fabric.sinks[0].stall_burst = 3000;
+      repeat (20) @(posedge clk_i);
+      env.fabric.peers[0].blackhole = 0;
+      $display("[%0d] %s: port 0 held for 3000 cycles with timed-out packets to %02h", cycle, test_name,
+               cfg.peer_node[0]);
+    end
+  join
+  env.wait_quiet();
+  expect_event(EVT_FAILOVER, 1);
+  expect_event(EVT_DEST_DOWN, 0, 0);
+  finish_test();
+endtask
+
+// A packet waiting for the other port is failed, not sent, when its destination is reset (+down: goes down)
+task automatic test_handoff_dest_reset();
+  bit down_variant = $test$plusargs("down");
+  int resume_op = 10;
+  int lost_from;
+  longint retry_start;
+  int unsigned stalls;
+  write_program(16, 0, '{0, 3, 6});
+  cfg.ack_timeout = 800;
+  cfg.link_stall_limit = 1500;
+  foreach (env.slices[s]) env.slices[s].pause[resume_op] = 20000;
+  bring_up();
+  fork
+    watch_old_incarnation(1, cfg.peer_node[0], cfg.inc_base);
+  join_none
+  fork
+    env.run_slices();
+    begin
+      // Lose the last four packets before the pause, then stall port 0 for good
+      while (env.sb.delivered[0] < 6) @(posedge clk_i);
+      env.fabric.peers[0].blackhole = 1;
+      lost_from = env.sb.delivered[0];
+      while (env.sb.seen_pkts[0].num() < resume_op) @(posedge clk_i);
+      env.fabric.sinks[0].stall_burst = 1000000;
+
+      // Their retries start on the stalled port; hold port 1 short of its own limit
+      while (!env.fabric.sinks[0].vif.tvalid) @(posedge clk_i);
+      retry_start = cycle;
+      repeat (1000) @(posedge clk_i);
+      env.fabric.sinks[1].stall_burst = 1400;
+      do read_event(EVT_LINK_STALL, stalls); while (stalls == 0 && cycle < retry_start + 6000);
+      if (stalls == 0) fail("port 0 was not marked down by its link stall");
+
+      // Port 0 is down and port 1 still held: the handoff holds the next retry. Packets may start until
+      // the command or the RESYNC has been taken, so the watch begins once it has.
+      for (int n = lost_from; n < resume_op; n++) env.sb.expect_failed(0, n);
+      if (down_variant) begin
+        int unsigned downs;
+        env.fabric.peers[0].send_ack(env.sb.seen_pkts[0][lost_from], 0, ACK_RESYNC);
+        do read_event(EVT_DEST_DOWN, downs); while (downs == 0 && cycle < retry_start + 8000);
+        if (downs == 0) fail("RESYNC did not take the destination down");
+        old_watch_from = cycle;
+        $display("[%0d] %s: destination %02h down by RESYNC with port 1 held", cycle, test_name, cfg.peer_node[0]);
+        dest_command(cfg.peer_node[0], 0, 1);
+      end else begin
+        dest_command(cfg.peer_node[0], 0, 1);
+        old_watch_from = cycle;
+        $display("[%0d] %s: destination %02h reset with port 1 held", cycle, test_name, cfg.peer_node[0]);
+      end
+      env.fabric.peers[0].blackhole = 0;
+    end
+  join
+  env.wait_quiet();
+  $display("[%0d] %s: %0d packets of the old incarnation started on port 1 after the command", cycle, test_name,
+           old_started);
+  finish_test();
+endtask
+
+// A port marked down by a link stall returns to service over APB and carries traffic after a rebind
+task automatic test_port_return();
+  bit [NumPorts-1:0] down;
+  int unsigned stalls;
+  longint rebind_at;
+  longint down_at;
+  int on_port0 = 0;
+  int phase_b = 20;
+  int phase_c = 40;
+  // The ACK timeout exceeds the stall limit, so the port goes down before any packet times out
+  cfg.ack_timeout = 3000;
+  cfg.link_stall_limit = 1500;
+  write_program(60, -1, '{0, 3, 6});
+  foreach (env.slices[s]) begin
+    env.slices[s].pause[phase_b] = 12000;
+    env.slices[s].pause[phase_c] = 12000;
+  end
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      // Phase A: port 0 stalls past its limit while it carries traffic, then recovers
+      while (env.sb.delivered[0] < 3) @(posedge clk_i);
+      env.fabric.sinks[0].stall_burst = 4000;
+      repeat (4100) @(posedge clk_i);
+      read_event(EVT_LINK_STALL, stalls);
+      read_port_down(down);
+      $display("[%0d] %s: link recovered, EVT_LINK_STALL %0d, PORT_CMD down %02b", cycle, test_name, stalls, down);
+      if (stalls != 1 || down != 2'b01) fail($sformatf("after the stall: EVT_LINK_STALL %0d, down %02b", stalls, down));
+
+      // Return port 0 to service and bind peer 0 to it again
+      env.apb.write(16'(PortCmdAddr), 1 << (PortCmdReturnLsb + 0));
+      read_port_down(down);
+      if (down != 2'b00) fail($sformatf("PORT_CMD down %02b after the return", down));
+      dest_command(cfg.peer_node[0], 0, 0);
+      rebind_at = cycle;
+      $display("[%0d] %s: port 0 returned to service, %02h bound to it", cycle, test_name, cfg.peer_node[0]);
+
+      // Phase C: the link stalls again for good, and a return while it stalls does not hold
+      while (env.slices[0].results.size() <= phase_c) @(posedge clk_i);
+      env.fabric.sinks[0].stall_burst = 9000;
+      do read_event(EVT_LINK_STALL, stalls); while (stalls < 2 && cycle < rebind_at + 30000);
+      if (stalls != 2) fail($sformatf("second stall: EVT_LINK_STALL %0d", stalls));
+      env.apb.write(16'(PortCmdAddr), 1 << (PortCmdReturnLsb + 0));
+      read_port_down(down);
+      if (down[0]) fail("PORT_CMD still reads port 0 down right after the return");
+      down_at = cycle;
+      repeat (cfg.link_stall_limit + 100) @(posedge clk_i);
+      read_port_down(down);
+      read_event(EVT_LINK_STALL, stalls);
+      if (!down[0] || stalls != 3)
+        fail($sformatf("port 0 returned while stalled: down %02b, EVT_LINK_STALL %0d after the limit", down, stalls));
+    end
+  join
+  env.wait_quiet();
+
+  // Packets to peer 0 first sent between the rebind and the second stall leave on port 0
+  foreach (env.sb.seen_pkts[0][n]) begin
+    qtm_packet pkt = env.sb.seen_pkts[0][n];
+    if (pkt.first_cycle > rebind_at + 20 && pkt.first_cycle < down_at - 9000) begin
+      if (pkt.port == 0) on_port0++;
+      else fail($sformatf("packet %0d to %02h left on port %0d after the rebind to port 0", n, pkt.dst, pkt.port));
+    end
+  end
+  $display("%s: %0d packets to %02h on port 0 after its return", test_name, on_port0, cfg.peer_node[0]);
+  if (on_port0 == 0) fail("no packet used port 0 after its return");
+  finish_test();
+endtask
+
+// tready held low in bursts: no packet is resent before the ACK timeout after its last beat
+task automatic test_ack_timer_backpressure();
+  bit done = 0;
+  cfg.ack_timeout = 600;
+  cfg.fault_rx_drop_percent = 3;
+  write_program(400, -1, '{0, 3, 6});
+  foreach (env.slices[s]) foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 15;
+  bring_up();
+  for (int p = 0; p < NumPorts; p++) begin
+    automatic int port = p;
+    fork
+      watch_retry_gaps(port, cfg.ack_timeout);
+    join_none
+  end
+  fork
+    env.run_slices();
+    while (!done) begin
+      // Hold one port before a packet or after its first beat, past the ACK timeout every other time
+      int port = $urandom_range(NumPorts - 1);
+      int unsigned length = $urandom_range(1) ? $urandom_range(cfg.ack_timeout + 400, cfg.ack_timeout + 50) :
+          $urandom_range(cfg.ack_timeout, 50);
+      repeat ($urandom_range(500, 150)) @(posedge clk_i);
+      if (cfg.verbose) $display("[%0d] %s: port %0d held for %0d cycles", cycle, test_name, port, length);
+      if ($urandom_range(1)) env.fabric.sinks[port].hold_after_first = length;
+      else env.fabric.sinks[port].stall_burst = length;
+      if (env.slices[0].finished && env.slices[1].finished && env.slices[2].finished) done = 1;
+    end
+  join
+  env.wait_quiet();
+  $display("[%0d] %s: %0d resends checked, %0d too early, %0d packets took longer than the ACK timeout to send",
+           cycle, test_name, resends_checked, resends_early, held_past_timeout);
+  if (resends_checked == 0) fail("no packet was resent, so the timer was not exercised");
+  if (held_past_timeout == 0) fail("no packet was held past the ACK timeout, so the early timer was not exercised");
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_random_test(string name, output bit found);
   found = 1'b1;
   case (name)
+    "top_random": test_random();
+    "top_both_links_stall": test_both_links_stall();
+    "top_rebind_stall_order": test_rebind_stall_order();
+    "top_handoff_dest_reset": test_handoff_dest_reset();
+    "top_port_return": test_port_return();
+    "top_ack_timer_backpressure": test_ack_timer_backpressure();
     default: found = 1'b0;
   endcase
 endtask
