@@ -9,7 +9,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test elab model mutants synth regs clean
+.PHONY: all lint test verilator elab model mutants synth regs clean
 
 all: lint test elab
 
@@ -24,9 +24,14 @@ lint:
 	@echo "lint: register header"
 	$(PYTHON) scripts/gen_regs.py --check
 
-# Unit and top-level tests in the simulator
+# Unit and top-level tests in the simulator, then the Verilator subset
 test:
 	QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py
+	$(PYTHON) dv/run_tests.py --verilator --list dv/verilator.list
+
+# Every test in Verilator, outside CI
+verilator:
+	$(PYTHON) dv/run_tests.py --verilator
 
 # Elaboration by synthesis
 elab:

@@ -29,19 +29,55 @@ choice of the testbench. The random tests are listed twice, at seeds 1 and 2
 (the second with the suffix ``_seed2``). A cycle watchdog fails a test that
 runs past its limit (400,000 cycles unless ``+watchdog=N`` is given).
 
-The testbench also builds in Verilator 5 for coverage runs. Pass the DPI
-library that the test runner builds on the link line, because Verilator
-compiles ``.c`` sources as C++:
+Every unit and top-level testbench also runs in Verilator 5, which is the
+simulator that measures line and branch coverage. The test runner compiles
+each testbench once into ``build/verilator/TOP`` and runs the listed tests
+from there:
 
 .. code-block:: text
 
-   verilator --binary --timing --assert -Wno-WIDTH -Wno-TIMESCALEMOD \
-     -f dv/top/tb_top.f --top-module tb_top \
-     -LDFLAGS "$PWD/build/test/libqtm_dpi.so -lz"
-   obj_dir/Vtb_top +test=top_pio_out +seed=1
+   python3 dv/run_tests.py --verilator top_pio_out fabric_tx_retry
+   python3 dv/run_tests.py --verilator --list dv/verilator.list
 
-The Verilator binary stops at the first ``$error`` unless you raise its limit
-with ``+verilator+error+limit+N``.
+``make test`` runs the tests named in ``dv/verilator.list`` in Verilator after
+the full list in the simulator, so that the testbench keeps building there.
+Verilator models two states only. A test whose DUT column names a module
+starts from random values in every variable without an initial value, and a
+test with ``-`` starts from zero. The runner raises the error limit, so a
+test goes on to its own verdict after the first ``$error``.
+
+Every testbench builds in Verilator. Three tests do not pass there:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Reason
+   * - ``slice_port``
+     - The checker's ``a_wlast_agrees`` fails eight cycles in from the
+       random start state, and the test passes from zero. Verilator also
+       randomizes the testbench's own variables, where the simulator
+       randomizes the DUT only, so the cause may lie in the testbench
+   * - ``top_read_after_write``
+     - Slice 1 takes its R in the same cycle as the B of the inbound write
+       before it. The stimulus differs from the simulator's at the same seed
+   * - ``top_link_stall_seed2``
+     - A ``READ_RSP`` is accepted and acknowledged, then counted as
+       ``EVT_RX_DROP``, and the PIO read fails by its timeout. The
+       simulator shows the same fault in ``top_random_seed1``
+
+``replicator_four_state`` runs in Verilator, but it checks nothing more than
+``replicator`` there, because Verilator has no unknown values.
+
+Verilator differs from the simulator in a few ways that the testbench allows
+for. ``randomize()`` runs about a hundred calls a second, so long programs draw
+their ops with ``$urandom``. Covergroups are sampled, but ``get_coverage()``
+returns zero, so the coverage summary at the end of a test reads 0% there. The
+testbench uses no ``or``, ``within`` or ``[->N]`` sequence operators, which
+Verilator does not check. ``$urandom`` gives other values than in the
+simulator for the same seed, so a test at one seed is a different stimulus in
+the two tools.
 
 Environment
 -----------
@@ -309,6 +345,103 @@ Tests
      - An inbound write is followed by the value of a PIO remote read from
        the same peer, with slice 1's memory 400 cycles slow. Each slice must
        get its R only after its own B of that write
+
+Random and liveness tests
+-------------------------
+
+``top_random`` runs every feature of this release at once on one long
+program, and checks it with the three invariants above. Three slices replay
+20,000 ops of every kind (remote writes, interrupts and reads, hub register
+accesses, invalid accesses) with random skew and stalls, while both peers
+send 1,200 inbound writes each of 1 to 512 bytes, half of them across a 4 KB
+boundary. Both peers drop, corrupt, duplicate and delay 1% of their packets
+and lose 1% of the hub's packets and ACKs, 20% of their packets go to the
+other port, and both directions of both ports see backpressure. Six slices
+lag within the skew limit. One slice diverges on a remote write and is voted
+out for the miscompare, and another lags past the skew limit and is voted out
+for skew. The seed picks the two slices and which leaves first, and the
+slice that leaves second has its probation bit set, so the hub ends in
+simplex without halting. The test prints the op, packet and inbound write
+counts and the cycles taken, and requires exactly two ``EVT_VOTE_OUT``, one
+``EVT_MISCOMPARE``, one ``EVT_SKEW_TIMEOUT``, no ``EVT_DEST_DOWN`` and no peer
+giving up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Knob
+     - Effect
+   * - ``+random_ops=N``
+     - program length (20,000)
+   * - ``+random_writes=N``
+     - inbound writes per peer (1,200)
+   * - ``+fault_percent=N``
+     - rate of each fault kind on the fabric (1)
+   * - ``+lags_within=N``
+     - lags within the skew limit (6)
+   * - ``+no_diverge``, ``+no_lag_out``
+     - leave out a vote-out
+   * - ``+inbound_reads=N``, ``+interrupts=N``, ``+rendezvous=N``, ``+joins``
+     - reserved for features that are not built. The test stops with an
+       error when one is set, because it cannot check them yet
+
+``top_random`` is listed at seeds 1, 2 and 3, and ``top_random_short`` runs
+2,000 ops so that it also fits the Verilator run of ``make test``.
+``top_read_fast_answer`` is a directed companion: 400 PIO remote reads that
+the peers answer at once, with no gaps on the receive channels and, with
+``+busy``, short inbound writes from both peers at the same time. No read may
+fail and no ``READ_RSP`` may be counted as ``EVT_RX_DROP``.
+
+The liveness tests stall the transmit channels and check that every packet is
+delivered or failed, in order, and never sent after it was failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it does
+   * - ``top_both_links_stall``
+     - Writes to both peers and a PIO remote read are in flight when both
+       transmit channels are held for 40,000 cycles, with the peers losing
+       everything from then on. The read must return ``SLVERR`` to every
+       slice within the PIO read timeout of its last AR (plus 64 cycles).
+       Once the links resume, every voted packet must be either delivered
+       once or failed, counted by ``EVT_DEST_DOWN``, with one
+       ``EVT_PIO_READ_FAIL`` and two ``EVT_LINK_STALL``
+   * - ``top_rebind_stall_order``
+     - One retry on the bound port. The peer loses every copy for 700
+       cycles, then port 0 is held for 3,000 cycles, below the link stall
+       limit, while writes to the peer keep coming. The timed-out packets
+       rebind the destination to port 1. New packets must still start in
+       sequence order, and every packet must be delivered exactly once. Run
+       at seeds 1 and 2
+   * - ``top_handoff_dest_reset``
+     - The peer loses four packets, port 0 is then held for good, their
+       retries stall there until the port goes down, and port 1 is held
+       short of its own limit so that the retries wait for it. The
+       destination is then reset. From the cycle in which the command has
+       been taken, no packet of the old incarnation may start on port 1, and
+       the peer must never receive one of the failed packets.
+       ``top_handoff_dest_down`` takes the destination down with an ``ACK
+       RESYNC`` instead, and resets it afterwards
+   * - ``top_port_return``
+     - Port 0 is held past the link stall limit with traffic on it and then
+       recovers. ``PORT_CMD`` must read port 0 down, and after software
+       writes its return bit, up. Software binds the peer to port 0 again,
+       and every packet first sent to it from then on must leave on port 0.
+       Port 0 is then held for good: it goes down again, and a return
+       written while it still stalls must take it down once more after the
+       limit (``EVT_LINK_STALL`` reaches 3). The ACK timeout is longer than
+       the stall limit, so no packet times out while the port stalls
+   * - ``top_ack_timer_backpressure``
+     - 400 writes to both peers, 3% of the hub's packets lost. Every 150 to
+       500 cycles one port is held, either before a packet or right after
+       its first beat, for up to 1,000 cycles. Every resend must start at
+       least the ACK timeout (600 cycles) after the last beat of the copy
+       before it. The test fails if no packet was resent or none was held
+       past the ACK timeout
 
 Protocol model cases
 --------------------

@@ -191,13 +191,14 @@ def main():
             if test["top"] in builds and builds[test["top"]] != lists:
                 sys.exit(f"{test['name']}: {test['top']} is listed with two different file lists")
             builds[test["top"]] = lists
-        # Split the jobs between parallel builds and their C++ compiles
-        parallel = max(1, min(len(builds), jobs // 2 or 1))
+        # Split the jobs between parallel builds and their C++ compiles, largest testbench first
+        parallel = max(1, min(len(builds), jobs // 4))
         per_build = max(1, jobs // parallel)
+        order = sorted(builds, key=lambda top: -len(sources(builds[top])))
         print(f"verilator: building {len(builds)} testbenches, {parallel} at a time", flush=True)
         broken = set()
         with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-            futures = {pool.submit(verilator_build, top, lists, per_build): top for top, lists in builds.items()}
+            futures = {pool.submit(verilator_build, top, builds[top], per_build): top for top in order}
             for future in concurrent.futures.as_completed(futures):
                 top = futures[future]
                 ok, seconds, log = future.result()

@@ -117,6 +117,7 @@ task automatic test_random();
   int lag_op = -1;
   int lag_slice = -1;
   int order;
+  int seed;
   bit feeding_done;
   longint started;
   int unsigned retries;
@@ -157,18 +158,19 @@ task automatic test_random();
   foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = cfg.rx_gap_percent;
 
   // Program, then the membership story: one slice diverges, another lags past the limit.
-  // The seed picks the order; the second vote-out relies on the probation bit in DMR.
+  // The seed picks the slices and the order; the second vote-out relies on the probation bit in DMR.
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
   draw_program(knobs.ops);
-  order = $urandom_range(1);
+  order = seed % 2;
   if (knobs.diverge) begin
-    cfg.diverge_slice = $urandom_range(NumSlices - 1);
+    cfg.diverge_slice = seed % NumSlices;
     diverge_op = data_write_from(knobs.ops * (order == 0 ? 1 : 2) / 3);
     if (diverge_op >= knobs.ops) diverge_op = -1;
     cfg.diverge_op = diverge_op;
     if (diverge_op < 0) cfg.diverge_slice = -1;
   end
   if (knobs.lag_out) begin
-    lag_slice = (cfg.diverge_slice < 0 ? 0 : cfg.diverge_slice) + 1 + $urandom_range(1);
+    lag_slice = (cfg.diverge_slice < 0 ? 0 : cfg.diverge_slice) + 1 + (seed / 2) % 2;
     lag_slice = lag_slice % NumSlices;
     lag_op = knobs.ops * (order == 0 ? 2 : 1) / 3 + $urandom_range(50);
     if (lag_op >= knobs.ops) lag_op = -1;
@@ -605,11 +607,41 @@ task automatic test_ack_timer_backpressure();
   finish_test();
 endtask
 
+// PIO reads answered at once by an idle peer with no gaps on the receive channel
+task automatic test_read_fast_answer();
+  cfg.weight_write = 0;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 100;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  cfg.rx_gap_percent = 0;
+  foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = 0;
+  cfg.peer_len_min = 1;
+  cfg.peer_len_max = 16;
+  cfg.peer_window = 16;
+  draw_program(400);
+  env.deal('{0, 2, 4});
+  bring_up();
+  fork
+    env.run_slices();
+    // Short inbound writes on both receive channels at the same time
+    if ($test$plusargs("busy")) begin
+      bit done;
+      feed_peer_writes(600, done);
+    end
+  join
+  env.wait_quiet();
+  expect_event(EVT_PIO_READ_FAIL, 0, 0);
+  expect_event(EVT_RX_DROP, 0, 0);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_random_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "top_random": test_random();
+    "top_read_fast_answer": test_read_fast_answer();
     "top_both_links_stall": test_both_links_stall();
     "top_rebind_stall_order": test_rebind_stall_order();
     "top_handoff_dest_reset": test_handoff_dest_reset();
