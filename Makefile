@@ -27,7 +27,7 @@ lint:
 # Unit and top-level tests in the simulator, then the Verilator subset
 test:
 	QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py
-	$(PYTHON) dv/run_tests.py --verilator --list dv/verilator.list
+	$(PYTHON) dv/run_tests.py --verilator --quick-build --list dv/verilator.list
 
 # Every test in Verilator, outside CI
 verilator:

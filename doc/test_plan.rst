@@ -40,7 +40,11 @@ from there:
    python3 dv/run_tests.py --verilator --list dv/verilator.list
 
 ``make test`` runs the tests named in ``dv/verilator.list`` in Verilator after
-the full list in the simulator, so that the testbench keeps building there.
+the full list in the simulator, so that the testbench keeps building there. It
+passes ``--quick-build``, which compiles the C++ model without optimization
+into ``build/verilator/TOP-quick``. That halves the build of ``tb_top`` and
+makes the run about four times slower, which is the better trade for a few
+short tests.
 Verilator models two states only. A test whose DUT column names a module
 starts from random values in every variable without an initial value, and a
 test with ``-`` starts from zero. The runner raises the error limit, so a

@@ -3,9 +3,10 @@
 
 By default every test runs in the simulator behind QTM_SIM. With --verilator
 the same testbenches are compiled by Verilator, once per testbench, into
-build/verilator and run from there. --list FILE restricts the run to the test
-names in FILE (dv/verilator.list names the tests that make test also runs in
-Verilator).
+build/verilator and run from there; --quick-build compiles the C++ without
+optimization, which halves the build and slows the run. --list FILE restricts
+the run to the test names in FILE (dv/verilator.list names the tests that make
+test also runs in Verilator).
 """
 
 import concurrent.futures
@@ -98,10 +99,14 @@ def uses_dpi(lists):
     return False
 
 
-def verilator_build(top, lists, jobs):
+def verilator_folder(top, quick):
+    return os.path.join(VERILATOR_BUILD, top + ("-quick" if quick else ""))
+
+
+def verilator_build(top, lists, jobs, quick):
     """Compile one testbench; returns (ok, seconds, log)."""
-    folder = os.path.join(VERILATOR_BUILD, top)
-    log = os.path.join(VERILATOR_BUILD, top + ".build.log")
+    folder = verilator_folder(top, quick)
+    log = folder + ".build.log"
     command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "--top-module", top,
                "-Mdir", folder, "-o", top, "-j", str(jobs)] + VERILATOR_WAIVERS
@@ -110,6 +115,8 @@ def verilator_build(top, lists, jobs):
     # The C model links only into testbenches that import it
     if uses_dpi(lists):
         command += [DPI_SRC, "-LDFLAGS", "-lz"]
+    if quick:
+        command += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
     start = time.time()
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     with open(log, "w") as handle:
@@ -118,8 +125,8 @@ def verilator_build(top, lists, jobs):
     return ok, time.time() - start, log
 
 
-def verilator_command(test):
-    binary = os.path.join(VERILATOR_BUILD, test["top"], test["top"])
+def verilator_command(test, quick):
+    binary = os.path.join(verilator_folder(test["top"], quick), test["top"])
     seed = test["seed"]
     # A random start state for every variable without an initial value, as the
     # simulator gives the DUT; the design under test is two-state here
@@ -151,6 +158,7 @@ def main():
         build_dpi()
         return 0
     use_verilator = "--verilator" in args
+    quick = "--quick-build" in args
     names = []
     list_file = None
     position = 0
@@ -198,7 +206,7 @@ def main():
         print(f"verilator: building {len(builds)} testbenches, {parallel} at a time", flush=True)
         broken = set()
         with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-            futures = {pool.submit(verilator_build, top, builds[top], per_build): top for top in order}
+            futures = {pool.submit(verilator_build, top, builds[top], per_build, quick): top for top in order}
             for future in concurrent.futures.as_completed(futures):
                 top = futures[future]
                 ok, seconds, log = future.result()
@@ -215,7 +223,7 @@ def main():
                 else:
                     failed.append(test["name"])
         tests = [test for test in tests if test["top"] not in broken]
-        commands = [(test, verilator_command(test)) for test in tests]
+        commands = [(test, verilator_command(test, quick)) for test in tests]
     else:
         folder = BUILD
         build_dpi()
