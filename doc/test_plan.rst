@@ -390,12 +390,18 @@ giving up.
      - reserved for features that are not built. The test stops with an
        error when one is set, because it cannot check them yet
 
-``top_random`` is listed at seeds 1, 2 and 3, and ``top_random_short`` runs
-2,000 ops so that it also fits the Verilator run of ``make test``.
+``top_random`` is listed at seeds 1, 2 and 3, ``top_random_noreads_seed4``
+leaves out the PIO remote reads (``+read_weight=0``), and
+``top_random_short`` runs 2,000 ops so that it also fits the Verilator run of
+``make test``.
 ``top_read_fast_answer`` is a directed companion: 400 PIO remote reads that
 the peers answer at once, with no gaps on the receive channels and, with
 ``+busy``, short inbound writes from both peers at the same time. No read may
 fail and no ``READ_RSP`` may be counted as ``EVT_RX_DROP``.
+``top_read_during_retry`` sends its PIO remote reads to one peer while the
+other peer loses the hub's packets for 10 to 60 cycles every 1,000 to 2,500
+cycles, so that the other transmitter resends in bursts. Again no read may
+fail, no ``READ_RSP`` may be dropped, and no destination may go down.
 
 The liveness tests stall the transmit channels and check that every packet is
 delivered or failed, in order, and never sent after it was failed.

@@ -8,6 +8,7 @@ class qtm_random_knobs;
   bit diverge = 1;
   bit lag_out = 1;
   int unsigned lags_within = 6;
+  int unsigned read_weight = 10;
 
   // Features that land later; the testbench refuses them until it can check them
   int unsigned inbound_read_percent = 0;
@@ -21,6 +22,7 @@ class qtm_random_knobs;
     if ($value$plusargs("random_writes=%d", value)) peer_writes = value;
     if ($value$plusargs("fault_percent=%d", value)) fault_percent = value;
     if ($value$plusargs("lags_within=%d", value)) lags_within = value;
+    if ($value$plusargs("read_weight=%d", value)) read_weight = value;
     if ($value$plusargs("inbound_reads=%d", value)) inbound_read_percent = value;
     if ($value$plusargs("interrupts=%d", value)) interrupt_percent = value;
     if ($value$plusargs("rendezvous=%d", value)) rendezvous_percent = value;
@@ -151,7 +153,7 @@ task automatic test_random();
   cfg.other_port_percent = 20;
   cfg.weight_write = 50;
   cfg.weight_irq = 10;
-  cfg.weight_read = 10;
+  cfg.weight_read = knobs.read_weight;
   cfg.weight_local = 10;
   cfg.weight_bad = 4;
   foreach (env.fabric.sinks[p]) env.fabric.sinks[p].stall_percent = cfg.tx_stall_percent;
@@ -240,11 +242,6 @@ endtask
 
 // Liveness -----------------------------------------------------------------
 
-// Port control register (PORT_CMD): down state after a link stall, and return to service
-localparam int unsigned PortCmdAddr = 'h068;
-localparam int unsigned PortCmdDownLsb = 0;
-localparam int unsigned PortCmdReturnLsb = 8;
-
 // Monitor state: last beat of every packet by destination, incarnation and sequence; resends checked and
 // too early; the cycle after which old-incarnation packets are refused, and how many were seen
 longint last_beat_of[bit [31:0]];
@@ -266,8 +263,8 @@ endtask
 
 task automatic read_port_down(output bit [NumPorts-1:0] down);
   bit [ApbDataWidth-1:0] value;
-  env.apb.read(16'(PortCmdAddr), value);
-  down = value[PortCmdDownLsb+:NumPorts];
+  env.apb.read(16'(qtm_reg_pkg::RegPortCmd), value);
+  down = value[qtm_reg_pkg::PortCmdDownLsb+:NumPorts];
 endtask
 
 // A program of writes only, each to the peer that peer_of picks (-1 alternates)
@@ -533,7 +530,7 @@ task automatic test_port_return();
       if (stalls != 1 || down != 2'b01) fail($sformatf("after the stall: EVT_LINK_STALL %0d, down %02b", stalls, down));
 
       // Return port 0 to service and bind peer 0 to it again; the transmitter takes the request in a few cycles
-      env.apb.write(16'(PortCmdAddr), 1 << (PortCmdReturnLsb + 0));
+      env.apb.write(16'(qtm_reg_pkg::RegPortCmd), 1 << (qtm_reg_pkg::PortCmdUpLsb + 0));
       for (int poll = 0; poll < 20; poll++) begin
         read_port_down(down);
         if (down == 2'b00) break;
@@ -549,7 +546,7 @@ task automatic test_port_return();
       stall_at = cycle;
       do read_event(EVT_LINK_STALL, stalls); while (stalls < 2 && cycle < rebind_at + 30000);
       if (stalls != 2) fail($sformatf("second stall: EVT_LINK_STALL %0d", stalls));
-      env.apb.write(16'(PortCmdAddr), 1 << (PortCmdReturnLsb + 0));
+      env.apb.write(16'(qtm_reg_pkg::RegPortCmd), 1 << (qtm_reg_pkg::PortCmdUpLsb + 0));
       repeat (cfg.link_stall_limit + 100) @(posedge clk_i);
       read_port_down(down);
       read_event(EVT_LINK_STALL, stalls);
@@ -639,12 +636,49 @@ task automatic test_read_fast_answer();
   finish_test();
 endtask
 
+// PIO reads to one peer while the other transmitter resends to the other peer
+task automatic test_read_during_retry();
+  bit done = 0;
+  cfg.ack_timeout = 600;
+  cfg.pio_read_timeout = 20000;
+  cfg.weight_write = 50;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 50;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  draw_program(600);
+  foreach (env.plan[i]) begin
+    env.plan[i].peer = env.plan[i].kind == OP_READ ? 0 : 1;
+    env.plan[i].build(cfg);
+  end
+  env.deal('{0, 2, 4});
+  bring_up();
+  fork
+    env.run_slices();
+    while (!done) begin
+      // Lose the hub's packets to peer 1 now and then, so that its transmitter resends in bursts
+      repeat ($urandom_range(2500, 1000)) @(posedge clk_i);
+      env.fabric.peers[1].blackhole = 1;
+      repeat ($urandom_range(60, 10)) @(posedge clk_i);
+      env.fabric.peers[1].blackhole = 0;
+      if (env.slices[0].finished && env.slices[1].finished && env.slices[2].finished) done = 1;
+    end
+  join
+  env.wait_quiet();
+  expect_event(EVT_RETRY, 1);
+  expect_event(EVT_DEST_DOWN, 0, 0);
+  expect_event(EVT_PIO_READ_FAIL, 0, 0);
+  expect_event(EVT_RX_DROP, 0, 0);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_random_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "top_random": test_random();
     "top_read_fast_answer": test_read_fast_answer();
+    "top_read_during_retry": test_read_during_retry();
     "top_both_links_stall": test_both_links_stall();
     "top_rebind_stall_order": test_rebind_stall_order();
     "top_handoff_dest_reset": test_handoff_dest_reset();

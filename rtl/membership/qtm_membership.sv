@@ -11,6 +11,7 @@ module qtm_membership
     /* verilator lint_on UNUSEDSIGNAL */
     qtm_member_ctl_if.mbr ctl,
     qtm_voteout_if.dst from_voter,
+    qtm_voteout_if.dst from_cmp,
     qtm_voteout_if.dst from_slice0,
     qtm_voteout_if.dst from_slice1,
     qtm_voteout_if.dst from_slice2,
@@ -21,15 +22,15 @@ module qtm_membership
     qtm_check_if.src check
 );
 
-  // Requesters in the order that sets the recorded reason. The read
-  // comparator goes in after the voter when it is built.
+  // Requesters in the order that sets the recorded reason
   localparam int unsigned SrcVoter = 0;
-  localparam int unsigned SrcRepl = 1;
-  localparam int unsigned SrcSlice0 = 2;
-  localparam int unsigned SrcSlice1 = 3;
-  localparam int unsigned SrcSlice2 = 4;
-  localparam int unsigned SrcCsr = 5;
-  localparam int unsigned NumSources = 6;
+  localparam int unsigned SrcCmp = 1;
+  localparam int unsigned SrcRepl = 2;
+  localparam int unsigned SrcSlice0 = 3;
+  localparam int unsigned SrcSlice1 = 4;
+  localparam int unsigned SrcSlice2 = 5;
+  localparam int unsigned SrcCsr = 6;
+  localparam int unsigned NumSources = 7;
   localparam int unsigned NumCheckBits = 2 * NumSlices + 1;
 
   logic [NumSources-1:0][NumSlices-1:0] source_req;
@@ -71,18 +72,21 @@ module qtm_membership
 
   // Gather the requesters
   assign source_req[SrcVoter]     = from_voter.req;
+  assign source_req[SrcCmp]       = from_cmp.req;
   assign source_req[SrcRepl]      = from_repl.req;
   assign source_req[SrcSlice0]    = from_slice0.req;
   assign source_req[SrcSlice1]    = from_slice1.req;
   assign source_req[SrcSlice2]    = from_slice2.req;
   assign source_req[SrcCsr]       = from_csr.req;
   assign source_reason[SrcVoter]  = from_voter.reason;
+  assign source_reason[SrcCmp]    = from_cmp.reason;
   assign source_reason[SrcRepl]   = from_repl.reason;
   assign source_reason[SrcSlice0] = from_slice0.reason;
   assign source_reason[SrcSlice1] = from_slice1.reason;
   assign source_reason[SrcSlice2] = from_slice2.reason;
   assign source_reason[SrcCsr]    = from_csr.reason;
   assign source_halt[SrcVoter]    = from_voter.halt;
+  assign source_halt[SrcCmp]      = from_cmp.halt;
   assign source_halt[SrcRepl]     = from_repl.halt;
   assign source_halt[SrcSlice0]   = from_slice0.halt;
   assign source_halt[SrcSlice1]   = from_slice1.halt;

@@ -7,6 +7,7 @@ module qtm_rx_accept
     input logic rst_ni,
     input cfg_t cfg_i,
     input logic halt_i,
+    input logic [NumNodes-1:0] bound_i,
     qtm_rx_hdr_if.dst hdr0,
     qtm_rx_hdr_if.dst hdr1,
     qtm_acc_lookup_if.acc lookup,
@@ -15,6 +16,9 @@ module qtm_rx_accept
     qtm_inb_op_if.src op,
     qtm_rdrsp_if.src rsp,
     qtm_slot_if.client slot,
+    qtm_rd_credit_if.acc credit0,
+    qtm_rd_credit_if.acc credit1,
+    qtm_rd_open_if.src rd_open,
     qtm_evt_if.src evt,
     qtm_check_if.src check
 );
@@ -140,7 +144,7 @@ module qtm_rx_accept
       end
       default: begin
         case (hdr_in.ptype)
-          PKT_WRITE: begin
+          PKT_WRITE, PKT_READ_REQ, PKT_INTERRUPT: begin
             if (acc_parity) begin
               verdict.code = EVT_ACC_PARITY;
             end else if (!acc_allowed) begin
@@ -351,13 +355,14 @@ module qtm_rx_accept
   end
 
   assign data_bad = judge_valid && !judge_pkt.has_slot && (judge_pkt.hdr.len != '0) &&
-      (judge_pkt.hdr.ptype inside {PKT_WRITE, PKT_READ_RSP}) &&
+      (judge_pkt.hdr.ptype inside {PKT_WRITE, PKT_READ_RSP, PKT_INTERRUPT}) &&
       (byte_parity128(
       judge_pkt.data
   ) != judge_pkt.par);
 
   // Commit stage registers
   logic d_valid_q;
+  logic d_bound_q;
   logic [MemAddrWidth-1:0] d_addr_q;
   logic [WindowWidth-1:0] d_window_q;
   logic d_writes;
@@ -391,6 +396,7 @@ module qtm_rx_accept
 
   always_ff @(posedge clk_i) begin
     if (judge_valid) begin
+      d_bound_q <= bound_i[judge_pkt.hdr.src];
       d_pkt_q <= judge_pkt;
       d_verdict_q <= (d_follows && d_commit) ? verdict_after : verdict_current;
       d_addr_q <= lookup.rsp_addr;
@@ -403,19 +409,31 @@ module qtm_rx_accept
   logic live;
   logic need_ack;
   logic need_op;
+  logic is_write;
+  logic is_read;
+  logic is_irq;
   logic is_rsp;
   logic ack_ready;
+  logic read_ready;
   logic go;
 
   assign shut = !cfg_i.enable || halt_i;
   assign live = d_valid_q && !shut;
   assign need_ack = d_verdict_q.action != ACT_DROP;
-  assign need_op = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_WRITE);
+  assign is_write = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_WRITE);
+  assign is_read = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_READ_REQ);
+  assign is_irq = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_INTERRUPT);
+  assign need_op = is_write || is_read || is_irq;
   assign is_rsp = (d_verdict_q.action == ACT_DELIVER) && (d_pkt_q.hdr.ptype == PKT_READ_RSP);
   assign ack_ready = d_pkt_q.port ? ack1.ready : ack0.ready;
 
+  // A read request also needs a slot and a response entry in the transmitter bound to the
+  // requester. The binding is sampled one cycle early, which only picks whose entry is held.
+  assign read_ready = slot.alloc_valid && (d_bound_q ? credit1.avail : credit0.avail);
+
   // A read response also needs room in the inbound queue for the value it hands over
-  assign go = live && (!need_ack || ack_ready) && (!(need_op || is_rsp) || op.ready);
+  assign go = live && (!need_ack || ack_ready) && (!(need_op || is_rsp) || op.ready) &&
+      (!is_read || read_ready);
   assign d_commit = go && d_writes;
 
   // A request is raised only with every resource it needs ready, so it is never withdrawn.
@@ -433,14 +451,63 @@ module qtm_rx_accept
   assign ack1.tag = d_pkt_q.hdr.tag;
   assign ack1.status = d_verdict_q.status;
 
-  assign op.valid = go && need_op;
-  assign op.op.kind = INB_WRITE;
-  assign op.op.addr = d_addr_q;
-  assign op.op.len = d_pkt_q.hdr.len;
-  assign op.op.has_slot = d_pkt_q.has_slot;
-  assign op.op.slot = d_pkt_q.slot;
-  assign op.op.data = d_pkt_q.data;
-  assign op.op.err = 1'b0;
+  // Build ring entry bytes 0 to 13. The interrupt unit adds the index and the ring address.
+  logic [PioDataWidth-1:0] irq_payload;
+  logic [FabDataWidth-1:0] irq_entry;
+
+  always_comb begin
+    for (int b = 0; b < PioStrbWidth; b++) begin
+      irq_payload[8*b+:8] = (LenWidth'(b) < d_pkt_q.hdr.len) ? d_pkt_q.data[8*b+:8] : 8'h00;
+    end
+  end
+
+  assign irq_entry = {
+    16'h0000,
+    8'h00,
+    d_pkt_q.hdr.src,
+    16'(d_pkt_q.hdr.addr[FabAddrWidth-1:OffsetWidth]),
+    8'(d_pkt_q.hdr.len),
+    8'(RING_INTERRUPT),
+    irq_payload
+  };
+
+  always_comb begin
+    op.valid = go && need_op;
+    op.op.kind = INB_WRITE;
+    op.op.addr = d_addr_q;
+    op.op.len = d_pkt_q.hdr.len;
+    op.op.has_slot = d_pkt_q.has_slot;
+    op.op.slot = d_pkt_q.slot;
+    op.op.data = d_pkt_q.data;
+    op.op.err = 1'b0;
+    if (is_read) begin
+      op.op.kind = INB_READ;
+      op.op.has_slot = 1'b1;
+      op.op.slot = slot.alloc_slot;
+      op.op.data = '0;
+    end else if (is_irq) begin
+      op.op.kind = INB_IRQ;
+      op.op.addr = '0;
+      op.op.len = LenWidth'(RingEntryBytes);
+      op.op.has_slot = 1'b0;
+      op.op.slot = '0;
+      op.op.data = irq_entry;
+    end
+  end
+
+  // Open the read: slot, response entry and descriptor in the step that appends it
+  assign slot.alloc_ready = go && is_read;
+  assign credit0.take = go && is_read && !d_bound_q;
+  assign credit1.take = go && is_read && d_bound_q;
+
+  assign rd_open.valid = go && is_read;
+  assign rd_open.slot = slot.alloc_slot;
+  assign rd_open.node = d_pkt_q.hdr.src;
+  assign rd_open.seq = d_pkt_q.hdr.seq;
+  assign rd_open.tag = d_pkt_q.hdr.tag;
+  assign rd_open.len = d_pkt_q.hdr.len;
+  assign rd_open.addr = d_addr_q;
+  assign rd_open.port = d_bound_q;
 
   // Keep the last three state updates for the bypass
   always_ff @(posedge clk_i) begin
@@ -528,7 +595,7 @@ module qtm_rx_accept
     if (!rst_ni) begin
       free_valid_q <= 1'b0;
     end else begin
-      free_valid_q <= d_valid_q && d_pkt_q.has_slot && !(go && need_op);
+      free_valid_q <= d_valid_q && d_pkt_q.has_slot && !(go && is_write);
     end
   end
 
@@ -538,9 +605,8 @@ module qtm_rx_accept
     end
   end
 
-  assign slot.alloc_ready = 1'b0;
-  assign slot.free_valid  = free_valid_q;
-  assign slot.free_slot   = free_slot_q;
+  assign slot.free_valid = free_valid_q;
+  assign slot.free_slot  = free_slot_q;
 
   // Log the outcome
   evt_t evt_q;
@@ -577,11 +643,9 @@ module qtm_rx_accept
   assign check.rails = {1'b0, 1'b1};
   assign check.fatal = fatal_q;
 
-  // Only the enable bit of the configuration is used here; no slot is ever taken
+  // Only the enable bit of the configuration is used here
   logic unused;
 
-  assign unused = ^{
-      cfg_i, slot.alloc_valid, slot.alloc_slot, lookup.rsp_valid, lookup.rsp_window, d_pkt_q.par
-  };
+  assign unused = ^{cfg_i, lookup.rsp_valid, lookup.rsp_window, d_pkt_q.par};
 
 endmodule
