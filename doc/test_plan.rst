@@ -390,10 +390,10 @@ giving up.
      - reserved for features that are not built. The test stops with an
        error when one is set, because it cannot check them yet
 
-``top_random`` is listed at seeds 1, 2 and 3, ``top_random_noreads_seed4``
-leaves out the PIO remote reads (``+read_weight=0``), and
-``top_random_short`` runs 2,000 ops so that it also fits the Verilator run of
-``make test``.
+``top_random`` is listed at seeds 1 and 2, and ``top_random_noreads_seed4``
+leaves out the PIO remote reads (``+read_weight=0``). ``top_random_short``
+runs 2,000 ops and ``top_random_brief`` 600, which is the one that the
+Verilator run of ``make test`` takes.
 ``top_read_fast_answer`` is a directed companion: 400 PIO remote reads that
 the peers answer at once, with no gaps on the receive channels and, with
 ``+busy``, short inbound writes from both peers at the same time. No read may

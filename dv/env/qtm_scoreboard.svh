@@ -348,8 +348,12 @@ class qtm_scoreboard;
           EXP_OKAY: if (resp != RSP_OKAY) report($sformatf("%s: response %0d, expected OKAY", where, resp));
           EXP_SLVERR: if (resp != RSP_SLVERR) report($sformatf("%s: response %0d, expected SLVERR", where, resp));
           default: begin
-            if (resp == RSP_SLVERR) saw_error = 1;
-            else if (saw_error) report($sformatf("%s: OKAY after an earlier SLVERR of a voted-out slice", where));
+            // An invalid op is answered SLVERR whether or not the slice is out yet
+            if (resp == RSP_SLVERR) begin
+              if (!op.is_bad() && !(outcome != null && outcome.read_err)) saw_error = 1;
+            end else if (saw_error) begin
+              report($sformatf("%s: OKAY after an earlier SLVERR of a voted-out slice", where));
+            end
           end
         endcase
         if (halt_cycle >= 0 && result.aw_cycle > halt_cycle + 2 && result.w_cycle > halt_cycle + 2 &&
