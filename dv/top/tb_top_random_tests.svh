@@ -222,7 +222,7 @@ task automatic test_random();
   read_event(EVT_RETRY, retries);
   read_event(EVT_DUPLICATE, dups);
   read_event(EVT_CRC, crcs);
-  $display("[%0d] %s: %0d program ops, %0d executed, %0d remote reads, %0d packets out, %0d inbound writes in, %0d cycles",
+  $display("[%0d] %s: %0d ops, %0d executed, %0d remote reads, %0d packets out, %0d inbound writes, %0d cycles",
            cycle, test_name, knobs.ops, executed, reads, packets_out,
            env.sb.inbound[0].size() + env.sb.inbound[1].size(), cycle - started);
   $display("[%0d] %s: %0d retries, %0d duplicates, %0d CRC errors at the hub, %0d corrupted by the peers", cycle,
@@ -334,8 +334,8 @@ task automatic watch_old_incarnation(int port, bit [NodeWidth-1:0] node, bit [In
       if (old_watch_from >= 0 && cycle > old_watch_from && vif.tdata[7:0] == node && vif.tdata[31:24] == inc &&
           vif.tdata[18:16] != PKT_ACK) begin
         old_started++;
-        fail($sformatf("port %0d started seq %0d to %02h of incarnation %0d at cycle %0d, after the destination was reset or down at %0d",
-                       port, vif.tdata[47:32], node, inc, cycle, old_watch_from));
+        fail($sformatf("port %0d started seq %0d to %02h of incarnation %0d at cycle %0d, after %0d", port,
+                       vif.tdata[47:32], node, inc, cycle, old_watch_from));
       end
     end
     if (vif.tready && vif.tlast) presenting = 0;
@@ -365,7 +365,8 @@ task automatic test_both_links_stall();
   env.deal('{0, 4, 8});
   for (int s = 0; s < NumSlices; s++) env.ref_model.slice_expect[s][read_op] = EXP_SLVERR;
   foreach (env.slices[s]) env.slices[s].pause[first_lost_op] = 400;
-  for (int n = 0; n < env.ref_model.packet_op[0].size(); n++) if (env.ref_model.packet_op[0][n] == read_op) read_packet = n;
+  for (int n = 0; n < env.ref_model.packet_op[0].size(); n++)
+    if (env.ref_model.packet_op[0][n] == read_op) read_packet = n;
   bring_up();
   fork
     env.run_slices();
