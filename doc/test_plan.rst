@@ -50,7 +50,7 @@ starts from random values in every variable without an initial value, and a
 test with ``-`` starts from zero. The runner raises the error limit, so a
 test goes on to its own verdict after the first ``$error``.
 
-Every testbench builds in Verilator. Three tests do not pass there:
+Every testbench builds in Verilator. These tests do not pass there:
 
 .. list-table::
    :header-rows: 1
@@ -63,13 +63,22 @@ Every testbench builds in Verilator. Three tests do not pass there:
        random start state, and the test passes from zero. Verilator also
        randomizes the testbench's own variables, where the simulator
        randomizes the DUT only, so the cause may lie in the testbench
+   * - ``buf``, ``buf_seed2``
+     - The testbench reports slots allocated twice from cycle 16,633 on.
+       Not analysed
+   * - ``rdv_irq``, ``rdv_irq_seed2``
+     - The testbench reports that slice 1 completed more entries than were
+       handed to it, from cycle 7,468 on. Not analysed
    * - ``top_read_after_write``
      - Slice 1 takes its R in the same cycle as the B of the inbound write
-       before it. The stimulus differs from the simulator's at the same seed
-   * - ``top_link_stall_seed2``
-     - A ``READ_RSP`` is accepted and acknowledged, then counted as
-       ``EVT_RX_DROP``, and the PIO read fails by its timeout. The
-       simulator shows the same fault in ``top_random_seed1``
+       before it, where the simulator shows 14 to 50 cycles between the two
+       at seeds 1 to 13. Not analysed
+   * - ``top_ack_timer_backpressure``
+     - Destination 0x21 goes down, so the traffic does not settle. The
+       simulator shows the same at seeds 4 and 6, not at the listed seed
+   * - ``top_inbound_unsupported``
+     - It fails in the simulator as well, because inbound ``READ_REQ`` is
+       now accepted
 
 ``replicator_four_state`` runs in Verilator, but it checks nothing more than
 ``replicator`` there, because Verilator has no unknown values.

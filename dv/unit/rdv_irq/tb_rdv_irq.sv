@@ -209,8 +209,8 @@ module tb_rdv_irq;
       return;
     end
     if (op.kind == INB_EVENT) begin
-      if (reflect_beats != 0) fail("ring entry inserted between reflection beats");
       bit [7:0] kind = op.data[8*8+:8];
+      if (reflect_beats != 0) fail("ring entry inserted between reflection beats");
       check_entry("inserted entry", op, kind);
       if (used() >= 16'(ring_size)) fail("inserted entry into a full ring");
       if (kind == KindOverflow) begin
