@@ -278,14 +278,19 @@ task automatic test_interrupt_order();
   for (int b = 0; b < 300; b++) data.push_back(8'($urandom()));
   env.fabric.peers[0].queue_write(cfg.in_window[0], 'h400, data);
   env.fabric.peers[0].queue_other(PKT_INTERRUPT, cfg.in_window[0], 0, 6);
+  // Keep the disable inside its own process, or it also ends the models that env.start forked
   fork
-    env.wait_quiet(400);
-    forever begin
-      @(posedge clk_i);
-      foreach (rise[s]) if (irq_o[s] && rise[s] < 0) rise[s] = cycle;
+    begin
+      fork
+        env.wait_quiet(400);
+        forever begin
+          @(posedge clk_i);
+          foreach (rise[s]) if (irq_o[s] && rise[s] < 0) rise[s] = cycle;
+        end
+      join_any
+      disable fork;
     end
-  join_any
-  disable fork;
+  join
   foreach (env.mems[s]) begin
     foreach (env.mems[s].log[w]) begin
       qtm_mem_write write = env.mems[s].log[w];
@@ -321,6 +326,7 @@ task automatic test_interrupt_order();
     end
   join
   env.wait_quiet(200);
+  env.ref_model.final_live = cfg.live_mask;
   finish_test();
 endtask
 
@@ -340,8 +346,523 @@ task automatic test_ring_full();
     if (ring_entry(s, 3, 4, 8'd3, entry) && entry[63:0] != 0) fail("overflow entry bytes 0 to 7 not zero");
     if (irq_o[s] != 1'b1) fail($sformatf("irq_o[%0d] low with four unread entries", s));
   end
+  env.ref_model.final_live = cfg.live_mask;
   read_event(EVT_RING_OVERFLOW, overflows);
   if (overflows != 4) fail($sformatf("EVT_RING_OVERFLOW counted %0d, expected 4", overflows));
+  finish_test();
+endtask
+
+// Joins ----------------------------------------------------------------------
+
+localparam int unsigned JoinSlice = 2;
+localparam int unsigned JoiningStartedBit = qtm_reg_pkg::JoiningStartedLsb + JoinSlice;
+
+// Local ops per slice with an expected response each, run to completion
+task automatic run_each(qtm_pio_op ops[NumSlices][$], int unsigned pauses[NumSlices][$],
+                        int expect_resp[NumSlices][$], output bit [63:0] rdata[NumSlices][$]);
+  foreach (env.slices[s]) begin
+    env.slices[s].load(ops[s], 0);
+    foreach (pauses[s][i]) env.slices[s].pause[i] = pauses[s][i];
+    env.slices[s].finished = 0;
+  end
+  env.run_slices();
+  foreach (env.slices[s]) begin
+    foreach (env.slices[s].results[i]) begin
+      qtm_slice_result result = env.slices[s].results[i];
+      int resp = result.op.is_write() ? result.bresp : result.rresp;
+      if (!result.done) fail($sformatf("slice %0d op %0d got no response", s, i));
+      else if (resp != expect_resp[s][i])
+        fail($sformatf("slice %0d op %0d at %03h answered %0d, expected %0d", s, i, result.op.axaddr[11:0], resp,
+                       expect_resp[s][i]));
+      rdata[s].push_back(result.rdata);
+    end
+    env.slices[s].results.delete();
+  end
+endtask
+
+// Inbound writes to both peers' windows and a few interrupts
+task automatic join_traffic(int unsigned writes, int unsigned interrupts);
+  env.queue_peer_writes(0, writes, 0);
+  env.queue_peer_writes(1, writes, 1);
+  for (int i = 0; i < interrupts; i++)
+    env.fabric.peers[i % 2].queue_other(PKT_INTERRUPT, cfg.in_window[i % 2], 8 * i, 1 + i % 8);
+endtask
+
+task automatic read_joining(output bit [ApbDataWidth-1:0] value);
+  env.apb.read(qtm_reg_pkg::RegJoining, value);
+endtask
+
+// Poll the live and joining masks until they reach the given values
+task automatic wait_members(bit [NumSlices-1:0] live, bit [NumSlices-1:0] joining, string what);
+  bit [ApbDataWidth-1:0] status;
+  int polls = 0;
+  do begin
+    env.regs.read_status(status);
+    if (status[qtm_reg_pkg::StatusLiveLsb+:NumSlices] == live &&
+        status[qtm_reg_pkg::StatusJoiningLsb+:NumSlices] == joining)
+      break;
+    repeat (50) @(posedge clk_i);
+    polls++;
+  end while (polls < 400);
+  if (status[qtm_reg_pkg::StatusLiveLsb+:NumSlices] != live ||
+      status[qtm_reg_pkg::StatusJoiningLsb+:NumSlices] != joining)
+    fail($sformatf("%s: live %03b joining %03b, expected %03b and %03b", what,
+                   status[qtm_reg_pkg::StatusLiveLsb+:NumSlices], status[qtm_reg_pkg::StatusJoiningLsb+:NumSlices],
+                   live, joining));
+endtask
+
+// Vote slice 2 out by software, or by a memory timeout with responses outstanding, then reset it
+task automatic join_prepare(bit force_clear);
+  bit [ApbDataWidth-1:0] value;
+  int polls = 0;
+  if (force_clear) begin
+    env.mems[JoinSlice].hold_b = 1;
+    join_traffic(10, 0);
+    wait_members(3'b011, 3'b000, "memory timeout of slice 2");
+    if (env.mems[JoinSlice].b_q.size() == 0) fail("slice 2 had no responses outstanding at its vote-out");
+    env.regs.slice_ctl(JoinSlice, 1, 0, 0);
+    repeat (200) @(posedge clk_i);
+    env.apb.read(qtm_reg_pkg::RegSliceCtl, value);
+    if (!value[JoinSlice*8+qtm_reg_pkg::SliceCtlSoftResetLsb]) fail("soft reset completed with responses outstanding");
+
+    // Refuse a join while the soft reset is still pending
+    env.apb.write(qtm_reg_pkg::RegJoining, 1 << JoinSlice);
+    read_joining(value);
+    if (value[qtm_reg_pkg::JoiningMaskLsb+:NumSlices] != 0) fail("join started before the soft reset was done");
+    env.mems[JoinSlice].flush();
+    env.regs.slice_ctl(JoinSlice, 0, 1, 0);
+    env.mems[JoinSlice].hold_b = 0;
+  end else begin
+    join_traffic(6, 2);
+    env.regs.slice_ctl(JoinSlice, 0, 0, 1);
+    wait_members(3'b011, 3'b000, "software vote-out of slice 2");
+
+    // Refuse a join before any soft reset
+    env.apb.write(qtm_reg_pkg::RegJoining, 1 << JoinSlice);
+    read_joining(value);
+    if (value[qtm_reg_pkg::JoiningMaskLsb+:NumSlices] != 0) fail("join started without a soft reset");
+    env.regs.slice_ctl(JoinSlice, 1, 0, 0);
+  end
+  do begin
+    env.apb.read(qtm_reg_pkg::RegSliceCtl, value);
+    polls++;
+  end while (value[JoinSlice*8+qtm_reg_pkg::SliceCtlSoftResetLsb] && polls < 2000);
+  if (value[JoinSlice*8+qtm_reg_pkg::SliceCtlSoftResetLsb]) fail("soft reset did not complete");
+  $display("[%0d] %s: slice 2 out and reset", cycle, test_name);
+endtask
+
+// Set the joining bit under traffic and wait until the join has started
+task automatic join_start(output int log_start);
+  bit [ApbDataWidth-1:0] value;
+  int polls = 0;
+  join_traffic(12, 3);
+  repeat (40) @(posedge clk_i);
+  log_start = env.mems[JoinSlice].log.size();
+  env.apb.write(qtm_reg_pkg::RegJoining, 1 << JoinSlice);
+  do begin
+    read_joining(value);
+    polls++;
+  end while (!value[JoiningStartedBit] && value[qtm_reg_pkg::JoiningMaskLsb+JoinSlice] && polls < 2000);
+  if (!value[qtm_reg_pkg::JoiningMaskLsb+JoinSlice]) fail("joining bit not set");
+  if (!value[JoiningStartedBit]) fail("join did not start");
+  $display("[%0d] %s: join of slice 2 started, JOINING %03h", cycle, test_name, value);
+
+  // A second request while one slice joins is ignored
+  env.apb.write(qtm_reg_pkg::RegJoining, 1 << 0);
+  read_joining(value);
+  if (value[qtm_reg_pkg::JoiningMaskLsb+:NumSlices] != 3'b100) fail("second joining request not ignored");
+endtask
+
+// The joining slice's writes since the join are the tail of a live slice's writes, in order
+function automatic void check_join_writes(int live_slice, int log_start);
+  int count = env.mems[JoinSlice].log.size() - log_start;
+  int offset = env.mems[live_slice].log.size() - count;
+  if (count <= 0) begin
+    fail("the joining slice received no writes after the join");
+    return;
+  end
+  if (offset < 0) begin
+    fail("the joining slice received more writes than a live slice");
+    return;
+  end
+  for (int i = 0; i < count; i++) begin
+    qtm_mem_write mine = env.mems[JoinSlice].log[log_start+i];
+    qtm_mem_write theirs = env.mems[live_slice].log[offset+i];
+    if (mine.addr != theirs.addr || mine.data != theirs.data) begin
+      fail($sformatf("joining slice write %0d at %010h differs from slice %0d write %0d at %010h", i, mine.awaddr,
+                     live_slice, offset + i, theirs.awaddr));
+      return;
+    end
+  end
+  $display("[%0d] %s: slice 2 received the last %0d of slice %0d's %0d writes", cycle, test_name, count, live_slice,
+           env.mems[live_slice].log.size());
+endfunction
+
+// Compare two slices' memories byte by byte
+function automatic void check_same_memory(int a, int b, string what);
+  int differ = 0;
+  foreach (env.mems[a].mem[addr])
+    if (!env.mems[b].mem.exists(addr) || env.mems[b].mem[addr] != env.mems[a].mem[addr]) differ++;
+  foreach (env.mems[b].mem[addr]) if (!env.mems[a].mem.exists(addr)) differ++;
+  if (differ != 0) fail($sformatf("%s: memories of slices %0d and %0d differ in %0d bytes", what, a, b, differ));
+endfunction
+
+// Reason of the last vote-out hub event in a slice's ring, or -1
+function automatic int last_voteout_info(int slice);
+  logic [127:0] entry;
+  int info = -1;
+  for (int index = 0; index < 64; index++) begin
+    if (!read_bytes(slice, entry_addr(index, 64), 16, entry)) break;
+    if (entry[8*8+:8] == 8'd2 && entry[8*10+:16] == 16'd15) info = int'(entry[23:0]);
+  end
+  return info;
+endfunction
+
+// A voted-out slice is reset, joins under traffic, gets a memory copy and then votes
+task automatic test_join(bit force_clear);
+  qtm_pio_op ops[NumSlices][$];
+  int unsigned pauses[NumSlices][$];
+  int expect_resp[NumSlices][$];
+  bit [63:0] rdata[NumSlices][$];
+  bit [63:0] first = {$urandom, $urandom};
+  bit [63:0] second = {$urandom, $urandom};
+  int log_start;
+  cfg.skew_limit = 3000;
+  cfg.mem_write_timeout = 2000;
+  ring_bring_up(64);
+  join_prepare(force_clear);
+  join_start(log_start);
+
+  // A rendezvous of the live slices while slice 2 joins reaches slice 2 as well
+  begin
+    bit [63:0] words[NumSlices][4];
+    foreach (words[s, w]) words[s][w] = s == JoinSlice ? 64'd0 : {$urandom, $urandom};
+    for (int s = 0; s < NumSlices; s++) begin
+      if (s == JoinSlice) continue;
+      for (int w = 0; w < 4; w++) begin
+        ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegRendezvous + 8 * w), words[s][w], w));
+        pauses[s].push_back(w == 0 ? 30 * s : 5);
+        expect_resp[s].push_back(RSP_OKAY);
+      end
+    end
+    run_each(ops, pauses, expect_resp, rdata);
+    env.wait_quiet(300);
+    check_block(JoinSlice, words, 3'b011, 1, "rendezvous while joining");
+    foreach (ops[s]) begin
+      ops[s].delete();
+      pauses[s].delete();
+      expect_resp[s].delete();
+      rdata[s].delete();
+    end
+  end
+
+  // Copy memory once the traffic has settled, after checking what the joining slice received
+  env.wait_quiet(300);
+  check_join_writes(0, log_start);
+  env.mems[JoinSlice].mem = env.mems[0].mem;
+
+  $display("[%0d] %s: commit and marker (%s first), with a slice 2 op ahead of its marker", cycle, test_name,
+           force_clear ? "commit" : "marker");
+  for (int s = 0; s < NumSlices; s++) begin
+    if (s == JoinSlice) begin
+      ops[s].push_back(local_op(0, 12'(qtm_reg_pkg::LocRegScratch), 0, 0));
+      pauses[s].push_back(0);
+      expect_resp[s].push_back(RSP_SLVERR);
+    end
+    // The plain join has the marker first, the force-clear variant the commit first
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegJoin), 0, 1));
+    pauses[s].push_back((s == JoinSlice) != force_clear ? 20 + 10 * s : 600);
+    expect_resp[s].push_back(RSP_OKAY);
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegScratch), first, 2));
+    pauses[s].push_back(10 * s);
+    expect_resp[s].push_back(RSP_OKAY);
+    ops[s].push_back(local_op(0, 12'(qtm_reg_pkg::LocRegScratch), 0, 3));
+    pauses[s].push_back(0);
+    expect_resp[s].push_back(RSP_OKAY);
+  end
+  fork
+    run_each(ops, pauses, expect_resp, rdata);
+    join_traffic(6, 2);
+  join
+  for (int s = 0; s < NumSlices; s++)
+    if (rdata[s][$] != first) fail($sformatf("slice %0d read scratch %016h, expected %016h", s, rdata[s][$], first));
+  wait_members(3'b111, 3'b000, "after the commit");
+
+  $display("[%0d] %s: slice 0 miscompares, slices 1 and 2 outvote it", cycle, test_name);
+  foreach (ops[s]) begin
+    ops[s].delete();
+    pauses[s].delete();
+    expect_resp[s].delete();
+    rdata[s].delete();
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegScratch), s == 0 ? ~second : second, 0));
+    pauses[s].push_back(20 * s);
+    expect_resp[s].push_back(RSP_OKAY);
+    if (s != 0) begin
+      ops[s].push_back(local_op(0, 12'(qtm_reg_pkg::LocRegScratch), 0, 1));
+      pauses[s].push_back(0);
+      expect_resp[s].push_back(RSP_OKAY);
+    end
+  end
+  run_each(ops, pauses, expect_resp, rdata);
+  for (int s = 1; s < NumSlices; s++)
+    if (rdata[s][$] != second) fail($sformatf("slice %0d read scratch %016h, expected %016h", s, rdata[s][$], second));
+  wait_members(3'b110, 3'b000, "after the miscompare");
+
+  // More traffic, then the joined slice must hold the same memory as slice 1
+  join_traffic(6, 2);
+  env.wait_quiet(300);
+  check_same_memory(1, JoinSlice, "end of test");
+  if (irq_o[JoinSlice] != irq_o[1]) fail($sformatf("irq_o %03b differs between slices 1 and 2", irq_o));
+
+  // Slice 2 missed the writes while it was out, so only its own check above covers it
+  cfg.live_mask[JoinSlice] = 0;
+  env.ref_model.final_live = 3'b110;
+  expect_event(EVT_VOTE_OUT, 2, 2);
+  finish_test();
+endtask
+
+// A joining slice stalls on a replicated write: it is dropped and the live slices carry on
+task automatic test_join_stall();
+  bit [ApbDataWidth-1:0] value;
+  int log_start;
+  int info;
+  cfg.mem_write_timeout = 1500;
+  ring_bring_up(64);
+  join_prepare(0);
+  join_start(log_start);
+  env.mems[JoinSlice].hold_b = 1;
+  join_traffic(20, 2);
+  wait_members(3'b011, 3'b000, "joining slice stalled");
+  env.mems[JoinSlice].hold_b = 0;
+  join_traffic(10, 2);
+  env.wait_quiet(300);
+  read_joining(value);
+  if (value != 0) fail($sformatf("JOINING %03h after the join was dropped", value));
+  info = last_voteout_info(0);
+  if (info != ((int'(VO_MEM_TIMEOUT) << 4) | (1 << JoinSlice)))
+    fail($sformatf("vote-out entry info %0h, expected a memory timeout of slice 2", info));
+  check_same_memory(0, 1, "live slices");
+  cfg.live_mask[JoinSlice] = 0;
+  env.ref_model.final_live = 3'b011;
+  expect_event(EVT_MEM_TIMEOUT, 1, 1);
+  expect_event(EVT_VOTE_OUT, 2, 2);
+  finish_test();
+endtask
+
+// Commit and marker more than the skew limit apart fail the join, in either order
+task automatic test_join_fail(bit commit_first);
+  qtm_pio_op ops[NumSlices][$];
+  int unsigned pauses[NumSlices][$];
+  int expect_resp[NumSlices][$];
+  bit [63:0] rdata[NumSlices][$];
+  bit [63:0] value = {$urandom, $urandom};
+  int log_start;
+  int info;
+  cfg.skew_limit = 400;
+  ring_bring_up(64);
+  join_prepare(0);
+  join_start(log_start);
+  env.wait_quiet(200);
+  for (int s = 0; s < NumSlices; s++) begin
+    bit late = (s == JoinSlice) == commit_first;
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegJoin), 0, 0));
+    pauses[s].push_back(late ? 1500 : 10 * s);
+    // A late marker finds the join failed and the slice out
+    expect_resp[s].push_back((s == JoinSlice && commit_first) ? RSP_SLVERR : RSP_OKAY);
+    if (s != JoinSlice) begin
+      ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegScratch), value, 1));
+      pauses[s].push_back(0);
+      expect_resp[s].push_back(RSP_OKAY);
+      ops[s].push_back(local_op(0, 12'(qtm_reg_pkg::LocRegScratch), 0, 2));
+      pauses[s].push_back(0);
+      expect_resp[s].push_back(RSP_OKAY);
+    end
+  end
+  run_each(ops, pauses, expect_resp, rdata);
+  for (int s = 0; s < NumSlices; s++)
+    if (s != JoinSlice && rdata[s][$] != value) fail($sformatf("slice %0d read scratch %016h", s, rdata[s][$]));
+  wait_members(3'b011, 3'b000, "after the failed join");
+  env.wait_quiet(200);
+  info = last_voteout_info(0);
+  if (info != ((int'(VO_JOIN_FAIL) << 4) | (1 << JoinSlice)))
+    fail($sformatf("vote-out entry info %0h, expected a join failure of slice 2", info));
+  cfg.live_mask[JoinSlice] = 0;
+  env.ref_model.final_live = 3'b011;
+  expect_event(EVT_VOTE_OUT, 2, 2);
+  finish_test();
+endtask
+
+// Resets with an access in their first cycle -----------------------------------
+
+// Present one PIO write from a slice in the cycle after the current one
+task automatic probe_write(int slice, output int resp);
+  qtm_pio_op single[$];
+  single.push_back(local_op(1, 12'(qtm_reg_pkg::LocRegScratch), 64'h5a5a, 0));
+  env.slices[slice].load(single, 0);
+  env.slices[slice].eager = 1;
+  env.slices[slice].finished = 0;
+  env.slices[slice].run_program();
+  resp = env.slices[slice].results[0].bresp;
+  env.slices[slice].results.delete();
+  env.slices[slice].eager = 0;
+endtask
+
+// Global reset of an idle hub, then an APB read and a PIO write from every slice in its first cycle
+task automatic test_reset_global_idle();
+  bit [ApbDataWidth-1:0] id_value;
+  bit slverr;
+  int resp[NumSlices];
+  ring_bring_up(16);
+  env.wait_quiet(100);
+  $display("[%0d] %s: global reset of an idle hub", cycle, test_name);
+  env.cov.sample_reset(RESET_GLOBAL);
+  env.idle();
+  reset_hub(6);
+  fork
+    env.apb.transfer(0, qtm_reg_pkg::RegId, 0, id_value, slverr);
+    probe_write(0, resp[0]);
+    probe_write(1, resp[1]);
+    probe_write(2, resp[2]);
+  join
+  if (id_value != qtm_reg_pkg::IdValue || slverr) fail($sformatf("ID read in the first cycle: %08h", id_value));
+  foreach (resp[s]) if (resp[s] != RSP_SLVERR) fail($sformatf("slice %0d write in the first cycle answered %0d", s, resp[s]));
+  if (irq_o != 0 || halt_o) fail("irq_o or halt_o high after reset");
+  env.ref_model.final_live = 3'b000;
+  finish_test();
+endtask
+
+// Soft reset or force-clear of slice 2, alone or with inbound traffic, then a write in its first cycle
+task automatic test_reset_slice(bit force_clear, bit traffic);
+  bit [ApbDataWidth-1:0] value;
+  int resp;
+  int polls = 0;
+  cfg.mem_write_timeout = 2000;
+  ring_bring_up(64);
+  if (traffic) begin
+    // Slice 2 times out on held responses while both peers keep writing
+    env.mems[JoinSlice].hold_b = 1;
+    join_traffic(30, 2);
+    wait_members(3'b011, 3'b000, "memory timeout of slice 2");
+    if (env.mems[JoinSlice].b_q.size() == 0) fail("slice 2 had no responses outstanding");
+    join_traffic(20, 2);
+  end else begin
+    env.regs.slice_ctl(JoinSlice, 0, 0, 1);
+    wait_members(3'b011, 3'b000, "software vote-out of slice 2");
+    env.wait_quiet(200);
+  end
+  $display("[%0d] %s: %s of slice 2%s", cycle, test_name, force_clear ? "force-clear" : "soft reset",
+           traffic ? " in mid-traffic" : "");
+  env.cov.sample_reset(force_clear ? RESET_FORCE_CLEAR : RESET_SOFT);
+  fork
+    begin
+      if (force_clear) begin
+        // The link controller is held in reset, so its responses never come
+        if (traffic) env.mems[JoinSlice].flush();
+        env.regs.slice_ctl(JoinSlice, 1, 1, 0);
+      end else begin
+        env.regs.slice_ctl(JoinSlice, 1, 0, 0);
+        if (traffic) begin
+          repeat (300) @(posedge clk_i);
+          env.mems[JoinSlice].hold_b = 0;
+        end
+      end
+    end
+    begin
+      while (!dut.slice2_ctl.soft_reset_done && polls < 20000) begin
+        @(posedge clk_i);
+        polls++;
+      end
+      if (!dut.slice2_ctl.soft_reset_done) fail("the slice port never completed its reset");
+      else probe_write(JoinSlice, resp);
+    end
+  join
+  env.mems[JoinSlice].hold_b = 0;
+  if (resp != RSP_SLVERR) fail($sformatf("write in the first cycle after the reset answered %0d", resp));
+  env.apb.read(qtm_reg_pkg::RegSliceCtl, value);
+  if (value[JoinSlice*8+qtm_reg_pkg::SliceCtlSoftResetLsb]) fail("SOFT_RESET still set");
+  env.wait_quiet(300);
+  check_same_memory(0, 1, "live slices");
+  cfg.live_mask[JoinSlice] = 0;
+  env.ref_model.final_live = 3'b011;
+  expect_event(EVT_VOTE_OUT, 1, 1);
+  finish_test();
+endtask
+
+// Destination reset, idle or with the last packets unacknowledged, then PIO writes to it from
+// the first cycle after
+task automatic test_reset_dest(bit traffic);
+  localparam int Half = 8;
+  localparam int Lost = 2;
+  bit [ApbDataWidth-1:0] value;
+  qtm_pio_op ops[NumSlices][$];
+  int polls = 0;
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  env.build_program(2 * Half);
+  foreach (env.plan[i]) begin
+    env.plan[i].peer = 1;
+    env.plan[i].build(cfg);
+  end
+  env.deal('{0, 0, 0});
+
+  // Run the first half of the program
+  foreach (env.slices[s]) begin
+    ops[s] = env.ref_model.slice_ops[s];
+    env.slices[s].load(ops[s][0:Half-1], 4 * s);
+  end
+  bring_up();
+  if (traffic) begin
+    // Lose every copy of the last packets of the first half
+    fork
+      env.run_slices();
+      begin
+        while (env.sb.delivered[1] < Half - Lost && cycle < 100000) @(posedge clk_i);
+        env.fabric.peers[1].blackhole = 1;
+      end
+    join
+    while (env.sb.seen_pkts[1].num() < Half && cycle < 100000) @(posedge clk_i);
+    for (int n = Half - Lost; n < Half; n++) env.sb.expect_failed(1, n);
+    repeat (100) @(posedge clk_i);
+    if (env.sb.delivered[1] != Half - Lost) fail($sformatf("%0d packets delivered before the reset", env.sb.delivered[1]));
+  end else begin
+    env.run_slices();
+    while (env.sb.delivered[1] < Half && cycle < 100000) @(posedge clk_i);
+    while (!env.fabric.peers[1].idle() && cycle < 100000) @(posedge clk_i);
+    repeat (200) @(posedge clk_i);
+    if (env.sb.delivered[1] != Half) fail($sformatf("%0d packets of the first half delivered", env.sb.delivered[1]));
+  end
+  env.sb.check_responses();
+
+  // Every slice presents the second half from the first cycle after the reset
+  foreach (env.slices[s]) begin
+    env.ref_model.slice_expect[s] = env.ref_model.slice_expect[s][Half:$];
+    env.slices[s].load(ops[s][Half:$], 0);
+    env.slices[s].eager = 1;
+  end
+  $display("[%0d] %s: reset of destination %02h%s", cycle, test_name, cfg.peer_node[1],
+           traffic ? " with packets unacknowledged" : "");
+  fork
+    begin
+      value = 0;
+      value[qtm_reg_pkg::DestCmdNodeLsb+:8] = cfg.peer_node[1];
+      value[qtm_reg_pkg::DestCmdResetLsb] = 1;
+      env.apb.write(qtm_reg_pkg::RegDestCmd, value);
+    end
+    begin
+      while (!(dut.node_upd_sw.valid && dut.node_upd_sw.ready) && polls < 5000) begin
+        @(posedge clk_i);
+        polls++;
+      end
+      if (!(dut.node_upd_sw.valid && dut.node_upd_sw.ready)) fail("the destination table never took the reset");
+      env.fabric.peers[1].blackhole = 0;
+      env.run_slices();
+    end
+  join
+  foreach (env.slices[s]) env.slices[s].eager = 0;
+  env.wait_quiet(300);
   finish_test();
 endtask
 
@@ -353,6 +874,18 @@ task automatic run_ring_test(string name, output bit found);
     "top_hub_events": test_hub_events();
     "top_interrupt_order": test_interrupt_order();
     "top_ring_full": test_ring_full();
+    "top_join": test_join(0);
+    "top_join_force_clear": test_join(1);
+    "top_join_stall": test_join_stall();
+    "top_join_fail_commit_first": test_join_fail(1);
+    "top_join_fail_marker_first": test_join_fail(0);
+    "top_reset_global_idle": test_reset_global_idle();
+    "top_reset_dest_idle": test_reset_dest(0);
+    "top_reset_dest_traffic": test_reset_dest(1);
+    "top_reset_soft_idle": test_reset_slice(0, 0);
+    "top_reset_soft_traffic": test_reset_slice(0, 1);
+    "top_reset_force_clear_idle": test_reset_slice(1, 0);
+    "top_reset_force_clear_traffic": test_reset_slice(1, 1);
     default: found = 1'b0;
   endcase
 endtask

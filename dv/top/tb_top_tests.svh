@@ -905,8 +905,9 @@ task automatic test_read_errors();
   finish_test();
 endtask
 
-// This release drops inbound INTERRUPT and READ_REQ at acceptance without an ACK
+// An INTERRUPT becomes one ring entry and a READ_REQ is answered
 task automatic test_inbound_unsupported();
+  qtm_packet read_req;
   cfg.peer_ack_timeout = 600;
   cfg.weight_read = 0;
   start_program(10);
@@ -915,13 +916,29 @@ task automatic test_inbound_unsupported();
   env.queue_peer_writes(1, 4, 0);
   env.queue_peer_writes(0, 4, 0);
   env.fabric.peers[0].queue_other(PKT_READ_REQ, cfg.in_window[0], 'h80, 64);
+  read_req = env.fabric.peers[0].pending[$];
   env.queue_peer_writes(0, 4, 0);
   bring_up();
   env.run_slices();
   env.wait_quiet();
-  foreach (env.fabric.peers[p])
-    if (env.fabric.peers[p].downs == 0) fail($sformatf("peer %0d had its unsupported packet acknowledged", p));
-  expect_event(EVT_NO_RESOURCE, 2 * cfg.peer_max_sends);
+
+  // Check the INTERRUPT was acknowledged and left one entry at the reset ring placement
+  if (env.fabric.peers[1].downs != 0) fail("peer 1 had its INTERRUPT refused");
+  for (int s = 0; s < NumSlices; s++) begin
+    logic [127:0] entry;
+    if (!read_bytes(s, 0, 16, entry)) fail($sformatf("slice %0d: no ring entry for the INTERRUPT", s));
+    else if (entry[8*8+:8] != 8'd1 || entry[8*9+:8] != 8'd8 || entry[8*12+:8] != cfg.peer_node[1] ||
+             entry[8*10+:16] != 16'(cfg.in_window[1]) || entry[8*14+:16] != 16'd0)
+      fail($sformatf("slice %0d: ring entry %032h", s, entry));
+    if (read_bytes(s, 16, 16, entry)) fail($sformatf("slice %0d: a second ring entry", s));
+  end
+
+  // Check the READ_REQ was acknowledged and answered with the slices' bytes
+  if (env.fabric.peers[0].downs != 0) fail("peer 0 gave up on its READ_REQ");
+  check_read_rsp(0, read_req, 'h80);
+  if (env.sb.rsp_delivered[0] != 1) fail($sformatf("%0d READ_RSPs delivered, expected 1",
+                                                   env.sb.rsp_delivered[0]));
+  expect_event(EVT_NO_RESOURCE, 0, 0);
   finish_test();
 endtask
 

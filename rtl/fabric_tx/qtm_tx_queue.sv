@@ -22,6 +22,12 @@ module qtm_tx_queue
     input link_pkt_t action_pkt_i,
     input logic action_par_i,
 
+    // Read responses
+    input logic rt_to_nr_i,
+    input logic redirect_i,
+    input link_pkt_t redirect_pkt_i,
+    input logic redirect_par_i,
+
     // New packet from the queue
     input logic load_i,
     input logic load_pio_i,
@@ -51,6 +57,8 @@ module qtm_tx_queue
     // Register state and outcomes
     output logic np_busy_o,
     output logic rt_busy_o,
+    output logic rt_par_o,
+    output logic rt_doomed_o,
     output logic ho_busy_o,
     output logic dp_go_o,
     output logic [TxEntryWidth-1:0] dp_entry_o,
@@ -140,6 +148,10 @@ module qtm_tx_queue
       ho_valid_q <= 1'b1;
       ho_par_q   <= rd_par;
       ho_pkt_q   <= rd_pkt;
+    end else if (redirect_i) begin
+      ho_valid_q <= 1'b1;
+      ho_par_q   <= redirect_par_i;
+      ho_pkt_q   <= redirect_pkt_i;
     end else if ((ho_valid_o && ho_ready_i) || ho_fail_go) begin
       ho_valid_q <= 1'b0;
     end
@@ -159,12 +171,14 @@ module qtm_tx_queue
       rt_valid_q <= 1'b1;
       rt_par_q   <= action_par_i;
       rt_pkt_q   <= action_pkt_i;
-    end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt) || rt_drop) begin
+    end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt) || rt_drop ||
+                 rt_to_nr_i) begin
       rt_valid_q <= 1'b0;
     end
   end
 
-  assign rt_valid_o = rt_valid_q && !own_down_i && !rt_doomed && !dead_both_i;
+  // A response with a payload leaves through the response register
+  assign rt_valid_o = rt_valid_q && !own_down_i && !rt_doomed && !dead_both_i && !rt_pkt_q.has_slot;
   assign rt_pkt_o = rt_pkt_q;
 
   // Load the new packet register
@@ -211,6 +225,8 @@ module qtm_tx_queue
 
   assign np_busy_o = np_valid_q;
   assign rt_busy_o = rt_valid_q;
+  assign rt_par_o = rt_par_q;
+  assign rt_doomed_o = rt_doomed;
   assign ho_busy_o = ho_valid_q;
   assign dp_go_o = dp_go;
   assign dp_entry_o = dp_entry;

@@ -11,6 +11,9 @@ module qtm_pio_voter
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic halt_i,
+    input logic join_hold_i,
+    output logic decided_o,
+    output pio_op_t decided_op_o,
     qtm_pio_op_if.dst slice0_op,
     qtm_pio_op_if.dst slice1_op,
     qtm_pio_op_if.dst slice2_op,
@@ -152,6 +155,7 @@ module qtm_pio_voter
   exec_entry_t exec_in;
   exec_entry_t exec_out;
   logic exec_in_ready;
+  logic vote_ready;
   logic op_valid_q;
   logic op_ready;
   logic exec_evt_valid;
@@ -221,7 +225,7 @@ module qtm_pio_voter
       .allow_simplex_i (cfg_i.allow_simplex),
       .member_live_i   (member.live),
       .probation_i     (member.probation),
-      .exec_ready_i    (exec_in_ready),
+      .exec_ready_i    (vote_ready),
       .stage_valid_i   (stage_valid),
       .stage_op_i      (stage_op),
       .agree_entry_i   (agree_entry_a),
@@ -255,7 +259,7 @@ module qtm_pio_voter
       .allow_simplex_i (cfg_i.allow_simplex),
       .member_live_i   (member.live),
       .probation_i     (member.probation),
-      .exec_ready_i    (exec_in_ready),
+      .exec_ready_i    (vote_ready),
       .stage_valid_i   (stage_valid),
       .stage_op_i      (stage_op),
       .agree_entry_i   (agree_entry_b),
@@ -406,6 +410,13 @@ module qtm_pio_voter
       end
     end
   end
+
+  // Hold every decision while a committed join waits for its marker
+  assign vote_ready = exec_in_ready && !join_hold_i;
+
+  // Show executed ops to the join logic
+  assign decided_o = decision_a.execute;
+  assign decided_op_o = head_op;
 
   // Buffer two decided ops so that the decision never waits on a ready
   qtm_reg_slice #(

@@ -253,6 +253,18 @@ module qtm_top
   qtm_voteout_if voteout_cmp ();
   qtm_voteout_if voteout_repl ();
   qtm_voteout_if voteout_csr ();
+  qtm_voteout_if voteout_join ();
+
+  // Join signals
+  logic [NumSlices-1:0] join_set;
+  logic [NumSlices-1:0] join_live;
+  logic [NumSlices-1:0] join_marker;
+  logic [NumSlices-1:0] join_start;
+  logic [NumSlices-1:0] join_started;
+  logic [RingIndexWidth-1:0] join_ring_skip;
+  logic join_hold;
+  logic voter_decided;
+  pio_op_t voter_decided_op;
 
   // Outbound path
   qtm_tx_req_if pio_req ();
@@ -270,6 +282,9 @@ module qtm_top
   qtm_rdrsp_if fail_node ();
   qtm_rdrsp_if fail_tx0 ();
   qtm_rdrsp_if fail_tx1 ();
+  qtm_replay_if replay_tx0 ();
+  qtm_replay_if replay_tx1 ();
+  logic [NumPorts-1:0] rsp_room;
 
   // Inbound path
   qtm_rx_hdr_if rx_hdr0 ();
@@ -386,32 +401,14 @@ module qtm_top
       .check(check_cmp)
   );
 
-  // The transmitters reserve no read response entries and ask for no replay yet, so every
-  // READ_REQ is still dropped for want of an entry
-  assign rd_credit0.avail = 1'b0;
-  assign rd_credit1.avail = 1'b0;
-  for (genvar n = 0; n < NumNodes; n++) begin : g_node_bound
-    assign node_bound[n] = n[0];
-  end
-  assign replay.req_valid = 1'b0;
-  assign replay.req_port = 1'b0;
-  assign replay.req_entry = '0;
-  assign replay.req_addr = '0;
-  assign replay.req_len = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_read_side;
-  assign unused_read_side = ^{
-      rd_credit0.take,
-      rd_credit1.take,
-      replay.req_ready,
-      replay.done_valid,
-      replay.done_port,
-      replay.done_entry,
-      replay.done_err,
-      replay.done_slot
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Replay requests of both transmitters
+  qtm_tx_replay_arb u_replay_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tx0(replay_tx0),
+      .tx1(replay_tx1),
+      .cmp(replay)
+  );
 
   // Register block
   qtm_csr #(
@@ -433,6 +430,8 @@ module qtm_top
       .member_ctl(member_ctl),
       .member(member),
       .sw_voteout(voteout_csr),
+      .join_set_o(join_set),
+      .join_started_i(join_started),
       .slice0_ctl(slice0_ctl),
       .slice1_ctl(slice1_ctl),
       .slice2_ctl(slice2_ctl),
@@ -462,6 +461,9 @@ module qtm_top
       .from_slice2(voteout_slice2),
       .from_repl(voteout_repl),
       .from_csr(voteout_csr),
+      .from_join(voteout_join),
+      .join_set_i(join_set),
+      .join_live_i(join_live),
       .member(member),
       .evt(evt_member),
       .check(check_member)
@@ -476,6 +478,7 @@ module qtm_top
       .cfg_i(cfg),
       .halt_i(halt),
       .force_clear_i(force_clear[0]),
+      .join_marker_o(join_marker[0]),
       .pio_awvalid(s0_pio_awvalid),
       .pio_awready(s0_pio_awready),
       .pio_awid(s0_pio_awid),
@@ -554,6 +557,7 @@ module qtm_top
       .cfg_i(cfg),
       .halt_i(halt),
       .force_clear_i(force_clear[1]),
+      .join_marker_o(join_marker[1]),
       .pio_awvalid(s1_pio_awvalid),
       .pio_awready(s1_pio_awready),
       .pio_awid(s1_pio_awid),
@@ -632,6 +636,7 @@ module qtm_top
       .cfg_i(cfg),
       .halt_i(halt),
       .force_clear_i(force_clear[2]),
+      .join_marker_o(join_marker[2]),
       .pio_awvalid(s2_pio_awvalid),
       .pio_awready(s2_pio_awready),
       .pio_awid(s2_pio_awid),
@@ -707,6 +712,9 @@ module qtm_top
       .rst_ni(rst_ni),
       .cfg_i(cfg),
       .halt_i(halt),
+      .join_hold_i(join_hold),
+      .decided_o(voter_decided),
+      .decided_op_o(voter_decided_op),
       .slice0_op(slice0_op),
       .slice1_op(slice1_op),
       .slice2_op(slice2_op),
@@ -723,6 +731,21 @@ module qtm_top
       .check(check_voter)
   );
 
+  // Join commit and marker
+  qtm_pio_join u_pio_join (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .skew_limit_i(cfg.skew_limit),
+      .halt_i(halt),
+      .decided_i(voter_decided),
+      .decided_op_i(voter_decided_op),
+      .marker_i(join_marker),
+      .member(member),
+      .hold_o(join_hold),
+      .join_live_o(join_live),
+      .voteout(voteout_join)
+  );
+
   // Destination table
   qtm_tx_node u_tx_node (
       .clk_i(clk_i),
@@ -735,6 +758,8 @@ module qtm_top
       .txq1(txq1),
       .txq0_entry_i(txq0_entry),
       .txq1_entry_i(txq1_entry),
+      .rsp_room_i(rsp_room),
+      .bound_o(node_bound),
       .upd0(node_upd0),
       .upd1(node_upd1),
       .sw_upd(node_upd_sw),
@@ -765,6 +790,9 @@ module qtm_top
       .pio_fail(fail_tx0),
       .drain(buf_tx0),
       .slot(slot_tx0),
+      .credit(rd_credit0),
+      .replay(replay_tx0),
+      .rsp_room_o(rsp_room[0]),
       .handoff_out(handoff_0to1),
       .handoff_in(handoff_1to0),
       .evt(evt_tx0),
@@ -794,6 +822,9 @@ module qtm_top
       .pio_fail(fail_tx1),
       .drain(buf_tx1),
       .slot(slot_tx1),
+      .credit(rd_credit1),
+      .replay(replay_tx1),
+      .rsp_room_o(rsp_room[1]),
       .handoff_out(handoff_1to0),
       .handoff_in(handoff_0to1),
       .evt(evt_tx1),
@@ -915,6 +946,8 @@ module qtm_top
       .from_accept(acc_op),
       .to_repl(repl_op),
       .ring(ring),
+      .join_start_i(join_start),
+      .join_ring_skip_i(join_ring_skip),
       .member_evt_i(evt_member.evt),
       .accept_evt_i(evt_accept.evt),
       .node_upd0(node_upd0),
@@ -947,6 +980,9 @@ module qtm_top
       .fetch1(fetch1),
       .fetch2(fetch2),
       .ring(ring),
+      .join_start_o(join_start),
+      .join_ring_skip_o(join_ring_skip),
+      .join_started_o(join_started),
       .member(member),
       .voteout(voteout_repl),
       .evt(evt_repl),
