@@ -102,8 +102,8 @@ class qtm_scoreboard;
     for (int s = 0; s < NumSlices; s++) begin
       longint last = -1;
       if (!outcome.live[s] || outcome.voted_out[s]) continue;
-      // A slice's result for op index sits at position index or later, after its extra ops
-      for (int i = index; i < slices[s].results.size(); i++) begin
+      // The latest result for op index; a packet leaves soon after its op, so search from the newest
+      for (int i = slices[s].results.size() - 1; i >= 0; i--) begin
         qtm_slice_result result = slices[s].results[i];
         if (result.op.index == index && !result.op.extra) begin
           last = result.w_cycle > result.aw_cycle ? result.w_cycle : result.aw_cycle;
