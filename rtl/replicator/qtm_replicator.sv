@@ -40,6 +40,8 @@ module qtm_replicator
   localparam int unsigned PageBeats = 128;
   localparam int unsigned PageBeatBits = $clog2(PageBeats);
   localparam logic [LenWidth:0] MaxLen = (LenWidth + 1)'(MaxPayloadBytes);
+  localparam int unsigned ReplayEntries = NumPorts;
+  localparam int unsigned FreeWidth = PtrWidth + 1;
 
   typedef logic [PtrWidth-1:0] ptr_t;
 
@@ -65,6 +67,10 @@ module qtm_replicator
   logic [DataPtrWidth-1:0] data_occupancy;
   logic room;
   logic room_above_reserve;
+  logic room_for_read;
+  logic acc_is_read;
+  logic read_taken_q;
+  logic [FreeWidth-1:0] reserve_total;
   logic data_room;
   logic take_refetch;
   logic take_rdval;
@@ -88,7 +94,15 @@ module qtm_replicator
   assign occupancy = tail_q - head_q + ptr_t'(stage_valid_q);
   assign free_entries = ptr_t'(QueueDepth) - occupancy;
   assign room = free_entries != '0;
-  assign room_above_reserve = (PtrWidth + 1)'(free_entries) > (PtrWidth + 1)'(reserve_i);
+
+  // Hold entries for the open slots, one per transmitter for a replay, and one for a read
+  // taken last cycle. The comparator counts an opened slot two cycles after acceptance, so
+  // the read taken last cycle is not in reserve_i yet.
+  assign reserve_total = FreeWidth'(reserve_i) + FreeWidth'(ReplayEntries) +
+      FreeWidth'(read_taken_q);
+  assign room_above_reserve = FreeWidth'(free_entries) > reserve_total;
+  assign room_for_read = FreeWidth'(free_entries) > reserve_total + FreeWidth'(1);
+  assign acc_is_read = acc_op.op.kind == INB_READ;
   assign data_occupancy = data_tail_q - data_head_q +
       DataPtrWidth'(stage_valid_q && stage_ctl_q.has_data);
   assign data_room = data_occupancy < DataPtrWidth'(DataDepth);
@@ -96,12 +110,20 @@ module qtm_replicator
   assign refetch_op.ready = rst_ni && room && !join_wait;
   assign rdval_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid &&
       !join_wait;
-  assign acc_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid &&
-      !rdval_op.valid && !join_wait;
+  assign acc_op.ready = rst_ni && (acc_is_read ? room_for_read : room_above_reserve) &&
+      data_room && !refetch_op.valid && !rdval_op.valid && !join_wait;
   assign take_refetch = refetch_op.valid && refetch_op.ready;
   assign take_rdval = rdval_op.valid && rdval_op.ready;
   assign take_acc = acc_op.valid && acc_op.ready;
   assign take_any = take_refetch || take_rdval || take_acc;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_taken_q <= 1'b0;
+    end else begin
+      read_taken_q <= take_acc && acc_is_read;
+    end
+  end
 
   always_comb begin
     if (take_refetch) begin

@@ -213,6 +213,31 @@ module tb_qtm_replicator;
     return QueueDepthTb - int'(6'(dut.tail_q - dut.head_q)) - int'(dut.stage_valid_q);
   endfunction
 
+  // Entries the design must keep: one per open slot and one per transmitter for a replay
+  localparam int ReplayEntriesTb = NumPorts;
+  bit reserve_tracks_reads = 1'b0;
+  int unsigned reads_open = 0;
+  logic [1:0] read_taken_pipe = '0;
+  logic read_taken_last = 1'b0;
+
+  // Model the comparator: an accepted read enters its reserve two cycles later
+  always @(posedge clk) begin
+    logic read_taken;
+    read_taken = rst_n && acc_op.valid && acc_op.ready && acc_op.op.kind == INB_READ;
+    read_taken_last <= read_taken;
+    read_taken_pipe <= {read_taken_pipe[0], read_taken};
+    if (reserve_tracks_reads) begin
+      if (read_taken) reads_open++;
+      if (read_taken_pipe[1]) reserve <= reserve + 1'b1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && reserve_tracks_reads && queue_free() < int'(reads_open) + ReplayEntriesTb)
+      fail($sformatf("%0d free entries for %0d open reads and %0d replays", queue_free(),
+                     reads_open, ReplayEntriesTb));
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       acc_op.valid <= 1'b0;
@@ -232,9 +257,11 @@ module tb_qtm_replicator;
         if (refetch_queue.size() > 0) refetch_op.op <= refetch_queue[0];
       end
       if ((rdval_op.valid && rdval_op.ready) || (acc_op.valid && acc_op.ready)) begin
-        if (queue_free() <= int'(reserve))
-          fail($sformatf(
-               "producer taken with %0d free entries and %0d reserved", queue_free(), reserve));
+        int unsigned kept;
+        kept = int'(reserve) + ReplayEntriesTb + int'(read_taken_last);
+        if (acc_op.valid && acc_op.ready && acc_op.op.kind == INB_READ) kept++;
+        if (queue_free() <= kept)
+          fail($sformatf("producer taken with %0d free entries and %0d kept", queue_free(), kept));
       end
       // Record the merged order, read values first in a tie
       if (rdval_op.valid && rdval_op.ready) begin
@@ -844,17 +871,43 @@ module tb_qtm_replicator;
       held = 32 - queue_free();
       $display("tb_qtm_replicator: %0d entries held with 10 reserved, %0d writes waiting", held,
                acc_queue.size());
-      if (held != 22 || acc_queue.size() != 2) fail("acceptance took reserved entries");
+      if (held != 20 || acc_queue.size() != 4) fail("acceptance took reserved entries");
       for (int i = 0; i < 8; i++) send_read(32, 40'(i) * 40'h200, 1'b1);
       repeat (100) @(posedge clk);
       held = 32 - queue_free();
       $display("tb_qtm_replicator: %0d entries held after 8 repeated fetches", held);
-      if (held != 30 || refetch_queue.size() != 0 || acc_queue.size() != 2)
+      if (held != 28 || refetch_queue.size() != 0 || acc_queue.size() != 4)
         fail("repeated fetches did not take the reserved entries");
       reserve = 0;
       repeat (50) @(posedge clk);
-      if (acc_queue.size() != 0) fail("acceptance still held back with no reserve");
+      if (acc_queue.size() != 2) fail("acceptance took the replay entries or held back");
       for (int s = 0; s < NumSlices; s++) ready_pct[s] = 100;
+      wait_idle(100000);
+      check_slices_done();
+    end
+
+    // Reads held in the queue raise the reserve two cycles late, as the comparator does
+    $display("tb_qtm_replicator: reads counted in the reserve from acceptance");
+    begin
+      int unsigned held;
+      fetch_ready_pct = 0;
+      acc_gap = 0;
+      reserve = 0;
+      reads_open = 0;
+      reserve_tracks_reads = 1'b1;
+      for (int i = 0; i < 24; i++) send_read(64, 40'(i) * 40'h200);
+      repeat (200) @(posedge clk);
+      held = 32 - queue_free();
+      $display("tb_qtm_replicator: %0d reads held, %0d waiting, reserve %0d", held,
+               acc_queue.size(), reserve);
+      if (held != 15 || reads_open != 15) fail("reads not held at 15 with two replay entries");
+      reserve_tracks_reads = 1'b0;
+      for (int i = 0; i < 2; i++) send_read(32, 40'(i) * 40'h200 + 40'h7_0000, 1'b1);
+      repeat (20) @(posedge clk);
+      if (refetch_queue.size() != 0) fail("a replay fetch waited for queue space");
+      reserve = 0;
+      fetch_ready_pct = 100;
+      acc_gap = 2;
       wait_idle(100000);
       check_slices_done();
     end
@@ -1024,15 +1077,16 @@ module tb_qtm_replicator;
       while (!dut.join_start_o[1] && cycle < start_cycle + 1000) @(posedge clk);
       if (!dut.join_start_o[1]) fail("the joining writer never started");
       start_cycle = cycle;
-      $display("tb_qtm_replicator: joining writer started at op %0d with ops up to %0d queued", first_seq,
-               next_seq - 1);
+      $display("tb_qtm_replicator: joining writer started at op %0d with ops up to %0d queued",
+               first_seq, next_seq - 1);
       if (first_seq == next_seq) fail("no queued op was left for the joining slice");
       @(negedge clk);
       joined[1] = 1'b1;
 
       // Ops from before the start are not the joining slice's, including those it left unfinished
       for (int i = out_seq; i < first_seq; i++)
-        if (ops.exists(i) && ops[i].dest[1]) fail($sformatf("op %0d went to slice 1 while it was out", i));
+      if (ops.exists(i) && ops[i].dest[1])
+        fail($sformatf("op %0d went to slice 1 while it was out", i));
       for (int i = 0; i < first_seq; i++) if (ops.exists(i)) ops[i].dest[1] = 1'b0;
       for (int i = first_seq; i < next_seq; i++) begin
         ops[i].dest[1] = 1'b1;
@@ -1055,7 +1109,8 @@ module tb_qtm_replicator;
         fail("join started before every earlier op had its B from the live slices");
 
       // Read values and reads queued behind a slow joining slice, then the commit
-      $display("tb_qtm_replicator: join started, %0d ops queued behind the joining slice", next_seq - first_seq);
+      $display("tb_qtm_replicator: join started, %0d ops queued behind the joining slice",
+               next_seq - first_seq);
       stall_b[1] = 1;
       random_ops(12, 40);
       while (acc_queue.size() + rdval_queue.size() + refetch_queue.size() != 0) @(posedge clk);
