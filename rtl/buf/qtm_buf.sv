@@ -300,9 +300,11 @@ module qtm_buf
     slot_rx.free_slot
   };
 
+  // Keep one slot per transmitter for a replay, so a replay never waits behind held reads
   qtm_buf_alloc #(
-      .NumAlloc(NumAlloc),
-      .NumFree (NumFree)
+      .NumAlloc (NumAlloc),
+      .NumFree  (NumFree),
+      .KeptSlots(NumPorts)
   ) u_alloc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

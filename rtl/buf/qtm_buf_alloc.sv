@@ -3,8 +3,10 @@
 module qtm_buf_alloc
   import qtm_pkg::*;
 #(
-    parameter int unsigned NumAlloc = 3,
-    parameter int unsigned NumFree  = 6
+    parameter int unsigned NumAlloc  = 3,
+    parameter int unsigned NumFree   = 6,
+    // Slots only the last allocation port (replays) may take
+    parameter int unsigned KeptSlots = 0
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -38,6 +40,10 @@ module qtm_buf_alloc
   logic offer_overlap;
   logic [NumAlloc-1:0] offer_bad;
   logic state_bad;
+  logic [SlotWidth:0] free_count;
+  logic [SlotWidth:0] replay_room;
+  logic above_kept;
+  logic [NumAlloc-1:0] may_fill;
 
   assign take = alloc_valid_o & alloc_ready_i;
   assign need_offer = ~offer_valid_q | take;
@@ -64,18 +70,38 @@ module qtm_buf_alloc
     end
   end
 
+  // Count the slots a replay could still get
+  always_comb begin
+    free_count = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      free_count += (SlotWidth + 1)'(free_q[s]);
+    end
+  end
+
+  assign replay_room = free_count +
+      (SlotWidth + 1)'(offer_valid_q[NumAlloc-1] && !take[NumAlloc-1]);
+  assign above_kept = replay_room > (SlotWidth + 1)'(KeptSlots);
+
+  // Offer to the other ports only while a slot above the kept ones is free
+  always_comb begin
+    may_fill = need_offer;
+    for (int p = 0; p < NumAlloc - 1; p++) begin
+      may_fill[p] = need_offer[p] && above_kept;
+    end
+  end
+
   // Refill one empty offer a cycle, in turn, so that no client starves
   qtm_rr_arb #(
       .Num(NumAlloc)
   ) u_fill_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (need_offer),
+      .req_i    (may_fill),
       .advance_i(pick),
       .gnt_o    (fill)
   );
 
-  assign pick = (need_offer != '0) && (free_q != '0);
+  assign pick = (may_fill != '0) && (free_q != '0);
 
   // Collect the frees; a slot that is free, offered or freed twice is illegal
   always_comb begin

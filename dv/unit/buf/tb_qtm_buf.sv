@@ -577,27 +577,47 @@ module tb_qtm_buf;
       $error("after six frees %0d held", count_held());
       errors++;
     end
-    // Two of the six wait in the other ports' offers
+    // Receive stops with the two kept slots left, one of them in the comparator's offer
+    $display("tb_qtm_buf: two slots kept for replays");
     take_slots(4, 3'b001);
     repeat (4) @(posedge clk);
-    if (count_held() != NumSlots - 2 || vslot[0].alloc_valid !== 1'b0 ||
+    if (count_held() != NumSlots - 3 || vslot[0].alloc_valid !== 1'b0 ||
         vslot[1].alloc_valid !== 1'b1 || vslot[5].alloc_valid !== 1'b1) begin
       $error("receive port took %0d, offers %b %b %b", count_held(), vslot[0].alloc_valid,
              vslot[1].alloc_valid, vslot[5].alloc_valid);
       errors++;
     end
-    take_slots(2, 3'b110);
+    take_slots(2, 3'b100);
+    repeat (4) @(posedge clk);
+    if (count_held() != NumSlots - 1 || vslot[5].alloc_valid !== 1'b0) begin
+      $error("comparator did not get both kept slots: %0d held", count_held());
+      errors++;
+    end
+    take_slots(1, 3'b010);
     repeat (4) @(posedge clk);
     if (count_held() != NumSlots || any_offer()) begin
       $error("freed slots not all offered again: %0d held", count_held());
       errors++;
     end
 
-    // One slot freed every few cycles while all three ports want one
-    $display("tb_qtm_buf: three ports contend for scarce slots");
+    // Receive and acceptance never take the kept slots
+    $display("tb_qtm_buf: kept slots refused to receive and acceptance");
+    free_slots('{4, 9}, '{1, 2});
+    repeat (4) @(posedge clk);
+    take_slots(2, 3'b011);
+    repeat (4) @(posedge clk);
+    if (count_held() != NumSlots - 2 || vslot[5].alloc_valid !== 1'b1) begin
+      $error("kept slots taken: %0d held, comparator offer %b", count_held(),
+             vslot[5].alloc_valid);
+      errors++;
+    end
+
+    // One slot freed every few cycles, with the kept ones in place, while receive and
+    // acceptance both want one
+    $display("tb_qtm_buf: receive and acceptance contend for scarce slots");
     foreach (taken_start[a]) taken_start[a] = taken_by[a];
     #1;
-    set_ready('1);
+    set_ready(3'b011);
     for (int n = 0; n < 90; n++) begin
       int unsigned candidates[$];
       foreach (held[s]) if (held[s]) candidates.push_back(s);
@@ -608,9 +628,9 @@ module tb_qtm_buf;
     #1;
     set_ready('0);
     repeat (4) @(posedge clk);
-    for (int a = 0; a < NumAllocPorts; a++) begin
+    for (int a = 0; a < NumAllocPorts - 1; a++) begin
       $display("tb_qtm_buf: port %0d took %0d of 90", alloc_port[a], taken_by[a] - taken_start[a]);
-      if (taken_by[a] - taken_start[a] < 25) begin
+      if (taken_by[a] - taken_start[a] < 40) begin
         $error("port %0d starved: %0d slots of 90", alloc_port[a], taken_by[a] - taken_start[a]);
         errors++;
       end
