@@ -71,11 +71,125 @@ task automatic test_replay_slot_starve();
            env.sb.resends[0] + env.sb.resends[1], env.sb.rsp_delivered[0],
            env.sb.rsp_delivered[1]);
   for (int p = 0; p < NumPorts; p++) begin
-    if (env.fabric.peers[p].drop_sync != 0) fail($sformatf("peer %0d saw no sync READ_RSP", p));
+    if (env.fabric.peers[p].drop_sync != 0) fail($sformatf("peer %0d saw fewer than two sync copies", p));
     if (env.fabric.peers[p].downs != 0) fail($sformatf("peer %0d took the hub down", p));
     check_reads(p, reqs[p], offsets[p]);
   end
   expect_event(EVT_DEST_DOWN, 0, 0);
+  finish_test();
+endtask
+
+// Slots held by nobody, free or waiting in an allocation offer
+function automatic int unheld_slots();
+  return $countones(dut.u_buf.u_alloc.free_q) + $countones(dut.u_buf.u_alloc.offer_valid_q);
+endfunction
+
+// Read once from peer 0 with its copies on port 0 held, and act when the replay is asked
+task automatic read_with_replay(int unsigned offset, bit reset_dest, ref qtm_packet reqs[$],
+                                ref int unsigned offsets[$]);
+  bit [ApbDataWidth-1:0] value;
+  env.fabric.peers[0].hold_port = 0;
+  env.fabric.peers[0].hold_until = cycle + 1000000;
+  queue_reads(0, 1, 160, reqs, offsets);
+  offsets[$] = offset;
+  reqs[$].addr = {WindowWidth'(cfg.in_window[0]), OffsetWidth'(offset)};
+  while (!(dut.replay.req_valid && dut.replay.req_ready)) @(posedge clk_i);
+  $display("[%0d] %s: replay of entry %0d asked, releasing the held copy", cycle, test_name,
+           dut.replay.req_entry);
+  env.fabric.peers[0].hold_until = cycle;
+  if (reset_dest) begin
+    value = 0;
+    value[qtm_reg_pkg::DestCmdNodeLsb+:8] = cfg.peer_node[0];
+    value[qtm_reg_pkg::DestCmdResetLsb] = 1;
+    env.apb.write(qtm_reg_pkg::RegDestCmd, value);
+    do env.apb.read(qtm_reg_pkg::RegDestCmd, value); while (value[qtm_reg_pkg::DestCmdBusyLsb]);
+    $display("[%0d] %s: destination %02h reset during the replay", cycle, test_name,
+             cfg.peer_node[0]);
+  end
+  if (!dut.replay.done_valid) begin
+    $display("[%0d] %s: replay still in flight", cycle, test_name);
+  end else begin
+    fail("replay answered before the late ACK or the reset could meet it");
+  end
+  env.fabric.peers[0].hold_port = -1;
+endtask
+
+// A READ_RSP's ACK comes back after its replay was asked, and in a second round its destination
+// is reset during the replay, while the slices write to the other peer. Afterwards a burst of
+// reads reuses the entries and slots. No data may reach the wrong packet, and no slot or entry
+// may be lost.
+task automatic test_replay_late_ack();
+  qtm_packet reqs[$];
+  int unsigned offsets[$];
+  qtm_packet burst[NumPorts][$];
+  int unsigned burst_offsets[NumPorts][$];
+  int delivered[NumPorts];
+  int delivered_before;
+  int unheld_at_start;
+  int unsigned drops_before;
+  int unsigned drops;
+  cfg.weight_write = 100;
+  cfg.weight_irq = 0;
+  cfg.weight_read = 0;
+  cfg.weight_local = 0;
+  cfg.weight_bad = 0;
+  cfg.ack_timeout = 1500;
+  cfg.mem_latency = 400;
+  cfg.mem_latency_jitter = 0;
+  env.build_program(40);
+  foreach (env.plan[i]) begin
+    env.plan[i].peer = 1;
+    env.plan[i].build(cfg);
+  end
+  env.deal('{0, 4, 8});
+  foreach (env.slices[s]) env.slices[s].pause[10] = 2000;
+  bring_up();
+  // Receive staging keeps a slot per port ready, so count against the idle hub
+  repeat (20) @(posedge clk_i);
+  unheld_at_start = unheld_slots();
+  fork
+    env.run_slices();
+    begin
+      $display("[%0d] %s: late ACK during a replay", cycle, test_name);
+      read_with_replay('h300, 1'b0, reqs, offsets);
+      env.wait_quiet(600, 100000);
+      check_read_rsp(0, reqs[0], offsets[0]);
+      delivered_before = env.sb.rsp_delivered[0];
+      $display("[%0d] %s: destination reset during a replay", cycle, test_name);
+      env.fabric.peers[0].allow_resync = 1;
+      read_with_replay('h700, 1'b1, reqs, offsets);
+    end
+  join
+  env.wait_quiet(600, 200000);
+  if (env.sb.rsp_delivered[0] > delivered_before) check_read_rsp(0, reqs[1], offsets[1]);
+  $display("[%0d] %s: %0d slots unheld after the replays, %0d at the start", cycle, test_name,
+           unheld_slots(), unheld_at_start);
+  if (unheld_slots() != unheld_at_start)
+    fail($sformatf("%0d slots lost", unheld_at_start - unheld_slots()));
+
+  // Every slot left for acceptance must still take a read, half from each peer so that the
+  // credits of one transmitter do not limit them. The inbound queue keeps an entry for every
+  // undecided slot and two for replays, so a few of the burst can be dropped and sent again.
+  read_event(EVT_NO_RESOURCE, drops_before);
+  $display("[%0d] %s: %0d reads at once", cycle, test_name, NumSlots - NumPorts);
+  cfg.peer_window = 32;
+  foreach (env.mems[s]) env.mems[s].latency = 20;
+  for (int p = 0; p < NumPorts; p++) begin
+    delivered[p] = env.sb.rsp_delivered[p];
+    queue_reads(p, (NumSlots - NumPorts) / NumPorts, 64, burst[p], burst_offsets[p]);
+  end
+  env.wait_quiet(600, 100000);
+  for (int p = 0; p < NumPorts; p++) begin
+    if (env.sb.rsp_delivered[p] - delivered[p] != burst[p].size())
+      fail($sformatf("%0d of %0d READ_RSPs of the burst delivered to peer %0d",
+                     env.sb.rsp_delivered[p] - delivered[p], burst[p].size(), p));
+    foreach (burst[p][i]) check_read_rsp(p, burst[p][i], burst_offsets[p][i]);
+  end
+  read_event(EVT_NO_RESOURCE, drops);
+  $display("[%0d] %s: %0d reads of the burst dropped for resources", cycle, test_name,
+           drops - drops_before);
+  if (unheld_slots() != unheld_at_start)
+    fail($sformatf("%0d slots lost after the burst", unheld_at_start - unheld_slots()));
   finish_test();
 endtask
 
@@ -84,6 +198,7 @@ task automatic run_replay_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "top_replay_slot_starve": test_replay_slot_starve();
+    "top_replay_late_ack": test_replay_late_ack();
     default: found = 1'b0;
   endcase
 endtask
