@@ -39,6 +39,7 @@ bind qtm_tx_rsp qtm_tx_rsp_checker u_rsp_checker (
     .replay_done_valid(replay.done_valid),
     .replay_done_mine(replay.done_port == PortIndex),
     .done_hit(done_hit),
+    .load_waiting(load_i && ent_wait_q[load_entry_i]),
     .free_overflow(free_overflow),
     .nr_take(nr_take_i),
     .nr_valid(nr_valid_o),

@@ -11,6 +11,7 @@ module qtm_tx_rsp_checker
     input logic replay_done_valid,
     input logic replay_done_mine,
     input logic done_hit,
+    input logic load_waiting,
     input logic free_overflow,
     input logic nr_take,
     input logic nr_valid,
@@ -29,6 +30,10 @@ module qtm_tx_rsp_checker
   a_done_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (replay_done_valid && replay_done_mine) |-> done_hit);
+
+  // An entry that waits for its replay's answer is never given to a new packet
+  a_wait_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !load_waiting);
 
   a_free_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !free_overflow);
