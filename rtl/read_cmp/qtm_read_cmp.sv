@@ -45,12 +45,14 @@ module qtm_read_cmp
     logic [WordCountWidth-1:0] words;
     logic [NumSlices-1:0] done;
     logic [NumSlices-1:0] ok;
+    logic [NumSlices-1:0] fetchers;
   } slot_state_t;
 
   // Membership as this unit sees it
   logic [NumSlices-1:0] gone_q;
   logic [NumSlices-1:0] live;
   logic several_live;
+  logic [NumSlices-1:0] verdict_live;
   logic [(1<<SliceWidth)-1:0] live_slots;
 
   // Slice fetch and intake
@@ -368,11 +370,13 @@ module qtm_read_cmp
   // Verdict
   // ---------------------------------------------------------------------------
 
-  // A slot is complete once every live slice has returned all of it
+  // A slot is complete once every slice it was fetched from and that is still live has
+  // returned all of it
   always_comb begin
     for (int unsigned x = 0; x < NumSlots; x++) begin
       complete[x] = state_q[x].open && !state_q[x].decided &&
-          ((state_q[x].done | ~live) == '1) && (live != '0) && !halted_q;
+          ((state_q[x].done | ~(live & state_q[x].fetchers)) == '1) &&
+          ((live & state_q[x].fetchers) != '0) && !halted_q;
     end
   end
 
@@ -387,12 +391,13 @@ module qtm_read_cmp
 
   assign go = (complete != '0);
   assign verdict_state = state_q[verdict_slot];
+  assign verdict_live = live & verdict_state.fetchers;
 
   qtm_read_cmp_verdict u_verdict_a (
       .go_i       (go),
       .replay_i   (verdict_state.replay),
       .retried_i  (verdict_state.retried),
-      .live_i     (live),
+      .live_i     (verdict_live),
       .probation_i(member.probation),
       .ref_valid_i(verdict_state.ref_valid),
       .ref_i      (verdict_state.ref_slice),
@@ -404,7 +409,7 @@ module qtm_read_cmp
       .go_i       (go),
       .replay_i   (verdict_state.replay),
       .retried_i  (verdict_state.retried),
-      .live_i     (live),
+      .live_i     (verdict_live),
       .probation_i(member.probation),
       .ref_valid_i(verdict_state.ref_valid),
       .ref_i      (verdict_state.ref_slice),
@@ -473,7 +478,13 @@ module qtm_read_cmp
       state_d[verdict_slot].stored = '0;
       state_d[verdict_slot].done = '0;
       state_d[verdict_slot].ok = '0;
+      state_d[verdict_slot].fetchers = '0;
       refetch_request[verdict_slot] = 1'b1;
+    end
+
+    // The replicator hands a read to the slices live when it takes the op, and to no other
+    if (refetch.valid && refetch.ready) begin
+      state_d[refetch.op.slot].fetchers = member.live;
     end
 
     // Close sent slots and open new ones
@@ -484,6 +495,7 @@ module qtm_read_cmp
       state_d[open.slot] = '0;
       state_d[open.slot].open = 1'b1;
       state_d[open.slot].words = words_of(open.len);
+      state_d[open.slot].fetchers = member.live;
     end
     if (replay_take) begin
       state_d[slot.alloc_slot] = '0;

@@ -26,6 +26,7 @@ package qtm_repl_pkg;
     logic [ByteIndexWidth-1:0] end_byte;
     logic has_data;
     logic [DataIndexWidth-1:0] data_index;
+    logic [NumSlices-1:0] fetchers;
   } entry_ctl_t;
 
   typedef struct packed {

@@ -24,6 +24,7 @@ module qtm_repl_writer
     input logic [MemAddrWidth-1:0] aw_addr_i,
     output logic [PtrWidth-1:0] w_ptr_o,
     input entry_ctl_t w_ctl_i,
+    input logic w_fetcher_i,
     input logic [MemAddrWidth-1:0] w_addr_i,
     input entry_data_t w_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -386,6 +387,7 @@ module qtm_repl_writer
   logic skip_q;
   logic [PtrWidth-1:0] skip_end_q;
   logic skip;
+  logic read_skip;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
@@ -405,12 +407,14 @@ module qtm_repl_writer
 
   assign skip = joining_i || (skip_q && (w_ptr_q != skip_end_q));
 
-  assign read_valid_o = run && w_is_read && !skip && (bursts_out == '0) && !w_valid_q &&
+  // Skip a read taken before this slice was live, since the comparator does not wait for it
+  assign read_skip = skip || !w_fetcher_i;
+  assign read_valid_o = run && w_is_read && !read_skip && (bursts_out == '0) && !w_valid_q &&
       !aw_valid_q;
   assign read_slot_o = w_ctl_i.slot;
   assign read_addr_o = w_addr_i;
   assign read_len_o = w_ctl_i.len;
-  assign read_done = (read_valid_o && read_ready_i) || (run && w_is_read && skip);
+  assign read_done = (read_valid_o && read_ready_i) || (run && w_is_read && read_skip);
 
   // ---------------------------------------------------------------------------
   // Read values, after every earlier write has its B

@@ -154,6 +154,8 @@ module qtm_replicator
     in_ctl.end_byte = byte_end[ByteIndexWidth-1:0];
     in_ctl.has_data = (in_op.kind != INB_READ) && !in_op.has_slot;
     in_ctl.data_index = '0;
+    // Hand a read only to the slices live when it is taken, as the comparator records them
+    in_ctl.fetchers = member.live;
   end
 
   // Flag an op this unit cannot carry out
@@ -340,6 +342,7 @@ module qtm_replicator
         .aw_addr_i      (aw_addr_entry),
         .w_ptr_o        (w_ptr[s]),
         .w_ctl_i        (w_ctl),
+        .w_fetcher_i    (w_ctl.fetchers[s]),
         .w_addr_i       (w_addr_entry),
         .w_data_i       (w_data_entry),
         .done_ptr_o     (done_ptr[s]),
