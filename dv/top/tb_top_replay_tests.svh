@@ -27,6 +27,18 @@ task automatic check_reads(int peer, ref qtm_packet reqs[$], ref int unsigned of
                    peer, reqs.size()));
 endtask
 
+// Wait until every peer has as many READ_RSPs as it asked for, or the cycle limit
+task automatic wait_read_rsps(ref qtm_packet reqs[NumPorts][$], input int unsigned limit);
+  longint start = cycle;
+  bit waiting;
+  do begin
+    @(posedge clk_i);
+    waiting = 0;
+    for (int p = 0; p < NumPorts; p++) if (env.sb.rsp_delivered[p] < reqs[p].size()) waiting = 1;
+  end while (waiting && cycle - start < limit);
+  if (waiting) $display("[%0d] %s: READ_RSPs still missing after %0d cycles", cycle, test_name, limit);
+endtask
+
 // Requesters on both ports lose their sync READ_RSPs, and the first resends too, while they read
 // until the slots run out. Every slot then holds a response waiting behind a sync packet, and
 // only the second replays of the two sync packets can free them.
@@ -193,12 +205,72 @@ task automatic test_replay_late_ack();
   finish_test();
 endtask
 
+// Reads are open when slice 2's join commits. Slice 2 was never handed those reads, so their
+// verdicts must rest on slices 0 and 1 alone. Reads accepted after the commit are fetched from all
+// three slices.
+task automatic test_join_read_open();
+  qtm_pio_op ops[NumSlices][$];
+  int unsigned pauses[NumSlices][$];
+  int expect_resp[NumSlices][$];
+  bit [63:0] rdata[NumSlices][$];
+  bit [63:0] value = {$urandom, $urandom};
+  qtm_packet reqs[NumPorts][$];
+  int unsigned offsets[NumPorts][$];
+  int log_start;
+  int unsigned voteouts;
+  cfg.skew_limit = 3000;
+  cfg.mem_write_timeout = 2000;
+  ring_bring_up(64);
+  join_prepare(0);
+  join_start(log_start);
+  env.wait_quiet(300);
+  check_join_writes(0, log_start);
+  env.mems[JoinSlice].mem = env.mems[0].mem;
+  read_event(EVT_VOTE_OUT, voteouts);
+
+  // Open reads that the live slices answer slowly, then commit while they are open
+  foreach (env.mems[s]) env.mems[s].latency = 800;
+  for (int p = 0; p < NumPorts; p++) queue_reads(p, 6, 256, reqs[p], offsets[p]);
+  while (dut.u_read_cmp.holding == '0) @(posedge clk_i);
+  repeat (100) @(posedge clk_i);
+  $display("[%0d] %s: %0d slots open at the commit", cycle, test_name,
+           $countones(dut.u_read_cmp.holding));
+  for (int s = 0; s < NumSlices; s++) begin
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegJoin), 0, 1));
+    pauses[s].push_back(10 * s);
+    expect_resp[s].push_back(RSP_OKAY);
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegScratch), value, 2));
+    pauses[s].push_back(0);
+    expect_resp[s].push_back(RSP_OKAY);
+  end
+  run_each(ops, pauses, expect_resp, rdata);
+  wait_members(3'b111, 3'b000, "after the commit");
+  if (dut.u_read_cmp.holding == '0) fail("every read was decided before the commit");
+
+  // Reads after the commit
+  foreach (env.mems[s]) env.mems[s].latency = 20;
+  for (int p = 0; p < NumPorts; p++) queue_reads(p, 6, 256, reqs[p], offsets[p]);
+  wait_read_rsps(reqs, 40000);
+  env.wait_quiet(300);
+  for (int p = 0; p < NumPorts; p++) check_reads(p, reqs[p], offsets[p]);
+  wait_members(3'b111, 3'b000, "after the reads");
+  expect_event(EVT_VOTE_OUT, voteouts, voteouts);
+  expect_event(EVT_MISCOMPARE, 0, 0);
+  check_same_memory(0, JoinSlice, "end of test");
+
+  // Slice 2 missed the writes while it was out, so only its own check above covers it
+  cfg.live_mask[JoinSlice] = 0;
+  env.ref_model.final_live = 3'b111;
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_replay_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "top_replay_slot_starve": test_replay_slot_starve();
     "top_replay_late_ack": test_replay_late_ack();
+    "top_join_read_open": test_join_read_open();
     default: found = 1'b0;
   endcase
 endtask
