@@ -1043,6 +1043,12 @@ If the reference is voted out while the slot is open, a live slice that has
 matched every stored word so far becomes the reference and its later beats
 fill the slot.
 
+A slot is fetched from the slices that are live when its read enters the
+inbound order. A slice that becomes live later, by a join, is never handed
+that read, and the verdict does not wait for it. In the table below, "Live"
+counts the slices that are live at the verdict among the slices the slot was
+fetched from.
+
 .. list-table:: Verdict of a first fetch
    :header-rows: 1
    :widths: 12 38 50
