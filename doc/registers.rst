@@ -19,7 +19,9 @@ After reset the hub is disabled and no slice is live. To start it, you write ``N
 
 After a reset, keep ``CTRL.ENABLE`` clear for longer than the longest time any peer can spend retrying one packet (its ACK timeout times one plus both of its retry limits, plus the time a packet can spend in the fabric). A peer may still be retrying the sync packet of a stream whose first copy this hub delivered before the reset. Because the reset hub has lost the stream, it would accept that copy as the start of a new stream and deliver it a second time. With the reset values on every node the wait is 4,096 × 7 = 28,672 cycles (64 µs) plus the fabric's packet lifetime.
 
-The limit registers count clock cycles (2.222 ns at 450 MHz). A write that would leave a limit at zero is ignored, so every limit stays nonzero. The reset values are chosen to be safe rather than fast.
+The limit registers count clock cycles (2.222 ns at 450 MHz). A write that would leave a limit at zero is ignored, so every limit stays nonzero.
+
+Keep ``MEM_READ_TIMEOUT`` and ``MEM_WRITE_TIMEOUT`` well below the shortest time in which any peer gives up on a packet (its ACK timeout times one plus both of its retry limits, 28,672 cycles with the reset values). A slice that stops answering holds the retirement of inbound ops until its timeout votes it out or drops it from a join, and while the inbound queue is full every packet is dropped without an ACK. A longer timeout lets the peers take this node down before the slice is removed.
 
 APB register map
 ~~~~~~~~~~~~~~~~
@@ -316,14 +318,14 @@ In the tables below, W1 marks a command bit that acts when written as one and re
      - ``VALUE``
      - 19:0
      - RW
-     - 0x10000
-     - 65,536 cycles (146 µs)
+     - 0x2000
+     - 8,192 cycles (18 µs)
    * - ``MEM_WRITE_TIMEOUT``
      - ``VALUE``
      - 19:0
      - RW
-     - 0x10000
-     - 65,536 cycles (146 µs)
+     - 0x2000
+     - 8,192 cycles (18 µs)
    * - ``PIO_READ_TIMEOUT``
      - ``VALUE``
      - 19:0
