@@ -30,6 +30,8 @@ module qtm_buf
   localparam int unsigned NumFree = 6;
   localparam int unsigned CountWidth = 4;
   localparam logic [ClientWidth-1:0] AllocClient = '1;
+  localparam int unsigned CmpClients = NumSlices;
+  localparam logic [NumClients-1:0] DrainClients = 7'b001_1000;
 
   typedef struct packed {
     logic read;
@@ -175,12 +177,19 @@ module qtm_buf
   // Grant nothing while halted or in reset
   assign accept = rst_ni && !halt_i;
 
-  // Arbitrate each bank
+  // Arbitrate each bank. A drain waits while a comparator port wants its bank, because a refused
+  // comparator word stalls the R channel of every slice for a cycle and a drain reads ahead.
+  logic [NumBanks-1:0][NumClients-1:0] bank_want;
+  logic [NumBanks-1:0] bank_cmp;
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     for (genvar c = 0; c < NumClients; c++) begin : g_req
-      assign bank_req[b][c] = accept && req_valid[c] &&
+      assign bank_want[b][c] = accept && req_valid[c] &&
           (req_addr[c][BankWidth-1:0] == BankWidth'(b));
     end
+
+    assign bank_cmp[b] = |bank_want[b][CmpClients-1:0];
+    assign bank_req[b] = bank_want[b] & ~(bank_cmp[b] ? DrainClients : '0);
 
     qtm_rr_arb #(
         .Num(NumClients)
