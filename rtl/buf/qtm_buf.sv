@@ -177,10 +177,23 @@ module qtm_buf
   // Grant nothing while halted or in reset
   assign accept = rst_ni && !halt_i;
 
-  // Arbitrate each bank. A drain waits while a comparator port wants its bank, because a refused
-  // comparator word stalls the R channel of every slice for a cycle and a drain reads ahead.
+  // Arbitrate each bank. A drain steps aside for one cycle when a comparator port wants its bank,
+  // because a refused comparator word stalls the R channel of every slice, and then competes in
+  // the round robin again, so that a packet on the link does not run dry.
   logic [NumBanks-1:0][NumClients-1:0] bank_want;
   logic [NumBanks-1:0] bank_cmp;
+  logic [NumClients-1:0] refused_q;
+  logic [NumClients-1:0] yield_mask;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      refused_q <= '0;
+    end else begin
+      refused_q <= req_valid & ~req_ready;
+    end
+  end
+
+  assign yield_mask = DrainClients & ~refused_q;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     for (genvar c = 0; c < NumClients; c++) begin : g_req
@@ -189,7 +202,7 @@ module qtm_buf
     end
 
     assign bank_cmp[b] = |bank_want[b][CmpClients-1:0];
-    assign bank_req[b] = bank_want[b] & ~(bank_cmp[b] ? DrainClients : '0);
+    assign bank_req[b] = bank_want[b] & ~(bank_cmp[b] ? yield_mask : '0);
 
     qtm_rr_arb #(
         .Num(NumClients)
