@@ -522,6 +522,43 @@ task automatic test_read_pio();
   check_read_idle("read_pio");
 endtask
 
+// A PIO packet to a node with no response queued must not wait for one that has
+task automatic test_read_pio_other();
+  int pio_fire;
+  int pio_beat;
+  int beats;
+  bit in_packet;
+  $display("read_pio_other: a PIO packet to another node passes one held behind a response");
+  sync_nodes(8'h54, 4);
+  wire_order[0].delete();
+  fork
+    for (int i = 0; i < 3; i++) issue_rsp(8'h54, 512, 0);
+  join_none
+  wait (tvalid[0]);
+  repeat (10) @(posedge clk);
+  issue(1'b1, PKT_WRITE, 8'h54, 4);
+  issue(1'b1, PKT_WRITE, 8'h56, 8);
+  pio_fire = cycle;
+  beats = 0;
+  pio_beat = -1;
+  in_packet = 1'b1;
+  while (pio_beat < 0) begin
+    @(posedge clk);
+    if (tvalid[0] && tready[0]) begin
+      beats++;
+      if (!in_packet && tdata[0][18:16] == 3'(PKT_WRITE) && tdata[0][7:0] == 8'h56)
+        pio_beat = cycle;
+      in_packet = !tlast[0];
+    end
+  end
+  $display("read_pio_other: PIO packet to node 56 on the link %0d cycles after its request, %0d beats later",
+           pio_beat - pio_fire, beats);
+  wait fork;
+  drain();
+  if (beats > 34 + 1) fail_check($sformatf("PIO packet to another node waited %0d beats", beats));
+  check_read_idle("read_pio_other");
+endtask
+
 task automatic test_read_replay();
   int replays;
   int retries;
