@@ -1433,7 +1433,11 @@ Latency. From the W handshake of the last live slice's copy of a PIO write
 packet on ``f<f>_tx_tvalid`` is at most 12 cycles when the bound port is
 idle (no packet in progress, ``tready`` high). On a busy port the packet can
 wait at most 34 beats more (the packet in progress and one ACK), with
-``tready`` high.
+``tready`` high, when no older packet to the same destination is still
+waiting to be sent. Packets to one destination leave in sequence order, so
+a PIO packet to a node whose older read responses are queued also waits for
+each of them (33 beats for a 512-byte response) and one ACK at each packet
+boundary. At most two such responses can wait besides the one in progress.
 
 Throughput. With 512-byte remote reads, requesters bound to both ports, both
 ports busy and a slice memory latency of 200 cycles, each transmit port must
