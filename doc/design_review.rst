@@ -6,7 +6,10 @@ requirements only, by working concrete cases through it: operations that
 meet on the same state, full queues, errors and resets in mid-operation, and
 the budgets recomputed. Each fault below was shown with its failing case, and
 the plan was fixed before the RTL was started. Rows 15 to 19 come from a
-second review of the fixed plan. The rules that the fixes introduced are
+second review of the fixed plan. Rows 20 to 29 come from a review of the
+remote read path, the interrupt ring and joins as specified and built, made
+from the requirements, the plan, the specification and the stated
+implementation choices, without the RTL. The rules that the fixes introduced are
 stated in the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -236,10 +239,99 @@ updated. The model runs are those reported in *Protocol models*.
      - ``top_sync_loss`` (sync packet dropped after enable and after a
        destination reset), ``fabric_tx_lossy``, and the message model with
        its variant without the sync hold (*Protocol models*, Results)
+   * - 20
+     - Two requesters on different ports each lose their first (sync)
+       ``READ_RSP``. Their later responses wait behind the sync packet and
+       keep their slots, the requesters keep reading until all 32 slots are
+       held, and the replays of the two sync packets find no slot. Nothing
+       retries, and the hub hangs.
+     - critical
+     - Two slots are kept for the comparator's replays. Receive staging and
+       acceptance are offered a slot only while more than two are free.
+     - ``top_replay_slot_starve``, ``buf``
+   * - 21
+     - PIO read values went straight to the replicator while accepted packets
+       passed through the interrupt unit's queue, so a ``WRITE`` accepted
+       one cycle before a register read value could reach the inbound order
+       after it, and a fast and a slow slice read different bytes.
+     - critical
+     - {ROW21FIX}
+     - {ROW21TEST}
+   * - 22
+     - A late ``ACK OK``, a destination down or a destination reset frees a
+       transmitter entry while its replay is in flight. The replay's answer
+       then sends another packet's data or loses its slot.
+     - critical
+     - None needed in the RTL: an entry with a replay in flight is not freed
+       by an ACK, and a failure only marks it. When the answer arrives the
+       entry is failed and the slot freed without sending. An assertion
+       checks that a waiting entry is never reloaded.
+     - ``top_replay_late_ack``
+   * - 23
+     - A slice that stops answering holds the retirement of inbound ops. With
+       the old reset value of the memory timeouts (65,536 cycles) the
+       inbound queue stays full long enough for every sending peer to give
+       up (28,672 cycles with the reset values) and take this node down.
+     - critical
+     - The reset value of both memory timeouts is now 8,192 cycles, and the
+       register guide tells you to keep them below the peers' give-up time.
+     - not yet written (top-level test: joining or live slice stalls while
+       both peers send)
+   * - 24
+     - A stream of accepted ops every cycle put off hub events and
+       reflection blocks without bound, so an ``INTERRUPT`` accepted after a
+       vote-out reached the ring first and a rendezvous round blocked the
+       slices' PIO streams.
+     - major
+     - {ROW24FIX}
+     - {ROW24TEST}
+   * - 25
+     - During a link stall a requester still bound to the down port keeps its
+       read credits in that port's table, which then always has packets to
+       hand over, and the coarse hold keeps the live port's PIO packets
+       waiting past 34 beats.
+     - major
+     - None yet. Listed in *Known issues*.
+     - not yet written (``top_link_stall_pio_reads``)
+   * - 26
+     - A join commits while a read is open. The new slice fetched nothing for
+       that slot but was counted at the verdict, so it was voted out for a
+       miscompare it never made, or the wrong rule applied.
+     - major
+     - Each slot records the slices live when its read entered the inbound
+       order, and the verdict counts only those still live. The replicator
+       skips the read for any other slice.
+     - ``top_join_read_open``
+   * - 27
+     - The reserve of inbound entries for repeated fetches could fall one
+       short when a ``READ_REQ`` was accepted with free entries one above the
+       reserve.
+     - minor
+     - The replicator holds the reserve plus two entries for replays plus one
+       for a read taken the cycle before, and takes a read only with one
+       more entry free.
+     - ``replicator``
+   * - 28
+     - A rendezvous-done entry could be lost when the shared event queue of
+       eight was full.
+     - minor
+     - {ROW28FIX}
+     - {ROW28TEST}
+   * - 29
+     - The specification still said that ``READ_REQ`` and ``INTERRUPT`` are
+       dropped and that joins are reserved.
+     - minor
+     - The notes and the release table were rewritten.
+     - none needed
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
 at the throughput target, 0.90 to 0.94 slice R beats per cycle, and the
 per-stage rules for the clock. No fault-coverage shortfall could be shown.
+The later review recomputed about 16 slots in use at the read throughput
+target (15 to 18), about 13 to 14 inbound entries held in reserve with about
+17 left for inbound writes, 8 to 10 of the 28 read credits of each
+transmitter, 3.6 buffer accesses per cycle (3.8 with unaligned reads) and
+about 12 of the 32 reads outstanding per slice, all within the plan.
 The platform's register-file models cannot be used in simulation, so the RAM
 wrapper carries its own models.
