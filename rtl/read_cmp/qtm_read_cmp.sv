@@ -81,6 +81,10 @@ module qtm_read_cmp
   logic [NumSlices-1:0] want_promote;
   logic [NumSlices-1:0] promote;
   logic [NumSlices-1:0] buf_fire;
+  logic [NumSlices-1:0] wait_q;
+  logic [NumSlices-1:0] wait_write_q;
+  logic [NumSlices-1:0] wait_promote_q;
+  logic [NumSlices-1:0] held;
   step_t [NumSlices-1:0] issued;
 
   // Buffer wait and compare stage
@@ -251,12 +255,14 @@ module qtm_read_cmp
   // Issue: write as reference, read to compare, or drop
   // ---------------------------------------------------------------------------
 
-  // The lowest slice wins when two take over the same slot
+  // A waiting takeover keeps the slot, otherwise the lowest slice wins
   always_comb begin
     promote = want_promote;
-    for (int unsigned s = 1; s < NumSlices; s++) begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
       for (int unsigned t = 0; t < NumSlices; t++) begin
-        if ((t < s) && want_promote[t] && (word[t].slot == word[s].slot)) begin
+        if ((t != s) && want_promote[t] && (word[t].slot == word[s].slot) &&
+            ((held[t] && wait_promote_q[t]) || ((t < s) && !(held[s] && wait_promote_q[s]))))
+        begin
           promote[s] = 1'b0;
         end
       end
@@ -278,17 +284,34 @@ module qtm_read_cmp
       end
     end
 
+    // Keep a request that waits for its grant as it was, even if its slot has failed since.
+    // The buffer requires a request to hold until granted, and a late miss only turns a read
+    // into one more failed compare.
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !live[s]) begin
+        wait_q[s] <= 1'b0;
+        wait_write_q[s] <= 1'b0;
+        wait_promote_q[s] <= 1'b0;
+      end else begin
+        wait_q[s] <= buf_valid[s] && !buf_ready[s];
+        wait_write_q[s] <= buf_write[s];
+        wait_promote_q[s] <= promote[s];
+      end
+    end
+
+    assign held[s] = wait_q[s] && live[s];
+
     // Compare stored words, and hold a slice that is ahead of its reference
-    assign want_drop[s] = word_valid[s] && (!live[s] || failed[s]);
-    assign want_read[s] = word_valid[s] && live[s] && !failed[s] &&
+    assign want_drop[s] = word_valid[s] && (!live[s] || failed[s]) && !held[s];
+    assign want_read[s] = held[s] ? !wait_write_q[s] : word_valid[s] && live[s] && !failed[s] &&
         (position < head_state[s].stored);
-    assign want_write[s] = word_valid[s] && live[s] && !failed[s] &&
-        (position == head_state[s].stored) && head_state[s].ref_valid &&
-        (head_state[s].ref_slice == SliceWidth'(s));
+    assign want_write[s] = held[s] ? wait_write_q[s] && !wait_promote_q[s] : word_valid[s] &&
+        live[s] && !failed[s] && (position == head_state[s].stored) &&
+        head_state[s].ref_valid && (head_state[s].ref_slice == SliceWidth'(s));
 
     // A clean slice that has caught up takes over from a reference that left
-    assign want_promote[s] = word_valid[s] && live[s] && !failed[s] &&
-        (position == head_state[s].stored) && ref_gone[s] && !reads_pending[s] &&
+    assign want_promote[s] = held[s] ? wait_promote_q[s] : word_valid[s] && live[s] &&
+        !failed[s] && (position == head_state[s].stored) && ref_gone[s] && !reads_pending[s] &&
         !(head_state[s].retried && (head_state[s].avoid == SliceWidth'(s)) && several_live);
 
     assign buf_valid[s] = want_read[s] || want_write[s] || promote[s];

@@ -89,15 +89,53 @@ module tb_read_cmp;
       .check    (buf_check)
   );
 
-  // Idle buffer clients
-  assign buf_rx.req_valid = 1'b0;
+  // Idle write clients, or readers that take banks from one comparator port
+  int contend_slice;
+  logic [NumSlices-1:0] cmp_valid;
+  logic [NumSlices-1:0] cmp_ready;
+  logic [NumSlices-1:0][BufAddrWidth-1:0] cmp_addr;
+  logic rx_valid;
+  logic [BufAddrWidth-1:0] rx_addr;
+  logic repl_valid;
+  logic [BufAddrWidth-1:0] repl_addr;
+  int unsigned contend_waits;
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_cmp_req
+    assign cmp_valid[s] = buf_cmp[s].req_valid;
+    assign cmp_ready[s] = buf_cmp[s].req_ready;
+    assign cmp_addr[s]  = buf_cmp[s].req_addr;
+  end
+
+  // Keep rx on the bank of the port's sixth word, and send repl there as the port reaches it.
+  // The bank's round-robin grant then goes to repl first. Each request is held until granted.
+  always @(posedge clk) begin
+    if (!rst_n || contend_slice < 0) begin
+      rx_valid   <= 1'b0;
+      rx_addr    <= '0;
+      repl_valid <= 1'b0;
+      repl_addr  <= '0;
+    end else begin
+      if (!rx_valid || buf_rx.req_ready) begin
+        rx_valid <= 1'b1;
+        rx_addr  <= {cmp_addr[contend_slice][BufAddrWidth-1:WordIndexWidth], WordIndexWidth'(5)};
+      end
+      if (!repl_valid || buf_repl.req_ready) begin
+        repl_valid <= cmp_valid[contend_slice] &&
+            (cmp_addr[contend_slice][WordIndexWidth-1:0] == WordIndexWidth'(4));
+        repl_addr <= {cmp_addr[contend_slice][BufAddrWidth-1:WordIndexWidth], WordIndexWidth'(5)};
+      end
+      if (cmp_valid[contend_slice] && !cmp_ready[contend_slice]) contend_waits <= contend_waits + 1;
+    end
+  end
+
+  assign buf_rx.req_valid = rx_valid;
   assign buf_rx.req_write = 1'b0;
-  assign buf_rx.req_addr = '0;
+  assign buf_rx.req_addr = rx_addr;
   assign buf_rx.req_wdata = '0;
   assign buf_rx.req_wpar = '0;
-  assign buf_repl.req_valid = 1'b0;
+  assign buf_repl.req_valid = repl_valid;
   assign buf_repl.req_write = 1'b0;
-  assign buf_repl.req_addr = '0;
+  assign buf_repl.req_addr = repl_addr;
   assign buf_repl.req_wdata = '0;
   assign buf_repl.req_wpar = '0;
   assign slot_rx.alloc_ready = 1'b0;
@@ -731,6 +769,8 @@ module tb_read_cmp;
     replay.req_valid = 1'b0;
     live_q = live;
     probation_q = probation;
+    contend_slice = -1;
+    contend_waits = 0;
     kill = '0;
     inbound.delete();
     for (int s = 0; s < NumSlices; s++) begin
@@ -834,6 +874,38 @@ module tb_read_cmp;
     one_read("dmr both probation", 3'b011, 3'b011, 3'b001, 0, 3'b000, 1, 0, 0, -1);
     // Simplex
     one_read("simplex", 3'b010, 3'b000, 3'b010, 1, 3'b000, 0, 0, 1, 1);
+  endtask
+
+  // Slice 2 dissents in its first word and other clients hold off its later words, so the miss
+  // comes back while a buffer request waits for its grant
+  task automatic contended_read(string row, logic [NumSlices-1:0] live,
+                                logic [NumSlices-1:0] probation, int first, int src);
+    int slot;
+    longint unsigned addr;
+    restart(live, probation);
+    contend_slice = 2;
+    addr = rand_addr();
+    slot = free_slot();
+    corrupt(2, addr + 2);
+    for (int s = 0; s < NumSlices; s++) latency[s] = (s == first) ? 20 : (s == 2) ? 100 : 30;
+    open_slot(slot, 512, addr, $urandom_range(0, 1));
+    expect_src[slot] = src;
+    settle(20000);
+    if (contend_waits == 0) fail($sformatf("%s: no request of slice 2 waited for a bank", row));
+    if (voted_mask != 3'b100) fail($sformatf("%s: voted out %b, expected 100", row, voted_mask));
+    if (halt_seen) fail($sformatf("%s: halt", row));
+    if (refetch_count[slot] != 0)
+      fail($sformatf("%s: %0d repeated fetches, expected 0", row, refetch_count[slot]));
+    if (drained != 1) fail($sformatf("%s: released %0d, expected 1", row, drained));
+    $display("cycle %0d: %s done: slice 2 waited %0d cycles for banks, voted %b released %0d",
+             cycle, row, contend_waits, voted_mask, drained);
+  endtask
+
+  task automatic test_contend();
+    for (int i = 0; i < 6; i++) begin
+      contended_read("tmr other dissents, banks contended", 3'b111, 3'b000, 0, 0);
+      contended_read("dmr probation on other, banks contended", 3'b110, 3'b100, 1, 1);
+    end
   endtask
 
   // The reference stalls mid-slot and is voted out by another unit
@@ -1198,6 +1270,8 @@ module tb_read_cmp;
 
   initial begin
     cfg = '0;
+    contend_slice = -1;
+    contend_waits = 0;
     cfg.enable = 1'b1;
     cfg.allow_simplex = 1'b1;
     open.valid = 1'b0;
@@ -1218,8 +1292,9 @@ module tb_read_cmp;
     if (test_name == "all" || test_name == "mixed") test_mixed(120);
     if (test_name == "all" || test_name == "stream") test_stream(400);
     if (test_name == "all" || test_name == "desc_parity") test_desc_parity();
+    if (test_name == "all" || test_name == "contend") test_contend();
     if (!(test_name inside {"all", "verdict", "promote", "shapes", "replay", "stall", "rails",
-                            "error", "mixed", "stream", "desc_parity"}))
+                            "error", "mixed", "stream", "desc_parity", "contend"}))
       fail($sformatf("no test named %s", test_name));
     if (errors == 0) $display("TEST PASSED tb_read_cmp");
     else $display("TEST FAILED tb_read_cmp: %0d errors", errors);
