@@ -13,6 +13,7 @@ module qtm_rdv_evq #(
     input logic [Writes-1:0][Width-1:0] data_i,
     output logic [Writes-1:0] dropped_o,
     output logic valid_o,
+    output logic [CountWidth-1:0] count_o,
     input logic pop_i,
     output logic [Width-1:0] data_o,
     output logic parity_err_o
@@ -26,6 +27,7 @@ module qtm_rdv_evq #(
   logic [CountWidth-1:0] room;
 
   assign valid_o = (count_q != '0);
+  assign count_o = count_q;
   assign pop = pop_i && valid_o;
   assign room = CountWidth'(Depth) - count_q;
 

@@ -13,6 +13,7 @@ module qtm_rdv_irq
     qtm_rdv_regs_if.rdv regs,
 
     // Inbound order
+    qtm_inb_op_if.dst from_voter,
     qtm_inb_op_if.dst from_accept,
     qtm_inb_op_if.src to_repl,
     qtm_ring_if.dst ring,
@@ -63,15 +64,13 @@ module qtm_rdv_irq
     LANE_VOTE_OUT,
     LANE_ACC_PARITY,
     LANE_DOWN0,
-    LANE_DOWN1,
-    LANE_RDV_DONE
+    LANE_DOWN1
   } lane_e;
 
-  localparam int unsigned NumLanes = int'(LANE_RDV_DONE) + 1;
+  localparam int unsigned NumLanes = int'(LANE_DOWN1) + 1;
   localparam int unsigned QueueDepth = 8;
 
   typedef struct packed {
-    logic done;  // rendezvous done rather than a hub event
     evt_code_e code;
     logic [SeqWidth32-1:0] info;
   } event_rec_t;
@@ -241,12 +240,10 @@ module qtm_rdv_irq
     lane_push[LANE_DOWN1] = new_down1;
     lane_data[LANE_DOWN1].code = EVT_DEST_DOWN;
     lane_data[LANE_DOWN1].info = SeqWidth32'(node_upd1.node);
-    lane_push[LANE_RDV_DONE] = take_block && block_last;
-    lane_data[LANE_RDV_DONE].done = 1'b1;
-    lane_data[LANE_RDV_DONE].code = EVT_NONE;
-    lane_data[LANE_RDV_DONE].info = block_seq_q;
   end
 
+  // The event queue's fill is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
   qtm_rdv_evq #(
       .Width ($bits(event_rec_t)),
       .Depth (QueueDepth),
@@ -258,21 +255,32 @@ module qtm_rdv_irq
       .data_i      (lane_data),
       .dropped_o   (lane_dropped),
       .valid_o     (queue_valid),
+      .count_o     (),
       .pop_i       (queue_pop),
       .data_o      (queue_head),
       .parity_err_o(queue_parity_err)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
-  // Hold acceptance's ops in a short queue, because acceptance drops a packet for any cycle in
-  // which its op is refused, and the sender then waits a whole ACK timeout
+  // Hold read values and acceptance's ops in one short queue, in the order they were taken. A
+  // read value goes ahead of an acceptance op of the same cycle. Acceptance drops a packet for
+  // any cycle in which its op is refused, and the sender then waits a whole ACK timeout.
   // ---------------------------------------------------------------------------
 
   localparam int unsigned InputDepth = 4;
   localparam int unsigned InputCountWidth = $clog2(InputDepth + 1);
   localparam int unsigned InputUrgent = InputDepth - 1;
 
-  logic input_ready;
+  typedef enum int unsigned {
+    INPUT_VOTER,
+    INPUT_ACCEPT
+  } input_e;
+
+  localparam int unsigned NumInputs = int'(INPUT_ACCEPT) + 1;
+
+  logic [NumInputs-1:0] input_push;
+  inb_op_t [NumInputs-1:0] input_data;
   logic take_accept;
   logic held_valid;
   inb_op_t held_op;
@@ -280,52 +288,85 @@ module qtm_rdv_irq
   logic input_parity_err;
   logic urgent;
 
-  qtm_fifo #(
-      .Width($bits(inb_op_t)),
-      .Depth(InputDepth)
+  assign from_voter.ready = rst_ni && (held_count < InputCountWidth'(InputDepth));
+  assign from_accept.ready = rst_ni &&
+      ((held_count + InputCountWidth'(from_voter.valid)) < InputCountWidth'(InputDepth));
+
+  always_comb begin
+    input_push = '0;
+    input_push[INPUT_VOTER] = from_voter.valid && from_voter.ready;
+    input_push[INPUT_ACCEPT] = from_accept.valid && from_accept.ready;
+    input_data = '0;
+    input_data[INPUT_VOTER] = from_voter.op;
+    input_data[INPUT_ACCEPT] = from_accept.op;
+  end
+
+  // Readiness keeps every push within the free places, so nothing is dropped here
+  /* verilator lint_off PINCONNECTEMPTY */
+  qtm_rdv_evq #(
+      .Width ($bits(inb_op_t)),
+      .Depth (InputDepth),
+      .Writes(NumInputs)
   ) u_input (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .in_valid_i  (from_accept.valid),
-      .in_ready_o  (input_ready),
-      .in_data_i   (from_accept.op),
-      .out_valid_o (held_valid),
-      .out_ready_i (take_accept),
-      .out_data_o  (held_op),
+      .push_i      (input_push),
+      .data_i      (input_data),
+      .dropped_o   (),
+      .valid_o     (held_valid),
       .count_o     (held_count),
+      .pop_i       (take_accept),
+      .data_o      (held_op),
       .parity_err_o(input_parity_err)
   );
-
-  assign from_accept.ready = rst_ni && input_ready;
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Give held ops the output ahead of inserted entries once the queue is nearly full
   assign urgent = held_valid && (held_count >= InputCountWidth'(InputUrgent));
 
   // ---------------------------------------------------------------------------
-  // Choose the next op: reflection beats, then a lost-event overflow entry, then queued events,
-  // then held acceptance ops
+  // Choose the next op: reflection beats, then a lost-event overflow entry, then the
+  // rendezvous-done entry, then queued events, then held ops. A nearly full input queue goes
+  // first, but only for WaitBound ops while an inserted entry waits.
   // ---------------------------------------------------------------------------
+
+  localparam int unsigned WaitBound = InputUrgent;
+  localparam int unsigned WaitWidth = $clog2(WaitBound + 1);
 
   logic out_valid_q;
   logic out_ring_q;
   inb_op_t out_op_q;
   logic load;
+  logic insert_waiting;
+  logic overdue;
+  logic hold_inserts;
   logic take_lost;
+  logic take_done;
   logic take_event;
+  logic take_insert;
   logic accept_irq;
   logic accept_emit;
   logic accept_overflow;
   logic lost_q;
+  logic done_q;
+  logic [SeqWidth32-1:0] done_seq_q;
+  logic [WaitWidth-1:0] wait_q;
   logic next_valid;
   logic next_ring;
   inb_op_t next_op;
 
   assign load = !out_valid_q || to_repl.ready;
-  assign take_block = load && !urgent && block_active_q;
-  assign take_lost = load && !urgent && !block_active_q && lost_q && free_any;
-  assign take_event = load && !urgent && !block_active_q && !take_lost && queue_valid && room;
-  assign take_accept = load && held_valid && !take_block && !take_lost && !take_event;
+  assign insert_waiting = block_active_q || (lost_q && free_any) || ((done_q || queue_valid) && room);
+  assign overdue = wait_q == WaitWidth'(WaitBound);
+  assign hold_inserts = urgent && !overdue;
+
+  assign take_block = load && !hold_inserts && block_active_q;
+  assign take_lost = load && !hold_inserts && !block_active_q && lost_q && free_any;
+  assign take_done = load && !hold_inserts && !block_active_q && !take_lost && done_q && room;
+  assign take_event = load && !hold_inserts && !block_active_q && !take_lost && !done_q &&
+      queue_valid && room;
+  assign take_insert = take_block || take_lost || take_done || take_event;
+  assign take_accept = load && held_valid && !take_insert;
   assign queue_pop = take_event;
   assign block_last = beat_q == BeatWidth'(BlockBeats - 1);
 
@@ -353,6 +394,14 @@ module qtm_rdv_irq
       next_op.addr = entry_addr;
       next_op.len = LenWidth'(RingEntryBytes);
       next_op.data = ring_entry(RING_OVERFLOW, '0, '0, cfg_i.node_id, alloc_q);
+    end else if (take_done) begin
+      next_valid = 1'b1;
+      next_ring = 1'b1;
+      next_op = '0;
+      next_op.kind = INB_EVENT;
+      next_op.addr = entry_addr;
+      next_op.len = LenWidth'(RingEntryBytes);
+      next_op.data = ring_entry(RING_RDV_DONE, '0, done_seq_q, cfg_i.node_id, alloc_q);
     end else if (take_event) begin
       next_valid = 1'b1;
       next_ring = 1'b1;
@@ -360,12 +409,8 @@ module qtm_rdv_irq
       next_op.kind = INB_EVENT;
       next_op.addr = entry_addr;
       next_op.len = LenWidth'(RingEntryBytes);
-      if (queue_head.done) begin
-        next_op.data = ring_entry(RING_RDV_DONE, '0, queue_head.info, cfg_i.node_id, alloc_q);
-      end else begin
-        next_op.data = ring_entry(RING_HUB_EVENT, 16'(queue_head.code), queue_head.info,
-                                  cfg_i.node_id, alloc_q);
-      end
+      next_op.data =
+          ring_entry(RING_HUB_EVENT, 16'(queue_head.code), queue_head.info, cfg_i.node_id, alloc_q);
     end else if (take_accept && accept_irq) begin
       next_valid = accept_emit;
       next_ring = accept_emit;
@@ -415,6 +460,9 @@ module qtm_rdv_irq
   logic [NumSlices-1:0] block_live_d;
   logic [SeqWidth32-1:0] block_seq_d;
   logic lost_d;
+  logic done_d;
+  logic [SeqWidth32-1:0] done_seq_d;
+  logic [WaitWidth-1:0] wait_d;
   logic [NumSlices-1:0] irq_d;
   logic [NumSlices-1:0] irq_q;
   logic state_parity_q;
@@ -460,6 +508,26 @@ module qtm_rdv_irq
     if (lane_dropped != '0) begin
       lost_d = 1'b1;
     end
+
+    // Keep one place for the rendezvous-done entry. A later round that completes before it is
+    // placed takes the place with its own sequence number, which covers the earlier round too.
+    done_d = done_q;
+    done_seq_d = done_seq_q;
+    if (take_done) begin
+      done_d = 1'b0;
+    end
+    if (take_block && block_last) begin
+      done_d = 1'b1;
+      done_seq_d = block_seq_q;
+    end
+
+    // Count held ops passed ahead of a waiting insert
+    wait_d = wait_q;
+    if (take_insert) begin
+      wait_d = '0;
+    end else if (take_accept && insert_waiting) begin
+      wait_d = wait_q + 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -475,6 +543,9 @@ module qtm_rdv_irq
       block_live_q   <= '0;
       block_seq_q    <= '0;
       lost_q         <= 1'b0;
+      done_q         <= 1'b0;
+      done_seq_q     <= '0;
+      wait_q         <= '0;
       down_q         <= '0;
       irq_q          <= '0;
       state_parity_q <= 1'b0;
@@ -490,6 +561,9 @@ module qtm_rdv_irq
       block_live_q <= block_live_d;
       block_seq_q <= block_seq_d;
       lost_q <= lost_d;
+      done_q <= done_d;
+      done_seq_q <= done_seq_d;
+      wait_q <= wait_d;
       down_q <= down_d;
       irq_q <= irq_d;
       state_parity_q <= ^{
@@ -504,6 +578,9 @@ module qtm_rdv_irq
         block_live_d,
         block_seq_d,
         lost_d,
+        done_d,
+        done_seq_d,
+        wait_d,
         down_d
       };
     end
@@ -539,6 +616,9 @@ module qtm_rdv_irq
     block_live_q,
     block_seq_q,
     lost_q,
+    done_q,
+    done_seq_q,
+    wait_q,
     down_q
   };
 

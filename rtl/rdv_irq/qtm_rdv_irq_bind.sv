@@ -20,7 +20,9 @@ bind qtm_rdv_irq qtm_rdv_irq_checker u_checker (
     .proposal_we (regs.proposal_we),
     .round_busy  (regs.round_busy),
     .block_active(block_active_q),
-    .inserted    (take_lost || take_event),
+    .inserted    (take_lost || take_done || take_event),
     .block_taken (take_block),
-    .urgent      (urgent)
+    .held_first  (hold_inserts),
+    .passed      (take_accept && insert_waiting),
+    .overdue     (overdue)
 );

@@ -24,7 +24,9 @@ module qtm_rdv_irq_checker
     input logic block_active,
     input logic inserted,
     input logic block_taken,
-    input logic urgent
+    input logic held_first,
+    input logic passed,
+    input logic overdue
 );
 
   default clocking @(posedge clk_i);
@@ -74,7 +76,11 @@ module qtm_rdv_irq_checker
   assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni |-> !in_ready);
 
   // A nearly full input queue goes ahead of inserted entries
-  a_urgent_first :
-  assert property (urgent && (!out_valid || out_ready) |-> !inserted && !block_taken);
+  a_held_first :
+  assert property (held_first && (!out_valid || out_ready) |-> !inserted && !block_taken);
+
+  // A waiting insert is passed by at most the bound of held ops
+  a_wait_bound :
+  assert property (overdue |-> !passed);
 
 endmodule

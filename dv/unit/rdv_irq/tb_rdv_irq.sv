@@ -40,6 +40,7 @@ module tb_rdv_irq;
 
   qtm_member_if member ();
   qtm_rdv_regs_if regs ();
+  qtm_inb_op_if from_voter ();
   qtm_inb_op_if from_accept ();
   qtm_inb_op_if to_repl ();
   qtm_ring_if ring ();
@@ -55,6 +56,7 @@ module tb_rdv_irq;
       .cfg_i(cfg),
       .member(member),
       .regs(regs),
+      .from_voter(from_voter),
       .from_accept(from_accept),
       .to_repl(to_repl),
       .ring(ring),
@@ -225,6 +227,9 @@ module tb_rdv_irq;
       end else begin
         if (used() >= 16'(ring_size - 1)) fail("event entry into the reserved last entry");
         if (kind == KindRdvDone) begin
+          // A later round that completes before the entry is placed takes its place
+          while (done_expect.size() > 1 && done_expect[0] != op.data[31:0])
+          void'(done_expect.pop_front());
           if (done_expect.size() == 0) fail("rendezvous-done entry without a reflection");
           else expect_eq("rendezvous-done sequence", op.data[31:0], done_expect.pop_front());
           expect_eq("rendezvous-done bytes 4 to 7", op.data[63:32], 32'h0);
@@ -348,15 +353,16 @@ module tb_rdv_irq;
       foreach (pending_history[s, k]) pending_history[s][k] = 1'b0;
       if (irq !== '0) fail("irq_o in reset");
     end else begin
-      if (to_repl.valid && to_repl.ready && to_repl.op.kind inside {INB_IRQ, INB_EVENT}) handed_at_edge++;
+      if (to_repl.valid && to_repl.ready && to_repl.op.kind inside {INB_IRQ, INB_EVENT})
+        handed_at_edge++;
       for (int s = 0; s < NumSlices; s++) begin
         bit stable;
         // The output may follow the model by up to three sampled edges
         stable = pending_history[s][0] == pending_history[s][1] &&
             pending_history[s][1] == pending_history[s][2];
         if (stable && irq[s] !== pending_history[s][0])
-          fail($sformatf("irq_o[%0d] is %0d with condition steady at %0d", s, irq[s],
-                         pending_history[s][0]));
+          fail($sformatf(
+               "irq_o[%0d] is %0d with condition steady at %0d", s, irq[s], pending_history[s][0]));
         if (irq[s] && !(pending_history[s][0] || pending_history[s][1] || pending_history[s][2]))
           fail($sformatf("irq_o[%0d] rose without a completed entry beyond the consumer", s));
         irq_checked++;
@@ -389,9 +395,21 @@ module tb_rdv_irq;
 
   logic accept_valid = 1'b0;
   inb_op_t accept_op = '0;
+  logic voter_valid = 1'b0;
+  inb_op_t voter_op = '0;
+  int passed_run = 0;
+  int passed_run_max = 0;
 
   assign from_accept.valid = accept_valid;
   assign from_accept.op = accept_op;
+  assign from_voter.valid = voter_valid;
+  assign from_voter.op = voter_op;
+
+  // Record the order the two inputs were taken in, a read value first within a cycle
+  always @(posedge clk) begin
+    if (from_voter.valid && from_voter.ready) accepted.push_back(from_voter.op);
+    if (from_accept.valid && from_accept.ready) accepted.push_back(from_accept.op);
+  end
 
   function automatic inb_op_t random_op(bit irq_only);
     inb_op_t op = '0;
@@ -419,11 +437,21 @@ module tb_rdv_irq;
     @(negedge clk);
     accept_valid = 1'b1;
     accept_op = op;
-    accepted.push_back(op);
     do @(posedge clk); while (!from_accept.ready);
     @(negedge clk);
     accept_valid = 1'b0;
     accept_op = '0;
+  endtask
+
+  // A read value from the voter, which waits while it is refused
+  task automatic offer_voter(input inb_op_t op);
+    @(negedge clk);
+    voter_valid = 1'b1;
+    voter_op = op;
+    do @(posedge clk); while (!from_voter.ready);
+    @(negedge clk);
+    voter_valid = 1'b0;
+    voter_op = '0;
   endtask
 
   task automatic offer_burst(input int count, input bit irq_only, input int gap_percent = 20);
@@ -438,7 +466,7 @@ module tb_rdv_irq;
     int quiet = 0;
     while (quiet < cycles) begin
       @(negedge clk);
-      if (to_repl.valid || accept_valid) quiet = 0;
+      if (to_repl.valid || accept_valid || voter_valid) quiet = 0;
       else quiet++;
     end
     skip_dropped();
@@ -513,7 +541,7 @@ module tb_rdv_irq;
     @(negedge clk);
     member_evt = '0;
     accept_evt = '0;
-    upd_valid = '0;
+    upd_valid  = '0;
   endtask
 
   // Other codes on the event inputs and other destination updates make no entry
@@ -527,7 +555,7 @@ module tb_rdv_irq;
     @(negedge clk);
     member_evt = '0;
     accept_evt = '0;
-    upd_valid = '0;
+    upd_valid  = '0;
   endtask
 
   // One rendezvous word, held while a round is open as the register block does
@@ -547,11 +575,11 @@ module tb_rdv_irq;
       for (int beat = 0; beat < 8; beat++) block_expect[beat] = '0;
       for (int s = 0; s < NumSlices; s++) begin
         if (live[s]) begin
-          block_expect[2*s] = {proposals[s][1], proposals[s][0]};
+          block_expect[2*s]   = {proposals[s][1], proposals[s][0]};
           block_expect[2*s+1] = {proposals[s][3], proposals[s][2]};
         end
       end
-      block_expect[6][31:0] = reflection_seq;
+      block_expect[6][31:0]  = reflection_seq;
       block_expect[6][39:32] = 8'(live);
       reflections++;
     end
@@ -724,7 +752,77 @@ module tb_rdv_irq;
     wait_complete();
     consume();
     ready_percent = 70;
-    $display("[%0d] %0d acceptance ops went out between reflection beats so far", cycle, interleaved);
+    $display("[%0d] %0d acceptance ops went out between reflection beats so far", cycle,
+             interleaved);
+  endtask
+
+  // Read values and acceptance ops leave in the order they were taken, with the output held back
+  task automatic test_voter_order();
+    $display("[%0d] read values mixed with back-to-back acceptance ops, output held back", cycle);
+    ring_size = 64;
+    ready_percent = 30;
+    fork
+      offer_burst(80, 1'b0, 0);
+      for (int i = 0; i < 30; i++) begin
+        inb_op_t op = '0;
+        op.kind = INB_RDVAL;
+        op.len  = 8;
+        op.data = {$urandom, $urandom};
+        op.err  = 1'($urandom_range(0, 7) == 0);
+        offer_voter(op);
+        while ($urandom_range(0, 99) < 40) @(negedge clk);
+      end
+    join
+    check_drained("read values and acceptance");
+    wait_complete();
+    consume();
+    ready_percent = 70;
+  endtask
+
+  // Count acceptance ops passed in a row while an event or reflection beat is outstanding
+  bit watch_runs = 1'b0;
+
+  always @(posedge clk) begin
+    if (watch_runs && to_repl.valid && to_repl.ready) begin
+      if (to_repl.op.kind == INB_REFLECT || to_repl.op.kind == INB_EVENT) begin
+        passed_run = 0;
+      end else if (hub_expect.size() != 0 || dut.round_q || dut.block_active_q) begin
+        passed_run++;
+        if (passed_run > passed_run_max) passed_run_max = passed_run;
+      end
+    end
+  end
+
+  // Inserted entries wait behind a bounded number of acceptance ops
+  task automatic test_wait_bound();
+    $display("[%0d] hub events and a reflection under continuous acceptance, output held back",
+             cycle);
+    ring_size = 256;
+    ready_percent = 50;
+    passed_run = 0;
+    passed_run_max = 0;
+    watch_runs = 1'b1;
+    fork
+      offer_burst(200, 1'b0, 0);
+      begin
+        idle(40);
+        raise_events(1'b1, 1'b1, 50, 51);
+        idle(40);
+        rendezvous_round(0);
+      end
+    join
+    watch_runs = 1'b0;
+    // An event raised in the cycle an op is passed, or a round that needs two cycles to start its
+    // block, adds up to two ops ahead of the three of the bound
+    $display("[%0d] at most %0d acceptance ops passed in a row ahead of an inserted entry", cycle,
+             passed_run_max);
+    if (passed_run_max > 5)
+      fail($sformatf("%0d ops passed ahead of an inserted entry", passed_run_max));
+    if (passed_run_max < 3) fail("the input queue never went ahead of an inserted entry");
+    check_drained("wait bound");
+    wait_complete();
+    consume();
+    ready_percent = 70;
   endtask
 
   task automatic test_irq_traffic();
@@ -805,6 +903,7 @@ module tb_rdv_irq;
     idle(2);
     disable fork;
     accept_valid = 1'b0;
+    voter_valid = 1'b0;
     live = 3'b111;
     accepted.delete();
     hub_expect.delete();
@@ -824,7 +923,6 @@ module tb_rdv_irq;
     expect_eq("acceptance ready in reset", from_accept.ready, 1'b0);
     accept_valid = 1'b1;
     accept_op = random_op(1'b1);
-    accepted.push_back(accept_op);
     rst_n = 1'b1;
     @(posedge clk);
     if (!from_accept.ready) fail("op in the first cycle after reset not taken");
@@ -873,6 +971,8 @@ module tb_rdv_irq;
     test_lost_events();
     test_rendezvous();
     test_no_refusal();
+    test_voter_order();
+    test_wait_bound();
     test_irq_traffic();
     test_join();
     test_reset();
