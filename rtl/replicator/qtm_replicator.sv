@@ -14,7 +14,6 @@ module qtm_replicator
     input logic [ReserveWidth-1:0] reserve_i,
     qtm_inb_op_if.dst refetch_op,
     qtm_inb_op_if.dst acc_op,
-    qtm_inb_op_if.dst rdval_op,
     qtm_buf_if.client buf_port,
     qtm_slot_if.client slot,
     qtm_memw_if.mgr memw0,
@@ -53,7 +52,7 @@ module qtm_replicator
   assign join_wait = (member.joining & ~joined_q) != '0;
 
   // ---------------------------------------------------------------------------
-  // Merge the producers: repeated fetches, then read values, then acceptance
+  // Merge the producers: repeated fetches, then the ordered stream of read values and acceptance
   // ---------------------------------------------------------------------------
 
   ptr_t head_q;
@@ -67,7 +66,6 @@ module qtm_replicator
   logic room_above_reserve;
   logic data_room;
   logic take_refetch;
-  logic take_rdval;
   logic take_acc;
   logic take_any;
   inb_op_t in_op;
@@ -94,20 +92,15 @@ module qtm_replicator
   assign data_room = data_occupancy < DataPtrWidth'(DataDepth);
 
   assign refetch_op.ready = rst_ni && room && !join_wait;
-  assign rdval_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid &&
-      !join_wait;
   assign acc_op.ready = rst_ni && room_above_reserve && data_room && !refetch_op.valid &&
-      !rdval_op.valid && !join_wait;
+      !join_wait;
   assign take_refetch = refetch_op.valid && refetch_op.ready;
-  assign take_rdval = rdval_op.valid && rdval_op.ready;
   assign take_acc = acc_op.valid && acc_op.ready;
-  assign take_any = take_refetch || take_rdval || take_acc;
+  assign take_any = take_refetch || take_acc;
 
   always_comb begin
     if (take_refetch) begin
       in_op = refetch_op.op;
-    end else if (take_rdval) begin
-      in_op = rdval_op.op;
     end else begin
       in_op = acc_op.op;
     end

@@ -14,7 +14,6 @@ module qtm_replicator_checker
     input logic room_above_reserve,
     input logic data_room,
     input logic take_refetch,
-    input logic take_rdval,
     input logic take_acc,
     input logic [NumSlices-1:0] read_valid,
     input logic [NumSlices-1:0] read_ready,
@@ -69,17 +68,14 @@ module qtm_replicator_checker
       head_q, tail_q
   ) <= PtrWidth'(QueueDepth));
   a_one_producer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {take_refetch, take_rdval, take_acc}
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({take_refetch, take_acc}));
   a_take_with_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (take_refetch || take_rdval || take_acc) |-> room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (take_refetch || take_acc) |-> room);
 
   // Entries held for repeated fetches are not given to the other producers
   a_reserve_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (take_rdval || take_acc) |-> room_above_reserve && data_room);
+                   take_acc |-> room_above_reserve && data_room);
   a_retire_nonempty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> head_q != tail_q);
   a_buffer_in_step :

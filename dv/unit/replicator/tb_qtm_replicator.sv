@@ -18,7 +18,6 @@ module tb_qtm_replicator;
 
   qtm_inb_op_if refetch_op ();
   qtm_inb_op_if acc_op ();
-  qtm_inb_op_if rdval_op ();
   qtm_buf_if buf_port ();
   qtm_slot_if slot ();
   qtm_memw_if memw[NumSlices] ();
@@ -39,7 +38,6 @@ module tb_qtm_replicator;
       .reserve_i (reserve),
       .refetch_op(refetch_op),
       .acc_op    (acc_op),
-      .rdval_op  (rdval_op),
       .buf_port  (buf_port),
       .slot      (slot),
       .memw0     (memw[0]),
@@ -202,7 +200,6 @@ module tb_qtm_replicator;
   // ---------------------------------------------------------------------------
 
   inb_op_t acc_queue[$];
-  inb_op_t rdval_queue[$];
   inb_op_t refetch_queue[$];
   byte unsigned acc_payload[$][];
   int acc_gap = 2;
@@ -216,12 +213,11 @@ module tb_qtm_replicator;
   always @(posedge clk) begin
     if (!rst_n) begin
       acc_op.valid <= 1'b0;
-      rdval_op.valid <= 1'b0;
       refetch_op.valid <= 1'b0;
     end else begin
       // Repeated fetches come first
       if (refetch_op.valid && refetch_op.ready) begin
-        if ((rdval_op.valid && rdval_op.ready) || (acc_op.valid && acc_op.ready))
+        if (acc_op.valid && acc_op.ready)
           fail("a repeated fetch shared its cycle with another producer");
         accept_op(refetch_op.op, '{});
         void'(refetch_queue.pop_front());
@@ -231,18 +227,13 @@ module tb_qtm_replicator;
         refetch_op.valid <= refetch_queue.size() > 0 && $urandom_range(0, 1) == 0;
         if (refetch_queue.size() > 0) refetch_op.op <= refetch_queue[0];
       end
-      if ((rdval_op.valid && rdval_op.ready) || (acc_op.valid && acc_op.ready)) begin
+      if (acc_op.valid && acc_op.ready) begin
         if (queue_free() <= int'(reserve))
           fail($sformatf(
                "producer taken with %0d free entries and %0d reserved", queue_free(), reserve));
       end
-      // Record the merged order, read values first in a tie
-      if (rdval_op.valid && rdval_op.ready) begin
-        accept_op(rdval_op.op, '{});
-        void'(rdval_queue.pop_front());
-      end
+      // Record the order, with read values merged into the ordered stream
       if (acc_op.valid && acc_op.ready) begin
-        if (rdval_op.valid && rdval_op.ready) fail("both producers taken in one cycle");
         accept_op(acc_op.op, acc_payload[0]);
         void'(acc_queue.pop_front());
         void'(acc_payload.pop_front());
@@ -250,10 +241,6 @@ module tb_qtm_replicator;
       if (!(acc_op.valid && !acc_op.ready)) begin
         acc_op.valid <= acc_queue.size() > 0 && $urandom_range(0, acc_gap) == 0;
         if (acc_queue.size() > 0) acc_op.op <= acc_queue[0];
-      end
-      if (!(rdval_op.valid && !rdval_op.ready)) begin
-        rdval_op.valid <= rdval_queue.size() > 0 && $urandom_range(0, 3) == 0;
-        if (rdval_queue.size() > 0) rdval_op.op <= rdval_queue[0];
       end
     end
   end
@@ -586,7 +573,7 @@ module tb_qtm_replicator;
       found = find_free_slot();
     end
     op.slot = SlotWidth'(found);
-    slot_owner[found] = int'(next_seq + acc_queue.size() + rdval_queue.size()) + 200000;
+    slot_owner[found] = int'(next_seq + acc_queue.size()) + 200000;
     if (repeated) refetch_queue.push_back(op);
     else begin
       acc_queue.push_back(op);
@@ -613,7 +600,7 @@ module tb_qtm_replicator;
       end
       op.has_slot = 1'b1;
       op.slot = SlotWidth'(found);
-      slot_owner[found] = int'(next_seq + acc_queue.size() + rdval_queue.size()) + 100000;
+      slot_owner[found] = int'(next_seq + acc_queue.size()) + 100000;
       for (int w = 0; w < WordsPerSlot; w++) begin
         for (int b = 0; b < 32; b++) begin
           buffer_words[found][w][8*b+:8] = (32 * w + b < len) ? payload[32*w+b] : 8'($urandom);
@@ -633,7 +620,8 @@ module tb_qtm_replicator;
     op.kind = INB_RDVAL;
     op.data = {64'd0, $urandom, $urandom};
     op.err = ($urandom_range(0, 7) == 0);
-    rdval_queue.push_back(op);
+    acc_queue.push_back(op);
+    acc_payload.push_back('{});
     rdvals_sent++;
   endtask
 
@@ -661,14 +649,14 @@ module tb_qtm_replicator;
         send_write(INB_REFLECT, 128, {$urandom, $urandom} & ~40'h7f);
       else if (pick < rdval_pct + read_pct + 50) send_write(INB_WRITE, len, near_page(len));
       else send_write(INB_WRITE, len, {$urandom, $urandom});
-      while (acc_queue.size() + rdval_queue.size() + refetch_queue.size() > 6) @(posedge clk);
+      while (acc_queue.size() + refetch_queue.size() > 6) @(posedge clk);
     end
   endtask
 
   task automatic wait_idle(int limit);
     int guard;
     guard = 0;
-    while ((acc_queue.size() != 0 || rdval_queue.size() != 0 || refetch_queue.size() != 0 ||
+    while ((acc_queue.size() != 0 || refetch_queue.size() != 0 ||
             dut.head_q != dut.tail_q ||
             dut.stage_valid_q) && guard < limit) begin
       @(posedge clk);
@@ -682,9 +670,10 @@ module tb_qtm_replicator;
       if (served(s) && ring_seen[s] != ring_expected[s])
         fail($sformatf(
              "slice %0d: %0d ring entries done, %0d expected", s, ring_seen[s], ring_expected[s]));
-      if (served(s) && (slice_exp[s].size() != 0 || slice_w[s].size() != 0 ||
-                      b_order[s].size() != 0 || rdval_exp[s].size() != 0 ||
-                      read_exp[s].size() != 0))
+      if (served(
+              s
+          ) && (slice_exp[s].size() != 0 || slice_w[s].size() != 0 || b_order[s].size() != 0 ||
+                rdval_exp[s].size() != 0 || read_exp[s].size() != 0))
         fail($sformatf(
              "slice %0d left with work: %0d %0d %0d %0d",
              s,
@@ -714,7 +703,6 @@ module tb_qtm_replicator;
     end
     refetch_op.op = '0;
     acc_op.op = '0;
-    rdval_op.op = '0;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1000,13 +988,13 @@ module tb_qtm_replicator;
       // ops behind them. Slice 0 also holds its responses, which holds back join-started.
       stall_b[0] = 1;
       random_ops(6, 0);
-      while (acc_queue.size() + rdval_queue.size() + refetch_queue.size() != 0) @(posedge clk);
+      while (acc_queue.size() + refetch_queue.size() != 0) @(posedge clk);
       repeat (20) @(posedge clk);
       ready_pct[0] = 0;
       ready_pct[2] = 0;
       repeat (10) @(posedge clk);
       random_ops(5, 0);
-      while (acc_queue.size() + rdval_queue.size() + refetch_queue.size() != 0) @(posedge clk);
+      while (acc_queue.size() + refetch_queue.size() != 0) @(posedge clk);
       repeat (5) @(posedge clk);
 
       // The joining writer must start at the first op that neither live slice has begun
@@ -1019,20 +1007,21 @@ module tb_qtm_replicator;
         if (reach > first_seq) first_seq = reach;
       end
       @(negedge clk);
-      joining[1] = 1'b1;
+      joining[1]  = 1'b1;
       start_cycle = cycle;
       while (!dut.join_start_o[1] && cycle < start_cycle + 1000) @(posedge clk);
       if (!dut.join_start_o[1]) fail("the joining writer never started");
       start_cycle = cycle;
-      $display("tb_qtm_replicator: joining writer started at op %0d with ops up to %0d queued", first_seq,
-               next_seq - 1);
+      $display("tb_qtm_replicator: joining writer started at op %0d with ops up to %0d queued",
+               first_seq, next_seq - 1);
       if (first_seq == next_seq) fail("no queued op was left for the joining slice");
       @(negedge clk);
       joined[1] = 1'b1;
 
       // Ops from before the start are not the joining slice's, including those it left unfinished
       for (int i = out_seq; i < first_seq; i++)
-        if (ops.exists(i) && ops[i].dest[1]) fail($sformatf("op %0d went to slice 1 while it was out", i));
+      if (ops.exists(i) && ops[i].dest[1])
+        fail($sformatf("op %0d went to slice 1 while it was out", i));
       for (int i = 0; i < first_seq; i++) if (ops.exists(i)) ops[i].dest[1] = 1'b0;
       for (int i = first_seq; i < next_seq; i++) begin
         ops[i].dest[1] = 1'b1;
@@ -1055,10 +1044,11 @@ module tb_qtm_replicator;
         fail("join started before every earlier op had its B from the live slices");
 
       // Read values and reads queued behind a slow joining slice, then the commit
-      $display("tb_qtm_replicator: join started, %0d ops queued behind the joining slice", next_seq - first_seq);
+      $display("tb_qtm_replicator: join started, %0d ops queued behind the joining slice",
+               next_seq - first_seq);
       stall_b[1] = 1;
       random_ops(12, 40);
-      while (acc_queue.size() + rdval_queue.size() + refetch_queue.size() != 0) @(posedge clk);
+      while (acc_queue.size() + refetch_queue.size() != 0) @(posedge clk);
       repeat (5) @(posedge clk);
       @(negedge clk);
       joining[1] = 1'b0;
