@@ -942,9 +942,12 @@ The read value
 Every PIO read value (from a ``READ_RSP``, a hub register, or a failure) is
 appended to the inbound order as a read-value entry. Slice *s* gets its R
 response only when its writer reaches that entry, that is, after slice *s*
-has the B of every inbound write accepted before the value was taken. All
-live slices get the same value and response. A slice's R can therefore be
-later than another's, but never before its earlier inbound writes.
+has the B of every inbound write accepted before the value was taken. Read
+values and accepted packets enter the inbound order through one queue, in
+the order in which they were taken, so a read value never overtakes an
+earlier write. All live slices get the same value and response. A slice's
+R can therefore be later than another's, but never before its earlier
+inbound writes.
 
 A remote PIO read fails with ``SLVERR`` (``EVT_PIO_READ_FAIL``) in three
 cases:
@@ -1219,6 +1222,13 @@ index counts entries appended to the inbound order and the consumer index is
 written by software, both modulo 65536. Interrupts are queued in arrival
 order, never prioritized.
 
+Hub events, overflow entries, rendezvous-done entries and the reflection's
+eight ops are inserted between the ops that acceptance and the voter hand
+over. An inserted op waits behind at most three of those ops. When the
+bound is reached, it takes the next place, and a packet that finds the
+input queue full in that cycle is dropped without an ACK
+(``EVT_NO_RESOURCE``), as for any missing resource.
+
 =========== ===================================================================
 Bytes       Contents
 =========== ===================================================================
@@ -1241,10 +1251,14 @@ The last free entry is kept for an overflow entry. An ``INTERRUPT`` that
 arrives when *N* - 1 entries are in use is still accepted and acknowledged,
 its entry is dropped and counted (``EVT_RING_OVERFLOW``), and an overflow
 entry is written in the last entry if it is free. The overflow entry tells
-software to poll its sources. Hub events and rendezvous-done entries wait in a
-queue of eight until fewer than *N* - 1 entries are in use. An event that
-finds that queue full is lost, counted (``EVT_RING_OVERFLOW``) and reported
-by an overflow entry like a dropped ``INTERRUPT``.
+software to poll its sources. Hub events wait in a queue of eight until
+fewer than *N* - 1 entries are in use. An event that finds that queue full
+is lost, counted (``EVT_RING_OVERFLOW``) and reported by an overflow entry
+like a dropped ``INTERRUPT``. The rendezvous-done entry has a place of its
+own, waits for the same free entries and goes ahead of queued hub events.
+It is never lost. If another round completes before it is placed, the entry
+carries the later round's sequence number, which tells software that the
+earlier round is done as well.
 
 Software reads the producer index (a voted read, so every slice gets the
 same value, and only after its own entries up to that value are written),

@@ -670,7 +670,7 @@ Interrupt ring and rendezvous block
 
 The interrupt ring lies at ``RING_BASE`` in the memory of every slice and holds ``RING_SIZE`` entries of 16 bytes. The base only needs 16-byte alignment, so the ring need not be aligned to its size. A write to ``RING_SIZE`` of a value that is not a power of two from 2 to 32,768 is ignored and the register keeps its previous value. The rendezvous block of 128 bytes lies at ``RDV_BASE``. Place both where no access window reaches, because the hub writes them like any inbound write. The producer and consumer indices start at zero after reset, and the placement cannot change while the hub is enabled, so the slices see one ring from enable to the next reset.
 
-Hub events (a vote-out, a destination going down and an access table parity error) and rendezvous-done entries wait in a queue of eight entries while the ring has fewer than two free entries. An event that finds the queue full is lost. It is counted as ``EVT_RING_OVERFLOW``, and an overflow entry is written ahead of the queued events as soon as the ring has a free entry, so that software polls the event counters. A destination that goes down gives one entry, however many packets fail with it, and gives another only after ``DEST_CMD`` has reset it. The information word of ``EVT_RING_OVERFLOW`` holds the number of ring entries produced so far, modulo 65,536.
+Hub events (a vote-out, a destination going down and an access table parity error) wait in a queue of eight entries while the ring has fewer than two free entries. An event that finds the queue full is lost. It is counted as ``EVT_RING_OVERFLOW``, and an overflow entry is written ahead of the queued events as soon as the ring has a free entry, so that software polls the event counters. The rendezvous-done entry has a place of its own outside that queue, so it is never lost. If the next round completes before it is written, the entry carries the newer sequence number. A destination that goes down gives one entry, however many packets fail with it, and gives another only after ``DEST_CMD`` has reset it. The information word of ``EVT_RING_OVERFLOW`` holds the number of ring entries produced so far, modulo 65,536.
 
 Access table programming
 ~~~~~~~~~~~~~~~~~~~~~~~~
