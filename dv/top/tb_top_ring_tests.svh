@@ -866,6 +866,415 @@ task automatic test_reset_dest(bit traffic);
   finish_test();
 endtask
 
+// Inbound order under load ---------------------------------------------------
+
+// Acceptance ops and read values as they were taken, and ops passed ahead of waiting inserts
+longint taken_write_cycle[$];
+bit [MemAddrWidth-1:0] taken_write_addr[$];
+longint taken_irq_cycle[$];
+longint rdval_cycle[$];
+bit watch_order = 0;
+bit stream_on = 0;
+bit rdval_offered = 0;
+
+always @(posedge clk_i) begin
+  if (watch_order) begin
+    if (dut.acc_op.valid && dut.acc_op.ready && dut.acc_op.op.kind == INB_WRITE) begin
+      taken_write_cycle.push_back(cycle);
+      taken_write_addr.push_back(dut.acc_op.op.addr);
+    end
+    if (dut.acc_op.valid && dut.acc_op.ready && dut.acc_op.op.kind == INB_IRQ) taken_irq_cycle.push_back(cycle);
+    // A read value is taken in the first cycle the voter offers it
+    if (dut.rdval_op.valid && !rdval_offered) rdval_cycle.push_back(cycle);
+  end
+  rdval_offered <= dut.rdval_op.valid && !dut.rdval_op.ready;
+end
+
+function automatic void clear_order();
+  taken_write_cycle.delete();
+  taken_write_addr.delete();
+  taken_irq_cycle.delete();
+  rdval_cycle.delete();
+endfunction
+
+// Keep both peers sending short writes, each to its own 64-byte block, while stream_on holds
+task automatic short_write_stream(int unsigned len, output int unsigned sent);
+  sent = 0;
+  while (stream_on) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      while (env.fabric.peers[p].pending.size() < 8) begin
+        byte unsigned data[$];
+        for (int b = 0; b < len; b++) data.push_back(8'($urandom()));
+        env.fabric.peers[p].queue_write(cfg.in_window[p], 64 * (sent % (cfg.in_span / 64)), data);
+        sent++;
+      end
+    end
+    @(posedge clk_i);
+  end
+endtask
+
+// Hold one slice's B responses for 300 of every 600 cycles while stream_on holds, so the inbound
+// queue fills and the ops behind it back up
+task automatic hold_b_periodic(int slice);
+  while (stream_on) begin
+    env.mems[slice].hold_b = 1;
+    repeat (300) @(posedge clk_i);
+    env.mems[slice].hold_b = 0;
+    repeat (300) @(posedge clk_i);
+  end
+endtask
+
+// Cycle of the B for the slice-memory write that starts at addr, or -1
+function automatic longint b_cycle_at(int slice, bit [MemAddrWidth-1:0] addr, longint after);
+  longint found = -1;
+  foreach (env.mems[slice].log[w]) begin
+    qtm_mem_write write = env.mems[slice].log[w];
+    if (write.addr.size() != 0 && write.addr[0] == addr && write.cycle >= after) begin
+      found = write.b_cycle;
+      break;
+    end
+  end
+  return found;
+endfunction
+
+// Each slice gets a voted SCRATCH value only after the B of every inbound write taken before it
+task automatic test_reg_read_after_write();
+  qtm_pio_op ops[NumSlices][$];
+  int unsigned sent;
+  int checked = 0;
+  cfg.peer_ack_timeout = 300;
+  ring_bring_up(16);
+  foreach (env.mems[s]) env.mems[s].stall_percent = 30;
+  clear_order();
+  foreach (ops[s]) begin
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegScratch), 64'h5c5c_0000_0000_0001, 0));
+    for (int i = 1; i <= 40; i++) ops[s].push_back(local_op(0, 12'(qtm_reg_pkg::LocRegScratch), 0, i));
+  end
+  foreach (env.slices[s]) begin
+    env.slices[s].load(ops[s], 0);
+    for (int i = 1; i <= 40; i++) env.slices[s].pause[i] = $urandom_range(20, 120);
+    env.slices[s].finished = 0;
+  end
+  $display("[%0d] %s: 64-byte writes on both ports while the slices read SCRATCH", cycle, test_name);
+  watch_order = 1;
+  stream_on = 1;
+  fork
+    short_write_stream(64, sent);
+    begin
+      repeat (400) @(posedge clk_i);
+      env.run_slices();
+      repeat (200) @(posedge clk_i);
+      stream_on = 0;
+    end
+    hold_b_periodic(1);
+  join
+  env.mems[1].hold_b = 0;
+  env.wait_quiet(400);
+  watch_order = 0;
+  $display("[%0d] %s: %0d writes queued, %0d taken, %0d read values", cycle, test_name, sent,
+           taken_write_cycle.size(), rdval_cycle.size());
+  if (rdval_cycle.size() != 40) fail($sformatf("%0d read values taken, expected 40", rdval_cycle.size()));
+  foreach (env.slices[s]) begin
+    foreach (env.slices[s].results[i]) begin
+      qtm_slice_result result = env.slices[s].results[i];
+      longint r_cycle = result.rsp_cycle;
+      if (i == 0) continue;
+      if (!result.done || result.rresp != RSP_OKAY) begin
+        fail($sformatf("slice %0d SCRATCH read %0d not answered OKAY", s, i));
+        continue;
+      end
+      if (i > rdval_cycle.size()) break;
+      foreach (taken_write_cycle[w]) begin
+        longint b;
+        if (taken_write_cycle[w] >= rdval_cycle[i-1]) break;
+        b = b_cycle_at(s, taken_write_addr[w], taken_write_cycle[w]);
+        checked++;
+        if (b < 0) fail($sformatf("slice %0d: write to %010h taken at %0d has no B", s, taken_write_addr[w],
+                                  taken_write_cycle[w]));
+        else if (b >= r_cycle)
+          fail($sformatf("slice %0d: read value taken at %0d reached it at %0d, before the B at %0d of the write taken at %0d",
+                         s, rdval_cycle[i-1], r_cycle, b, taken_write_cycle[w]));
+      end
+    end
+  end
+  $display("[%0d] %s: %0d write and read pairs checked", cycle, test_name, checked);
+  if (checked == 0) fail("no write was taken before a read value");
+  foreach (env.slices[s]) env.slices[s].results.delete();
+  foreach (env.mems[s]) env.mems[s].stall_percent = cfg.mem_stall_percent;
+  env.ref_model.final_live = cfg.live_mask;
+  finish_test();
+endtask
+
+// Held ops passed ahead of each inserted entry, from the cycle it could go
+int passed_max = 0;
+int passed_now = 0;
+bit watch_inserts = 0;
+
+always @(posedge clk_i) begin
+  if (watch_inserts) begin
+    if (dut.u_rdv_irq.take_block || dut.u_rdv_irq.take_event || dut.u_rdv_irq.take_done ||
+        dut.u_rdv_irq.take_lost) begin
+      passed_now = 0;
+    end else if (dut.u_rdv_irq.take_accept && (dut.u_rdv_irq.block_active_q ||
+                 (dut.u_rdv_irq.lost_q && dut.u_rdv_irq.free_any) ||
+                 ((dut.u_rdv_irq.queue_valid || dut.u_rdv_irq.done_q) && dut.u_rdv_irq.room))) begin
+      passed_now++;
+      if (passed_now > passed_max) passed_max = passed_now;
+    end
+  end
+end
+
+// A hub event and a reflection are not held back by continuous acceptance
+task automatic test_ring_event_order();
+  int unsigned sent;
+  longint vote_cycle = -1;
+  int vote_index = -1;
+  int irq_index[$];
+  bit [63:0] words[NumSlices][4];
+  qtm_pio_op ops[NumSlices][$];
+  int unsigned pauses[NumSlices][$];
+  int expect_resp[$];
+  bit [63:0] rdata[NumSlices][$];
+  logic [127:0] entry;
+  cfg.skew_limit = 6000;
+  cfg.peer_ack_timeout = 300;
+  ring_bring_up(256);
+  foreach (env.mems[s]) env.mems[s].stall_percent = 55;
+  clear_order();
+  passed_max = 0;
+  passed_now = 0;
+  watch_order = 1;
+  watch_inserts = 1;
+  stream_on = 1;
+  $display("[%0d] %s: 8-byte writes on both ports, then a vote-out and a rendezvous round", cycle, test_name);
+  fork
+    short_write_stream(8, sent);
+    hold_b_periodic(0);
+    begin
+      repeat (600) @(posedge clk_i);
+      while (!dut.u_rdv_irq.urgent) @(posedge clk_i);
+      fork
+        env.regs.slice_ctl(1, 0, 0, 1);
+        begin
+          while (!(dut.u_rdv_irq.member_evt_i.valid && dut.u_rdv_irq.member_evt_i.code == EVT_VOTE_OUT))
+            @(posedge clk_i);
+          vote_cycle = cycle;
+          // Interrupts taken after the vote-out, behind the writes already pending
+          for (int i = 0; i < 4; i++) env.fabric.peers[i % 2].queue_other(PKT_INTERRUPT, cfg.in_window[i % 2], 0, 4);
+        end
+      join
+      repeat (300) @(posedge clk_i);
+      foreach (words[s, w]) words[s][w] = {$urandom, $urandom};
+      foreach (ops[s]) begin
+        if (s == 1) continue;
+        for (int w = 0; w < 4; w++) begin
+          ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegRendezvous + 8 * w), words[s][w], w));
+          pauses[s].push_back(5);
+        end
+      end
+      expect_resp = '{RSP_OKAY, RSP_OKAY, RSP_OKAY, RSP_OKAY};
+      run_local(ops, pauses, 3'b101, expect_resp, rdata);
+      repeat (300) @(posedge clk_i);
+      stream_on = 0;
+    end
+  join
+  env.mems[0].hold_b = 0;
+  env.wait_quiet(400);
+  watch_order = 0;
+  watch_inserts = 0;
+  $display("[%0d] %s: %0d writes queued, at most %0d held ops passed ahead of an inserted entry", cycle,
+           test_name, sent, passed_max);
+  if (passed_max > 3) fail($sformatf("%0d held ops passed ahead of an inserted entry, bound 3", passed_max));
+
+  // Ring order on slice 0: the vote-out ahead of every INTERRUPT taken after it
+  for (int index = 0; index < 64; index++) begin
+    if (!read_bytes(0, entry_addr(index, 256), 16, entry)) break;
+    if (entry[8*8+:8] == 8'd2 && entry[8*10+:16] == 16'd15) vote_index = index;
+    if (entry[8*8+:8] == 8'd1) irq_index.push_back(index);
+  end
+  if (vote_cycle < 0 || vote_index < 0) fail("no vote-out entry");
+  else begin
+    int after = 0;
+    foreach (taken_irq_cycle[i]) if (taken_irq_cycle[i] > vote_cycle) after++;
+    if (after == 0) fail("no INTERRUPT was taken after the vote-out");
+    if (irq_index.size() != taken_irq_cycle.size())
+      fail($sformatf("%0d INTERRUPT entries for %0d taken", irq_index.size(), taken_irq_cycle.size()));
+    foreach (irq_index[i])
+      if (i < taken_irq_cycle.size() && taken_irq_cycle[i] > vote_cycle && irq_index[i] < vote_index)
+        fail($sformatf("INTERRUPT taken at %0d is entry %0d, ahead of the vote-out entry %0d", taken_irq_cycle[i],
+                       irq_index[i], vote_index));
+  end
+  check_block(0, words, 3'b101, 1, "round under load");
+  env.ref_model.final_live = 3'b101;
+  foreach (env.mems[s]) env.mems[s].stall_percent = cfg.mem_stall_percent;
+  finish_test();
+endtask
+
+// Rendezvous rounds while the ring is full: the done entry is not lost
+task automatic test_ring_event_burst();
+  bit [63:0] words[NumSlices][4];
+  qtm_pio_op ops[NumSlices][$];
+  int unsigned pauses[NumSlices][$];
+  int expect_resp[$];
+  bit [63:0] rdata[NumSlices][$];
+  logic [127:0] entry;
+  int unsigned overflows;
+  int rounds = 10;
+  ring_bring_up(4);
+  for (int i = 0; i < 3; i++) env.fabric.peers[0].queue_other(PKT_INTERRUPT, cfg.in_window[0], 0, 2);
+  env.wait_quiet(300);
+  $display("[%0d] %s: ring holds 3 of 4 entries, %0d rendezvous rounds follow", cycle, test_name, rounds);
+  foreach (ops[s]) begin
+    for (int r = 0; r < rounds; r++) begin
+      for (int w = 0; w < 4; w++) begin
+        foreach (words[t]) words[t][w] = {32'(r), 16'(t), 16'(w)};
+        ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegRendezvous + 8 * w), words[s][w], 4 * r + w));
+        pauses[s].push_back(5);
+        expect_resp.push_back(RSP_OKAY);
+      end
+    end
+    // Consume the three interrupts once every round is done
+    ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegRingConsumer), 64'd3, 4 * rounds));
+    pauses[s].push_back(100);
+    if (s == 0) expect_resp.push_back(RSP_OKAY);
+  end
+  expect_resp = expect_resp[0:4*rounds];
+  run_local(ops, pauses, 3'b111, expect_resp, rdata);
+  env.wait_quiet(300);
+  for (int s = 0; s < NumSlices; s++) begin
+    check_block(s, words, 3'b111, rounds, "last round");
+    if (ring_entry(s, 3, 4, 8'd4, entry) && entry[31:0] != 32'(rounds))
+      fail($sformatf("slice %0d: rendezvous-done entry carries sequence %0d, expected %0d", s, entry[31:0], rounds));
+    if (read_bytes(s, entry_addr(4, 4), 16, entry) && entry[8*14+:16] == 16'd4)
+      fail($sformatf("slice %0d: a second entry after the rendezvous-done entry", s));
+  end
+  read_event(EVT_RING_OVERFLOW, overflows);
+  if (overflows != 0) fail($sformatf("EVT_RING_OVERFLOW counted %0d, expected none", overflows));
+  env.ref_model.final_live = cfg.live_mask;
+  finish_test();
+endtask
+
+// A RING_PRODUCER value reaches a slice after that slice has the B of every entry below it
+task automatic test_ring_producer_order();
+  qtm_pio_op ops[NumSlices][$];
+  int checked = 0;
+  ring_bring_up(256);
+  foreach (env.mems[s]) env.mems[s].stall_percent = 40;
+  env.mems[2].latency = 150;
+  for (int i = 0; i < 120; i++) env.fabric.peers[i % 2].queue_other(PKT_INTERRUPT, cfg.in_window[i % 2], 0, 8);
+  foreach (ops[s]) for (int i = 0; i < 30; i++) ops[s].push_back(local_op(0, 12'(qtm_reg_pkg::LocRegRingProducer), 0, i));
+  foreach (env.slices[s]) begin
+    env.slices[s].load(ops[s], 0);
+    for (int i = 0; i < 30; i++) env.slices[s].pause[i] = $urandom_range(2, 20);
+    env.slices[s].finished = 0;
+  end
+  $display("[%0d] %s: 120 INTERRUPTs while the slices read RING_PRODUCER", cycle, test_name);
+  env.run_slices();
+  env.wait_quiet(400);
+  foreach (env.slices[s]) begin
+    longint last = 0;
+    foreach (env.slices[s].results[i]) begin
+      qtm_slice_result result = env.slices[s].results[i];
+      int unsigned producer = int'(result.rdata[15:0]);
+      if (!result.done || result.rresp != RSP_OKAY) begin
+        fail($sformatf("slice %0d producer read %0d not answered OKAY", s, i));
+        continue;
+      end
+      if (producer > 120) fail($sformatf("slice %0d read producer %0d", s, producer));
+      for (int e = 0; e < producer; e++) begin
+        longint b = b_cycle_at(s, entry_addr(e, 256), 0);
+        checked++;
+        if (b < 0 || b >= result.rsp_cycle)
+          fail($sformatf("slice %0d: producer %0d reached it at %0d, entry %0d has its B at %0d", s, producer,
+                         result.rsp_cycle, e, b));
+      end
+      if (producer > last) last = producer;
+    end
+    if (last == 0 || last == 120) $display("[%0d] %s: slice %0d read producer values up to %0d", cycle,
+                                            test_name, s, last);
+  end
+  $display("[%0d] %s: %0d entry and read pairs checked", cycle, test_name, checked);
+  if (checked == 0) fail("no read saw a nonzero producer index");
+  foreach (env.slices[s]) env.slices[s].results.delete();
+  foreach (env.mems[s]) env.mems[s].stall_percent = cfg.mem_stall_percent;
+  env.mems[2].latency = cfg.mem_latency;
+  env.ref_model.final_live = cfg.live_mask;
+  finish_test();
+endtask
+
+// A vote-out while the reflection's beats go out leaves a block whose mask and proposals agree
+task automatic test_ring_reflect_capture();
+  bit [63:0] words[NumSlices][4];
+  qtm_pio_op ops[NumSlices][$];
+  int unsigned pauses[NumSlices][$];
+  int expect_resp[$];
+  bit [63:0] rdata[NumSlices][$];
+  int unsigned sent;
+  bit [NumSlices-1:0] mask;
+  logic [127:0] beat;
+  longint first_beat = -1;
+  longint last_beat = -1;
+  longint live_drop = -1;
+  cfg.peer_ack_timeout = 300;
+  cfg.skew_limit = 6000;
+  ring_bring_up(256);
+  foreach (env.mems[s]) env.mems[s].stall_percent = 30;
+  foreach (words[s, w]) words[s][w] = {$urandom, $urandom};
+  foreach (ops[s]) begin
+    for (int w = 0; w < 4; w++) begin
+      ops[s].push_back(local_op(1, 12'(qtm_reg_pkg::LocRegRendezvous + 8 * w), words[s][w], w));
+      pauses[s].push_back(5);
+    end
+  end
+  expect_resp = '{RSP_OKAY, RSP_OKAY, RSP_OKAY, RSP_OKAY};
+  stream_on = 1;
+  $display("[%0d] %s: a round under write load, slice 1 voted out as its block goes out", cycle, test_name);
+  fork
+    short_write_stream(8, sent);
+    hold_b_periodic(0);
+    begin
+      repeat (400) @(posedge clk_i);
+      run_local(ops, pauses, 3'b111, expect_resp, rdata);
+      repeat (300) @(posedge clk_i);
+      stream_on = 0;
+    end
+    begin
+      while (!dut.u_rdv_irq.block_active_q) @(posedge clk_i);
+      env.regs.slice_ctl(1, 0, 0, 1);
+    end
+    begin
+      while (!dut.u_rdv_irq.take_block) @(posedge clk_i);
+      first_beat = cycle;
+      while (!(dut.u_rdv_irq.take_block && dut.u_rdv_irq.block_last)) @(posedge clk_i);
+      last_beat = cycle;
+    end
+    begin
+      while (dut.member.live[1]) @(posedge clk_i);
+      live_drop = cycle;
+    end
+  join
+  env.mems[0].hold_b = 0;
+  env.wait_quiet(400);
+  $display("[%0d] %s: block beats from %0d to %0d, slice 1 left at %0d", cycle, test_name, first_beat, last_beat,
+           live_drop);
+  if (!(live_drop > first_beat && live_drop <= last_beat))
+    fail("the vote-out did not fall between the first and last beat of the block");
+  foreach (env.mems[s]) begin
+    if (s == 1) continue;
+    if (!read_bytes(s, BlockBase + 16 * 6, 16, beat)) begin
+      fail($sformatf("slice %0d: block trailer not written", s));
+      continue;
+    end
+    mask = beat[32+:NumSlices];
+    $display("[%0d] %s: slice %0d block live mask %03b", cycle, test_name, s, mask);
+    check_block(s, words, mask, 1, "block across a vote-out");
+  end
+  foreach (env.mems[s]) env.mems[s].stall_percent = cfg.mem_stall_percent;
+  env.ref_model.final_live = 3'b101;
+  expect_event(EVT_VOTE_OUT, 1, 1);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_ring_test(string name, output bit found);
   found = 1'b1;
@@ -874,6 +1283,11 @@ task automatic run_ring_test(string name, output bit found);
     "top_hub_events": test_hub_events();
     "top_interrupt_order": test_interrupt_order();
     "top_ring_full": test_ring_full();
+    "top_reg_read_after_write": test_reg_read_after_write();
+    "top_ring_event_order": test_ring_event_order();
+    "top_ring_event_burst": test_ring_event_burst();
+    "top_ring_producer_order": test_ring_producer_order();
+    "top_ring_reflect_capture": test_ring_reflect_capture();
     "top_join": test_join(0);
     "top_join_force_clear": test_join(1);
     "top_join_stall": test_join_stall();
