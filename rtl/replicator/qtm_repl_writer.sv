@@ -113,7 +113,7 @@ module qtm_repl_writer
   assign credit = (inflight_q + WordCountWidth'(fetch_valid_q) + word_count) <
       WordCountWidth'(WordDepth);
   assign fetch_load = run && fetch_entry_valid && !fetch_skip && fetch_free && credit;
-  assign fetch_req_o = fetch_valid_q && active_i;
+  assign fetch_req_o = fetch_valid_q && run;
   assign fetch_addr_o = fetch_addr_q;
 
   always_ff @(posedge clk_i) begin
