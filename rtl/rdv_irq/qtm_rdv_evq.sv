@@ -51,17 +51,26 @@ module qtm_rdv_evq #(
 
   assign dropped_o = push_i & ~accept;
 
+  logic [PtrWidth-1:0] read_ptr_d;
+  logic [PtrWidth-1:0] write_ptr_d;
+  logic [CountWidth-1:0] count_d;
+  logic state_parity_q;
+
+  assign read_ptr_d  = read_ptr_q + PtrWidth'(pop);
+  assign write_ptr_d = write_ptr_q + PtrWidth'(pushes);
+  assign count_d     = count_q + pushes - CountWidth'(pop);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      read_ptr_q  <= '0;
-      write_ptr_q <= '0;
-      count_q     <= '0;
+      read_ptr_q     <= '0;
+      write_ptr_q    <= '0;
+      count_q        <= '0;
+      state_parity_q <= 1'b0;
     end else begin
-      if (pop) begin
-        read_ptr_q <= read_ptr_q + 1'b1;
-      end
-      write_ptr_q <= write_ptr_q + PtrWidth'(pushes);
-      count_q     <= count_q + pushes - CountWidth'(pop);
+      read_ptr_q     <= read_ptr_d;
+      write_ptr_q    <= write_ptr_d;
+      count_q        <= count_d;
+      state_parity_q <= ^{read_ptr_d, write_ptr_d, count_d};
     end
   end
 
@@ -75,6 +84,9 @@ module qtm_rdv_evq #(
   end
 
   assign data_o = mem_q[read_ptr_q][Width-1:0];
-  assign parity_err_o = valid_o && (^mem_q[read_ptr_q]);
+
+  // Check the head entry and the pointers
+  assign parity_err_o = (valid_o && (^mem_q[read_ptr_q])) ||
+      (state_parity_q != ^{read_ptr_q, write_ptr_q, count_q});
 
 endmodule

@@ -937,6 +937,7 @@ module tb_rdv_irq;
   endtask
 
   logic [31:0] flipped;
+  logic [ 1:0] flipped_ptr;
 
   task automatic test_parity();
     $display("[%0d] control state parity", cycle);
@@ -948,6 +949,15 @@ module tb_rdv_irq;
     release dut.block_seq_q;
     idle(3);
     expect_eq("fatal after a flipped sequence bit", check.fatal, 1'b1);
+
+    // The input queue's pointers are checked as well
+    expect_eq("input queue error before its fault", dut.input_parity_err, 1'b0);
+    flipped_ptr = dut.u_input.write_ptr_q ^ 2'b01;
+    force dut.u_input.write_ptr_q = flipped_ptr;
+    #1;
+    expect_eq("input queue error with a flipped pointer", dut.input_parity_err, 1'b1);
+    @(negedge clk);
+    release dut.u_input.write_ptr_q;
   endtask
 
   bit parity_phase = 1'b0;
