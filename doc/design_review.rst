@@ -255,8 +255,10 @@ updated. The model runs are those reported in *Protocol models*.
        one cycle before a register read value could reach the inbound order
        after it, and a fast and a slow slice read different bytes.
      - critical
-     - {ROW21FIX}
-     - {ROW21TEST}
+     - Read values enter the interrupt unit's input queue with the accepted
+       ops, in the order they were taken, and the replicator takes that one
+       ordered stream.
+     - ``top_reg_read_after_write``, ``rdv_irq``
    * - 22
      - A late ``ACK OK``, a destination down or a destination reset frees a
        transmitter entry while its replay is in flight. The replay's answer
@@ -283,8 +285,11 @@ updated. The model runs are those reported in *Protocol models*.
        vote-out reached the ring first and a rendezvous round blocked the
        slices' PIO streams.
      - major
-     - {ROW24FIX}
-     - {ROW24TEST}
+     - Once an inserted op is due, at most three accepted ops pass ahead of
+       it. It then takes the next place, and acceptance is refused for that
+       cycle if its queue is full.
+     - ``rdv_irq`` (the bound). ``top_ring_event_order`` passes but does not
+       reach the bound at the top level
    * - 25
      - During a link stall a requester still bound to the down port keeps its
        read credits in that port's table, which then always has packets to
@@ -315,8 +320,10 @@ updated. The model runs are those reported in *Protocol models*.
      - A rendezvous-done entry could be lost when the shared event queue of
        eight was full.
      - minor
-     - {ROW28FIX}
-     - {ROW28TEST}
+     - The rendezvous-done entry has a register of its own ahead of the
+       event queue. A later round's entry replaces an unwritten one with the
+       newer sequence number.
+     - ``top_ring_event_burst``
    * - 29
      - The specification still said that ``READ_REQ`` and ``INTERRUPT`` are
        dropped and that joins are reserved.

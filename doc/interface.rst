@@ -1370,7 +1370,7 @@ Where requests meet
    * - second joining request while a slice is joining
      - ignored. One slice joins at a time
    * - PIO read value taken in the cycle a packet is accepted
-     - order free. Every slice sees the two in the same order
+     - the read value goes first. Every slice sees the two in that order
    * - PIO read value and a later inbound write to its bytes
      - order free. The later write can reach a slice's memory before that
        slice takes its R
