@@ -610,6 +610,86 @@ delivered or failed, in order, and never sent after it was failed.
        before it. The test fails if no packet was resent or none was held
        past the ACK timeout
 
+Interrupt, rendezvous, join, reset and self-check tests
+--------------------------------------------------------
+
+These tests are in ``dv/top/tb_top_ring_tests.svh``,
+``dv/top/tb_top_replay_tests.svh`` and ``dv/top/tb_top_check_tests.svh``.
+Every test also checks the three invariants above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and expected outcome
+   * - ``top_interrupt_order``
+     - An ``INTERRUPT`` right behind a long ``WRITE`` from the same source,
+       with one slice's memory slow. Every slice must have the write's B
+       before its ring entry is written, and ``irq_o[s]`` must rise only after
+       the entry's own B and fall within two cycles of the consumer write.
+   * - ``top_ring_full``
+     - The ring fills while a PIO remote read is pending. Nothing may be
+       refused, the overflow entry must appear in the reserved last entry and
+       the read must complete.
+   * - ``top_hub_events``
+     - A vote-out, a destination going down and an access-table parity error
+       must each leave one ring entry with the specified kind, code and
+       information.
+   * - ``top_rendezvous``
+     - Rendezvous rounds in TMR and DMR, with the words of the slices far
+       apart in time and a slice voted out while a round is pending. The
+       reflection block's proposals, sequence number and live mask and the
+       rendezvous-done entry are checked against the model.
+   * - ``top_ring_event_order``, ``top_ring_event_burst``
+     - Continuous short writes on both ports with a vote-out and a
+       rendezvous round: the event and the reflection must not wait without
+       bound. A burst of events with the ring nearly full must not lose the
+       rendezvous-done entry.
+   * - ``top_ring_producer_order``, ``top_ring_reflect_capture``
+     - A voted read of ``RING_PRODUCER`` must never name an entry that is not
+       yet in the inbound order, and a vote-out during a reflection must not
+       mix the live mask of one moment with the proposals of another.
+   * - ``top_reg_read_after_write``
+     - An inbound ``WRITE`` accepted one cycle before a voted register read,
+       with one slice's memory slow. Each slice's R must follow its own B of
+       the write.
+   * - ``top_join``, ``top_join_force_clear``
+     - A voted-out slice is soft reset (force-cleared in the variant) and
+       joins under inbound writes, interrupts and a rendezvous. The
+       testbench copies memory after join-started, the live slices commit,
+       the slice writes its marker and then votes normally. Its memory must
+       match the others' at the end.
+   * - ``top_join_stall``
+     - A joining slice stalls on a replicated write. It must be dropped and
+       the live slices must carry on unharmed.
+   * - ``top_join_fail_commit_first``, ``top_join_fail_marker_first``
+     - Commit and marker more than the skew limit apart, in both orders. The
+       join must fail with reason 5.
+   * - ``top_join_read_open``
+     - A join commits while remote reads are open. No slice may be voted out.
+   * - ``top_reset_global_idle``, ``top_reset_soft_idle``,
+       ``top_reset_soft_traffic``, ``top_reset_force_clear_idle``,
+       ``top_reset_force_clear_traffic``, ``top_reset_dest_idle``,
+       ``top_reset_dest_traffic``
+     - A global reset, a slice soft reset, a force-clear and a destination
+       reset, each alone and in mid-traffic, each with an access in the first
+       cycle after it ends.
+   * - ``top_replay_slot_starve``
+     - Two requesters on different ports lose their sync ``READ_RSP`` and
+       keep reading until the slots run out. Every response must arrive and
+       no destination may go down.
+   * - ``top_replay_late_ack``
+     - A ``READ_RSP``'s ACK arrives after its replay started, and a
+       destination reset comes during a replay. No packet may carry another
+       packet's data and every slot must come back.
+   * - ``top_voter_fault_leader_choice``, ``top_voter_fault_read_select``,
+       ``top_voter_fault_op_number``, ``top_voter_fault_state_update``,
+       ``top_voter_fault_request``
+     - A fault is forced into one copy of the voter's duplicated control.
+       Both fabric outputs must freeze and ``halt_o`` rise within two cycles,
+       and no flit may leave after it.
+
 Protocol model cases
 --------------------
 
@@ -690,33 +770,15 @@ Known issues
 Tests that the design fails are listed as ``xfail`` in ``dv/tests.list`` and
 described, with every other known issue, in *Known issues*.
 
-Planned tests
--------------
-
-These tests wait for units that are not built. Their rules are already in the
-interface specification.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Case and expected outcome
-   * - ``top_ring_full_read``
-     - The interrupt ring is full while a PIO remote read is pending.
-       Expected: the ``INTERRUPT`` is accepted and counted, the overflow
-       entry is written, and the read response is delivered.
-   * - ``cmp_reference_stall``
-     - The reference slice stalls while the others wait with ``rready``
-       low. Expected: no read timer fires for the waiting slices.
-
 What is not tested
 ------------------
 
 The following are not covered by these tests:
 
-* inbound ``INTERRUPT`` packets beyond their refusal, the interrupt ring,
-  rendezvous and joins, because this release of the hub does not build them;
+* that a joining slice gets no inbound read and no PIO read value until it
+  is live, beyond ``top_join_read_open``;
+* a stalled slice that keeps the inbound queue full while peers send
+  (review row 23 of *Design review*);
 * a global reset, a slice-port soft reset or a halt other than the
   probation case in the middle of a remote read;
 * a replay that finds the requester down, and a replay under a link stall;
