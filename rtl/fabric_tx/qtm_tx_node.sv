@@ -238,11 +238,13 @@ module qtm_tx_node
     if (b_req) begin
       if (!b_op_q.replay && (hold_count_q != '0)) begin
         b_wait = 1'b1;
-      end else if (b_rsp && (txq_reg_valid_q[b_target] || flush_q[b_target])) begin
+      end else if ((txq_reg_valid_q != '0) || (b_rsp && flush_q[b_target])) begin
+        // Wait while either port register holds a request, also for the other port, because
+        // completions must reach the voter and the comparator in acceptance order
         b_wait = 1'b1;
       end else if (cur_state.down) begin
         b_fail = 1'b1;
-      end else if (cur_state.sync_wait || txq_reg_valid_q[b_target] || flush_q[b_target]) begin
+      end else if (cur_state.sync_wait || flush_q[b_target]) begin
         b_wait = 1'b1;
       end else begin
         b_dispatch = 1'b1;
@@ -435,7 +437,7 @@ module qtm_tx_node
   assign txq1.inc   = txq_out[1].inc;
   assign txq1.sync  = txq_out[1].sync;
 
-  // Completion in dispatch order, with the entry each transmitter allocated
+  // Completion in acceptance order, with the entry each transmitter allocated
   logic [NumPorts-1:0] txq_fire;
   logic [TxEntryWidth-1:0] txq_entry[NumPorts];
   logic [2:0] done_push;
