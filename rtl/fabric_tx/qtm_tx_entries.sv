@@ -51,6 +51,7 @@ module qtm_tx_entries
     input logic load_pio_i,
     input logic load_fails_i,
     input logic load_relay_i,
+    input logic load_move_i,
 
     // Destination notices and updates
     input logic notice_i,
@@ -248,7 +249,7 @@ module qtm_tx_entries
           ent_retries_q[i] <= '0;
           ent_acked_q[i] <= 1'b0;
           ent_fail_q[i] <= load_fails_i;
-          ent_move_q[i] <= 1'b0;
+          ent_move_q[i] <= load_move_i;
         end
       end
     end

@@ -9,10 +9,13 @@ module qtm_tx_queue
     input logic own_down_i,
     input logic dead_both_i,
     input logic relay_busy_i,
+    input logic relay_pending_i,
+    input logic move_pending_i,
     input logic room_i,
     input logic ent_fail_i[TxEntries],
     input logic ent_pio_i[TxEntries],
     input logic ent_read_i[TxEntries],
+    input logic ent_move_i[TxEntries],
 
     // Action stage
     input logic action_valid_i,
@@ -124,13 +127,26 @@ module qtm_tx_queue
 
   // Send queued packets of a down port on the peer port
   logic rd_go;
+  logic rd_down_go;
+  logic rd_move_go;
   logic rd_from_rt;
   link_pkt_t rd_pkt;
   logic rd_par;
 
-  assign rd_from_rt = rt_valid_q;
-  assign rd_go = own_down_i && (rt_valid_q || np_valid_q) && !rt_doomed && !np_doomed &&
-      room_i && !ho_valid_q && !action_handoff_i && !relay_busy_i;
+  assign rd_down_go = own_down_i && (rt_valid_q || np_valid_q) && !relay_busy_i;
+
+  // Hand a queued packet whose destination moved to the peer port before it is sent here. Only
+  // relays still to be handed over go first, because packets on the link have already started.
+  logic rt_moved;
+  logic np_moved;
+
+  assign rt_moved = rt_valid_q && ent_move_i[rt_pkt_q.entry] && !rt_pkt_q.has_slot;
+  assign np_moved = np_valid_q && ent_move_i[np_pkt_q.entry];
+  assign rd_move_go = !own_down_i && (rt_moved || np_moved) && !relay_pending_i;
+
+  assign rd_from_rt = own_down_i ? rt_valid_q : rt_moved;
+  assign rd_go = (rd_down_go || rd_move_go) && !rt_doomed && !np_doomed && room_i &&
+      !ho_valid_q && !action_handoff_i;
   assign rd_pkt = rd_from_rt ? rt_pkt_q : np_pkt_q;
   assign rd_par = rd_from_rt ? rt_par_q : np_par_q;
 
@@ -178,7 +194,8 @@ module qtm_tx_queue
   end
 
   // A response with a payload leaves through the response register
-  assign rt_valid_o = rt_valid_q && !own_down_i && !rt_doomed && !dead_both_i && !rt_pkt_q.has_slot;
+  assign rt_valid_o = rt_valid_q && !own_down_i && !rt_doomed && !dead_both_i && !rt_moved &&
+      !rt_pkt_q.has_slot;
   assign rt_pkt_o = rt_pkt_q;
 
   // Load the new packet register
@@ -206,13 +223,15 @@ module qtm_tx_queue
   logic np_behind;
   assign np_behind = peer_hold_i || (fr_held_i && (fr_dst_i == np_pkt_q.hdr.dst));
 
-  assign np_valid_o = np_valid_q && !own_down_i && !np_doomed && !dead_both_i && !np_behind;
+  assign np_valid_o = np_valid_q && !own_down_i && !np_doomed && !dead_both_i && !np_moved &&
+      !np_behind;
   assign np_pio_o = np_pio_q;
   assign np_pkt_o = np_pkt_q;
 
-  // Hold the peer's new packets while this port is down and has packets still to hand over
-  assign hold_o = own_down_i && (txq_pending_i || np_valid_q || rt_valid_q || relay_busy_i ||
-      ho_valid_q);
+  // Hold the peer's new packets while this port is down and has packets still to hand over, and
+  // while packets of a destination rebound to the peer have still to reach it
+  assign hold_o = (own_down_i && (txq_pending_i || np_valid_q || rt_valid_q || relay_busy_i ||
+      ho_valid_q)) || np_moved || (ho_valid_q && ent_move_i[ho_pkt_q.entry]) || move_pending_i;
 
   // Check the parity of the packet registers where they feed the link or the peer
   assign parity_err_o = (np_valid_q && (pkt_parity(

@@ -156,6 +156,8 @@ module qtm_tx_table
   // port. A new read response whose destination is bound to the peer port goes through the
   // action stage as a relay.
   logic load_relay;
+  logic load_move;
+  logic move_pending;
   logic [TxEntryWidth-1:0] alloc_entry_q;
   logic relay_go;
   logic [TxEntryWidth-1:0] relay_entry;
@@ -520,7 +522,7 @@ module qtm_tx_table
   assign np_load = txq.valid && txq.ready && !txq_flush && !txq_rsp_fail;
   assign flush_seen = txq.valid && txq.ready && txq_flush;
   assign rsp_fail_seen = txq.valid && txq.ready && txq_rsp_fail;
-  assign load_relay = np_load && txq_rsp && !txq_bound_own;
+  assign load_relay = np_load && ((txq_rsp && !txq_bound_own) || load_move);
   assign rsp_alloc_o = np_load && txq_rsp;
   assign rsp_release_o = rsp_fail_seen;
   assign free_count_o = free_count_q;
@@ -540,10 +542,13 @@ module qtm_tx_table
       .own_down_i(own_down),
       .dead_both_i(dead_both),
       .relay_busy_i(relay_busy),
+      .relay_pending_i(ent_relay_q != '0),
+      .move_pending_i(move_pending),
       .room_i(queues_room),
       .ent_fail_i(ent_fail_q),
       .ent_pio_i(ent_pio_q),
       .ent_read_i(ent_read_q),
+      .ent_move_i(ent_move_q),
       .action_valid_i(c1_valid_q),
       .action_go_i(c1_go),
       .action_retry_i(c1_retry_load),
@@ -554,7 +559,7 @@ module qtm_tx_table
       .redirect_i(nr_redirect),
       .redirect_pkt_i(redirect_pkt),
       .redirect_par_i(redirect_par),
-      .load_i(np_load && !txq_rsp),
+      .load_i(np_load && !txq_rsp && !load_move),
       .load_pio_i(txq.pio),
       .load_pkt_i(np_pkt_in),
       .txq_pending_i(txq.valid && !txq_flush),
@@ -609,6 +614,37 @@ module qtm_tx_table
       load_fail_q <= 1'b1;
     end
   end
+
+  // A packet that waits at the queue input while its destination is rebound to the peer port
+  // goes to the peer as a relay. The peer's new packets wait until every such packet, and every
+  // queued packet moved by the rebind, has reached it.
+  logic queued_moves;
+  logic load_move_q;
+  logic [TxEntries-1:0] moved_relays;
+
+  assign queued_moves = (own_upd_seen && (own_upd_op == NodeRebind) && (upd.port != PortIndex) &&
+      (upd.node == txq.req.dst)) || (peer_upd_seen && (handoff_in.upd_op == NodeRebind) &&
+      (handoff_in.upd_port != PortIndex) && (handoff_in.upd_node == txq.req.dst));
+  assign load_move = np_load && !txq_rsp && (load_move_q || queued_moves);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      load_move_q <= 1'b0;
+    end else if (np_load) begin
+      load_move_q <= 1'b0;
+    end else if (txq.valid && !txq_flush && !txq_rsp && queued_moves) begin
+      load_move_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      moved_relays[i] = ent_relay_q[i] && ent_move_q[i];
+    end
+  end
+
+  assign move_pending = (moved_relays != '0) ||
+      (txq.valid && !txq_flush && !txq_rsp && (load_move_q || queued_moves));
 
   logic c1_failover;
   assign c1_failover = c1_go && (c1_action == ActFailover);
@@ -742,6 +778,7 @@ module qtm_tx_table
       .load_pio_i(txq.pio),
       .load_fails_i(load_fail_q || queued_fails),
       .load_relay_i(load_relay),
+      .load_move_i(load_move),
       .notice_i(flush_seen),
       .notice_node_i(txq.req.dst),
       .notice_rebind_i(txq.req.addr[NoticeRebindBit]),
@@ -898,7 +935,7 @@ module qtm_tx_table
       .action_entry_i(c1_entry_q),
       .action_dst_i(c1_dst),
       .action_seq_i(c1_seq),
-      .rebind_i(rd_go && rd_from_rt && !ent_other_q[rd_entry]),
+      .rebind_i(rd_go && rd_from_rt && own_down && !ent_other_q[rd_entry]),
       .rebind_node_i(rd_dst),
       .queued_fail_i(dp_go),
       .queued_entry_i(dp_entry),
