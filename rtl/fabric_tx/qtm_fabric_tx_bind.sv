@@ -68,6 +68,8 @@ bind qtm_tx_node qtm_tx_node_checker u_checker (
     .b_push(b_push),
     .b_pop(b_pop),
     .done_overflow(done_overflow),
+    .txq_reg_valid_q(txq_reg_valid_q),
+    .done_push(done_push),
     .txq0_valid(txq0.valid),
     .txq0_ready(txq0.ready),
     .txq0_seq(txq0.seq),

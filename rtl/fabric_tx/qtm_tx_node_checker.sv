@@ -9,6 +9,8 @@ module qtm_tx_node_checker
     input logic b_push,
     input logic b_pop,
     input logic done_overflow,
+    input logic [1:0] txq_reg_valid_q,
+    input logic [2:0] done_push,
     input logic txq0_valid,
     input logic txq0_ready,
     input logic [SeqWidth-1:0] txq0_seq,
@@ -43,6 +45,13 @@ module qtm_tx_node_checker
 
   a_done_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !done_overflow);
+
+  // Completions keep acceptance order: one port register at most, one completion a cycle
+  a_one_port_reg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(txq_reg_valid_q));
+
+  a_done_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(done_push));
 
   // Port queues hold their request until taken
   a_txq0_stable :
