@@ -45,7 +45,29 @@ Targets
 Failing tests
 -------------
 
-No test in ``dv/tests.list`` is marked ``xfail`` at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_read_throughput_deep``
+     - With 15 reads in flight per requester (30 in all), ``READ_REQ``
+       packets are refused for want of inbound queue entries: entries in use
+       plus the reserve of one per undecided slot, plus the entries held for
+       replays, reach the 32 of the queue. The requester's go-back-N retries
+       then cut its rate to about 2.2 bytes a cycle. The queue admits about
+       29 undecided reads, fewer than the 32 reads in flight of *Limits*.
+       The throughput target itself needs about 16 and is met
+       (``top_read_throughput``).
+   * - ``top_pio_latency_rsp_load``
+     - {PIOLOAD}
+   * - ``fabric_tx_read_pio_other``
+     - {PIOOTHER}
+   * - ``top_random_seed2``
+     - {RANDSEED2}
+   * - ``top_random_noreads_seed4``
+     - {RANDSEED4}
 
 Weaknesses
 ----------
