@@ -97,7 +97,6 @@ module qtm_fabric_tx
   logic nr_own;
   logic nr_peer;
   link_pkt_t nr_pkt;
-  logic np_behind;
   logic nr_take;
   logic job_valid;
   logic [SlotWidth-1:0] job_slot;
@@ -145,7 +144,6 @@ module qtm_fabric_tx
       .nr_own_o(nr_own),
       .nr_peer_o(nr_peer),
       .nr_pkt_o(nr_pkt),
-      .np_behind_o(np_behind),
       .nr_take_i(nr_take),
       .job_valid_o(job_valid),
       .job_slot_o(job_slot),
@@ -227,7 +225,6 @@ module qtm_fabric_tx
       .nr_own_i(nr_own),
       .nr_peer_i(nr_peer),
       .nr_pkt_i(nr_pkt),
-      .np_behind_i(np_behind),
       .nr_take_o(nr_take),
       .rsp_ready_i(rsp_ready),
       .rsp_busy_i(rsp_busy),

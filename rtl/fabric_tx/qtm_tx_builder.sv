@@ -30,7 +30,6 @@ module qtm_tx_builder
     input logic nr_own_i,
     input logic nr_peer_i,
     input link_pkt_t nr_pkt_i,
-    input logic np_behind_i,
     output logic nr_take_o,
     input logic rsp_ready_i,
     input logic rsp_busy_i,
@@ -64,12 +63,8 @@ module qtm_tx_builder
   logic pick_rt;
   logic pick_fr;
   logic pick_nr;
-  logic np_ok;
   link_pkt_t ack_pkt;
   link_pkt_t pkt;
-
-  // A new packet never overtakes an older response to its destination
-  assign np_ok = np_valid_i && !np_behind_i;
 
   always_comb begin
     pick_np  = 1'b0;
@@ -78,7 +73,7 @@ module qtm_tx_builder
     pick_fr  = 1'b0;
     pick_nr  = 1'b0;
     if (advance_i && !cont_valid_q && !rsp_busy_i) begin
-      if (np_ok && np_pio_i) begin
+      if (np_valid_i && np_pio_i) begin
         pick_np = 1'b1;
       end else if (ack_valid_i) begin
         pick_ack = 1'b1;
@@ -88,7 +83,7 @@ module qtm_tx_builder
         pick_fr = 1'b1;
       end else if (nr_valid_i && rsp_ready_i) begin
         pick_nr = 1'b1;
-      end else if (np_ok) begin
+      end else if (np_valid_i) begin
         pick_np = 1'b1;
       end
     end

@@ -73,6 +73,9 @@ package qtm_tx_pkg;
     ActResend
   } action_e;
 
+  // New packet registers of a transmitter
+  localparam int unsigned NewPackets = 2;
+
   // Packets between scheduling and their last beat on one link
   localparam int unsigned LinkPipeDepth = 8;
   localparam int unsigned LinkPipeCountWidth = $clog2(LinkPipeDepth + 1);

@@ -34,6 +34,10 @@ module qtm_tx_queue
     input link_pkt_t load_pkt_i,
     input logic txq_pending_i,
     output logic np_room_o,
+    output logic np_load_index_o,
+    output logic [NewPackets-1:0] np_loaded_o,
+    output logic [NodeWidth-1:0] np_dst_o[NewPackets],
+    input logic [NewPackets-1:0] np_behind_i,
 
     // Packets for the link
     output logic np_valid_o,
@@ -68,6 +72,7 @@ module qtm_tx_queue
     output logic ho_read_fail_o,
     output logic rt_drop_o,
     output logic np_drop_o,
+    output logic [TxEntryWidth-1:0] np_drop_entry_o,
     output logic rd_go_o,
     output logic rd_from_rt_o,
     output logic [TxEntryWidth-1:0] rd_entry_o,
@@ -80,11 +85,17 @@ module qtm_tx_queue
   logic rt_par_q;
   link_pkt_t rt_pkt_q;
 
-  // New packet register
-  logic np_valid_q;
-  logic np_pio_q;
-  logic np_par_q;
-  link_pkt_t np_pkt_q;
+  // New packet registers. The older of two loaded ones is np_old_q.
+  logic [NewPackets-1:0] np_valid_q;
+  logic [NewPackets-1:0] np_pio_q;
+  logic [NewPackets-1:0] np_par_q;
+  link_pkt_t np_pkt_q[NewPackets];
+  logic np_old_q;
+  logic np_head;
+  logic np_tail;
+
+  assign np_head = (np_valid_q[0] && np_valid_q[1]) ? np_old_q : np_valid_q[1];
+  assign np_tail = !np_head;
 
   // Handoff register
   logic ho_valid_q;
@@ -93,23 +104,27 @@ module qtm_tx_queue
 
   // Fail a queued packet whose destination went down before it was sent
   logic rt_doomed;
-  logic np_doomed;
+  logic [NewPackets-1:0] np_doomed;
   logic ho_doomed;
   logic dp_go;
   logic dp_from_rt;
   logic dp_from_np;
+  logic dp_index;
   logic [TxEntryWidth-1:0] dp_entry;
   logic ho_fail_go;
 
   assign rt_doomed = rt_valid_q && ent_fail_i[rt_pkt_q.entry];
-  assign np_doomed = np_valid_q && ent_fail_i[np_pkt_q.entry];
+  for (genvar i = 0; i < NewPackets; i++) begin : g_np_doomed
+    assign np_doomed[i] = np_valid_q[i] && ent_fail_i[np_pkt_q[i].entry];
+  end
   assign ho_doomed = ho_valid_q && ent_fail_i[ho_pkt_q.entry];
   assign dp_from_rt = rt_doomed;
   assign dp_from_np = !rt_doomed;
-  assign dp_entry = dp_from_rt ? rt_pkt_q.entry : np_pkt_q.entry;
-  assign dp_go = (rt_doomed || np_doomed) && room_i && !action_valid_i;
+  assign dp_index = np_doomed[np_head] ? np_head : np_tail;
+  assign dp_entry = dp_from_rt ? rt_pkt_q.entry : np_pkt_q[dp_index].entry;
+  assign dp_go = (rt_doomed || (np_doomed != '0)) && room_i && !action_valid_i;
   assign dp_read_fail_o = dp_go && ent_pio_i[dp_entry] && ent_read_i[dp_entry];
-  assign dp_type_o = dp_from_rt ? rt_pkt_q.hdr.ptype : np_pkt_q.hdr.ptype;
+  assign dp_type_o = dp_from_rt ? rt_pkt_q.hdr.ptype : np_pkt_q[dp_index].hdr.ptype;
 
   // A doomed handoff may hold up the action stage, so it goes whenever that stage does not act
   assign ho_fail_go = ho_doomed && room_i && !action_go_i && !dp_go;
@@ -119,8 +134,9 @@ module qtm_tx_queue
   logic rt_drop;
   logic np_drop;
 
+  // Drop the new packets in order, one a cycle
   assign rt_drop = rt_valid_q && dead_both_i && !rt_doomed;
-  assign np_drop = np_valid_q && dead_both_i && !np_doomed;
+  assign np_drop = np_valid_q[np_head] && dead_both_i && !np_doomed[np_head];
 
   // Send queued packets of a down port on the peer port
   logic rd_go;
@@ -129,10 +145,10 @@ module qtm_tx_queue
   logic rd_par;
 
   assign rd_from_rt = rt_valid_q;
-  assign rd_go = own_down_i && (rt_valid_q || np_valid_q) && !rt_doomed && !np_doomed &&
-      room_i && !ho_valid_q && !action_handoff_i && !relay_busy_i;
-  assign rd_pkt = rd_from_rt ? rt_pkt_q : np_pkt_q;
-  assign rd_par = rd_from_rt ? rt_par_q : np_par_q;
+  assign rd_go = own_down_i && (rt_valid_q || (np_valid_q != '0)) && !rt_doomed &&
+      (np_doomed == '0) && room_i && !ho_valid_q && !action_handoff_i && !relay_busy_i;
+  assign rd_pkt = rd_from_rt ? rt_pkt_q : np_pkt_q[np_head];
+  assign rd_par = rd_from_rt ? rt_par_q : np_par_q[np_head];
 
   // Load the handoff register
   always_ff @(posedge clk_i) begin
@@ -181,49 +197,99 @@ module qtm_tx_queue
   assign rt_valid_o = rt_valid_q && !own_down_i && !rt_doomed && !dead_both_i && !rt_pkt_q.has_slot;
   assign rt_pkt_o = rt_pkt_q;
 
-  // Load the new packet register
-  assign np_room_o = !np_valid_q || np_take_i || (rd_go && !rd_from_rt) || (dp_go && dp_from_np) ||
-      np_drop;
+  // Free a new packet register as it leaves
+  logic np_select;
+  logic [NewPackets-1:0] np_leave;
+  logic [NewPackets-1:0] np_free;
+  logic np_load_index;
 
+  for (genvar i = 0; i < NewPackets; i++) begin : g_np_leave
+    assign np_leave[i] = (np_take_i && (np_select == 1'(i))) ||
+        (rd_go && !rd_from_rt && (np_head == 1'(i))) ||
+        (dp_go && dp_from_np && (dp_index == 1'(i))) || (np_drop && (np_head == 1'(i)));
+    assign np_free[i] = !np_valid_q[i] || np_leave[i];
+  end
+
+  assign np_load_index = !np_free[0];
+  assign np_room_o = np_free != '0;
+
+  // Load a new packet into a free register
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      np_valid_q <= 1'b0;
-      np_pio_q   <= 1'b0;
-      np_par_q   <= 1'b0;
-      np_pkt_q   <= '0;
-    end else if (load_i) begin
-      np_valid_q <= 1'b1;
-      np_pio_q   <= load_pio_i;
-      np_par_q   <= pkt_parity(load_pkt_i);
-      np_pkt_q   <= load_pkt_i;
-    end else if (np_take_i || (rd_go && !rd_from_rt) || (dp_go && dp_from_np) || np_drop) begin
-      np_valid_q <= 1'b0;
+      np_valid_q <= '0;
+      np_pio_q   <= '0;
+      np_par_q   <= '0;
+      np_old_q   <= 1'b0;
+      for (int unsigned i = 0; i < NewPackets; i++) begin
+        np_pkt_q[i] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < NewPackets; i++) begin
+        if (load_i && (np_load_index == 1'(i))) begin
+          np_valid_q[i] <= 1'b1;
+          np_pio_q[i]   <= load_pio_i;
+          np_par_q[i]   <= pkt_parity(load_pkt_i);
+          np_pkt_q[i]   <= load_pkt_i;
+        end else if (np_leave[i]) begin
+          np_valid_q[i] <= 1'b0;
+        end
+      end
+      if (load_i) begin
+        np_old_q <= np_free[!np_load_index] ? np_load_index : !np_load_index;
+      end
     end
   end
 
   // Send a new packet only after the older packets that the peer hands over. A destination
   // rebound from a stalled port would otherwise see a later packet first.
-  logic np_behind;
-  assign np_behind = peer_hold_i || (fr_held_i && (fr_dst_i == np_pkt_q.hdr.dst));
+  logic [NewPackets-1:0] np_behind;
+  logic [NewPackets-1:0] np_ready;
 
-  assign np_valid_o = np_valid_q && !own_down_i && !np_doomed && !dead_both_i && !np_behind;
-  assign np_pio_o = np_pio_q;
-  assign np_pkt_o = np_pkt_q;
+  for (genvar i = 0; i < NewPackets; i++) begin : g_np_ready
+    assign np_behind[i] = peer_hold_i || (fr_held_i && (fr_dst_i == np_pkt_q[i].hdr.dst)) ||
+        np_behind_i[i];
+    assign np_ready[i] = np_valid_q[i] && !own_down_i && !np_doomed[i] && !dead_both_i &&
+        !np_behind[i];
+    assign np_dst_o[i] = np_pkt_q[i].hdr.dst;
+  end
+
+  // Let the younger packet pass one that waits for an older response, but only to another
+  // destination, so that every destination still sees its packets in sequence order. A PIO
+  // packet passes a packet that is not PIO, so that it goes first at the next boundary.
+  logic np_pass;
+  logic np_tail_ok;
+  logic np_head_ok;
+
+  assign np_pass = (np_valid_q == '1) && (np_pkt_q[0].hdr.dst != np_pkt_q[1].hdr.dst);
+  assign np_head_ok = np_ready[np_head];
+  assign np_tail_ok = np_ready[np_tail] && np_pass;
+  assign np_select = (np_tail_ok && (!np_head_ok || (np_pio_q[np_tail] && !np_pio_q[np_head]))) ?
+      np_tail : np_head;
+
+  assign np_valid_o = np_head_ok || np_tail_ok;
+  assign np_pio_o = np_pio_q[np_select];
+  assign np_pkt_o = np_pkt_q[np_select];
+  assign np_load_index_o = np_load_index;
+  assign np_loaded_o = np_valid_q;
 
   // Hold the peer's new packets while this port is down and has packets still to hand over
-  assign hold_o = own_down_i && (txq_pending_i || np_valid_q || rt_valid_q || relay_busy_i ||
-      ho_valid_q);
+  assign hold_o = own_down_i && (txq_pending_i || (np_valid_q != '0) || rt_valid_q ||
+      relay_busy_i || ho_valid_q);
 
   // Check the parity of the packet registers where they feed the link or the peer
-  assign parity_err_o = (np_valid_q && (pkt_parity(
-      np_pkt_q
-  ) != np_par_q)) || (rt_valid_q && (pkt_parity(
+  logic [NewPackets-1:0] np_parity_err;
+
+  for (genvar i = 0; i < NewPackets; i++) begin : g_np_parity
+    assign np_parity_err[i] = np_valid_q[i] && (pkt_parity(np_pkt_q[i]) != np_par_q[i]);
+  end
+
+  assign parity_err_o = (np_parity_err != '0) || (rt_valid_q && (pkt_parity(
       rt_pkt_q
   ) != rt_par_q)) || (ho_valid_q && (pkt_parity(
       ho_pkt_q
   ) != ho_par_q));
 
-  assign np_busy_o = np_valid_q;
+  assign np_busy_o = np_valid_q != '0;
   assign rt_busy_o = rt_valid_q;
   assign rt_par_o = rt_par_q;
   assign rt_doomed_o = rt_doomed;
@@ -233,6 +299,7 @@ module qtm_tx_queue
   assign ho_fail_o = ho_fail_go;
   assign rt_drop_o = rt_drop;
   assign np_drop_o = np_drop;
+  assign np_drop_entry_o = np_pkt_q[np_head].entry;
   assign rd_go_o = rd_go;
   assign rd_from_rt_o = rd_from_rt;
   assign rd_entry_o = rd_pkt.entry;

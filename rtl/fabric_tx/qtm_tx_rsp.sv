@@ -30,8 +30,9 @@ module qtm_tx_rsp
     input logic load_fail_i,
     input logic [SlotWidth-1:0] load_fail_slot_i,
     output logic load_ready_o,
-    input logic np_valid_i,
-    input logic [NodeWidth-1:0] np_dst_i,
+    input logic np_load_index_i,
+    input logic [NewPackets-1:0] np_valid_i,
+    input logic [NodeWidth-1:0] np_dst_i[NewPackets],
 
     // Action stage
     input logic [TxEntryWidth-1:0] retry_head_i,
@@ -97,7 +98,7 @@ module qtm_tx_rsp
     output logic nr_own_o,
     output logic nr_peer_o,
     output link_pkt_t nr_pkt_o,
-    output logic np_behind_o,
+    output logic [NewPackets-1:0] np_behind_o,
     input logic nr_take_i,
     output logic job_valid_o,
     output logic [SlotWidth-1:0] job_slot_o,
@@ -307,38 +308,43 @@ module qtm_tx_rsp
     end
   end
 
-  // Keep a new packet behind an older response to the same destination
-  logic np_after_nr_q;
-  logic np_after_cp_q;
-  logic np_load;
+  // Keep each new packet behind an older response to the same destination
+  logic [NewPackets-1:0] np_after_nr_q;
+  logic [NewPackets-1:0] np_after_cp_q;
+  logic [NewPackets-1:0] np_load;
+  logic nr_fill;
 
-  assign np_load = load_i && !load_rsp_i;
+  assign nr_fill = rt_to_nr_o || fr_to_nr_o || load_to_nr;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      np_after_nr_q <= 1'b0;
-      np_after_cp_q <= 1'b0;
-    end else begin
-      if (rt_to_nr_o || fr_to_nr_o || load_to_nr) begin
-        np_after_nr_q <= np_load;
-      end else if (np_load) begin
-        np_after_nr_q <= nr_valid_q && !nr_leaving;
-      end else if (nr_leaving) begin
-        np_after_nr_q <= 1'b0;
-      end
-      if (job_take_i) begin
-        np_after_cp_q <= np_after_nr_q || np_load;
-      end else if (np_load) begin
-        np_after_cp_q <= cp_valid_q && !nr_take_i;
-      end else if (nr_take_i) begin
-        np_after_cp_q <= 1'b0;
+  for (genvar i = 0; i < NewPackets; i++) begin : g_np_after
+    assign np_load[i] = load_i && !load_rsp_i && (np_load_index_i == 1'(i));
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        np_after_nr_q[i] <= 1'b0;
+        np_after_cp_q[i] <= 1'b0;
+      end else begin
+        if (nr_fill) begin
+          np_after_nr_q[i] <= np_load[i];
+        end else if (np_load[i]) begin
+          np_after_nr_q[i] <= nr_valid_q && !nr_leaving;
+        end else if (nr_leaving) begin
+          np_after_nr_q[i] <= 1'b0;
+        end
+        if (job_take_i) begin
+          np_after_cp_q[i] <= np_after_nr_q[i] || np_load[i];
+        end else if (np_load[i]) begin
+          np_after_cp_q[i] <= cp_valid_q && !nr_take_i;
+        end else if (nr_take_i) begin
+          np_after_cp_q[i] <= 1'b0;
+        end
       end
     end
-  end
 
-  assign np_behind_o = np_valid_i &&
-      ((np_after_nr_q && nr_valid_q && (nr_pkt_q.hdr.dst == np_dst_i)) ||
-      (np_after_cp_q && cp_valid_q && (cp_pkt_q.hdr.dst == np_dst_i)));
+    assign np_behind_o[i] = np_valid_i[i] &&
+        ((np_after_nr_q[i] && nr_valid_q && (nr_pkt_q.hdr.dst == np_dst_i[i])) ||
+        (np_after_cp_q[i] && cp_valid_q && (cp_pkt_q.hdr.dst == np_dst_i[i])));
+  end
 
   // Drop an own response whose destination went down before its slot was read. It then counts
   // as sent, so the reaper frees its entry.

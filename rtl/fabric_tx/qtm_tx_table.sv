@@ -42,7 +42,6 @@ module qtm_tx_table
     output logic nr_own_o,
     output logic nr_peer_o,
     output link_pkt_t nr_pkt_o,
-    output logic np_behind_o,
     input logic nr_take_i,
     output logic job_valid_o,
     output logic [SlotWidth-1:0] job_slot_o,
@@ -384,6 +383,11 @@ module qtm_tx_table
   logic ho_read_fail;
   logic rt_drop;
   logic np_drop;
+  logic [TxEntryWidth-1:0] np_drop_entry;
+  logic np_load_index;
+  logic [NewPackets-1:0] np_loaded;
+  logic [NodeWidth-1:0] np_dst[NewPackets];
+  logic [NewPackets-1:0] np_behind;
   logic rd_go;
   logic rd_from_rt;
   logic [TxEntryWidth-1:0] rd_entry;
@@ -559,6 +563,10 @@ module qtm_tx_table
       .load_pkt_i(np_pkt_in),
       .txq_pending_i(txq.valid && !txq_flush),
       .np_room_o(np_room_free),
+      .np_load_index_o(np_load_index),
+      .np_loaded_o(np_loaded),
+      .np_dst_o(np_dst),
+      .np_behind_i(np_behind),
       .np_valid_o(np_valid_o),
       .np_pio_o(np_pio_o),
       .np_pkt_o(np_pkt_o),
@@ -587,6 +595,7 @@ module qtm_tx_table
       .ho_read_fail_o(ho_read_fail),
       .rt_drop_o(rt_drop),
       .np_drop_o(np_drop),
+      .np_drop_entry_o(np_drop_entry),
       .rd_go_o(rd_go),
       .rd_from_rt_o(rd_from_rt),
       .rd_entry_o(rd_entry),
@@ -656,7 +665,7 @@ module qtm_tx_table
       own_sent_now[i] = sent_valid_i && (sent_entry_i == TxEntryWidth'(i));
       peer_sent_now[i] = peer_sent && (peer_sent_entry == TxEntryWidth'(i));
       drop_now[i] = (rt_drop && (rt_pkt_o.entry == TxEntryWidth'(i))) ||
-          (np_drop && (np_pkt_o.entry == TxEntryWidth'(i))) || rsp_drop[i];
+          (np_drop && (np_drop_entry == TxEntryWidth'(i))) || rsp_drop[i];
       arm_now[i] = drop_now[i] || (peer_sent_now[i] && handoff_out.sent_drop) ||
           (pipe_pop && !relay_go && pipe_live && (pipe_head == TxEntryWidth'(i))) ||
           (handoff_out.done_valid && (handoff_out.done_entry == TxEntryWidth'(i)) &&
@@ -800,8 +809,9 @@ module qtm_tx_table
       .load_fail_i(rsp_fail_seen),
       .load_fail_slot_i(txq.req.slot),
       .load_ready_o(rsp_load_ready),
-      .np_valid_i(np_valid_q),
-      .np_dst_i(np_pkt_o.hdr.dst),
+      .np_load_index_i(np_load_index),
+      .np_valid_i(np_loaded),
+      .np_dst_i(np_dst),
       .retry_head_i(retry_head),
       .head_blocked_o(head_blocked),
       .resend_valid_o(resend_valid),
@@ -855,7 +865,7 @@ module qtm_tx_table
       .nr_own_o(nr_own_o),
       .nr_peer_o(nr_peer_o),
       .nr_pkt_o(nr_pkt_o),
-      .np_behind_o(np_behind_o),
+      .np_behind_o(np_behind),
       .nr_take_i(nr_take_i),
       .job_valid_o(job_valid_o),
       .job_slot_o(job_slot_o),
@@ -939,6 +949,6 @@ module qtm_tx_table
   logic unused;
   assign unused = ^{cfg_i, retry_count, retry_overflow, pipe_overflow, own_skip_q, pipe_valid,
                     peer_pipe_overflow, c1_retries_q, c1_other_q, peer_skip_q, peer_pipe_valid,
-                    alloc_entry_d};
+                    alloc_entry_d, np_valid_q};
 
 endmodule

@@ -1516,10 +1516,10 @@ module tb_fabric_tx;
     end
     expect_fatal = 1'b1;
     @(negedge clk);
-    u_tx0.u_table.u_queue.np_par_q = !u_tx0.u_table.u_queue.np_par_q;
+    u_tx0.u_table.u_queue.np_par_q[0] = !u_tx0.u_table.u_queue.np_par_q[0];
     flip_expect("new packet register", 0);
     @(negedge clk);
-    u_tx0.u_table.u_queue.np_par_q = !u_tx0.u_table.u_queue.np_par_q;
+    u_tx0.u_table.u_queue.np_par_q[0] = !u_tx0.u_table.u_queue.np_par_q[0];
     repeat (4) @(posedge clk);
     prior = fatal_seen[0];
     repeat (4) @(posedge clk);
