@@ -1,5 +1,6 @@
 rtl/fabric_tx/qtm_fabric_tx_checker.sv
 rtl/fabric_tx/qtm_tx_table_checker.sv
+rtl/fabric_tx/qtm_tx_queue_checker.sv
 rtl/fabric_tx/qtm_tx_node_checker.sv
 rtl/fabric_tx/qtm_fabric_tx_bind.sv
 rtl/fabric_tx/qtm_tx_drain_checker.sv

@@ -82,3 +82,18 @@ bind qtm_tx_node qtm_tx_node_checker u_checker (
     .bypass_hit_q(bypass_hit_q),
     .old_hit_q(old_hit_q)
 );
+
+bind qtm_tx_queue qtm_tx_queue_checker u_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .load_i(load_i),
+    .np_room_o(np_room_o),
+    .np_take_i(np_take_i),
+    .np_valid_o(np_valid_o),
+    .np_valid_q(np_valid_q),
+    .np_ready(np_ready),
+    .np_dst_0(np_pkt_q[0].hdr.dst),
+    .np_dst_1(np_pkt_q[1].hdr.dst),
+    .np_select(np_select),
+    .np_tail(np_tail)
+);
