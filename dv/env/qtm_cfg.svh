@@ -3,7 +3,7 @@
 class qtm_env_cfg;
   // Nodes and streams
   bit [NodeWidth-1:0] hub_node = 8'h10;
-  bit [NodeWidth-1:0] peer_node[NumPorts] = '{8'h20, 8'h21};
+  bit [NodeWidth-1:0] peer_node[NumPeers] = '{8'h20, 8'h21, 8'h22};
   bit [IncWidth-1:0] inc_base = 8'h40;
 
   // Limits, in cycles

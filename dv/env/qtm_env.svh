@@ -22,6 +22,7 @@ class qtm_env;
     sb = new(cfg, ref_model, cov);
     sb.reads = new(cfg);
     fabric = new(cfg, cov);
+    fabric.peers = new[NumPorts];
     for (int s = 0; s < NumSlices; s++) begin
       slices[s] = new(s, pio[s], cfg, cov);
       mems[s] = new(s, mem[s], cfg, cov);
@@ -64,10 +65,21 @@ class qtm_env;
     end
   endtask
 
-  task automatic peer_clock(int port);
+  // Add the spare node on port 0, which takes only PIO packets, ahead of the bring-up
+  task automatic add_spare_peer();
+    automatic int peer = fabric.peers.size();
+    fabric.peers = new[peer + 1] (fabric.peers);
+    fabric.peers[peer] = new(peer, cfg.peer_node[peer], cfg, fabric, cov);
+    fabric.peers[peer].sb = sb;
+    fork
+      peer_clock(peer);
+    join_none
+  endtask
+
+  task automatic peer_clock(int peer);
     forever begin
-      @(posedge fabric.sinks[port].vif.clk_i);
-      if (rst_n) fabric.peers[port].tick();
+      @(posedge fabric.sinks[fabric.peers[peer].home_port].vif.clk_i);
+      if (rst_n) fabric.peers[peer].tick();
     end
   endtask
 

@@ -8,6 +8,10 @@ package qtm_env_pkg;
     input int len
   );
 
+  // Nodes on the fabric: one at home on each port, and a spare one on port 0 that a test can
+  // add for PIO packets only
+  localparam int unsigned NumPeers = NumPorts + 1;
+
   // Mirrors of the testbench clock, reset and halt, written by the top
   longint cycle = 0;
   longint reset_release = 0;

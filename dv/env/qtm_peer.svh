@@ -640,7 +640,7 @@ endclass
 // Routes packets between the streams and the peers
 class qtm_fabric;
   qtm_env_cfg cfg;
-  qtm_peer peers[NumPorts];
+  qtm_peer peers[];
   qtm_stream_sink sinks[NumPorts];
   qtm_stream_source sources[NumPorts];
   qtm_coverage cov;

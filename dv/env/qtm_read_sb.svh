@@ -42,11 +42,11 @@ class qtm_read_sb;
   qtm_mem_agent mems[NumSlices];
   int errors;
 
-  qtm_read_req reqs[NumPorts][$];
+  qtm_read_req reqs[NumPeers][$];
   bit [MemAddrWidth-1:0] window_base[int unsigned];
-  int last_number[NumPorts] = '{-1, -1};
-  int closed_count[NumPorts];
-  int sent_count[NumPorts];
+  int last_number[NumPeers] = '{default: -1};
+  int closed_count[NumPeers];
+  int sent_count[NumPeers];
   int resends;
   int error_rsps;
   int min_agree;

@@ -31,14 +31,14 @@ class qtm_ref_model;
 
   // Outputs
   qtm_expect_op outcomes[$];
-  qtm_packet packets[NumPorts][$];
-  int packet_op[NumPorts][$];
+  qtm_packet packets[NumPeers][$];
+  int packet_op[NumPeers][$];
   exp_rsp_e slice_expect[NumSlices][$];
   bit [NumSlices-1:0] final_live;
   bit halt;
   int halt_op = -1;
 
-  byte unsigned image[NumPorts][bit [FabAddrWidth-1:0]];
+  byte unsigned image[NumPeers][bit [FabAddrWidth-1:0]];
   bit [PioDataWidth-1:0] scratch;
 
   function new(qtm_env_cfg cfg, qtm_coverage cov);

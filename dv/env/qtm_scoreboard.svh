@@ -20,22 +20,24 @@ class qtm_scoreboard;
   int errors;
 
   // Outbound: packets seen on the wire and delivered, per peer
-  qtm_packet seen_pkts[NumPorts][int];
-  int delivered[NumPorts];
-  int next_delivery[NumPorts];
-  bit failed[NumPorts][int];
-  int resends[NumPorts];
+  qtm_packet seen_pkts[NumPeers][int];
+  int delivered[NumPeers];
+  int next_delivery[NumPeers];
+  bit failed[NumPeers][int];
+  int resends[NumPeers];
   int latency[$];
   int latency_port[$];
+  int latency_op[$];
+  longint latency_first[$];
   int latency_from = -1;
 
   // Read responses, numbered in the order they started, apart from the voted packets
-  qtm_packet read_rsps[NumPorts][int];
-  int rsp_delivered[NumPorts];
+  qtm_packet read_rsps[NumPeers][int];
+  int rsp_delivered[NumPeers];
 
   // Inbound: every WRITE each peer sent, in sending order
-  qtm_inbound inbound[NumPorts][$];
-  bit probes[NumPorts][bit [SeqWidth-1:0]];
+  qtm_inbound inbound[NumPeers][$];
+  bit probes[NumPeers][bit [SeqWidth-1:0]];
 
   function new(qtm_env_cfg cfg, qtm_ref_model ref_model, qtm_coverage cov);
     this.cfg = cfg;
@@ -136,6 +138,8 @@ class qtm_scoreboard;
     cycles = int'(pkt.first_cycle - last);
     latency.push_back(cycles);
     latency_port.push_back(pkt.port);
+    latency_op.push_back(index);
+    latency_first.push_back(pkt.first_cycle);
     if (cov != null) cov.sample_latency(cycles);
     $display("[%0d] latency op %0d to port %0d: %0d cycles from the last W handshake to the first flit", cycle,
              index, pkt.port, cycles);
@@ -232,8 +236,8 @@ class qtm_scoreboard;
 
   // Match one slice's write log against the peers' packets; returns the order of completed packets
   function void match_slice(int slice, ref string order[$], input bit must_finish);
-    int packet[NumPorts];
-    int offset[NumPorts];
+    int packet[NumPeers];
+    int offset[NumPeers];
     int other_writes;
     order.delete();
     foreach (packet[p]) begin

@@ -186,11 +186,23 @@ task automatic test_read_throughput();
   finish_test();
 endtask
 
-// PIO writes under read-response load: port 0 busy with responses, port 1 idle
+// PIO writes under read-response load. Port 0 carries 512-byte responses and PIO packets to
+// peer 0, and PIO packets to a third node bound to port 0 that has no responses queued. Port 1
+// carries PIO packets only. Each op to the third node follows an op to peer 0 closely, so that
+// it finds that packet waiting behind older responses.
 task automatic test_pio_latency_rsp_load();
+  localparam int Third = NumPorts;
+  localparam int IdleLimit = 12;
+  localparam int BusyWait = 34;
+  localparam int RspWait = 34;
+  localparam int MaxQueued = 2;
   int unsigned skews[NumSlices] = '{0, 3, 9};
-  int worst[NumPorts] = '{0, 0};
-  int count[NumPorts] = '{0, 0};
+  int worst[NumPeers] = '{default: 0};
+  int count[NumPeers] = '{default: 0};
+  int over[NumPeers] = '{default: 0};
+  int queued_worst = 0;
+  int queued_seen[MaxQueued+2] = '{default: 0};
+  int passes = 0;
   bit loading = 1;
   cfg.weight_read = 0;
   cfg.weight_local = 0;
@@ -199,11 +211,24 @@ task automatic test_pio_latency_rsp_load();
   cfg.peer_window = 32;
   set_latency(60, 60, 60);
   foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = 0;
-  env.build_program(40);
+  env.add_spare_peer();
+  env.build_program(60);
+
+  // Send every even op to peer 0 that follows one to peer 0 to the third node instead
+  foreach (env.plan[i]) begin
+    if (i > 0 && i % 2 == 0 && env.plan[i].peer == 0 && env.plan[i-1].peer == 0) begin
+      env.plan[i].peer = Third;
+      env.plan[i].build(cfg);
+    end
+  end
   env.deal(skews);
   foreach (env.slices[s]) begin
     env.slices[s].eager = 1;
-    foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 200 + $urandom_range(40);
+    foreach (env.slices[s].pause[i]) begin
+      if (i == 0) continue;
+      if (env.plan[i].peer == Third) env.slices[s].pause[i] = 5 + $urandom_range(15);
+      else env.slices[s].pause[i] = 200 + $urandom_range(40);
+    end
   end
   env.sb.latency_from = 0;
   bring_up();
@@ -218,18 +243,53 @@ task automatic test_pio_latency_rsp_load();
   loading = 0;
   wait_reads();
   env.wait_quiet();
+
+  // Count the older responses to the same node that started after the packet would have left an idle
+  // port. Each adds one 512-byte response and the ACK ahead of it to the busy-port limit.
   foreach (env.sb.latency[i]) begin
+    int peer = env.plan[env.sb.latency_op[i]].peer;
     int port = env.sb.latency_port[i];
-    count[port]++;
-    if (env.sb.latency[i] > worst[port]) worst[port] = env.sb.latency[i];
+    longint first = env.sb.latency_first[i];
+    longint idle_first = first - env.sb.latency[i] + IdleLimit;
+    int queued = 0;
+    int limit;
+    foreach (env.sb.read_rsps[peer][n])
+      if (env.sb.read_rsps[peer][n].first_cycle >= idle_first && env.sb.read_rsps[peer][n].first_cycle < first)
+        queued++;
+    limit = port == 1 ? IdleLimit : IdleLimit + BusyWait + RspWait * queued;
+    count[peer]++;
+    if (env.sb.latency[i] > worst[peer]) worst[peer] = env.sb.latency[i];
+    if (queued > queued_worst) queued_worst = queued;
+    queued_seen[queued > MaxQueued + 1 ? MaxQueued + 1 : queued]++;
+    $display("[%0d] %s: op %0d to %02h on port %0d: %0d cycles behind %0d queued responses (limit %0d)", cycle,
+             test_name, env.sb.latency_op[i], cfg.peer_node[peer], port, env.sb.latency[i], queued, limit);
+    if (env.sb.latency[i] > limit) begin
+      over[peer]++;
+      fail($sformatf("op %0d to %02h: %0d cycles behind %0d queued responses exceeds %0d", env.sb.latency_op[i],
+                     cfg.peer_node[peer], env.sb.latency[i], queued, limit));
+    end
   end
-  $display("[%0d] %s: PIO write to first flit on busy port 0: %0d packets, worst %0d cycles (limit 12 + 34)", cycle,
-           test_name, count[0], worst[0]);
-  $display("[%0d] %s: PIO write to first flit on idle port 1: %0d packets, worst %0d cycles (limit 12)", cycle,
-           test_name, count[1], worst[1]);
-  if (count[0] == 0 || count[1] == 0) fail("no latency measured on one of the ports");
-  if (worst[0] > 12 + 34) fail($sformatf("busy port latency %0d cycles exceeds 12 + 34", worst[0]));
-  if (worst[1] > 12) fail($sformatf("idle port latency %0d cycles exceeds 12", worst[1]));
+  // Count the packets to the third node that passed an older one to peer 0
+  foreach (env.sb.latency[i]) begin
+    if (env.plan[env.sb.latency_op[i]].peer != Third) continue;
+    foreach (env.sb.latency[j])
+      if (env.plan[env.sb.latency_op[j]].peer == 0 && env.sb.latency_op[j] < env.sb.latency_op[i] &&
+          env.sb.latency_first[j] > env.sb.latency_first[i])
+        passes++;
+  end
+
+  foreach (count[p])
+    $display("[%0d] %s: PIO write to first flit to %02h on port %0d: %0d packets, worst %0d cycles, %0d over the limit",
+             cycle, test_name, cfg.peer_node[p], env.fabric.peers[p].home_port, count[p], worst[p], over[p]);
+  $display("[%0d] %s: packets behind 0, 1, 2 and more than 2 queued responses: %0d, %0d, %0d, %0d", cycle, test_name,
+           queued_seen[0], queued_seen[1], queued_seen[2], queued_seen[3]);
+  $display("[%0d] %s: %0d packets to %02h passed an older packet to %02h", cycle, test_name, passes,
+           cfg.peer_node[Third], cfg.peer_node[0]);
+  foreach (count[p]) if (count[p] == 0) fail($sformatf("no latency measured to %02h", cfg.peer_node[p]));
+  if (queued_worst > MaxQueued)
+    fail($sformatf("a PIO packet waited behind %0d queued responses, more than %0d", queued_worst, MaxQueued));
+  if (queued_seen[1] + queued_seen[2] == 0) fail("no PIO packet waited behind a queued response");
+  if (passes == 0) fail($sformatf("no packet to %02h passed one waiting behind responses", cfg.peer_node[Third]));
   finish_test();
 endtask
 
