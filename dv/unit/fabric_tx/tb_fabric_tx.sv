@@ -1721,6 +1721,10 @@ module tb_fabric_tx;
         reset_hub(400, 0);
         test_read_pio_other();
       end
+      "read_pio_other_burst": begin
+        reset_hub(400, 0);
+        test_read_pio_other(2);
+      end
       "read_replay": begin
         reset_hub(300, 0);
         ack_delay_max = 10;

@@ -522,13 +522,13 @@ task automatic test_read_pio();
   check_read_idle("read_pio");
 endtask
 
-// A PIO packet to a node with no response queued must not wait for one that has
-task automatic test_read_pio_other();
+// A PIO packet to a node with no response queued must not wait for one that has, nor for several
+task automatic test_read_pio_other(input int held = 1);
   int pio_fire;
   int pio_beat;
   int beats;
   bit in_packet;
-  $display("read_pio_other: a PIO packet to another node passes one held behind a response");
+  $display("read_pio_other: a PIO packet to another node passes %0d held behind a response", held);
   sync_nodes(8'h54, 4);
   wire_order[0].delete();
   fork
@@ -536,7 +536,7 @@ task automatic test_read_pio_other();
   join_none
   wait (tvalid[0]);
   repeat (10) @(posedge clk);
-  issue(1'b1, PKT_WRITE, 8'h54, 4);
+  for (int i = 0; i < held; i++) issue(1'b1, PKT_WRITE, 8'h54, 4);
   issue(1'b1, PKT_WRITE, 8'h56, 8);
   pio_fire = cycle;
   beats = 0;
