@@ -1,8 +1,8 @@
 // Replay tests
 
 // Queue reads from one peer and keep each request with its window offset
-task automatic queue_reads(int peer, int count, int unsigned len, ref qtm_packet reqs[$],
-                           ref int unsigned offsets[$]);
+task automatic queue_reads(int peer, int count, int unsigned len, inout qtm_packet reqs[$],
+                           inout int unsigned offsets[$]);
   for (int i = 0; i < count; i++) begin
     int unsigned offset = (i % 48) * 'h200 + 'h40 * peer;
     env.fabric.peers[peer].queue_other(PKT_READ_REQ, cfg.in_window[peer], offset, len);
@@ -12,7 +12,7 @@ task automatic queue_reads(int peer, int count, int unsigned len, ref qtm_packet
 endtask
 
 // Check every READ_RSP of one peer against the slices' memory
-task automatic check_reads(int peer, ref qtm_packet reqs[$], ref int unsigned offsets[$]);
+task automatic check_reads(int peer, input qtm_packet reqs[$], input int unsigned offsets[$]);
   int errors_at_start = test_errors;
   foreach (reqs[i]) begin
     check_read_rsp(peer, reqs[i], offsets[i]);
@@ -28,7 +28,7 @@ task automatic check_reads(int peer, ref qtm_packet reqs[$], ref int unsigned of
 endtask
 
 // Wait until every peer has as many READ_RSPs as it asked for, or the cycle limit
-task automatic wait_read_rsps(ref qtm_packet reqs[NumPorts][$], input int unsigned limit);
+task automatic wait_read_rsps(input qtm_packet reqs[NumPorts][$], input int unsigned limit);
   longint start = cycle;
   bit waiting;
   do begin
