@@ -151,7 +151,9 @@ updated. The model runs are those reported in *Protocol models*.
      - critical
      - Seven client ports: one per slice for the comparator, one drain port
        per transmitter, one for receive staging, one for the replicator.
-     - not yet written (top-level throughput test)
+     - ``top_read_throughput`` (15.0 ``READ_RSP`` payload bytes per cycle on
+       each port, which needed the comparator ports to win a buffer bank over
+       the drains)
    * - 12
      - Destination and sequence tables in single-port RAM need two cycles per
        read-modify-write. An ACK ahead of a PIO allocation lengthens the
@@ -177,8 +179,11 @@ updated. The model runs are those reported in *Protocol models*.
        limit applies to an idle bound port, and a busy one adds at most 34
        beats.
      - ``top_pio_latency`` (idle port), ``top_pio_latency_busy`` (ports
-       busy with ACKs). The latency test under read-response load waits for
-       the read comparator and is not yet written
+       busy with ACKs), ``top_pio_latency_rsp_load`` (a port busy with read
+       responses, with PIO packets to the requester and to another node),
+       ``fabric_tx_read_pio_other``. Two PIO packets held behind older
+       responses still block a third to another node
+       (``fabric_tx_read_pio_other_burst``, listed in *Known issues*)
    * - 14
      - A requester that sends reads on both ports gets every response on its
        bound port, so the other port carries only ACKs.
@@ -186,7 +191,7 @@ updated. The model runs are those reported in *Protocol models*.
      - One port per node pair keeps the order. The throughput target is
        measured with requesters bound to both ports, and the specification
        states this.
-     - not yet written (top-level throughput test)
+     - ``top_read_throughput`` (requesters bound to both ports)
    * - 15
      - In TMR a faulty slice presents an extra PIO op and the two healthy
        slices present nothing. At the skew limit both healthy slices would be

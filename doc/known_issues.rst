@@ -60,10 +60,13 @@ Failing tests
        29 undecided reads, fewer than the 32 reads in flight of *Limits*.
        The throughput target itself needs about 16 and is met
        (``top_read_throughput``).
-   * - ``top_pio_latency_rsp_load``
-     - {PIOLOAD}
-   * - ``fabric_tx_read_pio_other``
-     - {PIOOTHER}
+   * - ``fabric_tx_read_pio_other_burst``
+     - Two PIO packets to a node with older read responses queued fill both
+       new-packet registers of the transmitter, and a PIO packet to any
+       other node then waits 58 beats, more than the 35 that *Limits*
+       allows. One such packet is passed correctly
+       (``fabric_tx_read_pio_other``). A full fix parks blocked packets by
+       table entry instead of holding them in registers.
    * - ``top_random_seed2``
      - {RANDSEED2}
    * - ``top_random_noreads_seed4``
@@ -97,6 +100,22 @@ Remote reads
 * Up to two buffer slots can sit unused in the allocation offers to
   acceptance and to the comparator.
 * The destination table takes one read response every three cycles at most.
+* Two buffer slots are kept for replays, and the inbound queue admits about
+  29 undecided reads, so fewer than the 32 reads in flight of *Limits* can
+  be open at once (see ``top_read_throughput_deep`` above).
+* A late ``ACK OK`` that arrives while its response is being fetched again is
+  counted as stale, so the response is sent once more and the requester sees
+  a duplicate.
+* A comparator buffer request that waits for a bank is withdrawn when its
+  slice is voted out or returns an R error in that cycle. The buffer's
+  checker would flag it. No test has hit it.
+* No test makes a bank conflict during a promotion of a new reference, so the
+  arbitration of a held takeover is not exercised.
+* A drain takes about seven cycles from a new response to its first beat, so
+  back-to-back short responses leave gaps between packets. Only 512-byte
+  responses were measured.
+* A read response whose destination is rebound after its table chose the
+  port still carries the old port.
 
 Interrupt ring, rendezvous and joins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -116,6 +135,11 @@ Interrupt ring, rendezvous and joins
   repeated fetch never waits for queue space.
 * A write to ``RING_CONSUMER`` past the producer index is ignored, but its B
   is ``OKAY`` because PIO writes are posted, so software sees no error.
+* An inserted ring entry or reflection op waits for at most three accepted
+  ops once it is the next one due. An event queued behind other events or
+  behind a reflection waits that long for each op ahead of it, so it can
+  land after ops accepted after it was raised. ``top_ring_event_order`` does
+  not reach the bound at the top level, only the unit test does.
 * Join failures and joining slices dropped for a memory fault count as
   ``EVT_VOTE_OUT`` with their reason. There is no event code of their own.
 
@@ -160,6 +184,16 @@ Transmitters
 * Every packet ends delivered or failed within a bound set by the link stall
   limit, the retry limits and the ACK timeout. With a link stall limit of 0
   stall detection is off and a dead link never times out.
+* During a link stall a requester still bound to the down port keeps its
+  read credits in that port's table. That table then always has packets to
+  hand over, and the hold keeps the live port's PIO packets waiting past the
+  34 beats of *Limits* (*Design review*, row 25). No test covers it.
+* At a packet boundary the transmitter sends every queued ACK, up to four,
+  before the next packet, where *Limits* counts one. No latency test went
+  over its limit because of this.
+* A request for one port waits while the other port's register in the
+  destination table is full, which only happens while that transmitter's
+  table is full.
 * ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
   running timer can be delayed by up to 2^20 cycles.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination
