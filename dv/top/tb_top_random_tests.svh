@@ -1,5 +1,8 @@
 // Random and liveness tests
 
+// Ring of the random test, large enough that it never fills
+localparam int unsigned RandomRingSize = 4096;
+
 // Knobs of the random test, set from plusargs
 class qtm_random_knobs;
   int unsigned ops = 20000;
@@ -10,10 +13,10 @@ class qtm_random_knobs;
   int unsigned lags_within = 6;
   int unsigned read_weight = 10;
 
-  // Features that land later; the testbench refuses them until it can check them
+  // Inbound reads and INTERRUPTs per inbound write, rendezvous rounds per thousand ops, one join
   int unsigned inbound_read_percent = 0;
   int unsigned interrupt_percent = 0;
-  int unsigned rendezvous_percent = 0;
+  int unsigned rendezvous_per_thousand = 0;
   bit joins = 0;
 
   function void from_plusargs();
@@ -25,7 +28,7 @@ class qtm_random_knobs;
     if ($value$plusargs("read_weight=%d", value)) read_weight = value;
     if ($value$plusargs("inbound_reads=%d", value)) inbound_read_percent = value;
     if ($value$plusargs("interrupts=%d", value)) interrupt_percent = value;
-    if ($value$plusargs("rendezvous=%d", value)) rendezvous_percent = value;
+    if ($value$plusargs("rendezvous=%d", value)) rendezvous_per_thousand = value;
     if ($test$plusargs("no_diverge")) diverge = 0;
     if ($test$plusargs("no_lag_out")) lag_out = 0;
     if ($test$plusargs("joins")) joins = 1;
@@ -95,8 +98,16 @@ function automatic int data_write_from(int index);
   return index;
 endfunction
 
-// Keep the peers supplied with inbound writes until each has sent its share
-task automatic feed_peer_writes(int unsigned per_peer, ref bit done);
+// INTERRUPTs the peers queued in their send order, and the rendezvous rounds with their words per slice
+qtm_packet random_irqs[NumPorts][$];
+bit [63:0] random_rounds[$][NumSlices][4];
+int round_at[$];
+
+// Keep the peers supplied with inbound writes until each has sent its share. Each write may bring a
+// READ_REQ and an INTERRUPT along; the dice are not thrown at zero percent, so a run without them
+// draws the same stimulus as before.
+task automatic feed_peer_writes(int unsigned per_peer, ref bit done, input int unsigned read_percent = 0,
+                                input int unsigned interrupt_percent = 0);
   int unsigned queued[NumPorts] = '{0, 0};
   done = 0;
   while (queued[0] < per_peer || queued[1] < per_peer) begin
@@ -104,12 +115,223 @@ task automatic feed_peer_writes(int unsigned per_peer, ref bit done);
       if (queued[p] < per_peer && env.fabric.peers[p].pending.size() < 3) begin
         env.queue_peer_writes(p, 1, 1);
         queued[p]++;
+        if (read_percent != 0 && $urandom_range(99) < read_percent) begin
+          int unsigned offset;
+          int unsigned len;
+          draw_read(offset, len, 1'($urandom_range(1)));
+          queue_read(p, offset, len);
+        end
+        if (interrupt_percent != 0 && $urandom_range(99) < interrupt_percent) begin
+          env.fabric.peers[p].queue_other(PKT_INTERRUPT, cfg.in_window[p], 0, $urandom_range(8, 1));
+          random_irqs[p].push_back(env.fabric.peers[p].pending[$]);
+        end
       end
     end
     repeat (4) @(posedge clk_i);
   end
   done = 1;
 endtask
+
+
+// Replace program ops by rendezvous rounds of four full-word writes; other rendezvous accesses become
+// scratch accesses so that every completed round is one of ours
+function automatic void plan_rounds(int unsigned per_thousand);
+  int rounds = env.plan.size() * per_thousand / 1000;
+  random_rounds.delete();
+  foreach (env.plan[i]) begin
+    if (env.plan[i].kind inside {OP_LOC_WRITE, OP_LOC_READ} && env.plan[i].loc_reg == LOC_RENDEZVOUS) begin
+      env.plan[i].loc_reg = LOC_SCRATCH;
+      env.plan[i].build(cfg);
+    end
+  end
+  for (int r = 0; r < rounds; r++) begin
+    int at = (r + 1) * env.plan.size() / (rounds + 1) + $urandom_range(20);
+    bit [63:0] words[NumSlices][4];
+    if (at + 4 > env.plan.size()) break;
+    for (int w = 0; w < 4; w++) begin
+      qtm_pio_op op = env.plan[at+w];
+      op.kind = OP_LOC_WRITE;
+      op.loc_reg = LOC_RENDEZVOUS;
+      op.size_log = 3;
+      op.bus_aligned = 0;
+      op.offset = 0;
+      op.build(cfg);
+      op.axaddr = {2'(PIO_REGION_LOCAL), 34'd0, 12'(qtm_reg_pkg::LocRegRendezvous + 8 * w)};
+      foreach (words[s]) words[s][w] = {$urandom(), $urandom()};
+      op.data = words[0][w];
+      op.wdata[0] = op.data;
+    end
+    random_rounds.push_back(words);
+    round_at.push_back(at);
+  end
+endfunction
+
+// Give each slice its own words in the dealt copies; the voter compares these on address and strobes only
+function automatic void deal_rounds();
+  foreach (round_at[r]) begin
+    for (int s = 1; s < NumSlices; s++) begin
+      for (int w = 0; w < 4; w++) begin
+        qtm_pio_op mine = env.slices[s].ops[round_at[r]+w].clone();
+        mine.data = random_rounds[r][s][w];
+        mine.wdata[0] = mine.data;
+        env.slices[s].ops[round_at[r]+w] = mine;
+        env.ref_model.slice_ops[s][round_at[r]+w] = mine;
+      end
+    end
+  end
+endfunction
+
+// Ring entries of one slice, in producer order, up to the first unwritten one
+function automatic void ring_of(int slice, int unsigned size, output logic [127:0] entries[$]);
+  logic [127:0] entry;
+  for (int i = 0; i < size; i++) begin
+    if (!read_bytes(slice, entry_addr(i, size), 16, entry)) break;
+    entries.push_back(entry);
+  end
+endfunction
+
+// Every slice that stayed live holds the same ring; one that left holds a prefix of it. Each peer's
+// INTERRUPTs appear once, in its send order, with their payload; the rendezvous-done entries count up.
+function automatic void check_random_ring(int unsigned size, int unsigned rounds_done);
+  logic [127:0] entries[NumSlices][$];
+  int leader = -1;
+  int next_irq[NumPorts] = '{0, 0};
+  int kinds[5] = '{0, 0, 0, 0, 0};
+  int last_round = 0;
+  for (int s = 0; s < NumSlices; s++) begin
+    if (!cfg.live_mask[s]) continue;
+    ring_of(s, size, entries[s]);
+    if (env.ref_model.final_live[s] && leader < 0) leader = s;
+  end
+  if (leader < 0) return;
+  if (entries[leader].size() >= size - 1) fail($sformatf("ring of %0d entries filled up", size));
+  for (int s = 0; s < NumSlices; s++) begin
+    int n;
+    if (!cfg.live_mask[s] || s == leader) continue;
+    n = entries[s].size() < entries[leader].size() ? entries[s].size() : entries[leader].size();
+    if (env.ref_model.final_live[s] && entries[s].size() != entries[leader].size())
+      fail($sformatf("slice %0d holds %0d ring entries, slice %0d holds %0d", s, entries[s].size(), leader,
+                     entries[leader].size()));
+    if (!env.ref_model.final_live[s] && entries[s].size() > entries[leader].size())
+      fail($sformatf("slice %0d left with %0d ring entries, more than the %0d of slice %0d", s, entries[s].size(),
+                     entries[leader].size(), leader));
+    for (int i = 0; i < n; i++) begin
+      if (entries[s][i] !== entries[leader][i]) begin
+        fail($sformatf("ring entry %0d is %032h on slice %0d and %032h on slice %0d", i, entries[s][i], s,
+                       entries[leader][i], leader));
+        break;
+      end
+    end
+  end
+
+  // Walk the leader's entries
+  for (int i = 0; i < entries[leader].size(); i++) begin
+    logic [127:0] entry = entries[leader][i];
+    int kind = int'(entry[8*8+:8]);
+    if (entry[8*14+:16] != 16'(i) || entry[8*13+:8] != 0)
+      fail($sformatf("ring entry %0d carries index %0d and byte 13 %02h", i, entry[8*14+:16], entry[8*13+:8]));
+    if (kind < 1 || kind > 4) begin
+      fail($sformatf("ring entry %0d has kind %0d", i, kind));
+      continue;
+    end
+    kinds[kind]++;
+    if (kind != 1 && entry[8*12+:8] != cfg.hub_node) fail($sformatf("ring entry %0d node %02h", i, entry[8*12+:8]));
+    case (kind)
+      1: begin
+        int peer = -1;
+        foreach (cfg.peer_node[p]) if (entry[8*12+:8] == cfg.peer_node[p]) peer = p;
+        if (peer < 0 || next_irq[peer] >= random_irqs[peer].size()) begin
+          fail($sformatf("ring entry %0d is an INTERRUPT from %02h that no peer sent", i, entry[8*12+:8]));
+        end else begin
+          qtm_packet pkt = random_irqs[peer][next_irq[peer]++];
+          bit [63:0] want = '0;
+          foreach (pkt.payload[b]) want[8*b+:8] = pkt.payload[b];
+          if (entry[63:0] != want || entry[8*9+:8] != 8'(pkt.len) || entry[8*10+:16] != 16'(cfg.in_window[peer]))
+            fail($sformatf("ring entry %0d is %032h for INTERRUPT seq %0d from %02h, payload %016h length %0d", i,
+                           entry, pkt.seq, pkt.src, want, pkt.len));
+        end
+      end
+      2: if (entry[8*10+:16] != 16'd15) fail($sformatf("ring entry %0d is hub event %0d", i, entry[8*10+:16]));
+      3: fail($sformatf("ring entry %0d is an overflow entry", i));
+      4: begin
+        if (entry[63:32] != 0 || entry[31:0] <= 32'(last_round))
+          fail($sformatf("ring entry %0d is a rendezvous-done entry for round %0d after round %0d", i, entry[31:0],
+                         last_round));
+        last_round = int'(entry[31:0]);
+      end
+      default: ;
+    endcase
+  end
+  foreach (random_irqs[p])
+    if (next_irq[p] != random_irqs[p].size())
+      fail($sformatf("%0d of %0d INTERRUPTs from peer %0d reached the ring", next_irq[p], random_irqs[p].size(), p));
+  if (last_round != int'(rounds_done))
+    fail($sformatf("the last rendezvous-done entry is for round %0d, %0d rounds completed", last_round, rounds_done));
+  $display("%s: %0d ring entries on slice %0d: %0d INTERRUPTs, %0d hub events, %0d rendezvous done", test_name,
+           entries[leader].size(), leader, kinds[1], kinds[2], kinds[4]);
+endfunction
+
+// Every reflection a slice got: round numbers count up from 1 without a gap while the slice is live, the
+// live mask holds the slice, and each live slice's proposal is the words it wrote for that round
+function automatic int check_random_blocks();
+  int rounds_done = 0;
+  for (int s = 0; s < NumSlices; s++) begin
+    byte unsigned blocks[$][128];
+    bit filled[$][128];
+    int expected_round = 1;
+    if (!cfg.live_mask[s]) continue;
+    foreach (env.mems[s].log[w]) begin
+      qtm_mem_write write = env.mems[s].log[w];
+      if (write.addr.size() == 0 || write.addr[0] < BlockBase || write.addr[0] >= BlockBase + 128) continue;
+      if (write.addr[0] == BlockBase || blocks.size() == 0) begin
+        byte unsigned block[128];
+        bit none[128];
+        foreach (none[b]) none[b] = 0;
+        blocks.push_back(block);
+        filled.push_back(none);
+      end
+      foreach (write.addr[b]) begin
+        int at = int'(write.addr[b] - BlockBase);
+        if (at >= 0 && at < 128) begin
+          blocks[$][at] = write.data[b];
+          filled[$][at] = 1;
+        end
+      end
+    end
+    foreach (blocks[k]) begin
+      int round = 0;
+      bit [NumSlices-1:0] live = 3'(blocks[k][100]);
+      for (int b = 0; b < 4; b++) round |= int'(blocks[k][96+b]) << (8 * b);
+      for (int b = 0; b < 128; b++)
+        if (!filled[k][b]) fail($sformatf("slice %0d reflection %0d: byte %0d not written", s, k, b));
+      if (round != expected_round)
+        fail($sformatf("slice %0d reflection %0d carries round %0d, expected %0d", s, k, round, expected_round));
+      expected_round = round + 1;
+      if (!live[s] || (live & ~cfg.live_mask) != 0)
+        fail($sformatf("slice %0d reflection of round %0d has live mask %03b", s, round, live));
+      if (round < 1 || round > random_rounds.size()) begin
+        fail($sformatf("slice %0d got a reflection of round %0d, only %0d rounds planned", s, round,
+                       random_rounds.size()));
+        continue;
+      end
+      for (int j = 0; j < NumSlices; j++) begin
+        for (int w = 0; w < 4; w++) begin
+          bit [63:0] got;
+          bit [63:0] want = live[j] ? random_rounds[round-1][j][w] : '0;
+          for (int b = 0; b < 8; b++) got[8*b+:8] = blocks[k][32*j+8*w+b];
+          if (got != want)
+            fail($sformatf("slice %0d reflection of round %0d: slice %0d word %0d is %016h, expected %016h", s,
+                           round, j, w, got, want));
+        end
+      end
+      for (int b = 101; b < 128; b++)
+        if (blocks[k][b] != 0) fail($sformatf("slice %0d reflection of round %0d: byte %0d not zero", s, round, b));
+    end
+    if (env.ref_model.final_live[s] && expected_round - 1 > rounds_done) rounds_done = expected_round - 1;
+    $display("%s: slice %0d got %0d reflections", test_name, s, blocks.size());
+  end
+  return rounds_done;
+endfunction
 
 // Every feature at once on one long program, checked by the scoreboard's three invariants
 task automatic test_random();
@@ -128,12 +350,12 @@ task automatic test_random();
   int executed = 0;
   int reads = 0;
   int packets_out = 0;
+  int rounds_done = 0;
+  bit uses_ring;
 
   knobs.from_plusargs();
-  if (knobs.inbound_read_percent != 0 || knobs.interrupt_percent != 0 || knobs.rendezvous_percent != 0 ||
-      knobs.joins)
-    $fatal(1, "%s: inbound reads, inbound interrupts, rendezvous and joins are not checked by this testbench yet",
-           test_name);
+  if (knobs.joins) $fatal(1, "%s: joins are not checked by this testbench yet", test_name);
+  uses_ring = knobs.interrupt_percent != 0 || knobs.rendezvous_per_thousand != 0;
 
   // Limits and fault rates for a long run
   cfg.watchdog_cycles = 40 * longint'(knobs.ops) + 2000000;
@@ -163,6 +385,7 @@ task automatic test_random();
   // The seed picks the slices and the order; the second vote-out relies on the probation bit in DMR.
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   draw_program(knobs.ops);
+  if (knobs.rendezvous_per_thousand != 0) plan_rounds(knobs.rendezvous_per_thousand);
   order = seed % 2;
   if (knobs.diverge) begin
     cfg.diverge_slice = seed % NumSlices;
@@ -187,6 +410,7 @@ task automatic test_random();
   env.draw_skews(skews);
   if (lag_op >= 0) env.ref_model.absent_from[lag_slice] = lag_op;
   env.deal(skews);
+  deal_rounds();
   if (lag_op >= 0) env.slices[lag_slice].pause[lag_op] = cfg.skew_limit + 3000;
 
   // Lags within the skew limit on any slice, away from the vote-outs
@@ -202,15 +426,28 @@ task automatic test_random();
            knobs.peer_writes, knobs.fault_percent, cfg.probation);
   $display("%s: slice %0d diverges at op %0d, slice %0d lags past the skew limit at op %0d, expect live %03b",
            test_name, cfg.diverge_slice, diverge_op, lag_slice, lag_op, env.ref_model.final_live);
+  if (uses_ring || knobs.inbound_read_percent != 0)
+    $display("%s: %0d%% inbound reads, %0d%% INTERRUPTs per inbound write, %0d rendezvous rounds at ops %p",
+             test_name, knobs.inbound_read_percent, knobs.interrupt_percent, random_rounds.size(), round_at);
 
   // Run the slices and the peers together
-  bring_up();
+  if (uses_ring) ring_bring_up(RandomRingSize);
+  else bring_up();
   started = cycle;
+  // A response needs as many agreeing slices as the live mask allows; after the second vote-out that is one
+  if (knobs.inbound_read_percent != 0)
+    fork
+      forever begin
+        @(posedge clk_i);
+        env.sb.reads.min_agree = $countones(dut.member.live) >= 2 ? 2 : 1;
+      end
+    join_none
   fork
     env.run_slices();
-    feed_peer_writes(knobs.peer_writes, feeding_done);
+    feed_peer_writes(knobs.peer_writes, feeding_done, knobs.inbound_read_percent, knobs.interrupt_percent);
   join
   $display("[%0d] %s: slices and peers done after %0d cycles", cycle, test_name, cycle - started);
+  if (knobs.inbound_read_percent != 0) wait_reads(600000);
   env.wait_quiet(800, 600000);
 
   // Counts for the log
@@ -237,6 +474,17 @@ task automatic test_random();
   end
   foreach (env.fabric.peers[p]) if (env.fabric.peers[p].downs != 0) fail($sformatf("peer %0d gave up on the hub", p));
   expect_event(EVT_DEST_DOWN, 0, 0);
+
+  // Reflections and ring entries on every slice
+  if (knobs.rendezvous_per_thousand != 0) begin
+    rounds_done = check_random_blocks();
+    if (!env.ref_model.halt && rounds_done != random_rounds.size())
+      fail($sformatf("%0d of %0d rendezvous rounds completed", rounds_done, random_rounds.size()));
+  end
+  if (uses_ring) begin
+    check_random_ring(RandomRingSize, rounds_done);
+    expect_event(EVT_RING_OVERFLOW, 0, 0);
+  end
   finish_test();
 endtask
 
