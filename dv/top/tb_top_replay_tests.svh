@@ -1,8 +1,10 @@
 // Replay tests
 
 // Queue reads from one peer and keep each request with its window offset
-task automatic queue_reads(int peer, int count, int unsigned len, ref qtm_packet reqs[$],
-                           ref int unsigned offsets[$]);
+// Queue arguments are copied in and out, because Verilator cannot build a task that takes them by reference and
+// also reaches module variables
+task automatic queue_reads(int peer, int count, int unsigned len, inout qtm_packet reqs[$],
+                           inout int unsigned offsets[$]);
   for (int i = 0; i < count; i++) begin
     int unsigned offset = (i % 48) * 'h200 + 'h40 * peer;
     env.fabric.peers[peer].queue_other(PKT_READ_REQ, cfg.in_window[peer], offset, len);
@@ -12,7 +14,7 @@ task automatic queue_reads(int peer, int count, int unsigned len, ref qtm_packet
 endtask
 
 // Check every READ_RSP of one peer against the slices' memory
-task automatic check_reads(int peer, ref qtm_packet reqs[$], ref int unsigned offsets[$]);
+task automatic check_reads(int peer, qtm_packet reqs[$], int unsigned offsets[$]);
   int errors_at_start = test_errors;
   foreach (reqs[i]) begin
     check_read_rsp(peer, reqs[i], offsets[i]);
