@@ -166,6 +166,17 @@ function automatic void plan_rounds(int unsigned per_thousand);
   end
 endfunction
 
+// With the ring in use, a consumer write that the program draws at random can take effect, and the reference
+// model expects the index to stay at zero; make those writes scratch writes
+function automatic void keep_consumer();
+  foreach (env.plan[i]) begin
+    if (env.plan[i].kind == OP_LOC_WRITE && env.plan[i].loc_reg == LOC_RING) begin
+      env.plan[i].loc_reg = LOC_SCRATCH;
+      env.plan[i].build(cfg);
+    end
+  end
+endfunction
+
 // Give each slice its own words in the dealt copies; the voter compares these on address and strobes only
 function automatic void deal_rounds();
   foreach (round_at[r]) begin
@@ -386,6 +397,7 @@ task automatic test_random();
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   draw_program(knobs.ops);
   if (knobs.rendezvous_per_thousand != 0) plan_rounds(knobs.rendezvous_per_thousand);
+  if (uses_ring) keep_consumer();
   order = seed % 2;
   if (knobs.diverge) begin
     cfg.diverge_slice = seed % NumSlices;

@@ -1251,8 +1251,8 @@ endtask
 
 `include "tb_top_read_tests.svh"
 `include "tb_top_check_tests.svh"
-`include "tb_top_random_tests.svh"
 `include "tb_top_ring_tests.svh"
+`include "tb_top_random_tests.svh"
 `include "tb_top_replay_tests.svh"
 
 initial begin : main
