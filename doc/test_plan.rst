@@ -527,6 +527,39 @@ counts and the cycles taken, and requires exactly two ``EVT_VOTE_OUT``, one
 ``EVT_MISCOMPARE``, one ``EVT_SKEW_TIMEOUT``, no ``EVT_DEST_DOWN`` and no peer
 giving up.
 
+Three more features are switched on by plusargs, and none draws a random
+number while it is off, so a seed without them runs the same stimulus as
+before they were added.
+
+Inbound remote reads
+   Each inbound write brings a ``READ_REQ`` from the same peer into its own
+   window with the given chance, of 1 to 512 bytes and crossing a 4 KB boundary
+   half of the time. The read scoreboard checks every ``READ_RSP`` against the
+   slices' fetches, and the test waits until every read is answered. A response
+   needs two agreeing slices while at least two are live and one in simplex.
+
+Inbound interrupts
+   Each inbound write brings an ``INTERRUPT`` of 1 to 8 bytes with the given
+   chance. The hub is brought up with a ring of 4,096 entries, which never
+   fills. At the end every slice that stayed live must hold the same ring, and
+   a slice that was voted out a prefix of it. Each peer's ``INTERRUPT`` entries
+   must appear exactly once, in its send order, with their payload, length and
+   window. Every other entry must be a vote-out hub event or a rendezvous-done
+   entry, the indices must count up from zero, and ``EVT_RING_OVERFLOW`` must
+   stay at zero. The program's ``RING_CONSUMER`` writes become scratch writes
+   while the ring is in use, because the reference model expects the consumer
+   index to read as zero and cannot tell when such a write would take effect.
+
+Rendezvous rounds
+   Rounds of four full-word writes to ``RENDEZVOUS`` replace program ops at
+   evenly spaced places, and each slice writes its own words. The program's
+   other rendezvous accesses become scratch accesses, so every round that
+   completes is a planned one. Every reflection block in a slice's memory log
+   must carry the next round number, a live mask that holds that slice, the
+   words each slice in that mask wrote for the round, and zeros elsewhere. The
+   slices that stay live must see every round, and the last rendezvous-done
+   entry must carry the last round's number.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -543,9 +576,15 @@ giving up.
      - lags within the skew limit (6)
    * - ``+no_diverge``, ``+no_lag_out``
      - leave out a vote-out
-   * - ``+inbound_reads=N``, ``+interrupts=N``, ``+rendezvous=N``, ``+joins``
-     - reserved for features that are not built. The test stops with an
-       error when one is set, because it cannot check them yet
+   * - ``+inbound_reads=N``
+     - percent of inbound writes followed by a ``READ_REQ`` (0)
+   * - ``+interrupts=N``
+     - percent of inbound writes followed by an ``INTERRUPT`` (0)
+   * - ``+rendezvous=N``
+     - rendezvous rounds per 1,000 program ops (0)
+   * - ``+joins``
+     - reserved for the join of a voted-out slice, which the test does not
+       drive yet. The test stops with an error when it is set
 
 ``top_random`` is listed at seeds 1 and 2, and ``top_random_noreads_seed4``
 leaves out the PIO remote reads (``+read_weight=0``). ``top_random_short``
