@@ -589,7 +589,36 @@ Rendezvous rounds
 ``top_random`` is listed at seeds 1 and 2, and ``top_random_noreads_seed4``
 leaves out the PIO remote reads (``+read_weight=0``). ``top_random_short``
 runs 2,000 ops and ``top_random_brief`` 600, which is the one that the
-Verilator run of ``make test`` takes.
+Verilator run of ``make test`` takes. The new features run at these rates:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Reads (%)
+     - INTERRUPTs (%)
+     - Rounds per 1,000 ops
+   * - ``top_random_seed1``, ``top_random_seed2``
+     - 5
+     - 4
+     - 1
+   * - ``top_random_short``
+     - 6
+     - 8
+     - 2
+   * - ``top_random_brief``
+     - 10
+     - 10
+     - 5
+   * - ``top_random_noreads_seed4``
+     - 0
+     - 0
+     - 0
+
+``top_random_noreads_seed4`` runs without them because it fails without
+them too (see the known issues). The join of a voted-out slice is not
+driven by the random test.
 ``top_read_fast_answer`` is a directed companion: 400 PIO remote reads that
 the peers answer at once, with no gaps on the receive channels and, with
 ``+busy``, short inbound writes from both peers at the same time. No read may
