@@ -318,8 +318,8 @@ function automatic int check_random_blocks();
       if (round != expected_round)
         fail($sformatf("slice %0d reflection %0d carries round %0d, expected %0d", s, k, round, expected_round));
       expected_round = round + 1;
-      if (!live[s] || (live & ~cfg.live_mask) != 0)
-        fail($sformatf("slice %0d reflection of round %0d has live mask %03b", s, round, live));
+      if (!live[s] || (live & ~cfg.live_mask) != 0 || blocks[k][100][7:NumSlices] != 0)
+        fail($sformatf("slice %0d reflection of round %0d has live mask byte %02h", s, round, blocks[k][100]));
       if (round < 1 || round > random_rounds.size()) begin
         fail($sformatf("slice %0d got a reflection of round %0d, only %0d rounds planned", s, round,
                        random_rounds.size()));
