@@ -67,10 +67,17 @@ Failing tests
        allows. One such packet is passed correctly
        (``fabric_tx_read_pio_other``). A full fix parks blocked packets by
        table entry instead of holding them in registers.
-   * - ``top_random_seed2``
-     - {RANDSEED2}
-   * - ``top_random_noreads_seed4``
-     - {RANDSEED4}
+   * - ``top_random_noreads_seed4``, ``top_ack_timer_backpressure``
+     - Resends follow each entry's own ACK timer, not sequence order. A packet
+       first sent while an older packet to the same node waits for its resend
+       gets a timer that runs ahead of the older one's, so in every later
+       round it is resent first and the peer drops it as out of window. The
+       later packets to that node then use up their retries and the
+       destination goes down, although *Port binding, retry and failover*
+       says that they are sent again in sequence order. Holding an expired
+       entry behind an older packet to the same node fixed both tests but
+       broke ``top_rebind_stall_order``, so it was not kept. A fix needs
+       resends ordered per node in the outstanding table.
 
 Weaknesses
 ----------
@@ -194,6 +201,10 @@ Transmitters
 * A request for one port waits while the other port's register in the
   destination table is full, which only happens while that transmitter's
   table is full.
+* A packet stuck partway through on a stalled port can be overtaken on the
+  other port after a failover, and a retry that is already in the handoff
+  register when its destination is reset still starts after the reset.
+  Both were seen by probes, not by a listed test.
 * ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
   running timer can be delayed by up to 2^20 cycles.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination
@@ -201,6 +212,18 @@ Transmitters
   destination down.
 * The event counters and the capture registers carry no parity. Only software
   reads them.
+
+Verification
+~~~~~~~~~~~~
+
+* ``top_random`` runs inbound reads, interrupts and rendezvous rounds, but no
+  join, and its ring never fills. It turns the program's ring consumer
+  writes into scratch writes while the ring is in use.
+* ``top_random`` counts a peer that gives up as an error, although a chain
+  of injected losses of one packet's copies is allowed to cause it. A seed
+  that meets such a chain fails for that reason alone.
+* The tests that do not pass in Verilator are listed in the test plan,
+  section *Running the tests*. ``make test`` runs a subset there.
 
 Other units
 ~~~~~~~~~~~
