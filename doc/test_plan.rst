@@ -50,7 +50,9 @@ starts from random values in every variable without an initial value, and a
 test with ``-`` starts from zero. The runner raises the error limit, so a
 test goes on to its own verdict after the first ``$error``.
 
-Every testbench builds in Verilator. These tests do not pass there:
+Every testbench builds in Verilator. In the last full Verilator run, made
+before the final changes to the transmitters, the read comparator and the
+interrupt unit and not repeated since, these tests did not pass there:
 
 .. list-table::
    :header-rows: 1
@@ -76,9 +78,6 @@ Every testbench builds in Verilator. These tests do not pass there:
    * - ``top_ack_timer_backpressure``
      - Destination 0x21 goes down, so the traffic does not settle. The
        simulator shows the same at seeds 4 and 6, not at the listed seed
-   * - ``top_inbound_unsupported``
-     - It fails in the simulator as well, because inbound ``READ_REQ`` is
-       now accepted
 
 ``replicator_four_state`` runs in Verilator, but it checks nothing more than
 ``replicator`` there, because Verilator has no unknown values.
