@@ -24,7 +24,7 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - missed: 0.0525 mm² (52,491 µm²) by ``make synth``. Two reductions
+     - missed: 0.0528 mm² (52,835 µm²) by ``make synth``. Two reductions
        were made in the read comparator (compare each copy as its stored
        word arrives, and slot descriptors in register-file macros), which
        took it from 54,368 to 52,067 µm² before the later fixes. The largest
