@@ -222,10 +222,11 @@ Tests
        beats
    * - ``top_local_regs``
      - Mostly slice-visible register accesses of every size: ``HUB_ID``,
-       ``SCRATCH`` with partial strobes, the reserved join, ring and
-       rendezvous registers (read zero, writes ignored, rendezvous writes
-       compared on address and strobes only) and unlisted offsets (read
-       ``SLVERR`` after the vote)
+       ``SCRATCH`` with partial strobes, the join, ring consumer and
+       rendezvous registers with no slice joining and no ring entry (they
+       read zero, a consumer write past the producer index is ignored, and
+       rendezvous writes are compared on address and strobes only) and
+       unlisted offsets (read ``SLVERR`` after the vote)
    * - ``top_inbound_writes``
      - Remote writes of 1 to 512 bytes at every alignment from both peers,
        half of them across a 4 KB boundary, plus short (at most 16 bytes)
