@@ -36,6 +36,7 @@ module qtm_fifo #(
   logic [PtrWidth:0] ptr_distance;
   logic [CountWidth-1:0] count_wrapped;
   logic state_err;
+  logic range_err;
   logic ready_q;
   logic push;
   logic pop;
@@ -123,13 +124,30 @@ module qtm_fifo #(
                                 (^{read_ptr_q, read_ptr_parity_q}) ||
                                 (^{count_q, count_parity_q}) ||
                                 (CountWidth'(ptr_distance) != count_wrapped) ||
-                                (ready_q != (count_q != FullCount)));
+                                (ready_q != (count_q != FullCount)) || range_err);
 
   // Accept nothing while in reset or clearing
   assign in_ready_o = ready_q && rst_ni && !clear_i;
 
   // Present the head and check its parity
-  assign head = mem[read_ptr_q];
+  if (Depth == (1 << PtrWidth)) begin : g_whole_range
+    assign head = mem[read_ptr_q];
+    assign range_err = 1'b0;
+  end else begin : g_part_range
+    // A pointer past the last entry can only come from an upset. Select the head by comparison,
+    // so that such a pointer reads a word of bad parity rather than past the end of the array.
+    always_comb begin
+      head = {1'b1, Width'(0)};
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (read_ptr_q == PtrWidth'(i)) begin
+          head = mem[i];
+        end
+      end
+    end
+
+    assign range_err = (read_ptr_q > LastPtr) || (write_ptr_q > LastPtr);
+  end
+
   assign out_valid_o = (count_q != '0);
   assign out_data_o = head[Width-1:0];
   assign parity_err_o = (out_valid_o && (^head)) || state_err;

@@ -27,6 +27,8 @@ module tb_qtm_fifo;
   int unsigned faults_seen = 0;
   int unsigned state_faults_seen = 0;
   int unsigned state_faults_expected = 0;
+  int unsigned range_faults_seen = 0;
+  int unsigned range_faults_expected = 0;
   logic [Width-1:0] model[$];
   int unsigned push_percent = 50;
   int unsigned pop_percent = 50;
@@ -214,6 +216,58 @@ module tb_qtm_fifo;
     end
   endtask
 
+  // Move a pointer past the last entry with its parity bit kept consistent, as two upsets would,
+  // and expect the error and a known head word while the FIFO holds data
+  task automatic inject_range_fault(input bit on_read, input int unsigned value);
+    logic [$bits(u_dut.read_ptr_q)-1:0] pointer;
+    traffic = 1'b0;
+    in_valid  <= 1'b0;
+    out_ready <= 1'b0;
+    @(posedge clk);
+    while (count < 2) begin
+      in_valid <= 1'b1;
+      in_data  <= Width'($urandom);
+      @(posedge clk);
+      in_valid <= 1'b0;
+      @(posedge clk);
+    end
+    @(negedge clk);
+    $assertoff(0, u_dut.u_fifo_checker);
+    faulted = 1'b1;
+    pointer = $bits(pointer)'(value);
+    if (on_read) begin
+      u_dut.read_ptr_q = pointer;
+      u_dut.read_ptr_parity_q = ^pointer;
+    end else begin
+      u_dut.write_ptr_q = pointer;
+      u_dut.write_ptr_parity_q = ^pointer;
+    end
+    #1;
+    if (parity_err !== 1'b1 || $isunknown(out_data) || out_valid !== 1'b1) begin
+      $error("cycle %0d: %s pointer at %0d gives parity_err %b, head %04x", cycle,
+             on_read ? "read" : "write", value, parity_err, out_data);
+      errors++;
+    end else begin
+      range_faults_seen++;
+    end
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    @(posedge clk);
+    $asserton(0, u_dut.u_fifo_checker);
+    faulted = 1'b0;
+    traffic = 1'b1;
+  endtask
+
+  // Try every pointer value past the last entry
+  task automatic sweep_range_faults();
+    for (int unsigned value = Depth; value < (1 << $bits(u_dut.read_ptr_q)); value++) begin
+      inject_range_fault(1'b1, value);
+      inject_range_fault(1'b0, value);
+      range_faults_expected += 2;
+    end
+  endtask
+
   initial begin
     $display("tb_qtm_fifo: reset");
     repeat (3) @(posedge clk);
@@ -245,6 +299,8 @@ module tb_qtm_fifo;
         7: begin
           $display("tb_qtm_fifo: one flipped bit in each pointer, count and ready bit");
           sweep_state_faults();
+          $display("tb_qtm_fifo: each pointer moved past the last entry");
+          sweep_range_faults();
         end
         default: ;
       endcase
@@ -254,13 +310,15 @@ module tb_qtm_fifo;
     in_valid <= 1'b0;
     @(posedge clk);
     if (errors == 0 && faults_seen == 2 && state_faults_expected > 0 &&
-        state_faults_seen == state_faults_expected && popped > NumCycles / 4) begin
-      $display("tb_qtm_fifo: %0d pushed, %0d popped, %0d entry and %0d state faults flagged",
-               pushed, popped, faults_seen, state_faults_seen);
+        state_faults_seen == state_faults_expected && range_faults_expected > 0 &&
+        range_faults_seen == range_faults_expected && popped > NumCycles / 4) begin
+      $display("tb_qtm_fifo: %0d pushed, %0d popped, %0d entry, %0d state and %0d range faults flagged",
+               pushed, popped, faults_seen, state_faults_seen, range_faults_seen);
       $display("TEST PASSED tb_qtm_fifo");
     end else begin
-      $error("%0d errors, %0d popped, %0d entry faults and %0d of %0d state faults flagged",
-             errors, popped, faults_seen, state_faults_seen, state_faults_expected);
+      $error("%0d errors, %0d popped, %0d entry faults, %0d of %0d state faults and %0d of %0d range faults flagged",
+             errors, popped, faults_seen, state_faults_seen, state_faults_expected,
+             range_faults_seen, range_faults_expected);
       $display("TEST FAILED tb_qtm_fifo");
     end
     $finish;
