@@ -149,6 +149,7 @@ module qtm_tx_node
   logic [WordAddrWidth-1:0] ram_waddr;
   logic [WordWidth-1:0] ram_wdata;
   logic [WordWidth-1:0] ram_wmask;
+  (* keep *) logic [WordWidth-1:0] wr_mask_q;
 
   qtm_ram_1r1w #(
       .Width(WordWidth),
@@ -301,8 +302,15 @@ module qtm_tx_node
   assign ram_we = wr_valid_q;
   assign ram_waddr = wr_node_q[NodeWidth-1:1];
   assign ram_wdata = {wr_state_q, wr_state_q};
-  assign ram_wmask = wr_node_q[0] ? {{NodeStateWidth{1'b1}}, {NodeStateWidth{1'b0}}} :
-      {{NodeStateWidth{1'b0}}, {NodeStateWidth{1'b1}}};
+  assign ram_wmask = wr_mask_q;
+
+  // Register the write mask a bit per macro pin, so that no flop drives all 64 mask pins. The
+  // keep stops synthesis from joining the equal bits of each half back into one driver. The
+  // mask loads every cycle because the macro reads it only with wr_valid_q.
+  always_ff @(posedge clk_i) begin
+    wr_mask_q <= b_op_q.node[0] ? {{NodeStateWidth{1'b1}}, {NodeStateWidth{1'b0}}} :
+        {{NodeStateWidth{1'b0}}, {NodeStateWidth{1'b1}}};
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
