@@ -1,7 +1,12 @@
 # Synthesis of the hub at the ASAP7 slow corner
 
+# The first word picks the run: flat (the area figure) or hier (the table by unit)
+set mode [expr {[llength $argv] > 0 ? [lindex $argv 0] : "flat"}]
+if {$mode ni {flat hier}} {
+  error "synth.tcl: unknown run $mode, expected flat or hier"
+}
 set root [pwd]
-set out $root/build/syn
+set out [expr {$mode eq "flat" ? "$root/build/syn" : "$root/build/syn/hier"}]
 file mkdir $out
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -33,14 +38,21 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-# Read the design and the constraints
-set_thread_count 8
+# Read the design and the constraints; the machine is shared, so four threads at most
+set_thread_count 4
+if {$mode eq "hier"} {
+  set_keep_hierarchy -all -across
+}
 read_rtl -top qtm_top {*}[read_list $root/rtl/qtm.f]
 read_sdc $root/syn/constraints.sdc
 
-synthesize
+synthesize -removed $out/registers.txt
 report_results > $out/results.txt
 report_design_area > $out/area.txt
-report_cell_usage -flat > $out/cells.txt
+if {$mode eq "flat"} {
+  report_cell_usage -flat > $out/cells.txt
+} else {
+  report_cell_usage > $out/cells.txt
+}
 report_checks -group_path_count 10 > $out/paths.txt
 write_netlist $out/qtm_top.v

@@ -7,8 +7,10 @@ SIM_HOOK := $(CURDIR)/tools/sim.sh
 MACRO_MODELS = $(shell grep -v '^\s*\(#\|$$\)' rtl/common/macro_models.f)
 ELAB_CMD = gatesyn lint --top qtm_top --rules chip --no-latches $(foreach model,$(MACRO_MODELS),--ours $(model)) -f rtl/qtm.f
 
-# Synthesis of the full design at the slow corner
-SYNTH_CMD = mkdir -p build/syn && { gatesyn tools/synth.tcl > build/syn/synth.log 2>&1; status=$$?; tail -n 20 build/syn/synth.log; test $$status -eq 0; } && python3 tools/synth_summary.py
+# Synthesis of the full design at the slow corner, flat for the area figure, then with the
+# hierarchy kept for the table by unit
+SYNTH_RUN = { gatesyn tools/synth.tcl $(1) > $(2)/synth.log 2>&1; status=$$?; tail -n 20 $(2)/synth.log; test $$status -eq 0; }
+SYNTH_CMD = mkdir -p build/syn/hier && $(call SYNTH_RUN,flat,build/syn) && $(call SYNTH_RUN,hier,build/syn/hier) && python3 tools/synth_summary.py
 
 # Build check of a mutated copy without running it
 SIM_BUILD_CHECK := $(CURDIR)/tools/sim_build.sh
