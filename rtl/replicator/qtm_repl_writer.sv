@@ -68,8 +68,12 @@ module qtm_repl_writer
     output logic fault_o
 );
 
-  localparam int unsigned WordDepth = 8;
+  // Payload words stay in the shared buffer until the data walker is about to need them. A
+  // word's place is taken for six cycles (request register, four-cycle buffer read, FIFO entry),
+  // so six places let a writer move a word every cycle and no more are needed.
+  localparam int unsigned WordDepth = 6;
   localparam int unsigned WordCountWidth = $clog2(WordDepth + 1);
+  // One flag per burst until its B, for the write latency of the slice memory
   localparam int unsigned BurstsOutstanding = 16;
   localparam int unsigned WordIndexBits = BeatCountWidth;
   localparam int unsigned PageBits = 12;
@@ -111,8 +115,9 @@ module qtm_repl_writer
                                             (fetch_ctl_i.kind inside {INB_RDVAL, INB_READ}));
   assign fetch_last_word = (fetch_word_q == fetch_ctl_i.words - 1'b1);
   assign fetch_free = !fetch_valid_q || fetch_take_i;
-  assign credit = (inflight_q + WordCountWidth'(fetch_valid_q) + word_count) <
-      WordCountWidth'(WordDepth);
+  // A word popped in this cycle frees its place for the next request at once
+  assign credit = (inflight_q + WordCountWidth'(fetch_valid_q) + word_count -
+                   WordCountWidth'(word_pop)) < WordCountWidth'(WordDepth);
   assign fetch_load = run && fetch_entry_valid && !fetch_skip && fetch_free && credit;
   assign fetch_req_o = fetch_valid_q && run;
   assign fetch_addr_o = fetch_addr_q;
