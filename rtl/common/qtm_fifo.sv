@@ -3,6 +3,7 @@
 module qtm_fifo #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 4,
+    parameter bit Macros = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1),
     localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
@@ -23,7 +24,6 @@ module qtm_fifo #(
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
   localparam logic [PtrWidth:0] DepthWide = (PtrWidth + 1)'(Depth);
 
-  logic [Width:0] mem[Depth];
   logic [PtrWidth-1:0] write_ptr_q;
   logic [PtrWidth-1:0] write_ptr_d;
   logic [PtrWidth-1:0] read_ptr_q;
@@ -44,13 +44,6 @@ module qtm_fifo #(
 
   assign push = in_valid_i && in_ready_o;
   assign pop  = out_valid_o && out_ready_i;
-
-  // Store data with even parity
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      mem[write_ptr_q] <= {^in_data_i, in_data_i};
-    end
-  end
 
   // Advance the pointers
   always_comb begin
@@ -129,25 +122,79 @@ module qtm_fifo #(
   // Accept nothing while in reset or clearing
   assign in_ready_o = ready_q && rst_ni && !clear_i;
 
-  // Present the head and check its parity
-  if (Depth == (1 << PtrWidth)) begin : g_whole_range
-    assign head = mem[read_ptr_q];
-    assign range_err = 1'b0;
-  end else begin : g_part_range
-    // A pointer past the last entry can only come from an upset. Select the head by comparison,
-    // so that such a pointer reads a word of bad parity rather than past the end of the array.
-    always_comb begin
-      head = {1'b1, Width'(0)};
-      for (int unsigned i = 0; i < Depth; i++) begin
-        if (read_ptr_q == PtrWidth'(i)) begin
-          head = mem[i];
-        end
+  // Store data with even parity and present the head
+  if (Macros) begin : g_macro
+    logic [Width:0] ram_rdata;
+    logic [Width:0] bypass_q;
+    logic bypass_sel_q;
+
+    // Read the next head every cycle. A push into the entry that becomes the head in that cycle
+    // is not yet in the read word, so the head then comes from the bypass register.
+    qtm_ram_1r1w #(
+        .Width (Width + 1),
+        .Depth (Depth),
+        .Macros(1'b1)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .re_i   (1'b1),
+        .raddr_i(read_ptr_d),
+        .rdata_o(ram_rdata),
+        .we_i   (push),
+        .waddr_i(write_ptr_q),
+        .wdata_i({^in_data_i, in_data_i}),
+        .wmask_i('1)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        bypass_sel_q <= 1'b0;
+      end else begin
+        bypass_sel_q <= push && (write_ptr_q == read_ptr_d);
       end
     end
 
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        bypass_q <= {^in_data_i, in_data_i};
+      end
+    end
+
+    assign head = bypass_sel_q ? bypass_q : ram_rdata;
+
+  end else begin : g_flops
+    logic [Width:0] mem[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        mem[write_ptr_q] <= {^in_data_i, in_data_i};
+      end
+    end
+
+    if (Depth == (1 << PtrWidth)) begin : g_whole_range
+      assign head = mem[read_ptr_q];
+    end else begin : g_part_range
+      // A pointer past the last entry can only come from an upset. Select the head by
+      // comparison, so that such a pointer reads a word of bad parity rather than past the end
+      // of the array.
+      always_comb begin
+        head = {1'b1, Width'(0)};
+        for (int unsigned i = 0; i < Depth; i++) begin
+          if (read_ptr_q == PtrWidth'(i)) begin
+            head = mem[i];
+          end
+        end
+      end
+    end
+  end
+
+  // Flag a pointer past the last entry
+  if (Depth == (1 << PtrWidth)) begin : g_no_range_check
+    assign range_err = 1'b0;
+  end else begin : g_range_check
     assign range_err = (read_ptr_q > LastPtr) || (write_ptr_q > LastPtr);
   end
 
+  // Check the head parity
   assign out_valid_o = (count_q != '0);
   assign out_data_o = head[Width-1:0];
   assign parity_err_o = (out_valid_o && (^head)) || state_err;

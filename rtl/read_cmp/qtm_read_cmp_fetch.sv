@@ -123,10 +123,12 @@ module qtm_read_cmp_fetch
     end
   end
 
-  // Keep the slots in the order the slice returns them
+  // Keep the slots in the order the slice returns them, one entry for each slot that can be in
+  // flight, in a register-file macro
   qtm_fifo #(
-      .Width($bits(order_t)),
-      .Depth(OrderDepth)
+      .Width ($bits(order_t)),
+      .Depth (OrderDepth),
+      .Macros(1'b1)
   ) u_order (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -130,7 +130,7 @@ module tb_qtm_fifo;
     end
     head = out_data;
     faulted = 1'b1;
-    u_dut.mem[u_dut.read_ptr_q][3] = ~u_dut.mem[u_dut.read_ptr_q][3];
+    u_dut.g_flops.mem[u_dut.read_ptr_q][3] = ~u_dut.g_flops.mem[u_dut.read_ptr_q][3];
     #1;
     if (parity_err !== 1'b1 || out_data !== (head ^ Width'(8))) begin
       $error("cycle %0d: injected fault not flagged (parity_err %b)", cycle, parity_err);
