@@ -32,6 +32,7 @@ module qtm_buf
   localparam logic [ClientWidth-1:0] AllocClient = '1;
   localparam int unsigned CmpClients = NumSlices;
   localparam logic [NumClients-1:0] DrainClients = 7'b001_1000;
+  localparam logic [NumClients-1:0] WriteClients = 7'b010_0111;
 
   typedef struct packed {
     logic read;
@@ -45,6 +46,7 @@ module qtm_buf
   logic [NumClients-1:0][BufAddrWidth-1:0] req_addr;
   logic [NumClients-1:0][MemDataWidth-1:0] req_wdata;
   logic [NumClients-1:0][MemStrbWidth-1:0] req_wpar;
+  logic [NumClients-1:0][BufCheckWidth-1:0] req_check;
   logic [NumClients-1:0] rsp_valid;
   logic [NumClients-1:0][MemDataWidth-1:0] rsp_rdata;
   logic [NumClients-1:0][MemStrbWidth-1:0] rsp_rpar;
@@ -60,6 +62,7 @@ module qtm_buf
   logic [NumBanks-1:0][BufAddrWidth-1:0] bank_addr;
   logic [NumBanks-1:0][MemDataWidth-1:0] bank_wdata;
   logic [NumBanks-1:0][MemStrbWidth-1:0] bank_wpar;
+  logic [NumBanks-1:0][BufCheckWidth-1:0] bank_check;
   logic [NumBanks-1:0] bank_rsp_valid;
   logic [NumBanks-1:0][MemDataWidth-1:0] bank_rdata;
   logic [NumBanks-1:0] bank_corrected;
@@ -177,6 +180,20 @@ module qtm_buf
   // Grant nothing while halted or in reset
   assign accept = rst_ni && !halt_i;
 
+  // Encode at the ports that write, with the word address folded in. Only the comparator and
+  // receiver ports write, so four encoders serve the eight banks.
+  for (genvar c = 0; c < NumClients; c++) begin : g_encode
+    if (WriteClients[c]) begin : g_writer
+      qtm_secded_enc u_enc (
+          .data_i (req_wdata[c]),
+          .addr_i (req_addr[c]),
+          .check_o(req_check[c])
+      );
+    end else begin : g_reader
+      assign req_check[c] = '0;
+    end
+  end
+
   // Arbitrate each bank. A drain steps aside for one cycle when a comparator port wants its bank,
   // because a refused comparator word stalls the R channel of every slice, and then competes in
   // the round robin again, so that a packet on the link does not run dry.
@@ -220,11 +237,13 @@ module qtm_buf
       bank_addr[b]  = '0;
       bank_wdata[b] = '0;
       bank_wpar[b]  = '0;
+      bank_check[b] = '0;
       for (int c = 0; c < NumClients; c++) begin
         bank_write[b] = bank_write[b] | (bank_gnt[b][c] & req_write[c]);
         bank_addr[b]  = bank_addr[b] | ({BufAddrWidth{bank_gnt[b][c]}} & req_addr[c]);
         bank_wdata[b] = bank_wdata[b] | ({MemDataWidth{bank_gnt[b][c]}} & req_wdata[c]);
         bank_wpar[b]  = bank_wpar[b] | ({MemStrbWidth{bank_gnt[b][c]}} & req_wpar[c]);
+        bank_check[b] = bank_check[b] | ({BufCheckWidth{bank_gnt[b][c]}} & req_check[c]);
       end
     end
 
@@ -238,6 +257,7 @@ module qtm_buf
         .req_addr_i         (bank_addr[b]),
         .req_wdata_i        (bank_wdata[b]),
         .req_wpar_i         (bank_wpar[b]),
+        .req_check_i        (bank_check[b]),
         .rsp_valid_o        (bank_rsp_valid[b]),
         .rsp_rdata_o        (bank_rdata[b]),
         .rsp_corrected_o    (bank_corrected[b]),

@@ -10,6 +10,7 @@ module qtm_buf_bank
     input  logic [BufAddrWidth-1:0] req_addr_i,
     input  logic [MemDataWidth-1:0] req_wdata_i,
     input  logic [MemStrbWidth-1:0] req_wpar_i,
+    input  logic [BufCheckWidth-1:0] req_check_i,
     output logic                    rsp_valid_o,
     output logic [MemDataWidth-1:0] rsp_rdata_o,
     output logic                    rsp_corrected_o,
@@ -29,7 +30,7 @@ module qtm_buf_bank
   logic [BufAddrWidth-1:0] addr_q;
   logic [MemDataWidth-1:0] wdata_q;
   logic [MemStrbWidth-1:0] wpar_q;
-  logic [BufCheckWidth-1:0] check;
+  logic [BufCheckWidth-1:0] check_q;
   logic [CodeWidth-1:0] rdata;
   logic read_q;
   logic [BufAddrWidth-1:0] read_addr_q;
@@ -51,15 +52,9 @@ module qtm_buf_bank
       addr_q  <= req_addr_i;
       wdata_q <= req_wdata_i;
       wpar_q  <= req_wpar_i;
+      check_q <= req_check_i;
     end
   end
-
-  // Encode with the word address folded in
-  qtm_secded_enc u_enc (
-      .data_i (wdata_q),
-      .addr_i (addr_q),
-      .check_o(check)
-  );
 
   // Check the write parity
   always_ff @(posedge clk_i) begin
@@ -83,7 +78,7 @@ module qtm_buf_bank
       .req_i  (access_q),
       .we_i   (write_q),
       .addr_i (addr_q[BufAddrWidth-1:BankAddrWidth]),
-      .wdata_i({check, wdata_q}),
+      .wdata_i({check_q, wdata_q}),
       .rdata_o(rdata)
   );
 

@@ -1,7 +1,8 @@
 // Bind the buffer port assertions
 
 bind qtm_buf qtm_buf_checker #(
-    .NumClients(NumClients)
+    .NumClients  (NumClients),
+    .WriteClients(WriteClients)
 ) u_buf_checker (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),

@@ -3,7 +3,8 @@
 module qtm_buf_checker
   import qtm_pkg::*;
 #(
-    parameter int unsigned NumClients = 7
+    parameter int unsigned NumClients = 7,
+    parameter logic [NumClients-1:0] WriteClients = '1
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
@@ -29,6 +30,11 @@ module qtm_buf_checker
         req_wpar[c]
     ))
     else $error("%m: client %0d changed a request before its grant", c);
+
+    // Write only from a port with an encoder
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     req_valid[c] && req_write[c] |-> WriteClients[c])
+    else $error("%m: client %0d writes but has no encoder", c);
 
     // Grant only a request
     assert property (@(posedge clk_i) disable iff (!rst_ni) req_ready[c] |-> req_valid[c])

@@ -13,6 +13,9 @@ module tb_qtm_buf;
   localparam int unsigned NumWords = NumSlots * WordsPerSlot;
   localparam int unsigned WatchdogCycles = 200000;
   localparam real TargetRate = 3.6;
+  // The ports that write (comparators, receivers); every port may read
+  localparam logic [NumClients-1:0] Writers = 7'b010_0111;
+  localparam logic [NumClients-1:0] Readers = 7'b111_1111;
 
   typedef enum int {
     RSP_CLEAN,
@@ -243,7 +246,7 @@ module tb_qtm_buf;
           current[c] = directed[c].pop_front();
           pending[c] = 1'b1;
         end else if (traffic && $urandom_range(99) < req_percent) begin
-          current[c].write = ($urandom_range(99) < write_percent);
+          current[c].write = Writers[c] && (!Readers[c] || $urandom_range(99) < write_percent);
           current[c].addr = random_addr();
           current[c].data = random_word();
           current[c].bad_parity = 1'b0;
@@ -271,6 +274,13 @@ module tb_qtm_buf;
     end while (busy);
     repeat (5) @(posedge clk);
   endtask
+
+  // Pick a port that writes or one that reads
+  function automatic int random_client(input logic [NumClients-1:0] role);
+    int client;
+    do client = $urandom_range(NumClients - 1); while (!role[client]);
+    return client;
+  endfunction
 
   task automatic access(input int client, input logic write, input logic [BufAddrWidth-1:0] addr,
                         input logic [MemDataWidth-1:0] data, input bit bad_parity);
@@ -352,7 +362,7 @@ module tb_qtm_buf;
 
   task automatic fill_buffer();
     for (int a = 0; a < NumWords; a++) begin
-      access(a % NumClients, 1'b1, BufAddrWidth'(a), random_word(), 1'b0);
+      access(random_client(Writers), 1'b1, BufAddrWidth'(a), random_word(), 1'b0);
     end
     drain();
   endtask
@@ -369,7 +379,7 @@ module tb_qtm_buf;
     $display("tb_qtm_buf: single-bit errors in data and check bits");
     for (int n = 0; n < 64; n++) begin
       addr = BufAddrWidth'($urandom);
-      client = $urandom_range(NumClients - 1);
+      client = random_client(Readers);
       first_bit = (n < 16) ? MemDataWidth + (n % BufCheckWidth) : $urandom_range(MemDataWidth - 1);
       flip_bit(addr, first_bit);
       ecc_state[addr] = RSP_CORRECTED;
@@ -378,7 +388,7 @@ module tb_qtm_buf;
       drain();
       check_event(EVT_ECC_CORRECTED, prior, addr, client);
       // Rewrite the word to clear the flipped bit
-      access(client, 1'b1, addr, random_word(), 1'b0);
+      access(random_client(Writers), 1'b1, addr, random_word(), 1'b0);
       drain();
     end
 
@@ -386,7 +396,7 @@ module tb_qtm_buf;
     fatal_allowed = 1'b1;
     for (int n = 0; n < 32; n++) begin
       addr = BufAddrWidth'($urandom);
-      client = $urandom_range(NumClients - 1);
+      client = random_client(Readers);
       first_bit = $urandom_range(MemDataWidth + BufCheckWidth - 1);
       do second_bit = $urandom_range(MemDataWidth + BufCheckWidth - 1);
       while (second_bit == first_bit);
@@ -402,7 +412,7 @@ module tb_qtm_buf;
         $error("double-bit error at %0d: fatal seen %0d times", addr, fatal_seen);
         errors++;
       end
-      access(client, 1'b1, addr, random_word(), 1'b0);
+      access(random_client(Writers), 1'b1, addr, random_word(), 1'b0);
       drain();
     end
 
@@ -412,19 +422,19 @@ module tb_qtm_buf;
       do other = {6'($urandom), addr[2:0]}; while (other == addr);
       copy_row(other, addr);
       ecc_state[addr] = RSP_UNCORRECTABLE;
-      client = $urandom_range(NumClients - 1);
+      client = random_client(Readers);
       prior = evt_count[EVT_ECC_FATAL];
       access(client, 1'b0, addr, '0, 1'b0);
       drain();
       check_event(EVT_ECC_FATAL, prior, addr, client);
-      access(client, 1'b1, addr, random_word(), 1'b0);
+      access(random_client(Writers), 1'b1, addr, random_word(), 1'b0);
       drain();
     end
 
     $display("tb_qtm_buf: write data with a parity error");
     for (int n = 0; n < 8; n++) begin
       addr = BufAddrWidth'($urandom);
-      client = $urandom_range(NumClients - 1);
+      client = random_client(Writers);
       prior = evt_count[EVT_PARITY_FATAL];
       fatal_seen = 0;
       access(client, 1'b1, addr, random_word(), 1'b1);
@@ -434,7 +444,7 @@ module tb_qtm_buf;
         $error("write parity error at %0d: fatal seen %0d times", addr, fatal_seen);
         errors++;
       end
-      access(client, 1'b1, addr, random_word(), 1'b0);
+      access(random_client(Writers), 1'b1, addr, random_word(), 1'b0);
       drain();
     end
     fatal_allowed  = 1'b0;
