@@ -40,7 +40,7 @@ module qtm_read_cmp_fetch
 
   // AR split
   logic ar_valid_q;
-  logic [MemAddrWidth-1:0] ar_addr_q;
+  logic [MemAddrWidth-1:ByteOffsetWidth] ar_addr_q;
   logic [BeatCountWidth-1:0] ar_beats_q;
   logic [BeatCountWidth-1:0] ar_rest_q;
   logic ar_fire;
@@ -100,7 +100,7 @@ module qtm_read_cmp_fetch
 
   // Issue one or two ARs per fetch
   assign memr.ar_valid = ar_valid_q && !halt_i;
-  assign memr.ar_addr = ar_addr_q;
+  assign memr.ar_addr = {ar_addr_q, ByteOffsetWidth'(0)};
   assign memr.ar_len = 8'(ar_beats_q - 1'b1);
   assign ar_fire = memr.ar_valid && memr.ar_ready;
 
@@ -112,12 +112,12 @@ module qtm_read_cmp_fetch
       ar_rest_q  <= '0;
     end else if (fetch_take) begin
       ar_valid_q <= 1'b1;
-      ar_addr_q  <= {fetch.addr[MemAddrWidth-1:ByteOffsetWidth], ByteOffsetWidth'(0)};
+      ar_addr_q  <= fetch.addr[MemAddrWidth-1:ByteOffsetWidth];
       ar_beats_q <= first_beats;
       ar_rest_q  <= fetch_entry.beats - first_beats;
     end else if (ar_fire) begin
       ar_valid_q <= (ar_rest_q != '0);
-      ar_addr_q  <= ar_addr_q + MemAddrWidth'({ar_beats_q, ByteOffsetWidth'(0)});
+      ar_addr_q  <= ar_addr_q + (MemAddrWidth - ByteOffsetWidth)'(ar_beats_q);
       ar_beats_q <= ar_rest_q;
       ar_rest_q  <= '0;
     end

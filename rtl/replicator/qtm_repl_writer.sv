@@ -185,7 +185,7 @@ module qtm_repl_writer
   logic [PtrWidth-1:0] aw_ptr_q;
   logic aw_second_q;
   logic aw_valid_q;
-  logic [MemAddrWidth-1:0] aw_addr_q;
+  logic [MemAddrWidth-1:ByteIndexWidth] aw_addr_q;
   logic [7:0] aw_len_q;
   logic aw_free;
   logic aw_entry_valid;
@@ -237,17 +237,17 @@ module qtm_repl_writer
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
       if (aw_second_q) begin
-        aw_addr_q <= {aw_addr_i[MemAddrWidth-1:PageBits] + 1'b1, PageBits'(0)};
+        aw_addr_q <= {aw_addr_i[MemAddrWidth-1:PageBits] + 1'b1, (PageBits - ByteIndexWidth)'(0)};
         aw_len_q  <= 8'(aw_ctl_i.beats) - 8'(aw_ctl_i.first_beats) - 8'd1;
       end else begin
-        aw_addr_q <= {aw_addr_i[MemAddrWidth-1:ByteIndexWidth], ByteIndexWidth'(0)};
+        aw_addr_q <= aw_addr_i[MemAddrWidth-1:ByteIndexWidth];
         aw_len_q  <= 8'(aw_ctl_i.first_beats) - 8'd1;
       end
     end
   end
 
   assign memw_aw_valid_o = aw_valid_q && active_i;
-  assign memw_aw_addr_o  = aw_addr_q;
+  assign memw_aw_addr_o  = {aw_addr_q, ByteIndexWidth'(0)};
   assign memw_aw_len_o   = aw_len_q;
 
   // One flag per burst marks the op's last burst, popped by its B
@@ -279,8 +279,9 @@ module qtm_repl_writer
 
   logic [PtrWidth-1:0] w_ptr_q;
   logic [BeatCountWidth-1:0] w_beat_q;
-  logic [MemDataWidth-1:0] prev_q;
-  logic [MemStrbWidth-1:0] prev_par_q;
+  // The lowest byte of the previous word never reaches the output at any offset
+  logic [MemDataWidth-1:8] prev_q;
+  logic [MemStrbWidth-1:1] prev_par_q;
   logic [MemStrbWidth-1:0] w_par_q;
   logic [MemStrbWidth-1:0] cur_par;
   logic w_valid_q;
@@ -330,8 +331,8 @@ module qtm_repl_writer
 
   // Align to the slice address and mark the bytes of the payload
   assign offset = w_addr_i[ByteIndexWidth-1:0];
-  assign joined = {cur_word, prev_q} << (8 * offset);
-  assign joined_par = {cur_par, prev_par_q} << offset;
+  assign joined = {cur_word, prev_q, 8'h00} << (8 * offset);
+  assign joined_par = {cur_par, prev_par_q, 1'b0} << offset;
   assign low_byte = (w_beat_q == '0) ? {1'b0, offset} : '0;
   assign high_byte = (w_op_done && (w_ctl_i.end_byte != '0)) ? {1'b0, w_ctl_i.end_byte} :
       (ByteIndexWidth + 1)'(MemStrbWidth);
@@ -368,8 +369,8 @@ module qtm_repl_writer
       w_par_q    <= joined_par[2*MemStrbWidth-1:MemStrbWidth];
       w_strb_q   <= strb;
       w_last_q   <= w_op_done || (w_ctl_i.split && (w_beat_q == w_ctl_i.first_beats - 1'b1));
-      prev_q     <= cur_word;
-      prev_par_q <= cur_par;
+      prev_q     <= cur_word[MemDataWidth-1:8];
+      prev_par_q <= cur_par[MemStrbWidth-1:1];
     end
   end
 
