@@ -86,6 +86,8 @@ module qtm_fabric_rx
   assign in_beat.par = byte_parity128(rx_tdata);
   assign in_beat.data = rx_tdata;
 
+  // Beats wait here while the staging port is busy, and tready falls only when all four are
+  // taken, as the receiver may not hold the link for anything else
   qtm_fifo #(
       .Width($bits(beat_t)),
       .Depth(InDepth)

@@ -105,6 +105,7 @@ module qtm_rx_stage
       end
     end
 
+    // Two words let one word wait for the shared output while the next is assembled
     qtm_fifo #(
         .Width($bits(word_t)),
         .Depth(WordDepth)

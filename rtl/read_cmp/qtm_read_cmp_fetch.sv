@@ -217,6 +217,7 @@ module qtm_read_cmp_fetch
   assign claim_o = r_good && (beat_q == '0);
   assign claim_slot_o = order_head.slot;
 
+  // Rotated words wait here for their buffer access
   qtm_fifo #(
       .Width($bits(word_t)),
       .Depth(WordFifoDepth)

@@ -9,7 +9,9 @@ package qtm_read_cmp_pkg;
   localparam int unsigned WordCountWidth = WordIndexWidth + 1;
   localparam int unsigned BeatCountWidth = WordIndexWidth + 1;
   localparam int unsigned ByteOffsetWidth = $clog2(MemStrbWidth);
-  localparam int unsigned WordFifoDepth = 4;
+  // Two words keep R at a beat a cycle, one leaving for the buffer while the next arrives. A
+  // refused buffer access holds R rather than filling a deeper queue.
+  localparam int unsigned WordFifoDepth = 2;
   localparam int unsigned SliceWidth = $clog2(NumSlices);
 
   // One rotated payload word of a slice

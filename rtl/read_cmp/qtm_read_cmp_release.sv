@@ -47,6 +47,7 @@ module qtm_read_cmp_release
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     assign push[p] = open_i && (open_port_i == 1'(p));
 
+    // One entry per slot, since every slot can wait here for its verdict
     qtm_fifo #(
         .Width(SlotWidth),
         .Depth(NumSlots)

@@ -181,7 +181,8 @@ module qtm_slice_mem
   assign mem_awburst = BurstIncr;
   assign aw_fire = mem_awvalid && mem_awready;
 
-  // Lengths of accepted bursts whose data is not yet sent
+  // Lengths of accepted bursts whose data is not yet sent. A full queue only holds back the
+  // next address, so four bursts ahead of the data are enough.
   qtm_fifo #(
       .Width(AxLenWidth),
       .Depth(LenQueueDepth)

@@ -355,6 +355,7 @@ module qtm_slice_pio
     end
   end
 
+  // Sixteen ops, the queue depth that the specification gives each slice
   qtm_fifo #(
       .Width($bits(queue_t)),
       .Depth(PioQueueDepth)
@@ -398,6 +399,8 @@ module qtm_slice_pio
   assign track_in.len = queue_head.len;
   assign track_in.self_answer = !usable_i;
 
+  // Reads leave the queue into this record and wait for their value. It stays small because a
+  // full record only holds later reads in the queue, which keeps the op order.
   qtm_fifo #(
       .Width($bits(track_t)),
       .Depth(TrackDepth)
