@@ -46,14 +46,14 @@ module qtm_buf_bank
     end
   end
 
+  // Load the request every cycle without an enable, since the array and the parity check read
+  // it only with access_q
   always_ff @(posedge clk_i) begin
-    if (req_valid_i) begin
-      write_q <= req_write_i;
-      addr_q  <= req_addr_i;
-      wdata_q <= req_wdata_i;
-      wpar_q  <= req_wpar_i;
-      check_q <= req_check_i;
-    end
+    write_q <= req_write_i;
+    addr_q  <= req_addr_i;
+    wdata_q <= req_wdata_i;
+    wpar_q  <= req_wpar_i;
+    check_q <= req_check_i;
   end
 
   // Check the write parity

@@ -153,10 +153,9 @@ module qtm_fifo #(
       end
     end
 
+    // The bypass word is read only in the cycle after a push, so it loads every cycle
     always_ff @(posedge clk_i) begin
-      if (push) begin
-        bypass_q <= {^in_data_i, in_data_i};
-      end
+      bypass_q <= {^in_data_i, in_data_i};
     end
 
     assign head = bypass_sel_q ? bypass_q : ram_rdata;

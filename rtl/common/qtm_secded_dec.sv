@@ -41,11 +41,11 @@ module qtm_secded_dec
     end
   end
 
+  // Load the data stages every cycle without an enable, since every reader takes the word only
+  // with valid_o
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      syndrome_q <= expected_check ^ check_i;
-      data_q <= data_i;
-    end
+    syndrome_q <= expected_check ^ check_i;
+    data_q <= data_i;
   end
 
   // Match the syndrome against every column
@@ -71,9 +71,7 @@ module qtm_secded_dec
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q) begin
-      data_o <= data_q ^ flip;
-    end
+    data_o <= data_q ^ flip;
   end
 
 endmodule
