@@ -69,9 +69,9 @@ module qtm_repl_writer
 );
 
   // Payload words stay in the shared buffer until the data walker is about to need them. A
-  // word's place is taken for six cycles (request register, four-cycle buffer read, FIFO entry),
-  // so six places let a writer move a word every cycle and no more are needed.
-  localparam int unsigned WordDepth = 6;
+  // word's place is taken for five cycles (request register, four-cycle buffer read), so five
+  // places let a writer move a word every cycle and no more are needed.
+  localparam int unsigned WordDepth = 5;
   localparam int unsigned WordCountWidth = $clog2(WordDepth + 1);
   // One flag per burst until its B, for the write latency of the slice memory
   localparam int unsigned BurstsOutstanding = 16;
@@ -105,6 +105,9 @@ module qtm_repl_writer
   logic word_overflow;
   logic word_out_valid;
   logic word_pop;
+  logic word_direct;
+  logic word_take;
+  logic word_avail;
   logic [MemDataWidth-1:0] word_head;
   logic [MemStrbWidth-1:0] word_head_par;
   logic word_parity_err;
@@ -115,9 +118,9 @@ module qtm_repl_writer
                                             (fetch_ctl_i.kind inside {INB_RDVAL, INB_READ}));
   assign fetch_last_word = (fetch_word_q == fetch_ctl_i.words - 1'b1);
   assign fetch_free = !fetch_valid_q || fetch_take_i;
-  // A word popped in this cycle frees its place for the next request at once
+  // A word taken in this cycle frees its place for the next request at once
   assign credit = (inflight_q + WordCountWidth'(fetch_valid_q) + word_count -
-                   WordCountWidth'(word_pop)) < WordCountWidth'(WordDepth);
+                   WordCountWidth'(word_take)) < WordCountWidth'(WordDepth);
   assign fetch_load = run && fetch_entry_valid && !fetch_skip && fetch_free && credit;
   assign fetch_req_o = fetch_valid_q && run;
   assign fetch_addr_o = fetch_addr_q;
@@ -168,7 +171,7 @@ module qtm_repl_writer
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear),
-      .in_valid_i  (word_push_i && active_i),
+      .in_valid_i  (word_push_i && active_i && !(word_direct && word_take)),
       .in_ready_o  (word_in_ready),
       .in_data_i   ({word_par_i, word_data_i}),
       .out_valid_o (word_out_valid),
@@ -311,15 +314,19 @@ module qtm_repl_writer
   assign w_is_read = (w_ptr_q != tail_i) && (w_ctl_i.kind == INB_READ) && (w_ptr_q == aw_ptr_q);
   assign w_entry_valid = (w_ptr_q != aw_ptr_q) && !(w_ctl_i.kind inside {INB_RDVAL, INB_READ});
   assign need_word = w_ctl_i.has_slot && (w_beat_q < w_ctl_i.words);
-  assign w_load = run && w_entry_valid && w_free && (!need_word || word_out_valid);
+  assign w_load = run && w_entry_valid && w_free && (!need_word || word_avail);
   assign w_op_done = (w_beat_q == w_ctl_i.beats - 1'b1);
-  assign word_pop = w_load && need_word;
+  // A word that reaches an empty queue goes straight to the data walker if it takes one
+  assign word_direct = word_push_i && active_i && !word_out_valid;
+  assign word_avail = word_out_valid || word_direct;
+  assign word_take = w_load && need_word;
+  assign word_pop = word_take && word_out_valid;
 
   // Payload word for this beat, short payloads come from the entry
   always_comb begin
     if (w_ctl_i.has_slot) begin
-      cur_word = word_head;
-      cur_par  = word_head_par;
+      cur_word = word_out_valid ? word_head : word_data_i;
+      cur_par  = word_out_valid ? word_head_par : word_par_i;
     end else if (w_beat_q == '0) begin
       cur_word = {(MemDataWidth - 128)'(0), w_data_i.data};
       cur_par  = byte_parity256(cur_word);
@@ -465,7 +472,7 @@ module qtm_repl_writer
   assign w_ptr_o = w_ptr_q;
   assign done_ptr_o = done_ptr_q;
   // Credits keep the word FIFO from overflowing, so a push it refuses is a fault
-  assign word_overflow = word_push_i && active_i && !word_in_ready;
+  assign word_overflow = word_push_i && active_i && !(word_direct && word_take) && !word_in_ready;
   assign fault_o = word_parity_err || flag_parity_err || b_unexpected || word_overflow;
 
 endmodule
