@@ -249,7 +249,9 @@ module qtm_buf
 
     assign bank_valid[b] = (bank_gnt[b] != '0);
 
-    qtm_buf_bank u_bank (
+    qtm_buf_bank #(
+        .Bank(b)
+    ) u_bank (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
         .req_valid_i        (bank_valid[b]),

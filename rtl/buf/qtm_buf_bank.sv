@@ -2,12 +2,17 @@
 
 module qtm_buf_bank
   import qtm_pkg::*;
-(
+#(
+    parameter int unsigned Bank = 0
+) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    req_valid_i,
     input  logic                    req_write_i,
+    // The bank bits of a granted address equal Bank, so only the row is used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [BufAddrWidth-1:0] req_addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [MemDataWidth-1:0] req_wdata_i,
     input  logic [MemStrbWidth-1:0] req_wpar_i,
     input  logic [BufCheckWidth-1:0] req_check_i,
@@ -27,14 +32,16 @@ module qtm_buf_bank
 
   logic access_q;
   logic write_q;
-  logic [BufAddrWidth-1:0] addr_q;
+  // A bank sees only its own words, so it keeps the row and appends its number
+  logic [WordWidth-1:0] row_q;
   logic [MemDataWidth-1:0] wdata_q;
   logic [MemStrbWidth-1:0] wpar_q;
   logic [BufCheckWidth-1:0] check_q;
   logic [CodeWidth-1:0] rdata;
   logic read_q;
-  logic [BufAddrWidth-1:0] read_addr_q;
-  logic [BufAddrWidth-1:0] decode_addr_q;
+  logic [WordWidth-1:0] read_row_q;
+  logic [WordWidth-1:0] decode_row_q;
+  logic [WordWidth-1:0] rsp_row_q;
   logic dec_valid;
 
   // Register the granted request
@@ -50,7 +57,7 @@ module qtm_buf_bank
   // it only with access_q
   always_ff @(posedge clk_i) begin
     write_q <= req_write_i;
-    addr_q  <= req_addr_i;
+    row_q   <= req_addr_i[BufAddrWidth-1:BankAddrWidth];
     wdata_q <= req_wdata_i;
     wpar_q  <= req_wpar_i;
     check_q <= req_check_i;
@@ -65,10 +72,6 @@ module qtm_buf_bank
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    wpar_addr_o <= addr_q;
-  end
-
   // Access the array
   qtm_ram_1p #(
       .Width(CodeWidth),
@@ -77,7 +80,7 @@ module qtm_buf_bank
       .clk_i  (clk_i),
       .req_i  (access_q),
       .we_i   (write_q),
-      .addr_i (addr_q[BufAddrWidth-1:BankAddrWidth]),
+      .addr_i (row_q),
       .wdata_i({check_q, wdata_q}),
       .rdata_o(rdata)
   );
@@ -91,10 +94,13 @@ module qtm_buf_bank
   end
 
   always_ff @(posedge clk_i) begin
-    read_addr_q   <= addr_q;
-    decode_addr_q <= read_addr_q;
-    rsp_addr_o    <= decode_addr_q;
+    read_row_q   <= row_q;
+    decode_row_q <= read_row_q;
+    rsp_row_q    <= decode_row_q;
   end
+
+  assign wpar_addr_o = {read_row_q, BankAddrWidth'(Bank)};
+  assign rsp_addr_o  = {rsp_row_q, BankAddrWidth'(Bank)};
 
   // Correct the read word
   qtm_secded_dec u_dec (
@@ -103,7 +109,7 @@ module qtm_buf_bank
       .valid_i        (read_q),
       .data_i         (rdata[MemDataWidth-1:0]),
       .check_i        (rdata[CodeWidth-1:MemDataWidth]),
-      .addr_i         (read_addr_q),
+      .addr_i         ({read_row_q, BankAddrWidth'(Bank)}),
       .valid_o        (dec_valid),
       .data_o         (rsp_rdata_o),
       .corrected_o    (rsp_corrected_o),
