@@ -32,9 +32,10 @@ module qtm_buf_checker
     else $error("%m: client %0d changed a request before its grant", c);
 
     // Write only from a port with an encoder
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     req_valid[c] && req_write[c] |-> WriteClients[c])
-    else $error("%m: client %0d writes but has no encoder", c);
+    if (!WriteClients[c]) begin : g_read_only
+      assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid[c] |-> !req_write[c])
+      else $error("%m: client %0d writes but has no encoder", c);
+    end
 
     // Grant only a request
     assert property (@(posedge clk_i) disable iff (!rst_ni) req_ready[c] |-> req_valid[c])
