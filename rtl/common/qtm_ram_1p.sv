@@ -49,7 +49,6 @@ module qtm_ram_1p #(
 
     logic [TileAddrWidth-1:0] tile_addr;
     logic [RowWidth-1:0] row;
-    logic [RowWidth-1:0] read_row_q;
     logic [Width-1:0] row_rdata[Rows];
 
     // Split the address
@@ -59,6 +58,8 @@ module qtm_ram_1p #(
     end
 
     if (Rows > 1) begin : g_row_sel
+      logic [RowWidth-1:0] read_row_q;
+
       assign row = addr_i[AddrWidth-1:TileAddrWidth];
 
       // Remember the row being read
@@ -67,9 +68,13 @@ module qtm_ram_1p #(
           read_row_q <= row;
         end
       end
+
+      assign rdata_o = row_rdata[read_row_q];
     end else begin : g_one_row
       assign row = '0;
-      assign read_row_q = '0;
+
+      // A single row needs no select
+      assign rdata_o = row_rdata[0];
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
@@ -96,8 +101,6 @@ module qtm_ram_1p #(
         );
       end
     end
-
-    assign rdata_o = row_rdata[read_row_q];
 
   end
 

@@ -55,7 +55,6 @@ module qtm_ram_1r1w #(
     logic [TileAddrWidth-1:0] tile_waddr;
     logic [RowWidth-1:0] read_row;
     logic [RowWidth-1:0] write_row;
-    logic [RowWidth-1:0] read_row_q;
     logic [Width-1:0] row_rdata[Rows];
 
     // Split the addresses
@@ -67,6 +66,8 @@ module qtm_ram_1r1w #(
     end
 
     if (Rows > 1) begin : g_row_sel
+      logic [RowWidth-1:0] read_row_q;
+
       assign read_row  = raddr_i[AddrWidth-1:TileAddrWidth];
       assign write_row = waddr_i[AddrWidth-1:TileAddrWidth];
 
@@ -76,10 +77,14 @@ module qtm_ram_1r1w #(
           read_row_q <= read_row;
         end
       end
+
+      assign rdata_o = row_rdata[read_row_q];
     end else begin : g_one_row
       assign read_row   = '0;
       assign write_row  = '0;
-      assign read_row_q = '0;
+
+      // A single row needs no select
+      assign rdata_o = row_rdata[0];
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
@@ -108,8 +113,6 @@ module qtm_ram_1r1w #(
         );
       end
     end
-
-    assign rdata_o = row_rdata[read_row_q];
 
   end
 
