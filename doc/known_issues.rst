@@ -24,14 +24,11 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - missed: 0.0528 mm² (52,835 µm²) by ``make synth``. Two reductions
-       were made in the read comparator (compare each copy as its stored
-       word arrives, and slot descriptors in register-file macros), which
-       took it from 54,368 to 52,067 µm² before the later fixes. The largest
-       remaining units are the replicator (about 8,300 µm²), the read
-       comparator (about 6,600), each transmitter (about 5,800) and the
-       buffer logic (about 5,100), measured by a synthesis run that kept the
-       hierarchy, outside the make targets
+     - met: 0.0492 mm² (49,187 µm², 370,599 cells) by ``make synth``, with
+       SRAM macros at 28,312 of 28,672 bytes. That leaves 813 µm² for the
+       transmitter and read-path changes still open, less than the 4,000 µm²
+       of room that was aimed for. *Area by unit* below shows where the area
+       lies and which units would have to change for more room
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
      - not measured; no fault simulation has been run
@@ -41,6 +38,90 @@ Targets
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
      - not run; ``make coverage`` and ``make formal`` do not exist yet
+
+Area by unit
+------------
+
+``make synth`` also synthesizes the design with every module kept and logic
+optimised across the borders, and prints the standard-cell area of each unit
+and of its larger parts. That run gives 49,247 µm², 60 µm² more than the
+flat run, of which registers take 23,523 µm².
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Standard cells (µm²)
+     - Registers (µm²)
+   * - replicator (``u_replicator``), three writers of 1,090 each
+     - 7,369
+     - 3,543
+   * - transmitter 1 (``u_fabric_tx1``), table 3,643
+     - 5,948
+     - 2,695
+   * - transmitter 0 (``u_fabric_tx0``), table 3,647
+     - 5,932
+     - 2,703
+   * - read comparator (``u_read_cmp``), three fetches of 663 each
+     - 5,153
+     - 2,335
+   * - shared buffer (``u_buf``), eight banks of 487 each
+     - 4,416
+     - 2,080
+   * - PIO voter (``u_pio_voter``)
+     - 3,585
+     - 1,552
+   * - receivers (``u_fabric_rx0``, ``u_fabric_rx1``)
+     - 3,889
+     - 2,154
+   * - slice ports (``u_slice_port0`` to ``u_slice_port2``)
+     - 5,598
+     - 3,843
+   * - rendezvous and interrupts (``u_rdv_irq``)
+     - 1,625
+     - 672
+   * - receive staging (``u_rx_stage``)
+     - 1,116
+     - 618
+   * - destination table (``u_tx_node``)
+     - 775
+     - 443
+   * - register block (``u_csr``)
+     - 734
+     - 362
+   * - acceptance, access table, self-check, membership, joins, replay
+       arbiter
+     - 967
+     - 524
+   * - top-level logic
+     - 2,139
+     - 0
+
+The reductions so far hold payload words in the shared buffer until a
+replicator writer needs them (five words per writer, down from eight), keep
+the comparator's slot order in register-file macros, size the comparator's
+word queue to two words, encode buffer writes at the four ports that write
+instead of in each of the eight banks, and load the buffer's data stages
+without hold multiplexers. The buffer, the comparator's fetches and the
+replicator writers are now close to what their function needs. More room
+would have to come from these units:
+
+* the transmitters' tables and drains (about 4,800 µm² each), which the
+  transmitter work in progress is restructuring;
+* the replicator's op queue outside the writers (about 4,100 µm²), whose
+  control, address and short-data arrays are read by six walkers at once and
+  so cannot move into a one-read macro;
+* the comparator's copy pipeline, which holds 4 words of 256 bits per slice
+  for the four cycles of a buffer read, and its per-slot state;
+* the voter's leader FIFO and stage registers (3,585 µm²);
+* the slice ports' 16-entry PIO queues (3 x 16 x 139 bits), whose depth the
+  requirements fix, so only a macro could hold them, and 360 bytes of SRAM
+  are left.
+
+A shorter buffer read latency would shrink the banks' decoders and the
+comparator's copy pipeline, but the latency is part of the buffer's client
+interface, so it was kept.
 
 Failing tests
 -------------
@@ -81,6 +162,23 @@ Failing tests
 
 Weaknesses
 ----------
+
+Constant registers
+~~~~~~~~~~~~~~~~~~
+
+Synthesis still finds 701 register bits constant (``make synth``, in
+``build/syn/registers.txt``) and removes them, so they cost no area. The
+largest groups are the increment register of the event counters in the
+register block (61 bits), packet fields of the transmitters' queues
+(42 bits) and the event information fields that most units tie in part. The
+buffer keeps a read route for the receiver port, which never reads at the top
+level but does in the comparator's testbench. The word queues of the
+replicator writers store an entry parity bit that is always 0, because the
+words carry their own byte parity (15 bits). It stays, so that a fault in the
+queue is told apart from a word that arrives from the buffer with bad parity.
+The constant bits of the arbiters, of the comparator's AR address, of the
+writers' AW address and previous word and of the buffer banks' addresses were
+removed.
 
 Remote reads
 ~~~~~~~~~~~~

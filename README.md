@@ -112,21 +112,20 @@ The tools each target uses are listed in `tools/README.rst`.
 |---|---|---|---|
 | PIO write to first flit, idle port | at most 12 cycles | 12 cycles, worst and mean of 40 packets | `make test` (`top_pio_latency`) |
 | read throughput, 512-byte reads, both ports busy, 200-cycle slice memory | at least 14.4 `READ_RSP` payload bytes per cycle per port (90% of 7.2 GB/s) | 15.02 on port 0 and 15.06 on port 1, over 1,000 reads per port after warm-up | `make test` (`top_read_throughput`) |
-| standard-cell area | at most 0.05 mm² | 0.0528 mm² (52,835 µm², 400,640 cells), missed | `make synth` |
-| SRAM macros | at most 28 KB (28,672 bytes) | 27,760 bytes in 32 macros (16,029 µm²) | `make synth` |
-| clock | 450 MHz (2,222 ps) at the slow corner | met with 61 ps to spare by the layout estimate of synthesis | `make synth` |
+| standard-cell area | at most 0.05 mm² | 0.0492 mm² (49,187 µm², 370,599 cells) in the flat run, 49,247 µm² in the run that keeps the hierarchy, by unit in `doc/known_issues.rst` | `make synth` |
+| SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
+| clock | 450 MHz (2,222 ps) at the slow corner | met with 68 ps to spare by the layout estimate of synthesis | `make synth` |
 | stuck-at fault coverage of the voter | 99% | not measured | |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
-(`build/syn/paths.txt`) shows -3,723 ps on a path from one register in the
-destination table (`wr_node_q`), which also drives the 64 write-mask pins of
-its register-file macro, a net that is buffered only by repair. Place and
-route has not been run, so no figure after layout exists yet. The area
-misses its target after two rounds of reduction in the read comparator, and
-`doc/known_issues.rst` says where the rest of it lies.
+(`build/syn/paths.txt`) shows -719 ps at worst, on a path inside a
+transmitter's table. The destination table's write mask, which was the worst
+path before, now has a register per macro pin. Place and route has not been
+run, so no figure after layout exists yet. The area meets its target with 813 µm² to
+spare, and `doc/known_issues.rst` gives the area of each unit.
 
-All figures were measured on the design as committed. `make test` runs 204
+All figures were measured on the design as committed. `make test` runs 205
 tests in the simulator, of which 4 are expected to fail and are listed in
 `doc/known_issues.rst`, and then 6 of them in Verilator. `make mutants` runs
 31 one-line faults (29 killed, 2 waived as equivalent with their reasons in
