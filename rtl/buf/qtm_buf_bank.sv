@@ -5,24 +5,24 @@ module qtm_buf_bank
 #(
     parameter int unsigned Bank = 0
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    req_valid_i,
-    input  logic                    req_write_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     req_valid_i,
+    input  logic                     req_write_i,
     // The bank bits of a granted address equal Bank, so only the row is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [BufAddrWidth-1:0] req_addr_i,
+    input  logic [ BufAddrWidth-1:0] req_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [MemDataWidth-1:0] req_wdata_i,
-    input  logic [MemStrbWidth-1:0] req_wpar_i,
+    input  logic [ MemDataWidth-1:0] req_wdata_i,
+    input  logic [ MemStrbWidth-1:0] req_wpar_i,
     input  logic [BufCheckWidth-1:0] req_check_i,
-    output logic                    rsp_valid_o,
-    output logic [MemDataWidth-1:0] rsp_rdata_o,
-    output logic                    rsp_corrected_o,
-    output logic                    rsp_uncorrectable_o,
-    output logic [BufAddrWidth-1:0] rsp_addr_o,
-    output logic                    wpar_err_o,
-    output logic [BufAddrWidth-1:0] wpar_addr_o
+    output logic                     rsp_valid_o,
+    output logic [ MemDataWidth-1:0] rsp_rdata_o,
+    output logic                     rsp_corrected_o,
+    output logic                     rsp_uncorrectable_o,
+    output logic [ BufAddrWidth-1:0] rsp_addr_o,
+    output logic                     wpar_err_o,
+    output logic [ BufAddrWidth-1:0] wpar_addr_o
 );
 
   localparam int unsigned BankAddrWidth = $clog2(NumBanks);

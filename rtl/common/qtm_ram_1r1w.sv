@@ -80,11 +80,11 @@ module qtm_ram_1r1w #(
 
       assign rdata_o = row_rdata[read_row_q];
     end else begin : g_one_row
-      assign read_row   = '0;
-      assign write_row  = '0;
+      assign read_row  = '0;
+      assign write_row = '0;
 
       // A single row needs no select
-      assign rdata_o = row_rdata[0];
+      assign rdata_o   = row_rdata[0];
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row

@@ -312,13 +312,15 @@ module tb_qtm_fifo;
     if (errors == 0 && faults_seen == 2 && state_faults_expected > 0 &&
         state_faults_seen == state_faults_expected && range_faults_expected > 0 &&
         range_faults_seen == range_faults_expected && popped > NumCycles / 4) begin
-      $display("tb_qtm_fifo: %0d pushed, %0d popped, %0d entry, %0d state and %0d range faults flagged",
-               pushed, popped, faults_seen, state_faults_seen, range_faults_seen);
+      $display(
+          "tb_qtm_fifo: %0d pushed, %0d popped, %0d entry, %0d state and %0d range faults flagged",
+          pushed, popped, faults_seen, state_faults_seen, range_faults_seen);
       $display("TEST PASSED tb_qtm_fifo");
     end else begin
-      $error("%0d errors, %0d popped, %0d entry faults, %0d of %0d state faults and %0d of %0d range faults flagged",
-             errors, popped, faults_seen, state_faults_seen, state_faults_expected,
-             range_faults_seen, range_faults_expected);
+      $error(
+          "%0d errors, %0d popped, %0d entry faults, %0d of %0d state faults and %0d of %0d range faults flagged",
+          errors, popped, faults_seen, state_faults_seen, state_faults_expected, range_faults_seen,
+          range_faults_expected);
       $display("TEST FAILED tb_qtm_fifo");
     end
     $finish;

@@ -205,8 +205,9 @@ module tb_qtm_fifo_ram;
     @(posedge clk);
     if (errors == 0 && faults_seen == 2 && popped > PhaseCycles && bypassed > 100 &&
         full_seen > 100) begin
-      $display("tb_qtm_fifo_ram: %0d pushed, %0d popped, %0d heads from the bypass, %0d full cycles",
-               pushed, popped, bypassed, full_seen);
+      $display(
+          "tb_qtm_fifo_ram: %0d pushed, %0d popped, %0d heads from the bypass, %0d full cycles",
+          pushed, popped, bypassed, full_seen);
       $display("TEST PASSED tb_qtm_fifo_ram");
     end else begin
       $error("%0d errors, %0d popped, %0d bypassed, %0d full cycles, %0d of 2 faults flagged",
