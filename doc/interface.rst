@@ -1096,8 +1096,9 @@ Repeated fetches
 
 A repeated fetch, after a reference vote-out or for a replay, is appended to
 the inbound order as a new read. It therefore falls between the same writes
-on every live slice. Every open slot holds one inbound queue entry in
-reserve, so a repeated fetch never waits for queue space.
+on every live slice. It goes ahead of read values and accepted packets, also
+in the cycles in which a join starts, so it waits only while the inbound
+queue is full (see `Slots, queue entries and progress`_).
 
 Replayed read responses
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1116,6 +1117,65 @@ only when that second fetch has no majority either. A simplex replay whose survi
 match every stored word is fetched again.
 
 Timeouts and AXI errors during a replay are slice faults as in a first fetch.
+
+Slots, queue entries and progress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hub has 32 buffer slots and an inbound queue of 32 ops, of which 16 can
+carry a payload of up to 16 bytes in the queue itself. No slot and no queue
+entry is kept in reserve. With no other traffic holding slots, 32 reads can
+therefore be open at once, and a ``READ_REQ`` is refused for want of a slot
+only when 32 are open.
+
+A slot is held by one of the following, and each of them gives it up
+without waiting for a new packet to be accepted:
+
+* the payload of an inbound ``WRITE`` of more than 16 bytes, freed when the
+  write retires from the inbound queue
+* an open read that is not decided yet, which is decided once its slices
+  have returned it
+* a decided response that has not been handed to the transmit side
+* a response on the transmit side, freed when its last word has been sent or
+  when its destination fails.
+
+Receive staging keeps one slot per receiver ready for the payload of a long
+packet. It takes it only while more than four slots are free, and hands its
+unused slots back while at most one is free, so those slots never keep a
+read out.
+
+A replay needs a free slot, because the slot of a response is freed when the
+response has been sent. A waiting replay takes the next slot that is freed,
+ahead of receive staging and acceptance. Responses on the transmit side can
+wait for the replay (a sync packet holds back every later packet to its
+destination, and the destination table serves requests in order), so every
+slot can be held while none is freed. A replay that has waited 32 cycles
+without a slot therefore borrows the slot of a decided response that has not
+been handed to the transmit side. That response gives up its data, and it is
+fetched again into the same slot once the replay has been sent, so it keeps
+its place in the response order of its transmitter. One slot is borrowed at a
+time. The transmit side holds at most a few responses, so while replays wait,
+the other slots decide and become borrowable, and the hub never deadlocks
+for want of a slot.
+
+The inbound queue needs no reserve either. An op retires once every live and
+joining slice has completed it: a write at its last B, a read when it is
+handed to the read comparator, a read value when the slice port takes it.
+None of these waits for a verdict, a slot, the transmit side or software,
+so a full queue always drains, and a repeated fetch, which goes first, waits
+at most until the next op retires. With reads alone, every queued op holds a
+slot of its own, and a slot's earlier read has retired long before its
+repeated fetch is appended, so reads alone never find the queue full. Short
+writes, interrupts, read values and ring entries share the queue with reads,
+and while slow slices hold them a ``READ_REQ`` can be refused for queue
+space (*Known issues*).
+
+A joining slice that stops returning B responses holds the retirement of
+inbound ops for at most the memory write timeout after its last B, after
+which it is dropped from the join. The live slices' writers do not wait for
+it. If the queue fills in that time, acceptance drops packets without an ACK
+(``EVT_NO_RESOURCE``) and their senders retry them, so nothing is lost as
+long as the memory write timeout stays below the peers' give-up time (see
+the register guide).
 
 
 Membership changes
@@ -1436,6 +1496,7 @@ voter lead                                     16 ops
 skew limit                                     up to 450,000 cycles (1 ms)
 payload per packet                             512 bytes
 remote reads in flight (buffer slots)          32
+inbound queue                                  32 ops, 16 with a short payload
 reads outstanding per slice memory port        32
 unacknowledged packets per transmitter         32, of which 4 kept for PIO
 nodes                                          256
