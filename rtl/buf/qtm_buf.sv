@@ -19,6 +19,10 @@ module qtm_buf
           qtm_slot_if.server slot_tx0,
           qtm_slot_if.server slot_tx1,
           qtm_slot_if.server slot_cmp,
+    input  logic             lend_i,
+    input  logic [SlotWidth-1:0] lend_slot_i,
+    output logic             lend_back_o,
+    output logic             slot_short_o,
           qtm_evt_if.src     evt,
           qtm_check_if.src   check
 );
@@ -322,11 +326,14 @@ module qtm_buf
     slot_rx.free_slot
   };
 
-  // Keep one slot per transmitter for a replay, so a replay never waits behind held reads
+  // Offer receive staging only spare slots, and the comparator only while a replay waits
   qtm_buf_alloc #(
-      .NumAlloc (NumAlloc),
-      .NumFree  (NumFree),
-      .KeptSlots(NumPorts)
+      .NumAlloc  (NumAlloc),
+      .NumFree   (NumFree),
+      .OnDemand  (3'b101),
+      .SparePort (0),
+      .SpareSlots(6),
+      .ShortSlots(3)
   ) u_alloc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -336,6 +343,10 @@ module qtm_buf
       .alloc_slot_o  (alloc_slot),
       .free_valid_i  (free_valid),
       .free_slot_i   (free_slot),
+      .lend_i        (lend_i),
+      .lend_slot_i   (lend_slot_i),
+      .lend_back_o   (lend_back_o),
+      .short_o       (slot_short_o),
       .fatal_o       (alloc_fatal),
       .fatal_parity_o(alloc_fatal_parity),
       .fatal_slot_o  (alloc_fatal_slot)

@@ -5,8 +5,13 @@ module qtm_buf_alloc
 #(
     parameter int unsigned NumAlloc  = 3,
     parameter int unsigned NumFree   = 6,
-    // Slots only the last allocation port (replays) may take
-    parameter int unsigned KeptSlots = 0
+    // Ports offered a slot only while they ask for one. The last port (replays) is served first.
+    parameter logic [NumAlloc-1:0] OnDemand = '0,
+    // Port offered a slot only while more than SpareSlots are free, and asked to hand its
+    // unused ones back while at most ShortSlots are
+    parameter int unsigned SparePort = 0,
+    parameter int unsigned SpareSlots = 0,
+    parameter int unsigned ShortSlots = 0
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -16,6 +21,10 @@ module qtm_buf_alloc
     output logic [ NumAlloc-1:0][SlotWidth-1:0] alloc_slot_o,
     input  logic [  NumFree-1:0]                free_valid_i,
     input  logic [  NumFree-1:0][SlotWidth-1:0] free_slot_i,
+    input  logic                                lend_i,
+    input  logic                [SlotWidth-1:0] lend_slot_i,
+    output logic                                lend_back_o,
+    output logic                                short_o,
     output logic                                fatal_o,
     output logic                                fatal_parity_o,
     output logic [SlotWidth-1:0]                fatal_slot_o
@@ -41,12 +50,16 @@ module qtm_buf_alloc
   logic [NumAlloc-1:0] offer_bad;
   logic state_bad;
   logic [SlotWidth:0] free_count;
-  logic [SlotWidth:0] replay_room;
-  logic above_kept;
   logic [NumAlloc-1:0] may_fill;
+  logic [NumAlloc-1:0] withdraw;
+  logic [NumSlots-1:0] withdraw_mask;
+  logic lend_back;
 
   assign take = alloc_valid_o & alloc_ready_i;
   assign need_offer = ~offer_valid_q | take;
+
+  // Take back an offer that its port no longer asks for
+  assign withdraw = offer_valid_q & OnDemand & ~alloc_ready_i;
 
   always_comb begin
     offered = '0;
@@ -70,7 +83,7 @@ module qtm_buf_alloc
     end
   end
 
-  // Count the slots a replay could still get
+  // Count the free slots
   always_comb begin
     free_count = '0;
     for (int s = 0; s < NumSlots; s++) begin
@@ -78,15 +91,29 @@ module qtm_buf_alloc
     end
   end
 
-  assign replay_room = free_count +
-      (SlotWidth + 1)'(offer_valid_q[NumAlloc-1] && !take[NumAlloc-1]);
-  assign above_kept = replay_room > (SlotWidth + 1)'(KeptSlots);
+  // Fill an offer only while its port asks, if it is one that asks. A waiting replay gets the
+  // next free slot ahead of the other ports, and the spare port only what the others leave.
+  logic [NumAlloc-1:0] asks;
+  logic replay_first;
+  logic above_spare;
 
-  // Offer to the other ports only while a slot above the kept ones is free
+  assign asks = need_offer & (alloc_ready_i | ~OnDemand);
+  assign replay_first = asks[NumAlloc-1];
+  assign above_spare = free_count > (SlotWidth + 1)'(SpareSlots);
+
   always_comb begin
-    may_fill = need_offer;
+    may_fill = asks;
     for (int p = 0; p < NumAlloc - 1; p++) begin
-      may_fill[p] = need_offer[p] && above_kept;
+      may_fill[p] = asks[p] && !replay_first;
+    end
+    may_fill[SparePort] = may_fill[SparePort] && above_spare;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      short_o <= 1'b0;
+    end else begin
+      short_o <= free_count <= (SlotWidth + 1)'(ShortSlots);
     end
   end
 
@@ -103,18 +130,41 @@ module qtm_buf_alloc
 
   assign pick = (may_fill != '0) && (free_q != '0);
 
-  // Collect the frees; a slot that is free, offered or freed twice is illegal
+  // Collect the frees; a slot that is free, offered or freed twice is illegal. The slot lent to
+  // a replay goes back to its owner instead of the pool.
   always_comb begin
     release_mask = '0;
     illegal = 1'b0;
     illegal_slot = '0;
+    lend_back = 1'b0;
     for (int i = 0; i < NumFree; i++) begin
       if (free_valid_i[i]) begin
         if (free_q[free_slot_i[i]] || offered[free_slot_i[i]] || release_mask[free_slot_i[i]]) begin
           illegal = 1'b1;
           illegal_slot = free_slot_i[i];
         end
-        release_mask[free_slot_i[i]] = 1'b1;
+        if (lend_i && (free_slot_i[i] == lend_slot_i)) begin
+          lend_back = 1'b1;
+        end else begin
+          release_mask[free_slot_i[i]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lend_back_o <= 1'b0;
+    end else begin
+      lend_back_o <= lend_back;
+    end
+  end
+
+  always_comb begin
+    withdraw_mask = '0;
+    for (int p = 0; p < NumAlloc; p++) begin
+      if (withdraw[p]) begin
+        withdraw_mask[offer_slot_q[p]] = 1'b1;
       end
     end
   end
@@ -125,8 +175,8 @@ module qtm_buf_alloc
       free_q        <= '1;
       free_parity_q <= ^{NumSlots{1'b1}};
     end else begin
-      free_q        <= (free_q | release_mask) & ~(pick ? pick_mask : '0);
-      free_parity_q <= free_parity_q ^ (^(release_mask & ~free_q)) ^ pick;
+      free_q        <= (free_q | release_mask | withdraw_mask) & ~(pick ? pick_mask : '0);
+      free_parity_q <= free_parity_q ^ (^((release_mask | withdraw_mask) & ~free_q)) ^ pick;
     end
   end
 
@@ -138,7 +188,10 @@ module qtm_buf_alloc
       offer_parity_q <= '0;
     end else begin
       for (int p = 0; p < NumAlloc; p++) begin
-        if (need_offer[p]) begin
+        if (withdraw[p]) begin
+          offer_valid_q[p]  <= 1'b0;
+          offer_parity_q[p] <= ^offer_slot_q[p];
+        end else if (take[p] || (pick && fill[p])) begin
           offer_valid_q[p]  <= pick && fill[p];
           offer_slot_q[p]   <= pick_slot;
           offer_parity_q[p] <= (pick && fill[p]) ^ (^pick_slot);

@@ -2,7 +2,8 @@
 
 bind qtm_buf_alloc qtm_buf_alloc_checker #(
     .NumAlloc(NumAlloc),
-    .NumFree (NumFree)
+    .NumFree (NumFree),
+    .OnDemand(OnDemand)
 ) u_buf_alloc_checker (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -11,5 +12,7 @@ bind qtm_buf_alloc qtm_buf_alloc_checker #(
     .alloc_ready_i(alloc_ready_i),
     .alloc_slot_o (alloc_slot_o),
     .free_valid_i (free_valid_i),
-    .free_slot_i  (free_slot_i)
+    .free_slot_i  (free_slot_i),
+    .lend_i       (lend_i),
+    .lend_slot_i  (lend_slot_i)
 );

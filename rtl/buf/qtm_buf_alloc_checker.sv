@@ -4,7 +4,8 @@ module qtm_buf_alloc_checker
   import qtm_pkg::*;
 #(
     parameter int unsigned NumAlloc = 3,
-    parameter int unsigned NumFree  = 6
+    parameter int unsigned NumFree  = 6,
+    parameter logic [NumAlloc-1:0] OnDemand = '0
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
@@ -13,7 +14,9 @@ module qtm_buf_alloc_checker
     input logic [NumAlloc-1:0]                alloc_ready_i,
     input logic [NumAlloc-1:0][SlotWidth-1:0] alloc_slot_o,
     input logic [ NumFree-1:0]                free_valid_i,
-    input logic [ NumFree-1:0][SlotWidth-1:0] free_slot_i
+    input logic [ NumFree-1:0][SlotWidth-1:0] free_slot_i,
+    input logic                               lend_i,
+    input logic [SlotWidth-1:0]               lend_slot_i
 );
 
   logic [NumSlots-1:0] allocated_q;
@@ -32,7 +35,8 @@ module qtm_buf_alloc_checker
         released = 1'b0;
         taken = 1'b0;
         for (int i = 0; i < NumFree; i++) begin
-          released |= free_valid_i[i] && (free_slot_i[i] == SlotWidth'(s));
+          released |= free_valid_i[i] && (free_slot_i[i] == SlotWidth'(s)) &&
+              !(lend_i && (lend_slot_i == SlotWidth'(s)));
         end
         for (int p = 0; p < NumAlloc; p++) begin
           taken |= take[p] && (alloc_slot_o[p] == SlotWidth'(s));
@@ -59,10 +63,10 @@ module qtm_buf_alloc_checker
     )])
     else $error("%m: taken slot not recorded");
 
-    // An offer stays until it is taken
+    // An offer stays until it is taken, or while its port asks if it is one that asks
     a_offer_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni || halt_i)
-                     alloc_valid_o[p] && !alloc_ready_i[p] ##1 !halt_i |->
+                     alloc_valid_o[p] && !alloc_ready_i[p] && !OnDemand[p] ##1 !halt_i |->
                      alloc_valid_o[p] && $stable(
         alloc_slot_o[p]
     ))

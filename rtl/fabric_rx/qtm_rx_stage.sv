@@ -8,7 +8,8 @@ module qtm_rx_stage
     qtm_rx_stage_if.stage stage0,
     qtm_rx_stage_if.stage stage1,
     qtm_buf_if.client buffer,
-    qtm_slot_if.client slot
+    qtm_slot_if.client slot,
+    input logic reclaim_i
 );
 
   localparam int unsigned NumRx = 2;
@@ -167,8 +168,15 @@ module qtm_rx_stage
   assign buffer.req_wdata = out_word.data;
   assign buffer.req_wpar  = out_word.par;
 
-  // Keep one free slot ready for each receiver
+  // Keep one free slot ready for each receiver, and hand an unused one back while the
+  // allocator has none. A slot taken in this cycle, or a release waiting, keeps it.
   logic fill_target;
+  logic [NumRx-1:0] give;
+  logic [SlotWidth-1:0] give_slot;
+
+  assign give[0] = reclaim_i && pre_valid_q[0] && !slot_take[0] && (free_valid == '0);
+  assign give[1] = reclaim_i && pre_valid_q[1] && !slot_take[1] && (free_valid == '0) && !give[0];
+  assign give_slot = give[0] ? pre_slot_q[0] : pre_slot_q[1];
 
   assign slot.alloc_ready = !(&pre_valid_q);
   assign fill_target = (pre_valid_q == '0) ? turn_q : pre_valid_q[0];
@@ -178,7 +186,7 @@ module qtm_rx_stage
       pre_valid_q <= '0;
     end else begin
       for (int i = 0; i < NumRx; i++) begin
-        if (slot_take[i]) begin
+        if (slot_take[i] || give[i]) begin
           pre_valid_q[i] <= 1'b0;
         end
       end
@@ -209,7 +217,7 @@ module qtm_rx_stage
       free_turn_q <= 1'b0;
       free_out_valid_q <= 1'b0;
     end else begin
-      free_out_valid_q <= |free_valid;
+      free_out_valid_q <= (|free_valid) || (|give);
       if (&free_valid) begin
         free_turn_q <= !free_turn_q;
       end
@@ -219,6 +227,8 @@ module qtm_rx_stage
   always_ff @(posedge clk_i) begin
     if (|free_valid) begin
       free_out_slot_q <= free_slot[free_pick];
+    end else if (|give) begin
+      free_out_slot_q <= give_slot;
     end
   end
 

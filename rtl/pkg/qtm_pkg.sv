@@ -58,9 +58,6 @@ package qtm_pkg;
   // Access table
   localparam int unsigned NumWindows = 512;
 
-  // Inbound queue entries held in reserve for repeated fetches
-  localparam int unsigned ReserveWidth = $clog2(NumSlots + 1);
-
   // Interrupt ring entry
   localparam int unsigned RingEntryBytes = 16;
   localparam int unsigned RingIndexWidth = 16;

@@ -19,8 +19,10 @@ module qtm_read_cmp
            qtm_buf_if.client                     buf1,
            qtm_buf_if.client                     buf2,
            qtm_slot_if.client                    slot,
+    output logic                                 lend_o,
+    output logic              [   SlotWidth-1:0] lend_slot_o,
+    input  logic                                 lend_back_i,
            qtm_inb_op_if.src                     refetch,
-    output logic              [ReserveWidth-1:0] reserve_o,
            qtm_tx_req_if.src                     rsp,
            qtm_replay_if.cmp                     replay,
            qtm_member_if.view                    member,
@@ -468,10 +470,104 @@ module qtm_read_cmp
   // Slot state
   // ---------------------------------------------------------------------------
 
+  // A replay that finds no slot for a while borrows one from a decided response that has not
+  // been released. That response is fetched again into its slot once the replay has left.
+  localparam int unsigned StarveLimit = 32;
+  localparam int unsigned StarveWidth = $clog2(StarveLimit + 1);
+
+  logic [StarveWidth-1:0] starve_q;
+  logic [NumSlots-1:0] lendable;
+  logic [SlotWidth-1:0] lend_pick;
+  logic lend_take;
+  logic [SlotWidth-1:0] replay_slot;
+  logic lend_valid_q;
+  logic [SlotWidth-1:0] lend_slot_q;
+  logic [WordCountWidth-1:0] lend_words_q;
+  logic [LenWidth-1:0] lend_len_q;
+  logic [MemAddrWidth-1:0] lend_addr_q;
+  logic lend_port_q;
+  logic [TxEntryWidth-1:0] lend_entry_q;
+  logic refetch_lent_q;
+  desc_t refetch_desc;
+  desc_t done_desc;
+
+  always_comb begin
+    for (int unsigned x = 0; x < NumSlots; x++) begin
+      lendable[x] = state_q[x].open && state_q[x].decided &&
+          !(release_sent && (release_slot == SlotWidth'(x)));
+    end
+    lend_pick = '0;
+    for (int x = NumSlots - 1; x >= 0; x--) begin
+      if (lendable[x]) begin
+        lend_pick = SlotWidth'(x);
+      end
+    end
+  end
+
+  assign lend_take = !slot.alloc_valid && !lend_valid_q && (lendable != '0) &&
+      (starve_q == StarveWidth'(StarveLimit));
+
   // The descriptors have one write port, so a replay waits while a read opens
-  assign replay.req_ready = rst_ni && !halt_i && slot.alloc_valid && !open.valid;
+  assign replay.req_ready = rst_ni && !halt_i && (slot.alloc_valid || lend_take) && !open.valid;
   assign replay_take = replay.req_valid && replay.req_ready;
-  assign slot.alloc_ready = replay_take;
+  assign replay_slot = slot.alloc_valid ? slot.alloc_slot : lend_pick;
+
+  // Ask for a slot only while a replay waits, so that none sits idle in the offer
+  assign slot.alloc_ready = rst_ni && !halt_i && replay.req_valid && !open.valid;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !replay.req_valid || replay_take) begin
+      starve_q <= '0;
+    end else if (starve_q != StarveWidth'(StarveLimit)) begin
+      starve_q <= starve_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lend_valid_q <= 1'b0;
+    end else if (replay_take && !slot.alloc_valid) begin
+      lend_valid_q <= 1'b1;
+    end else if (lend_back_i) begin
+      lend_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (replay_take && !slot.alloc_valid) begin
+      lend_slot_q  <= lend_pick;
+      lend_words_q <= state_q[lend_pick].words;
+      lend_len_q   <= replay.req_len;
+      lend_addr_q  <= replay.req_addr;
+      lend_port_q  <= replay.req_port;
+      lend_entry_q <= replay.req_entry;
+    end
+  end
+
+  assign lend_o = lend_valid_q;
+  assign lend_slot_o = lend_slot_q;
+
+  // Read the replay's own descriptor while its slot is borrowed
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      refetch_lent_q <= 1'b0;
+    end else begin
+      refetch_lent_q <= desc_read[1] && lend_valid_q && (desc_read_slot[1] == lend_slot_q);
+    end
+  end
+
+  always_comb begin
+    refetch_desc = desc_read_data[1];
+    if (refetch_lent_q) begin
+      refetch_desc.len  = lend_len_q;
+      refetch_desc.addr = lend_addr_q;
+    end
+    done_desc = desc_read_data[2];
+    if (lend_valid_q && (verdict_slot == lend_slot_q)) begin
+      done_desc.port  = lend_port_q;
+      done_desc.entry = lend_entry_q;
+    end
+  end
 
   always_comb begin
     state_d = state_q;
@@ -538,11 +634,19 @@ module qtm_read_cmp
       state_d[open.slot].fetchers = member.live;
     end
     if (replay_take) begin
-      state_d[slot.alloc_slot] = '0;
-      state_d[slot.alloc_slot].open = 1'b1;
-      state_d[slot.alloc_slot].replay = 1'b1;
-      state_d[slot.alloc_slot].words = words_of(replay.req_len);
-      refetch_request[slot.alloc_slot] = 1'b1;
+      state_d[replay_slot] = '0;
+      state_d[replay_slot].open = 1'b1;
+      state_d[replay_slot].replay = 1'b1;
+      state_d[replay_slot].words = words_of(replay.req_len);
+      refetch_request[replay_slot] = 1'b1;
+    end
+
+    // A borrowed slot returns to its response, which is fetched again
+    if (lend_back_i) begin
+      state_d[lend_slot_q] = '0;
+      state_d[lend_slot_q].open = 1'b1;
+      state_d[lend_slot_q].words = lend_words_q;
+      refetch_request[lend_slot_q] = 1'b1;
     end
   end
 
@@ -572,6 +676,7 @@ module qtm_read_cmp
 
   assign holding = open_mask & ~decided_mask;
 
+
   // ---------------------------------------------------------------------------
   // Descriptors, release and repeated fetches
   // ---------------------------------------------------------------------------
@@ -598,7 +703,7 @@ module qtm_read_cmp
   qtm_read_cmp_desc u_desc (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .write_i        (open.valid || replay_take),
+      .write_i        (open.valid || (replay_take && slot.alloc_valid)),
       .write_slot_i   (open.valid ? open.slot : slot.alloc_slot),
       .write_desc_i   (open.valid ? open_desc : replay_desc),
       .release_read_i (desc_read[0]),
@@ -638,13 +743,11 @@ module qtm_read_cmp
       .rst_ni     (rst_ni),
       .halt_i     (halt_i),
       .request_i  (refetch_request),
-      .holding_i  (holding),
       .read_o     (desc_read[1]),
       .read_slot_o(desc_read_slot[1]),
       .check_o    (desc_check[1]),
-      .read_desc_i(desc_read_data[1]),
+      .read_desc_i(refetch_desc),
       .refetch    (refetch),
-      .reserve_o  (reserve_o),
       .fatal_o    (refetch_fatal)
   );
 
@@ -660,8 +763,8 @@ module qtm_read_cmp
       free_slot_q  <= '0;
     end else begin
       done_valid_q <= verdict_state.replay && (decision_a.send || decision_a.error);
-      done_port_q  <= desc_read_data[2].port;
-      done_entry_q <= desc_read_data[2].entry;
+      done_port_q  <= done_desc.port;
+      done_entry_q <= done_desc.entry;
       done_err_q   <= decision_a.error;
       done_slot_q  <= verdict_slot;
       free_valid_q <= verdict_state.replay && decision_a.error;

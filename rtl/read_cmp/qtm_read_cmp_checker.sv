@@ -25,6 +25,9 @@ module qtm_read_cmp_checker
     input logic [SlotWidth-1:0] open_slot,
     input logic replay_take,
     input logic [SlotWidth-1:0] alloc_slot,
+    input logic lend_take,
+    input logic [SlotWidth-1:0] lend_pick,
+    input logic [NumSlots-1:0] holding,
     input logic rsp_valid,
     input logic rsp_ready,
     input tx_req_t rsp_req,
@@ -128,6 +131,11 @@ module qtm_read_cmp_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    replay_take |-> !open_mask[alloc_slot] &&
                    !(open_valid && (open_slot == alloc_slot)));
+
+  // A replay borrows only the slot of a decided response
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lend_take |-> open_mask[lend_pick] && !holding[lend_pick])
+  else $error("%m: a replay borrowed slot %0d, which is not decided", lend_pick);
 
   c_refetch :
   cover property (@(posedge clk_i) disable iff (!rst_ni) go && decision_a.refetch);

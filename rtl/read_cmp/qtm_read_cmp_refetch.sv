@@ -8,13 +8,11 @@ module qtm_read_cmp_refetch
     input  logic                                rst_ni,
     input  logic                                halt_i,
     input  logic             [    NumSlots-1:0] request_i,
-    input  logic             [    NumSlots-1:0] holding_i,
     output logic                                read_o,
     output logic             [   SlotWidth-1:0] read_slot_o,
     output logic                                check_o,
     input  desc_t                               read_desc_i,
            qtm_inb_op_if.src                    refetch,
-    output logic             [ReserveWidth-1:0] reserve_o,
     output logic                                fatal_o
 );
 
@@ -28,8 +26,6 @@ module qtm_read_cmp_refetch
   logic valid_q;
   inb_op_t op_q;
   inb_op_t next_op;
-  logic [ReserveWidth-1:0] reserve_d;
-  logic [ReserveWidth-1:0] reserve_q;
 
   // Pick the lowest pending slot
   always_comb begin
@@ -95,24 +91,6 @@ module qtm_read_cmp_refetch
 
   assign refetch.valid = valid_q;
   assign refetch.op = op_q;
-
-  // Keep one inbound entry for every slot that may still need a repeated fetch
-  always_comb begin
-    reserve_d = '0;
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      reserve_d += ReserveWidth'(holding_i[s]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reserve_q <= '0;
-    end else begin
-      reserve_q <= reserve_d;
-    end
-  end
-
-  assign reserve_o = reserve_q;
 
   logic unused;
   assign unused = ^{read_desc_i.node, read_desc_i.seq, read_desc_i.tag, read_desc_i.port,

@@ -11,7 +11,6 @@ module qtm_replicator
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic halt_i,
-    input logic [ReserveWidth-1:0] reserve_i,
     qtm_inb_op_if.dst refetch_op,
     qtm_inb_op_if.dst acc_op,
     qtm_buf_if.client buf_port,
@@ -39,8 +38,6 @@ module qtm_replicator
   localparam int unsigned PageBeats = 128;
   localparam int unsigned PageBeatBits = $clog2(PageBeats);
   localparam logic [LenWidth:0] MaxLen = (LenWidth + 1)'(MaxPayloadBytes);
-  localparam int unsigned ReplayEntries = NumPorts;
-  localparam int unsigned FreeWidth = PtrWidth + 1;
 
   typedef logic [PtrWidth-1:0] ptr_t;
 
@@ -50,7 +47,8 @@ module qtm_replicator
 
   assign active = member.live | (joined_q & member.joining);
 
-  // Take nothing while a joining writer waits for its start, so the stage empties
+  // Take no read value or accepted op while a joining writer waits for its start, so that no
+  // ring entry is staged when it starts. Repeated fetches still go in.
   assign join_wait = (member.joining & ~joined_q) != '0;
 
   // ---------------------------------------------------------------------------
@@ -60,16 +58,10 @@ module qtm_replicator
   ptr_t head_q;
   ptr_t tail_q;
   ptr_t occupancy;
-  ptr_t free_entries;
   logic [DataPtrWidth-1:0] data_head_q;
   logic [DataPtrWidth-1:0] data_tail_q;
   logic [DataPtrWidth-1:0] data_occupancy;
   logic room;
-  logic room_above_reserve;
-  logic room_for_read;
-  logic acc_is_read;
-  logic read_taken_q;
-  logic [FreeWidth-1:0] reserve_total;
   logic data_room;
   logic take_refetch;
   logic take_acc;
@@ -88,37 +80,19 @@ module qtm_replicator
   logic [LenWidth:0] beat_total;
   logic [PageBeatBits:0] page_room;
 
-  // Entries held for repeated fetches are counted off the free ones before other producers
+  // No entry is held in reserve: ops retire without waiting for any verdict, so a full queue
+  // always drains, and a repeated fetch goes first
   assign occupancy = tail_q - head_q + ptr_t'(stage_valid_q);
-  assign free_entries = ptr_t'(QueueDepth) - occupancy;
-  assign room = free_entries != '0;
-
-  // Hold entries for the open slots, one per transmitter for a replay, and one for a read
-  // taken last cycle. The comparator counts an opened slot two cycles after acceptance, so
-  // the read taken last cycle is not in reserve_i yet.
-  assign reserve_total = FreeWidth'(reserve_i) + FreeWidth'(ReplayEntries) +
-      FreeWidth'(read_taken_q);
-  assign room_above_reserve = FreeWidth'(free_entries) > reserve_total;
-  assign room_for_read = FreeWidth'(free_entries) > reserve_total + FreeWidth'(1);
-  assign acc_is_read = acc_op.op.kind == INB_READ;
+  assign room = occupancy != ptr_t'(QueueDepth);
   assign data_occupancy = data_tail_q - data_head_q +
       DataPtrWidth'(stage_valid_q && stage_ctl_q.has_data);
   assign data_room = data_occupancy < DataPtrWidth'(DataDepth);
 
-  assign refetch_op.ready = rst_ni && room && !join_wait;
-  assign acc_op.ready = rst_ni && (acc_is_read ? room_for_read : room_above_reserve) &&
-      data_room && !refetch_op.valid && !join_wait;
+  assign refetch_op.ready = rst_ni && room;
+  assign acc_op.ready = rst_ni && room && data_room && !refetch_op.valid && !join_wait;
   assign take_refetch = refetch_op.valid && refetch_op.ready;
   assign take_acc = acc_op.valid && acc_op.ready;
   assign take_any = take_refetch || take_acc;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      read_taken_q <= 1'b0;
-    end else begin
-      read_taken_q <= take_acc && acc_is_read;
-    end
-  end
 
   always_comb begin
     if (take_refetch) begin
@@ -455,8 +429,8 @@ module qtm_replicator
   assign ring.done = ring_done_q;
 
   // ---------------------------------------------------------------------------
-  // Joins: the writer starts at the first op no live writer has begun, in a cycle with nothing
-  // staged and nothing taken, and the join has started once the head reaches that op
+  // Joins: the writer starts at the first op no live writer has begun, in a cycle with no ring
+  // entry staged, and the join has started once the head reaches that op
   // ---------------------------------------------------------------------------
 
   logic [NumSlices-1:0] join_begin;
@@ -502,7 +476,8 @@ module qtm_replicator
     end
   end
 
-  assign join_begin = member.joining & ~joined_q & {NumSlices{!stage_valid_q && !halt_i}};
+  assign join_begin = member.joining & ~joined_q & {NumSlices{!(stage_valid_q && stage_ring) &&
+      !halt_i}};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

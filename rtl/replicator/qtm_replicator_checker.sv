@@ -11,7 +11,6 @@ module qtm_replicator_checker
     input logic [PtrWidth-1:0] head_q,
     input logic [PtrWidth-1:0] tail_q,
     input logic room,
-    input logic room_above_reserve,
     input logic data_room,
     input logic take_refetch,
     input logic take_acc,
@@ -72,10 +71,9 @@ module qtm_replicator_checker
   a_take_with_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (take_refetch || take_acc) |-> room);
 
-  // Entries held for repeated fetches are not given to the other producers
-  a_reserve_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take_acc |-> room_above_reserve && data_room);
+  // Repeated fetches go first, and ops without a slot need a data word
+  a_refetch_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_acc |-> !take_refetch && data_room);
   a_retire_nonempty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> head_q != tail_q);
   a_buffer_in_step :

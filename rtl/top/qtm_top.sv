@@ -320,6 +320,7 @@ module qtm_top
   qtm_slot_if slot_tx0 ();
   qtm_slot_if slot_tx1 ();
   qtm_slot_if slot_cmp ();
+  logic slot_short;
 
   // Remote reads between acceptance, replicator, comparator and transmitters
   qtm_rd_credit_if rd_credit0 ();
@@ -331,7 +332,9 @@ module qtm_top
   qtm_fetch_if fetch2 ();
   qtm_replay_if replay ();
   logic [NumNodes-1:0] node_bound;
-  logic [ReserveWidth-1:0] refetch_reserve;
+  logic slot_lend;
+  logic [SlotWidth-1:0] slot_lend_slot;
+  logic slot_lend_back;
 
   // Events and checks
   qtm_evt_if evt_slice0 ();
@@ -391,8 +394,10 @@ module qtm_top
       .buf1(buf_cmp1),
       .buf2(buf_cmp2),
       .slot(slot_cmp),
+      .lend_o(slot_lend),
+      .lend_slot_o(slot_lend_slot),
+      .lend_back_i(slot_lend_back),
       .refetch(refetch_op),
-      .reserve_o(refetch_reserve),
       .rsp(rsp_req),
       .replay(replay),
       .member(member),
@@ -878,8 +883,9 @@ module qtm_top
       .rst_ni(rst_ni),
       .stage0(rx_stage0),
       .stage1(rx_stage1),
-      .buffer(buf_rx),
-      .slot  (slot_rx)
+      .buffer   (buf_rx),
+      .slot     (slot_rx),
+      .reclaim_i(slot_short)
   );
 
   // Acceptance
@@ -932,6 +938,10 @@ module qtm_top
       .slot_tx0(slot_tx0),
       .slot_tx1(slot_tx1),
       .slot_cmp(slot_cmp),
+      .lend_i(slot_lend),
+      .lend_slot_i(slot_lend_slot),
+      .lend_back_o(slot_lend_back),
+      .slot_short_o(slot_short),
       .evt(evt_buf),
       .check(check_buf)
   );
@@ -965,7 +975,6 @@ module qtm_top
       .rst_ni(rst_ni),
       .cfg_i(cfg),
       .halt_i(halt),
-      .reserve_i(refetch_reserve),
       .refetch_op(refetch_op),
       .acc_op(repl_op),
       .buf_port(buf_repl),

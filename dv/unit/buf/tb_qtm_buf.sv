@@ -70,6 +70,10 @@ module tb_qtm_buf;
       .slot_tx0 (slot[3]),
       .slot_tx1 (slot[4]),
       .slot_cmp (slot[5]),
+      .lend_i   (1'b0),
+      .lend_slot_i('0),
+      .lend_back_o(),
+      .slot_short_o(),
       .evt      (evt),
       .check    (check)
   );
@@ -481,8 +485,9 @@ module tb_qtm_buf;
     end else begin
       for (int a = 0; a < NumAllocPorts; a++) begin
         int unsigned p = alloc_port[a];
-        // An offer stays until taken, unless the buffer halts
-        if (offer_pending[a] && !halt &&
+        // An offer stays until taken, unless the buffer halts. Receive staging and the
+        // comparator are offered a slot only while they ask, so theirs may go.
+        if (offer_pending[a] && !halt && (p == 1) &&
             (vslot[p].alloc_valid !== 1'b1 || vslot[p].alloc_slot !== offer_last[a])) begin
           $error("cycle %0d: port %0d withdrew its offer of slot %0d", cycle, p, offer_last[a]);
           errors++;
@@ -577,63 +582,45 @@ module tb_qtm_buf;
       $error("after six frees %0d held", count_held());
       errors++;
     end
-    // Receive stops with the two kept slots left, one of them in the comparator's offer
-    $display("tb_qtm_buf: two slots kept for replays");
+    // Receive staging gets only spare slots, and is asked for them back when few are free
+    $display("tb_qtm_buf: receive staging offered only spare slots");
     take_slots(4, 3'b001);
     repeat (4) @(posedge clk);
-    if (count_held() != NumSlots - 3 || vslot[0].alloc_valid !== 1'b0 ||
-        vslot[1].alloc_valid !== 1'b1 || vslot[5].alloc_valid !== 1'b1) begin
-      $error("receive port took %0d, offers %b %b %b", count_held(), vslot[0].alloc_valid,
-             vslot[1].alloc_valid, vslot[5].alloc_valid);
+    if (count_held() != NumSlots - 6 || vslot[0].alloc_valid !== 1'b0) begin
+      $error("receive port took %0d of six free slots", NumSlots - 6 - count_held());
       errors++;
     end
-    take_slots(2, 3'b100);
+    if (u_dut.slot_short_o !== 1'b0) begin
+      $error("short raised with six slots free");
+      errors++;
+    end
+    take_slots(3, 3'b010);
     repeat (4) @(posedge clk);
-    if (count_held() != NumSlots - 1 || vslot[5].alloc_valid !== 1'b0) begin
-      $error("comparator did not get both kept slots: %0d held", count_held());
+    if (u_dut.slot_short_o !== 1'b1) begin
+      $error("short not raised with %0d slots free", NumSlots - count_held());
       errors++;
     end
-    take_slots(1, 3'b010);
+    take_slots(3, 3'b010);
     repeat (4) @(posedge clk);
     if (count_held() != NumSlots || any_offer()) begin
-      $error("freed slots not all offered again: %0d held", count_held());
+      $error("acceptance did not get every slot: %0d held", count_held());
       errors++;
     end
 
-    // Receive and acceptance never take the kept slots
-    $display("tb_qtm_buf: kept slots refused to receive and acceptance");
-    free_slots('{4, 9}, '{1, 2});
-    repeat (4) @(posedge clk);
-    take_slots(2, 3'b011);
-    repeat (4) @(posedge clk);
-    if (count_held() != NumSlots - 2 || vslot[5].alloc_valid !== 1'b1) begin
-      $error("kept slots taken: %0d held, comparator offer %b", count_held(),
-             vslot[5].alloc_valid);
-      errors++;
-    end
-
-    // One slot freed every few cycles, with the kept ones in place, while receive and
-    // acceptance both want one
-    $display("tb_qtm_buf: receive and acceptance contend for scarce slots");
+    // A waiting replay gets the freed slots ahead of acceptance
+    $display("tb_qtm_buf: replays served ahead of acceptance");
     foreach (taken_start[a]) taken_start[a] = taken_by[a];
     #1;
-    set_ready(3'b011);
-    for (int n = 0; n < 90; n++) begin
-      int unsigned candidates[$];
-      foreach (held[s]) if (held[s]) candidates.push_back(s);
-      candidates.shuffle();
-      free_slots('{candidates[0]}, '{$urandom_range(NumFreePorts - 1)});
-      repeat (2) @(posedge clk);
-    end
+    set_ready(3'b110);
+    free_slots('{4, 9}, '{1, 2});
+    repeat (8) @(posedge clk);
     #1;
     set_ready('0);
     repeat (4) @(posedge clk);
-    for (int a = 0; a < NumAllocPorts - 1; a++) begin
-      $display("tb_qtm_buf: port %0d took %0d of 90", alloc_port[a], taken_by[a] - taken_start[a]);
-      if (taken_by[a] - taken_start[a] < 40) begin
-        $error("port %0d starved: %0d slots of 90", alloc_port[a], taken_by[a] - taken_start[a]);
-        errors++;
-      end
+    if (taken_by[2] - taken_start[2] != 2 || taken_by[1] != taken_start[1]) begin
+      $error("replay took %0d and acceptance %0d of two freed slots",
+             taken_by[2] - taken_start[2], taken_by[1] - taken_start[1]);
+      errors++;
     end
 
     $display("tb_qtm_buf: random frees and allocations on three ports");

@@ -112,8 +112,9 @@ module tb_fabric_rx;
       .rst_ni(rst_n),
       .stage0(stage0),
       .stage1(stage1),
-      .buffer(buffer),
-      .slot  (slot)
+      .buffer   (buffer),
+      .slot     (slot),
+      .reclaim_i(1'b0)
   );
 
   function automatic void fail(string text);

@@ -40,7 +40,9 @@ module tb_read_cmp;
   qtm_evt_if buf_evt ();
   qtm_check_if #(.Rails(ReadCmpRails)) check ();
   qtm_check_if buf_check ();
-  logic [ReserveWidth-1:0] reserve;
+  logic lend;
+  logic [SlotWidth-1:0] lend_slot;
+  logic lend_back;
 
   qtm_read_cmp dut (
       .clk_i    (clk),
@@ -57,9 +59,11 @@ module tb_read_cmp;
       .buf0     (buf_cmp[0]),
       .buf1     (buf_cmp[1]),
       .buf2     (buf_cmp[2]),
-      .slot     (slot_cmp),
-      .refetch  (refetch),
-      .reserve_o(reserve),
+      .slot       (slot_cmp),
+      .lend_o     (lend),
+      .lend_slot_o(lend_slot),
+      .lend_back_i(lend_back),
+      .refetch    (refetch),
       .rsp      (rsp),
       .replay   (replay),
       .member   (member),
@@ -85,6 +89,10 @@ module tb_read_cmp;
       .slot_tx0 (slot_tx0),
       .slot_tx1 (slot_tx1),
       .slot_cmp (slot_buf_cmp),
+      .lend_i   (lend),
+      .lend_slot_i(lend_slot),
+      .lend_back_o(lend_back),
+      .slot_short_o(),
       .evt      (buf_evt),
       .check    (buf_check)
   );
@@ -727,7 +735,7 @@ module tb_read_cmp;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Monitors: rails, fatal, reserve
+  // Monitors: rails, fatal
   // ---------------------------------------------------------------------------
 
   bit rails_expected_bad;
@@ -751,7 +759,6 @@ module tb_read_cmp;
       if (evt.evt.valid && (evt.evt.code == EVT_PARITY_FATAL) && evt.evt.info[4])
         desc_event_seen = 1'b1;
       if (buf_check.fatal) fail("buffer raised fatal");
-      if (reserve > ReserveWidth'(NumSlots)) fail("reserve above the slot count");
     end
   end
 
@@ -993,8 +1000,7 @@ module tb_read_cmp;
     settle(200000);
     if (drained != opened) fail($sformatf("shapes: %0d of %0d drained", drained, opened));
     if (voted_mask != '0 || halt_seen) fail("shapes: vote-out or halt with agreeing slices");
-    if (reserve != '0)
-      fail($sformatf("shapes: %0d entries still reserved with no slot open", reserve));
+    if (lend) fail("shapes: a slot still lent with no replay open");
     if (crossings == 0) fail("shapes: no read crossed a 4 KB boundary");
     $display("cycle %0d: shapes done: %0d reads, %0d across a 4 KB boundary", cycle, drained,
              crossings);
@@ -1109,7 +1115,7 @@ module tb_read_cmp;
     if (drained != opened) fail($sformatf("mixed: %0d of %0d drained", drained, opened));
     if (voted_mask != 3'b100 || halt_seen)
       fail($sformatf("mixed: voted out %b, halt %0d", voted_mask, halt_seen));
-    if (reserve != '0) fail($sformatf("mixed: %0d entries still reserved", reserve));
+    if (lend) fail("mixed: a slot still lent");
     $display("cycle %0d: mixed done: %0d reads, slice 2 voted out in mid-traffic", cycle, drained);
   endtask
 
@@ -1260,8 +1266,7 @@ module tb_read_cmp;
     end
     settle(50000);
     if (drained != opened) fail($sformatf("stream: %0d of %0d drained", drained, opened));
-    if (reserve != '0)
-      fail($sformatf("stream: %0d entries still reserved with no slot open", reserve));
+    if (lend) fail("stream: a slot still lent with no replay open");
   endtask
 
   // ---------------------------------------------------------------------------

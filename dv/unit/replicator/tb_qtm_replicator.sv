@@ -24,7 +24,6 @@ module tb_qtm_replicator;
   qtm_rdval_if rdval[NumSlices] ();
   qtm_fetch_if fetch[NumSlices] ();
   qtm_ring_if ring ();
-  logic [ReserveWidth-1:0] reserve = '0;
   qtm_member_if member ();
   qtm_voteout_if voteout ();
   qtm_evt_if evt ();
@@ -35,7 +34,6 @@ module tb_qtm_replicator;
       .rst_ni    (rst_n),
       .cfg_i     (cfg),
       .halt_i    (halt),
-      .reserve_i (reserve),
       .refetch_op(refetch_op),
       .acc_op    (acc_op),
       .buf_port  (buf_port),
@@ -210,31 +208,6 @@ module tb_qtm_replicator;
     return QueueDepthTb - int'(6'(dut.tail_q - dut.head_q)) - int'(dut.stage_valid_q);
   endfunction
 
-  // Entries the design must keep: one per open slot and one per transmitter for a replay
-  localparam int ReplayEntriesTb = NumPorts;
-  bit reserve_tracks_reads = 1'b0;
-  int unsigned reads_open = 0;
-  logic [1:0] read_taken_pipe = '0;
-  logic read_taken_last = 1'b0;
-
-  // Model the comparator: an accepted read enters its reserve two cycles later
-  always @(posedge clk) begin
-    logic read_taken;
-    read_taken = rst_n && acc_op.valid && acc_op.ready && acc_op.op.kind == INB_READ;
-    read_taken_last <= read_taken;
-    read_taken_pipe <= {read_taken_pipe[0], read_taken};
-    if (reserve_tracks_reads) begin
-      if (read_taken) reads_open++;
-      if (read_taken_pipe[1]) reserve <= reserve + 1'b1;
-    end
-  end
-
-  always @(negedge clk) begin
-    if (rst_n && reserve_tracks_reads && queue_free() < int'(reads_open) + ReplayEntriesTb)
-      fail($sformatf("%0d free entries for %0d open reads and %0d replays", queue_free(),
-                     reads_open, ReplayEntriesTb));
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       acc_op.valid <= 1'b0;
@@ -251,13 +224,6 @@ module tb_qtm_replicator;
       if (!(refetch_op.valid && !refetch_op.ready)) begin
         refetch_op.valid <= refetch_queue.size() > 0 && $urandom_range(0, 1) == 0;
         if (refetch_queue.size() > 0) refetch_op.op <= refetch_queue[0];
-      end
-      if (acc_op.valid && acc_op.ready) begin
-        int unsigned kept;
-        kept = int'(reserve) + ReplayEntriesTb + int'(read_taken_last);
-        if (acc_op.op.kind == INB_READ) kept++;
-        if (queue_free() <= kept)
-          fail($sformatf("producer taken with %0d free entries and %0d kept", queue_free(), kept));
       end
       // Record the order, with read values merged into the ordered stream
       if (acc_op.valid && acc_op.ready) begin
@@ -848,63 +814,28 @@ module tb_qtm_replicator;
     $display("tb_qtm_replicator: %0d ops, %0d repeated fetches, reads handed %0d/%0d/%0d",
              next_seq, refetches_taken, reads_handed[0], reads_handed[1], reads_handed[2]);
 
-    // Entries held in reserve go only to repeated fetches
-    $display("tb_qtm_replicator: reserve and repeated-fetch priority");
+    // No entry is kept back: writes fill the queue, and it drains with repeated fetches waiting
+    $display("tb_qtm_replicator: full queue with repeated fetches waiting");
     begin
       int unsigned held;
       for (int s = 0; s < NumSlices; s++) ready_pct[s] = 0;
-      reserve = 10;
-      for (int i = 0; i < 24; i++) send_write(INB_WRITE, 64, 40'(i) * 40'h100);
+      for (int i = 0; i < 12; i++) send_write(INB_WRITE, 64, 40'(i) * 40'h100);
+      for (int i = 0; i < 24; i++) send_write(INB_WRITE, 8, 40'(i) * 40'h100 + 40'h8_0000);
       repeat (200) @(posedge clk);
       held = 32 - queue_free();
-      $display("tb_qtm_replicator: %0d entries held with 10 reserved, %0d writes waiting", held,
-               acc_queue.size());
-      if (held != 20 || acc_queue.size() != 4) fail("acceptance took reserved entries");
-      for (int i = 0; i < 8; i++) send_read(32, 40'(i) * 40'h200, 1'b1);
-      repeat (100) @(posedge clk);
-      held = 32 - queue_free();
-      $display("tb_qtm_replicator: %0d entries held after 8 repeated fetches", held);
-      if (held != 28 || refetch_queue.size() != 0 || acc_queue.size() != 4)
-        fail("repeated fetches did not take the reserved entries");
-      reserve = 0;
+      $display("tb_qtm_replicator: %0d entries held, %0d writes waiting", held, acc_queue.size());
+      if (acc_queue.size() == 0) fail("acceptance was never held back");
+      for (int i = 0; i < 3; i++) send_read(32, 40'(i) * 40'h200 + 40'h9_0000, 1'b1);
       repeat (50) @(posedge clk);
-      if (acc_queue.size() != 2) fail("acceptance took the replay entries or held back");
       for (int s = 0; s < NumSlices; s++) ready_pct[s] = 100;
       wait_idle(100000);
       check_slices_done();
     end
 
-    // Reads held in the queue raise the reserve two cycles late, as the comparator does
-    $display("tb_qtm_replicator: reads counted in the reserve from acceptance");
-    begin
-      int unsigned held;
-      fetch_ready_pct = 0;
-      acc_gap = 0;
-      reserve = 0;
-      reads_open = 0;
-      reserve_tracks_reads = 1'b1;
-      for (int i = 0; i < 24; i++) send_read(64, 40'(i) * 40'h200);
-      repeat (200) @(posedge clk);
-      held = 32 - queue_free();
-      $display("tb_qtm_replicator: %0d reads held, %0d waiting, reserve %0d", held,
-               acc_queue.size(), reserve);
-      if (held != 15 || reads_open != 15) fail("reads not held at 15 with two replay entries");
-      reserve_tracks_reads = 1'b0;
-      for (int i = 0; i < 2; i++) send_read(32, 40'(i) * 40'h200 + 40'h7_0000, 1'b1);
-      repeat (20) @(posedge clk);
-      if (refetch_queue.size() != 0) fail("a replay fetch waited for queue space");
-      reserve = 0;
-      fetch_ready_pct = 100;
-      acc_gap = 2;
-      wait_idle(100000);
-      check_slices_done();
-    end
-
-    // 512-byte reads alone with a reserve of 18: the queue must not limit them
-    $display("tb_qtm_replicator: 512-byte reads with 18 entries reserved");
+    // 512-byte reads alone: the queue must not limit them
+    $display("tb_qtm_replicator: 512-byte reads alone");
     begin
       int unsigned start_cycle;
-      reserve = 18;
       fetch_ready_pct = 100;
       for (int s = 0; s < NumSlices; s++) read_latency[s] = 200;
       acc_gap = 0;
@@ -915,7 +846,6 @@ module tb_qtm_replicator;
       $display("tb_qtm_replicator: 64 reads handed to every slice in %0d cycles",
                cycle - start_cycle);
       if (cycle - start_cycle > 64 * 4) fail("reads handed over slower than one per 4 cycles");
-      reserve = 0;
       acc_gap = 2;
       for (int s = 0; s < NumSlices; s++) read_latency[s] = 30;
     end
