@@ -489,11 +489,12 @@ module qtm_read_cmp
   logic [TxEntryWidth-1:0] lend_entry_q;
   logic refetch_lent_q;
   desc_t refetch_desc;
-  desc_t done_desc;
+  logic done_port;
+  logic [TxEntryWidth-1:0] done_entry;
 
   always_comb begin
     for (int unsigned x = 0; x < NumSlots; x++) begin
-      lendable[x] = state_q[x].open && state_q[x].decided &&
+      lendable[x] = open_mask[x] && !holding[x] &&
           !(release_sent && (release_slot == SlotWidth'(x)));
     end
     lend_pick = '0;
@@ -562,10 +563,11 @@ module qtm_read_cmp
       refetch_desc.len  = lend_len_q;
       refetch_desc.addr = lend_addr_q;
     end
-    done_desc = desc_read_data[2];
+    done_port = desc_read_data[2].port;
+    done_entry = desc_read_data[2].entry;
     if (lend_valid_q && (verdict_slot == lend_slot_q)) begin
-      done_desc.port  = lend_port_q;
-      done_desc.entry = lend_entry_q;
+      done_port  = lend_port_q;
+      done_entry = lend_entry_q;
     end
   end
 
@@ -763,8 +765,8 @@ module qtm_read_cmp
       free_slot_q  <= '0;
     end else begin
       done_valid_q <= verdict_state.replay && (decision_a.send || decision_a.error);
-      done_port_q  <= done_desc.port;
-      done_entry_q <= done_desc.entry;
+      done_port_q  <= done_port;
+      done_entry_q <= done_entry;
       done_err_q   <= decision_a.error;
       done_slot_q  <= verdict_slot;
       free_valid_q <= verdict_state.replay && decision_a.error;
