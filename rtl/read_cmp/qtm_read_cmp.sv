@@ -89,6 +89,8 @@ module qtm_read_cmp
   logic [NumSlices-1:0] wait_write_q;
   logic [NumSlices-1:0] wait_promote_q;
   logic [NumSlices-1:0] held;
+  logic [NumSlices-1:0] held_gone;
+  logic [NumSlots-1:0] gone_writes;
   step_t [NumSlices-1:0] issued;
 
   // Buffer wait and compare stage
@@ -191,7 +193,7 @@ module qtm_read_cmp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .halt_i      (halt_i),
-      .live_i      (live[0]),
+      .live_i      (live[0] || wait_q[0]),
       .fetch       (fetch0),
       .memr        (memr0),
       .claim_o     (claim[0]),
@@ -207,7 +209,7 @@ module qtm_read_cmp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .halt_i      (halt_i),
-      .live_i      (live[1]),
+      .live_i      (live[1] || wait_q[1]),
       .fetch       (fetch1),
       .memr        (memr1),
       .claim_o     (claim[1]),
@@ -223,7 +225,7 @@ module qtm_read_cmp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .halt_i      (halt_i),
-      .live_i      (live[2]),
+      .live_i      (live[2] || wait_q[2]),
       .fetch       (fetch2),
       .memr        (memr2),
       .claim_o     (claim[2]),
@@ -259,7 +261,9 @@ module qtm_read_cmp
   // Issue: write as reference, read to compare, or drop
   // ---------------------------------------------------------------------------
 
-  // A waiting takeover keeps the slot, otherwise the lowest slice wins
+  // A waiting takeover keeps the slot, otherwise the lowest slice wins. A write of a slice that
+  // has left is still waiting for its bank holds every takeover of its slot, so that it cannot
+  // land on the new reference's word.
   always_comb begin
     promote = want_promote;
     for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -269,6 +273,20 @@ module qtm_read_cmp
         begin
           promote[s] = 1'b0;
         end
+        if ((t != s) && held_gone[t] && wait_write_q[t] && (word[t].slot == word[s].slot) &&
+            !held[s]) begin
+          promote[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Slots with a write of a departed slice still waiting for its bank
+  always_comb begin
+    gone_writes = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (held_gone[s] && wait_write_q[s]) begin
+        gone_writes[word[s].slot] = 1'b1;
       end
     end
   end
@@ -288,11 +306,12 @@ module qtm_read_cmp
       end
     end
 
-    // Keep a request that waits for its grant as it was, even if its slot has failed since.
-    // The buffer requires a request to hold until granted, and a late miss only turns a read
-    // into one more failed compare.
+    // Keep a request that waits for its grant as it was, even if its slot has failed or its
+    // slice has left since. The buffer requires a request to hold until granted, and a late miss
+    // only turns a read into one more failed compare. A departed slice's word is kept in its
+    // fetch queue until the grant, and its result is dropped.
     always_ff @(posedge clk_i) begin
-      if (!rst_ni || !live[s]) begin
+      if (!rst_ni) begin
         wait_q[s] <= 1'b0;
         wait_write_q[s] <= 1'b0;
         wait_promote_q[s] <= 1'b0;
@@ -303,7 +322,8 @@ module qtm_read_cmp
       end
     end
 
-    assign held[s] = wait_q[s] && live[s];
+    assign held[s] = wait_q[s];
+    assign held_gone[s] = wait_q[s] && !live[s];
 
     // Compare stored words, and hold a slice that is ahead of its reference
     assign want_drop[s] = word_valid[s] && (!live[s] || failed[s]) && !held[s];
@@ -415,7 +435,7 @@ module qtm_read_cmp
   // returned all of it
   always_comb begin
     for (int unsigned x = 0; x < NumSlots; x++) begin
-      complete[x] = state_q[x].open && !state_q[x].decided &&
+      complete[x] = state_q[x].open && !state_q[x].decided && !gone_writes[x] &&
           ((state_q[x].done | ~(live & state_q[x].fetchers)) == '1) &&
           ((live & state_q[x].fetchers) != '0) && !halted_q;
     end
@@ -585,7 +605,7 @@ module qtm_read_cmp
       end
     end
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (buf_fire[s] && buf_write[s]) begin
+      if (buf_fire[s] && buf_write[s] && live[s]) begin
         state_d[word[s].slot].stored = state_q[word[s].slot].stored + 1'b1;
         if (promote[s]) begin
           state_d[word[s].slot].ref_valid = 1'b1;

@@ -5,6 +5,7 @@ bind qtm_read_cmp qtm_read_cmp_checker u_checker (
     .rst_ni        (rst_ni),
     .halt_i        (halt_i),
     .live          (live),
+    .held          (held),
     .buf_fire      (buf_fire),
     .buf_write     (buf_write),
     .promote       (promote),

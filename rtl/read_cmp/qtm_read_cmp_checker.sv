@@ -8,6 +8,7 @@ module qtm_read_cmp_checker
     input logic rst_ni,
     input logic halt_i,
     input logic [NumSlices-1:0] live,
+    input logic [NumSlices-1:0] held,
     input logic [NumSlices-1:0] buf_fire,
     input logic [NumSlices-1:0] buf_write,
     input logic [NumSlices-1:0] promote,
@@ -84,16 +85,20 @@ module qtm_read_cmp_checker
     // Compare only stored words, and write only the next one
     a_read_stored :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     buf_fire[s] && !buf_write[s] |-> word_position[s] < head_stored[s]);
+                     buf_fire[s] && !buf_write[s] && live[s] |-> word_position[s] < head_stored[s]);
 
     a_write_next :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     buf_fire[s] && buf_write[s] |-> word_position[s] == head_stored[s]);
+                     buf_fire[s] && buf_write[s] && live[s] |-> word_position[s] == head_stored[s]);
 
+    // A slice that has left only finishes the request that waited for its bank
     a_not_live_idle :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !live[s] && $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !live[s] && !held[s] && $past(
         rst_ni
     ) |-> !buf_fire[s] && !fetch_busy[s] && fetch_ready[s]);
+
+    a_gone_request_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !live[s] && !held[s] |=> !held[s]);
 
     c_promote :
     cover property (@(posedge clk_i) disable iff (!rst_ni) promote[s] && buf_fire[s]);

@@ -107,6 +107,8 @@ module tb_read_cmp;
   logic repl_valid;
   logic [BufAddrWidth-1:0] repl_addr;
   int unsigned contend_waits;
+  int contend_word;
+  bit contend_always;
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_cmp_req
     assign cmp_valid[s] = buf_cmp[s].req_valid;
@@ -125,12 +127,14 @@ module tb_read_cmp;
     end else begin
       if (!rx_valid || buf_rx.req_ready) begin
         rx_valid <= 1'b1;
-        rx_addr  <= {cmp_addr[contend_slice][BufAddrWidth-1:WordIndexWidth], WordIndexWidth'(5)};
+        rx_addr  <= {cmp_addr[contend_slice][BufAddrWidth-1:WordIndexWidth],
+                     WordIndexWidth'(contend_word)};
       end
       if (!repl_valid || buf_repl.req_ready) begin
-        repl_valid <= cmp_valid[contend_slice] &&
-            (cmp_addr[contend_slice][WordIndexWidth-1:0] == WordIndexWidth'(4));
-        repl_addr <= {cmp_addr[contend_slice][BufAddrWidth-1:WordIndexWidth], WordIndexWidth'(5)};
+        repl_valid <= contend_always || (cmp_valid[contend_slice] &&
+            (cmp_addr[contend_slice][WordIndexWidth-1:0] == WordIndexWidth'(contend_word - 1)));
+        repl_addr <= {cmp_addr[contend_slice][BufAddrWidth-1:WordIndexWidth],
+                      WordIndexWidth'(contend_word)};
       end
       if (cmp_valid[contend_slice] && !cmp_ready[contend_slice]) contend_waits <= contend_waits + 1;
     end
@@ -181,6 +185,7 @@ module tb_read_cmp;
   logic [NumSlices-1:0] live_q;
   logic [NumSlices-1:0] probation_q;
   logic [NumSlices-1:0] kill;
+  logic [NumSlices-1:0] wait_kill;
   logic [NumSlices-1:0] voted_mask;
   int unsigned voteout_count;
   bit halt_seen;
@@ -195,7 +200,7 @@ module tb_read_cmp;
       voteout_count <= 0;
       halt_seen <= 1'b0;
     end else begin
-      live_q <= live_q & ~voteout.req & ~kill & ~error_kill;
+      live_q <= live_q & ~voteout.req & ~kill & ~error_kill & ~wait_kill;
       kill   <= '0;
       if (voteout.req != '0) begin
         voted_mask <= voted_mask | voteout.req;
@@ -778,6 +783,11 @@ module tb_read_cmp;
     probation_q = probation;
     contend_slice = -1;
     contend_waits = 0;
+    contend_word = 5;
+    contend_always = 1'b0;
+    kill_on_wait = 1'b0;
+    leave_hits = 0;
+    promote_waits = 0;
     kill = '0;
     inbound.delete();
     for (int s = 0; s < NumSlices; s++) begin
@@ -906,6 +916,124 @@ module tb_read_cmp;
     if (drained != 1) fail($sformatf("%s: released %0d, expected 1", row, drained));
     $display("cycle %0d: %s done: slice 2 waited %0d cycles for banks, voted %b released %0d",
              cycle, row, contend_waits, voted_mask, drained);
+  endtask
+
+  // Take a slice out in the cycle its buffer request is refused: by a vote-out from another
+  // unit, or by an R error beat taken while the request waits
+  bit kill_on_wait;
+  int kill_slice;
+  int unsigned leave_hits;
+  int unsigned promote_waits;
+
+  always_comb begin
+    wait_kill = '0;
+    if (kill_on_wait && cmp_valid[kill_slice] && !cmp_ready[kill_slice] && live_q[kill_slice])
+      wait_kill[kill_slice] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && wait_kill != '0) begin
+      kill_on_wait <= 1'b0;
+      leave_hits <= leave_hits + 1;
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      if (rst_n && dut.promote[s] && !cmp_ready[s]) promote_waits <= promote_waits + 1;
+    end
+  end
+
+  // One slice leaves while its compare or reference write waits for a bank
+  task automatic leave_waiting(string row, int leaver, int first, bit by_error, ref int hits);
+    int slot;
+    int start;
+    longint unsigned addr;
+    restart(3'b111, 3'b000);
+    contend_slice = leaver;
+    kill_slice = leaver;
+    addr = rand_addr() & ~64'h1f;
+    slot = free_slot();
+    for (int s = 0; s < NumSlices; s++) latency[s] = (s == first) ? 20 : 60;
+    if (!by_error) kill_on_wait = 1'b1;
+    open_slot(slot, 512, addr, $urandom_range(0, 1));
+    expect_src[slot] = -1;
+    if (by_error) begin
+      // Raise the fetch's R error flag in a cycle in which the slice's request is refused. The
+      // beats of a slot have all arrived by then, so the flag is forced instead of sent.
+      start = cycle;
+      @(negedge clk);
+      while (!(cmp_valid[leaver] && !cmp_ready[leaver]) && cycle < start + 2000) @(negedge clk);
+      if (cmp_valid[leaver] && !cmp_ready[leaver]) begin
+        case (leaver)
+          0: force dut.r_error[0] = 1'b1;
+          1: force dut.r_error[1] = 1'b1;
+          default: force dut.r_error[2] = 1'b1;
+        endcase
+        leave_hits++;
+        @(posedge clk);
+        #1;
+        case (leaver)
+          0: release dut.r_error[0];
+          1: release dut.r_error[1];
+          default: release dut.r_error[2];
+        endcase
+      end
+    end
+    settle(20000);
+    kill_on_wait = 1'b0;
+    hits += int'(leave_hits != 0);
+    if (leave_hits != 0 && (by_error ? dut.live[leaver] : live_q[leaver]))
+      fail($sformatf("%s: slice %0d still counted", row, leaver));
+    if (voted_mask != '0 || halt_seen)
+      fail($sformatf("%s: comparator voted out %b, halt %0d", row, voted_mask, halt_seen));
+    if (refetch_count[slot] != 0)
+      fail($sformatf("%s: %0d repeated fetches, expected 0", row, refetch_count[slot]));
+    if (drained != 1) fail($sformatf("%s: released %0d, expected 1", row, drained));
+    $display("cycle %0d: %s done: slice %0d left during %0d waits, released %0d", cycle, row,
+             leaver, contend_waits, drained);
+  endtask
+
+  // Each case runs until its slice has left three times with a request waiting
+  task automatic test_leave();
+    string rows[4] = '{"compare waits, vote-out", "reference write waits, vote-out",
+                       "compare waits, R error", "reference write waits, R error"};
+    for (int r = 0; r < 4; r++) begin
+      int hits = 0;
+      for (int i = 0; i < 12 && hits < 3; i++) begin
+        leave_waiting(rows[r], (r % 2 == 0) ? 2 : 0, 0, r >= 2, hits);
+      end
+      $display("cycle %0d: %s: %0d departures with a request waiting", cycle, rows[r], hits);
+      if (hits < 3) fail($sformatf("%s: only %0d departures met a waiting request", rows[r], hits));
+    end
+  endtask
+
+  // The reference leaves while the others wait at its stored word, and the takeover write meets
+  // a bank that another client holds
+  task automatic test_promote_contend();
+    for (int i = 0; i < 6; i++) begin
+      int slot;
+      longint unsigned addr;
+      restart(3'b111, 3'b000);
+      addr = rand_addr() & ~64'hfff;
+      for (int s = 0; s < NumSlices; s++) latency[s] = (s == 0) ? 20 : 40;
+      stall_at[0] = 6;
+      stall_cycles[0] = 600;
+      contend_slice = 1;
+      contend_word = 6;
+      contend_always = 1'b1;
+      slot = free_slot();
+      open_slot(slot, 512, addr, 0);
+      expect_src[slot] = 1;
+      repeat (300) @(posedge clk);
+      kill[0] = 1'b1;
+      settle(20000);
+      if (voted_mask != '0 || halt_seen)
+        fail($sformatf("promotion under contention: voted %b, halt %0d", voted_mask, halt_seen));
+      if (refetch_count[slot] != 0)
+        fail($sformatf("promotion under contention: %0d repeated fetches", refetch_count[slot]));
+      if (drained != 1) fail("promotion under contention: slot not released");
+      $display("cycle %0d: promotion under contention done: takeover waited %0d cycles", cycle,
+               promote_waits);
+    end
+    if (promote_waits == 0) fail("promotion under contention: no takeover waited for a bank");
   endtask
 
   task automatic test_contend();
@@ -1277,6 +1405,11 @@ module tb_read_cmp;
     cfg = '0;
     contend_slice = -1;
     contend_waits = 0;
+    contend_word = 5;
+    contend_always = 1'b0;
+    kill_on_wait = 1'b0;
+    leave_hits = 0;
+    promote_waits = 0;
     cfg.enable = 1'b1;
     cfg.allow_simplex = 1'b1;
     open.valid = 1'b0;
@@ -1298,8 +1431,11 @@ module tb_read_cmp;
     if (test_name == "all" || test_name == "stream") test_stream(400);
     if (test_name == "all" || test_name == "desc_parity") test_desc_parity();
     if (test_name == "all" || test_name == "contend") test_contend();
+    if (test_name == "all" || test_name == "leave") test_leave();
+    if (test_name == "all" || test_name == "promote_contend") test_promote_contend();
     if (!(test_name inside {"all", "verdict", "promote", "shapes", "replay", "stall", "rails",
-                            "error", "mixed", "stream", "desc_parity", "contend"}))
+                            "error", "mixed", "stream", "desc_parity", "contend", "leave",
+                            "promote_contend"}))
       fail($sformatf("no test named %s", test_name));
     if (errors == 0) $display("TEST PASSED tb_read_cmp");
     else $display("TEST FAILED tb_read_cmp: %0d errors", errors);
