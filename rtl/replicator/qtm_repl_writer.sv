@@ -414,7 +414,8 @@ module qtm_repl_writer
   assign read_slot_o = w_ctl_i.slot;
   assign read_addr_o = w_addr_i;
   assign read_len_o = w_ctl_i.len;
-  assign read_done = (read_valid_o && read_ready_i) || (run && w_is_read && read_skip);
+  assign read_done = (read_valid_o && read_ready_i) ||
+      (run && w_is_read && read_skip && (bursts_out == '0));
 
   // ---------------------------------------------------------------------------
   // Read values, after every earlier write has its B

@@ -288,6 +288,16 @@ module tb_qtm_replicator;
     return live[s] || joined[s];
   endfunction
 
+  // A repeated fetch is never held back by a join start while the queue has room
+  int unsigned refetch_join_takes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.join_wait && refetch_op.valid) begin
+      if (refetch_op.ready) refetch_join_takes++;
+      else if (dut.room) fail("a repeated fetch waited at a join start");
+    end
+  end
+
   assign member.live = {live[2], live[1], live[0]};
   assign member.joining = {joining[2], joining[1], joining[0]};
   assign member.probation = '0;
@@ -989,7 +999,10 @@ module tb_qtm_replicator;
         else reach = slice_exp[s][0].seq;
         if (reach > first_seq) first_seq = reach;
       end
+      // Start the join in a cycle in which a repeated fetch is offered
+      for (int i = 0; i < 3; i++) send_read(32, 40'h7_0000 + 40'(i) * 40'h200, 1'b1);
       @(negedge clk);
+      while (!refetch_op.valid) @(negedge clk);
       joining[1]  = 1'b1;
       start_cycle = cycle;
       while (!dut.join_start_o[1] && cycle < start_cycle + 1000) @(posedge clk);
@@ -1000,6 +1013,7 @@ module tb_qtm_replicator;
       if (first_seq == next_seq) fail("no queued op was left for the joining slice");
       @(negedge clk);
       joined[1] = 1'b1;
+      if (refetch_join_takes == 0) fail("no repeated fetch was taken while the join started");
 
       // Ops from before the start are not the joining slice's, including those it left unfinished
       for (int i = out_seq; i < first_seq; i++)
@@ -1007,6 +1021,7 @@ module tb_qtm_replicator;
         fail($sformatf("op %0d went to slice 1 while it was out", i));
       for (int i = 0; i < first_seq; i++) if (ops.exists(i)) ops[i].dest[1] = 1'b0;
       for (int i = first_seq; i < next_seq; i++) begin
+        if (ops[i].op.kind == INB_READ) continue;
         ops[i].dest[1] = 1'b1;
         add_bursts(1, i, ops[i].op);
       end
