@@ -60,6 +60,10 @@ module qtm_read_cmp_fetch
   logic [MemDataWidth-1:0] prev_data_q;
   logic [MemStrbWidth-1:0] prev_par_q;
   logic flush_q;
+  logic [SlotWidth-1:0] flush_slot_q;
+  logic [WordIndexWidth-1:0] flush_word_q;
+  logic [ByteOffsetWidth-1:0] flush_offset_q;
+  logic flush_overlap;
   logic last_beat;
   logic needs_flush;
   logic [MemStrbWidth-1:0] beat_par;
@@ -143,8 +147,11 @@ module qtm_read_cmp_fetch
 
   assign fetch.busy = live_i && (order_count != '0);
 
-  // Take R beats while the word queue has room, pausing one cycle for a flush word
-  assign memr.r_ready = rst_ni && (clear || (word_in_ready && !flush_q));
+  // Take R beats while the word queue has room. The flush word of an unaligned slot is pushed
+  // from registers, so the next slot's first beat can come in the same cycle unless it pushes a
+  // word of its own.
+  assign flush_overlap = order_valid && (order_head.offset != '0) && (beat_q == '0);
+  assign memr.r_ready = rst_ni && (clear || (word_in_ready && (!flush_q || flush_overlap)));
   assign r_take = memr.r_valid && memr.r_ready && !clear;
   assign r_good = r_take && order_valid && !memr.r_err;
   assign r_error_o = r_take && memr.r_err;
@@ -167,7 +174,10 @@ module qtm_read_cmp_fetch
     push_word.data = MemDataWidth'(joined_data >> {order_head.offset, 3'b000});
     push_word.par  = MemStrbWidth'(joined_par >> order_head.offset);
     if (flush_q) begin
-      push_word.word = WordIndexWidth'(order_head.words - 1'b1);
+      push_word.slot = flush_slot_q;
+      push_word.data = MemDataWidth'(joined_data >> {flush_offset_q, 3'b000});
+      push_word.par = MemStrbWidth'(joined_par >> flush_offset_q);
+      push_word.word = flush_word_q;
       push_word.last = 1'b1;
       push = 1'b1;
     end else if (order_head.offset == '0) begin
@@ -183,24 +193,33 @@ module qtm_read_cmp_fetch
     end
   end
 
-  assign order_pop = (flush_q && word_in_ready) || (r_good && last_beat && !needs_flush);
+  assign order_pop = r_good && last_beat;
 
+  // A flush always completes in its cycle, since R waits for word queue room during one
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
       beat_q  <= '0;
       flush_q <= 1'b0;
-    end else if (flush_q) begin
-      if (word_in_ready) begin
+    end else begin
+      if (flush_q && word_in_ready) begin
         flush_q <= 1'b0;
-        beat_q  <= '0;
       end
-    end else if (r_good) begin
-      if (last_beat) begin
-        beat_q  <= '0;
-        flush_q <= needs_flush;
-      end else begin
-        beat_q <= beat_q + 1'b1;
+      if (r_good) begin
+        if (last_beat) begin
+          beat_q  <= '0;
+          flush_q <= needs_flush;
+        end else begin
+          beat_q <= beat_q + 1'b1;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_good && last_beat) begin
+      flush_slot_q   <= order_head.slot;
+      flush_word_q   <= WordIndexWidth'(order_head.words - 1'b1);
+      flush_offset_q <= order_head.offset;
     end
   end
 

@@ -1365,13 +1365,15 @@ module tb_read_cmp;
   endtask
 
   // Three slices stream 512-byte reads at a 200-cycle latency
-  task automatic test_stream(int reads);
+  // With tail set, every read is 100 bytes at byte 8 of a word, so its tail fits in its last beat
+  // and the slice's R channel, with a short latency, is what limits the rate
+  task automatic test_stream(int reads, bit tail = 1'b0);
     int unsigned start_cycle;
     int unsigned start_beats[NumSlices];
     int unsigned window;
     real rate;
     restart(3'b111, 3'b000);
-    for (int s = 0; s < NumSlices; s++) latency[s] = 200;
+    for (int s = 0; s < NumSlices; s++) latency[s] = tail ? 20 : 200;
     rsp_pct = 100;
     refetch_pct = 100;
     fetch_pct = 100;
@@ -1383,7 +1385,8 @@ module tb_read_cmp;
         start_cycle = cycle;
         for (int s = 0; s < NumSlices; s++) start_beats[s] = r_count[s];
       end
-      open_slot(slot, 512, (rand_addr() & ~64'hfff) + longint'(512 * $urandom_range(0, 7)), i % 2);
+      if (tail) open_slot(slot, 100, (rand_addr() & ~64'hfff) + longint'(128 * $urandom_range(0, 31)) + 8, i % 2);
+      else open_slot(slot, 512, (rand_addr() & ~64'hfff) + longint'(512 * $urandom_range(0, 7)), i % 2);
     end
     window = cycle - start_cycle;
     for (int s = 0; s < NumSlices; s++) begin
@@ -1429,12 +1432,13 @@ module tb_read_cmp;
     if (test_name == "all" || test_name == "error") test_error();
     if (test_name == "all" || test_name == "mixed") test_mixed(120);
     if (test_name == "all" || test_name == "stream") test_stream(400);
+    if (test_name == "all" || test_name == "stream_tail") test_stream(400, 1'b1);
     if (test_name == "all" || test_name == "desc_parity") test_desc_parity();
     if (test_name == "all" || test_name == "contend") test_contend();
     if (test_name == "all" || test_name == "leave") test_leave();
     if (test_name == "all" || test_name == "promote_contend") test_promote_contend();
     if (!(test_name inside {"all", "verdict", "promote", "shapes", "replay", "stall", "rails",
-                            "error", "mixed", "stream", "desc_parity", "contend", "leave",
+                            "error", "mixed", "stream", "stream_tail", "desc_parity", "contend", "leave",
                             "promote_contend"}))
       fail($sformatf("no test named %s", test_name));
     if (errors == 0) $display("TEST PASSED tb_read_cmp");
