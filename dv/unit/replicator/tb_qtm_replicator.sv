@@ -1048,6 +1048,21 @@ module tb_qtm_replicator;
       random_ops(12, 40);
       while (acc_queue.size() + refetch_queue.size() != 0) @(posedge clk);
       repeat (5) @(posedge clk);
+
+      // The live slices finish every op while the stalled joining slice holds back retirement
+      begin
+        int guard;
+        guard = 0;
+        while (!(all_before_complete(0, next_seq) && all_before_complete(2, next_seq)) &&
+               guard < 20000) begin
+          @(posedge clk);
+          guard++;
+        end
+        if (guard >= 20000) fail("live slices waited for the stalled joining slice");
+        if (dut.head_q == dut.tail_q) fail("ops retired before the joining slice had their B");
+        $display("tb_qtm_replicator: live slices done %0d cycles into the joining slice's stall",
+                 guard);
+      end
       @(negedge clk);
       joining[1] = 1'b0;
       joined[1] = 1'b0;
