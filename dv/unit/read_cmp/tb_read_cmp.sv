@@ -43,6 +43,8 @@ module tb_read_cmp;
   logic lend;
   logic [SlotWidth-1:0] lend_slot;
   logic lend_back;
+  // The testbench hands replay slots out itself, so it also returns a borrowed slot
+  logic tb_lend_back = 1'b0;
 
   qtm_read_cmp dut (
       .clk_i    (clk),
@@ -62,7 +64,7 @@ module tb_read_cmp;
       .slot       (slot_cmp),
       .lend_o     (lend),
       .lend_slot_o(lend_slot),
-      .lend_back_i(lend_back),
+      .lend_back_i(lend_back || tb_lend_back),
       .refetch    (refetch),
       .rsp      (rsp),
       .replay   (replay),
@@ -702,12 +704,15 @@ module tb_read_cmp;
         generation[slot_cmp.alloc_slot]++;
         slot_cmp.alloc_valid <= 1'b0;
       end else if (!slot_cmp.alloc_valid) begin
+        // Offer a slot only while the comparator asks for one, as the buffer's allocator does
         int found;
         found = free_slot();
-        if (found >= 0) begin
+        if (found >= 0 && slot_cmp.alloc_ready) begin
           slot_cmp.alloc_valid <= 1'b1;
           slot_cmp.alloc_slot  <= SlotWidth'(found);
         end
+      end else if (!slot_cmp.alloc_ready) begin
+        slot_cmp.alloc_valid <= 1'b0;
       end
       if (slot_cmp.free_valid) begin
         if (!slot_busy[slot_cmp.free_slot]) fail("comparator freed a free slot");
@@ -1184,6 +1189,58 @@ module tb_read_cmp;
     $display("cycle %0d: %s done", cycle, row);
   endtask
 
+  // Every slot holds a decided response that is not released, and a replay arrives. It borrows
+  // one of those slots, and the response is fetched again into it once the replay has drained.
+  task automatic test_lend();
+    int victim;
+    int start;
+    replay_done_t answer;
+    drain_t job;
+    longint unsigned addr;
+    restart(3'b111, 3'b000);
+    rsp_pct = 0;
+    for (int i = 0; i < NumSlots; i++) open_slot(i, 64, rand_addr() & ~64'h1f, i % 2);
+    start = cycle;
+    while ((dut.holding != '0) && cycle < start + 20000) @(posedge clk);
+    if (dut.holding != '0) fail("lend: responses not all decided");
+    addr = rand_addr();
+    send_replay(1, 9, addr, 100);
+    if (!lend) fail("lend: the replay did not borrow a slot");
+    victim = int'(lend_slot);
+    while (replay_answers.size() == 0 && cycle < start + 40000) @(posedge clk);
+    if (replay_answers.size() != 1) begin
+      fail("lend: no answer to the replay");
+    end else begin
+      answer = replay_answers.pop_front();
+      if (answer.slot != victim || answer.err || answer.port != 1 || answer.entry != 9)
+        fail($sformatf("lend: answer slot %0d err %0d port %0d entry %0d, borrowed slot %0d",
+                       answer.slot, answer.err, answer.port, answer.entry, victim));
+      job.slot = victim;
+      job.len = 100;
+      job.addr = addr;
+      job.src = 0;
+      job.replay = 1'b1;
+      opened++;
+      drain_q[1].push_back(job);
+      while (drained == 0 && cycle < start + 40000) @(posedge clk);
+      // Return the slot as the buffer's allocator does when the transmitter frees it
+      slot_busy[victim] = 1'b1;
+      @(negedge clk);
+      tb_lend_back = 1'b1;
+      @(negedge clk);
+      tb_lend_back = 1'b0;
+    end
+    rsp_pct = 100;
+    settle(40000);
+    if (drained != opened) fail($sformatf("lend: %0d of %0d drained", drained, opened));
+    if (refetch_count[victim] != 2)
+      fail($sformatf("lend: slot %0d fetched %0d times by repeated fetches, expected 2", victim,
+                     refetch_count[victim]));
+    if (lend) fail("lend: the slot is still lent");
+    if (voted_mask != '0 || halt_seen) fail("lend: vote-out or halt");
+    $display("cycle %0d: lend done: slot %0d lent to a replay and fetched again", cycle, victim);
+  endtask
+
   task automatic test_replay();
     one_replay("replay all match", 3'b111, 3'b000, 0, 1);
     one_replay("replay one dissenter", 3'b111, 3'b100, 0, 1);
@@ -1436,9 +1493,10 @@ module tb_read_cmp;
     if (test_name == "all" || test_name == "desc_parity") test_desc_parity();
     if (test_name == "all" || test_name == "contend") test_contend();
     if (test_name == "all" || test_name == "leave") test_leave();
+    if (test_name == "all" || test_name == "lend") test_lend();
     if (test_name == "all" || test_name == "promote_contend") test_promote_contend();
     if (!(test_name inside {"all", "verdict", "promote", "shapes", "replay", "stall", "rails",
-                            "error", "mixed", "stream", "stream_tail", "desc_parity", "contend", "leave",
+                            "error", "mixed", "stream", "stream_tail", "desc_parity", "contend", "leave", "lend",
                             "promote_contend"}))
       fail($sformatf("no test named %s", test_name));
     if (errors == 0) $display("TEST PASSED tb_read_cmp");
