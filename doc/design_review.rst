@@ -9,8 +9,10 @@ the plan was fixed before the RTL was started. Rows 15 to 19 come from a
 second review of the fixed plan. Rows 20 to 29 come from a review of the
 remote read path, the interrupt ring and joins as specified and built, made
 from the requirements, the plan, the specification and the stated
-implementation choices, without the RTL. The rules that the fixes introduced are
-stated in the interface specification.
+implementation choices, without the RTL. Rows 30 to 36 come from the work that
+let 32 remote reads stay open, and were found by tests and by reading the
+RTL. The rules that the fixes introduced are stated in the interface
+specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -251,8 +253,8 @@ updated. The model runs are those reported in *Protocol models*.
        held, and the replays of the two sync packets find no slot. Nothing
        retries, and the hub hangs.
      - critical
-     - Two slots are kept for the comparator's replays. Receive staging and
-       acceptance are offered a slot only while more than two are free.
+     - Two slots were kept for the comparator's replays. Row 36 replaced
+       this with a borrowed slot.
      - ``top_replay_slot_starve``, ``buf``
    * - 21
      - PIO read values went straight to the replicator while accepted packets
@@ -317,9 +319,8 @@ updated. The model runs are those reported in *Protocol models*.
        short when a ``READ_REQ`` was accepted with free entries one above the
        reserve.
      - minor
-     - The replicator holds the reserve plus two entries for replays plus one
-       for a read taken the cycle before, and takes a read only with one
-       more entry free.
+     - The replicator held the reserve plus two entries for replays plus one
+       for a read taken the cycle before. Row 30 removed the reserve.
      - ``replicator``
    * - 28
      - A rendezvous-done entry could be lost when the shared event queue of
@@ -335,6 +336,73 @@ updated. The model runs are those reported in *Protocol models*.
      - minor
      - The notes and the release table were rewritten.
      - none needed
+   * - 30
+     - Requesters on both ports keep 16 reads each in flight. Acceptance
+       refuses a ``READ_REQ`` at about 29 open reads, because the inbound
+       queue keeps an entry for every undecided slot and two for replays,
+       two slots are kept for replays, and receive staging and the
+       comparator hold idle slots in their offers. The requesters' go-back-N
+       retries cut their rate to about 2.5 bytes a cycle.
+     - critical
+     - The queue keeps no reserve, since its ops retire without waiting on
+       any verdict, and a repeated fetch goes first. Receive staging takes
+       slots only while more than six are free and hands its unused ones
+       back while at most three are. The comparator asks for a slot only
+       while a replay waits.
+     - ``top_read_throughput_deep`` (16 reads per requester, 15.06
+       ``READ_RSP`` payload bytes per cycle on each port), ``buf``,
+       ``replicator``
+   * - 31
+     - A slice is voted out, or returns an R error, while its comparator
+       buffer request waits for a bank. The request is withdrawn, which the
+       buffer's port rules forbid, and a reference's write granted later
+       could land on the new reference's word.
+     - major
+     - The request stays until granted, its word is kept in the slice's
+       fetch queue and its result is dropped. A departed slice's waiting
+       write holds back every takeover and the verdict of its slot.
+     - ``read_cmp_leave``
+   * - 32
+     - A takeover by a new reference that meets a bank held by another client
+       had never been run.
+     - minor
+     - None needed in the RTL.
+     - ``read_cmp_promote_contend``
+   * - 33
+     - At a join start the replicator took nothing for about two cycles,
+       repeated fetches included.
+     - minor
+     - Repeated fetches are taken while a join starts. The joining writer
+       starts in any cycle with no ring entry staged.
+     - ``replicator`` (a join started in a cycle with a repeated fetch
+       offered)
+   * - 34
+     - A joining slice steps over a read it does not fetch in the cycle in
+       which an earlier write's B arrives. Its completion count misses one,
+       and the inbound queue never drains.
+     - critical
+     - The step waits until the slice's writes have their B, as a handover
+       does.
+     - ``replicator``
+   * - 35
+     - An unaligned read whose tail fits in its last beat held R for one
+       cycle to push the tail word, 0.800 R beats per cycle on 100-byte
+       reads.
+     - minor
+     - The tail word is pushed from registers beside the next slot's first
+       beat.
+     - ``read_cmp_stream_tail`` (1.000 R beats per cycle)
+   * - 36
+     - With no slot kept for replays, the first ``READ_RSP`` to a node is
+       lost, its later responses wait behind it in the destination table
+       and every slot is held by decided responses, so the replay finds no
+       slot.
+     - critical
+     - A waiting replay takes the next freed slot ahead of the other ports.
+       After 32 cycles without one it borrows the slot of a decided response
+       that is not released yet, which is fetched again into that slot once
+       the replay has left.
+     - ``read_cmp_lend``, ``top_replay_slot_starve``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -1139,8 +1139,8 @@ without waiting for a new packet to be accepted:
   when its destination fails.
 
 Receive staging keeps one slot per receiver ready for the payload of a long
-packet. It takes it only while more than four slots are free, and hands its
-unused slots back while at most one is free, so those slots never keep a
+packet. It takes it only while more than six slots are free, and hands its
+unused slots back while at most three are free, so those slots never keep a
 read out.
 
 A replay needs a free slot, because the slot of a response is freed when the

@@ -31,7 +31,11 @@ Targets
        remaining units are the replicator (about 8,300 µm²), the read
        comparator (about 6,600), each transmitter (about 5,800) and the
        buffer logic (about 5,100), measured by a synthesis run that kept the
-       hierarchy, outside the make targets
+       hierarchy, outside the make targets. Not measured again after the changes that let 32
+       reads stay open. They added about 110 flops (the borrowed-slot
+       registers of the comparator and the tail-word registers of its three
+       fetch units) and removed the queue reserve counter and its 32-input
+       adder
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
      - not measured; no fault simulation has been run
@@ -51,15 +55,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_read_throughput_deep``
-     - With 15 reads in flight per requester (30 in all), ``READ_REQ``
-       packets are refused for want of inbound queue entries: entries in use
-       plus the reserve of one per undecided slot, plus the entries held for
-       replays, reach the 32 of the queue. The requester's go-back-N retries
-       then cut its rate to about 2.2 bytes a cycle. The queue admits about
-       29 undecided reads, fewer than the 32 reads in flight of *Limits*.
-       The throughput target itself needs about 16 and is met
-       (``top_read_throughput``).
    * - ``fabric_tx_read_pio_other_burst``
      - Two PIO packets to a node with older read responses queued fill both
        new-packet registers of the transmitter, and a PIO packet to any
@@ -98,48 +93,46 @@ Remote reads
   destination goes down or is reset. Its ACK is then counted as stale.
 * A response starts once two words are queued, so a buffer stall of more than
   about four cycles leaves an idle beat inside a packet.
+* A ``READ_REQ`` can still be refused for queue space while short writes,
+  interrupts, read values and ring entries wait in the inbound queue for a
+  slow slice's B, although fewer than 32 reads are open and none of these
+  holds a slot (*Slots, queue entries and progress*). Reads alone never fill
+  the queue. A queue sized for 32 reads plus the 16 short payloads would
+  remove this.
+* Receive staging is offered a slot only while more than six are free. While
+  reads hold 26 or more slots, a ``WRITE`` of more than 16 bytes therefore
+  finds no staging slot, is dropped without an ACK (``EVT_RX_DROP``) and is
+  sent again by its source.
+* A replay that borrows the slot of a decided response makes that response
+  wait for the replay and a fetch of its own, so under loss with every slot
+  held a response can be delayed by two memory reads. Only one slot is
+  borrowed at a time.
 * The transmitters' drain and the comparator's compare reads do not look at
   the buffer's corrected and uncorrectable flags. The buffer reports both
   itself, and an uncorrectable word halts the hub.
-* The comparator loses one R cycle per slot when the address is unaligned and
-  the tail of the range fits in the last beat. Aligned reads and 512-byte
-  reads are not affected.
-* Up to two buffer slots can sit unused in the allocation offers to
-  acceptance and to the comparator.
 * The destination table takes one read response every three cycles at most.
-* Two buffer slots are kept for replays, and the inbound queue admits about
-  29 undecided reads, so fewer than the 32 reads in flight of *Limits* can
-  be open at once (see ``top_read_throughput_deep`` above).
 * A late ``ACK OK`` that arrives while its response is being fetched again is
   counted as stale, so the response is sent once more and the requester sees
   a duplicate.
-* A comparator buffer request that waits for a bank is withdrawn when its
-  slice is voted out or returns an R error in that cycle. The buffer's
-  checker would flag it. No test has hit it.
-* No test makes a bank conflict during a promotion of a new reference, so the
-  arbitration of a held takeover is not exercised.
 * A drain takes about seven cycles from a new response to its first beat, so
   back-to-back short responses leave gaps between packets. Only 512-byte
-  responses were measured.
+  responses were measured. No listed test sets a shorter read length, so the
+  rate for 64-byte reads is not known.
 * A read response whose destination is rebound after its table chose the
   port still carries the old port.
 
 Interrupt ring, rendezvous and joins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Hub events and reflection beats are placed only between accepted ops, so a
-  stream of one accepted op every cycle can put them off without bound. An
-  event that then finds the queue of eight full is lost and reported by an
-  overflow entry.
 * Between a join commit and a late marker the voter decides nothing, skew
   timeouts of live slices included, for up to the skew limit.
 * A joining slice that stalls holds the retirement of inbound queue entries
-  until its write timeout drops it. The live writers do not wait for it, but
-  the queue can fill, and acceptance then drops packets without an ACK until
-  the slice is dropped.
-* At a join start the replicator takes nothing from its producers for about
-  two cycles, repeated fetches included, where the specification says that a
-  repeated fetch never waits for queue space.
+  for up to the memory write timeout (*Slots, queue entries and progress*).
+  The live writers do not wait for it (``replicator``), but the queue can
+  fill, and acceptance then drops packets without an ACK until the slice is
+  dropped. No top-level test covers it yet.
+* At a join start the replicator takes no read value or accepted op for a
+  cycle or two. Repeated fetches are taken (``replicator``).
 * A write to ``RING_CONSUMER`` past the producer index is ignored, but its B
   is ``OKAY`` because PIO writes are posted, so software sees no error.
 * An inserted ring entry or reflection op waits for at most three accepted
