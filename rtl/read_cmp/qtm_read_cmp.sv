@@ -568,12 +568,13 @@ module qtm_read_cmp
   assign lend_o = lend_valid_q;
   assign lend_slot_o = lend_slot_q;
 
-  // Read the replay's own descriptor while its slot is borrowed
+  // Read the replay's own descriptor while its slot is borrowed. The descriptor RAM holds its
+  // output until the next read, and so does this flag, because the fetch can wait to go out.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       refetch_lent_q <= 1'b0;
-    end else begin
-      refetch_lent_q <= desc_read[1] && lend_valid_q && (desc_read_slot[1] == lend_slot_q);
+    end else if (desc_read[1]) begin
+      refetch_lent_q <= lend_valid_q && (desc_read_slot[1] == lend_slot_q);
     end
   end
 

@@ -1192,7 +1192,7 @@ module tb_read_cmp;
   // Every slot holds a decided response that is not released, and a replay arrives. It borrows
   // one of those slots, and the response is fetched again into it once the replay has drained.
   task automatic test_lend();
-    int victim;
+    int victims[2];
     int start;
     replay_done_t answer;
     drain_t job;
@@ -1203,42 +1203,58 @@ module tb_read_cmp;
     start = cycle;
     while ((dut.holding != '0) && cycle < start + 20000) @(posedge clk);
     if (dut.holding != '0) fail("lend: responses not all decided");
-    addr = rand_addr();
-    send_replay(1, 9, addr, 100);
-    if (!lend) fail("lend: the replay did not borrow a slot");
-    victim = int'(lend_slot);
-    while (replay_answers.size() == 0 && cycle < start + 40000) @(posedge clk);
-    if (replay_answers.size() != 1) begin
-      fail("lend: no answer to the replay");
-    end else begin
+
+    // Two replays in turn. The second arrives while the first victim's repeated fetch is held
+    // at the output, so its own fetch waits with its descriptor already read.
+    for (int r = 0; r < 2; r++) begin
+      addr = rand_addr();
+      if (r == 1) refetch_pct = 0;
+      fork
+        send_replay(1, 9 + r, addr, 100);
+        if (r == 1) begin
+          repeat (120) @(posedge clk);
+          refetch_pct = 100;
+        end
+      join
+      if (!lend) fail("lend: the replay did not borrow a slot");
+      victims[r] = int'(lend_slot);
+      while (replay_answers.size() == 0 && cycle < start + 40000) @(posedge clk);
+      if (replay_answers.size() != 1) begin
+        fail("lend: no answer to the replay");
+        break;
+      end
       answer = replay_answers.pop_front();
-      if (answer.slot != victim || answer.err || answer.port != 1 || answer.entry != 9)
+      if (answer.slot != victims[r] || answer.err || answer.port != 1 || answer.entry != 9 + r)
         fail($sformatf("lend: answer slot %0d err %0d port %0d entry %0d, borrowed slot %0d",
-                       answer.slot, answer.err, answer.port, answer.entry, victim));
-      job.slot = victim;
+                       answer.slot, answer.err, answer.port, answer.entry, victims[r]));
+      job.slot = victims[r];
       job.len = 100;
       job.addr = addr;
       job.src = 0;
       job.replay = 1'b1;
       opened++;
       drain_q[1].push_back(job);
-      while (drained == 0 && cycle < start + 40000) @(posedge clk);
+      while (drained == r && cycle < start + 40000) @(posedge clk);
       // Return the slot as the buffer's allocator does when the transmitter frees it
-      slot_busy[victim] = 1'b1;
+      slot_busy[victims[r]] = 1'b1;
       @(negedge clk);
       tb_lend_back = 1'b1;
       @(negedge clk);
       tb_lend_back = 1'b0;
     end
     rsp_pct = 100;
+    refetch_pct = 80;
     settle(40000);
     if (drained != opened) fail($sformatf("lend: %0d of %0d drained", drained, opened));
-    if (refetch_count[victim] != 2)
-      fail($sformatf("lend: slot %0d fetched %0d times by repeated fetches, expected 2", victim,
-                     refetch_count[victim]));
-    if (lend) fail("lend: the slot is still lent");
+    for (int r = 0; r < 2; r++) begin
+      if (refetch_count[victims[r]] < 2)
+        fail($sformatf("lend: slot %0d fetched %0d times by repeated fetches, expected 2 or more",
+                       victims[r], refetch_count[victims[r]]));
+    end
+    if (lend) fail("lend: a slot is still lent");
     if (voted_mask != '0 || halt_seen) fail("lend: vote-out or halt");
-    $display("cycle %0d: lend done: slot %0d lent to a replay and fetched again", cycle, victim);
+    $display("cycle %0d: lend done: slots %0d and %0d lent to replays and fetched again", cycle,
+             victims[0], victims[1]);
   endtask
 
   task automatic test_replay();
