@@ -103,6 +103,13 @@ Remote reads
   reads hold 26 or more slots, a ``WRITE`` of more than 16 bytes therefore
   finds no staging slot, is dropped without an ACK (``EVT_RX_DROP``) and is
   sent again by its source.
+* With 32 reads open and loss on both ports, ``READ_RSP`` resends leave in the
+  order of their entries' ACK timers, not in sequence order (see
+  ``top_random_noreads_seed4`` above). The requester drops all but the oldest
+  missing one as out of window, so a destination can run out of retries and
+  go down, and its open reads are then failed. A lossy variant of the deep
+  throughput test, with 16 reads per requester, hit this at two of three
+  seeds. It is not yet in the test list.
 * A replay that borrows the slot of a decided response makes that response
   wait for the replay and a fetch of its own, so under loss with every slot
   held a response can be delayed by two memory reads. Only one slot is
