@@ -424,7 +424,7 @@ in every byte or in one byte of the first, the last or a middle beat.
        30% backpressure on every slice memory channel and on both transmit
        channels. Nobody may be voted out and every request must be answered
    * - ``top_read_throughput``, ``_deep``
-     - Both peers keep 12 reads of 512 bytes in flight (15 in ``_deep``,
+     - Both peers keep 12 reads of 512 bytes in flight (16 in ``_deep``,
        ``+window=N``), each peer bound to its own port, every slice memory
        at 200 cycles latency with no backpressure. After 60 responses per
        port the test counts the ``READ_RSP`` payload bytes of the next 1,000
