@@ -3,8 +3,8 @@
 module qtm_buf_alloc
   import qtm_pkg::*;
 #(
-    parameter int unsigned NumAlloc  = 3,
-    parameter int unsigned NumFree   = 6,
+    parameter int unsigned NumAlloc = 3,
+    parameter int unsigned NumFree = 6,
     // Ports offered a slot only while they ask for one. The last port (replays) is served first.
     parameter logic [NumAlloc-1:0] OnDemand = '0,
     // Port offered a slot only while more than SpareSlots are free, and asked to hand its
@@ -22,7 +22,7 @@ module qtm_buf_alloc
     input  logic [  NumFree-1:0]                free_valid_i,
     input  logic [  NumFree-1:0][SlotWidth-1:0] free_slot_i,
     input  logic                                lend_i,
-    input  logic                [SlotWidth-1:0] lend_slot_i,
+    input  logic [SlotWidth-1:0]                lend_slot_i,
     output logic                                lend_back_o,
     output logic                                short_o,
     output logic                                fatal_o,

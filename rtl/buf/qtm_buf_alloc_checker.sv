@@ -4,19 +4,19 @@ module qtm_buf_alloc_checker
   import qtm_pkg::*;
 #(
     parameter int unsigned NumAlloc = 3,
-    parameter int unsigned NumFree  = 6,
+    parameter int unsigned NumFree = 6,
     parameter logic [NumAlloc-1:0] OnDemand = '0
 ) (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic                               halt_i,
-    input logic [NumAlloc-1:0]                alloc_valid_o,
-    input logic [NumAlloc-1:0]                alloc_ready_i,
-    input logic [NumAlloc-1:0][SlotWidth-1:0] alloc_slot_o,
-    input logic [ NumFree-1:0]                free_valid_i,
-    input logic [ NumFree-1:0][SlotWidth-1:0] free_slot_i,
-    input logic                               lend_i,
-    input logic [SlotWidth-1:0]               lend_slot_i
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                halt_i,
+    input logic [ NumAlloc-1:0]                alloc_valid_o,
+    input logic [ NumAlloc-1:0]                alloc_ready_i,
+    input logic [ NumAlloc-1:0][SlotWidth-1:0] alloc_slot_o,
+    input logic [  NumFree-1:0]                free_valid_i,
+    input logic [  NumFree-1:0][SlotWidth-1:0] free_slot_i,
+    input logic                                lend_i,
+    input logic [SlotWidth-1:0]                lend_slot_i
 );
 
   logic [NumSlots-1:0] allocated_q;

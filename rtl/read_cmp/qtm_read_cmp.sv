@@ -4,31 +4,31 @@ module qtm_read_cmp
   import qtm_pkg::*;
   import qtm_read_cmp_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  cfg_t                                 cfg_i,
-    input  logic                                 halt_i,
-           qtm_rd_open_if.dst                    open,
-           qtm_fetch_if.dst                      fetch0,
-           qtm_fetch_if.dst                      fetch1,
-           qtm_fetch_if.dst                      fetch2,
-           qtm_memr_if.mgr                       memr0,
-           qtm_memr_if.mgr                       memr1,
-           qtm_memr_if.mgr                       memr2,
-           qtm_buf_if.client                     buf0,
-           qtm_buf_if.client                     buf1,
-           qtm_buf_if.client                     buf2,
-           qtm_slot_if.client                    slot,
-    output logic                                 lend_o,
-    output logic              [   SlotWidth-1:0] lend_slot_o,
-    input  logic                                 lend_back_i,
-           qtm_inb_op_if.src                     refetch,
-           qtm_tx_req_if.src                     rsp,
-           qtm_replay_if.cmp                     replay,
-           qtm_member_if.view                    member,
-           qtm_voteout_if.src                    voteout,
-           qtm_evt_if.src                        evt,
-           qtm_check_if.src                      check
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  cfg_t                              cfg_i,
+    input  logic                              halt_i,
+           qtm_rd_open_if.dst                 open,
+           qtm_fetch_if.dst                   fetch0,
+           qtm_fetch_if.dst                   fetch1,
+           qtm_fetch_if.dst                   fetch2,
+           qtm_memr_if.mgr                    memr0,
+           qtm_memr_if.mgr                    memr1,
+           qtm_memr_if.mgr                    memr2,
+           qtm_buf_if.client                  buf0,
+           qtm_buf_if.client                  buf1,
+           qtm_buf_if.client                  buf2,
+           qtm_slot_if.client                 slot,
+    output logic                              lend_o,
+    output logic              [SlotWidth-1:0] lend_slot_o,
+    input  logic                              lend_back_i,
+           qtm_inb_op_if.src                  refetch,
+           qtm_tx_req_if.src                  rsp,
+           qtm_replay_if.cmp                  replay,
+           qtm_member_if.view                 member,
+           qtm_voteout_if.src                 voteout,
+           qtm_evt_if.src                     evt,
+           qtm_check_if.src                   check
 );
 
   localparam int unsigned Latency = BufReadLatency;
@@ -584,7 +584,7 @@ module qtm_read_cmp
       refetch_desc.len  = lend_len_q;
       refetch_desc.addr = lend_addr_q;
     end
-    done_port = desc_read_data[2].port;
+    done_port  = desc_read_data[2].port;
     done_entry = desc_read_data[2].entry;
     if (lend_valid_q && (verdict_slot == lend_slot_q)) begin
       done_port  = lend_port_q;

@@ -4,16 +4,16 @@ module qtm_read_cmp_refetch
   import qtm_pkg::*;
   import qtm_read_cmp_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                halt_i,
-    input  logic             [    NumSlots-1:0] request_i,
-    output logic                                read_o,
-    output logic             [   SlotWidth-1:0] read_slot_o,
-    output logic                                check_o,
-    input  desc_t                               read_desc_i,
-           qtm_inb_op_if.src                    refetch,
-    output logic                                fatal_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             halt_i,
+    input  logic             [ NumSlots-1:0] request_i,
+    output logic                             read_o,
+    output logic             [SlotWidth-1:0] read_slot_o,
+    output logic                             check_o,
+    input  desc_t                            read_desc_i,
+           qtm_inb_op_if.src                 refetch,
+    output logic                             fatal_o
 );
 
   logic [NumSlots-1:0] pending_q;

@@ -879,10 +879,10 @@ module qtm_top
 
   // Receive staging
   qtm_rx_stage u_rx_stage (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .stage0(rx_stage0),
-      .stage1(rx_stage1),
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .stage0   (rx_stage0),
+      .stage1   (rx_stage1),
       .buffer   (buf_rx),
       .slot     (slot_rx),
       .reclaim_i(slot_short)
