@@ -64,6 +64,7 @@ module qtm_read_cmp_fetch
   logic [WordIndexWidth-1:0] flush_word_q;
   logic [ByteOffsetWidth-1:0] flush_offset_q;
   logic flush_overlap;
+  logic [ByteOffsetWidth-1:0] shift;
   logic last_beat;
   logic needs_flush;
   logic [MemStrbWidth-1:0] beat_par;
@@ -161,7 +162,10 @@ module qtm_read_cmp_fetch
       (BeatCountWidth'(order_head.words) == order_head.beats);
   assign beat_par = byte_parity256(memr.r_data);
 
-  // Rotate to payload alignment: payload byte k is slice byte addr + k
+  // Rotate to payload alignment: payload byte k is slice byte addr + k. A tail word uses its
+  // own slot's offset, and both share one shifter.
+  assign shift = flush_q ? flush_offset_q : order_head.offset;
+
   always_comb begin
     if (flush_q) begin
       joined_data = {MemDataWidth'(0), prev_data_q};
@@ -171,12 +175,10 @@ module qtm_read_cmp_fetch
       joined_par  = {beat_par, prev_par_q};
     end
     push_word.slot = order_head.slot;
-    push_word.data = MemDataWidth'(joined_data >> {order_head.offset, 3'b000});
-    push_word.par  = MemStrbWidth'(joined_par >> order_head.offset);
+    push_word.data = MemDataWidth'(joined_data >> {shift, 3'b000});
+    push_word.par  = MemStrbWidth'(joined_par >> shift);
     if (flush_q) begin
       push_word.slot = flush_slot_q;
-      push_word.data = MemDataWidth'(joined_data >> {flush_offset_q, 3'b000});
-      push_word.par = MemStrbWidth'(joined_par >> flush_offset_q);
       push_word.word = flush_word_q;
       push_word.last = 1'b1;
       push = 1'b1;
