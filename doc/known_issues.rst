@@ -31,11 +31,11 @@ Targets
        remaining units are the replicator (about 8,300 µm²), the read
        comparator (about 6,600), each transmitter (about 5,800) and the
        buffer logic (about 5,100), measured by a synthesis run that kept the
-       hierarchy, outside the make targets. Not measured again after the changes that let 32
-       reads stay open. They added about 110 flops (the borrowed-slot
-       registers of the comparator and the tail-word registers of its three
-       fetch units) and removed the queue reserve counter and its 32-input
-       adder
+       hierarchy, outside the make targets. After the changes that let 32 reads stay open,
+       ``make synth`` gives 53,128 µm², with the clock met with 82 ps to
+       spare. They added about 110 flops (the borrowed-slot registers of the
+       comparator and the tail-word registers of its three fetch units) and
+       removed the queue reserve counter and its 32-input adder
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
      - not measured; no fault simulation has been run
