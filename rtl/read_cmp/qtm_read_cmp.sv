@@ -4,29 +4,31 @@ module qtm_read_cmp
   import qtm_pkg::*;
   import qtm_read_cmp_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  cfg_t                                 cfg_i,
-    input  logic                                 halt_i,
-           qtm_rd_open_if.dst                    open,
-           qtm_fetch_if.dst                      fetch0,
-           qtm_fetch_if.dst                      fetch1,
-           qtm_fetch_if.dst                      fetch2,
-           qtm_memr_if.mgr                       memr0,
-           qtm_memr_if.mgr                       memr1,
-           qtm_memr_if.mgr                       memr2,
-           qtm_buf_if.client                     buf0,
-           qtm_buf_if.client                     buf1,
-           qtm_buf_if.client                     buf2,
-           qtm_slot_if.client                    slot,
-           qtm_inb_op_if.src                     refetch,
-    output logic              [ReserveWidth-1:0] reserve_o,
-           qtm_tx_req_if.src                     rsp,
-           qtm_replay_if.cmp                     replay,
-           qtm_member_if.view                    member,
-           qtm_voteout_if.src                    voteout,
-           qtm_evt_if.src                        evt,
-           qtm_check_if.src                      check
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  cfg_t                              cfg_i,
+    input  logic                              halt_i,
+           qtm_rd_open_if.dst                 open,
+           qtm_fetch_if.dst                   fetch0,
+           qtm_fetch_if.dst                   fetch1,
+           qtm_fetch_if.dst                   fetch2,
+           qtm_memr_if.mgr                    memr0,
+           qtm_memr_if.mgr                    memr1,
+           qtm_memr_if.mgr                    memr2,
+           qtm_buf_if.client                  buf0,
+           qtm_buf_if.client                  buf1,
+           qtm_buf_if.client                  buf2,
+           qtm_slot_if.client                 slot,
+    output logic                              lend_o,
+    output logic              [SlotWidth-1:0] lend_slot_o,
+    input  logic                              lend_back_i,
+           qtm_inb_op_if.src                  refetch,
+           qtm_tx_req_if.src                  rsp,
+           qtm_replay_if.cmp                  replay,
+           qtm_member_if.view                 member,
+           qtm_voteout_if.src                 voteout,
+           qtm_evt_if.src                     evt,
+           qtm_check_if.src                   check
 );
 
   localparam int unsigned Latency = BufReadLatency;
@@ -87,6 +89,8 @@ module qtm_read_cmp
   logic [NumSlices-1:0] wait_write_q;
   logic [NumSlices-1:0] wait_promote_q;
   logic [NumSlices-1:0] held;
+  logic [NumSlices-1:0] held_gone;
+  logic [NumSlots-1:0] gone_writes;
   step_t [NumSlices-1:0] issued;
 
   // Buffer wait and compare stage
@@ -189,7 +193,7 @@ module qtm_read_cmp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .halt_i      (halt_i),
-      .live_i      (live[0]),
+      .live_i      (live[0] || wait_q[0]),
       .fetch       (fetch0),
       .memr        (memr0),
       .claim_o     (claim[0]),
@@ -205,7 +209,7 @@ module qtm_read_cmp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .halt_i      (halt_i),
-      .live_i      (live[1]),
+      .live_i      (live[1] || wait_q[1]),
       .fetch       (fetch1),
       .memr        (memr1),
       .claim_o     (claim[1]),
@@ -221,7 +225,7 @@ module qtm_read_cmp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .halt_i      (halt_i),
-      .live_i      (live[2]),
+      .live_i      (live[2] || wait_q[2]),
       .fetch       (fetch2),
       .memr        (memr2),
       .claim_o     (claim[2]),
@@ -257,7 +261,9 @@ module qtm_read_cmp
   // Issue: write as reference, read to compare, or drop
   // ---------------------------------------------------------------------------
 
-  // A waiting takeover keeps the slot, otherwise the lowest slice wins
+  // A waiting takeover keeps the slot, otherwise the lowest slice wins. A write of a slice that
+  // has left is still waiting for its bank holds every takeover of its slot, so that it cannot
+  // land on the new reference's word.
   always_comb begin
     promote = want_promote;
     for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -267,6 +273,20 @@ module qtm_read_cmp
         begin
           promote[s] = 1'b0;
         end
+        if ((t != s) && held_gone[t] && wait_write_q[t] && (word[t].slot == word[s].slot) &&
+            !held[s]) begin
+          promote[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Slots with a write of a departed slice still waiting for its bank
+  always_comb begin
+    gone_writes = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (held_gone[s] && wait_write_q[s]) begin
+        gone_writes[word[s].slot] = 1'b1;
       end
     end
   end
@@ -286,11 +306,12 @@ module qtm_read_cmp
       end
     end
 
-    // Keep a request that waits for its grant as it was, even if its slot has failed since.
-    // The buffer requires a request to hold until granted, and a late miss only turns a read
-    // into one more failed compare.
+    // Keep a request that waits for its grant as it was, even if its slot has failed or its
+    // slice has left since. The buffer requires a request to hold until granted, and a late miss
+    // only turns a read into one more failed compare. A departed slice's word is kept in its
+    // fetch queue until the grant, and its result is dropped.
     always_ff @(posedge clk_i) begin
-      if (!rst_ni || !live[s]) begin
+      if (!rst_ni) begin
         wait_q[s] <= 1'b0;
         wait_write_q[s] <= 1'b0;
         wait_promote_q[s] <= 1'b0;
@@ -301,7 +322,8 @@ module qtm_read_cmp
       end
     end
 
-    assign held[s] = wait_q[s] && live[s];
+    assign held[s] = wait_q[s];
+    assign held_gone[s] = wait_q[s] && !live[s];
 
     // Compare stored words, and hold a slice that is ahead of its reference
     assign want_drop[s] = word_valid[s] && (!live[s] || failed[s]) && !held[s];
@@ -413,7 +435,7 @@ module qtm_read_cmp
   // returned all of it
   always_comb begin
     for (int unsigned x = 0; x < NumSlots; x++) begin
-      complete[x] = state_q[x].open && !state_q[x].decided &&
+      complete[x] = state_q[x].open && !state_q[x].decided && !gone_writes[x] &&
           ((state_q[x].done | ~(live & state_q[x].fetchers)) == '1) &&
           ((live & state_q[x].fetchers) != '0) && !halted_q;
     end
@@ -468,10 +490,107 @@ module qtm_read_cmp
   // Slot state
   // ---------------------------------------------------------------------------
 
+  // A replay that finds no slot for a while borrows one from a decided response that has not
+  // been released. That response is fetched again into its slot once the replay has left.
+  localparam int unsigned StarveLimit = 32;
+  localparam int unsigned StarveWidth = $clog2(StarveLimit + 1);
+
+  logic [StarveWidth-1:0] starve_q;
+  logic [NumSlots-1:0] lendable;
+  logic [SlotWidth-1:0] lend_pick;
+  logic lend_take;
+  logic [SlotWidth-1:0] replay_slot;
+  logic lend_valid_q;
+  logic [SlotWidth-1:0] lend_slot_q;
+  logic [WordCountWidth-1:0] lend_words_q;
+  logic [LenWidth-1:0] lend_len_q;
+  logic [MemAddrWidth-1:0] lend_addr_q;
+  logic lend_port_q;
+  logic [TxEntryWidth-1:0] lend_entry_q;
+  logic refetch_lent_q;
+  desc_t refetch_desc;
+  logic done_port;
+  logic [TxEntryWidth-1:0] done_entry;
+
+  always_comb begin
+    for (int unsigned x = 0; x < NumSlots; x++) begin
+      lendable[x] = open_mask[x] && !holding[x] &&
+          !(release_sent && (release_slot == SlotWidth'(x)));
+    end
+    lend_pick = '0;
+    for (int x = NumSlots - 1; x >= 0; x--) begin
+      if (lendable[x]) begin
+        lend_pick = SlotWidth'(x);
+      end
+    end
+  end
+
+  assign lend_take = !slot.alloc_valid && !lend_valid_q && (lendable != '0) &&
+      (starve_q == StarveWidth'(StarveLimit));
+
   // The descriptors have one write port, so a replay waits while a read opens
-  assign replay.req_ready = rst_ni && !halt_i && slot.alloc_valid && !open.valid;
+  assign replay.req_ready = rst_ni && !halt_i && (slot.alloc_valid || lend_take) && !open.valid;
   assign replay_take = replay.req_valid && replay.req_ready;
-  assign slot.alloc_ready = replay_take;
+  assign replay_slot = slot.alloc_valid ? slot.alloc_slot : lend_pick;
+
+  // Ask for a slot only while a replay waits, so that none sits idle in the offer
+  assign slot.alloc_ready = rst_ni && !halt_i && replay.req_valid && !open.valid;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !replay.req_valid || replay_take) begin
+      starve_q <= '0;
+    end else if (starve_q != StarveWidth'(StarveLimit)) begin
+      starve_q <= starve_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lend_valid_q <= 1'b0;
+    end else if (replay_take && !slot.alloc_valid) begin
+      lend_valid_q <= 1'b1;
+    end else if (lend_back_i) begin
+      lend_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (replay_take && !slot.alloc_valid) begin
+      lend_slot_q  <= lend_pick;
+      lend_words_q <= state_q[lend_pick].words;
+      lend_len_q   <= replay.req_len;
+      lend_addr_q  <= replay.req_addr;
+      lend_port_q  <= replay.req_port;
+      lend_entry_q <= replay.req_entry;
+    end
+  end
+
+  assign lend_o = lend_valid_q;
+  assign lend_slot_o = lend_slot_q;
+
+  // Read the replay's own descriptor while its slot is borrowed. The descriptor RAM holds its
+  // output until the next read, and so does this flag, because the fetch can wait to go out.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      refetch_lent_q <= 1'b0;
+    end else if (desc_read[1]) begin
+      refetch_lent_q <= lend_valid_q && (desc_read_slot[1] == lend_slot_q);
+    end
+  end
+
+  always_comb begin
+    refetch_desc = desc_read_data[1];
+    if (refetch_lent_q) begin
+      refetch_desc.len  = lend_len_q;
+      refetch_desc.addr = lend_addr_q;
+    end
+    done_port  = desc_read_data[2].port;
+    done_entry = desc_read_data[2].entry;
+    if (lend_valid_q && (verdict_slot == lend_slot_q)) begin
+      done_port  = lend_port_q;
+      done_entry = lend_entry_q;
+    end
+  end
 
   always_comb begin
     state_d = state_q;
@@ -487,7 +606,7 @@ module qtm_read_cmp
       end
     end
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      if (buf_fire[s] && buf_write[s]) begin
+      if (buf_fire[s] && buf_write[s] && live[s]) begin
         state_d[word[s].slot].stored = state_q[word[s].slot].stored + 1'b1;
         if (promote[s]) begin
           state_d[word[s].slot].ref_valid = 1'b1;
@@ -538,11 +657,19 @@ module qtm_read_cmp
       state_d[open.slot].fetchers = member.live;
     end
     if (replay_take) begin
-      state_d[slot.alloc_slot] = '0;
-      state_d[slot.alloc_slot].open = 1'b1;
-      state_d[slot.alloc_slot].replay = 1'b1;
-      state_d[slot.alloc_slot].words = words_of(replay.req_len);
-      refetch_request[slot.alloc_slot] = 1'b1;
+      state_d[replay_slot] = '0;
+      state_d[replay_slot].open = 1'b1;
+      state_d[replay_slot].replay = 1'b1;
+      state_d[replay_slot].words = words_of(replay.req_len);
+      refetch_request[replay_slot] = 1'b1;
+    end
+
+    // A borrowed slot returns to its response, which is fetched again
+    if (lend_back_i) begin
+      state_d[lend_slot_q] = '0;
+      state_d[lend_slot_q].open = 1'b1;
+      state_d[lend_slot_q].words = lend_words_q;
+      refetch_request[lend_slot_q] = 1'b1;
     end
   end
 
@@ -572,6 +699,7 @@ module qtm_read_cmp
 
   assign holding = open_mask & ~decided_mask;
 
+
   // ---------------------------------------------------------------------------
   // Descriptors, release and repeated fetches
   // ---------------------------------------------------------------------------
@@ -598,7 +726,7 @@ module qtm_read_cmp
   qtm_read_cmp_desc u_desc (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .write_i        (open.valid || replay_take),
+      .write_i        (open.valid || (replay_take && slot.alloc_valid)),
       .write_slot_i   (open.valid ? open.slot : slot.alloc_slot),
       .write_desc_i   (open.valid ? open_desc : replay_desc),
       .release_read_i (desc_read[0]),
@@ -638,13 +766,11 @@ module qtm_read_cmp
       .rst_ni     (rst_ni),
       .halt_i     (halt_i),
       .request_i  (refetch_request),
-      .holding_i  (holding),
       .read_o     (desc_read[1]),
       .read_slot_o(desc_read_slot[1]),
       .check_o    (desc_check[1]),
-      .read_desc_i(desc_read_data[1]),
+      .read_desc_i(refetch_desc),
       .refetch    (refetch),
-      .reserve_o  (reserve_o),
       .fatal_o    (refetch_fatal)
   );
 
@@ -660,8 +786,8 @@ module qtm_read_cmp
       free_slot_q  <= '0;
     end else begin
       done_valid_q <= verdict_state.replay && (decision_a.send || decision_a.error);
-      done_port_q  <= desc_read_data[2].port;
-      done_entry_q <= desc_read_data[2].entry;
+      done_port_q  <= done_port;
+      done_entry_q <= done_entry;
       done_err_q   <= decision_a.error;
       done_slot_q  <= verdict_slot;
       free_valid_q <= verdict_state.replay && decision_a.error;

@@ -8,6 +8,7 @@ module qtm_read_cmp_checker
     input logic rst_ni,
     input logic halt_i,
     input logic [NumSlices-1:0] live,
+    input logic [NumSlices-1:0] held,
     input logic [NumSlices-1:0] buf_fire,
     input logic [NumSlices-1:0] buf_write,
     input logic [NumSlices-1:0] promote,
@@ -25,6 +26,9 @@ module qtm_read_cmp_checker
     input logic [SlotWidth-1:0] open_slot,
     input logic replay_take,
     input logic [SlotWidth-1:0] alloc_slot,
+    input logic lend_take,
+    input logic [SlotWidth-1:0] lend_pick,
+    input logic [NumSlots-1:0] holding,
     input logic rsp_valid,
     input logic rsp_ready,
     input tx_req_t rsp_req,
@@ -81,16 +85,20 @@ module qtm_read_cmp_checker
     // Compare only stored words, and write only the next one
     a_read_stored :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     buf_fire[s] && !buf_write[s] |-> word_position[s] < head_stored[s]);
+                     buf_fire[s] && !buf_write[s] && live[s] |-> word_position[s] < head_stored[s]);
 
     a_write_next :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     buf_fire[s] && buf_write[s] |-> word_position[s] == head_stored[s]);
+                     buf_fire[s] && buf_write[s] && live[s] |-> word_position[s] == head_stored[s]);
 
+    // A slice that has left only finishes the request that waited for its bank
     a_not_live_idle :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !live[s] && $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !live[s] && !held[s] && $past(
         rst_ni
     ) |-> !buf_fire[s] && !fetch_busy[s] && fetch_ready[s]);
+
+    a_gone_request_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !live[s] && !held[s] |=> !held[s]);
 
     c_promote :
     cover property (@(posedge clk_i) disable iff (!rst_ni) promote[s] && buf_fire[s]);
@@ -128,6 +136,11 @@ module qtm_read_cmp_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    replay_take |-> !open_mask[alloc_slot] &&
                    !(open_valid && (open_slot == alloc_slot)));
+
+  // A replay borrows only the slot of a decided response
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lend_take |-> open_mask[lend_pick] && !holding[lend_pick])
+  else $error("%m: a replay borrowed slot %0d, which is not decided", lend_pick);
 
   c_refetch :
   cover property (@(posedge clk_i) disable iff (!rst_ni) go && decision_a.refetch);

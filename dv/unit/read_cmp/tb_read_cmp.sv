@@ -40,7 +40,11 @@ module tb_read_cmp;
   qtm_evt_if buf_evt ();
   qtm_check_if #(.Rails(ReadCmpRails)) check ();
   qtm_check_if buf_check ();
-  logic [ReserveWidth-1:0] reserve;
+  logic lend;
+  logic [SlotWidth-1:0] lend_slot;
+  logic lend_back;
+  // The testbench hands replay slots out itself, so it also returns a borrowed slot
+  logic tb_lend_back = 1'b0;
 
   qtm_read_cmp dut (
       .clk_i    (clk),
@@ -57,9 +61,11 @@ module tb_read_cmp;
       .buf0     (buf_cmp[0]),
       .buf1     (buf_cmp[1]),
       .buf2     (buf_cmp[2]),
-      .slot     (slot_cmp),
-      .refetch  (refetch),
-      .reserve_o(reserve),
+      .slot       (slot_cmp),
+      .lend_o     (lend),
+      .lend_slot_o(lend_slot),
+      .lend_back_i(lend_back || tb_lend_back),
+      .refetch    (refetch),
       .rsp      (rsp),
       .replay   (replay),
       .member   (member),
@@ -85,6 +91,10 @@ module tb_read_cmp;
       .slot_tx0 (slot_tx0),
       .slot_tx1 (slot_tx1),
       .slot_cmp (slot_buf_cmp),
+      .lend_i   (lend),
+      .lend_slot_i(lend_slot),
+      .lend_back_o(lend_back),
+      .slot_short_o(),
       .evt      (buf_evt),
       .check    (buf_check)
   );
@@ -99,6 +109,8 @@ module tb_read_cmp;
   logic repl_valid;
   logic [BufAddrWidth-1:0] repl_addr;
   int unsigned contend_waits;
+  int contend_word;
+  bit contend_always;
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_cmp_req
     assign cmp_valid[s] = buf_cmp[s].req_valid;
@@ -117,12 +129,14 @@ module tb_read_cmp;
     end else begin
       if (!rx_valid || buf_rx.req_ready) begin
         rx_valid <= 1'b1;
-        rx_addr  <= {cmp_addr[contend_slice][BufAddrWidth-1:WordIndexWidth], WordIndexWidth'(5)};
+        rx_addr  <= {cmp_addr[contend_slice][BufAddrWidth-1:WordIndexWidth],
+                     WordIndexWidth'(contend_word)};
       end
       if (!repl_valid || buf_repl.req_ready) begin
-        repl_valid <= cmp_valid[contend_slice] &&
-            (cmp_addr[contend_slice][WordIndexWidth-1:0] == WordIndexWidth'(4));
-        repl_addr <= {cmp_addr[contend_slice][BufAddrWidth-1:WordIndexWidth], WordIndexWidth'(5)};
+        repl_valid <= contend_always || (cmp_valid[contend_slice] &&
+            (cmp_addr[contend_slice][WordIndexWidth-1:0] == WordIndexWidth'(contend_word - 1)));
+        repl_addr <= {cmp_addr[contend_slice][BufAddrWidth-1:WordIndexWidth],
+                      WordIndexWidth'(contend_word)};
       end
       if (cmp_valid[contend_slice] && !cmp_ready[contend_slice]) contend_waits <= contend_waits + 1;
     end
@@ -173,6 +187,7 @@ module tb_read_cmp;
   logic [NumSlices-1:0] live_q;
   logic [NumSlices-1:0] probation_q;
   logic [NumSlices-1:0] kill;
+  logic [NumSlices-1:0] wait_kill;
   logic [NumSlices-1:0] voted_mask;
   int unsigned voteout_count;
   bit halt_seen;
@@ -187,7 +202,7 @@ module tb_read_cmp;
       voteout_count <= 0;
       halt_seen <= 1'b0;
     end else begin
-      live_q <= live_q & ~voteout.req & ~kill & ~error_kill;
+      live_q <= live_q & ~voteout.req & ~kill & ~error_kill & ~wait_kill;
       kill   <= '0;
       if (voteout.req != '0) begin
         voted_mask <= voted_mask | voteout.req;
@@ -689,12 +704,15 @@ module tb_read_cmp;
         generation[slot_cmp.alloc_slot]++;
         slot_cmp.alloc_valid <= 1'b0;
       end else if (!slot_cmp.alloc_valid) begin
+        // Offer a slot only while the comparator asks for one, as the buffer's allocator does
         int found;
         found = free_slot();
-        if (found >= 0) begin
+        if (found >= 0 && slot_cmp.alloc_ready) begin
           slot_cmp.alloc_valid <= 1'b1;
           slot_cmp.alloc_slot  <= SlotWidth'(found);
         end
+      end else if (!slot_cmp.alloc_ready) begin
+        slot_cmp.alloc_valid <= 1'b0;
       end
       if (slot_cmp.free_valid) begin
         if (!slot_busy[slot_cmp.free_slot]) fail("comparator freed a free slot");
@@ -727,7 +745,7 @@ module tb_read_cmp;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Monitors: rails, fatal, reserve
+  // Monitors: rails, fatal
   // ---------------------------------------------------------------------------
 
   bit rails_expected_bad;
@@ -751,7 +769,6 @@ module tb_read_cmp;
       if (evt.evt.valid && (evt.evt.code == EVT_PARITY_FATAL) && evt.evt.info[4])
         desc_event_seen = 1'b1;
       if (buf_check.fatal) fail("buffer raised fatal");
-      if (reserve > ReserveWidth'(NumSlots)) fail("reserve above the slot count");
     end
   end
 
@@ -771,6 +788,11 @@ module tb_read_cmp;
     probation_q = probation;
     contend_slice = -1;
     contend_waits = 0;
+    contend_word = 5;
+    contend_always = 1'b0;
+    kill_on_wait = 1'b0;
+    leave_hits = 0;
+    promote_waits = 0;
     kill = '0;
     inbound.delete();
     for (int s = 0; s < NumSlices; s++) begin
@@ -901,6 +923,124 @@ module tb_read_cmp;
              cycle, row, contend_waits, voted_mask, drained);
   endtask
 
+  // Take a slice out in the cycle its buffer request is refused: by a vote-out from another
+  // unit, or by an R error beat taken while the request waits
+  bit kill_on_wait;
+  int kill_slice;
+  int unsigned leave_hits;
+  int unsigned promote_waits;
+
+  always_comb begin
+    wait_kill = '0;
+    if (kill_on_wait && cmp_valid[kill_slice] && !cmp_ready[kill_slice] && live_q[kill_slice])
+      wait_kill[kill_slice] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && wait_kill != '0) begin
+      kill_on_wait <= 1'b0;
+      leave_hits <= leave_hits + 1;
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      if (rst_n && dut.promote[s] && !cmp_ready[s]) promote_waits <= promote_waits + 1;
+    end
+  end
+
+  // One slice leaves while its compare or reference write waits for a bank
+  task automatic leave_waiting(string row, int leaver, int first, bit by_error, ref int hits);
+    int slot;
+    int start;
+    longint unsigned addr;
+    restart(3'b111, 3'b000);
+    contend_slice = leaver;
+    kill_slice = leaver;
+    addr = rand_addr() & ~64'h1f;
+    slot = free_slot();
+    for (int s = 0; s < NumSlices; s++) latency[s] = (s == first) ? 20 : 60;
+    if (!by_error) kill_on_wait = 1'b1;
+    open_slot(slot, 512, addr, $urandom_range(0, 1));
+    expect_src[slot] = -1;
+    if (by_error) begin
+      // Raise the fetch's R error flag in a cycle in which the slice's request is refused. The
+      // beats of a slot have all arrived by then, so the flag is forced instead of sent.
+      start = cycle;
+      @(negedge clk);
+      while (!(cmp_valid[leaver] && !cmp_ready[leaver]) && cycle < start + 2000) @(negedge clk);
+      if (cmp_valid[leaver] && !cmp_ready[leaver]) begin
+        case (leaver)
+          0: force dut.r_error[0] = 1'b1;
+          1: force dut.r_error[1] = 1'b1;
+          default: force dut.r_error[2] = 1'b1;
+        endcase
+        leave_hits++;
+        @(posedge clk);
+        #1;
+        case (leaver)
+          0: release dut.r_error[0];
+          1: release dut.r_error[1];
+          default: release dut.r_error[2];
+        endcase
+      end
+    end
+    settle(20000);
+    kill_on_wait = 1'b0;
+    hits += int'(leave_hits != 0);
+    if (leave_hits != 0 && (by_error ? dut.live[leaver] : live_q[leaver]))
+      fail($sformatf("%s: slice %0d still counted", row, leaver));
+    if (voted_mask != '0 || halt_seen)
+      fail($sformatf("%s: comparator voted out %b, halt %0d", row, voted_mask, halt_seen));
+    if (refetch_count[slot] != 0)
+      fail($sformatf("%s: %0d repeated fetches, expected 0", row, refetch_count[slot]));
+    if (drained != 1) fail($sformatf("%s: released %0d, expected 1", row, drained));
+    $display("cycle %0d: %s done: slice %0d left during %0d waits, released %0d", cycle, row,
+             leaver, contend_waits, drained);
+  endtask
+
+  // Each case runs until its slice has left three times with a request waiting
+  task automatic test_leave();
+    string rows[4] = '{"compare waits, vote-out", "reference write waits, vote-out",
+                       "compare waits, R error", "reference write waits, R error"};
+    for (int r = 0; r < 4; r++) begin
+      int hits = 0;
+      for (int i = 0; i < 12 && hits < 3; i++) begin
+        leave_waiting(rows[r], (r % 2 == 0) ? 2 : 0, 0, r >= 2, hits);
+      end
+      $display("cycle %0d: %s: %0d departures with a request waiting", cycle, rows[r], hits);
+      if (hits < 3) fail($sformatf("%s: only %0d departures met a waiting request", rows[r], hits));
+    end
+  endtask
+
+  // The reference leaves while the others wait at its stored word, and the takeover write meets
+  // a bank that another client holds
+  task automatic test_promote_contend();
+    for (int i = 0; i < 6; i++) begin
+      int slot;
+      longint unsigned addr;
+      restart(3'b111, 3'b000);
+      addr = rand_addr() & ~64'hfff;
+      for (int s = 0; s < NumSlices; s++) latency[s] = (s == 0) ? 20 : 40;
+      stall_at[0] = 6;
+      stall_cycles[0] = 600;
+      contend_slice = 1;
+      contend_word = 6;
+      contend_always = 1'b1;
+      slot = free_slot();
+      open_slot(slot, 512, addr, 0);
+      expect_src[slot] = 1;
+      repeat (300) @(posedge clk);
+      kill[0] = 1'b1;
+      settle(20000);
+      if (voted_mask != '0 || halt_seen)
+        fail($sformatf("promotion under contention: voted %b, halt %0d", voted_mask, halt_seen));
+      if (refetch_count[slot] != 0)
+        fail($sformatf("promotion under contention: %0d repeated fetches", refetch_count[slot]));
+      if (drained != 1) fail("promotion under contention: slot not released");
+      $display("cycle %0d: promotion under contention done: takeover waited %0d cycles", cycle,
+               promote_waits);
+    end
+    if (promote_waits == 0) fail("promotion under contention: no takeover waited for a bank");
+  endtask
+
   task automatic test_contend();
     for (int i = 0; i < 6; i++) begin
       contended_read("tmr other dissents, banks contended", 3'b111, 3'b000, 0, 0);
@@ -993,8 +1133,7 @@ module tb_read_cmp;
     settle(200000);
     if (drained != opened) fail($sformatf("shapes: %0d of %0d drained", drained, opened));
     if (voted_mask != '0 || halt_seen) fail("shapes: vote-out or halt with agreeing slices");
-    if (reserve != '0)
-      fail($sformatf("shapes: %0d entries still reserved with no slot open", reserve));
+    if (lend) fail("shapes: a slot still lent with no replay open");
     if (crossings == 0) fail("shapes: no read crossed a 4 KB boundary");
     $display("cycle %0d: shapes done: %0d reads, %0d across a 4 KB boundary", cycle, drained,
              crossings);
@@ -1048,6 +1187,74 @@ module tb_read_cmp;
     end
     if (voted_mask != '0 || halt_seen) fail($sformatf("%s: replay voted out or halted", row));
     $display("cycle %0d: %s done", cycle, row);
+  endtask
+
+  // Every slot holds a decided response that is not released, and a replay arrives. It borrows
+  // one of those slots, and the response is fetched again into it once the replay has drained.
+  task automatic test_lend();
+    int victims[2];
+    int start;
+    replay_done_t answer;
+    drain_t job;
+    longint unsigned addr;
+    restart(3'b111, 3'b000);
+    rsp_pct = 0;
+    for (int i = 0; i < NumSlots; i++) open_slot(i, 64, rand_addr() & ~64'h1f, i % 2);
+    start = cycle;
+    while ((dut.holding != '0) && cycle < start + 20000) @(posedge clk);
+    if (dut.holding != '0) fail("lend: responses not all decided");
+
+    // Two replays in turn. The second arrives while the first victim's repeated fetch is held
+    // at the output, so its own fetch waits with its descriptor already read.
+    for (int r = 0; r < 2; r++) begin
+      addr = rand_addr();
+      if (r == 1) refetch_pct = 0;
+      fork
+        send_replay(1, 9 + r, addr, 100);
+        if (r == 1) begin
+          repeat (120) @(posedge clk);
+          refetch_pct = 100;
+        end
+      join
+      if (!lend) fail("lend: the replay did not borrow a slot");
+      victims[r] = int'(lend_slot);
+      while (replay_answers.size() == 0 && cycle < start + 40000) @(posedge clk);
+      if (replay_answers.size() != 1) begin
+        fail("lend: no answer to the replay");
+        break;
+      end
+      answer = replay_answers.pop_front();
+      if (answer.slot != victims[r] || answer.err || answer.port != 1 || answer.entry != 9 + r)
+        fail($sformatf("lend: answer slot %0d err %0d port %0d entry %0d, borrowed slot %0d",
+                       answer.slot, answer.err, answer.port, answer.entry, victims[r]));
+      job.slot = victims[r];
+      job.len = 100;
+      job.addr = addr;
+      job.src = 0;
+      job.replay = 1'b1;
+      opened++;
+      drain_q[1].push_back(job);
+      while (drained == r && cycle < start + 40000) @(posedge clk);
+      // Return the slot as the buffer's allocator does when the transmitter frees it
+      slot_busy[victims[r]] = 1'b1;
+      @(negedge clk);
+      tb_lend_back = 1'b1;
+      @(negedge clk);
+      tb_lend_back = 1'b0;
+    end
+    rsp_pct = 100;
+    refetch_pct = 80;
+    settle(40000);
+    if (drained != opened) fail($sformatf("lend: %0d of %0d drained", drained, opened));
+    for (int r = 0; r < 2; r++) begin
+      if (refetch_count[victims[r]] < 2)
+        fail($sformatf("lend: slot %0d fetched %0d times by repeated fetches, expected 2 or more",
+                       victims[r], refetch_count[victims[r]]));
+    end
+    if (lend) fail("lend: a slot is still lent");
+    if (voted_mask != '0 || halt_seen) fail("lend: vote-out or halt");
+    $display("cycle %0d: lend done: slots %0d and %0d lent to replays and fetched again", cycle,
+             victims[0], victims[1]);
   endtask
 
   task automatic test_replay();
@@ -1109,7 +1316,7 @@ module tb_read_cmp;
     if (drained != opened) fail($sformatf("mixed: %0d of %0d drained", drained, opened));
     if (voted_mask != 3'b100 || halt_seen)
       fail($sformatf("mixed: voted out %b, halt %0d", voted_mask, halt_seen));
-    if (reserve != '0) fail($sformatf("mixed: %0d entries still reserved", reserve));
+    if (lend) fail("mixed: a slot still lent");
     $display("cycle %0d: mixed done: %0d reads, slice 2 voted out in mid-traffic", cycle, drained);
   endtask
 
@@ -1231,13 +1438,15 @@ module tb_read_cmp;
   endtask
 
   // Three slices stream 512-byte reads at a 200-cycle latency
-  task automatic test_stream(int reads);
+  // With tail set, every read is 100 bytes at byte 8 of a word, so its tail fits in its last beat
+  // and the slice's R channel, with a short latency, is what limits the rate
+  task automatic test_stream(int reads, bit tail = 1'b0);
     int unsigned start_cycle;
     int unsigned start_beats[NumSlices];
     int unsigned window;
     real rate;
     restart(3'b111, 3'b000);
-    for (int s = 0; s < NumSlices; s++) latency[s] = 200;
+    for (int s = 0; s < NumSlices; s++) latency[s] = tail ? 20 : 200;
     rsp_pct = 100;
     refetch_pct = 100;
     fetch_pct = 100;
@@ -1249,7 +1458,8 @@ module tb_read_cmp;
         start_cycle = cycle;
         for (int s = 0; s < NumSlices; s++) start_beats[s] = r_count[s];
       end
-      open_slot(slot, 512, (rand_addr() & ~64'hfff) + longint'(512 * $urandom_range(0, 7)), i % 2);
+      if (tail) open_slot(slot, 100, (rand_addr() & ~64'hfff) + longint'(128 * $urandom_range(0, 31)) + 8, i % 2);
+      else open_slot(slot, 512, (rand_addr() & ~64'hfff) + longint'(512 * $urandom_range(0, 7)), i % 2);
     end
     window = cycle - start_cycle;
     for (int s = 0; s < NumSlices; s++) begin
@@ -1260,8 +1470,7 @@ module tb_read_cmp;
     end
     settle(50000);
     if (drained != opened) fail($sformatf("stream: %0d of %0d drained", drained, opened));
-    if (reserve != '0)
-      fail($sformatf("stream: %0d entries still reserved with no slot open", reserve));
+    if (lend) fail("stream: a slot still lent with no replay open");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1272,6 +1481,11 @@ module tb_read_cmp;
     cfg = '0;
     contend_slice = -1;
     contend_waits = 0;
+    contend_word = 5;
+    contend_always = 1'b0;
+    kill_on_wait = 1'b0;
+    leave_hits = 0;
+    promote_waits = 0;
     cfg.enable = 1'b1;
     cfg.allow_simplex = 1'b1;
     open.valid = 1'b0;
@@ -1291,10 +1505,15 @@ module tb_read_cmp;
     if (test_name == "all" || test_name == "error") test_error();
     if (test_name == "all" || test_name == "mixed") test_mixed(120);
     if (test_name == "all" || test_name == "stream") test_stream(400);
+    if (test_name == "all" || test_name == "stream_tail") test_stream(400, 1'b1);
     if (test_name == "all" || test_name == "desc_parity") test_desc_parity();
     if (test_name == "all" || test_name == "contend") test_contend();
+    if (test_name == "all" || test_name == "leave") test_leave();
+    if (test_name == "all" || test_name == "lend") test_lend();
+    if (test_name == "all" || test_name == "promote_contend") test_promote_contend();
     if (!(test_name inside {"all", "verdict", "promote", "shapes", "replay", "stall", "rails",
-                            "error", "mixed", "stream", "desc_parity", "contend"}))
+                            "error", "mixed", "stream", "stream_tail", "desc_parity", "contend", "leave", "lend",
+                            "promote_contend"}))
       fail($sformatf("no test named %s", test_name));
     if (errors == 0) $display("TEST PASSED tb_read_cmp");
     else $display("TEST FAILED tb_read_cmp: %0d errors", errors);
