@@ -38,7 +38,7 @@ elab:
 	@echo "elab: $(TOP)"
 	$(ELAB_CMD)
 
-# Protocol models, outside CI
+# Protocol models
 model:
 	bash model/run_models.sh
 

@@ -8,10 +8,11 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${QTM_MODEL_BUILD:-$root/build/model}
 limit=${QTM_MODEL_TIMEOUT:-300}
+threads=${QTM_MODEL_THREADS:-0}
 mkdir -p "$build"
 failures=0
 
-for tool in rumur cc; do
+for tool in rumur cc python3 timeout; do
   if ! command -v "$tool" > /dev/null; then
     echo "FAIL: $tool is not installed"
     exit 1
@@ -25,7 +26,7 @@ check() {
   shift 3
   local log=$build/$name.log
   echo "model $name: generating"
-  if ! rumur --deadlock-detection stuck "$@" --output "$build/$name.c" "$source" > "$log" 2>&1; then
+  if ! rumur --deadlock-detection stuck --threads "$threads" "$@" --output "$build/$name.c" "$source" > "$log" 2>&1; then
     echo "FAIL $name: rumur could not generate the verifier (see $log)"
     failures=$((failures + 1))
     return
@@ -46,7 +47,7 @@ check() {
     echo "FAIL $name: time limit of $limit s reached"
     failures=$((failures + 1))
   elif [ "$expect" = pass ]; then
-    if [ "$code" -eq 0 ] && grep -q "No error found" "$log"; then
+    if [ "$code" -eq 0 ] && grep -q "No error found" "$log" && [ -n "$states" ]; then
       echo "PASS $name: $states, $seconds s"
     else
       echo "FAIL $name: exit $code (see $log)"
@@ -54,7 +55,9 @@ check() {
       failures=$((failures + 1))
     fi
   else
-    if [ "$code" -ne 0 ] && grep -A3 "error trace for the error" "$log" | grep -qF "$expect"; then
+    # A safety error is named after the trace header, a liveness error in its own line
+    if [ "$code" -ne 0 ] && grep -E -A3 "error trace for the error|liveness property .* violated" "$log" |
+      grep -qF "$expect"; then
       echo "PASS $name: fails as expected ($expect), $states, $seconds s"
     else
       echo "FAIL $name: expected the error \"$expect\", exit $code (see $log)"
@@ -83,12 +86,14 @@ PY
 
 protocol=$root/model/protocol.m
 pipeline=$root/model/accept_pipeline.m
+link=$root/model/link.m
 
 # Models
 check protocol "$protocol" pass
 # Two sources have exactly two permutations, so exhaustive symmetry reduction is cheap
 symmetry="--symmetry-reduction exhaustive"
 check accept_pipeline "$pipeline" pass $symmetry
+check link "$link" pass
 
 # Variants of the protocol model
 if variant protocol_no_quiet "$protocol" "QuietEnable: true;" "QuietEnable: false;"; then
@@ -108,6 +113,44 @@ if variant protocol_no_sync_hold "$protocol" "!dest.down & !dest.sync_outstandin
 else
   failures=$((failures + 1))
 fi
+
+# Variants of the link model
+link_variant() {
+  local name=$1 expect=$2 options=$3
+  shift 3
+  if variant "$name" "$link" "$@"; then
+    # shellcheck disable=SC2086
+    check "$name" "$build/$name.m" "$expect" $options
+  else
+    failures=$((failures + 1))
+  fi
+}
+budget="no destination down within the loss budget"
+link_variant link_entry_timers "$budget" "" "RoundResend: true;" "RoundResend: false;"
+link_variant link_no_failover "$budget" "" \
+  "    dest.port := 1 - dest.port;
+    dest.phase := OTHER_PORT;" "    dest.phase := OTHER_PORT;"
+link_variant link_small_half_window "$budget" "" "HalfWindow: 4;" "HalfWindow: 2;"
+# Without the timer restart the model stops in a deadlock first, so that check is off here
+link_variant link_no_timer_restart "every packet acknowledged or failed" "--deadlock-detection off" \
+  "TimerRestart: true;" "TimerRestart: false;"
+link_variant link_duplicate_delivered "packet delivered twice" "" \
+  "    elsif behind(expected, pkt.seq) then
+      send_ack(p, pkt);" "    elsif behind(expected, pkt.seq) then
+      deliver(pkt.tag);
+      send_ack(p, pkt);"
+link_variant link_accept_ahead "packet delivered out of order" "" \
+  "    if pkt.seq = expected then
+      deliver(pkt.tag);
+      expected := (expected + 1) % SeqSpace;" "    if !behind(expected, pkt.seq) then
+      deliver(pkt.tag);
+      expected := (pkt.seq + 1) % SeqSpace;"
+link_variant link_ack_out_of_window "acknowledged means delivered" "" \
+  "    elsif behind(expected, pkt.seq) then
+      send_ack(p, pkt);
+    endif;" "    else
+      send_ack(p, pkt);
+    endif;"
 
 # Variants of the pipeline model
 for bypass in BypassCommit BypassW BypassW2 BypassW3; do
