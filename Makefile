@@ -9,7 +9,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test verilator elab model mutants synth regs clean
+.PHONY: all lint test verilator elab model formal mutants synth regs clean
 
 all: lint test elab
 
@@ -41,6 +41,10 @@ elab:
 # Protocol models
 model:
 	bash model/run_models.sh
+
+# Formal proofs and their planted faults
+formal:
+	$(PYTHON) formal/run_formal.py
 
 # One-line RTL faults against their tests
 mutants:
