@@ -20,15 +20,23 @@ LIMIT = int(os.environ.get("QTM_FORMAL_TIMEOUT", "900"))
 PROOFS = [
     ("fifo_flip", ["depth4", "depth3"]),
     ("evq_flip", [None]),
+    ("rx_accept", [None]),
+    ("voter_decide", [None]),
+    ("voter", ["bmc", "cover"]),
 ]
 
 # Deliberate test bugs: proof, task, file, old text, new text. Each is applied to a copy of
-# the file and the proof is run as a bounded check, which must fail.
+# the file and the proof is run as a bounded check, which must fail. A proof by PDR is run
+# as a bounded check of FAULT_DEPTH steps; a bounded proof keeps its engine and depth.
 FAULTS = [
     ("fifo_no_state_check", "fifo_flip", "depth4", "rtl/common/qtm_fifo.sv",
      "assign state_err = rst_ni && (", "assign state_err = 1'b0 && ("),
     ("evq_no_state_parity", "evq_flip", None, "rtl/rdv_irq/qtm_rdv_evq.sv",
      "(state_parity_q != ^{read_ptr_q, write_ptr_q, count_q});", "1'b0;"),
+    ("accept_no_w_bypass", "rx_accept", None, "rtl/rx_accept/qtm_rx_accept.sv",
+     "if (w_valid_q && same_w_q) begin", "if (1'b0) begin"),
+    ("voter_single_copy", "voter_decide", None, "rtl/pio_voter/qtm_pio_vote_decide.sv",
+     "if (at_least_two(agree_entry) ||", "if ((agree_entry != '0) ||"),
 ]
 
 FAULT_DEPTH = 20
@@ -68,7 +76,9 @@ def describe(sby_text, task):
     options = dict(line.split(None, 1) for line in pick(parts.get("options", [])) if " " in line)
     engine = " ".join(pick(parts.get("engines", [])))
     mode = options.get("mode", "?")
-    if mode == "bmc":
+    if mode == "cover":
+        depth = f"cover, depth {options.get('depth', '20')}"
+    elif mode == "bmc":
         depth = f"bounded, depth {options.get('depth', '20')}"
     elif "pdr" in engine:
         depth = "unbounded (PDR)"
@@ -133,16 +143,18 @@ def fault_job(fault, name, task, path, old, new):
     absolute = [str(copy) if line == relative else str((FORMAL / line).resolve())
                 for line in listed]
     sby_text = head + "[files]\n" + "\n".join(absolute) + "\n"
-    sby_text = re.sub(r"\[options\]\n(.*?)\n\n",
-                      f"[options]\nmode bmc\ndepth {FAULT_DEPTH}\n\n", sby_text, flags=re.S)
-    sby_text = re.sub(r"\[engines\]\n(.*?)\n\n", "[engines]\nsmtbmc yices\n\n", sby_text,
-                      flags=re.S)
+    if "abc pdr" in sby_text:
+        sby_text = re.sub(r"\[options\]\n(.*?)\n\n",
+                          f"[options]\nmode bmc\ndepth {FAULT_DEPTH}\n\n", sby_text, flags=re.S)
+        sby_text = re.sub(r"\[engines\]\n(.*?)\n\n", "[engines]\nsmtbmc yices\n\n", sby_text,
+                          flags=re.S)
     sby_file = copy_dir / f"{name}.sby"
     sby_file.write_text(sby_text)
     status, seconds, failed = run_sby(sby_file, task, BUILD / "faults" / f"{fault}_run")
     ok = status == "FAIL"
+    engine, depth = describe(sby_text, task)
     return ok, (f"{'PASS' if ok else 'FAIL'} fault {fault} on {name}: {status} (expected FAIL), "
-                f"smtbmc yices, bounded, depth {FAULT_DEPTH}, {seconds:.1f} s"
+                f"{engine}, {depth}, {seconds:.1f} s"
                 + (f", {failed}" if failed else ""))
 
 
