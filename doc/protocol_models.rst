@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-Two Murphi models check the fabric protocol before and alongside its RTL. The first follows the messages of the acknowledgment, retry and resynchronization protocol between two nodes. The second follows the acceptance pipeline (``qtm_rx_accept``) cycle by cycle, because that pipeline reads a source's sequence state and writes it back several cycles later. Both are checked with rumur at the smallest sizes at which requests collide. You run them with ``make model``, which calls ``model/run_models.sh``. The script fails when a model reports an error or runs past its time limit of five minutes. The models are not part of CI.
+Three Murphi models check the fabric protocol before and alongside its RTL. The first follows the messages of the acknowledgment, retry and resynchronization protocol between two nodes. The second follows the link, where go-back-N, resend rounds and failover meet. The third follows the acceptance pipeline (``qtm_rx_accept``) cycle by cycle, because that pipeline reads a source's sequence state and writes it back several cycles later. All three are checked with rumur at the smallest sizes at which requests collide. You run them with ``make model``, which calls ``model/run_models.sh``. The script fails when rumur or the C compiler is missing, when a model reports an error or runs past its time limit of five minutes, and when a variant does not fail with its named error. ``make model`` is meant to run in CI and needs the Debian package ``rumur``. Set ``QTM_MODEL_THREADS`` to limit the threads of each verifier (0, the default, takes every hardware thread).
 
 The script also checks a variant of each model with one rule of the design taken out. Each variant is a copy made by the script and must fail with a named error. This shows that the property that catches the missing rule can fail at all.
 
@@ -76,6 +76,104 @@ The model leaves these out:
 * Link stalls, which mark a port down and move its packets like a failover.
 * Payload contents, CRC errors (a CRC error is a drop) and the capacity of the outstanding tables. The move to the other port's table always finds a free entry because the window is smaller than a table.
 
+Link model
+----------
+
+``model/link.m`` follows three packets from one sender to one destination over two ports, under the transmitter rule that replaces per-packet timers. Packets to a destination go out, and go out again, in sequence order on the port that the destination is bound to when they are sent. Only the oldest unacknowledged packet's timer decides a resend. When it runs out, every unacknowledged packet to that destination is sent again behind it, in sequence order, as one round. Each send restarts that packet's timer at its last beat. The retry count belongs to the round: a round is sent on the bound port up to the same-port limit, then the destination is rebound to the other port and the count starts again for the other-port limit, and after that the destination goes down and every packet that is not acknowledged fails. The count and the phase start again when the oldest packet is acknowledged. The receiver accepts only the expected sequence number, acknowledges a number in the half window behind it again without delivering it, and drops anything else without an ACK.
+
+Each port keeps its packets in order but loses and duplicates them, in both directions, and the two ports interleave freely, so a packet sent on one port can overtake an older one on the other. A port can also fail for good. A timeout may happen at any time after a send, which covers a late packet and a late ACK.
+
+To state that the destination stays up while the losses stay within the retry limits, the model counts losses. A loss is one of these:
+
+* a dropped copy of a packet's last send, or a dropped ACK of it
+* a timeout while that copy or its ACK is still on the way (a late packet or ACK)
+* a port that fails, which counts as the same-port limit plus one, because it takes the first send and every same-port resend of a round.
+
+Copies of earlier sends are dropped without counting. Each failed round needs at least one loss, so with at most same-port limit plus other-port limit losses the destination must stay up. The model explores one loss beyond that, so that the destination can go down and the other properties are checked across it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - packet delivered twice
+     - The receiver delivers no packet twice (assertion at delivery).
+   * - packet delivered out of order
+     - The receiver delivers each packet only after every older one (assertion at delivery).
+   * - acknowledged means delivered
+     - A packet whose ACK reached the sender was delivered.
+   * - no destination down within the loss budget
+     - The destination goes down only after more losses than the same-port and other-port limits together.
+   * - every packet acknowledged or failed
+     - From every reachable state, a state can be reached in which every packet is acknowledged or failed (rumur liveness). A state with no enabled rule is a deadlock.
+
+.. list-table:: Sizes of the link model
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Parameter
+     - Value
+     - Hardware value
+   * - packets to the destination, all outstanding at once
+     - 3
+     - up to 32 per transmitter
+   * - sequence numbers
+     - 3 bits from 6, so they wrap, half window 4
+     - 16 bits, half window 32,768
+   * - packets and ACKs a port holds in flight
+     - 2 and 2
+     - fabric dependent
+   * - same-port and other-port limits
+     - 1 and 1
+     - ``RETRY_LIMITS``, 3 and 3 after reset
+   * - losses
+     - 3
+     - unbounded
+
+The model leaves these out:
+
+* Incarnations, sync, denial and resets, which the message model covers. Every packet is acknowledged ``OK`` or not at all.
+* Reuse of table entries. Each packet has its own entry, so a stale ACK never meets a newer packet in its entry.
+* Link stalls and software rebinding. A failed port loses what it carries, which is what a stall does to the packets it holds.
+* Other destinations on the same port, and the wait for a read response that is fetched again. The send rule is modelled by order alone, so a round can be delayed for any time.
+* Reordering inside one port. The fabric delivers a port's packets in order. Without that, packets behind a lost one arrive ahead of it and rounds fail without a loss.
+
+With four packets the model has 1,501,200 states and took 50 s on two threads, in a separate run of its verifier outside ``make model``.
+
+The script checks these variants of the link model, each with one rule taken out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Variant
+     - Rule taken out
+     - Must fail with
+   * - ``link_entry_timers``
+     - rounds: every packet has its own timer and counts its own retries, and a resend goes out as soon as it is ready, as the earlier transmitter did
+     - no destination down within the loss budget
+   * - ``link_no_failover``
+     - the move of the round to the other port
+     - no destination down within the loss budget
+   * - ``link_small_half_window``
+     - a half window of at least the packets outstanding (the variant has 2 for 3)
+     - no destination down within the loss budget
+   * - ``link_no_timer_restart``
+     - the restart of a packet's timer at a resend
+     - every packet acknowledged or failed
+   * - ``link_duplicate_delivered``
+     - delivering nothing for a duplicate
+     - packet delivered twice
+   * - ``link_accept_ahead``
+     - accepting only the expected number (the variant accepts any number outside the half window behind)
+     - packet delivered out of order
+   * - ``link_ack_out_of_window``
+     - dropping without an ACK a number outside the half window behind
+     - acknowledged means delivered
+
+The timer variant runs with deadlock detection off, because without the restart the verifier stops at a deadlock before it reaches the liveness check.
+
 Pipeline model
 --------------
 
@@ -145,7 +243,7 @@ The two sources are a scalarset, and the verifier uses exhaustive symmetry reduc
 Results
 -------
 
-The figures are from two runs of ``model/run_models.sh`` (the script that ``make model`` calls) on an 8-thread machine shared with other jobs, so the run times vary with its load. The whole script took 2 minutes 40 seconds and 2 minutes 27 seconds. The variants stop at the first error they reach, so their state counts differ between runs. The pipeline model was run against the pipeline of the current ``qtm_rx_accept`` RTL, with five stages and the commit, W, W2 and W3 bypasses.
+The figures are from one run of ``make model`` with ``QTM_MODEL_THREADS=2``, on a machine whose eight threads were shared with many other jobs, so the run times are longer than on an idle machine. The whole target took 7 minutes 42 seconds, of which about 2 minutes went to generating and compiling the verifiers. Earlier runs of the message and pipeline models on eight threads took 49 s each. A variant stops at the first error it reaches, so its state count differs between runs. The pipeline model was run against the pipeline of the current ``qtm_rx_accept`` RTL, with five stages and the commit, W, W2 and W3 bypasses.
 
 .. list-table::
    :header-rows: 1
@@ -157,39 +255,71 @@ The figures are from two runs of ``model/run_models.sh`` (the script that ``make
      - Result
    * - ``protocol``
      - 4,015,195
-     - 49 s and 45 s
+     - 131 s
      - no error, liveness holds
    * - ``accept_pipeline``
      - 1,115,220
-     - 49 s in both runs
+     - 214 s
      - no error
+   * - ``link``
+     - 259,815
+     - 8 s
+     - no error, liveness holds
    * - ``protocol_no_quiet``
-     - stops at the error
+     - 2,256, stopped at the error
      - under 1 s
      - message delivered twice
    * - ``protocol_no_error_state``
-     - stops at the error
+     - 714, stopped at the error
      - under 1 s
      - acknowledged means delivered
    * - ``protocol_no_sync_hold``
-     - stops at the error
+     - 124, stopped at the error
      - under 1 s
      - RESYNC without a reset of the receiver
+   * - ``link_entry_timers``
+     - 12,990, stopped at the error
+     - under 1 s
+     - no destination down within the loss budget
+   * - ``link_no_failover``
+     - 1,605, stopped at the error
+     - under 1 s
+     - no destination down within the loss budget
+   * - ``link_small_half_window``
+     - 15,419, stopped at the error
+     - under 1 s
+     - no destination down within the loss budget
+   * - ``link_no_timer_restart``
+     - 11,780, stopped at the error
+     - 1 s
+     - every packet acknowledged or failed
+   * - ``link_duplicate_delivered``
+     - 31, stopped at the error
+     - under 1 s
+     - packet delivered twice
+   * - ``link_accept_ahead``
+     - 61, stopped at the error
+     - under 1 s
+     - packet delivered out of order
+   * - ``link_ack_out_of_window``
+     - 187, stopped at the error
+     - under 1 s
+     - acknowledged means delivered
    * - ``accept_no_BypassCommit``
-     - stops at the error
+     - 89, stopped at the error
      - under 1 s
      - verdict differs from the reference
    * - ``accept_no_BypassW``
-     - stops at the error
+     - 125, stopped at the error
      - under 1 s
      - verdict differs from the reference
    * - ``accept_no_BypassW2``
-     - stops at the error
+     - 617, stopped at the error
      - under 1 s
      - verdict differs from the reference
    * - ``accept_no_BypassW3``
-     - stops at the error
-     - under 1 s
+     - 12,491, stopped at the error
+     - 1 s
      - verdict differs from the reference
 
 Findings
@@ -200,6 +330,15 @@ The first run of the message model found that a reset of the receiving hub can d
 The pipeline model shows that a bypass for back-to-back headers alone, as the plan first stated it, is not enough. With the table read two cycles before the verdict and the table write two cycles after it, a header of the same source taken up to four cycles after another reads a stale entry. The RTL has all four bypasses, and the model finds no error with them. Each variant without one of them fails, the one without W3 with a header taken four cycles after the earlier one.
 
 The other variants confirm rules of the design rather than find faults. Without the receiver's error state a lost DENIED becomes an OK for a message that was never delivered, and without the sync hold a lost first packet is answered RESYNC and takes the destination down.
+
+The link model finds no error under the round rule. Its variant with per-packet timers reproduces the fault of the earlier transmitter and of the rule that *Port binding, retry and failover* still states: a packet's resend waits while a newer packet to the same node times out on its own timer and is resent ahead of it, so the receiver drops it as out of window, and the newer packet uses up its retries on both ports. The destination went down after two late ACKs, within the limits of one same-port and one other-port retry. Without the failover, one failed port takes the destination down. With a half window smaller than the packets outstanding, a packet whose ACKs were all lost is resent from further back than the receiver recognizes as a duplicate, so it is never acknowledged again.
+
+The link model also forced these decisions, which the specification must state with the round rule:
+
+* The round count starts again when the oldest packet is acknowledged, and the round phase returns to the same port, which is now the port the destination is bound to. The model's budget property relies on it.
+* A packet that is not the oldest is resent with every round of an older packet, and again in its own rounds once it is the oldest. The statement that a packet is sent at most 1 + same-port limit + other-port limit times then holds only for the packet whose timer decides.
+* The fabric must keep the packets of one port in order. The budget depends on it, and safety does not.
+* The half window must be at least the number of packets that can be outstanding to one destination, in both transmitters together (64 against 32,768).
 
 A failed packet can still have been delivered: its acknowledgment may have been lost on every retry, or the receiver may have been reset after delivering it. Software must treat a transmit failure as "delivered or not".
 
@@ -244,6 +383,26 @@ Each counterexample is written below as a case that a directed test can reproduc
      - As above, with the retransmission taken four cycles after the first packet. The first packet is written to the table in the cycle in which the second one reads it.
      - As above.
      - Without the W3 bypass the second is read as unsynchronized and delivered again. (The shortest trace the model gave has a denied first packet, and the second is then denied as a new stream start instead of answered DENIED from the error state.)
+   * - resend held behind a newer packet
+     - Three packets A, B and C to one node, same-port and other-port limits 1. A's ACK timer runs out while A is still on the way, and A's resend waits (in the hub, a read response that is fetched again). A's late copy is then lost, so B and C arrive first and are dropped as out of window. B's timer runs out, B is resent, and its timer runs out again while that copy is on the way.
+     - A, B and C are resent as one round behind A, in sequence order, and are delivered and acknowledged. The destination stays up.
+     - With per-packet timers B is resent ahead of A, on port 0 and after its failover on port 1, is dropped as out of window each time, and the destination goes down after two losses (the two late timeouts).
+   * - port lost for good
+     - Port 0 fails right after the first packet is sent.
+     - After the same-port resends the round moves to port 1 and every packet is delivered.
+     - Without the failover the round stays on port 0 and the destination goes down after one loss.
+   * - whole window delivered, every ACK lost
+     - The receiver delivers every outstanding packet, their ACKs are lost, a round starts and fails over, and the oldest packet is resent.
+     - The resend is a duplicate within the half window and is answered ``OK``.
+     - With a half window smaller than the packets outstanding the resend is dropped without an ACK and the destination goes down.
+   * - lost resend
+     - A round is sent and the oldest packet's resend is lost.
+     - Its timer runs out again and a second round follows.
+     - Without the timer restart no second round comes and the packet is never resolved.
+   * - duplicate and early packets at the receiver
+     - A packet arrives twice, and a packet arrives ahead of a lost one.
+     - The duplicate is answered ``OK`` and not delivered. The early packet is dropped without an ACK and not delivered.
+     - Delivering the duplicate delivers it twice, accepting the early packet delivers out of order, and acknowledging it acknowledges a packet that was never delivered.
    * - same source, five cycles apart
      - As above, five cycles apart.
      - As above, now from the table itself.
