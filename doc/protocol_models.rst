@@ -81,6 +81,8 @@ Link model
 
 ``model/link.m`` follows three packets from one sender to one destination over two ports, under the transmitter rule that replaces per-packet timers. Packets to a destination go out, and go out again, in sequence order on the port that the destination is bound to when they are sent. Only the oldest unacknowledged packet's timer decides a resend. When it runs out, every unacknowledged packet to that destination is sent again behind it, in sequence order, as one round. Each send restarts that packet's timer at its last beat. The retry count belongs to the round: a round is sent on the bound port up to the same-port limit, then the destination is rebound to the other port and the count starts again for the other-port limit, and after that the destination goes down and every packet that is not acknowledged fails. The count and the phase start again when the oldest packet is acknowledged. The receiver accepts only the expected sequence number, acknowledges a number in the half window behind it again without delivering it, and drops anything else without an ACK.
 
+A second configuration of the same model, checked as ``link_younger_waits``, sends a packet other than the oldest again only once its own timer has run out. A younger packet whose timer runs out early waits for the round to reach it, and a new packet waits behind it. It must pass as well.
+
 Each port keeps its packets in order but loses and duplicates them, in both directions, and the two ports interleave freely, so a packet sent on one port can overtake an older one on the other. A port can also fail for good. A timeout may happen at any time after a send, which covers a late packet and a late ACK.
 
 To state that the destination stays up while the losses stay within the retry limits, the model counts losses. A loss is one of these:
@@ -335,7 +337,7 @@ The link model finds no error under the round rule. Its variant with per-packet 
 
 The link model also forced these decisions, which the specification must state with the round rule:
 
-* The round count starts again when the oldest packet is acknowledged, and the round phase returns to the same port, which is now the port the destination is bound to. The model's budget property relies on it.
+* The round count starts again when the oldest packet is acknowledged, and the round phase returns to the same port, which is now the port the destination is bound to. A count kept per packet, which carries the rounds that a younger packet spent behind a lost one, is not modelled.
 * A packet that is not the oldest is resent with every round of an older packet, and again in its own rounds once it is the oldest. The statement that a packet is sent at most 1 + same-port limit + other-port limit times then holds only for the packet whose timer decides.
 * The fabric must keep the packets of one port in order. The budget depends on it, and safety does not.
 * The half window must be at least the number of packets that can be outstanding to one destination, in both transmitters together (64 against 32,768).

@@ -13,6 +13,7 @@ const
   MaxLosses: 3;        -- one more than the limits allow for
   RoundResend: true;   -- the oldest packet's timer resends every unacknowledged packet
   TimerRestart: true;  -- a resend restarts the packet's timer
+  YoungerWaits: false; -- a younger packet joins a round only once its own timer ran out
 
 type
   Index: 0..NumPackets-1;
@@ -43,10 +44,12 @@ type
     fresh: boolean;
   end;
 
-  -- Phase, tries, pending and sent_port belong to the per-entry timers only
+  -- Expired belongs to younger packets that wait for a round; phase, tries, pending and
+  -- sent_port belong to the per-entry timers only
   Entry: record
     outcome: Outcome;
     timing: boolean;
+    expired: boolean;
     pending: boolean;
     phase: Phase;
     tries: Tries;
@@ -163,6 +166,7 @@ end;
 procedure clear_entry_fields(e: Index);
 begin
   entries[e].timing := false;
+  entries[e].expired := false;
   entries[e].pending := false;
   undefine entries[e].phase;
   undefine entries[e].tries;
@@ -193,6 +197,7 @@ begin
   if first | TimerRestart then
     entries[e].timing := true;
   endif;
+  entries[e].expired := false;
   if !RoundResend then
     entries[e].pending := false;
     entries[e].sent_port := dest.port;
@@ -316,7 +321,10 @@ end;
 -- Sender: next entry of the round, first sends included, in sequence order
 rule "send in order"
   RoundResend & !dest.down & next_tx < NumPackets &
-  (entries[next_tx].outcome = ACKED | data_chan[dest.port].count < DataCap)
+  (entries[next_tx].outcome = ACKED |
+   (data_chan[dest.port].count < DataCap &
+    !(YoungerWaits & entries[next_tx].outcome = PENDING & !entries[next_tx].expired &
+      next_tx != oldest())))
 ==>
 begin
   if entries[next_tx].outcome != ACKED then
@@ -345,19 +353,37 @@ endruleset;
 
 -- Sender: timer of the oldest entry runs out, then a round, failover or down
 rule "round timeout"
-  RoundResend & !dest.down & oldest() < NumPackets & entries[oldest()].timing &
-  (!in_flight(oldest()) | losses < MaxLosses)
+  RoundResend & !dest.down & oldest() < NumPackets &
+  (entries[oldest()].expired |
+   (entries[oldest()].timing & (!in_flight(oldest()) | losses < MaxLosses)))
 ==>
 var o: Index;
 begin
   o := oldest();
   -- A timeout with the copy or its ACK still on the way is a loss to the sender
-  if in_flight(o) then
+  if entries[o].timing & in_flight(o) then
     losses := losses + 1;
     make_stale(o);
   endif;
+  entries[o].expired := false;
   round_timeout(o);
 end;
+
+-- Sender: the timer of a younger packet runs out; it waits for the round to reach it
+ruleset e: Index do
+  rule "younger timeout"
+    RoundResend & YoungerWaits & !dest.down & oldest() < NumPackets & e > oldest() &
+    entries[e].timing & (!in_flight(e) | losses < MaxLosses)
+  ==>
+  begin
+    if in_flight(e) then
+      losses := losses + 1;
+      make_stale(e);
+    endif;
+    entries[e].timing := false;
+    entries[e].expired := true;
+  end;
+endruleset;
 
 -- Sender with per-entry timers: the earliest timer runs out
 rule "entry timeout"

@@ -125,6 +125,12 @@ link_variant() {
     failures=$((failures + 1))
   fi
 }
+# The same rule with a younger packet resent only once its own timer ran out must pass too
+if variant link_younger_waits "$link" "YoungerWaits: false;" "YoungerWaits: true;"; then
+  check link_younger_waits "$build/link_younger_waits.m" pass
+else
+  failures=$((failures + 1))
+fi
 budget="no destination down within the loss budget"
 link_variant link_entry_timers "$budget" "" "RoundResend: true;" "RoundResend: false;"
 link_variant link_no_failover "$budget" "" \
