@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 6
+depth 7
 
 [engines]
 bmc: abc bmc3

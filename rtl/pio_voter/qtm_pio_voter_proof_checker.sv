@@ -22,7 +22,8 @@ module qtm_pio_voter_proof_checker
 
   typedef logic [NumSlices-1:0] mask_t;
 
-  // Agreement as the specification defines it
+  // Agreement as the specification defines it, never on the ID
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic agree(input pio_op_t a, input pio_op_t b);
     logic [PioDataWidth-1:0] mask;
     logic same;
@@ -33,6 +34,7 @@ module qtm_pio_voter_proof_checker
     end
     return same;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int unsigned ones(input mask_t mask);
     return int'(mask[0]) + int'(mask[1]) + int'(mask[2]);

@@ -8,11 +8,17 @@ module qtm_rx_accept_proof_checker
     input logic                     sweep_done,
     input logic                     commit,
     input logic                     deny,
+    // Only the source, number, incarnation and sync flag are checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input pkt_hdr_t                 hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                     table_we,
     input logic     [          6:0] table_waddr,
     input logic     [         63:0] table_wdata,
+    // A half is written whole, so its lowest mask bit stands for it
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic     [         63:0] table_wmask,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                     w_valid,
     input logic     [NodeWidth-1:0] w_node
 );
@@ -66,7 +72,10 @@ module qtm_rx_accept_proof_checker
   // Write a record only for the packet accepted one cycle before, advanced by one
   for (genvar half = 0; half < 2; half++) begin : g_half
     logic [NodeWidth-1:0] node;
+    // The parity and pad bits are checked by the unit itself
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [31:0] entry;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign node  = {table_waddr, half[0]};
     assign entry = table_wdata[32*half+:32];
