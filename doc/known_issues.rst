@@ -40,7 +40,11 @@ Targets
      - not run; there is no ``make pnr`` target yet
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
-     - not run; ``make coverage`` and ``make formal`` do not exist yet
+     - coverage not run; ``make coverage`` does not exist yet. ``make
+       formal`` proves the voter's majority rule, the replicator's op
+       sequence, acceptance's sequence advance and the queue checkers
+       (*Formal proofs*), several of them only to a small bound. The
+       outstanding table of the transmitters has no proof yet
 
 Failing tests
 -------------
@@ -177,6 +181,14 @@ When the dissent register is busy with one op, a second disagreeing copy of
 another op is recorded without its data, so a later majority on it halts the
 hub instead of executing. This needs two faults.
 
+The voter compares the strobes and the strobed data bytes of an invalid write
+(error flag set) like those of a valid one, although *What is compared*
+excludes them. Two slices that present the same invalid access with
+different data then miscompare, and a healthy slice can be voted out. Found
+by reading ``qtm_pio_vote_compare`` while writing the voter proof, not run.
+The majority proof does not see it, because comparing more fields only makes
+the vote stricter.
+
 Transmitters
 ~~~~~~~~~~~~
 
@@ -222,6 +234,9 @@ Verification
 * ``top_random`` counts a peer that gives up as an error, although a chain
   of injected losses of one packet's copies is allowed to cause it. A seed
   that meets such a chain fails for that reason alone.
+* The formal proof of the voter covers the whole unit only to 7 cycles from
+  reset and the replicator's to 10, with few free op bits. The voter's
+  decision logic alone is proved for every input.
 * The tests that do not pass in Verilator are listed in the test plan,
   section *Running the tests*. ``make test`` runs a subset there.
 

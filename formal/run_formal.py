@@ -23,11 +23,13 @@ PROOFS = [
     ("rx_accept", [None]),
     ("voter_decide", [None]),
     ("voter", ["bmc", "cover"]),
+    ("replicator", ["bmc", "cover"]),
 ]
 
 # Deliberate test bugs: proof, task, file, old text, new text. Each is applied to a copy of
 # the file and the proof is run as a bounded check, which must fail. A proof by PDR is run
-# as a bounded check of FAULT_DEPTH steps; a bounded proof keeps its engine and depth.
+# as a bounded check of FAULT_DEPTH steps; a bounded proof keeps its depth. ABC's engines are
+# replaced by smtbmc with Yices, because their failing traces are not converted back here.
 FAULTS = [
     ("fifo_no_state_check", "fifo_flip", "depth4", "rtl/common/qtm_fifo.sv",
      "assign state_err = rst_ni && (", "assign state_err = 1'b0 && ("),
@@ -37,6 +39,9 @@ FAULTS = [
      "if (w_valid_q && same_w_q) begin", "if (1'b0) begin"),
     ("voter_single_copy", "voter_decide", None, "rtl/pio_voter/qtm_pio_vote_decide.sv",
      "if (at_least_two(agree_entry) ||", "if ((agree_entry != '0) ||"),
+    ("replicator_value_passed_over", "replicator", "bmc", "rtl/replicator/qtm_repl_writer.sv",
+     "rdval_ready_state && (rdval_ready_i || !enable_i || skip)",
+     "rdval_ready_state && (1'b1 || !enable_i || skip)"),
 ]
 
 FAULT_DEPTH = 20
@@ -146,6 +151,7 @@ def fault_job(fault, name, task, path, old, new):
     if "abc pdr" in sby_text:
         sby_text = re.sub(r"\[options\]\n(.*?)\n\n",
                           f"[options]\nmode bmc\ndepth {FAULT_DEPTH}\n\n", sby_text, flags=re.S)
+    if "abc " in sby_text:
         sby_text = re.sub(r"\[engines\]\n(.*?)\n\n", "[engines]\nsmtbmc yices\n\n", sby_text,
                           flags=re.S)
     sby_file = copy_dir / f"{name}.sby"

@@ -1,2 +1,3 @@
 rtl/replicator/qtm_replicator_checker.sv
 rtl/replicator/qtm_replicator_bind.sv
+rtl/replicator/qtm_replicator_proof_checker.sv
