@@ -245,7 +245,7 @@ The two sources are a scalarset, and the verifier uses exhaustive symmetry reduc
 Results
 -------
 
-The figures are from one run of ``make model`` with ``QTM_MODEL_THREADS=2``, on a machine whose eight threads were shared with many other jobs, so the run times are longer than on an idle machine. The whole target took 7 minutes 42 seconds, of which about 2 minutes went to generating and compiling the verifiers. Earlier runs of the message and pipeline models on eight threads took 49 s each. A variant stops at the first error it reaches, so its state count differs between runs. The pipeline model was run against the pipeline of the current ``qtm_rx_accept`` RTL, with five stages and the commit, W, W2 and W3 bypasses.
+The figures are from one run of ``make model`` with ``QTM_MODEL_THREADS=2``, on a machine whose eight threads were shared with many other jobs, so the run times are longer than on an idle machine. The whole target took 7 minutes 42 seconds, of which about 2 minutes went to generating and compiling the verifiers. Earlier runs of the message and pipeline models on eight threads took 49 s each. A variant stops at the first error it reaches, so its state count differs between runs. ``link_younger_waits`` was added after that run, and its figure is from a second run of the target, made while the machine carried a load average of about 75. That run took 17 minutes and stopped the message and pipeline models at the five-minute limit, so the target failed, while every link run passed. CI must give ``make model`` two threads of its own. The pipeline model was run against the pipeline of the current ``qtm_rx_accept`` RTL, with five stages and the commit, W, W2 and W3 bypasses.
 
 .. list-table::
    :header-rows: 1
@@ -266,6 +266,10 @@ The figures are from one run of ``make model`` with ``QTM_MODEL_THREADS=2``, on 
    * - ``link``
      - 259,815
      - 8 s
+     - no error, liveness holds
+   * - ``link_younger_waits``
+     - 189,956
+     - 20 s (second run)
      - no error, liveness holds
    * - ``protocol_no_quiet``
      - 2,256, stopped at the error
