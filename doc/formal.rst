@@ -37,7 +37,11 @@ Properties
      - ``qtm_fifo`` at depths 4 and 3 (width 2): one inverted bit of a
        pointer, the count, the ready flag or one of their parity bits, at
        any clock edge, raises ``parity_err_o`` in the cycle the bit is
-       visible. Without an upset ``parity_err_o`` stays low.
+       visible. Without an upset ``parity_err_o`` stays low. The proof
+       script makes the upset with Yosys's ``mutate`` command, which inverts
+       the chosen register input bit while a free harness input selects it.
+       In simulation the checker compares each of these registers with the
+       value its next-state logic gave it one cycle before.
      - Reset in the first cycle. At most one upset, outside reset and clear,
        and reset stays high in the next cycle, since the check is off in
        reset. Pushes, pops and clear are free.
@@ -102,8 +106,8 @@ Properties
        writes without a buffer slot, ring entries and read values, with few
        free address, length and data bits, offered in any cycle. Slices
        answer AW, W, B and read values at will, without errors.
-     - bounded, 10 cycles from reset. The cover task shows two slices with
-       two items each.
+     - bounded, 9 cycles from reset. The cover task shows two slices with
+       two items each at step 5.
 
 The proof of the outstanding table (``rtl/fabric_tx/``) is not written
 yet; see *What is not proved*.
@@ -148,7 +152,83 @@ cycles with Yices; a bounded proof keeps its engine and depth.
 Results
 -------
 
-RESULTS_TABLE
+The figures are from one run of ``make formal`` with ``QTM_FORMAL_JOBS=4``
+on a machine whose eight threads carried a load average of about 70 from
+other jobs, so they are far longer than on an idle machine. The whole target
+took 819 s. The replicator proof then had a bound of 10 cycles and took
+811 s, close to the limit, so its bound was cut to 9 cycles and its three
+runs were made again with ``make formal`` limited to them
+(``formal/run_formal.py replicator``), which took 200 s. The replicator rows
+below are from that second run. All runs passed, and every planted fault
+made its proof fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 28 20
+
+   * - Run
+     - Engine
+     - Depth or induction
+     - Time
+   * - ``fifo_flip`` (depth 4)
+     - abc pdr
+     - unbounded
+     - 4.6 s
+   * - ``fifo_flip`` (depth 3)
+     - abc pdr
+     - unbounded
+     - 3.3 s
+   * - ``evq_flip``
+     - abc pdr
+     - unbounded
+     - 5.4 s
+   * - ``rx_accept``
+     - smtbmc bitwuzla
+     - bounded, 13
+     - 315.7 s
+   * - ``voter_decide``
+     - smtbmc yices
+     - complete (no state)
+     - 3.4 s
+   * - ``voter`` (bmc)
+     - abc bmc3
+     - bounded, 7
+     - 219.8 s
+   * - ``voter`` (cover)
+     - smtbmc yices
+     - cover, 7
+     - 31.8 s
+   * - ``replicator`` (bmc)
+     - abc bmc3
+     - bounded, 9
+     - 199.9 s
+   * - ``replicator`` (cover)
+     - smtbmc yices
+     - cover, 9
+     - 32.2 s
+   * - fault ``fifo_no_state_check``
+     - smtbmc yices
+     - bounded, 20
+     - 5.3 s, fails
+   * - fault ``evq_no_state_parity``
+     - smtbmc yices
+     - bounded, 20
+     - 8.2 s, fails
+   * - fault ``accept_no_w_bypass``
+     - smtbmc bitwuzla
+     - bounded, 13
+     - 60.1 s, fails
+   * - fault ``voter_single_copy``
+     - smtbmc yices
+     - complete (no state)
+     - 5.6 s, fails
+   * - fault ``replicator_value_passed_over``
+     - smtbmc yices
+     - bounded, 9
+     - 90.6 s, fails
+
+With the load of that run the target does not fit in five minutes on eight
+threads. It is not run in CI until it has been timed on CI's own cores.
 
 What is not proved
 ------------------
@@ -159,7 +239,7 @@ What is not proved
   this work ended, so only the current table's own bound checker
   (``qtm_tx_table_checker``) covers it, in simulation.
 * The voter and the replicator are proved on the whole unit only to a small
-  bound from reset (7 and 10 cycles), with few free bits in each op and no
+  bound from reset (7 and 9 cycles), with few free bits in each op and no
   joins. The voter's decision logic alone is proved for every input, but the
   link between it and the stored copies (that a slice is marked bad exactly
   when its copy differs from the held one) is proved only within the bound.

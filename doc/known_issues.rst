@@ -235,7 +235,7 @@ Verification
   of injected losses of one packet's copies is allowed to cause it. A seed
   that meets such a chain fails for that reason alone.
 * The formal proof of the voter covers the whole unit only to 7 cycles from
-  reset and the replicator's to 10, with few free op bits. The voter's
+  reset and the replicator's to 9, with few free op bits. The voter's
   decision logic alone is proved for every input.
 * The tests that do not pass in Verilator are listed in the test plan,
   section *Running the tests*. ``make test`` runs a subset there.

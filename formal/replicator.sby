@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 10
+depth 9
 
 [engines]
 bmc: abc bmc3

@@ -16,14 +16,14 @@ BUILD = Path(os.environ.get("QTM_FORMAL_BUILD", ROOT / "build" / "formal"))
 JOBS = int(os.environ.get("QTM_FORMAL_JOBS", os.cpu_count() or 2))
 LIMIT = int(os.environ.get("QTM_FORMAL_TIMEOUT", "900"))
 
-# Proofs and their tasks; every one must pass
+# Proofs and their tasks, the longest first; every one must pass
 PROOFS = [
-    ("fifo_flip", ["depth4", "depth3"]),
-    ("evq_flip", [None]),
+    ("replicator", ["bmc", "cover"]),
+    ("voter", ["bmc", "cover"]),
     ("rx_accept", [None]),
     ("voter_decide", [None]),
-    ("voter", ["bmc", "cover"]),
-    ("replicator", ["bmc", "cover"]),
+    ("fifo_flip", ["depth4", "depth3"]),
+    ("evq_flip", [None]),
 ]
 
 # Deliberate test bugs: proof, task, file, old text, new text. Each is applied to a copy of
@@ -31,17 +31,17 @@ PROOFS = [
 # as a bounded check of FAULT_DEPTH steps; a bounded proof keeps its depth. ABC's engines are
 # replaced by smtbmc with Yices, because their failing traces are not converted back here.
 FAULTS = [
-    ("fifo_no_state_check", "fifo_flip", "depth4", "rtl/common/qtm_fifo.sv",
-     "assign state_err = rst_ni && (", "assign state_err = 1'b0 && ("),
-    ("evq_no_state_parity", "evq_flip", None, "rtl/rdv_irq/qtm_rdv_evq.sv",
-     "(state_parity_q != ^{read_ptr_q, write_ptr_q, count_q});", "1'b0;"),
+    ("replicator_value_passed_over", "replicator", "bmc", "rtl/replicator/qtm_repl_writer.sv",
+     "rdval_ready_state && (rdval_ready_i || !enable_i || skip)",
+     "rdval_ready_state && (1'b1 || !enable_i || skip)"),
     ("accept_no_w_bypass", "rx_accept", None, "rtl/rx_accept/qtm_rx_accept.sv",
      "if (w_valid_q && same_w_q) begin", "if (1'b0) begin"),
     ("voter_single_copy", "voter_decide", None, "rtl/pio_voter/qtm_pio_vote_decide.sv",
      "if (at_least_two(agree_entry) ||", "if ((agree_entry != '0) ||"),
-    ("replicator_value_passed_over", "replicator", "bmc", "rtl/replicator/qtm_repl_writer.sv",
-     "rdval_ready_state && (rdval_ready_i || !enable_i || skip)",
-     "rdval_ready_state && (1'b1 || !enable_i || skip)"),
+    ("fifo_no_state_check", "fifo_flip", "depth4", "rtl/common/qtm_fifo.sv",
+     "assign state_err = rst_ni && (", "assign state_err = 1'b0 && ("),
+    ("evq_no_state_parity", "evq_flip", None, "rtl/rdv_irq/qtm_rdv_evq.sv",
+     "(state_parity_q != ^{read_ptr_q, write_ptr_q, count_q});", "1'b0;"),
 ]
 
 FAULT_DEPTH = 20
@@ -165,7 +165,7 @@ def fault_job(fault, name, task, path, old, new):
 
 
 def main():
-    for tool in ("sby", "yosys", "yices-smt2", "yosys-abc"):
+    for tool in ("sby", "yosys", "yices-smt2", "bitwuzla", "yosys-abc"):
         if not shutil.which(tool):
             print(f"FAIL: {tool} is not installed")
             return 1
