@@ -337,7 +337,7 @@ The pipeline model shows that a bypass for back-to-back headers alone, as the pl
 
 The other variants confirm rules of the design rather than find faults. Without the receiver's error state a lost DENIED becomes an OK for a message that was never delivered, and without the sync hold a lost first packet is answered RESYNC and takes the destination down.
 
-The link model finds no error under the round rule. Its variant with per-packet timers reproduces the fault of the earlier transmitter and of the rule that *Port binding, retry and failover* still states: a packet's resend waits while a newer packet to the same node times out on its own timer and is resent ahead of it, so the receiver drops it as out of window, and the newer packet uses up its retries on both ports. The destination went down after two late ACKs, within the limits of one same-port and one other-port retry. Without the failover, one failed port takes the destination down. With a half window smaller than the packets outstanding, a packet whose ACKs were all lost is resent from further back than the receiver recognizes as a duplicate, so it is never acknowledged again.
+The link model finds no error under the round rule. Its variant with per-packet timers reproduces the fault of the earlier transmitter, in which every packet had its own timer and retry count: a packet's resend waits while a newer packet to the same node times out on its own timer and is resent ahead of it, so the receiver drops it as out of window, and the newer packet uses up its retries on both ports. The destination went down after two late ACKs, within the limits of one same-port and one other-port retry. Without the failover, one failed port takes the destination down. With a half window smaller than the packets outstanding, a packet whose ACKs were all lost is resent from further back than the receiver recognizes as a duplicate, so it is never acknowledged again.
 
 The link model also forced these decisions, which the specification must state with the round rule:
 
