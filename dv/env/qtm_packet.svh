@@ -18,6 +18,10 @@ class qtm_packet;
   longint first_cycle;
   bit recorded;
 
+  // Last beat of the first copy that reached the hub, and the copies that did
+  longint arrived = -1;
+  int arrivals;
+
   // Payload bytes that a type carries on the wire
   static function int wire_payload(pkt_type_e ptype, int len, bit [FabAddrWidth-1:0] addr);
     if (ptype == PKT_READ_REQ || ptype == PKT_ACK) return 0;

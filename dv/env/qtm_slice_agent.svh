@@ -48,6 +48,12 @@ class qtm_slice_agent;
   int unsigned rready_percent = 100;
   int errors;
 
+  // Wait before the op at this position until cleared, give up the rest of the program, and start a
+  // program again at a position, after ops appended to the ones already run
+  int hold_before = -1;
+  bit abandon;
+  int resume_at;
+
   function new(int slice, virtual qtm_tb_pio_if vif, qtm_env_cfg cfg, qtm_coverage cov);
     this.slice = slice;
     this.vif = vif;
@@ -98,8 +104,11 @@ class qtm_slice_agent;
   task automatic run_program();
     running = 1;
     finished = 0;
-    for (int position = 0; position < ops.size(); position++) begin
-      qtm_slice_result result = new();
+    for (int position = resume_at; position < ops.size(); position++) begin
+      qtm_slice_result result;
+      while (position == hold_before && !abandon) @(posedge vif.clk_i);
+      if (abandon) break;
+      result = new();
       result.op = ops[position];
       result.position = position;
       results.push_back(result);

@@ -23,6 +23,10 @@ class qtm_stream_sink;
   int beats;
   int errors;
   bit truncated;
+
+  // Count idle beats inside a packet instead of failing on them; the stream protocol allows them
+  bit allow_idle;
+  int idle_beats;
   string pending_text;
   longint pending_cycle;
 
@@ -94,7 +98,10 @@ class qtm_stream_sink;
       else if (vif.tdata != held_data || vif.tkeep != held_keep || vif.tlast != held_last)
         report("data changed while waiting for tready");
     end
-    if (in_packet && !vif.tvalid && !frozen) note("idle beat inside a packet");
+    if (in_packet && !vif.tvalid && !frozen) begin
+      if (allow_idle) idle_beats++;
+      else note("idle beat inside a packet");
+    end
     if (frozen && in_packet && !vif.tvalid) drop_partial("halt");
     if (vif.tvalid && first_cycle < 0) begin
       first_cycle = cycle;
@@ -147,6 +154,9 @@ class qtm_stream_source;
   int unsigned gap_percent;
   int packets;
 
+  // Start the next packet in the cycle after a last beat, with no idle beat between
+  bit back_to_back;
+
   function new(int port, virtual qtm_tb_stream_if vif, qtm_env_cfg cfg, qtm_fabric fabric, qtm_coverage cov);
     this.port = port;
     this.vif = vif;
@@ -165,13 +175,15 @@ class qtm_stream_source;
   endfunction
 
   task automatic run();
+    bit chained = 0;
     vif.tvalid <= 0;
     vif.tdata <= 0;
     vif.tkeep <= 0;
     vif.tlast <= 0;
     forever begin
       qtm_beats item;
-      @(posedge vif.clk_i);
+      if (!chained) @(posedge vif.clk_i);
+      chained = 0;
       if (queue.size() == 0 || $urandom_range(99) < gap_percent) begin
         vif.tvalid <= 0;
         continue;
@@ -190,9 +202,17 @@ class qtm_stream_source;
         end
       end
       packets++;
+      if (item.pkt != null) begin
+        if (item.pkt.arrived < 0) item.pkt.arrived = cycle;
+        item.pkt.arrivals++;
+      end
+      fabric.sent_to_hub(port, item);
+      if (back_to_back && queue.size() != 0 && queue[0].delay == 0) begin
+        chained = 1;
+        continue;
+      end
       vif.tvalid <= 0;
       vif.tlast <= 0;
-      fabric.sent_to_hub(port, item);
     end
   endtask
 endclass

@@ -127,16 +127,23 @@ task automatic test_read_basic();
   finish_test();
 endtask
 
-// Both ports busy with 512-byte reads at 200 cycles of memory latency; 14.4 payload bytes per cycle
+// Both ports busy with 512-byte reads at 200 cycles of memory latency; 14.4 payload bytes per cycle.
+// +len=N reads N bytes instead, for which the specification gives no figure, so the rate is printed only.
 task automatic test_read_throughput();
+  localparam int unsigned Slots = 32;
   int unsigned per_port = 1000;
   int unsigned warmup = 60;
   int unsigned window = 12;
+  int unsigned len = MaxPayloadBytes;
   int issued[NumPorts] = '{0, 0};
   real rate[NumPorts];
   bit done[NumPorts] = '{0, 0};
+  int open_max = 0;
+  int unsigned no_resource;
+  int unsigned rx_drops;
   void'($value$plusargs("reads=%d", per_port));
   void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("len=%d", len));
   cfg.weight_read = 0;
   cfg.rx_gap_percent = 0;
   cfg.peer_window = 32;
@@ -148,8 +155,18 @@ task automatic test_read_throughput();
   env.build_program(0);
   env.deal('{0, 0, 0});
   bring_up();
-  $display("[%0d] %s: %0d reads in flight per requester, %0d measured per port after %0d", cycle, test_name, window,
-           per_port, warmup);
+  $display("[%0d] %s: %0d reads of %0d bytes in flight per requester, %0d measured per port after %0d", cycle,
+           test_name, window, len, per_port, warmup);
+
+  // Reads accepted and not yet answered; the peers send nothing but READ_REQs here
+  fork
+    while (!(done[0] && done[1])) begin
+      int open = 0;
+      @(posedge clk_i);
+      for (int p = 0; p < NumPorts; p++) open += env.fabric.peers[p].acked_ok - env.sb.reads.closed_count[p];
+      if (open > open_max) open_max = open;
+    end
+  join_none
   for (int p = 0; p < NumPorts; p++) begin
     automatic int port = p;
     fork
@@ -158,7 +175,7 @@ task automatic test_read_throughput();
         while (!done[port]) begin
             while (env.sb.reads.in_flight(port) + env.fabric.peers[port].pending.size() < window &&
                    issued[port] < warmup + per_port + 2 * window) begin
-              queue_read(port, 32 * $urandom_range((cfg.in_size - MaxPayloadBytes) / 32, 0), MaxPayloadBytes);
+              queue_read(port, 32 * $urandom_range((cfg.in_size - len) / 32, 0), len);
               issued[port]++;
             end
             if (!env.sb.reads.metering[port] && env.sb.reads.port_rsps[port] >= warmup) begin
@@ -169,8 +186,8 @@ task automatic test_read_throughput();
               rate[port] = env.sb.reads.meter_stop(port);
               $display("[%0d] %s: port %0d carried %0d READ_RSP payload bytes in %0d cycles (%0d responses)", cycle,
                        test_name, port, env.sb.reads.meter_bytes[port], cycle - started, env.sb.reads.meter_rsps[port]);
-              $display("[%0d] %s: port %0d READ_RSP payload %0.2f bytes per cycle (limit 14.4)", cycle, test_name, port,
-                       rate[port]);
+              $display("[%0d] %s: port %0d READ_RSP payload %0.2f bytes per cycle with %0d-byte reads (%s)", cycle,
+                       test_name, port, rate[port], len, len == MaxPayloadBytes ? "limit 14.4" : "no limit given");
               done[port] = 1;
             end
             @(posedge clk_i);
@@ -181,8 +198,23 @@ task automatic test_read_throughput();
   while (!(done[0] && done[1])) @(posedge clk_i);
   wait_reads();
   env.wait_quiet();
-  foreach (rate[p])
-    if (rate[p] < 14.4) fail($sformatf("port %0d READ_RSP payload rate %0.2f bytes per cycle, below 14.4", p, rate[p]));
+  if (len == MaxPayloadBytes)
+    foreach (rate[p])
+      if (rate[p] < 14.4) fail($sformatf("port %0d READ_RSP payload rate %0.2f bytes per cycle, below 14.4", p, rate[p]));
+
+  // With all 32 slots in use the requesters never have more than 32 reads in flight, so every slot must
+  // fill and no READ_REQ may be refused. Shallower runs print the figures only.
+  read_event(EVT_NO_RESOURCE, no_resource);
+  read_event(EVT_RX_DROP, rx_drops);
+  $display("[%0d] %s: at most %0d reads accepted and open at once, %0d READ_REQ copies refused", cycle, test_name,
+           open_max, no_resource + rx_drops);
+  if (window * NumPorts == Slots) begin
+    if (open_max < Slots)
+      fail($sformatf("at most %0d reads were accepted and open at once, expected %0d", open_max, Slots));
+    if (no_resource + rx_drops != 0)
+      fail($sformatf("%0d READ_REQ copies refused while at most %0d reads were in flight", no_resource + rx_drops,
+                     Slots));
+  end
   finish_test();
 endtask
 
