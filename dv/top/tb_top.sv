@@ -267,9 +267,11 @@ module tb_top;
     assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o[s] |->
         $past(dut.member.live[s] || dut.member.joining[s]))
     else $error("irq_o[%0d] high for a slice that is neither live nor joining", s);
+    // A slice that starts to join may already hold entries it completed before it left
     a_irq_after_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(irq_o[s]) |->
-        $past(dut.ring.done[s], 2) || $past(dut.ring.done[s], 3))
+        $past(dut.ring.done[s], 2) || $past(dut.ring.done[s], 3) ||
+        ($past(dut.member.joining[s], 1) && !$past(dut.member.joining[s], 4)))
     else $error("irq_o[%0d] rose without a completed ring entry", s);
   end
 

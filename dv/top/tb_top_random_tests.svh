@@ -19,6 +19,11 @@ class qtm_random_knobs;
   int unsigned rendezvous_per_thousand = 0;
   bit joins = 0;
 
+  // A ring small enough to fill, the corner cases at random times, and a halt by a two-slice miscompare
+  int unsigned ring_size = 0;
+  bit corners = 0;
+  bit dmr_halt = 0;
+
   function void from_plusargs();
     int value;
     if ($value$plusargs("random_ops=%d", value)) ops = value;
@@ -32,6 +37,9 @@ class qtm_random_knobs;
     if ($test$plusargs("no_diverge")) diverge = 0;
     if ($test$plusargs("no_lag_out")) lag_out = 0;
     if ($test$plusargs("joins")) joins = 1;
+    if ($value$plusargs("ring_size=%d", value)) ring_size = value;
+    if ($test$plusargs("corners")) corners = 1;
+    if ($test$plusargs("dmr_halt")) dmr_halt = 1;
   endfunction
 endclass
 
@@ -103,6 +111,17 @@ qtm_packet random_irqs[NumPorts][$];
 bit [63:0] random_rounds[$][NumSlices][4];
 int round_at[$];
 
+// The slice that leaves first and joins again, the slice that never leaves, the two commits in the
+// program, and what the run did
+bit random_ring_fill;
+bit random_corners;
+int random_join_slice = -1;
+int random_survivor = -1;
+int random_rejoined = -1;
+int random_commit_fail = -1;
+int random_commit_ok = -1;
+bit random_halted;
+
 // Keep the peers supplied with inbound writes until each has sent its share. Each write may bring a
 // READ_REQ and an INTERRUPT along; the dice are not thrown at zero percent, so a run without them
 // draws the same stimulus as before.
@@ -110,7 +129,7 @@ task automatic feed_peer_writes(int unsigned per_peer, ref bit done, input int u
                                 input int unsigned interrupt_percent = 0);
   int unsigned queued[NumPorts] = '{0, 0};
   done = 0;
-  while (queued[0] < per_peer || queued[1] < per_peer) begin
+  while ((queued[0] < per_peer || queued[1] < per_peer) && !random_halted) begin
     foreach (env.fabric.peers[p]) begin
       if (queued[p] < per_peer && env.fabric.peers[p].pending.size() < 3) begin
         env.queue_peer_writes(p, 1, 1);
@@ -215,7 +234,9 @@ function automatic void check_random_ring(int unsigned size, int unsigned rounds
     if (env.ref_model.final_live[s] && leader < 0) leader = s;
   end
   if (leader < 0) return;
-  if (entries[leader].size() >= size - 1) fail($sformatf("ring of %0d entries filled up", size));
+  if (!random_ring_fill && entries[leader].size() >= size - 1) fail($sformatf("ring of %0d entries filled up", size));
+  if (random_ring_fill && entries[leader].size() != size)
+    fail($sformatf("ring of %0d entries holds %0d, so it never filled", size, entries[leader].size()));
   for (int s = 0; s < NumSlices; s++) begin
     int n;
     if (!cfg.live_mask[s] || s == leader) continue;
@@ -262,8 +283,12 @@ function automatic void check_random_ring(int unsigned size, int unsigned rounds
                            entry, pkt.seq, pkt.src, want, pkt.len));
         end
       end
-      2: if (entry[8*10+:16] != 16'd15) fail($sformatf("ring entry %0d is hub event %0d", i, entry[8*10+:16]));
-      3: fail($sformatf("ring entry %0d is an overflow entry", i));
+      2:
+      if (entry[8*10+:16] != 16'd15 && !(random_corners && entry[8*10+:16] == 16'd9))
+        fail($sformatf("ring entry %0d is hub event %0d", i, entry[8*10+:16]));
+      3:
+      if (!random_ring_fill || i != size - 1 || entry[63:0] != 0)
+        fail($sformatf("ring entry %0d is an overflow entry %032h", i, entry));
       4: begin
         if (entry[63:32] != 0 || entry[31:0] <= 32'(last_round))
           fail($sformatf("ring entry %0d is a rendezvous-done entry for round %0d after round %0d", i, entry[31:0],
@@ -273,10 +298,11 @@ function automatic void check_random_ring(int unsigned size, int unsigned rounds
       default: ;
     endcase
   end
+  // A full ring drops later INTERRUPTs and holds back the rendezvous-done entry
   foreach (random_irqs[p])
-    if (next_irq[p] != random_irqs[p].size())
+    if (!random_ring_fill && next_irq[p] != random_irqs[p].size())
       fail($sformatf("%0d of %0d INTERRUPTs from peer %0d reached the ring", next_irq[p], random_irqs[p].size(), p));
-  if (last_round != int'(rounds_done))
+  if (!random_ring_fill && last_round != int'(rounds_done))
     fail($sformatf("the last rendezvous-done entry is for round %0d, %0d rounds completed", last_round, rounds_done));
   $display("%s: %0d ring entries on slice %0d: %0d INTERRUPTs, %0d hub events, %0d rendezvous done", test_name,
            entries[leader].size(), leader, kinds[1], kinds[2], kinds[4]);
@@ -290,7 +316,7 @@ function automatic int check_random_blocks();
     byte unsigned blocks[$][128];
     bit filled[$][128];
     int expected_round = 1;
-    if (!cfg.live_mask[s]) continue;
+    if (!cfg.live_mask[s] || s == random_rejoined) continue;
     foreach (env.mems[s].log[w]) begin
       qtm_mem_write write = env.mems[s].log[w];
       if (write.addr.size() == 0 || write.addr[0] < BlockBase || write.addr[0] >= BlockBase + 128) continue;
@@ -344,6 +370,201 @@ function automatic int check_random_blocks();
   return rounds_done;
 endfunction
 
+// Joins, corner cases and ring filling --------------------------------------------
+
+
+// First op at or after index that is no vote-out op and no rendezvous write
+function automatic int free_op(int index, int avoid_a, int avoid_b);
+  forever begin
+    bit busy = index == avoid_a || index == avoid_b;
+    foreach (round_at[r]) if (index >= round_at[r] && index < round_at[r] + 4) busy = 1;
+    if (!busy) return index;
+    index++;
+  end
+endfunction
+
+// Two commits go between the vote-outs. The program's own join and HUB_ID accesses become scratch
+// accesses, because a join changes both registers and the reference model follows neither.
+function automatic void plan_joins(int first_out, int second_out);
+  int commits[2];
+  foreach (env.plan[i]) begin
+    if (env.plan[i].kind inside {OP_LOC_WRITE, OP_LOC_READ} &&
+        (env.plan[i].loc_reg == LOC_JOIN || (env.plan[i].loc_reg == LOC_HUB_ID && i > first_out))) begin
+      env.plan[i].loc_reg = LOC_SCRATCH;
+      env.plan[i].build(cfg);
+    end
+  end
+  random_commit_fail = free_op(first_out + (second_out - first_out) * 2 / 5, first_out, second_out);
+  random_commit_ok = free_op(first_out + (second_out - first_out) * 4 / 5, first_out, second_out);
+  commits = '{random_commit_fail, random_commit_ok};
+  foreach (commits[c]) begin
+    qtm_pio_op op = env.plan[commits[c]];
+    op.kind = OP_LOC_WRITE;
+    op.loc_reg = LOC_JOIN;
+    op.size_log = 3;
+    op.bus_aligned = 0;
+    op.offset = 0;
+    op.build(cfg);
+    op.axaddr = {2'(PIO_REGION_LOCAL), 34'd0, 12'(qtm_reg_pkg::LocRegJoin)};
+    op.data = '0;
+    op.wdata[0] = '0;
+  end
+endfunction
+
+task automatic random_soft_reset(int slice);
+  bit [ApbDataWidth-1:0] value;
+  int polls = 0;
+  env.regs.slice_ctl(slice, 1, 0, 0);
+  do begin
+    repeat (20) @(posedge clk_i);
+    env.apb.read(qtm_reg_pkg::RegSliceCtl, value);
+    polls++;
+  end while (value[slice*qtm_reg_pkg::SliceCtlStride+qtm_reg_pkg::SliceCtlSoftResetLsb] && polls < 2000);
+  if (value[slice*qtm_reg_pkg::SliceCtlStride+qtm_reg_pkg::SliceCtlSoftResetLsb])
+    fail($sformatf("soft reset of slice %0d did not complete", slice));
+endtask
+
+// Poll JOINING until the slice's bit and its started bit match, or the limit
+task automatic random_wait_joining(int slice, bit joining, bit started, longint unsigned limit, string what);
+  bit [ApbDataWidth-1:0] value;
+  longint start = cycle;
+  do begin
+    repeat (50) @(posedge clk_i);
+    read_joining(value);
+  end while ((value[qtm_reg_pkg::JoiningMaskLsb+slice] != joining ||
+              (joining && value[qtm_reg_pkg::JoiningStartedLsb+slice] != started)) && cycle - start < limit);
+  if (value[qtm_reg_pkg::JoiningMaskLsb+slice] != joining ||
+      (joining && value[qtm_reg_pkg::JoiningStartedLsb+slice] != started))
+    fail($sformatf("%s: JOINING %03h after %0d cycles", what, value, limit));
+  else $display("[%0d] %s: %s, JOINING %03h", cycle, test_name, what, value);
+endtask
+
+// Store a peer's window with bad parity while its packets arrive, and repair it once it is reported
+task automatic random_parity_error(int peer);
+  bit [ApbDataWidth-1:0] value;
+  int unsigned count_before;
+  int unsigned count;
+  longint start;
+  read_event(EVT_ACC_PARITY, count_before);
+  env.apb.write(qtm_reg_pkg::RegAccCmd, 1 << qtm_reg_pkg::AccCmdInjectParityLsb);
+  env.regs.window(cfg.in_window[peer], cfg.peer_node[peer], cfg.in_base[peer], cfg.in_size, 1, 1);
+  $display("[%0d] %s: window %0d of peer %0d stored with bad parity", cycle, test_name, cfg.in_window[peer], peer);
+  env.queue_peer_writes(peer, 3, 1);
+  start = cycle;
+  do begin
+    repeat (100) @(posedge clk_i);
+    read_event(EVT_ACC_PARITY, count);
+  end while (count == count_before && cycle - start < 40000);
+  if (count == count_before) fail("no access-table parity error reported");
+  env.apb.write(qtm_reg_pkg::RegAccIndex, cfg.in_window[peer]);
+  env.apb.write(qtm_reg_pkg::RegAccCmd, 1 << qtm_reg_pkg::AccCmdReadLsb);
+  do env.apb.read(qtm_reg_pkg::RegAccCmd, value); while (value[qtm_reg_pkg::AccCmdBusyLsb]);
+  if (!value[qtm_reg_pkg::AccCmdParityErrLsb]) fail("read-back of the bad entry shows no parity error");
+  env.apb.write(qtm_reg_pkg::RegAccCmd, 1 << qtm_reg_pkg::AccCmdCommitLsb);
+  do env.apb.read(qtm_reg_pkg::RegAccCmd, value); while (value[qtm_reg_pkg::AccCmdBusyLsb]);
+  $display("[%0d] %s: window %0d repaired", cycle, test_name, cfg.in_window[peer]);
+endtask
+
+// Ops the survivor has presented
+function automatic int random_progress();
+  return env.slices[random_survivor].results.size();
+endfunction
+
+// A peer holds every copy of the hub's that arrives on its bound port past the same-port retries,
+// so the retry on the other port is delivered and the late copies arrive as duplicates
+task automatic random_late_failover(int at_op);
+  int peer = $urandom_range(NumPorts - 1);
+  while (random_progress() < at_op && !halt_o) @(posedge clk_i);
+  env.fabric.peers[peer].hold_port = env.fabric.peers[peer].home_port;
+  env.fabric.peers[peer].hold_until = cycle + cfg.ack_timeout * (cfg.same_port_retries + 2);
+  $display("[%0d] %s: peer %0d holds the copies on port %0d until cycle %0d", cycle, test_name, peer,
+           env.fabric.peers[peer].home_port, env.fabric.peers[peer].hold_until);
+endtask
+
+// The APB side of the run, in one thread: an access-table parity error, then, once the first slice has
+// left, a join that stalls on a replicated write, a join whose marker never comes and one that succeeds
+task automatic random_membership(qtm_random_knobs knobs, int first_out);
+  int slice = random_join_slice;
+  int resume;
+  bit [ApbDataWidth-1:0] status;
+  qtm_pio_op ops[$];
+  int unsigned pauses[$];
+  exp_rsp_e expect_list[$];
+  qtm_pio_op marker;
+  if (knobs.joins) foreach (env.slices[s]) if (s != slice) env.slices[s].hold_before = random_commit_fail;
+  if (knobs.corners) begin
+    int at = $urandom_range(first_out * 9 / 10, first_out / 5);
+    while (random_progress() < at && !halt_o) @(posedge clk_i);
+    if (!halt_o) random_parity_error($urandom_range(NumPorts - 1));
+  end
+  if (!knobs.joins) return;
+
+  // The first slice leaves; its link controller stops and its port is reset
+  do begin
+    repeat (200) @(posedge clk_i);
+    env.regs.read_status(status);
+  end while (status[qtm_reg_pkg::StatusLiveLsb+slice] && !halt_o);
+  env.slices[slice].abandon = 1;
+  while (!env.slices[slice].finished) @(posedge clk_i);
+  resume = env.slices[slice].results.size();
+  random_soft_reset(slice);
+  $display("[%0d] %s: slice %0d left after %0d ops and is reset", cycle, test_name, slice, resume);
+
+  // Join that stalls on a replicated write: the write timeout drops it
+  env.mems[slice].hold_b = 1;
+  env.apb.write(qtm_reg_pkg::RegJoining, 1 << slice);
+  random_wait_joining(slice, 1, 1, 40000, "first join started");
+  for (int p = 0; p < NumPorts; p++) env.queue_peer_writes(p, 2, 1);
+  random_wait_joining(slice, 0, 0, 4 * cfg.mem_write_timeout + 40000, "joining slice dropped after its stall");
+  env.mems[slice].hold_b = 0;
+  random_soft_reset(slice);
+
+  // Join whose marker never comes: the live slices commit, and the join fails after the skew limit
+  env.apb.write(qtm_reg_pkg::RegJoining, 1 << slice);
+  random_wait_joining(slice, 1, 1, 40000, "second join started");
+  foreach (env.slices[s]) if (s != slice) env.slices[s].hold_before = random_commit_ok;
+  random_wait_joining(slice, 0, 0, 4 * cfg.skew_limit + 40000, "join without a marker failed");
+  random_soft_reset(slice);
+
+  // Join that succeeds: copy memory once it has started, then marker and commit together
+  env.apb.write(qtm_reg_pkg::RegJoining, 1 << slice);
+  random_wait_joining(slice, 1, 1, 40000, "third join started");
+  foreach (env.slices[s])
+    if (s != slice) while (env.slices[s].results.size() < random_commit_ok) @(posedge clk_i);
+  env.mems[slice].mem = env.mems[random_survivor].mem;
+  marker = local_op(1, 12'(qtm_reg_pkg::LocRegJoin), 0, random_commit_ok);
+  marker.extra = 1;
+  for (int i = 0; i < resume; i++) begin
+    ops.push_back(env.slices[slice].ops[i]);
+    pauses.push_back(env.slices[slice].pause[i]);
+    expect_list.push_back(env.ref_model.slice_expect[slice][i]);
+  end
+  ops.push_back(marker);
+  pauses.push_back(0);
+  expect_list.push_back(EXP_OKAY);
+  for (int i = random_commit_ok + 1; i < env.ref_model.slice_ops[slice].size(); i++) begin
+    ops.push_back(env.ref_model.slice_ops[slice][i]);
+    pauses.push_back(env.slices[slice].pause[i]);
+    expect_list.push_back(env.ref_model.slice_expect[random_survivor][i]);
+  end
+  env.slices[slice].ops = ops;
+  env.slices[slice].pause = pauses;
+  env.slices[slice].resume_at = resume;
+  env.slices[slice].abandon = 0;
+  env.ref_model.slice_ops[slice] = ops;
+  env.ref_model.slice_expect[slice] = expect_list;
+  fork
+    env.slices[slice].run_program();
+  join_none
+  foreach (env.slices[s]) if (s != slice) env.slices[s].hold_before = -1;
+  do begin
+    repeat (100) @(posedge clk_i);
+    env.regs.read_status(status);
+  end while (!status[qtm_reg_pkg::StatusLiveLsb+slice] && !halt_o);
+  random_rejoined = slice;
+  $display("[%0d] %s: slice %0d joined again, STATUS %08h", cycle, test_name, slice, status);
+endtask
+
 // Every feature at once on one long program, checked by the scoreboard's three invariants
 task automatic test_random();
   qtm_random_knobs knobs = new();
@@ -365,8 +586,12 @@ task automatic test_random();
   bit uses_ring;
 
   knobs.from_plusargs();
-  if (knobs.joins) $fatal(1, "%s: joins are not checked by this testbench yet", test_name);
+  if (knobs.joins && (knobs.dmr_halt || !knobs.diverge || !knobs.lag_out))
+    $fatal(1, "%s: joins need both vote-outs and no halt", test_name);
   uses_ring = knobs.interrupt_percent != 0 || knobs.rendezvous_per_thousand != 0;
+  random_ring_fill = knobs.ring_size != 0;
+  random_corners = knobs.corners;
+  if (random_ring_fill && knobs.interrupt_percent == 0) $fatal(1, "%s: a ring that fills needs INTERRUPTs", test_name);
 
   // Limits and fault rates for a long run
   cfg.watchdog_cycles = 40 * longint'(knobs.ops) + 2000000;
@@ -419,6 +644,21 @@ task automatic test_random();
     if (diverge_op < lag_op) cfg.probation[lag_slice] = 1;
     else cfg.probation[cfg.diverge_slice] = 1;
   end
+  // Without the probation bit the second vote-out halts the hub
+  if (knobs.dmr_halt) cfg.probation = '0;
+
+  // The first slice to leave joins again between the vote-outs
+  for (int s = 0; s < NumSlices; s++) if (s != cfg.diverge_slice && s != lag_slice) random_survivor = s;
+  if (knobs.joins) begin
+    int first_out = diverge_op < lag_op ? diverge_op : lag_op;
+    int second_out = diverge_op < lag_op ? lag_op : diverge_op;
+    random_join_slice = diverge_op < lag_op ? cfg.diverge_slice : lag_slice;
+    plan_joins(first_out, second_out);
+    cfg.mem_write_timeout = 4000;
+    $display("%s: slice %0d joins again, commits at ops %0d and %0d", test_name, random_join_slice,
+             random_commit_fail, random_commit_ok);
+  end
+  if (knobs.corners) env.sb.reads.check_port = 0;
   env.draw_skews(skews);
   if (lag_op >= 0) env.ref_model.absent_from[lag_slice] = lag_op;
   env.deal(skews);
@@ -443,7 +683,7 @@ task automatic test_random();
              test_name, knobs.inbound_read_percent, knobs.interrupt_percent, random_rounds.size(), round_at);
 
   // Run the slices and the peers together
-  if (uses_ring) ring_bring_up(RandomRingSize);
+  if (uses_ring) ring_bring_up(random_ring_fill ? knobs.ring_size : RandomRingSize);
   else bring_up();
   started = cycle;
   // A response needs as many agreeing slices as the live mask allows; after the second vote-out that is one
@@ -454,12 +694,30 @@ task automatic test_random();
         env.sb.reads.min_agree = $countones(dut.member.live) >= 2 ? 2 : 1;
       end
     join_none
+  // A halted hub acknowledges nothing, so the peers stop sending
+  if (env.ref_model.halt)
+    fork
+      begin
+        while (!halt_o) @(posedge clk_i);
+        random_halted = 1;
+        env.sb.reads.allow_failed = 1;
+        drop_peer_traffic();
+        $display("[%0d] %s: the hub halted, the peers stop", cycle, test_name);
+      end
+    join_none
   fork
     env.run_slices();
     feed_peer_writes(knobs.peer_writes, feeding_done, knobs.inbound_read_percent, knobs.interrupt_percent);
+    if (knobs.joins || knobs.corners) random_membership(knobs, diverge_op < lag_op ? diverge_op : lag_op);
+    if (knobs.corners) random_late_failover($urandom_range(knobs.ops * 3 / 4, knobs.ops / 4));
   join
+  if (random_halted) begin
+    drop_peer_traffic();
+    expect_event(EVT_HALT, 1);
+    finish_test(0);
+  end
   $display("[%0d] %s: slices and peers done after %0d cycles", cycle, test_name, cycle - started);
-  if (knobs.inbound_read_percent != 0) wait_reads(600000);
+  if (knobs.inbound_read_percent != 0 && !env.ref_model.halt) wait_reads(600000);
   env.wait_quiet(800, 600000);
 
   // Counts for the log
@@ -479,13 +737,19 @@ task automatic test_random();
 
   // Vote-outs as planned
   if (!env.ref_model.halt) begin
-    int leaving = (diverge_op >= 0) + (lag_op >= 0);
+    int leaving = (diverge_op >= 0) + (lag_op >= 0) + (knobs.joins ? 2 : 0);
     expect_event(EVT_VOTE_OUT, leaving, leaving);
+    if (knobs.joins) expect_event(EVT_MEM_TIMEOUT, 1);
     if (diverge_op >= 0) expect_event(EVT_MISCOMPARE, 1);
     if (lag_op >= 0) expect_event(EVT_SKEW_TIMEOUT, 1);
   end
   foreach (env.fabric.peers[p]) if (env.fabric.peers[p].downs != 0) fail($sformatf("peer %0d gave up on the hub", p));
   expect_event(EVT_DEST_DOWN, 0, 0);
+  if (knobs.corners) begin
+    expect_event(EVT_ACC_PARITY, 1);
+    expect_event(EVT_FAILOVER, 1);
+    expect_event(EVT_STALE_ACK, 1);
+  end
 
   // Reflections and ring entries on every slice
   if (knobs.rendezvous_per_thousand != 0) begin
@@ -494,8 +758,19 @@ task automatic test_random();
       fail($sformatf("%0d of %0d rendezvous rounds completed", rounds_done, random_rounds.size()));
   end
   if (uses_ring) begin
-    check_random_ring(RandomRingSize, rounds_done);
-    expect_event(EVT_RING_OVERFLOW, 0, 0);
+    check_random_ring(random_ring_fill ? knobs.ring_size : RandomRingSize, rounds_done);
+    if (random_ring_fill) expect_event(EVT_RING_OVERFLOW, 1);
+    else expect_event(EVT_RING_OVERFLOW, 0, 0);
+  end
+
+  // The joined slice holds the survivor's memory; it missed writes while it was out, so the
+  // inbound order checks leave it out
+  if (random_rejoined >= 0) begin
+    check_same_memory(random_survivor, random_rejoined, "joined slice");
+    env.ref_model.final_live[random_rejoined] = 1;
+    cfg.live_mask[random_rejoined] = 0;
+  end else if (knobs.joins) begin
+    fail("the third join did not complete");
   end
   finish_test();
 endtask
