@@ -51,14 +51,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_read_throughput_deep``
-     - With 15 reads in flight per requester (30 in all), ``READ_REQ``
-       packets are refused for want of inbound queue entries: entries in use
-       plus the reserve of one per undecided slot, plus the entries held for
-       replays, reach the 32 of the queue. The requester's go-back-N retries
-       then cut its rate to about 2.2 bytes a cycle. The queue admits about
-       29 undecided reads, fewer than the 32 reads in flight of *Limits*.
-       The throughput target itself needs about 16 and is met
+   * - ``top_read_throughput_deep``, ``top_read_throughput_short``,
+       ``top_read_slots_full``
+     - With 16 reads in flight per requester (32 in all, the reads in
+       flight of *Limits*), ``READ_REQ`` packets are refused although fewer
+       than 32 reads are open. At most 23 reads were acknowledged and open
+       at once with 512-byte reads, 24 with 64-byte reads, and 182 and 178
+       copies were refused. The requesters' go-back-N retries then cut the
+       rate to about 2.0 bytes a cycle per port. With every slice's R
+       channel held, 27 of 32 reads were accepted and the senders of the
+       other five gave up. The inbound queue keeps entries in reserve for
+       undecided slots and replays, and two slots are kept for replays. The
+       throughput target itself is met with 12 reads per requester
        (``top_read_throughput``).
    * - ``fabric_tx_read_pio_other_burst``
      - Two PIO packets to a node with older read responses queued fill both
@@ -216,9 +220,22 @@ Transmitters
 Verification
 ~~~~~~~~~~~~
 
-* ``top_random`` runs inbound reads, interrupts and rendezvous rounds, but no
-  join, and its ring never fills. It turns the program's ring consumer
-  writes into scratch writes while the ring is in use.
+* ``top_random`` joins the first slice to leave, fills the ring, raises an
+  access-table parity error and a late failover, and halts in DMR only in
+  the long seeds that set those knobs. It turns the program's ring consumer
+  writes into scratch writes while the ring is in use, and with joins also
+  the program's join and ``HUB_ID`` accesses, because the reference model
+  follows neither a join nor the live mask it changes. The joined slice is
+  checked against the survivor's memory and its own responses, not by the
+  inbound order checks.
+* ``top_read_throughput``, with 24 reads in flight, saw one ``READ_REQ``
+  copy refused. It checks refusals only when all 32 slots are in use, so it
+  does not fail on it.
+* The transmit sinks of the tests in ``tb_top_read2_tests.svh`` count idle
+  beats inside a packet instead of failing on them, because the stream
+  protocol allows them. One was seen in ``top_read_voteout_bank`` and
+  ``top_read_promote_bank``. Whether a bank wait of the comparator met the
+  vote-out in those tests cannot be seen at the ports.
 * ``top_random`` counts a peer that gives up as an error, although a chain
   of injected losses of one packet's copies is allowed to cause it. A seed
   that meets such a chain fails for that reason alone.

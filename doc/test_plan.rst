@@ -423,12 +423,18 @@ in every byte or in one byte of the first, the last or a middle beat.
        DMR and simplex (``+live=MASK``). Memory latency 40 to 70 cycles and
        30% backpressure on every slice memory channel and on both transmit
        channels. Nobody may be voted out and every request must be answered
-   * - ``top_read_throughput``, ``_deep``
-     - Both peers keep 12 reads of 512 bytes in flight (15 in ``_deep``,
+   * - ``top_read_throughput``, ``_deep``, ``_short``
+     - Both peers keep 12 reads of 512 bytes in flight (16 in ``_deep``,
        ``+window=N``), each peer bound to its own port, every slice memory
        at 200 cycles latency with no backpressure. After 60 responses per
        port the test counts the ``READ_RSP`` payload bytes of the next 1,000
-       responses on each port and fails below 14.4 bytes per cycle
+       responses on each port and fails below 14.4 bytes per cycle. With 16
+       per requester the two requesters fill the 32 slots, so the test also
+       fails unless 32 reads are acknowledged and unanswered at one moment,
+       and if any ``READ_REQ`` is refused (``EVT_NO_RESOURCE`` or
+       ``EVT_RX_DROP``). ``_short`` does the same with 64-byte reads
+       (``+len=64``), for which no rate is specified, so it prints the rate
+       and checks completion, order and the slots
    * - ``top_pio_latency_rsp_load``
      - 40 PIO writes and interrupts to both peers while peer 0 keeps 12
        reads of 512 bytes in flight, so port 0 is busy with responses and
@@ -501,6 +507,69 @@ in every byte or in one byte of the first, the last or a middle beat.
      - Peer 0 reads through a window that grants it the write right only.
        The request must be answered ``DENIED`` with no ``READ_RSP`` and no
        read of any slice, and the peer's next incarnation must read normally
+
+Deep reads, inbound faults and joins under load
+-----------------------------------------------
+
+These tests are in ``dv/top/tb_top_read2_tests.svh``. They load the read path
+and the inbound path to their limits and raise a fault or a membership
+change on top. The transmit sinks of the read tests here count idle beats
+inside a packet instead of failing on them, because the stream protocol
+allows them, and print the count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it does
+   * - ``top_read_deep_lossy``
+     - 160 reads of 512 bytes per requester with 16 in flight each, while
+       3% of the peers' packets are dropped and 3% duplicated, 3% of the
+       hub's packets and of the peers' ACKs are lost, and every 300 to 900
+       cycles one ACK of the hub's is lost. Every read must be answered
+       exactly once, no peer may give up and no destination may go down
+   * - ``top_read_slots_full``
+     - Every slice holds its R channel while each peer sends 16 reads of 512
+       bytes. All 32 must be acknowledged. Six writes of 17 to 512 bytes from
+       each peer then need a slot. None may be acknowledged while the slots
+       are held, and refused copies must be counted. Once the R channels
+       resume, every read and write must complete exactly once
+   * - ``top_read_voteout_bank``, ``_software``, ``_seed3``,
+       ``top_read_promote_bank``, ``_software``, ``_seed3``
+     - Reads of 33 to 512 bytes and writes of 17 to 512 bytes from both peers
+       keep the buffer banks busy, with slices 1 and 2 leaving an idle cycle
+       after every R beat so that slice 0 stays the reference. In the middle
+       of a burst slice 1 (``voteout``) or slice 0, the reference
+       (``promote``), is voted out by an R beat answered ``SLVERR`` or by
+       software. The hub must not halt, exactly one ``EVT_VOTE_OUT`` is
+       counted and every read is answered from the remaining slices. The
+       bank wait itself cannot be seen at the ports, so the rows run at
+       several seeds
+   * - ``top_ring_stream_events``, ``_seed2``
+     - Both peers send 8-byte writes back to back with no idle beat, so
+       that acceptance takes about one packet a cycle (the test fails below
+       0.8). A software vote-out, an ``INTERRUPT`` from a third node into a
+       window stored with bad parity and a rendezvous round raise inserted
+       entries. In slice 0's write log no more than three packets whose last
+       beat reached the hub more than 12 cycles after the event may precede
+       its entry (27 for the rendezvous-done entry, behind the eight
+       reflection ops). No overflow entry may appear
+   * - ``top_join_replay``
+     - A read's first ``READ_RSP`` loses its ACK, and slice 2's joining bit is
+       set from 4 cycles before to 11 cycles after the hub's ACK timeout runs
+       out, one round each, so that the join starts while the response is
+       fetched again. The join must start, the joining slice must get no read
+       and the response must carry the live slices' data. Software drops the
+       joining slice and resets it between rounds
+   * - ``top_join_stall_rate``
+     - Slice 2 joins under steady writes of 64 to 512 bytes from both peers
+       and then holds its B responses. It must be dropped within the memory
+       write timeout (3,000 cycles). Slice 0 must never go longer than the
+       write timeout plus the peers' ACK timeout and 500 cycles without a
+       write, its rate
+       after the drop must reach 80% of the rate before, and nothing may be
+       lost. The test prints the three rates
 
 The cover group ``cg_read`` of the read scoreboard counts responses by
 length (1, 2 to 31, 32, 33 to 511, 512), word-aligned start, 4 KB crossing,
@@ -583,8 +652,13 @@ Rendezvous rounds
    * - ``+rendezvous=N``
      - rendezvous rounds per 1,000 program ops (0)
    * - ``+joins``
-     - reserved for the join of a voted-out slice, which the test does not
-       drive yet. The test stops with an error when it is set
+     - the first slice to leave joins again, see below
+   * - ``+corners``
+     - an access-table parity error and a late failover at random times
+   * - ``+ring_size=N``
+     - a ring of *N* entries, which fills
+   * - ``+dmr_halt``
+     - no probation bit, so the second vote-out halts the hub
 
 ``top_random`` is listed at seeds 1 and 2, and ``top_random_noreads_seed4``
 leaves out the PIO remote reads (``+read_weight=0``). ``top_random_short``
@@ -617,8 +691,73 @@ Verilator run of ``make test`` takes. The new features run at these rates:
      - 0
 
 ``top_random_noreads_seed4`` runs without them because it fails without
-them too (see the known issues). The join of a voted-out slice is not
-driven by the random test.
+them too (see the known issues).
+
+Four more knobs add the membership changes and the corner cases of the
+requirements. None draws a random number while it is off.
+
+Joins (``+joins``)
+   Two join commits replace program ops between the two vote-outs, and the
+   program's own join and ``HUB_ID`` accesses become scratch accesses,
+   because a join changes both. The live slices wait before each commit
+   until the join is ready for it. Once the first slice has left, its link
+   controller stops and its port is soft reset. It then joins three times.
+   The first join stalls on a replicated write (the slice's memory holds its
+   B) and must be dropped by the memory write timeout, which is 4,000
+   cycles here. The second join is committed by the live slices but gets no
+   marker, so it must fail after the skew limit. The third succeeds. The
+   testbench copies the survivor's memory once the join has started, then
+   the live slices commit and the joining slice writes its marker and runs
+   the rest of the program. At the end the joined slice must hold exactly the
+   survivor's memory and stay live, and ``EVT_VOTE_OUT`` must count the two
+   dropped joins as well. Its own responses are checked against the
+   survivor's, but the inbound order checks leave it out, because it missed
+   the writes while it was out.
+
+Corner cases (``+corners``)
+   At a random op in the first third, one peer's window is committed with
+   bad parity while that peer sends writes, and repaired once
+   ``EVT_ACC_PARITY`` counts. At a random op in the middle half, one peer
+   holds every copy that reaches it on its bound port for two ACK timeouts
+   more than the same-port retries take, so the hub fails over and the
+   retry on the other port is delivered. The late copies then arrive as
+   duplicates. ``EVT_ACC_PARITY``, ``EVT_FAILOVER`` and ``EVT_STALE_ACK``
+   must count, and the ring may hold access-table parity events. Responses
+   may leave on the other port after the failover.
+
+Ring filling (``+ring_size=N``)
+   The ring must end full, with the overflow entry in its last place and
+   ``EVT_RING_OVERFLOW`` counted. The ``INTERRUPT`` entries must be each
+   peer's first ones in send order, and the rendezvous-done entries are not
+   checked, because a full ring holds them back.
+
+Halt (``+dmr_halt``)
+   The second slice to leave has no probation bit, so its miscompare or
+   skew timeout in DMR halts the hub. The peers stop at the halt, the test
+   checks ``EVT_HALT`` and the responses and ends without the completion
+   checks.
+
+The other two corner cases of the requirements, a slice that lags past the
+skew limit while the other two agree and a two-slice miscompare with a
+probation bit, are the two vote-outs of every seed. The long seeds run 3,000
+ops, 100,000 to 200,000 cycles each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Knobs
+   * - ``top_random_long_seed11``, ``_seed12``
+     - joins, corners
+   * - ``top_random_long_seed13``
+     - joins, corners, a ring of 16 entries
+   * - ``top_random_long_seed14``
+     - corners, a ring of 32 entries
+   * - ``top_random_long_seed15``
+     - corners, halt
+   * - ``top_random_long_seed16``
+     - joins, a ring of 16 entries
 ``top_read_fast_answer`` is a directed companion: 400 PIO remote reads that
 the peers answer at once, with no gaps on the receive channels and, with
 ``+busy``, short inbound writes from both peers at the same time. No read may
