@@ -523,7 +523,7 @@ allows them, and print the count.
 
    * - Test
      - What it does
-   * - ``top_read_deep_lossy``
+   * - ``top_read_deep_lossy``, ``_seed2``, ``_seed3``
      - 160 reads of 512 bytes per requester with 16 in flight each, while
        3% of the peers' packets are dropped and 3% duplicated, 3% of the
        hub's packets and of the peers' ACKs are lost, and every 300 to 900
