@@ -111,8 +111,8 @@ qtm_packet random_irqs[NumPorts][$];
 bit [63:0] random_rounds[$][NumSlices][4];
 int round_at[$];
 
-// The slice that leaves first and joins again, the slice that never leaves, the two commits in the
-// program, and what the run did
+// Ring filling and corner cases, the slice that leaves first and joins again, the slice that never
+// leaves, the two commits in the program, and what the run did
 bit random_ring_fill;
 bit random_corners;
 int random_join_slice = -1;

@@ -565,7 +565,7 @@ task automatic test_join_replay();
   end
   wait_reads();
   env.wait_quiet();
-  $display("[%0d] %s: %0d of %0d joins started during a repeated fetch", cycle, test_name, joins_started, rounds);
+  $display("[%0d] %s: %0d of %0d joins started around a repeated fetch", cycle, test_name, joins_started, rounds);
   cfg.live_mask[JoinSlice] = 0;
   env.ref_model.final_live = 3'b011;
   expect_event(EVT_HALT, 0, 0);
