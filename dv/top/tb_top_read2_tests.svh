@@ -39,6 +39,19 @@ function automatic void report_idle_beats();
              env.fabric.sinks[p].idle_beats);
 endfunction
 
+// Print the requests still open, with what the peer saw of them
+function automatic void report_open_reads(int limit = 20);
+  int shown = 0;
+  for (int p = 0; p < NumPorts; p++)
+    foreach (env.sb.reads.reqs[p][i]) begin
+      qtm_read_req req = env.sb.reads.reqs[p][i];
+      if (req.closed || shown >= limit) continue;
+      $display("[%0d] %s: open: %s, acknowledged %0d, %0d READ_RSP copies, last at %0d", cycle, test_name,
+               req.describe(), req.acked, req.copies, req.last_copy_cycle);
+      shown++;
+    end
+endfunction
+
 task automatic expect_no_give_up();
   foreach (env.fabric.peers[p]) if (env.fabric.peers[p].downs != 0) fail($sformatf("peer %0d gave up on the hub", p));
 endtask
@@ -98,8 +111,26 @@ task automatic test_read_deep_lossy();
       env.fabric.peers[$urandom_range(NumPorts - 1)].drop_hub_acks = 1;
     end
   join_none
-  while (issued[0] < total || issued[1] < total) @(posedge clk_i);
-  wait_reads(1200000);
+  // Stop issuing if no read closes for 100,000 cycles, so that a hang is reported
+  begin
+    int closed = 0;
+    longint moved = cycle;
+    while ((issued[0] < total || issued[1] < total) && cycle - moved < 100000) begin
+      @(posedge clk_i);
+      if (env.sb.reads.closed_count[0] + env.sb.reads.closed_count[1] != closed) begin
+        closed = env.sb.reads.closed_count[0] + env.sb.reads.closed_count[1];
+        moved = cycle;
+      end
+    end
+    if (issued[0] < total || issued[1] < total) begin
+      fail($sformatf("no read closed for 100000 cycles with %0d and %0d of %0d issued", issued[0], issued[1], total));
+      report_open_reads();
+      issued[0] = total;
+      issued[1] = total;
+    end
+  end
+  wait_reads(300000);
+  report_open_reads();
   loading = 0;
   env.wait_quiet();
   read_event(EVT_RETRY, retries);
