@@ -191,8 +191,11 @@ prints the event counters that are not zero at its end.
 
 Assertions in ``tb_top`` check that no port accepts or presents a transfer
 while ``rst_ni`` is low, that both transmit channels are idle two cycles
-after ``halt_o`` rises, and that ``irq_o`` stays low, as it must in this
-release. At the end of each test ``STATUS`` and ``halt_o``
+after ``halt_o`` rises, and that ``irq_o[s]`` is high only for a live or
+joining slice and rises only two or three cycles after a ring entry of
+slice *s* completes, or as slice *s* starts to join, because a joining slice
+can still hold entries from before it left. At the end of each test
+``STATUS`` and ``halt_o``
 must match the live mask and halt state that the reference model predicts.
 
 Tests
@@ -739,8 +742,10 @@ Halt (``+dmr_halt``)
 
 The other two corner cases of the requirements, a slice that lags past the
 skew limit while the other two agree and a two-slice miscompare with a
-probation bit, are the two vote-outs of every seed. The long seeds run 3,000
-ops, 100,000 to 200,000 cycles each:
+probation bit, are the two vote-outs of every seed. With joins the first
+slice is back before the second vote-out, which then finds three live
+slices, so the seeds without joins cover the probation case. The long seeds
+run 3,000 ops, 100,000 to 200,000 cycles each:
 
 .. list-table::
    :header-rows: 1
