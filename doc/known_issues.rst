@@ -322,9 +322,22 @@ Transmitters
 Verification
 ~~~~~~~~~~~~
 
-* ``top_random`` runs inbound reads, interrupts and rendezvous rounds, but no
-  join, and its ring never fills. It turns the program's ring consumer
-  writes into scratch writes while the ring is in use.
+* ``top_random`` joins the first slice to leave, fills the ring, raises an
+  access-table parity error and a late failover, and halts in DMR only in
+  the long seeds that set those knobs. It turns the program's ring consumer
+  writes into scratch writes while the ring is in use, and with joins also
+  the program's join and ``HUB_ID`` accesses, because the reference model
+  follows neither a join nor the live mask it changes. The joined slice is
+  checked against the survivor's memory and its own responses, not by the
+  inbound order checks.
+* ``top_read_throughput``, with 24 reads in flight, saw one ``READ_REQ``
+  copy refused. It checks refusals only when all 32 slots are in use, so it
+  does not fail on it.
+* The transmit sinks of the tests in ``tb_top_read2_tests.svh`` count idle
+  beats inside a packet instead of failing on them, because the stream
+  protocol allows them. One was seen in ``top_read_voteout_bank`` and
+  ``top_read_promote_bank``. Whether a bank wait of the comparator met the
+  vote-out in those tests cannot be seen at the ports.
 * ``top_random`` counts a peer that gives up as an error, although a chain
   of injected losses of one packet's copies is allowed to cause it. A seed
   that meets such a chain fails for that reason alone.
