@@ -9,6 +9,13 @@ class qtm_peer_entry;
   int tries;
   bit ports_used[NumPorts];
   bit probe;
+
+  // Sends that the test spoiled (lost, corrupted, delayed or sent behind a spoiled packet), and
+  // sends that it lost outright
+  int spoiled;
+  int lost;
+  bit last_spoiled;
+  bit given_up;
 endclass
 
 typedef enum int {
@@ -80,6 +87,23 @@ class qtm_peer;
   int drop_rsp_acks;
   int errors;
   int next_tag;
+
+  // Copies of the hub's packets and our ACKs of them that a test loses, by sequence number
+  int lose_copy[bit [SeqWidth-1:0]];
+  int lose_ack[bit [SeqWidth-1:0]];
+
+  // Every start of a hub packet to us, and when our ACK OK of each packet reached the hub
+  qtm_packet starts[$];
+  longint last_start[bit [IncWidth+SeqWidth-1:0]];
+  longint ack_reached[bit [IncWidth+SeqWidth-1:0]];
+  bit check_resend_order;
+  int overtakes;
+
+  // Packets we gave up on with their sends and spoiled sends, and packets lost on every send
+  qtm_packet gave_up[$];
+  int gave_up_spoiled[$];
+  int gave_up_sends[$];
+  qtm_peer_entry doomed[$];
 
   function new(int index, bit [NodeWidth-1:0] node, qtm_env_cfg cfg, qtm_fabric fabric, qtm_coverage cov);
     this.index = index;
@@ -266,12 +290,14 @@ class qtm_peer;
     entry.ports_used[port] = 1;
     entry.pkt.wire_bytes(bytes);
     if (roll < cfg.fault_drop_percent) begin
+      note_spoiled(entry, 1, 1);
       if (cov != null) cov.sample_fault(FAULT_DROP, port);
       return;
     end
     roll -= cfg.fault_drop_percent;
     if (roll < cfg.fault_corrupt_percent) begin
       int position = $urandom_range(bytes.size() - 1);
+      note_spoiled(entry, 1, 1);
       bytes[position] ^= 8'(1 << $urandom_range(7));
       corrupted++;
       $display("[%0d] peer %02h: corrupted copy of %s on port %0d, byte %0d", cycle, node, entry.pkt.describe(), port,
@@ -295,17 +321,52 @@ class qtm_peer;
           beats.port = port;
           delayed.push_back(beats);
           delayed_until.push_back(cycle + $urandom_range(cfg.peer_ack_timeout * 2, 100));
+          note_spoiled(entry, 1, 0);
           if (cov != null) cov.sample_fault(FAULT_DELAY, port);
           return;
         end else if (cov != null) begin
           cov.sample_fault(FAULT_NONE, port);
         end
       end
+      note_spoiled(entry, 0, 0);
     end
     beats.from_bytes(bytes);
     beats.pkt = entry.pkt;
     beats.peer = index;
     fabric.to_hub(port, beats, 0);
+  endfunction
+
+  // Book one send of an entry: a copy that the test spoils, or one that follows a spoiled copy of an
+  // older packet and so reaches the hub out of window
+  function void note_spoiled(qtm_peer_entry entry, bit spoiled, bit lost);
+    bit behind = 0;
+    foreach (outstanding[i]) begin
+      if (outstanding[i] == entry) break;
+      if (outstanding[i].last_spoiled) behind = 1;
+    end
+    entry.last_spoiled = spoiled || behind;
+    if (entry.last_spoiled) entry.spoiled++;
+    if (lost) entry.lost++;
+    if (lost && entry.lost == cfg.peer_max_sends) doomed.push_back(entry);
+  endfunction
+
+  // A give-up is excused only when the test spoiled every send of the packet whose retries ran out,
+  // and it must happen once the test has lost every send of a packet outright
+  function void check_give_ups();
+    int excused = 0;
+    foreach (gave_up[i]) begin
+      if (gave_up_spoiled[i] >= gave_up_sends[i]) excused++;
+      else report($sformatf("gave up on %s after %0d sends, of which the test spoiled only %0d", gave_up[i].describe(),
+                            gave_up_sends[i], gave_up_spoiled[i]));
+    end
+    foreach (doomed[i]) begin
+      if (retired.exists({doomed[i].pkt.inc, doomed[i].pkt.seq}))
+        report($sformatf("%s was acknowledged, although every send of it was lost", doomed[i].pkt.describe()));
+      else if (!doomed[i].given_up)
+        report($sformatf("every send of %s was lost, and it was never given up", doomed[i].pkt.describe()));
+    end
+    $display("peer %02h: %0d give-ups, %0d of them with every send of the packet spoiled, %0d packets lost on every send",
+             node, gave_up.size(), excused, doomed.size());
   endfunction
 
   // Timers, delayed packets and new launches, once a cycle
@@ -345,6 +406,12 @@ class qtm_peer;
     if (ack.len != 0 || ack.payload.size() != 0 || ack.sync || ack.addr[31:2] != 0)
       report($sformatf("ACK with length %0d, sync %0d, address %08h", ack.len, ack.sync, ack.addr));
     if (drop_hub_acks != 0) begin
+      foreach (outstanding[i]) begin
+        if (outstanding[i].pkt.seq == ack.seq && outstanding[i].pkt.inc == ack.inc && !outstanding[i].last_spoiled) begin
+          outstanding[i].last_spoiled = 1;
+          outstanding[i].spoiled++;
+        end
+      end
       drop_hub_acks--;
       if (cov != null) cov.sample_fault(FAULT_RX_DROP, port);
       return;
@@ -405,7 +472,19 @@ class qtm_peer;
     $display("[%0d] peer %02h: hub down after %0d sends, %0d packets failed", cycle, node, outstanding[0].tries,
              outstanding.size());
     downs++;
-    foreach (outstanding[i]) if (sb != null) sb.peer_failed(index, outstanding[i].pkt);
+    gave_up.push_back(outstanding[0].pkt);
+    gave_up_spoiled.push_back(outstanding[0].spoiled);
+    gave_up_sends.push_back(outstanding[0].tries);
+    foreach (outstanding[i]) begin
+      outstanding[i].given_up = 1;
+      // A read given up for the test's own losses is no read scoreboard error
+      if (sb != null) begin
+        bit allowed = sb.reads.allow_failed;
+        if (outstanding[0].spoiled >= outstanding[0].tries) sb.reads.allow_failed = 1;
+        sb.peer_failed(index, outstanding[i].pkt);
+        sb.reads.allow_failed = allowed;
+      end
+    end
     outstanding.delete();
     tx_inc++;
     tx_next_seq = 0;
@@ -444,6 +523,12 @@ class qtm_peer;
       if (cov != null) cov.sample_fault(FAULT_RX_DROP, port);
       return;
     end
+    if (lose_copy.exists(pkt.seq) && lose_copy[pkt.seq] != 0) begin
+      lose_copy[pkt.seq]--;
+      $display("[%0d] peer %02h: copy lost on port %0d: %s", cycle, node, port, pkt.describe());
+      if (cov != null) cov.sample_fault(FAULT_RX_DROP, port);
+      return;
+    end
     if (pkt.sync && drop_sync != 0) begin
       drop_sync--;
       $display("[%0d] peer %02h: sync packet dropped: %s", cycle, node, pkt.describe());
@@ -469,6 +554,7 @@ class qtm_peer;
   function void note_start(qtm_packet hdr);
     bit [IncWidth+SeqWidth-1:0] key = {hdr.inc, hdr.seq};
     if (hdr.ptype == PKT_ACK) return;
+    note_copy_start(hdr);
     if (wire_ordinal.exists(key)) return;
     if (wire_seen && hdr.inc != wire_inc && !newer(hdr.inc, wire_inc)) begin
       report($sformatf("packet of incarnation %0d after incarnation %0d started: %s", hdr.inc, wire_inc,
@@ -500,6 +586,25 @@ class qtm_peer;
     if (hdr.sync) report($sformatf("sync flag on a later packet: %s", hdr.describe()));
     wire_max = hdr.seq;
     wire_ordinal[key] = take_ordinal(hdr);
+  endfunction
+
+  // Every start of a packet of ours, first or resent. A resend must not overtake an older packet that
+  // is still unacknowledged and was last sent before this packet's previous copy.
+  function void note_copy_start(qtm_packet hdr);
+    bit [IncWidth+SeqWidth-1:0] key = {hdr.inc, hdr.seq};
+    if (hdr.first_cycle == 0) hdr.first_cycle = cycle;
+    starts.push_back(hdr);
+    if (last_start.exists(key) && check_resend_order) begin
+      foreach (last_start[older]) begin
+        if (older[SeqWidth+:IncWidth] != hdr.inc || older[SeqWidth-1:0] >= hdr.seq) continue;
+        if (ack_reached.exists(older) || last_start[older] >= last_start[key]) continue;
+        overtakes++;
+        report($sformatf("resend of seq %0d on port %0d overtakes seq %0d, unacknowledged and last sent at %0d",
+                         hdr.seq, hdr.port, older[SeqWidth-1:0], last_start[older]));
+        break;
+      end
+    end
+    if (!last_start.exists(key) || last_start[key] != cycle) last_start[key] = cycle;
   endfunction
 
   // A complete packet: the first copy goes to the scoreboard, a resend must match it
@@ -614,6 +719,11 @@ class qtm_peer;
     ack.seal();
     if (cov != null) cov.sample_ack(0, status, port);
     if ($urandom_range(99) < cfg.fault_ack_drop_percent) return;
+    if (pkt.ptype != PKT_ACK && pkt.src == cfg.hub_node && lose_ack.exists(pkt.seq) && lose_ack[pkt.seq] != 0) begin
+      lose_ack[pkt.seq]--;
+      $display("[%0d] peer %02h: ACK of %s lost", cycle, node, pkt.describe());
+      return;
+    end
     if (pkt.ptype == PKT_READ_RSP && drop_rsp_acks != 0) begin
       drop_rsp_acks--;
       $display("[%0d] peer %02h: ACK of %s lost", cycle, node, pkt.describe());
@@ -628,6 +738,7 @@ class qtm_peer;
 
   // Our ACK reached the hub
   function void ack_delivered(qtm_packet ack);
+    if (ack.addr[1:0] == ACK_OK && !ack_reached.exists({ack.inc, ack.seq})) ack_reached[{ack.inc, ack.seq}] = cycle;
     if (wire_seen && ack.inc == wire_inc && ack.seq == wire_sync_seq && ack.addr[1:0] == ACK_OK)
       wire_sync_acked = 1;
   endfunction

@@ -484,7 +484,8 @@ task automatic test_random();
     if (diverge_op >= 0) expect_event(EVT_MISCOMPARE, 1);
     if (lag_op >= 0) expect_event(EVT_SKEW_TIMEOUT, 1);
   end
-  foreach (env.fabric.peers[p]) if (env.fabric.peers[p].downs != 0) fail($sformatf("peer %0d gave up on the hub", p));
+  // A peer may give up only on a packet whose every send the test spoiled
+  foreach (env.fabric.peers[p]) env.fabric.peers[p].check_give_ups();
   expect_event(EVT_DEST_DOWN, 0, 0);
 
   // Reflections and ring entries on every slice

@@ -1254,6 +1254,7 @@ endtask
 `include "tb_top_ring_tests.svh"
 `include "tb_top_random_tests.svh"
 `include "tb_top_replay_tests.svh"
+`include "tb_top_tx_tests.svh"
 
 initial begin : main
   virtual qtm_tb_pio_if pio_v[NumSlices];
@@ -1323,6 +1324,7 @@ initial begin : main
       if (!found) run_random_test(test_name, found);
       if (!found) run_ring_test(test_name, found);
       if (!found) run_replay_test(test_name, found);
+      if (!found) run_tx_test(test_name, found);
       if (!found) begin
         $error("unknown test %s", test_name);
         $display("TEST FAILED tb_top (unknown test)");
