@@ -119,6 +119,7 @@ task automatic test_resend_order();
   cfg.other_port_retries = 3;
   cfg.peer_window = 12;
   cfg.peer_len_max = 64;
+  cfg.peer_max_sends = 12;
   cfg.fault_drop_percent = 2;
   cfg.fault_corrupt_percent = 2;
   cfg.fault_dup_percent = 5;
@@ -180,10 +181,9 @@ task automatic test_resend_order();
       end
     end
     begin
-      // Last burst: once the earlier bursts have arrived, hold the bound port's copies until after the
-      // failover, then let them arrive
-      while (env.sb.delivered[0] < (Bursts - 1) * PerNode || env.sb.delivered[1] < (Bursts - 1) * PerNode)
-        @(posedge clk_i);
+      // Last burst: from its third op on, hold the bound port's copies until after the failover, then
+      // let them arrive
+      while (env.slices[0].results.size() <= (Bursts - 1) * burst_ops + 2) @(posedge clk_i);
       foreach (env.fabric.peers[p]) begin
         env.fabric.peers[p].hold_port = env.fabric.peers[p].home_port;
         env.fabric.peers[p].hold_until = cycle + (1 + cfg.same_port_retries) * cfg.ack_timeout + 4000;
