@@ -78,6 +78,38 @@ Failing tests
        entry behind an older packet to the same node fixed both tests but
        broke ``top_rebind_stall_order``, so it was not kept. A fix needs
        resends ordered per node in the outstanding table.
+   * - ``top_link_stall_pio_reads``
+     - While port 0 is down and its read responses move to port 1, port 1
+       sends them back to back, and a PIO write to the other node waited 187
+       cycles, more than the 12 cycles and 34 beats of *Limits* (*Design
+       review*, row 25). The moved responses also start out of sequence order
+       (63 to 69 before 62), and once the link resumes, the port that is still
+       down starts a new copy of response 62 that was not fetched again
+   * - ``top_failover_pio_latency``
+     - A PIO write on an idle port took 13 cycles, one more than *Limits*,
+       while that port carried the other node's resends after a failover
+   * - ``top_failover_pio_latency_stall``
+     - While port 0 is down and hands its packets to port 1, PIO writes to the
+       node bound to port 1 wait up to 1,244 cycles with port 1 idle
+   * - ``top_late_ack_replay``
+     - A late ``ACK OK`` that arrives during the repeated fetch of its
+       ``READ_RSP`` is counted as stale, and the fetched copy is still sent,
+       so the requester receives the response twice
+   * - ``top_rsp_rebind_order``
+     - After software rebinds a node while a ``READ_RSP`` to it is in
+       progress on the old port, the next packet to it starts on the new port
+       and arrives first, so the node drops it and the packets behind it as
+       out of window. The resend rounds that follow do not recover, and eight
+       packets fail (``EVT_DEST_DOWN``) although nothing was lost
+   * - ``top_stall_partial_order``, ``top_stall_partial_order_down``
+     - Retries queued behind a beat stuck on a stalled port neither fail over
+       while the port stalls nor move to port 1 once the port is down. After
+       the link resumes nothing more is sent to that node: 8 of 40 packets
+       arrive and none is failed
+   * - ``top_retry_dest_reset``
+     - A retry that waits behind a held ACK when its destination is reset
+       still starts after the reset, and the node receives a packet that the
+       hub had to fail
 
 Weaknesses
 ----------
@@ -219,9 +251,14 @@ Verification
 * ``top_random`` runs inbound reads, interrupts and rendezvous rounds, but no
   join, and its ring never fills. It turns the program's ring consumer
   writes into scratch writes while the ring is in use.
-* ``top_random`` counts a peer that gives up as an error, although a chain
-  of injected losses of one packet's copies is allowed to cause it. A seed
-  that meets such a chain fails for that reason alone.
+* A peer may give up on the hub only when the test spoiled every send of the
+  packet (see the test plan, section *Transmitter tests*). A copy that the
+  hub drops for want of a resource does not count as spoiled, although the
+  specification allows the drop. A chain of spoiled sends that ends in such a
+  drop therefore fails the test. An earlier version of ``top_resend_order``,
+  with the peer's limit of seven sends, failed once with six of the seven
+  sends spoiled and seven ``EVT_NO_RESOURCE`` drops in the run. Which drop
+  took the seventh send was not traced. That test now allows twelve sends.
 * The tests that do not pass in Verilator are listed in the test plan,
   section *Running the tests*. ``make test`` runs a subset there.
 

@@ -408,8 +408,9 @@ in every byte or in one byte of the first, the last or a middle beat.
        holds a prefix of them.
    * - exactly once
      - Every acknowledged request reaches its requester exactly once. A
-       request whose sender gives up after every retry is an error. A denied
-       request gets no ``READ_RSP``.
+       request whose sender gives up after every retry is an error, unless
+       the test spoiled every send of the packet the sender gave up on. A
+       denied request gets no ``READ_RSP``.
 
 .. list-table:: Remote read tests
    :header-rows: 1
@@ -524,8 +525,9 @@ for skew. The seed picks the two slices and which leaves first, and the
 slice that leaves second has its probation bit set, so the hub ends in
 simplex without halting. The test prints the op, packet and inbound write
 counts and the cycles taken, and requires exactly two ``EVT_VOTE_OUT``, one
-``EVT_MISCOMPARE``, one ``EVT_SKEW_TIMEOUT``, no ``EVT_DEST_DOWN`` and no peer
-giving up.
+``EVT_MISCOMPARE``, one ``EVT_SKEW_TIMEOUT`` and no ``EVT_DEST_DOWN``. A peer
+may give up on the hub only as described in `Transmitter tests`_, where the
+seeds 3 to 10 are listed.
 
 Three more features are switched on by plusargs, and none draws a random
 number while it is off, so a seed without them runs the same stimulus as
@@ -677,6 +679,103 @@ delivered or failed, in order, and never sent after it was failed.
        least the ACK timeout (600 cycles) after the last beat of the copy
        before it. The test fails if no packet was resent or none was held
        past the ACK timeout
+
+Transmitter tests
+-----------------
+
+These tests are in ``dv/top/tb_top_tx_tests.svh``. They check resend order,
+exactly-once delivery across ports and replays, and the PIO latency limits of
+*Limits* on the port that stays live while the other port's packets move over.
+Every test also checks the three invariants above.
+
+The peer model keeps a log of every packet start from the hub, first copies
+and resends, and of the cycle in which each of its ``ACK OK`` reached the hub.
+A test can turn on the resend order check, under which a resend must not
+overtake an older packet to the same node that is still unacknowledged and
+was last sent before the resend's previous copy. A test can also make the
+peer lose given copies of the hub's packets, or its ACKs of them, by sequence
+number.
+
+The PIO latency tests measure each PIO write from the W handshake of the last
+live slice (or its AW, if later) to the first beat of its packet, with
+``tready`` high on the measured port. The limit is 12 cycles if the port
+presented nothing from the handshake until the packet could have started, and
+12 cycles plus 34 beats otherwise (the packet in progress and one ACK).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it does
+   * - ``top_resend_order``, ``_seed2``
+     - Six bursts of 24 writes to each peer on its own port, the first three
+       back to back and the last three spread over several ACK timeouts with
+       either port held now and then for up to 1,200 cycles. The peers lose
+       the k-th packet, its ACK, or two copies of one packet, an ACK and
+       another packet of one burst, at a random k. In the last burst each
+       peer holds every copy on the bound port until the hub has failed over,
+       then lets the held copies arrive late as duplicates. The peers' own
+       writes are dropped, corrupted, duplicated and delayed. The resend order
+       check is on, every packet must arrive once and in order, and
+       ``EVT_FAILOVER`` must reach two with no ``EVT_DEST_DOWN``
+   * - ``top_link_stall_pio_reads``
+     - Peer 0 keeps twelve 512-byte reads in flight when port 0 is held for
+       good past the link stall limit (1,500), so its responses and credits
+       move to port 1. 80 PIO writes to peer 1 on port 1 are measured against
+       the limits, and at least one must meet a busy port
+   * - ``top_failover_pio_latency``, ``_stall``
+     - Two of every three PIO writes go to peer 0 and one to peer 1. Peer 0's
+       copies are lost for 1,300 cycles until the hub fails it over to port 1
+       (``_stall``: port 0 is held for 5,000 cycles past the link stall
+       limit). The writes to peer 1 are measured while port 1 also carries
+       peer 0's packets
+   * - ``top_ack_burst_pio_latency``
+     - Peer 1 floods port 1 with one-byte writes and keeps three 512-byte
+       reads in flight, so that ACKs queue behind every response. 200 PIO
+       writes go to the spare node, rebound to port 1, and are measured. The
+       test prints how many ACKs went back to back ahead of each, and fails if
+       no PIO packet followed more than one ACK
+   * - ``top_late_ack_replay``
+     - Peer 0's ``READ_RSP`` is held until the repeated fetch shows at the
+       slices' memory, then let through 0, 60, 150 and 250 cycles later, so
+       that its ``ACK OK`` arrives during the fetch. No copy may start after
+       the ACK reached the hub, and ``EVT_STALE_ACK`` may count only ACKs of
+       copies already sent
+   * - ``top_rsp_rebind_order``, ``top_rsp_rebind_port``
+     - Eight rounds of three 512-byte reads from peer 0 with a slow memory.
+       When the first response starts, software rebinds peer 0 to the other
+       port. In ``_order`` a PIO write to peer 0 is voted just after, and
+       peer 0 must drop nothing as out of window, with no ``EVT_RETRY``. In
+       ``_port`` every response that starts more than 12 cycles after the
+       command has been taken must leave on the new port
+   * - ``top_stall_partial_order``, ``_down``
+     - Peer 0 loses the first two copies of three writes, then port 0 stalls
+       after the first beat of its next packet. Their next timeout fails peer
+       0 over to port 1 (``_down``: only the first copies are lost, and the
+       link stall limit takes port 0 down). No later packet may start on port
+       1 before the stuck packet, and every packet must arrive within 60,000
+       cycles while the link is still held
+   * - ``top_retry_dest_reset``
+     - Peer 1 loses four writes. Just before their timeout port 1 is held with
+       an ACK presented, so the retries wait behind it, and software resets
+       the destination. No packet of the old incarnation may start after the
+       command has been taken
+   * - ``top_random_lossy_seed3`` to ``_seed10``
+     - ``top_random`` at eight more seeds with its default faults (1% drop,
+       corruption, duplication and delay of the peers' packets on both ports,
+       1% of the hub's packets and ACKs lost), PIO and inbound reads,
+       interrupts and rendezvous rounds. Each takes about two minutes
+
+A peer gives up on the hub when the oldest of its packets has been sent as
+often as its limit allows. The peer counts, for each packet, the sends that
+the test spoiled: the copy was dropped, corrupted or delayed, the hub's ACK
+of it was dropped, or it went out behind an older packet whose latest copy was
+spoiled, so that the hub had to drop it as out of window. A give-up is
+allowed only when every send of the packet was spoiled, and the test fails
+otherwise. When every send of a packet was lost outright, the peer must have
+given up on it. ``top_random``, ``top_resend_order`` and
+``top_ack_burst_pio_latency`` apply this rule.
 
 Interrupt, rendezvous, join, reset and self-check tests
 --------------------------------------------------------

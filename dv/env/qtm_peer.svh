@@ -365,8 +365,8 @@ class qtm_peer;
       else if (!doomed[i].given_up)
         report($sformatf("every send of %s was lost, and it was never given up", doomed[i].pkt.describe()));
     end
-    $display("peer %02h: %0d give-ups, %0d of them with every send of the packet spoiled, %0d packets lost on every send",
-             node, gave_up.size(), excused, doomed.size());
+    $display("peer %02h: %0d give-ups, %0d with every send spoiled, %0d lost on every send", node, gave_up.size(),
+             excused, doomed.size());
   endfunction
 
   // Timers, delayed packets and new launches, once a cycle
@@ -407,9 +407,10 @@ class qtm_peer;
       report($sformatf("ACK with length %0d, sync %0d, address %08h", ack.len, ack.sync, ack.addr));
     if (drop_hub_acks != 0) begin
       foreach (outstanding[i]) begin
-        if (outstanding[i].pkt.seq == ack.seq && outstanding[i].pkt.inc == ack.inc && !outstanding[i].last_spoiled) begin
-          outstanding[i].last_spoiled = 1;
-          outstanding[i].spoiled++;
+        qtm_peer_entry entry = outstanding[i];
+        if (entry.pkt.seq == ack.seq && entry.pkt.inc == ack.inc && !entry.last_spoiled) begin
+          entry.last_spoiled = 1;
+          entry.spoiled++;
         end
       end
       drop_hub_acks--;

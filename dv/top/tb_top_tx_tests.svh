@@ -4,8 +4,8 @@
 localparam int PioIdleLimit = 12;
 localparam int PioBusyBeats = 34;
 
-// Cycles in which each transmit channel presented a beat, and the ACKs sent back to back in front
-// of each other packet, by the cycle of its first beat
+// Cycles in which each transmit channel presented a beat, and the ACKs started since the previous
+// other packet, by the cycle of the next other packet's first beat
 bit port_busy[NumPorts][longint];
 int acks_in_row[NumPorts];
 int acks_before[NumPorts][longint];
@@ -94,8 +94,8 @@ task automatic check_pio_latency(int peer, longint since, output int measured, o
     if (limit > PioIdleLimit) busy++;
     if (env.sb.latency[i] > worst) worst = env.sb.latency[i];
     if (env.sb.latency[i] > limit)
-      fail($sformatf("op %0d to %02h on port %0d: %0d cycles from the last W handshake to the first beat, limit %0d (%s port)",
-                     op, cfg.peer_node[peer], port, env.sb.latency[i], limit, limit > PioIdleLimit ? "busy" : "idle"));
+      fail($sformatf("op %0d to %02h on port %0d: %0d cycles from W to first beat, %s port limit %0d",
+                     op, cfg.peer_node[peer], port, env.sb.latency[i], limit > PioIdleLimit ? "busy" : "idle", limit));
   end
 endtask
 
@@ -103,10 +103,10 @@ endtask
 
 // Bursts of 24 writes to each node on its own port, the first three back to back and the last three
 // spread over several ACK timeouts with the ports held now and then, so that new packets start
-// while older ones wait for their resend. The peers lose the k-th packet, its ACK, or several packets and ACKs of one burst. In the
-// last burst they hold every copy on the bound port until the hub fails over, then let the held
-// copies arrive late. Resends must come in sequence order, every packet must arrive once and in
-// order, and no destination may go down.
+// while older ones wait for their resend. The peers lose the k-th packet, its ACK, or several
+// packets and ACKs of one burst. In the last burst they hold every copy on the bound port until the
+// hub fails over, then let the held copies arrive late. Resends must come in sequence order, every
+// packet must arrive once and in order, and no destination may go down.
 task automatic test_resend_order();
   localparam int Bursts = 6;
   localparam int PerNode = 24;
@@ -114,6 +114,7 @@ task automatic test_resend_order();
   int unsigned skews[NumSlices] = '{0, 3, 6};
   int burst_ops = PerNode * NumPorts;
   bit feeding = 1;
+  int spread_loss[NumPorts];
   cfg.ack_timeout = 800;
   cfg.same_port_retries = 3;
   cfg.other_port_retries = 3;
@@ -141,6 +142,7 @@ task automatic test_resend_order();
     peer.check_resend_order = 1;
     for (int b = 0; b < Bursts - 1; b++) begin
       int k = b * PerNode + $urandom_range(PerNode - 6, 2);
+      if (b == 3) spread_loss[p] = k;
       case (b)
         0, 3: peer.lose_copy[k] = 1;
         1: peer.lose_ack[k] = 1;
@@ -167,6 +169,20 @@ task automatic test_resend_order();
     while (feeding) begin
       foreach (env.fabric.peers[p]) if (env.fabric.peers[p].pending.size() < 2) env.queue_peer_writes(p, 1, 0);
       repeat (150) @(posedge clk_i);
+    end
+    // The lost packet of the first spread burst finds its port held when it times out, so that new
+    // packets are voted while its resend waits
+    for (int p = 0; p < NumPorts; p++) begin
+      automatic int peer = p;
+      fork
+        begin
+          while (env.fabric.peers[peer].lose_copy[spread_loss[peer]] != 0) @(posedge clk_i);
+          repeat (cfg.ack_timeout - 100) @(posedge clk_i);
+          env.fabric.sinks[env.fabric.peers[peer].home_port].stall_burst = 400;
+          $display("[%0d] %s: port %0d held for 400 cycles as seq %0d times out", cycle, test_name,
+                   env.fabric.peers[peer].home_port, spread_loss[peer]);
+        end
+      join_none
     end
     begin
       // Spread bursts: hold one port now and then, before a packet or after its first beat, up to past
@@ -196,8 +212,10 @@ task automatic test_resend_order();
 
   foreach (env.fabric.peers[p]) begin
     qtm_peer peer = env.fabric.peers[p];
-    foreach (peer.lose_copy[seq]) if (peer.lose_copy[seq] != 0) fail($sformatf("node %02h: seq %0d never lost", peer.node, seq));
-    foreach (peer.lose_ack[seq]) if (peer.lose_ack[seq] != 0) fail($sformatf("node %02h: ACK of seq %0d never lost", peer.node, seq));
+    foreach (peer.lose_copy[seq])
+      if (peer.lose_copy[seq] != 0) fail($sformatf("node %02h: seq %0d never lost", peer.node, seq));
+    foreach (peer.lose_ack[seq])
+      if (peer.lose_ack[seq] != 0) fail($sformatf("node %02h: ACK of seq %0d never lost", peer.node, seq));
     $display("[%0d] %s: node %02h: %0d copies out of window, %0d duplicates, %0d resends overtook an older packet",
              cycle, test_name, peer.node, peer.out_of_window, peer.duplicates, peer.overtakes);
     if (peer.duplicates == 0) fail($sformatf("node %02h saw no duplicate", peer.node));
@@ -237,6 +255,7 @@ task automatic test_link_stall_pio_reads();
     foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 150 + $urandom_range(100);
   end
   env.sb.latency_from = 0;
+  env.fabric.peers[0].check_resend_order = 1;
   bring_up();
   watch_ports();
   fork
@@ -301,6 +320,7 @@ task automatic test_failover_pio_latency();
     foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 30 + $urandom_range(50);
   end
   env.sb.latency_from = 0;
+  env.fabric.peers[0].check_resend_order = 1;
   bring_up();
   watch_ports();
   fork
@@ -322,7 +342,7 @@ task automatic test_failover_pio_latency();
   env.wait_quiet();
 
   check_pio_latency(1, trigger_at, measured, busy, worst);
-  $display("[%0d] %s: %0d PIO packets to %02h after the %s, %0d on a busy port, worst %0d cycles (limits %0d idle, %0d busy)",
+  $display("[%0d] %s: %0d PIO packets to %02h after the %s, %0d on a busy port, worst %0d cycles (limits %0d, %0d)",
            cycle, test_name, measured, cfg.peer_node[1], by_stall ? "stall" : "losses", busy, worst, PioIdleLimit,
            PioIdleLimit + PioBusyBeats);
   check_pio_latency(1, 0, measured, busy, worst);
@@ -399,8 +419,8 @@ task automatic test_ack_burst_pio_latency();
   end
   $display("[%0d] %s: PIO packets behind 0, 1, 2, 3 and 4 or more ACKs: %p", cycle, test_name, ahead);
   check_pio_latency(Third, 0, measured, busy, worst);
-  $display("[%0d] %s: %0d PIO packets, %0d on a busy port, %0d behind ACKs, at most %0d ACKs ahead, worst %0d cycles (limits %0d idle, %0d busy)",
-           cycle, test_name, measured, busy, behind_acks, most_acks, worst, PioIdleLimit, PioIdleLimit + PioBusyBeats);
+  $display("[%0d] %s: %0d PIO packets, %0d on a busy port, %0d behind ACKs, at most %0d ACKs ahead, worst %0d cycles",
+           cycle, test_name, measured, busy, behind_acks, most_acks, worst);
   foreach (acks_before[p, c]) if (acks_before[p][c] > most_acks) most_acks = acks_before[p][c];
   $display("[%0d] %s: at most %0d ACKs back to back ahead of any packet", cycle, test_name, most_acks);
   if (busy == 0) fail("no PIO packet met a busy port");
@@ -461,7 +481,8 @@ task automatic test_late_ack_replay();
     while (refetch < 0 && cycle - first < 20000) begin
       @(posedge clk_i);
       foreach (env.mems[s]) foreach (env.mems[s].reads[i])
-        if (env.mems[s].reads[i].ar_cycle > first && env.mems[s].reads[i].addr == word) refetch = env.mems[s].reads[i].ar_cycle;
+        if (env.mems[s].reads[i].ar_cycle > first && env.mems[s].reads[i].addr == word)
+          refetch = env.mems[s].reads[i].ar_cycle;
     end
     if (refetch < 0) begin
       fail($sformatf("round %0d: no repeated fetch of %s", r, req.describe()));
@@ -589,7 +610,7 @@ task automatic test_rsp_rebind();
   join
   wait_reads(60000);
   env.wait_quiet(600, 60000);
-  $display("[%0d] %s: %0d copies out of window at %02h, %0d responses checked for their port, %0d of them after the rebind",
+  $display("[%0d] %s: %0d copies out of window at %02h, %0d responses checked for their port, %0d after the rebind",
            cycle, test_name, env.fabric.peers[0].out_of_window, cfg.peer_node[0], checked, late);
   if (!order && late == 0) fail("no response started after a rebind");
   if (env.fabric.peers[0].out_of_window != 0)
