@@ -86,8 +86,11 @@ Failing tests
        (63 to 69 before 62), and once the link resumes, the port that is still
        down starts a new copy of response 62 that was not fetched again
    * - ``top_failover_pio_latency``
-     - A PIO write on an idle port took 13 cycles, one more than *Limits*,
-       while that port carried the other node's resends after a failover
+     - After the losses end, the resend rounds to the failed-over node still
+       go out of sequence order (a resend of 58 ahead of 51), so the node
+       keeps dropping copies as out of window, and its packets move between
+       the ports (six ``EVT_FAILOVER`` for one node). A PIO write on the idle
+       port also took 13 cycles, one more than *Limits*
    * - ``top_failover_pio_latency_stall``
      - While port 0 is down and hands its packets to port 1, PIO writes to the
        node bound to port 1 wait up to 1,244 cycles with port 1 idle
