@@ -734,8 +734,8 @@ presented nothing from the handshake until the packet could have started, and
      - Peer 1 floods port 1 with one-byte writes and keeps three 512-byte
        reads in flight, so that ACKs queue behind every response. 200 PIO
        writes go to the spare node, rebound to port 1, and are measured. The
-       test prints how many ACKs went back to back ahead of each, and fails if
-       no PIO packet followed more than one ACK
+       test prints how many ACKs started between each and the packet before
+       it, and fails if no PIO packet followed more than one ACK
    * - ``top_late_ack_replay``
      - Peer 0's ``READ_RSP`` is held until the repeated fetch shows at the
        slices' memory, then let through 0, 60, 150 and 250 cycles later, so
@@ -765,7 +765,8 @@ presented nothing from the handshake until the packet could have started, and
      - ``top_random`` at eight more seeds with its default faults (1% drop,
        corruption, duplication and delay of the peers' packets on both ports,
        1% of the hub's packets and ACKs lost), PIO and inbound reads,
-       interrupts and rendezvous rounds. Each takes about two minutes
+       interrupts and rendezvous rounds. Each seed took 160 to 260 seconds
+       with ``python3 dv/run_tests.py`` on a shared, heavily loaded machine
 
 A peer gives up on the hub when the oldest of its packets has been sent as
 often as its limit allows. The peer counts, for each packet, the sends that

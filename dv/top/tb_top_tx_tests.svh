@@ -368,6 +368,7 @@ task automatic test_ack_burst_pio_latency();
   int busy;
   int worst;
   int most_acks = 0;
+  int most_any = 0;
   int behind_acks = 0;
   cfg.peer_window = 32;
   cfg.peer_len_min = 1;
@@ -417,12 +418,13 @@ task automatic test_ack_burst_pio_latency();
     if (acks != 0) behind_acks++;
     ahead[acks > 4 ? 4 : acks]++;
   end
-  $display("[%0d] %s: PIO packets behind 0, 1, 2, 3 and 4 or more ACKs: %p", cycle, test_name, ahead);
+  $display("[%0d] %s: PIO packets behind 0, 1, 2, 3 and 4 or more ACKs: %0d, %0d, %0d, %0d, %0d", cycle, test_name,
+           ahead[0], ahead[1], ahead[2], ahead[3], ahead[4]);
   check_pio_latency(Third, 0, measured, busy, worst);
   $display("[%0d] %s: %0d PIO packets, %0d on a busy port, %0d behind ACKs, at most %0d ACKs ahead, worst %0d cycles",
            cycle, test_name, measured, busy, behind_acks, most_acks, worst);
-  foreach (acks_before[p, c]) if (acks_before[p][c] > most_acks) most_acks = acks_before[p][c];
-  $display("[%0d] %s: at most %0d ACKs back to back ahead of any packet", cycle, test_name, most_acks);
+  for (int p = 0; p < NumPorts; p++) foreach (acks_before[p][c]) if (acks_before[p][c] > most_any) most_any = acks_before[p][c];
+  $display("[%0d] %s: at most %0d ACKs between two other packets", cycle, test_name, most_any);
   if (busy == 0) fail("no PIO packet met a busy port");
   if (most_acks < 2) fail("no PIO packet followed more than one queued ACK");
   foreach (env.fabric.peers[p]) env.fabric.peers[p].check_give_ups();
