@@ -423,7 +423,8 @@ task automatic test_ack_burst_pio_latency();
   check_pio_latency(Third, 0, measured, busy, worst);
   $display("[%0d] %s: %0d PIO packets, %0d on a busy port, %0d behind ACKs, at most %0d ACKs ahead, worst %0d cycles",
            cycle, test_name, measured, busy, behind_acks, most_acks, worst);
-  for (int p = 0; p < NumPorts; p++) foreach (acks_before[p][c]) if (acks_before[p][c] > most_any) most_any = acks_before[p][c];
+  for (int p = 0; p < NumPorts; p++)
+    foreach (acks_before[p][c]) if (acks_before[p][c] > most_any) most_any = acks_before[p][c];
   $display("[%0d] %s: at most %0d ACKs between two other packets", cycle, test_name, most_any);
   if (busy == 0) fail("no PIO packet met a busy port");
   if (most_acks < 2) fail("no PIO packet followed more than one queued ACK");
