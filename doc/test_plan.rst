@@ -731,11 +731,14 @@ presented nothing from the handshake until the packet could have started, and
        limit). The writes to peer 1 are measured while port 1 also carries
        peer 0's packets
    * - ``top_ack_burst_pio_latency``
-     - Peer 1 floods port 1 with one-byte writes and keeps three 512-byte
-       reads in flight, so that ACKs queue behind every response. 200 PIO
-       writes go to the spare node, rebound to port 1, and are measured. The
-       test prints how many ACKs started between each and the packet before
-       it, and fails if no PIO packet followed more than one ACK
+     - Peer 1 sends one-byte writes on port 1 and keeps six 512-byte reads
+       in flight, so that ACKs queue behind every response. 200 PIO
+       writes go to the spare node, rebound to port 1, and are measured.
+       From 12 cycles after its W handshake a PIO packet is waiting, and at
+       most one ACK may start ahead of it from then on. The test prints how
+       many ACKs started between each PIO packet and the packet before it,
+       and fails if no PIO packet that waited was followed at once by two or
+       more ACKs, that is, passed a boundary with ACKs queued
    * - ``top_late_ack_replay``
      - Peer 0's ``READ_RSP`` is held until the repeated fetch shows at the
        slices' memory, then let through 0, 60, 150 and 250 cycles later, so

@@ -9,6 +9,7 @@ localparam int PioBusyBeats = 34;
 bit port_busy[NumPorts][longint];
 int acks_in_row[NumPorts];
 int acks_before[NumPorts][longint];
+longint ack_starts[NumPorts][$];
 
 // Helpers -------------------------------------------------------------------
 
@@ -26,6 +27,7 @@ task automatic watch_port_use(int port);
       presenting = 1;
       if (vif.tdata[18:16] == PKT_ACK) begin
         acks_in_row[port]++;
+        ack_starts[port].push_back(cycle);
       end else begin
         acks_before[port][cycle] = acks_in_row[port];
         acks_in_row[port] = 0;
@@ -353,9 +355,9 @@ task automatic test_failover_pio_latency();
   finish_test();
 endtask
 
-// Peer 1 floods port 1 with one-byte writes and keeps 512-byte reads in flight, so that ACKs pile up
-// behind every response. PIO writes to the spare node, rebound to port 1, must meet the limits with
-// at most one ACK ahead of them at a packet boundary.
+// Peer 1 sends three one-byte writes every 36 cycles on port 1 and keeps six 512-byte reads in
+// flight, so that ACKs pile up behind every response. PIO writes to the spare node, rebound to port 1, must meet the limits, and
+// once a PIO packet waits, at most one ACK may go ahead of it.
 task automatic test_ack_burst_pio_latency();
   localparam int Third = NumPorts;
   int unsigned skews[NumSlices] = '{0, 3, 9};
@@ -369,11 +371,14 @@ task automatic test_ack_burst_pio_latency();
   int worst;
   int most_acks = 0;
   int most_any = 0;
+  int most_waiting = 0;
+  int most_queued = 0;
   int behind_acks = 0;
   cfg.peer_window = 32;
   cfg.peer_len_min = 1;
   cfg.peer_len_max = 1;
   cfg.peer_max_sends = 40;
+  cfg.peer_ack_timeout = 400;
   cfg.rx_gap_percent = 0;
   set_latency(40, 40, 40);
   foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = 0;
@@ -397,12 +402,12 @@ task automatic test_ack_burst_pio_latency();
       loading = 0;
     end
     while (loading) begin
-      if (env.fabric.peers[1].pending.size() < 8) env.queue_peer_writes(1, 4, 0);
-      if (reads - env.sb.rsp_delivered[1] < 3) begin
+      env.queue_peer_writes(1, 3, 0);
+      if (reads - env.sb.rsp_delivered[1] < 6) begin
         queue_read(1, 32 * $urandom_range((cfg.in_span - MaxPayloadBytes) / 32, 0), MaxPayloadBytes);
         reads++;
       end
-      @(posedge clk_i);
+      repeat (36) @(posedge clk_i);
     end
   join
   wait_reads();
@@ -417,7 +422,24 @@ task automatic test_ack_burst_pio_latency();
     if (acks > most_acks) most_acks = acks;
     if (acks != 0) behind_acks++;
     ahead[acks > 4 ? 4 : acks]++;
+
+    // From 12 cycles after its W handshake the packet is waiting, and at most one ACK may go ahead of it
+    acks = 0;
+    foreach (ack_starts[1][a])
+      if (ack_starts[1][a] >= first - env.sb.latency[i] + PioIdleLimit && ack_starts[1][a] < first) acks++;
+    if (acks > most_waiting) most_waiting = acks;
+    if (acks > 1)
+      fail($sformatf("op %0d: %0d ACKs started on port 1 while it waited, from cycle %0d to its first beat at %0d",
+                     env.sb.latency_op[i], acks, first - env.sb.latency[i] + PioIdleLimit, first));
+
+    // ACKs sent right behind a PIO packet that waited were queued at the boundary it passed
+    acks = 0;
+    if (env.sb.latency[i] > PioIdleLimit)
+      foreach (ack_starts[1][a]) if (ack_starts[1][a] > first && ack_starts[1][a] <= first + 12) acks++;
+    if (acks > most_queued) most_queued = acks;
   end
+  $display("[%0d] %s: at most %0d ACKs started ahead of a waiting PIO packet, at most %0d queued behind one", cycle,
+           test_name, most_waiting, most_queued);
   $display("[%0d] %s: PIO packets behind 0, 1, 2, 3 and 4 or more ACKs: %0d, %0d, %0d, %0d, %0d", cycle, test_name,
            ahead[0], ahead[1], ahead[2], ahead[3], ahead[4]);
   check_pio_latency(Third, 0, measured, busy, worst);
@@ -427,7 +449,7 @@ task automatic test_ack_burst_pio_latency();
     foreach (acks_before[p][c]) if (acks_before[p][c] > most_any) most_any = acks_before[p][c];
   $display("[%0d] %s: at most %0d ACKs between two other packets", cycle, test_name, most_any);
   if (busy == 0) fail("no PIO packet met a busy port");
-  if (most_acks < 2) fail("no PIO packet followed more than one queued ACK");
+  if (most_queued < 2) fail("no waiting PIO packet passed two or more queued ACKs");
   foreach (env.fabric.peers[p]) env.fabric.peers[p].check_give_ups();
   expect_event(EVT_DEST_DOWN, 0, 0);
   finish_test();
