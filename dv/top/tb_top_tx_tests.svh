@@ -356,8 +356,8 @@ task automatic test_failover_pio_latency();
 endtask
 
 // Peer 1 sends three one-byte writes every 36 cycles on port 1 and keeps six 512-byte reads in
-// flight, so that ACKs pile up behind every response. PIO writes to the spare node, rebound to port 1, must meet the limits, and
-// once a PIO packet waits, at most one ACK may go ahead of it.
+// flight, so that ACKs pile up behind every response. PIO writes to the spare node, rebound to
+// port 1, must meet the limits, and once a PIO packet waits, at most one ACK may go ahead of it.
 task automatic test_ack_burst_pio_latency();
   localparam int Third = NumPorts;
   int unsigned skews[NumSlices] = '{0, 3, 9};
