@@ -645,17 +645,16 @@ task automatic test_rsp_rebind();
   finish_test();
 endtask
 
-// Peer 0 loses the first two copies of three writes, and port 0 then stalls after the first beat of
-// the next packet. The second timeout of the lost writes fails peer 0 over to port 1. With +down, only
-// the first copies are lost and the link stall limit takes port 0 down while their retries wait
-// behind the stuck beat. No later packet to peer 0 may start on port 1 before the stuck packet has,
-// and every packet must arrive while the link is still held.
+// Peer 0 loses the first two copies of one write, and port 0 then stalls after the first beat of the
+// next packet, the resend of the write behind it. The lost write's next timeout fails peer 0 over to
+// port 1. With +down, only the first copy is lost, the next packet sticks, and the link stall limit
+// takes port 0 down while the retry waits behind the stuck beat. No later packet to peer 0 may start
+// on port 1 before the stuck packet has, and every packet must arrive while the link is still held.
 task automatic test_stall_partial_order();
   int unsigned skews[NumSlices] = '{0, 3, 6};
   bit down = $test$plusargs("down");
   int ops = 40;
-  int lost_from = 8;
-  int lost = 3;
+  int lost_seq = 8;
   longint held_at;
   longint stuck_start = -1;
   bit [SeqWidth-1:0] stuck_seq;
@@ -664,7 +663,6 @@ task automatic test_stall_partial_order();
   int ahead = 0;
   longint start;
   cfg.link_stall_limit = down ? 1500 : 30000;
-  // Without +down the lost packets' first retries are lost too, so their next timeout fails over
   cfg.ack_timeout = 1000;
   cfg.same_port_retries = 1;
   cfg.other_port_retries = 3;
@@ -677,12 +675,12 @@ task automatic test_stall_partial_order();
     foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 60 + $urandom_range(40);
   end
   env.fabric.peers[0].check_resend_order = 1;
-  for (int n = lost_from; n < lost_from + lost; n++) env.fabric.peers[0].lose_copy[n] = down ? 1 : 2;
+  env.fabric.peers[0].lose_copy[lost_seq] = down ? 1 : 2;
   bring_up();
   fork
     env.run_slices();
     begin
-      while (env.fabric.peers[0].lose_copy[lost_from+lost-1] != 0) @(posedge clk_i);
+      while (env.fabric.peers[0].lose_copy[lost_seq] != 0) @(posedge clk_i);
       env.fabric.sinks[0].hold_after_first = 32'h3fff_ffff;
       held_at = cycle;
       $display("[%0d] %s: port 0 to be held after the first beat of its next packet", cycle, test_name);
