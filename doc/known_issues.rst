@@ -105,10 +105,10 @@ Failing tests
        out of window. The resend rounds that follow do not recover, and eight
        packets fail (``EVT_DEST_DOWN``) although nothing was lost
    * - ``top_stall_partial_order``, ``top_stall_partial_order_down``
-     - Retries queued behind a beat stuck on a stalled port neither fail over
-       while the port stalls nor move to port 1 once the port is down. After
-       the link resumes nothing more is sent to that node: 8 of 40 packets
-       arrive and none is failed
+     - A retry queued behind a beat stuck on a stalled port neither fails
+       over while the port stalls nor moves to port 1 once the port is down.
+       After the link resumes nothing more is sent to that node: 8 of 40
+       packets arrive and none is failed
    * - ``top_retry_dest_reset``
      - A retry that waits behind a held ACK when its destination is reset
        still starts after the reset, and the node receives a packet that the
