@@ -753,12 +753,12 @@ presented nothing from the handshake until the packet could have started, and
        ``_port`` every response that starts more than 12 cycles after the
        command has been taken must leave on the new port
    * - ``top_stall_partial_order``, ``_down``
-     - Peer 0 loses the first two copies of three writes, then port 0 stalls
-       after the first beat of its next packet. Their next timeout fails peer
-       0 over to port 1 (``_down``: only the first copies are lost, and the
-       link stall limit takes port 0 down). No later packet may start on port
-       1 before the stuck packet, and every packet must arrive within 60,000
-       cycles while the link is still held
+     - Peer 0 loses the first two copies of one write, then port 0 stalls
+       after the first beat of its next packet. The write's next timeout
+       fails peer 0 over to port 1 (``_down``: only the first copy is lost,
+       and the link stall limit takes port 0 down). No later packet may start
+       on port 1 before the stuck packet, and every packet must arrive within
+       60,000 cycles while the link is still held
    * - ``top_retry_dest_reset``
      - Peer 1 loses four writes. Just before their timeout port 1 is held with
        an ACK presented, so the retries wait behind it, and software resets
