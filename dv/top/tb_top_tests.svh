@@ -1255,6 +1255,7 @@ endtask
 `include "tb_top_random_tests.svh"
 `include "tb_top_replay_tests.svh"
 `include "tb_top_read2_tests.svh"
+`include "tb_top_tx_tests.svh"
 
 initial begin : main
   virtual qtm_tb_pio_if pio_v[NumSlices];
@@ -1325,6 +1326,7 @@ initial begin : main
       if (!found) run_ring_test(test_name, found);
       if (!found) run_replay_test(test_name, found);
       if (!found) run_read2_test(test_name, found);
+      if (!found) run_tx_test(test_name, found);
       if (!found) begin
         $error("unknown test %s", test_name);
         $display("TEST FAILED tb_top (unknown test)");
