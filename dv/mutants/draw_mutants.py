@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults for a unit and append them to mutants.tsv."""
+"""Draw one-line RTL faults and append them to mutants.tsv.
+
+draw_mutants.py UNIT [SEED]               first draw of a unit, its share of rows
+draw_mutants.py --add UNIT KIND [SEED]    one more row of KIND for a unit with rows
+draw_mutants.py --checker FILE [SEED]     one row in a bound checker module
+"""
 
 import os
 import re
@@ -25,7 +30,7 @@ CONTROL_OPERATORS = [
 ]
 DATA_OPERATORS = [
     (r"(?<![+])\+(?![+:])", "-"), (r"(?<![-])-(?![-:>])", "+"), (r"(?<![&])&(?![&])", "|"),
-    (r"(?<![|])\|(?![|])", "&"), (r"\^", "&"), (r"~", ""), (r"\[0\]", "[1]"),
+    (r"(?<![|])\|(?![|=-])", "&"), (r"\^", "&"), (r"~", ""), (r"\[0\]", "[1]"),
     (r"1'b1", "1'b0"), (r"1'b0", "1'b1"),
 ]
 CONTROL_LINE = re.compile(r"\b(if|case|unique|priority)\b|\?|==|!=|&&|\|\||valid|ready|state")
@@ -48,6 +53,23 @@ def candidates(unit, kind):
                 is_control = bool(CONTROL_LINE.search(text))
                 if is_control == (kind == "control"):
                     found.append(f"{path}:{number}")
+    return found
+
+
+CHECKER_SKIP = re.compile(r"^\s*(//|import|module|endmodule|function|endfunction|input|output|`|"
+                          r"\)\s*;?\s*$|\(\s*$|[a-z_0-9]+ :\s*$)")
+
+
+def checker_candidates(path, kind):
+    """Lines of a checker that hold part of a property or its helpers."""
+    found = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or CHECKER_SKIP.match(text):
+                continue
+            is_control = bool(CONTROL_LINE.search(text.partition("//")[0]))
+            if is_control == (kind == "control"):
+                found.append(f"{path}:{number}")
     return found
 
 
@@ -86,49 +108,105 @@ def default_test(unit, path):
     return first
 
 
-def main():
-    unit = sys.argv[1]
-    seed = sys.argv[2] if len(sys.argv) > 2 else "qtm"
-    share = SHARE[unit]
-    rows = []
-    if os.path.exists(TABLE):
-        with open(TABLE) as handle:
-            rows = [line.rstrip("\n").split("\t") for line in handle][1:]
-    if any(row[1] == unit for row in rows):
-        sys.exit(f"{unit} already has rows; later draws only add rows by hand")
-    next_id = max([int(row[0][1:]) for row in rows] or [0]) + 1
-    drawn = []
-    first_control = next_id % 2
-    for index in range(share):
-        kind = "control" if (index + first_control) % 2 else "data"
-        pool = candidates(unit, kind)
-        random_file = os.path.join(ROOT, "build", f"shuf-{unit}-{index}")
-        os.makedirs(os.path.dirname(random_file), exist_ok=True)
-        with open(random_file, "wb") as handle:
-            handle.write((f"{seed}-{unit}-{index}" * 4096).encode())
-        order = subprocess.run(["shuf", f"--random-source={random_file}"], input="\n".join(pool),
-                               capture_output=True, text=True, check=True).stdout.split()
-        for place in order:
-            path, number = place.rsplit(":", 1)
-            if any(d[0] == path and d[1] == number for d in drawn):
-                continue
-            with open(os.path.join(ROOT, path)) as handle:
-                text = handle.readlines()[int(number) - 1].rstrip("\n")
-            new = mutate(text, kind)
-            if new is not None and new != text:
-                drawn.append((path, number, kind, text, new))
-                break
-        else:
-            sys.exit(f"no {kind} line in {unit} takes an operator")
+def load_rows():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [line.rstrip("\n").split("\t") for line in handle][1:]
+
+
+def shuffled(pool, tag):
+    """Order the pool by shuf, seeded from a file of the repeated tag."""
+    random_file = os.path.join(ROOT, "build", f"shuf-{tag.replace('/', '_')}")
+    os.makedirs(os.path.dirname(random_file), exist_ok=True)
+    with open(random_file, "wb") as handle:
+        handle.write(tag.encode() * 4096)
+    return subprocess.run(["shuf", f"--random-source={random_file}"], input="\n".join(pool),
+                          capture_output=True, text=True, check=True).stdout.split()
+
+
+def pick(pool, tag, kind, taken):
+    """First line in shuf order that is not taken and takes an operator of its kind."""
+    for place in shuffled(pool, tag):
+        path, number = place.rsplit(":", 1)
+        if (path, number) in taken:
+            continue
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.readlines()[int(number) - 1].rstrip("\n")
+        new = mutate(text, kind)
+        if new is not None and new != text:
+            return (path, number, kind, text, new)
+    return None
+
+
+def append(drawn, unit, next_id, test_for):
     fresh = not os.path.exists(TABLE) or os.path.getsize(TABLE) == 0
     with open(TABLE, "a") as handle:
         if fresh:
             handle.write(HEADER)
         for path, number, kind, text, new in drawn:
-            test = default_test(unit, path)
+            test = test_for(path)
             handle.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{text}\t{new}\t{test}\t\n")
-            print(f"M{next_id:02d} {kind:7} {path}:{number}")
+            print(f"M{next_id:02d} {kind:7} {path}:{number} by {test}")
             next_id += 1
+
+
+def draw_unit(unit, seed, rows, next_id):
+    if any(row[1] == unit for row in rows):
+        sys.exit(f"{unit} already has rows; use --add for more")
+    drawn = []
+    first_control = next_id % 2
+    for index in range(SHARE[unit]):
+        kind = "control" if (index + first_control) % 2 else "data"
+        taken = {(d[0], d[1]) for d in drawn}
+        row = pick(candidates(unit, kind), f"{seed}-{unit}-{index}", kind, taken)
+        if row is None:
+            sys.exit(f"no {kind} line in {unit} takes an operator")
+        drawn.append(row)
+    append(drawn, unit, next_id, lambda path: default_test(unit, path))
+
+
+def draw_more(unit, kind, seed, rows, next_id):
+    """One more row for a unit; the tag counts the unit's rows, so each draw is new."""
+    if kind not in ("control", "data"):
+        sys.exit("kind is control or data")
+    own = [row for row in rows if row[1] == unit and not row[2].endswith("_checker.sv")]
+    taken = {(row[2], row[3]) for row in rows}
+    row = pick(candidates(unit, kind), f"{seed}-{unit}-{len(own)}", kind, taken)
+    if row is None:
+        sys.exit(f"no {kind} line in {unit} takes an operator")
+    append([row], unit, next_id, lambda path: default_test(unit, path))
+
+
+def draw_checker(path, seed, rows, next_id):
+    """One row in a checker; its kind alternates with the row number, as in a unit draw."""
+    path = os.path.relpath(os.path.join(ROOT, path), ROOT)
+    unit = path.split(os.sep)[1]
+    if not path.endswith("_checker.sv") or not os.path.exists(os.path.join(ROOT, path)):
+        sys.exit(f"{path} is not a checker module")
+    if any(row[2] == path for row in rows):
+        sys.exit(f"{path} already has a row")
+    taken = {(row[2], row[3]) for row in rows}
+    first = "control" if next_id % 2 else "data"
+    for kind in (first, "data" if first == "control" else "control"):
+        row = pick(checker_candidates(path, kind), f"{seed}-{path}", kind, taken)
+        if row is not None:
+            break
+    else:
+        sys.exit(f"no line in {path} takes an operator")
+    append([row], unit, next_id, lambda _: default_test(unit, path.replace("_checker", "")))
+
+
+def main():
+    args = sys.argv[1:]
+    rows = load_rows()
+    next_id = max([int(row[0][1:]) for row in rows] or [0]) + 1
+    if args and args[0] == "--add":
+        draw_more(args[1], args[2], args[3] if len(args) > 3 else "qtm", rows, next_id)
+    elif args and args[0] == "--checker":
+        draw_checker(args[1], args[2] if len(args) > 2 else "qtm", rows, next_id)
+    else:
+        draw_unit(args[0], args[1] if len(args) > 1 else "qtm", rows, next_id)
 
 
 if __name__ == "__main__":
