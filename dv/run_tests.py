@@ -7,6 +7,10 @@ build/verilator and run from there; --quick-build compiles the C++ without
 optimization, which halves the build and slows the run. --list FILE restricts
 the run to the test names in FILE (dv/verilator.list names the tests that make
 test also runs in Verilator).
+
+A test expected to "fire" injects a fault that a bound checker must catch. It
+passes when the testbench's own checks pass and the run still fails, naming
+the checker module given by +fires=MODULE.
 """
 
 import concurrent.futures
@@ -38,8 +42,10 @@ def load(path):
             line = line.split("#", 1)[0].split()
             if not line:
                 continue
-            if len(line) < 6 or line[4] not in ("pass", "xfail"):
-                sys.exit(f"{path}:{number}: expected NAME TOP SEED DUT pass|xfail FILELIST...")
+            if len(line) < 6 or line[4] not in ("pass", "xfail", "fires"):
+                sys.exit(f"{path}:{number}: expected NAME TOP SEED DUT pass|xfail|fires FILELIST...")
+            if line[4] == "fires" and not any(word.startswith("+fires=") for word in line[5:]):
+                sys.exit(f"{path}:{number}: a fault-injection test names its checker with +fires=")
             tests.append({"name": line[0], "top": line[1], "seed": line[2], "dut": line[3],
                           "expect": line[4], "args": line[5:]})
     return tests
@@ -135,6 +141,15 @@ def verilator_command(test, quick):
             "+verilator+error+limit+100", f"+seed={seed}"] + plusargs(test)
 
 
+def judge(test, code, output):
+    """Whether a finished run meets the test's expectation."""
+    own_pass = f"TEST PASSED {test['top']}" in output and "TEST FAILED" not in output
+    if test["expect"] != "fires":
+        return code == 0 and own_pass
+    checkers = [word.split("=", 1)[1] for word in test["args"] if word.startswith("+fires=")]
+    return code not in (0, -1) and own_pass and all(f"{name}.sv" in output for name in checkers)
+
+
 def run(test, command, folder, timeout):
     log = os.path.join(folder, test["name"] + ".log")
     start = time.time()
@@ -148,7 +163,7 @@ def run(test, command, folder, timeout):
         code = -1
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n" + output)
-    passed = code == 0 and f"TEST PASSED {test['top']}" in output and "TEST FAILED" not in output
+    passed = judge(test, code, output)
     return test, passed, time.time() - start, log
 
 

@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Apply each fault of mutants.tsv to a copy of the tree and run its test."""
+"""Apply each fault of mutants.tsv to a copy of the tree and run its test.
+
+run_mutants.py [ID...] runs the named rows only, the whole table without them.
+"""
 
 import concurrent.futures
 import os
@@ -11,6 +14,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 MAX_WAIVED = 2
+
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import judge  # noqa: E402
 
 
 def load_tests():
@@ -66,8 +72,10 @@ def run(row, tests, simulator, builder, dpi, timeout):
     output = result.stdout + result.stderr
     with open(os.path.join(WORK, ident + ".log"), "w") as handle:
         handle.write(output)
-    passed = result.returncode == 0 and f"TEST PASSED {top}" in output
-    return row, ("SURVIVED" if passed else "KILLED"), ""
+    passed = judge({"top": top, "expect": test[4], "args": lists}, result.returncode, output)
+    silent = test[4] == "fires" and result.returncode == 0 and f"TEST PASSED {top}" in output
+    detail = "(the checker did not fire)" if silent else ""
+    return row, ("SURVIVED" if passed else "KILLED"), detail
 
 
 def main():
@@ -80,6 +88,15 @@ def main():
     if not rows:
         print("mutants: the table has no rows")
         return 1
+
+    # Keep the named rows
+    wanted = sys.argv[1:]
+    if wanted:
+        unknown = [ident for ident in wanted if ident not in {row[0] for row in rows}]
+        if unknown:
+            print(f"mutants: not in the table: {' '.join(unknown)}")
+            return 1
+        rows = [row for row in rows if row[0] in wanted]
     os.makedirs(WORK, exist_ok=True)
     simulator = os.environ["QTM_SIM"]
     builder = os.environ["QTM_SIM_BUILD"]
