@@ -149,12 +149,49 @@ module tb_membership;
     end
   endtask
 
+  // A vote-out below the policy from both update copies, with only the policy check on
+  task automatic inject_policy();
+    start("fault_policy", 3'b011, 1'b0);
+    $assertoff(0, u_dut);
+    $asserton(0, u_dut.u_checker.a_policy);
+    force u_dut.live_a = 3'b001;
+    force u_dut.live_b = 3'b001;
+    step();
+    release u_dut.live_a;
+    release u_dut.live_b;
+    expect_state(3'b001, 1'b0);
+
+    // Restore by a software write, so the mask does not stay below the policy
+    cfg.enable = 1'b0;
+    ctl.live_we = 1'b1;
+    ctl.live_wdata = 3'b011;
+    step();
+    ctl.live_we = 1'b0;
+    cfg.enable = 1'b1;
+    step();
+    step();
+    expect_state(3'b011, 1'b0);
+  endtask
+
   initial begin
+    string fault;
+
     errors = 0;
     cycle = 0;
     rst_n = 1'b0;
     ctl.live_wdata = '0;
     ctl.probation_wdata = '0;
+
+    // Fault injection runs alone
+    if ($value$plusargs("fault=%s", fault)) begin
+      if (fault == "policy") inject_policy();
+      else fail($sformatf("unknown fault %s", fault));
+      rst_n = 1'b0;
+      step();
+      if (errors == 0) $display("TEST PASSED tb_membership");
+      else $display("TEST FAILED tb_membership (%0d errors)", errors);
+      $finish;
+    end
 
     // Software writes the live mask only while disabled
     start("live_write", 3'b111, 1'b0);
