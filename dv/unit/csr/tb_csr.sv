@@ -231,6 +231,7 @@ module tb_csr;
   logic [2:0] hold_done = '0;
   int soft_reset_delay[3] = '{0, 0, 0};
   int force_clears[3] = '{0, 0, 0};
+  bit fault_expected = 1'b0;
   int vote_outs[3] = '{0, 0, 0};
 
   assign slice0_ctl.soft_reset_done = soft_done[0];
@@ -263,7 +264,7 @@ module tb_csr;
       end
       if (rst_n && force_clear[s]) begin
         force_clears[s]++;
-        if (live_q[s] || joining_q[s])
+        if ((live_q[s] || joining_q[s]) && !fault_expected)
           fail($sformatf("force-clear of live or joining slice %0d", s));
       end
       if (rst_n && sw_voteout.req[s]) begin
@@ -1533,10 +1534,42 @@ module tb_csr;
     test_reset_values();
   endtask
 
+  // Force-clear of a live slice with the fence check broken, and only its checker on
+  task automatic inject_force_clear();
+    int clears_before;
+    $display("[%0d] fault injection, force-clear of a live slice", cycle);
+    live_q = 3'b011;
+    joining_q = 3'b000;
+    idle(2);
+    clears_before = force_clears[0];
+    $assertoff(0, dut);
+    $asserton(0, dut.checker_i.gen_slice[0]);
+    fault_expected = 1'b1;
+    force dut.cmd_i.slice_fenced = 3'b111;
+    wr(SLICE_CTL, 32'h0000_0002);
+    idle(3);
+    release dut.cmd_i.slice_fenced;
+    fault_expected = 1'b0;
+    expect_eq("force-clear of live slice 0", force_clears[0], clears_before + 1);
+  endtask
+
   initial begin
+    string fault;
+
     $display("tb_csr: register block test");
     idle(5);
     rst_n = 1'b1;
+
+    // Fault injection runs alone
+    if ($value$plusargs("fault=%s", fault)) begin
+      if (fault == "force_clear_live") inject_force_clear();
+      else fail($sformatf("unknown fault %s", fault));
+      idle(5);
+      if (errors == 0) $display("TEST PASSED tb_csr");
+      else $display("TEST FAILED tb_csr: %0d errors", errors);
+      $finish;
+    end
+
     test_reset_values();
     test_read_write();
     test_enable_lock();
