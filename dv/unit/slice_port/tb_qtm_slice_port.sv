@@ -1041,7 +1041,44 @@ module tb_qtm_slice_port;
     ctl.soft_reset_req <= 1'b0;
   endtask
 
+  // Accept while blocked, with every assertion off but the one under test
+  task automatic inject_blocked(string side);
+    $display("tb_qtm_slice_port: fault injection, %s side accepts while blocked", side);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_cycles(20);
+    @(negedge clk);
+    $assertoff(0, dut);
+    if (side == "pio") begin
+      $asserton(0, dut.u_pio.u_checker.a_no_accept_blocked);
+      force dut.pio_block = 1'b1;
+      force dut.u_pio.pio_arready = 1'b1;
+    end else if (side == "mem") begin
+      $asserton(0, dut.u_mem.u_checker.a_quiet_blocked);
+      force dut.mem_block = 1'b1;
+      force dut.u_mem.memw_aw_ready_o = 1'b1;
+    end else begin
+      fail($sformatf("unknown fault %s", side));
+    end
+    wait_cycles(4);
+
+    // Check that the fault is in place and the rest of the port is quiet
+    if (side == "pio" && (pio_awready || !pio_arready || !dut.u_pio.block_i))
+      fail("PIO fault not in place");
+    if (side == "mem" && (mem_awvalid || mem_wvalid || mem_arvalid || mem_bready || mem_rready ||
+                          !dut.u_mem.memw_aw_ready_o || !dut.u_mem.block_i))
+      fail("memory fault not in place");
+    release dut.pio_block;
+    release dut.u_pio.pio_arready;
+    release dut.mem_block;
+    release dut.u_mem.memw_aw_ready_o;
+    wait_cycles(4);
+    if (errors == 0) $display("TEST PASSED tb_qtm_slice_port");
+    else $display("TEST FAILED tb_qtm_slice_port: %0d errors", errors);
+  endtask
+
   initial begin
+    string fault;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.mem_read_timeout = 20'd200;
@@ -1049,6 +1086,12 @@ module tb_qtm_slice_port;
     ctl.soft_reset_req = 1'b0;
     rdval.data = '0;
     rdval.err = 1'b0;
+
+    // Fault injection runs alone
+    if ($value$plusargs("fault=%s", fault)) begin
+      inject_blocked(fault);
+      $finish;
+    end
 
     // Access in the first cycle after reset
     $display("tb_qtm_slice_port: reset, then a write in the first cycle after it");
