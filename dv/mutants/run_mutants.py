@@ -98,8 +98,8 @@ def main():
             return 1
         rows = [row for row in rows if row[0] in wanted]
     os.makedirs(WORK, exist_ok=True)
-    simulator = os.environ["QTM_SIM"]
-    builder = os.environ["QTM_SIM_BUILD"]
+    simulator = os.environ.get("QTM_SIM", os.path.join(ROOT, "tools", "sim.sh"))
+    builder = os.environ.get("QTM_SIM_BUILD", os.path.join(ROOT, "tools", "sim_build.sh"))
     timeout = int(os.environ.get("QTM_TEST_TIMEOUT", "600"))
     dpi = os.path.join(ROOT, "build", "test", "libqtm_dpi.so")
     subprocess.run([sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--dpi-only"],
