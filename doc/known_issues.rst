@@ -242,10 +242,17 @@ Other units
   under five minutes, so it has no out-of-window packets. The message model
   and the acceptance unit test send them, but not cycle by cycle through the
   pipeline's bypasses.
-* The mutant table holds 31 faults, one more than the 30 the plan shares out,
-  because the transmitters' replay arbiter got a row of its own after their
-  five were drawn. Two rows are waived as equivalent: M10 by reasoning, and
-  M28, whose line only drives a sink for unused fields, by the open
-  synthesis tool's equivalence commands (``equiv_simple`` and
-  ``equiv_induct``). The equivalence flow named for this, eqy, split the
-  module into more than 3,000 partitions and was stopped.
+* The mutant table holds 42 faults, which are deliberate test bugs that
+  ``make mutants`` applies to copies of the tree. 40 are killed and 2 are
+  waived as equivalent: M10 by reasoning, and M28, whose line only drives a
+  sink for unused fields, by the open synthesis tool's equivalence commands
+  (``equiv_simple`` and ``equiv_induct``). The equivalence flow named for
+  this, eqy, split the module into more than 3,000 partitions and was
+  stopped. The 11 rows M32 to M42 were run on their own, and M01 to M31 were
+  not run again with them, so their count comes from the last full run.
+* No mutant rows have been drawn yet in the 21 checker modules of the
+  transmitters, acceptance, the read comparator, the replicator, the
+  rendezvous and interrupt unit, the buffer, the common blocks, the voter
+  and self-check. The rendezvous and interrupt unit and self-check also
+  have only one row each, not two. These units were being rewritten when
+  the last rows were drawn, and a line drawn there would have moved.

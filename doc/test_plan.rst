@@ -838,6 +838,106 @@ Known issues
 Tests that the design fails are listed as ``xfail`` in ``dv/tests.list`` and
 described, with every other known issue, in *Known issues*.
 
+Mutation tests
+--------------
+
+The mutation tests check that the tests catch real faults. Each row of
+``dv/mutants/mutants.tsv`` is a one-line fault in the RTL, given as the file,
+the line, the old and the new text, its kind (control or data), the test
+that must catch it and a note. These faults are deliberate test bugs. Each is
+applied to its own copy of the tree in ``build/mutants/ID``, never to the
+design, and the copy is run against the test of its row.
+
+You draw rows with ``dv/mutants/draw_mutants.py``. It lists the candidate
+lines, orders them with ``shuf`` seeded from a fixed word and the unit or
+file name, and takes the fault from fixed lists of control and data
+operators:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - Rows drawn
+   * - ``draw_mutants.py UNIT``
+     - the unit's first share, alternating control and data
+   * - ``draw_mutants.py --add UNIT KIND``
+     - one more row of the given kind for a unit that has rows
+   * - ``draw_mutants.py --checker FILE``
+     - one row in a bound checker module (``rtl/UNIT/*_checker.sv``)
+
+New rows are committed before they are run. A row leaves the table only if
+its copy does not build or its line is gone, and later draws only add rows.
+A unit must have at least two rows, one control and one data, and every
+checker module one row.
+
+``make mutants`` runs the whole table. To run some rows, name them, for
+example ``QTM_JOBS=2 python3 dv/mutants/run_mutants.py M32 M33``. Each row
+ends in one of these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Result
+     - Meaning
+   * - ``KILLED``
+     - the test failed on the copy, by its own checks, an assertion or its
+       cycle watchdog
+   * - ``WAIVED``
+     - the test passed and the note begins with ``waived`` and gives the
+       reason (at most two rows in all)
+   * - ``SURVIVED``
+     - the test passed, which fails the run
+   * - ``NOBUILD``, ``STALE``, ``TIMEOUT``
+     - the copy did not build, the line is gone, or the wall-clock limit
+       was reached. None of them is a kill, and each fails the run
+
+A fault that makes a checker stricter is killed by any test in which the
+assertion then fires. A fault that weakens a check is killed only by a test
+that makes the checked fault happen. Such a fault-injection test forces the
+fault into the design with every other assertion switched off, and is
+listed with the expectation ``fires`` and ``+fires=MODULE``. It passes when
+the testbench's own checks pass and the run fails with that checker module
+named. The fault-injection tests are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 26 42
+
+   * - Test
+     - Checker
+     - Injected fault
+   * - ``membership_fault_policy``
+     - ``qtm_membership_checker``
+     - both update copies vote one of two live slices out with the simplex
+       policy off
+   * - ``csr_fault_force_clear_live``
+     - ``qtm_csr_checker``
+     - the fence check is forced open and live slice 0 is force-cleared
+   * - ``slice_port_fault_pio_blocked``
+     - ``qtm_slice_pio_checker``
+     - AR ready is forced high while the PIO side is blocked
+   * - ``slice_port_fault_mem_blocked``
+     - ``qtm_slice_mem_checker``
+     - the upstream AW ready is forced high while the memory side is blocked
+
+The table holds 42 rows. Rows M32 to M42 were drawn for the membership,
+access table, register, receiver and slice port units and their checkers,
+and were run with ``run_mutants.py`` (the script behind ``make mutants``).
+Seven were killed by the existing unit tests. Four weakened a check and
+survived, and each is killed by one of the fault-injection tests above. Rows
+M01 to M31 were not run again with these rows. Their last full
+``make mutants`` run, made before M32 to M42 were drawn, gave 29 killed and
+2 waived as equivalent (M10 and M28).
+
+Rows are still to be drawn for the nine units that were being rewritten
+when M32 to M42 were drawn, because a line drawn there would have moved:
+the transmitters, acceptance, the read comparator, the replicator, the
+rendezvous and interrupt unit, the buffer, the common blocks, the voter and
+self-check. Their 21 checker modules have no row yet, and the rendezvous and
+interrupt unit and self-check have one row each instead of two.
+
 What is not tested
 ------------------
 
