@@ -224,6 +224,11 @@ Verification
   that meets such a chain fails for that reason alone.
 * The tests that do not pass in Verilator are listed in the test plan,
   section *Running the tests*. ``make test`` runs a subset there.
+* In Verilator a failed assertion does not fail a test. The runner raises
+  the error limit, and the run then exits 0 with the failures only printed,
+  so there a test fails only by its own checks or its watchdog (seen on
+  ``membership_fault_policy``). The fault-injection tests, which expect a
+  checker to fire, fail in Verilator for this reason.
 
 Other units
 ~~~~~~~~~~~

@@ -922,6 +922,12 @@ named. The fault-injection tests are:
      - ``qtm_slice_mem_checker``
      - the upstream AW ready is forced high while the memory side is blocked
 
+The fault-injection tests pass in the simulator only. In Verilator the
+scope given to ``$assertoff`` is ignored, and a run whose assertions fail
+still exits 0 once the runner has raised the error limit, so these tests
+fail there (``membership_fault_policy`` was run in Verilator, the other
+three were not).
+
 The table holds 42 rows. Rows M32 to M42 were drawn for the membership,
 access table, register, receiver and slice port units and their checkers,
 and were run with ``run_mutants.py`` (the script behind ``make mutants``).
