@@ -569,13 +569,33 @@ on that port, so its packets stay in order. After a global reset, node *n* is
 bound to port *n* [0]. Failover and software change the binding.
 
 Each sent packet waits for its ACK for the ACK timeout, counted from its last
-beat, and counts its own retries. When the timeout runs out:
+beat. Packets to one destination are sent again in resend rounds, in sequence
+order. Only the oldest unacknowledged packet of a destination decides a
+round. When its timeout runs out, it is sent again, and every younger
+unacknowledged packet to that destination whose own timeout has also run out
+is sent again behind it, in sequence order. A younger packet whose timeout
+runs out while an older packet to its destination still waits for its ACK
+waits for that packet's next round, or for its ACK. A new packet to the
+destination is held while an older packet to it waits to be sent again. Every resend restarts its own
+timeout at its last beat, so no copy is sent again earlier than the ACK
+timeout after the previous copy.
 
-#. while the packet's count is below the same-port retry limit, it is sent
-   again (``EVT_RETRY``)
+For example, packets 10 to 29 go to one node and packet 12 is lost. Packets 13
+to 29 arrive out of window and are dropped. Packets 10 and 11 are acknowledged.
+When the timeout of packet 12 runs out, the round sends 12, then 13 to 29 in
+order as their own timeouts run out, and the node accepts all of them.
+
+Each packet counts the rounds it was sent again in. The oldest unacknowledged
+packet of a destination has been in every round of the younger ones, so it
+reaches the limits first and decides for the destination. When its timeout
+runs out:
+
+#. while the packet's count is below the same-port retry limit, the round is
+   sent again on the same port (``EVT_RETRY`` for each packet)
 #. once the count reaches that limit, its destination is rebound to the other
    port (``EVT_FAILOVER``) unless that has already happened, the count starts
-   again, and the packet is sent again up to the other-port retry limit
+   again, and the round is sent on the other port up to the other-port retry
+   limit
 #. once that count is used up too, the destination goes down.
 
 Every resend counts one ``EVT_RETRY``, the one that follows a failover
@@ -584,9 +604,7 @@ or retry, leaves on the port that the destination is bound to at that
 moment. A packet whose destination has been rebound meanwhile (by
 another packet's failover, by software or by a link stall) counts against
 the other-port limit from then on. A packet is therefore sent at most
-1 + same-port limit + other-port limit times. Because the receiver accepts
-only the expected number, the later packets to a destination time out behind
-a lost one and are sent again in sequence order.
+1 + same-port limit + other-port limit times.
 
 A retried ``WRITE`` or ``INTERRUPT`` carries the same payload. A retried
 ``READ_RSP`` is fetched from slice memory again and voted again, see
