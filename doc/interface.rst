@@ -554,7 +554,8 @@ Received ACKs
 ~~~~~~~~~~~~~
 
 The receiver sends its ACK on the transmit channel of the port on which the
-packet arrived, at the next packet boundary. A received ``ACK`` is routed by
+packet arrived, at the next packet boundary. While another packet waits, at
+most one ACK is sent ahead of it at each packet boundary. A received ``ACK`` is routed by
 its tag to the outstanding-table entry, whichever port it arrived on. An
 ``ACK`` whose source, sequence and incarnation do not match that entry is
 stale, and is counted (``EVT_STALE_ACK``) and dropped. An ``ACK OK`` frees the
@@ -1470,6 +1471,10 @@ waiting to be sent. Packets to one destination leave in sequence order, so
 a PIO packet to a node whose older read responses are queued also waits for
 each of them (33 beats for a 512-byte response) and one ACK at each packet
 boundary. At most two such responses can wait besides the one in progress.
+A packet to a node with older packets waiting to be sent again waits for
+them in the same way. Packets held for their own node do not hold a PIO
+packet to another node, which waits only for the packet in progress and one
+ACK.
 
 Throughput. With 512-byte remote reads, requesters bound to both ports, both
 ports busy and a slice memory latency of 200 cycles, each transmit port must
