@@ -9,8 +9,9 @@ the plan was fixed before the RTL was started. Rows 15 to 19 come from a
 second review of the fixed plan. Rows 20 to 29 come from a review of the
 remote read path, the interrupt ring and joins as specified and built, made
 from the requirements, the plan, the specification and the stated
-implementation choices, without the RTL. The rules that the fixes introduced are
-stated in the interface specification.
+implementation choices, without the RTL. Rows 30 to 32 are faults in the
+transmitters that failing tests found after the RTL was built. The rules that
+the fixes introduced are stated in the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -181,9 +182,9 @@ updated. The model runs are those reported in *Protocol models*.
      - ``top_pio_latency`` (idle port), ``top_pio_latency_busy`` (ports
        busy with ACKs), ``top_pio_latency_rsp_load`` (a port busy with read
        responses, with PIO packets to the requester and to another node),
-       ``fabric_tx_read_pio_other``. Two PIO packets held behind older
-       responses still block a third to another node
-       (``fabric_tx_read_pio_other_burst``, listed in *Known issues*)
+       ``fabric_tx_read_pio_other``, ``fabric_tx_read_pio_other_burst`` (two
+       PIO packets held behind older responses do not block a third to
+       another node, see row 31)
    * - 14
      - A requester that sends reads on both ports gets every response on its
        bound port, so the other port carries only ACKs.
@@ -335,6 +336,42 @@ updated. The model runs are those reported in *Protocol models*.
      - minor
      - The notes and the release table were rewritten.
      - none needed
+   * - 30
+     - Each outstanding entry was resent on its own ACK timer. A packet first
+       sent while an older packet to its node waited for its resend got a
+       timer ahead of the older one, went first in every later round, was
+       dropped as out of window each time, and took the destination down.
+     - critical
+     - Resends go in rounds per destination. Only the oldest unacknowledged
+       packet decides a round, younger packets whose timers ran out follow
+       it in sequence order, and new packets to the node wait behind them.
+       The outstanding table keeps the order of each destination's packets
+       for this.
+     - ``fabric_tx_resend_round`` (bursts of 20 to 24 packets to a node on
+       each port with one packet lost twice, one ACK lost, every first ACK
+       lost), ``top_random_noreads_seed4``, ``top_ack_timer_backpressure``,
+       ``top_rebind_stall_order``
+   * - 31
+     - Packets that must wait behind older packets to their node (two PIO
+       packets behind queued read responses, or new packets behind a resend
+       round) filled both new-packet registers, and a PIO packet to another
+       node waited 58 beats behind them.
+     - major
+     - A packet that must wait leaves its register and is parked in its
+       table entry. It is sent through the retry register once the older
+       packets to its node have left.
+     - ``fabric_tx_read_pio_other_burst``, ``fabric_tx_round_other``
+       (a PIO packet to another node leaves 6 cycles after its request while
+       ten packets to a node wait behind a round)
+   * - 32
+     - At a packet boundary every queued ACK, up to four, and any ACK queued
+       meanwhile, went ahead of a waiting packet, where *Limits* counts one
+       ACK at each boundary.
+     - minor
+     - While another packet waits, at most one ACK is sent ahead of it at
+       each boundary.
+     - ``fabric_tx_ack_boundary`` (sixteen ACKs requested with two 512-byte
+       responses and a PIO packet to their node queued)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

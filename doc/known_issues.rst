@@ -60,24 +60,6 @@ Failing tests
        29 undecided reads, fewer than the 32 reads in flight of *Limits*.
        The throughput target itself needs about 16 and is met
        (``top_read_throughput``).
-   * - ``fabric_tx_read_pio_other_burst``
-     - Two PIO packets to a node with older read responses queued fill both
-       new-packet registers of the transmitter, and a PIO packet to any
-       other node then waits 58 beats, more than the 35 that *Limits*
-       allows. One such packet is passed correctly
-       (``fabric_tx_read_pio_other``). A full fix parks blocked packets by
-       table entry instead of holding them in registers.
-   * - ``top_random_noreads_seed4``, ``top_ack_timer_backpressure``
-     - Resends follow each entry's own ACK timer, not sequence order. A packet
-       first sent while an older packet to the same node waits for its resend
-       gets a timer that runs ahead of the older one's, so in every later
-       round it is resent first and the peer drops it as out of window. The
-       later packets to that node then use up their retries and the
-       destination goes down, although *Port binding, retry and failover*
-       says that they are sent again in sequence order. Holding an expired
-       entry behind an older packet to the same node fixed both tests but
-       broke ``top_rebind_stall_order``, so it was not kept. A fix needs
-       resends ordered per node in the outstanding table.
 
 Weaknesses
 ----------
@@ -85,10 +67,10 @@ Weaknesses
 Remote reads
 ~~~~~~~~~~~~
 
-* Ordering of read responses is kept within one transmitter's table. A
-  response reserved in the table of the port that the requester was bound to
-  at acceptance, and sent after a rebind on the other port, can be overtaken
-  by a later packet to the same node. The receiver drops the overtaking
+* Ordering of read responses, and resend rounds, are kept within one
+  transmitter's table. A response reserved in the table of the port that the
+  requester was bound to at acceptance, and sent after a rebind on the other
+  port, can be overtaken by a later packet to the same node. The receiver drops the overtaking
   packet as out of window and the sender's retry recovers, at the cost of a
   timeout.
 * While one destination's response waits for its replay, retries to other
@@ -194,10 +176,31 @@ Transmitters
 * During a link stall a requester still bound to the down port keeps its
   read credits in that port's table. That table then always has packets to
   hand over, and the hold keeps the live port's PIO packets waiting past the
-  34 beats of *Limits* (*Design review*, row 25). No test covers it.
-* At a packet boundary the transmitter sends every queued ACK, up to four,
-  before the next packet, where *Limits* counts one. No latency test went
-  over its limit because of this.
+  34 beats of *Limits* (*Design review*, row 25). No test covers it. The
+  hold also covers parked packets and queued resends of a destination that
+  was rebound to the live port, so a resend round on the down port's table
+  holds every new packet of the live port until the round has been handed
+  over.
+* Resend rounds and parked packets are ordered within one transmitter's
+  table. A destination whose packets sit in both tables (see the first item
+  under *Remote reads*) has two rounds that are not ordered against each
+  other.
+* A new read response whose slot read has begun when a round of its
+  destination starts is still sent ahead of that round. The receiver drops
+  it as out of window if an older packet was lost, and it is sent again in
+  the next round.
+* A packet waiting at the transmit queue to go to the peer port through the
+  action stage (a read response bound to the peer, or a packet whose
+  destination was just rebound) waits while an older packet to its node
+  sits in a new packet or retry register. The transmit queue then holds
+  every other packet to that port too.
+* While a transmitter holds a parked read response, or one that left its
+  parking and has not been sent, it takes no new read response to any
+  destination. This only happens behind a resend round or behind a PIO
+  packet that waits for an older response to its node.
+* The order of each destination's packets is kept in a 32 by 32 bit matrix
+  per transmitter, written when a packet is loaded. Its area has not been
+  measured by a synthesis run.
 * A request for one port waits while the other port's register in the
   destination table is full, which only happens while that transmitter's
   table is full.

@@ -10,6 +10,7 @@ rtl/fabric_tx/qtm_tx_link.sv
 rtl/fabric_tx/qtm_tx_action.sv
 rtl/fabric_tx/qtm_tx_alloc.sv
 rtl/fabric_tx/qtm_tx_timer.sv
+rtl/fabric_tx/qtm_tx_round.sv
 rtl/fabric_tx/qtm_tx_peer.sv
 rtl/fabric_tx/qtm_tx_notify.sv
 rtl/fabric_tx/qtm_tx_rsp.sv

@@ -46,6 +46,7 @@ module qtm_tx_action
     input logic [3:0] ent_retries_i[TxEntries],
     input logic ent_other_i[TxEntries],
     input logic [TxEntries-1:0] ent_relay_i,
+    input logic [TxEntries-1:0] ent_first_i,
     input pkt_type_e ptype_i,
 
     // Entry in the stage
@@ -89,6 +90,7 @@ module qtm_tx_action
   logic c1_fail;
   logic c1_other_q;
   logic c1_relay_q;
+  logic c1_first_q;
   logic c1_move;
   logic c1_sync;
   logic c1_pio;
@@ -146,6 +148,8 @@ module qtm_tx_action
       c1_action = ActFail;
     end else if (done_i) begin
       c1_action = ActResend;
+    end else if (c1_first_q) begin
+      c1_action = c1_redirect ? ActRelay : ActFirst;
     end else if (c1_relay_q) begin
       c1_action = ActRelay;
     end else if (c1_other_q) begin
@@ -181,6 +185,7 @@ module qtm_tx_action
       c1_retries_q <= '0;
       c1_other_q   <= 1'b0;
       c1_relay_q   <= 1'b0;
+      c1_first_q   <= 1'b0;
     end else if (pop) begin
       c1_valid_q   <= 1'b1;
       c1_entry_q   <= pop_entry;
@@ -188,6 +193,7 @@ module qtm_tx_action
       c1_retries_q <= ent_retries_i[pop_entry];
       c1_other_q   <= ent_other_i[pop_entry];
       c1_relay_q   <= ent_relay_i[pop_entry];
+      c1_first_q   <= ent_first_i[pop_entry];
     end else if (c1_go) begin
       c1_valid_q <= 1'b0;
     end
@@ -205,7 +211,7 @@ module qtm_tx_action
     to_other_o = 1'b0;
     if (c1_go) begin
       case (c1_action)
-        ActFree: free_o = 1'b1;
+        ActFree:  free_o = 1'b1;
         ActFail: begin
           free_o = 1'b1;
           evt_o = 1'b1;
@@ -237,6 +243,7 @@ module qtm_tx_action
           handoff_o  = c1_resend_peer;
           to_other_o = 1'b1;
         end
+        ActFirst: to_other_o = 1'b1;
         default: begin
           free_o = 1'b1;
           upd_o = 1'b1;
@@ -264,6 +271,7 @@ module qtm_tx_action
   assign action_o = c1_action;
   assign replay_o = c1_replay;
   assign retry_load_o = c1_go && (((c1_action == ActRetry) && !c1_replay) ||
+      (c1_action == ActFirst) ||
       ((c1_action == ActResend) && !c1_resend_peer));
 
 endmodule

@@ -66,6 +66,10 @@ module qtm_tx_builder
   link_pkt_t ack_pkt;
   link_pkt_t pkt;
 
+  // Send at most one ACK at a boundary while another packet waits, so that a packet behind
+  // others to its node waits for one ACK at each of their boundaries
+  logic ack_last_q;
+
   always_comb begin
     pick_np  = 1'b0;
     pick_ack = 1'b0;
@@ -75,7 +79,7 @@ module qtm_tx_builder
     if (advance_i && !cont_valid_q && !rsp_busy_i) begin
       if (np_valid_i && np_pio_i) begin
         pick_np = 1'b1;
-      end else if (ack_valid_i) begin
+      end else if (ack_valid_i && !ack_last_q) begin
         pick_ack = 1'b1;
       end else if (rt_valid_i) begin
         pick_rt = 1'b1;
@@ -85,7 +89,17 @@ module qtm_tx_builder
         pick_nr = 1'b1;
       end else if (np_valid_i) begin
         pick_np = 1'b1;
+      end else if (ack_valid_i) begin
+        pick_ack = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ack_last_q <= 1'b0;
+    end else if (pick_np || pick_ack || pick_rt || pick_fr || pick_nr) begin
+      ack_last_q <= pick_ack;
     end
   end
 

@@ -70,11 +70,16 @@ package qtm_tx_pkg;
     ActFailover,
     ActDown,
     ActRelay,
-    ActResend
+    ActResend,
+    ActFirst
   } action_e;
 
   // New packet registers of a transmitter
   localparam int unsigned NewPackets = 2;
+
+  // First sends checked against resend rounds: the new packet registers, then the response
+  // and retry registers
+  localparam int unsigned FirstSends = NewPackets + 2;
 
   // Packets between scheduling and their last beat on one link
   localparam int unsigned LinkPipeDepth = 8;

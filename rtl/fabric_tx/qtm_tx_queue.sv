@@ -22,6 +22,7 @@ module qtm_tx_queue
     input logic action_go_i,
     input logic action_retry_i,
     input logic action_handoff_i,
+    input logic action_first_i,
     input link_pkt_t action_pkt_i,
     input logic action_par_i,
 
@@ -41,6 +42,9 @@ module qtm_tx_queue
     output logic [NewPackets-1:0] np_loaded_o,
     output logic [NodeWidth-1:0] np_dst_o[NewPackets],
     input logic [NewPackets-1:0] np_behind_i,
+    input logic [NewPackets-1:0] np_park_i,
+    output logic [NewPackets-1:0] np_park_o,
+    output logic [TxEntryWidth-1:0] np_entry_o[NewPackets],
 
     // Packets for the link
     output logic np_valid_o,
@@ -50,6 +54,9 @@ module qtm_tx_queue
     output logic rt_valid_o,
     output link_pkt_t rt_pkt_o,
     input logic rt_take_i,
+    input logic rt_park_i,
+    output logic rt_park_o,
+    output logic rt_first_o,
 
     // Packets for the peer port
     output logic ho_valid_o,
@@ -83,10 +90,12 @@ module qtm_tx_queue
     output logic parity_err_o
 );
 
-  // Retry register
+  // Retry register, which also takes parked first sends
   logic rt_valid_q;
+  logic rt_first_q;
   logic rt_par_q;
   link_pkt_t rt_pkt_q;
+  logic rt_park;
 
   // New packet registers. The older of two loaded ones is np_old_q.
   logic [NewPackets-1:0] np_valid_q;
@@ -204,21 +213,30 @@ module qtm_tx_queue
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rt_valid_q <= 1'b0;
+      rt_first_q <= 1'b0;
       rt_par_q   <= 1'b0;
       rt_pkt_q   <= '0;
     end else if (action_retry_i) begin
       rt_valid_q <= 1'b1;
+      rt_first_q <= action_first_i;
       rt_par_q   <= action_par_i;
       rt_pkt_q   <= action_pkt_i;
     end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt) || rt_drop ||
-                 rt_to_nr_i) begin
+                 rt_to_nr_i || rt_park) begin
       rt_valid_q <= 1'b0;
     end
   end
 
+  // Park a first send again when an older packet of its destination must be sent again first,
+  // so that the register stays free for that resend
+  assign rt_park = rt_valid_q && rt_first_q && rt_park_i && !own_down_i && !rt_doomed &&
+      !dead_both_i && !rt_moved && !rt_pkt_q.has_slot;
+  assign rt_park_o = rt_park;
+  assign rt_first_o = rt_first_q;
+
   // A response with a payload leaves through the response register
   assign rt_valid_o = rt_valid_q && !own_down_i && !rt_doomed && !dead_both_i && !rt_moved &&
-      !rt_pkt_q.has_slot;
+      !rt_pkt_q.has_slot && !(rt_first_q && rt_park_i);
   assign rt_pkt_o = rt_pkt_q;
 
   // Free a new packet register as it leaves
@@ -227,8 +245,20 @@ module qtm_tx_queue
   logic [NewPackets-1:0] np_free;
   logic np_load_index;
 
+  // Park a new packet that must wait behind older packets of its destination in its table
+  // entry, so that it frees the register for packets to other destinations
+  logic [NewPackets-1:0] np_park;
+
+  for (genvar i = 0; i < NewPackets; i++) begin : g_np_park
+    assign np_park[i] = np_valid_q[i] && np_park_i[i] && !own_down_i && !dead_both_i &&
+        !np_doomed[i] && !np_moved_each[i] && !(np_take_i && (np_select == 1'(i)));
+    assign np_entry_o[i] = np_pkt_q[i].entry;
+  end
+
+  assign np_park_o = np_park;
+
   for (genvar i = 0; i < NewPackets; i++) begin : g_np_leave
-    assign np_leave[i] = (np_take_i && (np_select == 1'(i))) ||
+    assign np_leave[i] = (np_take_i && (np_select == 1'(i))) || np_park[i] ||
         (rd_go && !rd_from_rt && (rd_np_index == 1'(i))) ||
         (dp_go && dp_from_np && (dp_index == 1'(i))) || (np_drop && (np_head == 1'(i)));
     assign np_free[i] = !np_valid_q[i] || np_leave[i];

@@ -62,6 +62,7 @@ module qtm_tx_rsp
     input logic rt_doomed_i,
     input link_pkt_t rt_pkt_i,
     input logic rt_par_i,
+    input logic rt_first_i,
     output logic rt_to_nr_o,
     input logic fr_valid_i,
     input logic fr_ok_i,
@@ -99,6 +100,10 @@ module qtm_tx_rsp
     output logic nr_peer_o,
     output link_pkt_t nr_pkt_o,
     output logic [NewPackets-1:0] np_behind_o,
+    input logic nr_blocked_i,
+    output logic nr_park_o,
+    output logic [TxEntries-1:0] ent_rsp_o,
+    output logic [TxEntryWidth-1:0] nr_entry_o,
     input logic nr_take_i,
     output logic job_valid_o,
     output logic [SlotWidth-1:0] job_slot_o,
@@ -125,6 +130,7 @@ module qtm_tx_rsp
   logic nr_valid_q;
   logic nr_own_q;
   logic nr_resend_q;
+  logic nr_first_q;
   logic nr_par_q;
   link_pkt_t nr_pkt_q;
 
@@ -242,6 +248,7 @@ module qtm_tx_rsp
   logic nr_redirect;
   logic nr_fr_drop;
   logic nr_leaving;
+  logic nr_park;
   logic nr_sent_back;
   logic cp_abandon;
   logic free_room;
@@ -254,19 +261,21 @@ module qtm_tx_rsp
   assign fr_to_nr_o = fr_want_nr && nr_free && !rt_want_nr;
   assign load_to_nr = load_i && load_rsp_i && load_own_i;
   assign load_ready_o = !load_own_i || (nr_free && !rt_want_nr && !fr_want_nr);
-  assign nr_leaving = job_take_i || nr_drop || nr_redirect || nr_fr_drop;
+  assign nr_leaving = job_take_i || nr_drop || nr_redirect || nr_fr_drop || nr_park;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       nr_valid_q  <= 1'b0;
       nr_own_q    <= 1'b0;
       nr_resend_q <= 1'b0;
+      nr_first_q  <= 1'b0;
       nr_par_q    <= 1'b0;
       nr_pkt_q    <= '0;
     end else if (rt_to_nr_o || fr_to_nr_o || load_to_nr) begin
       nr_valid_q  <= 1'b1;
       nr_own_q    <= !fr_to_nr_o;
       nr_resend_q <= rt_to_nr_o;
+      nr_first_q  <= !rt_to_nr_o || rt_first_i;
       if (rt_to_nr_o) begin
         nr_par_q <= rt_par_i;
         nr_pkt_q <= rt_pkt_i;
@@ -346,6 +355,34 @@ module qtm_tx_rsp
         (np_after_cp_q[i] && cp_valid_q && (cp_pkt_q.hdr.dst == np_dst_i[i])));
   end
 
+  // Park a new response that must wait behind older packets of its destination in its table
+  // entry, so that the register stays free for resends. That is the case while an older packet
+  // to its node waits to be sent again, or while an older new packet to its node is queued.
+  logic [NewPackets-1:0] nr_after_np_q;
+
+  for (genvar i = 0; i < NewPackets; i++) begin : g_nr_after
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        nr_after_np_q[i] <= 1'b0;
+      end else if (load_to_nr) begin
+        nr_after_np_q[i] <= np_valid_i[i] && (np_dst_i[i] == load_pkt_i.hdr.dst);
+      end else if (np_load[i] || !np_valid_i[i]) begin
+        nr_after_np_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  assign nr_park = nr_valid_q && nr_own_q && nr_first_q && !ent_fail_i[nr_pkt_q.entry] &&
+      !own_down_i && (nr_blocked_i || ((nr_after_np_q & np_valid_i) != '0));
+  assign nr_park_o = nr_park;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      ent_rsp_o[i] = ent_rsp_q[i] && ent_hold_q[i];
+    end
+  end
+  assign nr_entry_o = nr_pkt_q.entry;
+
   // Drop an own response whose destination went down before its slot was read. It then counts
   // as sent, so the reaper frees its entry.
   assign nr_drop = nr_valid_q && nr_own_q && ent_fail_i[nr_pkt_q.entry] && free_room;
@@ -365,7 +402,7 @@ module qtm_tx_rsp
   assign nr_peer_o = !cp_own_q && !cp_orphan_q;
   assign nr_pkt_o = cp_pkt_q;
   assign job_valid_o = nr_valid_q && !(nr_own_q && ent_fail_i[nr_pkt_q.entry]) && !own_down_i &&
-      (!cp_valid_q || nr_take_i);
+      !nr_park && (!cp_valid_q || nr_take_i);
   assign job_slot_o = nr_pkt_q.slot;
   assign job_len_o = nr_pkt_q.hdr.len;
   assign rsp_room_o = rst_ni && !nr_valid_q && !rt_want_nr && !fr_want_nr;

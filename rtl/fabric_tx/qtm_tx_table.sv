@@ -145,15 +145,30 @@ module qtm_tx_table
       .parity_err_o(ack_parity_err)
   );
 
-  // Timers that ran out, one entry a lane per cycle
-  logic [TxEntries-1:0] expire_hits;
-  logic [1:0] expire_valid;
-  logic [1:0][TxEntryWidth-1:0] expire_entry;
+  // Timers that ran out, and resends in sequence order per destination
+  logic [TxEntries-1:0] timer_due;
   logic [TxEntries-1:0] ent_lane_q;
+  logic round_push;
+  logic [TxEntryWidth-1:0] round_entry;
+  logic [TxEntries-1:0] round_hits;
+  logic [TxEntries-1:0] resend_pending;
+  logic [TxEntries-1:0] ent_prior[TxEntries];
+  logic [TxEntryWidth-1:0] first_entry[FirstSends];
+  logic [FirstSends-1:0] first_blocked;
+  logic [NewPackets-1:0] np_round_blocked;
+  logic [TxEntries-1:0] park_now;
+  logic [TxEntries-1:0] ent_parked;
+  logic [TxEntries-1:0] ent_first;
+  logic [NewPackets-1:0] np_park;
+  logic [TxEntryWidth-1:0] np_entry[NewPackets];
+  logic nr_park;
+  logic [TxEntryWidth-1:0] nr_entry;
+  logic rt_park;
+  logic rt_first;
 
-  // Expired entries wait for action in expiry order, and so do entries relayed from a stalled
-  // port. A new read response whose destination is bound to the peer port goes through the
-  // action stage as a relay.
+  // Resends wait for action in round order, and so do entries relayed from a stalled port. A
+  // new read response whose destination is bound to the peer port goes through the action
+  // stage as a relay.
   logic load_relay;
   logic load_move;
   logic move_pending;
@@ -170,12 +185,12 @@ module qtm_tx_table
   qtm_tx_fifo #(
       .Width (TxEntryWidth),
       .Depth (TxEntries),
-      .Writes(4)
+      .Writes(3)
   ) u_retry_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i({load_relay, relay_go, expire_valid}),
-      .data_i({alloc_entry_q, relay_entry, expire_entry}),
+      .push_i({load_relay, relay_go, round_push}),
+      .data_i({alloc_entry_q, relay_entry, round_entry}),
       .valid_o(retry_valid),
       .pop_i(retry_pop),
       .data_o(retry_head),
@@ -233,7 +248,7 @@ module qtm_tx_table
       .ent_lane_i(ent_lane_q),
       .ent_relay_i(ent_relay_q),
       .ent_gen_i(ent_gen_q),
-      .expire_hits_i(expire_hits),
+      .expire_hits_i(round_hits),
       .ack_apply_i(k2_apply),
       .ack_entry_i(k2_entry),
       .own_down_o(own_down),
@@ -348,6 +363,7 @@ module qtm_tx_table
       .ent_retries_i(ent_retries_q),
       .ent_other_i(ent_other_q),
       .ent_relay_i(ent_relay_q),
+      .ent_first_i(ent_first),
       .ptype_i(c1_req.ptype),
       .valid_o(c1_valid_q),
       .entry_o(c1_entry_q),
@@ -509,11 +525,26 @@ module qtm_tx_table
   // A destination notice (type PKT_NONE) takes no entry and is always taken
   assign txq_flush = (txq.req.ptype == PKT_NONE);
 
+  // A packet that goes to the peer port through the action stage waits while an older packet
+  // to its destination still sits in a register here, because that one reaches the peer by
+  // another path and must arrive first
+  logic txq_relay;
+  logic txq_older_here;
+  logic load_move_q;
+  logic queued_moves;
+
+  assign txq_relay = txq_rsp ? !txq_bound_own : (load_move_q || queued_moves);
+  assign txq_older_here = (np_loaded[0] && (np_dst[0] == txq.req.dst)) ||
+      (np_loaded[1] && (np_dst[1] == txq.req.dst)) ||
+      (rt_valid_q && (rt_pkt_o.hdr.dst == txq.req.dst));
+
   always_comb begin
     if (txq_flush) begin
       txq.ready = rst_ni;
     end else if (txq_rsp_fail) begin
       txq.ready = rst_ni && free_room;
+    end else if (txq_relay && txq_older_here) begin
+      txq.ready = 1'b0;
     end else if (txq_rsp) begin
       txq.ready = rst_ni && rsp_load_ready;
     end else if (txq.pio) begin
@@ -557,6 +588,7 @@ module qtm_tx_table
       .action_go_i(c1_go),
       .action_retry_i(c1_retry_load),
       .action_handoff_i(c1_handoff),
+      .action_first_i(c1_action == ActFirst),
       .action_pkt_i(c1_pkt),
       .action_par_i(c1_pkt_par),
       .rt_to_nr_i(rt_to_nr),
@@ -571,7 +603,10 @@ module qtm_tx_table
       .np_load_index_o(np_load_index),
       .np_loaded_o(np_loaded),
       .np_dst_o(np_dst),
-      .np_behind_i(np_behind),
+      .np_behind_i(np_behind | np_round_blocked),
+      .np_park_i(np_behind | np_round_blocked),
+      .np_park_o(np_park),
+      .np_entry_o(np_entry),
       .np_valid_o(np_valid_o),
       .np_pio_o(np_pio_o),
       .np_pkt_o(np_pkt_o),
@@ -579,6 +614,9 @@ module qtm_tx_table
       .rt_valid_o(rt_valid_o),
       .rt_pkt_o(rt_pkt_o),
       .rt_take_i(rt_take_i),
+      .rt_park_i(first_blocked[NewPackets+1]),
+      .rt_park_o(rt_park),
+      .rt_first_o(rt_first),
       .ho_valid_o(handoff_out.valid),
       .ho_pkt_o(ho_pkt_q),
       .ho_par_o(handoff_out.par),
@@ -627,8 +665,6 @@ module qtm_tx_table
   // A packet that waits at the queue input while its destination is rebound to the peer port
   // goes to the peer as a relay. The peer's new packets wait until every such packet, and every
   // queued packet moved by the rebind, has reached it.
-  logic queued_moves;
-  logic load_move_q;
   logic [TxEntries-1:0] moved_relays;
 
   assign queued_moves = (own_upd_seen && (own_upd_op == NodeRebind) && (upd.port != PortIndex) &&
@@ -646,13 +682,17 @@ module qtm_tx_table
     end
   end
 
+  // Parked first sends and queued resends still to reach the peer count like relays
+  logic [TxEntries-1:0] moved_parked;
+
   always_comb begin
     for (int unsigned i = 0; i < TxEntries; i++) begin
       moved_relays[i] = ent_relay_q[i] && ent_move_q[i];
+      moved_parked[i] = (ent_parked[i] || resend_pending[i]) && (ent_move_q[i] || own_down);
     end
   end
 
-  assign move_pending = (moved_relays != '0) ||
+  assign move_pending = (moved_relays != '0) || (moved_parked != '0) ||
       (txq.valid && !txq_flush && !txq_rsp && (load_move_q || queued_moves));
 
   logic c1_failover;
@@ -738,14 +778,78 @@ module qtm_tx_table
       .ent_state_i(ent_state_q),
       .ent_state_next_i(ent_state_d),
       .ent_fail_i(ent_fail_q),
-      .ent_lane_i(ent_lane_q),
       .arm_i(arm_now),
       .sent_i(own_sent_now | peer_sent_now),
       .ack_apply_i(k2_apply),
       .ack_entry_i(k2_entry),
-      .expire_valid_o(expire_valid),
-      .expire_entry_o(expire_entry),
-      .expire_hits_o(expire_hits)
+      .take_i(round_hits),
+      .due_o(timer_due)
+  );
+
+  // Resend rounds
+  always_comb begin
+    for (int unsigned n = 0; n < NewPackets; n++) begin
+      first_entry[n] = np_entry[n];
+      np_round_blocked[n] = first_blocked[n];
+    end
+    first_entry[NewPackets]   = nr_entry;
+    first_entry[NewPackets+1] = rt_pkt_o.entry;
+  end
+
+  // First sends parked by the new packet and response registers
+  logic [TxEntries-1:0] ent_rsp;
+  logic [TxEntries-1:0] in_np;
+  logic [TxEntries-1:0] in_cp;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      in_cp[i] = nr_valid_o && (nr_pkt_o.entry == TxEntryWidth'(i));
+      in_np[i] = 1'b0;
+      for (int unsigned n = 0; n < NewPackets; n++) begin
+        if (np_loaded[n] && (np_entry[n] == TxEntryWidth'(i))) begin
+          in_np[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      park_now[i] = (nr_park && (nr_entry == TxEntryWidth'(i))) ||
+          (rt_park && (rt_pkt_o.entry == TxEntryWidth'(i)));
+      for (int unsigned n = 0; n < NewPackets; n++) begin
+        if (np_park[n] && (np_entry[n] == TxEntryWidth'(i))) begin
+          park_now[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  qtm_tx_round u_round (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ent_state_i(ent_state_q),
+      .ent_state_next_i(ent_state_d),
+      .ent_dst_i(ent_dst_q),
+      .ent_fail_i(ent_fail_q),
+      .load_i(np_load),
+      .load_entry_i(alloc_entry_q),
+      .load_dst_i(txq.req.dst),
+      .sent_i(own_sent_now | peer_sent_now | drop_now),
+      .due_i(timer_due),
+      .park_i(park_now),
+      .rsp_i(ent_rsp),
+      .in_np_i(in_np),
+      .in_cp_i(in_cp),
+      .push_valid_o(round_push),
+      .push_entry_o(round_entry),
+      .push_hits_o(round_hits),
+      .first_entry_i(first_entry),
+      .first_blocked_o(first_blocked),
+      .prior_o(ent_prior),
+      .pending_o(resend_pending),
+      .parked_o(ent_parked),
+      .first_o(ent_first)
   );
 
   // Entry state and flags
@@ -757,7 +861,7 @@ module qtm_tx_table
       .own_sent_i(own_sent_now),
       .peer_sent_i(peer_sent_now),
       .drop_i(drop_now),
-      .expire_i(expire_hits),
+      .expire_i(round_hits),
       .relay_i(relay_go),
       .relay_entry_i(relay_entry),
       .moved_i(rd_go || nr_redirect),
@@ -822,6 +926,7 @@ module qtm_tx_table
 
   // Read response registers, replays and slot release
   logic rsp_parity_err;
+  logic rsp_room;
 
   qtm_tx_rsp #(
       .PortIndex(PortIndex)
@@ -874,6 +979,7 @@ module qtm_tx_table
       .rt_doomed_i(rt_doomed),
       .rt_pkt_i(rt_pkt_o),
       .rt_par_i(rt_par),
+      .rt_first_i(rt_first),
       .rt_to_nr_o(rt_to_nr),
       .fr_valid_i(fr_held),
       .fr_ok_i(fr_ok),
@@ -903,6 +1009,10 @@ module qtm_tx_table
       .nr_peer_o(nr_peer_o),
       .nr_pkt_o(nr_pkt_o),
       .np_behind_o(np_behind),
+      .nr_blocked_i(first_blocked[NewPackets]),
+      .nr_park_o(nr_park),
+      .ent_rsp_o(ent_rsp),
+      .nr_entry_o(nr_entry),
       .nr_take_i(nr_take_i),
       .job_valid_o(job_valid_o),
       .job_slot_o(job_slot_o),
@@ -910,10 +1020,14 @@ module qtm_tx_table
       .job_take_i(job_take_i),
       .drain_free_i(drain_free_i),
       .drain_free_slot_i(drain_free_slot_i),
-      .rsp_room_o(rsp_room_o),
+      .rsp_room_o(rsp_room),
       .free_room_o(free_room),
       .parity_err_o(rsp_parity_err)
   );
+
+  // Take no new response while a parked one waits to leave, so that the responses ahead of a PIO
+  // packet stay as few as the response registers hold
+  assign rsp_room_o = rsp_room && ((ent_first & ent_rsp) == '0);
 
   // Reports to the destination table, the register block and the voter
   logic c1_read_fail;
@@ -982,10 +1096,19 @@ module qtm_tx_table
 
   // The retry queue holds every entry at most once, so it cannot overflow. The pipeline holds
   // fewer packets than the pipe queue has places. The action stage copies, the peer pipe state,
-  // the next allocation and the new packet state are read by the bound checker only.
+  // the next allocation, the new packet state and the destination order are read by the bound
+  // checker only.
+  logic prior_fold;
+  always_comb begin
+    prior_fold = 1'b0;
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      prior_fold = prior_fold ^ (^ent_prior[i]);
+    end
+  end
+
   logic unused;
   assign unused = ^{cfg_i, retry_count, retry_overflow, pipe_overflow, own_skip_q, pipe_valid,
                     peer_pipe_overflow, c1_retries_q, c1_other_q, peer_skip_q, peer_pipe_valid,
-                    alloc_entry_d, np_valid_q};
+                    alloc_entry_d, np_valid_q, prior_fold};
 
 endmodule

@@ -10,8 +10,15 @@ module qtm_tx_table_checker
     input logic [TxEntryWidth:0] free_count_q,
     input logic np_load,
     input logic [TxEntryWidth-1:0] alloc_entry_q,
-    input logic [TxEntries-1:0] expire_hits,
-    input logic [TxEntries-1:0] ent_lane_q,
+    input logic [TxEntries-1:0] timer_due,
+    input logic [TxEntries-1:0] round_hits,
+    input logic [TxEntries-1:0] resend_pending,
+    input logic [TxEntries-1:0] ent_parked,
+    input logic [TxEntries-1:0] ent_first,
+    input logic [TxEntries-1:0] ent_rsp,
+    input logic [TxEntries-1:0] in_np,
+    input logic [TxEntries-1:0] ent_prior[TxEntries],
+    input logic ent_fail_q[TxEntries],
     input logic retry_overflow,
     input logic pipe_overflow,
     input logic upd_overflow,
@@ -29,6 +36,7 @@ module qtm_tx_table_checker
     input logic peer_pipe_valid,
     input logic peer_pipe_overflow,
     input logic sent_valid_i,
+    input logic sent_committed,
     input logic [TxEntryWidth-1:0] sent_entry_i,
     input logic np_valid_q,
     input logic [TxEntryWidth-1:0] np_entry,
@@ -45,9 +53,11 @@ module qtm_tx_table_checker
 
   logic [TxEntries-1:0] free_now;
   logic [TxEntries-1:0] waiting_now;
+  logic [TxEntries-1:0] queued_now;
   always_comb begin
     for (int unsigned i = 0; i < TxEntries; i++) begin
       free_now[i] = (ent_state_q[i] == EntFree);
+      queued_now[i] = (ent_state_q[i] == EntQueued);
       waiting_now[i] = (ent_state_q[i] == EntQueued) || (ent_state_q[i] == EntRetry);
     end
   end
@@ -86,12 +96,79 @@ module qtm_tx_table_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c1_valid_q |-> (c1_retries_q == c1_retries_now) && (c1_other_q == c1_other_now));
 
-  // At most one timer of each lane runs out in a cycle
-  a_expire_lane0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(expire_hits & ~ent_lane_q));
+  // One packet is queued a cycle, a resend whose timer ran out or a parked first send
+  a_round_push_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(round_hits));
 
-  a_expire_lane1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(expire_hits & ent_lane_q));
+  a_round_push_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (round_hits & ~(timer_due | ent_parked)) == '0);
+
+  // A parked entry waits for its first send
+  a_parked_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ent_parked & ~queued_now) == '0);
+
+  // A resend is queued only behind every older packet of its destination, and a parked first
+  // send only once every older packet of its destination has been sent, or for a read response,
+  // has passed the registers that it could overtake
+  logic [TxEntries-1:0] push_behind;
+  always_comb begin
+    push_behind = '0;
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      for (int unsigned j = 0; j < TxEntries; j++) begin
+        if (round_hits[i] && timer_due[i] && ent_prior[i][j] && (ent_state_q[j] != EntFree) &&
+            !ent_fail_q[j] && !resend_pending[j]) begin
+          push_behind[j] = 1'b1;
+        end
+        if (round_hits[i] && ent_parked[i] && !ent_rsp[i] && !ent_fail_q[i] && ent_prior[i][j] &&
+            (ent_state_q[j] != EntFree) && !ent_fail_q[j] && ((ent_state_q[j] != EntSent) ||
+            timer_due[j] || resend_pending[j])) begin
+          push_behind[j] = 1'b1;
+        end
+        if (round_hits[i] && ent_parked[i] && ent_rsp[i] && !ent_fail_q[i] && ent_prior[i][j] &&
+            (ent_state_q[j] != EntFree) && !ent_fail_q[j] && (timer_due[j] || ent_parked[j] ||
+            in_np[j] || (resend_pending[j] && !ent_first[j]) ||
+            ((ent_state_q[j] == EntRetry) && !resend_pending[j]))) begin
+          push_behind[j] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_round_oldest_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_behind == '0);
+
+  // Packets to one destination leave in sequence order: no packet is sent while an older packet
+  // of its destination is parked, and no new packet is sent while an older one is queued to be
+  // sent again. A timer that runs out while a packet is already on its way to the link does not
+  // hold that packet, nor does a round that starts after a response's slot read has begun.
+  logic [TxEntries-1:0] sent_behind;
+  always_comb begin
+    for (int unsigned j = 0; j < TxEntries; j++) begin
+      sent_behind[j] = sent_valid_i && ent_prior[sent_entry_i][j] && (ent_parked[j] ||
+          (resend_pending[j] && !resend_pending[sent_entry_i] && !sent_committed));
+    end
+  end
+
+  a_dst_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_behind == '0);
+
+  // Entries of one destination are ordered one way only
+  logic [TxEntries-1:0] prior_pairs;
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      prior_pairs[i] = 1'b0;
+      for (int unsigned j = 0; j < TxEntries; j++) begin
+        if ((ent_state_q[i] != EntFree) && (ent_state_q[j] != EntFree) && ent_prior[i][j] &&
+            ent_prior[j][i]) begin
+          prior_pairs[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_prior_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prior_pairs == '0);
 
   // No queue overflows
   a_no_overflow :

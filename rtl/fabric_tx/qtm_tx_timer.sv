@@ -10,14 +10,12 @@ module qtm_tx_timer
     input ent_state_e ent_state_i[TxEntries],
     input ent_state_e ent_state_next_i[TxEntries],
     input logic ent_fail_i[TxEntries],
-    input logic [TxEntries-1:0] ent_lane_i,
     input logic [TxEntries-1:0] arm_i,
     input logic [TxEntries-1:0] sent_i,
     input logic ack_apply_i,
     input logic [TxEntryWidth-1:0] ack_entry_i,
-    output logic [1:0] expire_valid_o,
-    output logic [1:0][TxEntryWidth-1:0] expire_entry_o,
-    output logic [TxEntries-1:0] expire_hits_o
+    input logic [TxEntries-1:0] take_i,
+    output logic [TxEntries-1:0] due_o
 );
 
   logic [TimerWidth-1:0] now_q;
@@ -36,26 +34,15 @@ module qtm_tx_timer
     end
   end
 
-  // Find the entries whose timers ran out. Several timers can start in one cycle, so a hit is
-  // kept as due until its lane (own link, peer link) takes it, one entry a lane per cycle.
+  // Find the entries whose timers ran out. A timer that ran out stays due until its entry is
+  // taken for a resend or leaves the sent state.
   logic [TxEntries-1:0] timer_hits;
-  logic [TxEntries-1:0] due_now;
 
   always_comb begin
-    expire_valid_o = '0;
-    expire_entry_o = '0;
-    expire_hits_o  = '0;
     for (int unsigned i = 0; i < TxEntries; i++) begin
       timer_hits[i] = ent_armed_q[i] && (ent_state_i[i] == EntSent) && (ent_ts_q[i] == target_q);
-      due_now[i] = ent_due_q[i] && (ent_state_i[i] == EntSent) && !ent_fail_i[i] &&
+      due_o[i] = ent_due_q[i] && (ent_state_i[i] == EntSent) && !ent_fail_i[i] &&
           !(ack_apply_i && (ack_entry_i == TxEntryWidth'(i)));
-    end
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      if (due_now[i] && !expire_valid_o[ent_lane_i[i]]) begin
-        expire_valid_o[ent_lane_i[i]] = 1'b1;
-        expire_entry_o[ent_lane_i[i]] = TxEntryWidth'(i);
-        expire_hits_o[i] = 1'b1;
-      end
     end
   end
 
@@ -73,7 +60,7 @@ module qtm_tx_timer
           ent_ts_q[i] <= now_q;
         end
         ent_armed_q[i] <= arm_i[i] || (ent_armed_q[i] && !sent_i[i]);
-        ent_due_q[i] <= ((ent_due_q[i] && !expire_hits_o[i]) || timer_hits[i]) &&
+        ent_due_q[i] <= ((ent_due_q[i] && !take_i[i]) || timer_hits[i]) &&
             (ent_state_next_i[i] == EntSent);
       end
     end

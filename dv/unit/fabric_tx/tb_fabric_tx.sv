@@ -186,6 +186,8 @@ module tb_fabric_tx;
   // Loss and answer policies per node
   int drop_packets[int];
   int drop_acks[int];
+  int drop_copies[longint];
+  int drop_ack_copies[longint];
   ack_status_e force_status[int];
   int force_count[int];
   bit hold_acks;
@@ -219,6 +221,12 @@ module tb_fabric_tx;
   int packets_seen[2];
   int acks_seen[2];
   pkt_type_e wire_order[2][$];
+
+  // Copies and out-of-window drops of every packet, and the order of second copies to one node
+  int copies_of[longint];
+  int oow_of[longint];
+  int resend_order[$];
+  int resend_node = -1;
 
   // ACK requests the testbench asked to send, per port
   typedef struct {
@@ -270,6 +278,13 @@ module tb_fabric_tx;
     return (longint'(node) << 8) | longint'(inc);
   endfunction
 
+  // Next sequence number of the first incarnation of a node, once its sync packet has left
+  function automatic int next_seq_of(input logic [NodeWidth-1:0] node);
+    longint stream;
+    stream = stream_of(node, IncBase);
+    return next_new_seq.exists(stream) ? next_new_seq[stream] : 0;
+  endfunction
+
   function automatic int payload_of(input pkt_hdr_t hdr);
     if (hdr.ptype == PKT_READ_REQ || hdr.ptype == PKT_ACK) return 0;
     return int'(hdr.len);
@@ -310,6 +325,8 @@ module tb_fabric_tx;
     stream = stream_of(hdr.dst, hdr.inc);
     copies_seen[port]++;
     copy_cycle[key] = cycle;
+    copies_of[key] = copies_of.exists(key) ? copies_of[key] + 1 : 1;
+    if (node == resend_node && copies_of[key] == 2) resend_order.push_back(int'(hdr.seq));
     if (node == forbid_node && hdr.inc == forbid_inc && cycle > forbid_after) begin
       fail_check($sformatf(
                  "node %0h seq %0d of a reset incarnation sent after the reset", node, hdr.seq));
@@ -371,6 +388,10 @@ module tb_fabric_tx;
 
     // Lose the packet
     if ($urandom_range(0, 999) < loss_permille) return;
+    if (drop_copies.exists(key) && drop_copies[key] != 0) begin
+      drop_copies[key]--;
+      return;
+    end
     if (drop_packets.exists(node) && drop_packets[node] != 0) begin
       if (drop_packets[node] > 0) drop_packets[node]--;
       return;
@@ -400,6 +421,11 @@ module tb_fabric_tx;
       delivered[node].push_back(op);
       if (is_slot_rsp(hdr)) rsp_delivered[rsp_key(hdr.addr)] = 1'b1;
     end else if (behind > 16'd32768) begin
+      oow_of[key] = oow_of.exists(key) ? oow_of[key] + 1 : 1;
+      return;
+    end
+    if (drop_ack_copies.exists(key) && drop_ack_copies[key] != 0) begin
+      drop_ack_copies[key]--;
       return;
     end
     if (drop_acks.exists(node) && drop_acks[node] != 0) begin
@@ -1492,14 +1518,16 @@ module tb_fabric_tx;
     int prior;
     $display("parity: the new packet and retry registers");
     issue(1'b1, PKT_WRITE, 8'h2a, 4);
+    issue(1'b1, PKT_WRITE, 8'h2e, 4);
     drain();
     drop_packets[8'h2a] = 1;
     prior = copies_seen[0];
     issue(1'b1, PKT_WRITE, 8'h2a, 8, 1'b0);
     wait (copies_seen[0] != prior);
     ready_forced_low[0] = 1'b1;
+    // Packets to another node wait in the new packet registers, those to 2a would be parked
     fork
-      for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'h2a, 8, 1'b0);
+      for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'h2e, 8);
     join_none
     waited = 0;
     while (!(u_tx0.u_table.np_valid_q && u_tx0.u_table.rt_valid_q) && waited < 2000) begin
@@ -1569,6 +1597,7 @@ module tb_fabric_tx;
     drop_packets[8'h2c] = 0;
   endtask
   `include "tb_fabric_tx_read.svh"
+  `include "tb_fabric_tx_round.svh"
 
   string test_name;
 
@@ -1682,6 +1711,21 @@ module tb_fabric_tx;
         reset_hub(300, 60);
         ack_delay_max = 10;
         test_stall_order();
+      end
+      "resend_round": begin
+        reset_hub(400, 0);
+        ack_delay_max = 10;
+        strict_order = 1'b1;
+        test_resend_round();
+      end
+      "round_other": begin
+        reset_hub(400, 0);
+        ack_delay_max = 10;
+        test_round_other();
+      end
+      "ack_boundary": begin
+        reset_hub(400, 0);
+        test_ack_boundary();
       end
       "parity": begin
         reset_hub(150, 0);
