@@ -559,7 +559,8 @@ most one ACK is sent ahead of it at each packet boundary. A received ``ACK`` is 
 its tag to the outstanding-table entry, whichever port it arrived on. An
 ``ACK`` whose source, sequence and incarnation do not match that entry is
 stale, and is counted (``EVT_STALE_ACK``) and dropped. An ``ACK OK`` frees the
-entry. An ``ACK DENIED`` or ``ACK RESYNC`` takes the destination down, see
+entry. A late ``ACK OK`` that arrives while its ``READ_RSP`` is being fetched
+again retires the replay, and the response is not sent again. An ``ACK DENIED`` or ``ACK RESYNC`` takes the destination down, see
 `Destination down`_.
 
 Port binding, retry and failover
