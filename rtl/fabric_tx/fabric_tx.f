@@ -5,6 +5,8 @@ rtl/fabric_tx/qtm_tx_node.sv
 rtl/fabric_tx/qtm_tx_report.sv
 rtl/fabric_tx/qtm_tx_ack.sv
 rtl/fabric_tx/qtm_tx_entries.sv
+rtl/fabric_tx/qtm_tx_intake.sv
+rtl/fabric_tx/qtm_tx_store.sv
 rtl/fabric_tx/qtm_tx_queue.sv
 rtl/fabric_tx/qtm_tx_link.sv
 rtl/fabric_tx/qtm_tx_action.sv

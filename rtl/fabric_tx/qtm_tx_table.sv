@@ -61,23 +61,6 @@ module qtm_tx_table
     output logic fatal_o
 );
 
-  // Six parity bits make the stored word 129 bits wide, so the 32-entry store passes the
-  // 4,096-bit limit of the RAM wrapper and maps to register-file macros instead of flops
-  localparam int unsigned ReqWidth = unsigned'($bits(tx_req_t));
-  localparam int unsigned RamParity = 6;
-  localparam int unsigned ParityChunk = (ReqWidth + RamParity - 1) / RamParity;
-  localparam int unsigned RamWidth = ReqWidth + RamParity;
-
-  function automatic logic [RamParity-1:0] req_parity(input tx_req_t req);
-    logic [RamParity*ParityChunk-1:0] padded;
-    logic [RamParity-1:0] result;
-    padded = (RamParity * ParityChunk)'(req);
-    for (int unsigned k = 0; k < RamParity; k++) begin
-      result[k] = ^padded[k*ParityChunk+:ParityChunk];
-    end
-    return result;
-  endfunction
-
   // Entry state
   ent_state_e ent_state_q[TxEntries];
   logic [NodeWidth-1:0] ent_dst_q[TxEntries];
@@ -202,24 +185,8 @@ module qtm_tx_table
   // Packet store
   logic pop;
   logic [TxEntryWidth-1:0] pop_entry;
-  logic ram_we;
-  logic [TxEntryWidth-1:0] ram_waddr;
-  logic [RamWidth-1:0] ram_wdata;
-  logic [RamWidth-1:0] ram_rdata;
-
-  qtm_ram_1r1w #(
-      .Width(RamWidth),
-      .Depth(TxEntries)
-  ) u_store (
-      .clk_i(clk_i),
-      .re_i(pop),
-      .raddr_i(pop_entry),
-      .rdata_o(ram_rdata),
-      .we_i(ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
-      .wmask_i('1)
-  );
+  tx_req_t c1_req;
+  logic c1_parity_err;
 
   // Own packets on the link, and the port state
   logic own_down;
@@ -287,8 +254,6 @@ module qtm_tx_table
   logic c1_valid_q;
   logic [TxEntryWidth-1:0] c1_entry_q;
   logic [TxEntries-1:0] c1_select_q;
-  tx_req_t c1_req;
-  logic c1_parity_err;
   action_e c1_action;
   logic c1_go;
   logic ho_valid_q;
@@ -323,8 +288,6 @@ module qtm_tx_table
   logic resend_pop;
   logic rq_busy;
 
-  assign c1_req = ram_rdata[ReqWidth-1:0];
-  assign c1_parity_err = c1_valid_q && (req_parity(c1_req) != ram_rdata[RamWidth-1:ReqWidth]);
 
   qtm_tx_action #(
       .PortIndex(PortIndex)
@@ -440,32 +403,13 @@ module qtm_tx_table
   logic own_upd_seen;
   logic peer_upd_seen;
   logic [1:0] own_upd_op;
-  logic txq_flush;
   logic flush_seen;
+  logic offered_fails;
+  logic held_fails;
 
   assign own_upd_op = upd.op;
   assign own_upd_seen = upd.valid && upd.ready;
   assign peer_upd_seen = handoff_in.upd_valid;
-
-  // Destinations that go down or are reset now, as the owner of a handed-over packet sees them
-  logic notice_fail;
-  logic own_down_upd;
-  logic peer_down_upd;
-  logic offered_fails;
-  logic held_fails;
-  logic queued_fails;
-
-  assign notice_fail = flush_seen && !txq.req.addr[NoticeRebindBit];
-  assign own_down_upd = own_upd_seen && (own_upd_op == NodeDown);
-  assign peer_down_upd = peer_upd_seen && (handoff_in.upd_op == NodeDown);
-  assign offered_fails = (notice_fail && (txq.req.dst == handoff_in.pkt.hdr.dst)) ||
-      (own_down_upd && (upd.node == handoff_in.pkt.hdr.dst)) ||
-      (peer_down_upd && (handoff_in.upd_node == handoff_in.pkt.hdr.dst));
-  assign held_fails = (notice_fail && (txq.req.dst == fr_pkt_o.hdr.dst)) ||
-      (own_down_upd && (upd.node == fr_pkt_o.hdr.dst)) ||
-      (peer_down_upd && (handoff_in.upd_node == fr_pkt_o.hdr.dst));
-  assign queued_fails = (own_down_upd && (upd.node == txq.req.dst)) ||
-      (peer_down_upd && (handoff_in.upd_node == txq.req.dst));
 
   // Packet of the peer table, sent here
   logic fr_held;
@@ -501,63 +445,56 @@ module qtm_tx_table
       .parity_err_o(peer_parity_err)
   );
 
-  // Entry allocation for new packets
+  // New packets from the transmit queue
   logic [TxEntryWidth:0] free_count_q;
-  logic np_room;
   logic np_load;
   link_pkt_t np_pkt_in;
   tx_req_t np_req_in;
-
-  // A read response takes the entry reserved for it at acceptance, and one that failed at the
-  // destination table only returns its reservation and slot. Other packets leave the
-  // reservations alone.
   logic txq_rsp;
-  logic txq_rsp_fail;
   logic txq_bound_own;
   logic rsp_fail_seen;
   logic rsp_load_ready;
+  logic load_fails;
+  logic txq_move_pending;
 
-  assign txq_rsp = (txq.req.ptype == PKT_READ_RSP) && txq.req.has_slot;
-  assign txq_rsp_fail = txq_rsp && txq.req.data[RspFailBit];
-  assign txq_bound_own = (txq.req.data[RspBoundBit] == PortIndex);
+  qtm_tx_intake #(
+      .PortIndex(PortIndex)
+  ) u_intake (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .txq(txq),
+      .own_upd_i(own_upd_seen),
+      .own_upd_op_i(own_upd_op),
+      .own_upd_node_i(upd.node),
+      .own_upd_port_i(upd.port),
+      .peer_upd_i(peer_upd_seen),
+      .peer_upd_op_i(handoff_in.upd_op),
+      .peer_upd_node_i(handoff_in.upd_node),
+      .peer_upd_port_i(handoff_in.upd_port),
+      .np_room_i(np_room_free),
+      .free_count_i(free_count_q),
+      .reserved_i(reserved_i),
+      .free_room_i(free_room),
+      .rsp_load_ready_i(rsp_load_ready),
+      .np_loaded_i(np_loaded),
+      .np_dst_i(np_dst),
+      .rt_valid_i(rt_valid_q),
+      .rt_dst_i(rt_pkt_o.hdr.dst),
+      .offered_dst_i(handoff_in.pkt.hdr.dst),
+      .held_dst_i(fr_pkt_o.hdr.dst),
+      .load_o(np_load),
+      .load_rsp_o(txq_rsp),
+      .load_own_o(txq_bound_own),
+      .load_fails_o(load_fails),
+      .load_relay_o(load_relay),
+      .load_move_o(load_move),
+      .notice_o(flush_seen),
+      .rsp_fail_o(rsp_fail_seen),
+      .move_pending_o(txq_move_pending),
+      .offered_fails_o(offered_fails),
+      .held_fails_o(held_fails)
+  );
 
-  assign np_room = rst_ni && np_room_free;
-  // A destination notice (type PKT_NONE) takes no entry and is always taken
-  assign txq_flush = (txq.req.ptype == PKT_NONE);
-
-  // A packet that goes to the peer port through the action stage waits while an older packet
-  // to its destination still sits in a register here, because that one reaches the peer by
-  // another path and must arrive first
-  logic txq_relay;
-  logic txq_older_here;
-  logic load_move_q;
-  logic queued_moves;
-
-  assign txq_relay = txq_rsp ? !txq_bound_own : (load_move_q || queued_moves);
-  assign txq_older_here = (np_loaded[0] && (np_dst[0] == txq.req.dst)) ||
-      (np_loaded[1] && (np_dst[1] == txq.req.dst)) ||
-      (rt_valid_q && (rt_pkt_o.hdr.dst == txq.req.dst));
-
-  always_comb begin
-    if (txq_flush) begin
-      txq.ready = rst_ni;
-    end else if (txq_rsp_fail) begin
-      txq.ready = rst_ni && free_room;
-    end else if (txq_relay && txq_older_here) begin
-      txq.ready = 1'b0;
-    end else if (txq_rsp) begin
-      txq.ready = rst_ni && rsp_load_ready;
-    end else if (txq.pio) begin
-      txq.ready = np_room && (free_count_q > reserved_i);
-    end else begin
-      txq.ready = np_room && (free_count_q > (TxEntryWidth + 1)'(TxPioReserved) + reserved_i);
-    end
-  end
-
-  assign np_load = txq.valid && txq.ready && !txq_flush && !txq_rsp_fail;
-  assign flush_seen = txq.valid && txq.ready && txq_flush;
-  assign rsp_fail_seen = txq.valid && txq.ready && txq_rsp_fail;
-  assign load_relay = np_load && ((txq_rsp && !txq_bound_own) || load_move);
   assign rsp_alloc_o = np_load && txq_rsp;
   assign rsp_release_o = rsp_fail_seen;
   assign free_count_o = free_count_q;
@@ -567,9 +504,17 @@ module qtm_tx_table
   );
   assign txq_entry_o = alloc_entry_q;
 
-  assign ram_we = np_load;
-  assign ram_waddr = alloc_entry_q;
-  assign ram_wdata = {req_parity(np_req_in), np_req_in};
+  qtm_tx_store u_store (
+      .clk_i(clk_i),
+      .write_i(np_load),
+      .write_entry_i(alloc_entry_q),
+      .write_req_i(np_req_in),
+      .read_i(pop),
+      .read_entry_i(pop_entry),
+      .check_i(c1_valid_q),
+      .read_req_o(c1_req),
+      .parity_err_o(c1_parity_err)
+  );
 
   qtm_tx_queue u_queue (
       .clk_i(clk_i),
@@ -598,7 +543,7 @@ module qtm_tx_table
       .load_i(np_load && !txq_rsp && !load_move),
       .load_pio_i(txq.pio),
       .load_pkt_i(np_pkt_in),
-      .txq_pending_i(txq.valid && !txq_flush),
+      .txq_pending_i(txq.valid && (txq.req.ptype != PKT_NONE)),
       .np_room_o(np_room_free),
       .np_load_index_o(np_load_index),
       .np_loaded_o(np_loaded),
@@ -648,39 +593,8 @@ module qtm_tx_table
 
   assign handoff_out.pkt = ho_pkt_q;
 
-  // A packet that waits at the queue input while its destination goes down was decided before
-  // the destination table saw the change, so it fails when it is loaded
-  logic load_fail_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      load_fail_q <= 1'b0;
-    end else if (np_load) begin
-      load_fail_q <= 1'b0;
-    end else if (txq.valid && !txq_flush && queued_fails) begin
-      load_fail_q <= 1'b1;
-    end
-  end
-
-  // A packet that waits at the queue input while its destination is rebound to the peer port
-  // goes to the peer as a relay. The peer's new packets wait until every such packet, and every
-  // queued packet moved by the rebind, has reached it.
+  // Relays and moved packets still to reach the peer
   logic [TxEntries-1:0] moved_relays;
-
-  assign queued_moves = (own_upd_seen && (own_upd_op == NodeRebind) && (upd.port != PortIndex) &&
-      (upd.node == txq.req.dst)) || (peer_upd_seen && (handoff_in.upd_op == NodeRebind) &&
-      (handoff_in.upd_port != PortIndex) && (handoff_in.upd_node == txq.req.dst));
-  assign load_move = np_load && !txq_rsp && (load_move_q || queued_moves);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      load_move_q <= 1'b0;
-    end else if (np_load) begin
-      load_move_q <= 1'b0;
-    end else if (txq.valid && !txq_flush && !txq_rsp && queued_moves) begin
-      load_move_q <= 1'b1;
-    end
-  end
 
   // Parked first sends and queued resends still to reach the peer count like relays
   logic [TxEntries-1:0] moved_parked;
@@ -692,8 +606,7 @@ module qtm_tx_table
     end
   end
 
-  assign move_pending = (moved_relays != '0) || (moved_parked != '0) ||
-      (txq.valid && !txq_flush && !txq_rsp && (load_move_q || queued_moves));
+  assign move_pending = (moved_relays != '0) || (moved_parked != '0) || txq_move_pending;
 
   logic c1_failover;
   assign c1_failover = c1_go && (c1_action == ActFailover);
@@ -889,7 +802,7 @@ module qtm_tx_table
       .load_inc_i(txq.inc),
       .load_sync_i(txq.sync),
       .load_pio_i(txq.pio),
-      .load_fails_i(load_fail_q || queued_fails),
+      .load_fails_i(load_fails),
       .load_relay_i(load_relay),
       .load_move_i(load_move),
       .notice_i(flush_seen),
