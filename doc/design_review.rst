@@ -9,9 +9,9 @@ the plan was fixed before the RTL was started. Rows 15 to 19 come from a
 second review of the fixed plan. Rows 20 to 29 come from a review of the
 remote read path, the interrupt ring and joins as specified and built, made
 from the requirements, the plan, the specification and the stated
-implementation choices, without the RTL. Rows 30 to 32 are faults in the
-transmitters that failing tests found after the RTL was built. The rules that
-the fixes introduced are stated in the interface specification.
+implementation choices, without the RTL. Rows 30 to 33 are faults in the
+transmitters that failing tests found after the RTL was built. The rules
+that the fixes introduced are stated in the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -372,6 +372,15 @@ updated. The model runs are those reported in *Protocol models*.
        each boundary.
      - ``fabric_tx_ack_boundary`` (sixteen ACKs requested with two 512-byte
        responses and a PIO packet to their node queued)
+   * - 33
+     - A late ``ACK OK`` arrived while its response was being fetched again.
+       It was counted as stale, the replay was sent, and the requester got
+       the response a second time.
+     - minor
+     - An ACK also matches an entry that is queued to be sent again. It marks
+       the entry acknowledged, and the replay's verdict then frees the entry
+       and its slot without sending.
+     - ``fabric_tx_read_replay`` (a late ACK during a 600-cycle replay)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

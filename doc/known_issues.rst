@@ -92,9 +92,6 @@ Remote reads
 * Two buffer slots are kept for replays, and the inbound queue admits about
   29 undecided reads, so fewer than the 32 reads in flight of *Limits* can
   be open at once (see ``top_read_throughput_deep`` above).
-* A late ``ACK OK`` that arrives while its response is being fetched again is
-  counted as stale, so the response is sent once more and the requester sees
-  a duplicate.
 * A comparator buffer request that waits for a bank is withdrawn when its
   slice is voted out or returns an R error in that cycle. The buffer's
   checker would flag it. No test has hit it.

@@ -93,8 +93,9 @@ module qtm_tx_ack
 
   assign ack_pop = ack_valid && room_i;
   assign match_entry = ack_head.entry;
-  assign match_live = ((ent_state_i[match_entry] == EntSent) ||
-      (ent_state_i[match_entry] == EntRetry)) && !ent_fail_i[match_entry];
+  // A late ACK also matches a packet queued to be sent again, for example a read response whose
+  // replay is being fetched, so that the replay is retired instead of sent
+  assign match_live = (ent_state_i[match_entry] != EntFree) && !ent_fail_i[match_entry];
   assign match = match_live && (ent_dst_i[match_entry] == ack_head.node) &&
       (ent_seq_i[match_entry] == ack_head.seq) && (ent_inc_i[match_entry] == ack_head.inc) &&
       (ack_head.status != ack_status_e'(2'd3));
@@ -126,8 +127,7 @@ module qtm_tx_ack
   logic stale;
 
   assign entry_o = ack_q.entry;
-  assign apply_o = valid_q && match_q && !ent_fail_i[entry_o] &&
-      ((ent_state_i[entry_o] == EntSent) || (ent_state_i[entry_o] == EntRetry));
+  assign apply_o = valid_q && match_q && !ent_fail_i[entry_o] && (ent_state_i[entry_o] != EntFree);
   assign ok_o = (ack_q.status == ACK_OK);
   assign sent_o = (ent_state_i[entry_o] == EntSent);
   assign stale = valid_q && !match_q;

@@ -562,6 +562,8 @@ endtask
 task automatic test_read_replay();
   int replays;
   int retries;
+  int first;
+  int stale;
   $display("read_replay: a lost response is fetched again and resent with its seq and tag");
   sync_nodes(8'h60, 2);
   replays = replays_asked;
@@ -572,6 +574,23 @@ task automatic test_read_replay();
   drain();
   if (replays_asked - replays != 1) fail_check("good verdict: no replay asked");
   if (events(EVT_RETRY) - retries != 1) fail_check("good verdict: resend not counted");
+
+  $display("read_replay: a late ACK during the replay retires it");
+  replay_delay = 600;
+  first = next_seq_of(8'h60);
+  replays = replays_asked;
+  stale = events(EVT_STALE_ACK);
+  hold_acks = 1'b1;
+  issue_rsp(8'h60, 256, 0);
+  while (replays_asked == replays) @(posedge clk);
+  repeat (100) @(posedge clk);
+  hold_acks = 1'b0;
+  drain();
+  replay_delay = 40;
+  if (copies_of_seq(8'h60, first) != 1) begin
+    fail_check($sformatf("response sent %0d times", copies_of_seq(8'h60, first)));
+  end
+  if (events(EVT_STALE_ACK) != stale) fail_check("late ACK counted as stale");
 
   $display("read_replay: an error verdict is sent as an error response without payload");
   replay_mode = 1;
