@@ -161,8 +161,27 @@ Transmitters
 
 * While one port is down and still hands packets over to the other, the live
   port's new packets wait for the handover, PIO packets included, so the
-  12-cycle PIO latency does not hold in that state. This has not been
-  measured.
+  12-cycle PIO latency does not hold in that state. The top-level tests
+  ``top_failover_pio_latency_stall`` and ``top_link_stall_pio_reads``
+  measured waits of up to 650 and 625 cycles for PIO packets to a node bound
+  to the live port.
+* After a link stall with read responses queued, the responses handed over
+  to the live port can leave out of sequence order (seen in
+  ``top_link_stall_pio_reads``: responses 63 to 69 before 62, which the
+  receiver drops as out of window until they are sent again). When the
+  stalled link resumes while its port is still down, the down port starts a
+  further copy of a response that was not fetched again.
+* Packets queued behind a beat that is stuck on a stalled port can deadlock
+  once the port is marked down (seen in ``top_stall_partial_order_down``).
+  From reading the design: a packet in the retry register keeps the action
+  stage from taking the relayed packets, and the retry register is only
+  handed to the peer once every relay has been handed over. The destination
+  then receives nothing more and never goes down.
+* A read response reserved in one table and a later packet to the same node
+  in the other table after a rebind are not ordered against each other.
+  ``top_rsp_rebind_order`` rebinds the requester while its responses are
+  sent and sees the later packets dropped as out of window in every round
+  until the destination goes down, with no packet lost.
 * A packet taken off a stalled port and sent again on the same link after the
   port returns, or an entry reused while an old copy is still on the other
   port's link, can have its ACK timer started a few beats early by the old
@@ -203,8 +222,10 @@ Transmitters
   table is full.
 * A packet stuck partway through on a stalled port can be overtaken on the
   other port after a failover, and a retry that is already in the handoff
-  register when its destination is reset still starts after the reset.
-  Both were seen by probes, not by a listed test.
+  register when its destination is reset still starts after the reset. The
+  second is seen in ``top_retry_dest_reset``, where sequence 4 of the old
+  incarnation starts on port 1 about 400 cycles after the reset and is
+  delivered.
 * ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
   running timer can be delayed by up to 2^20 cycles.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination
