@@ -215,8 +215,9 @@ Transmitters
   destination. This only happens behind a resend round or behind a PIO
   packet that waits for an older response to its node.
 * The order of each destination's packets is kept in a 32 by 32 bit matrix
-  per transmitter, written when a packet is loaded. Its area has not been
-  measured by a synthesis run.
+  per transmitter, written when a packet is loaded. Its area, and the timing
+  of the paths from the ACK stage through a row of it to the link scheduler,
+  have not been measured by a synthesis run.
 * A request for one port waits while the other port's register in the
   destination table is full, which only happens while that transmitter's
   table is full.
