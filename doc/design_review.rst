@@ -9,7 +9,7 @@ the plan was fixed before the RTL was started. Rows 15 to 19 come from a
 second review of the fixed plan. Rows 20 to 29 come from a review of the
 remote read path, the interrupt ring and joins as specified and built, made
 from the requirements, the plan, the specification and the stated
-implementation choices, without the RTL. Rows 30 to 33 are faults in the
+implementation choices, without the RTL. Rows 30 to 34 are faults in the
 transmitters that failing tests found after the RTL was built. The rules
 that the fixes introduced are stated in the interface specification.
 
@@ -381,6 +381,17 @@ updated. The model runs are those reported in *Protocol models*.
        the entry acknowledged, and the replay's verdict then frees the entry
        and its slot without sending.
      - ``fabric_tx_read_replay`` (a late ACK during a 600-cycle replay)
+   * - 34
+     - A port stalled after the first beat of a packet while a resend waited
+       in the retry register. Once the port was marked down, the resend was
+       handed over only after the packets relayed from the stalled link, and
+       those waited for the action stage, which waited for the retry
+       register. Nothing more reached the destination.
+     - major
+     - While its port is down the action stage no longer waits for the
+       retry register, which it does not load then, and a resend in that
+       register goes to the peer ahead of the relays, which are younger.
+     - ``top_stall_partial_order_down`` (top-level test)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -51,6 +51,18 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top_handoff_dest_reset``, ``top_handoff_dest_down``
+     - Both passed before resends were ordered per destination, and fail
+       since. Port 0 stalls with two resends on its link and is marked down
+       while port 1 is held. The resends are now relayed to port 1 at once,
+       and port 1 takes them into its beat pipeline although its link holds
+       them. The destination is then reset (or taken down), and a packet of
+       the old incarnation starts on port 1 after the command, where only a
+       beat that was already valid may complete. Before the change the
+       packets stayed behind a retry register that could not drain (see the
+       deadlock in *Design review*, row 34), so none was handed over in
+       time. Holding resends and peer packets while the link holds a beat
+       kept one of the two back but not the other, so it was not kept.
    * - ``top_read_throughput_deep``
      - With 15 reads in flight per requester (30 in all), ``READ_REQ``
        packets are refused for want of inbound queue entries: entries in use
@@ -171,12 +183,6 @@ Transmitters
   receiver drops as out of window until they are sent again). When the
   stalled link resumes while its port is still down, the down port starts a
   further copy of a response that was not fetched again.
-* Packets queued behind a beat that is stuck on a stalled port can deadlock
-  once the port is marked down (seen in ``top_stall_partial_order_down``).
-  From reading the design: a packet in the retry register keeps the action
-  stage from taking the relayed packets, and the retry register is only
-  handed to the peer once every relay has been handed over. The destination
-  then receives nothing more and never goes down.
 * A read response reserved in one table and a later packet to the same node
   in the other table after a rebind are not ordered against each other.
   ``top_rsp_rebind_order`` rebinds the requester while its responses are
@@ -222,11 +228,13 @@ Transmitters
   destination table is full, which only happens while that transmitter's
   table is full.
 * A packet stuck partway through on a stalled port can be overtaken on the
-  other port after a failover, and a retry that is already in the handoff
-  register when its destination is reset still starts after the reset. The
-  second is seen in ``top_retry_dest_reset``, where sequence 4 of the old
-  incarnation starts on port 1 about 400 cycles after the reset and is
-  delivered.
+  other port after a failover that comes before the port is marked down.
+  This was seen by a probe. ``top_stall_partial_order``, which is meant to
+  show it, found no packet stuck on the port with this release.
+* A retry that is already in the handoff register when its destination is
+  reset still starts after the reset. ``top_retry_dest_reset`` shows it:
+  sequence 4 of the old incarnation starts on port 1 about 400 cycles after
+  the reset and is delivered.
 * ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
   running timer can be delayed by up to 2^20 cycles.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination

@@ -100,12 +100,17 @@ module qtm_tx_action
   logic c1_replay;
   logic c1_resend_peer;
   logic c1_needs_ho;
+  logic c1_needs_rt;
   logic pop;
   logic [TxEntryWidth-1:0] pop_entry;
 
-  // Take replay verdicts ahead of the retries
-  assign resend_pop_o = resend_valid_i && !c1_valid_q && !rt_busy_i;
-  assign retry_pop_o = retry_valid_i && !c1_valid_q && !rt_busy_i && !resend_valid_i &&
+  // Take replay verdicts ahead of the retries. While this port is down no action loads the
+  // retry register, so the stage goes on behind a packet that waits there to be handed over.
+  logic rt_blocks;
+
+  assign rt_blocks = rt_busy_i && !own_down_i;
+  assign resend_pop_o = resend_valid_i && !c1_valid_q && !rt_blocks;
+  assign retry_pop_o = retry_valid_i && !c1_valid_q && !rt_blocks && !resend_valid_i &&
       !head_blocked_i;
   assign pop = resend_pop_o || retry_pop_o;
   assign pop_entry = resend_valid_i ? resend_head_i : retry_head_i;
@@ -173,7 +178,10 @@ module qtm_tx_action
       (c1_action == ActFailover) || (c1_action == ActRelay) ||
       ((c1_action == ActResend) && c1_resend_peer));
 
-  assign c1_go = c1_valid_q && room_i && !(c1_needs_ho && ho_busy_i) && !(c1_replay && rq_busy_i);
+  assign c1_needs_rt = ((c1_action == ActRetry) && !c1_replay) || (c1_action == ActFirst) ||
+      ((c1_action == ActResend) && !c1_resend_peer);
+  assign c1_go = c1_valid_q && room_i && !(c1_needs_ho && ho_busy_i) &&
+      !(c1_replay && rq_busy_i) && !(c1_needs_rt && rt_busy_i);
 
   // Copy the retry count and the other-port and relay flags at the pop. They change only when this
   // stage acts on the entry, and the copies keep their lookup off the path to the allocation.

@@ -158,7 +158,10 @@ module qtm_tx_queue
   link_pkt_t rd_pkt;
   logic rd_par;
 
-  assign rd_down_go = own_down_i && (rt_valid_q || (np_valid_q != '0)) && !relay_busy_i;
+  // A resend in the retry register is older than the relays of its destination, so it goes
+  // first. New packets wait for the relays.
+  assign rd_down_go = own_down_i && ((rt_valid_q && !rt_first_q) ||
+      ((rt_valid_q || (np_valid_q != '0)) && !relay_busy_i));
 
   // Hand a queued packet whose destination moved to the peer port before it is sent here. Only
   // relays still to be handed over go first, because packets on the link have already started.
