@@ -229,8 +229,9 @@ Transmitters
   table is full.
 * A packet stuck partway through on a stalled port can be overtaken on the
   other port after a failover that comes before the port is marked down.
-  This was seen by a probe. ``top_stall_partial_order``, which is meant to
-  show it, found no packet stuck on the port with this release.
+  ``top_stall_partial_order`` shows it: after the failover, 19 later packets
+  start on port 1 before the stuck packet, which is sent there only once the
+  link stall limit has taken port 0 down.
 * A retry that is already in the handoff register when its destination is
   reset still starts after the reset. ``top_retry_dest_reset`` shows it:
   sequence 4 of the old incarnation starts on port 1 about 400 cycles after
