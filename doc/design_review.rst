@@ -11,8 +11,9 @@ remote read path, the interrupt ring and joins as specified and built, made
 from the requirements, the plan, the specification and the stated
 implementation choices, without the RTL. Rows 30 to 36 come from the work that
 let 32 remote reads stay open, and were found by tests and by reading the
-RTL. The rules that the fixes introduced are stated in the interface
-specification.
+RTL. Rows 37 to 41 are faults in the transmitters that failing tests found
+after the RTL was built. The rules that the fixes introduced are stated in
+the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -183,9 +184,9 @@ updated. The model runs are those reported in *Protocol models*.
      - ``top_pio_latency`` (idle port), ``top_pio_latency_busy`` (ports
        busy with ACKs), ``top_pio_latency_rsp_load`` (a port busy with read
        responses, with PIO packets to the requester and to another node),
-       ``fabric_tx_read_pio_other``. Two PIO packets held behind older
-       responses still block a third to another node
-       (``fabric_tx_read_pio_other_burst``, listed in *Known issues*)
+       ``fabric_tx_read_pio_other``, ``fabric_tx_read_pio_other_burst`` (two
+       PIO packets held behind older responses do not block a third to
+       another node, see row 31)
    * - 14
      - A requester that sends reads on both ports gets every response on its
        bound port, so the other port carries only ACKs.
@@ -403,6 +404,62 @@ updated. The model runs are those reported in *Protocol models*.
        that is not released yet, which is fetched again into that slot once
        the replay has left.
      - ``read_cmp_lend``, ``top_replay_slot_starve``
+   * - 37
+     - Each outstanding entry was resent on its own ACK timer. A packet first
+       sent while an older packet to its node waited for its resend got a
+       timer ahead of the older one, went first in every later round, was
+       dropped as out of window each time, and took the destination down.
+     - critical
+     - Resends go in rounds per destination. Only the oldest unacknowledged
+       packet decides a round, younger packets whose timers ran out follow
+       it in sequence order, and new packets to the node wait behind them.
+       The outstanding table keeps the order of each destination's packets
+       for this.
+     - ``fabric_tx_resend_round`` (bursts of 20 to 24 packets to a node on
+       each port with one packet lost twice, one ACK lost, every first ACK
+       lost), ``top_random_noreads_seed4``, ``top_ack_timer_backpressure``,
+       ``top_rebind_stall_order``
+   * - 38
+     - Packets that must wait behind older packets to their node (two PIO
+       packets behind queued read responses, or new packets behind a resend
+       round) filled both new-packet registers, and a PIO packet to another
+       node waited 58 beats behind them.
+     - major
+     - A packet that must wait leaves its register and is parked in its
+       table entry. It is sent through the retry register once the older
+       packets to its node have left.
+     - ``fabric_tx_read_pio_other_burst``, ``fabric_tx_round_other``
+       (a PIO packet to another node leaves 6 cycles after its request while
+       ten packets to a node wait behind a round)
+   * - 39
+     - At a packet boundary every queued ACK, up to four, and any ACK queued
+       meanwhile, went ahead of a waiting packet, where *Limits* counts one
+       ACK at each boundary.
+     - minor
+     - While another packet waits, at most one ACK is sent ahead of it at
+       each boundary.
+     - ``fabric_tx_ack_boundary`` (sixteen ACKs requested with two 512-byte
+       responses and a PIO packet to their node queued)
+   * - 40
+     - A late ``ACK OK`` arrived while its response was being fetched again.
+       It was counted as stale, the replay was sent, and the requester got
+       the response a second time.
+     - minor
+     - An ACK also matches an entry that is queued to be sent again. It marks
+       the entry acknowledged, and the replay's verdict then frees the entry
+       and its slot without sending.
+     - ``fabric_tx_read_replay`` (a late ACK during a 600-cycle replay)
+   * - 41
+     - A port stalled after the first beat of a packet while a resend waited
+       in the retry register. Once the port was marked down, the resend was
+       handed over only after the packets relayed from the stalled link, and
+       those waited for the action stage, which waited for the retry
+       register. Nothing more reached the destination.
+     - major
+     - While its port is down the action stage no longer waits for the
+       retry register, which it does not load then, and a resend in that
+       register goes to the peer ahead of the relays, which are younger.
+     - ``top_stall_partial_order_down`` (top-level test)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

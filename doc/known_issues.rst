@@ -136,24 +136,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``fabric_tx_read_pio_other_burst``
-     - Two PIO packets to a node with older read responses queued fill both
-       new-packet registers of the transmitter, and a PIO packet to any
-       other node then waits 58 beats, more than the 35 that *Limits*
-       allows. One such packet is passed correctly
-       (``fabric_tx_read_pio_other``). A full fix parks blocked packets by
-       table entry instead of holding them in registers.
-   * - ``top_random_noreads_seed4``, ``top_ack_timer_backpressure``
-     - Resends follow each entry's own ACK timer, not sequence order. A packet
-       first sent while an older packet to the same node waits for its resend
-       gets a timer that runs ahead of the older one's, so in every later
-       round it is resent first and the peer drops it as out of window. The
-       later packets to that node then use up their retries and the
-       destination goes down, although *Port binding, retry and failover*
-       says that they are sent again in sequence order. Holding an expired
-       entry behind an older packet to the same node fixed both tests but
-       broke ``top_rebind_stall_order``, so it was not kept. A fix needs
-       resends ordered per node in the outstanding table.
+   * - ``top_handoff_dest_reset``, ``top_handoff_dest_down``
+     - Both passed before resends were ordered per destination, and fail
+       since. Port 0 stalls with two resends on its link and is marked down
+       while port 1 is held. The resends are now relayed to port 1 at once,
+       and port 1 takes them into its beat pipeline although its link holds
+       them. The destination is then reset (or taken down), and a packet of
+       the old incarnation starts on port 1 after the command, where only a
+       beat that was already valid may complete. Before the change the
+       packets stayed behind a retry register that could not drain (see the
+       deadlock in *Design review*, row 40), so none was handed over in
+       time. Holding resends and peer packets while the link holds a beat
+       kept one of the two back but not the other, so it was not kept.
    * - ``top_link_stall_pio_reads``
      - While port 0 is down and its read responses move to port 1, port 1
        sends them back to back, and a PIO write to the other node waited 187
@@ -161,26 +155,16 @@ Failing tests
        review*, row 25). The moved responses also start out of sequence order
        (63 to 69 before 62), and once the link resumes, the port that is still
        down starts a new copy of response 62 that was not fetched again
-   * - ``top_failover_pio_latency``
-     - After the losses end, the resend rounds to the failed-over node still
-       go out of sequence order (a resend of 58 ahead of 51), so the node
-       keeps dropping copies as out of window, and its packets move between
-       the ports (six ``EVT_FAILOVER`` for one node). A PIO write on the idle
-       port also took 13 cycles, one more than *Limits*
    * - ``top_failover_pio_latency_stall``
      - While port 0 is down and hands its packets to port 1, PIO writes to the
        node bound to port 1 wait up to 1,244 cycles with port 1 idle
-   * - ``top_late_ack_replay``
-     - A late ``ACK OK`` that arrives during the repeated fetch of its
-       ``READ_RSP`` is counted as stale, and the fetched copy is still sent,
-       so the requester receives the response twice
    * - ``top_rsp_rebind_order``
      - After software rebinds a node while a ``READ_RSP`` to it is in
        progress on the old port, the next packet to it starts on the new port
        and arrives first, so the node drops it and the packets behind it as
        out of window. The resend rounds that follow do not recover, and eight
        packets fail (``EVT_DEST_DOWN``) although nothing was lost
-   * - ``top_stall_partial_order``, ``top_stall_partial_order_down``
+   * - ``top_stall_partial_order``
      - A retry queued behind a beat stuck on a stalled port neither fails
        over while the port stalls nor moves to port 1 once the port is down.
        After the link resumes nothing more is sent to that node: 8 of 40
@@ -213,10 +197,10 @@ removed.
 Remote reads
 ~~~~~~~~~~~~
 
-* Ordering of read responses is kept within one transmitter's table. A
-  response reserved in the table of the port that the requester was bound to
-  at acceptance, and sent after a rebind on the other port, can be overtaken
-  by a later packet to the same node. The receiver drops the overtaking
+* Ordering of read responses, and resend rounds, are kept within one
+  transmitter's table. A response reserved in the table of the port that the
+  requester was bound to at acceptance, and sent after a rebind on the other
+  port, can be overtaken by a later packet to the same node. The receiver drops the overtaking
   packet as out of window and the sender's retry recovers, at the cost of a
   timeout.
 * While one destination's response waits for its replay, retries to other
@@ -251,9 +235,6 @@ Remote reads
   the buffer's corrected and uncorrectable flags. The buffer reports both
   itself, and an uncorrectable word halts the hub.
 * The destination table takes one read response every three cycles at most.
-* A late ``ACK OK`` that arrives while its response is being fetched again is
-  counted as stale, so the response is sent once more and the requester sees
-  a duplicate.
 * A drain takes about seven cycles from a new response to its first beat, so
   back-to-back short responses leave gaps between packets. Only 512-byte
   responses were measured. No listed test sets a shorter read length, so the
@@ -323,8 +304,21 @@ Transmitters
 
 * While one port is down and still hands packets over to the other, the live
   port's new packets wait for the handover, PIO packets included, so the
-  12-cycle PIO latency does not hold in that state. This has not been
-  measured.
+  12-cycle PIO latency does not hold in that state. The top-level tests
+  ``top_failover_pio_latency_stall`` and ``top_link_stall_pio_reads``
+  measured waits of up to 650 and 625 cycles for PIO packets to a node bound
+  to the live port.
+* After a link stall with read responses queued, the responses handed over
+  to the live port can leave out of sequence order (seen in
+  ``top_link_stall_pio_reads``: responses 63 to 69 before 62, which the
+  receiver drops as out of window until they are sent again). When the
+  stalled link resumes while its port is still down, the down port starts a
+  further copy of a response that was not fetched again.
+* A read response reserved in one table and a later packet to the same node
+  in the other table after a rebind are not ordered against each other.
+  ``top_rsp_rebind_order`` rebinds the requester while its responses are
+  sent and sees the later packets dropped as out of window in every round
+  until the destination goes down, with no packet lost.
 * A packet taken off a stalled port and sent again on the same link after the
   port returns, or an entry reused while an old copy is still on the other
   port's link, can have its ACK timer started a few beats early by the old
@@ -335,17 +329,44 @@ Transmitters
 * During a link stall a requester still bound to the down port keeps its
   read credits in that port's table. That table then always has packets to
   hand over, and the hold keeps the live port's PIO packets waiting past the
-  34 beats of *Limits* (*Design review*, row 25). No test covers it.
-* At a packet boundary the transmitter sends every queued ACK, up to four,
-  before the next packet, where *Limits* counts one. No latency test went
-  over its limit because of this.
+  34 beats of *Limits* (*Design review*, row 25). No test covers it. The
+  hold also covers parked packets and queued resends of a destination that
+  was rebound to the live port, so a resend round on the down port's table
+  holds every new packet of the live port until the round has been handed
+  over.
+* Resend rounds and parked packets are ordered within one transmitter's
+  table. A destination whose packets sit in both tables (see the first item
+  under *Remote reads*) has two rounds that are not ordered against each
+  other.
+* A new read response whose slot read has begun when a round of its
+  destination starts is still sent ahead of that round. The receiver drops
+  it as out of window if an older packet was lost, and it is sent again in
+  the next round.
+* A packet waiting at the transmit queue to go to the peer port through the
+  action stage (a read response bound to the peer, or a packet whose
+  destination was just rebound) waits while an older packet to its node
+  sits in a new packet or retry register. The transmit queue then holds
+  every other packet to that port too.
+* While a transmitter holds a parked read response, or one that left its
+  parking and has not been sent, it takes no new read response to any
+  destination. This only happens behind a resend round or behind a PIO
+  packet that waits for an older response to its node.
+* The order of each destination's packets is kept in a 32 by 32 bit matrix
+  per transmitter, written when a packet is loaded. Its area, and the timing
+  of the paths from the ACK stage through a row of it to the link scheduler,
+  have not been measured by a synthesis run.
 * A request for one port waits while the other port's register in the
   destination table is full, which only happens while that transmitter's
   table is full.
 * A packet stuck partway through on a stalled port can be overtaken on the
-  other port after a failover, and a retry that is already in the handoff
-  register when its destination is reset still starts after the reset.
-  Both were seen by probes, not by a listed test.
+  other port after a failover that comes before the port is marked down.
+  ``top_stall_partial_order`` shows it: after the failover, 19 later packets
+  start on port 1 before the stuck packet, which is sent there only once the
+  link stall limit has taken port 0 down.
+* A retry that is already in the handoff register when its destination is
+  reset still starts after the reset. ``top_retry_dest_reset`` shows it:
+  sequence 4 of the old incarnation starts on port 1 about 400 cycles after
+  the reset and is delivered.
 * ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
   running timer can be delayed by up to 2^20 cycles.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination

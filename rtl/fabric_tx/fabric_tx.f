@@ -5,11 +5,14 @@ rtl/fabric_tx/qtm_tx_node.sv
 rtl/fabric_tx/qtm_tx_report.sv
 rtl/fabric_tx/qtm_tx_ack.sv
 rtl/fabric_tx/qtm_tx_entries.sv
+rtl/fabric_tx/qtm_tx_intake.sv
+rtl/fabric_tx/qtm_tx_store.sv
 rtl/fabric_tx/qtm_tx_queue.sv
 rtl/fabric_tx/qtm_tx_link.sv
 rtl/fabric_tx/qtm_tx_action.sv
 rtl/fabric_tx/qtm_tx_alloc.sv
 rtl/fabric_tx/qtm_tx_timer.sv
+rtl/fabric_tx/qtm_tx_round.sv
 rtl/fabric_tx/qtm_tx_peer.sv
 rtl/fabric_tx/qtm_tx_notify.sv
 rtl/fabric_tx/qtm_tx_rsp.sv

@@ -61,23 +61,6 @@ module qtm_tx_table
     output logic fatal_o
 );
 
-  // Six parity bits make the stored word 129 bits wide, so the 32-entry store passes the
-  // 4,096-bit limit of the RAM wrapper and maps to register-file macros instead of flops
-  localparam int unsigned ReqWidth = unsigned'($bits(tx_req_t));
-  localparam int unsigned RamParity = 6;
-  localparam int unsigned ParityChunk = (ReqWidth + RamParity - 1) / RamParity;
-  localparam int unsigned RamWidth = ReqWidth + RamParity;
-
-  function automatic logic [RamParity-1:0] req_parity(input tx_req_t req);
-    logic [RamParity*ParityChunk-1:0] padded;
-    logic [RamParity-1:0] result;
-    padded = (RamParity * ParityChunk)'(req);
-    for (int unsigned k = 0; k < RamParity; k++) begin
-      result[k] = ^padded[k*ParityChunk+:ParityChunk];
-    end
-    return result;
-  endfunction
-
   // Entry state
   ent_state_e ent_state_q[TxEntries];
   logic [NodeWidth-1:0] ent_dst_q[TxEntries];
@@ -145,15 +128,30 @@ module qtm_tx_table
       .parity_err_o(ack_parity_err)
   );
 
-  // Timers that ran out, one entry a lane per cycle
-  logic [TxEntries-1:0] expire_hits;
-  logic [1:0] expire_valid;
-  logic [1:0][TxEntryWidth-1:0] expire_entry;
+  // Timers that ran out, and resends in sequence order per destination
+  logic [TxEntries-1:0] timer_due;
   logic [TxEntries-1:0] ent_lane_q;
+  logic round_push;
+  logic [TxEntryWidth-1:0] round_entry;
+  logic [TxEntries-1:0] round_hits;
+  logic [TxEntries-1:0] resend_pending;
+  logic [TxEntries-1:0] ent_prior[TxEntries];
+  logic [TxEntryWidth-1:0] first_entry[FirstSends];
+  logic [FirstSends-1:0] first_blocked;
+  logic [NewPackets-1:0] np_round_blocked;
+  logic [TxEntries-1:0] park_now;
+  logic [TxEntries-1:0] ent_parked;
+  logic [TxEntries-1:0] ent_first;
+  logic [NewPackets-1:0] np_park;
+  logic [TxEntryWidth-1:0] np_entry[NewPackets];
+  logic nr_park;
+  logic [TxEntryWidth-1:0] nr_entry;
+  logic rt_park;
+  logic rt_first;
 
-  // Expired entries wait for action in expiry order, and so do entries relayed from a stalled
-  // port. A new read response whose destination is bound to the peer port goes through the
-  // action stage as a relay.
+  // Resends wait for action in round order, and so do entries relayed from a stalled port. A
+  // new read response whose destination is bound to the peer port goes through the action
+  // stage as a relay.
   logic load_relay;
   logic load_move;
   logic move_pending;
@@ -170,12 +168,12 @@ module qtm_tx_table
   qtm_tx_fifo #(
       .Width (TxEntryWidth),
       .Depth (TxEntries),
-      .Writes(4)
+      .Writes(3)
   ) u_retry_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i({load_relay, relay_go, expire_valid}),
-      .data_i({alloc_entry_q, relay_entry, expire_entry}),
+      .push_i({load_relay, relay_go, round_push}),
+      .data_i({alloc_entry_q, relay_entry, round_entry}),
       .valid_o(retry_valid),
       .pop_i(retry_pop),
       .data_o(retry_head),
@@ -187,24 +185,8 @@ module qtm_tx_table
   // Packet store
   logic pop;
   logic [TxEntryWidth-1:0] pop_entry;
-  logic ram_we;
-  logic [TxEntryWidth-1:0] ram_waddr;
-  logic [RamWidth-1:0] ram_wdata;
-  logic [RamWidth-1:0] ram_rdata;
-
-  qtm_ram_1r1w #(
-      .Width(RamWidth),
-      .Depth(TxEntries)
-  ) u_store (
-      .clk_i(clk_i),
-      .re_i(pop),
-      .raddr_i(pop_entry),
-      .rdata_o(ram_rdata),
-      .we_i(ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
-      .wmask_i('1)
-  );
+  tx_req_t c1_req;
+  logic c1_parity_err;
 
   // Own packets on the link, and the port state
   logic own_down;
@@ -233,7 +215,7 @@ module qtm_tx_table
       .ent_lane_i(ent_lane_q),
       .ent_relay_i(ent_relay_q),
       .ent_gen_i(ent_gen_q),
-      .expire_hits_i(expire_hits),
+      .expire_hits_i(round_hits),
       .ack_apply_i(k2_apply),
       .ack_entry_i(k2_entry),
       .own_down_o(own_down),
@@ -272,8 +254,6 @@ module qtm_tx_table
   logic c1_valid_q;
   logic [TxEntryWidth-1:0] c1_entry_q;
   logic [TxEntries-1:0] c1_select_q;
-  tx_req_t c1_req;
-  logic c1_parity_err;
   action_e c1_action;
   logic c1_go;
   logic ho_valid_q;
@@ -308,8 +288,6 @@ module qtm_tx_table
   logic resend_pop;
   logic rq_busy;
 
-  assign c1_req = ram_rdata[ReqWidth-1:0];
-  assign c1_parity_err = c1_valid_q && (req_parity(c1_req) != ram_rdata[RamWidth-1:ReqWidth]);
 
   qtm_tx_action #(
       .PortIndex(PortIndex)
@@ -348,6 +326,7 @@ module qtm_tx_table
       .ent_retries_i(ent_retries_q),
       .ent_other_i(ent_other_q),
       .ent_relay_i(ent_relay_q),
+      .ent_first_i(ent_first),
       .ptype_i(c1_req.ptype),
       .valid_o(c1_valid_q),
       .entry_o(c1_entry_q),
@@ -424,32 +403,13 @@ module qtm_tx_table
   logic own_upd_seen;
   logic peer_upd_seen;
   logic [1:0] own_upd_op;
-  logic txq_flush;
   logic flush_seen;
+  logic offered_fails;
+  logic held_fails;
 
   assign own_upd_op = upd.op;
   assign own_upd_seen = upd.valid && upd.ready;
   assign peer_upd_seen = handoff_in.upd_valid;
-
-  // Destinations that go down or are reset now, as the owner of a handed-over packet sees them
-  logic notice_fail;
-  logic own_down_upd;
-  logic peer_down_upd;
-  logic offered_fails;
-  logic held_fails;
-  logic queued_fails;
-
-  assign notice_fail = flush_seen && !txq.req.addr[NoticeRebindBit];
-  assign own_down_upd = own_upd_seen && (own_upd_op == NodeDown);
-  assign peer_down_upd = peer_upd_seen && (handoff_in.upd_op == NodeDown);
-  assign offered_fails = (notice_fail && (txq.req.dst == handoff_in.pkt.hdr.dst)) ||
-      (own_down_upd && (upd.node == handoff_in.pkt.hdr.dst)) ||
-      (peer_down_upd && (handoff_in.upd_node == handoff_in.pkt.hdr.dst));
-  assign held_fails = (notice_fail && (txq.req.dst == fr_pkt_o.hdr.dst)) ||
-      (own_down_upd && (upd.node == fr_pkt_o.hdr.dst)) ||
-      (peer_down_upd && (handoff_in.upd_node == fr_pkt_o.hdr.dst));
-  assign queued_fails = (own_down_upd && (upd.node == txq.req.dst)) ||
-      (peer_down_upd && (handoff_in.upd_node == txq.req.dst));
 
   // Packet of the peer table, sent here
   logic fr_held;
@@ -485,48 +445,56 @@ module qtm_tx_table
       .parity_err_o(peer_parity_err)
   );
 
-  // Entry allocation for new packets
+  // New packets from the transmit queue
   logic [TxEntryWidth:0] free_count_q;
-  logic np_room;
   logic np_load;
   link_pkt_t np_pkt_in;
   tx_req_t np_req_in;
-
-  // A read response takes the entry reserved for it at acceptance, and one that failed at the
-  // destination table only returns its reservation and slot. Other packets leave the
-  // reservations alone.
   logic txq_rsp;
-  logic txq_rsp_fail;
   logic txq_bound_own;
   logic rsp_fail_seen;
   logic rsp_load_ready;
+  logic load_fails;
+  logic txq_move_pending;
 
-  assign txq_rsp = (txq.req.ptype == PKT_READ_RSP) && txq.req.has_slot;
-  assign txq_rsp_fail = txq_rsp && txq.req.data[RspFailBit];
-  assign txq_bound_own = (txq.req.data[RspBoundBit] == PortIndex);
+  qtm_tx_intake #(
+      .PortIndex(PortIndex)
+  ) u_intake (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .txq(txq),
+      .own_upd_i(own_upd_seen),
+      .own_upd_op_i(own_upd_op),
+      .own_upd_node_i(upd.node),
+      .own_upd_port_i(upd.port),
+      .peer_upd_i(peer_upd_seen),
+      .peer_upd_op_i(handoff_in.upd_op),
+      .peer_upd_node_i(handoff_in.upd_node),
+      .peer_upd_port_i(handoff_in.upd_port),
+      .np_room_i(np_room_free),
+      .free_count_i(free_count_q),
+      .reserved_i(reserved_i),
+      .free_room_i(free_room),
+      .rsp_load_ready_i(rsp_load_ready),
+      .np_loaded_i(np_loaded),
+      .np_dst_i(np_dst),
+      .rt_valid_i(rt_valid_q),
+      .rt_dst_i(rt_pkt_o.hdr.dst),
+      .offered_dst_i(handoff_in.pkt.hdr.dst),
+      .held_dst_i(fr_pkt_o.hdr.dst),
+      .load_o(np_load),
+      .load_rsp_o(txq_rsp),
+      .load_own_o(txq_bound_own),
+      .load_fails_o(load_fails),
+      .load_relay_o(load_relay),
+      .load_move_o(load_move),
+      .notice_o(flush_seen),
+      .rsp_fail_o(rsp_fail_seen),
+      .move_pending_o(txq_move_pending),
+      .offered_fails_o(offered_fails),
+      .held_fails_o(held_fails)
+  );
 
-  assign np_room = rst_ni && np_room_free;
-  // A destination notice (type PKT_NONE) takes no entry and is always taken
-  assign txq_flush = (txq.req.ptype == PKT_NONE);
-
-  always_comb begin
-    if (txq_flush) begin
-      txq.ready = rst_ni;
-    end else if (txq_rsp_fail) begin
-      txq.ready = rst_ni && free_room;
-    end else if (txq_rsp) begin
-      txq.ready = rst_ni && rsp_load_ready;
-    end else if (txq.pio) begin
-      txq.ready = np_room && (free_count_q > reserved_i);
-    end else begin
-      txq.ready = np_room && (free_count_q > (TxEntryWidth + 1)'(TxPioReserved) + reserved_i);
-    end
-  end
-
-  assign np_load = txq.valid && txq.ready && !txq_flush && !txq_rsp_fail;
-  assign flush_seen = txq.valid && txq.ready && txq_flush;
-  assign rsp_fail_seen = txq.valid && txq.ready && txq_rsp_fail;
-  assign load_relay = np_load && ((txq_rsp && !txq_bound_own) || load_move);
   assign rsp_alloc_o = np_load && txq_rsp;
   assign rsp_release_o = rsp_fail_seen;
   assign free_count_o = free_count_q;
@@ -536,9 +504,17 @@ module qtm_tx_table
   );
   assign txq_entry_o = alloc_entry_q;
 
-  assign ram_we = np_load;
-  assign ram_waddr = alloc_entry_q;
-  assign ram_wdata = {req_parity(np_req_in), np_req_in};
+  qtm_tx_store u_store (
+      .clk_i(clk_i),
+      .write_i(np_load),
+      .write_entry_i(alloc_entry_q),
+      .write_req_i(np_req_in),
+      .read_i(pop),
+      .read_entry_i(pop_entry),
+      .check_i(c1_valid_q),
+      .read_req_o(c1_req),
+      .parity_err_o(c1_parity_err)
+  );
 
   qtm_tx_queue u_queue (
       .clk_i(clk_i),
@@ -557,6 +533,7 @@ module qtm_tx_table
       .action_go_i(c1_go),
       .action_retry_i(c1_retry_load),
       .action_handoff_i(c1_handoff),
+      .action_first_i(c1_action == ActFirst),
       .action_pkt_i(c1_pkt),
       .action_par_i(c1_pkt_par),
       .rt_to_nr_i(rt_to_nr),
@@ -566,12 +543,15 @@ module qtm_tx_table
       .load_i(np_load && !txq_rsp && !load_move),
       .load_pio_i(txq.pio),
       .load_pkt_i(np_pkt_in),
-      .txq_pending_i(txq.valid && !txq_flush),
+      .txq_pending_i(txq.valid && (txq.req.ptype != PKT_NONE)),
       .np_room_o(np_room_free),
       .np_load_index_o(np_load_index),
       .np_loaded_o(np_loaded),
       .np_dst_o(np_dst),
-      .np_behind_i(np_behind),
+      .np_behind_i(np_behind | np_round_blocked),
+      .np_park_i(np_behind | np_round_blocked),
+      .np_park_o(np_park),
+      .np_entry_o(np_entry),
       .np_valid_o(np_valid_o),
       .np_pio_o(np_pio_o),
       .np_pkt_o(np_pkt_o),
@@ -579,6 +559,9 @@ module qtm_tx_table
       .rt_valid_o(rt_valid_o),
       .rt_pkt_o(rt_pkt_o),
       .rt_take_i(rt_take_i),
+      .rt_park_i(first_blocked[NewPackets+1]),
+      .rt_park_o(rt_park),
+      .rt_first_o(rt_first),
       .ho_valid_o(handoff_out.valid),
       .ho_pkt_o(ho_pkt_q),
       .ho_par_o(handoff_out.par),
@@ -610,50 +593,20 @@ module qtm_tx_table
 
   assign handoff_out.pkt = ho_pkt_q;
 
-  // A packet that waits at the queue input while its destination goes down was decided before
-  // the destination table saw the change, so it fails when it is loaded
-  logic load_fail_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      load_fail_q <= 1'b0;
-    end else if (np_load) begin
-      load_fail_q <= 1'b0;
-    end else if (txq.valid && !txq_flush && queued_fails) begin
-      load_fail_q <= 1'b1;
-    end
-  end
-
-  // A packet that waits at the queue input while its destination is rebound to the peer port
-  // goes to the peer as a relay. The peer's new packets wait until every such packet, and every
-  // queued packet moved by the rebind, has reached it.
-  logic queued_moves;
-  logic load_move_q;
+  // Relays and moved packets still to reach the peer
   logic [TxEntries-1:0] moved_relays;
 
-  assign queued_moves = (own_upd_seen && (own_upd_op == NodeRebind) && (upd.port != PortIndex) &&
-      (upd.node == txq.req.dst)) || (peer_upd_seen && (handoff_in.upd_op == NodeRebind) &&
-      (handoff_in.upd_port != PortIndex) && (handoff_in.upd_node == txq.req.dst));
-  assign load_move = np_load && !txq_rsp && (load_move_q || queued_moves);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      load_move_q <= 1'b0;
-    end else if (np_load) begin
-      load_move_q <= 1'b0;
-    end else if (txq.valid && !txq_flush && !txq_rsp && queued_moves) begin
-      load_move_q <= 1'b1;
-    end
-  end
+  // Parked first sends and queued resends still to reach the peer count like relays
+  logic [TxEntries-1:0] moved_parked;
 
   always_comb begin
     for (int unsigned i = 0; i < TxEntries; i++) begin
       moved_relays[i] = ent_relay_q[i] && ent_move_q[i];
+      moved_parked[i] = (ent_parked[i] || resend_pending[i]) && (ent_move_q[i] || own_down);
     end
   end
 
-  assign move_pending = (moved_relays != '0) ||
-      (txq.valid && !txq_flush && !txq_rsp && (load_move_q || queued_moves));
+  assign move_pending = (moved_relays != '0) || (moved_parked != '0) || txq_move_pending;
 
   logic c1_failover;
   assign c1_failover = c1_go && (c1_action == ActFailover);
@@ -738,14 +691,78 @@ module qtm_tx_table
       .ent_state_i(ent_state_q),
       .ent_state_next_i(ent_state_d),
       .ent_fail_i(ent_fail_q),
-      .ent_lane_i(ent_lane_q),
       .arm_i(arm_now),
       .sent_i(own_sent_now | peer_sent_now),
       .ack_apply_i(k2_apply),
       .ack_entry_i(k2_entry),
-      .expire_valid_o(expire_valid),
-      .expire_entry_o(expire_entry),
-      .expire_hits_o(expire_hits)
+      .take_i(round_hits),
+      .due_o(timer_due)
+  );
+
+  // Resend rounds
+  always_comb begin
+    for (int unsigned n = 0; n < NewPackets; n++) begin
+      first_entry[n] = np_entry[n];
+      np_round_blocked[n] = first_blocked[n];
+    end
+    first_entry[NewPackets]   = nr_entry;
+    first_entry[NewPackets+1] = rt_pkt_o.entry;
+  end
+
+  // First sends parked by the new packet and response registers
+  logic [TxEntries-1:0] ent_rsp;
+  logic [TxEntries-1:0] in_np;
+  logic [TxEntries-1:0] in_cp;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      in_cp[i] = nr_valid_o && (nr_pkt_o.entry == TxEntryWidth'(i));
+      in_np[i] = 1'b0;
+      for (int unsigned n = 0; n < NewPackets; n++) begin
+        if (np_loaded[n] && (np_entry[n] == TxEntryWidth'(i))) begin
+          in_np[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      park_now[i] = (nr_park && (nr_entry == TxEntryWidth'(i))) ||
+          (rt_park && (rt_pkt_o.entry == TxEntryWidth'(i)));
+      for (int unsigned n = 0; n < NewPackets; n++) begin
+        if (np_park[n] && (np_entry[n] == TxEntryWidth'(i))) begin
+          park_now[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  qtm_tx_round u_round (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ent_state_i(ent_state_q),
+      .ent_state_next_i(ent_state_d),
+      .ent_dst_i(ent_dst_q),
+      .ent_fail_i(ent_fail_q),
+      .load_i(np_load),
+      .load_entry_i(alloc_entry_q),
+      .load_dst_i(txq.req.dst),
+      .sent_i(own_sent_now | peer_sent_now | drop_now),
+      .due_i(timer_due),
+      .park_i(park_now),
+      .rsp_i(ent_rsp),
+      .in_np_i(in_np),
+      .in_cp_i(in_cp),
+      .push_valid_o(round_push),
+      .push_entry_o(round_entry),
+      .push_hits_o(round_hits),
+      .first_entry_i(first_entry),
+      .first_blocked_o(first_blocked),
+      .prior_o(ent_prior),
+      .pending_o(resend_pending),
+      .parked_o(ent_parked),
+      .first_o(ent_first)
   );
 
   // Entry state and flags
@@ -757,7 +774,7 @@ module qtm_tx_table
       .own_sent_i(own_sent_now),
       .peer_sent_i(peer_sent_now),
       .drop_i(drop_now),
-      .expire_i(expire_hits),
+      .expire_i(round_hits),
       .relay_i(relay_go),
       .relay_entry_i(relay_entry),
       .moved_i(rd_go || nr_redirect),
@@ -785,7 +802,7 @@ module qtm_tx_table
       .load_inc_i(txq.inc),
       .load_sync_i(txq.sync),
       .load_pio_i(txq.pio),
-      .load_fails_i(load_fail_q || queued_fails),
+      .load_fails_i(load_fails),
       .load_relay_i(load_relay),
       .load_move_i(load_move),
       .notice_i(flush_seen),
@@ -822,6 +839,7 @@ module qtm_tx_table
 
   // Read response registers, replays and slot release
   logic rsp_parity_err;
+  logic rsp_room;
 
   qtm_tx_rsp #(
       .PortIndex(PortIndex)
@@ -874,6 +892,7 @@ module qtm_tx_table
       .rt_doomed_i(rt_doomed),
       .rt_pkt_i(rt_pkt_o),
       .rt_par_i(rt_par),
+      .rt_first_i(rt_first),
       .rt_to_nr_o(rt_to_nr),
       .fr_valid_i(fr_held),
       .fr_ok_i(fr_ok),
@@ -903,6 +922,10 @@ module qtm_tx_table
       .nr_peer_o(nr_peer_o),
       .nr_pkt_o(nr_pkt_o),
       .np_behind_o(np_behind),
+      .nr_blocked_i(first_blocked[NewPackets]),
+      .nr_park_o(nr_park),
+      .ent_rsp_o(ent_rsp),
+      .nr_entry_o(nr_entry),
       .nr_take_i(nr_take_i),
       .job_valid_o(job_valid_o),
       .job_slot_o(job_slot_o),
@@ -910,10 +933,14 @@ module qtm_tx_table
       .job_take_i(job_take_i),
       .drain_free_i(drain_free_i),
       .drain_free_slot_i(drain_free_slot_i),
-      .rsp_room_o(rsp_room_o),
+      .rsp_room_o(rsp_room),
       .free_room_o(free_room),
       .parity_err_o(rsp_parity_err)
   );
+
+  // Take no new response while a parked one waits to leave, so that the responses ahead of a PIO
+  // packet stay as few as the response registers hold
+  assign rsp_room_o = rsp_room && ((ent_first & ent_rsp) == '0);
 
   // Reports to the destination table, the register block and the voter
   logic c1_read_fail;
@@ -982,10 +1009,19 @@ module qtm_tx_table
 
   // The retry queue holds every entry at most once, so it cannot overflow. The pipeline holds
   // fewer packets than the pipe queue has places. The action stage copies, the peer pipe state,
-  // the next allocation and the new packet state are read by the bound checker only.
+  // the next allocation, the new packet state and the destination order are read by the bound
+  // checker only.
+  logic prior_fold;
+  always_comb begin
+    prior_fold = 1'b0;
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      prior_fold = prior_fold ^ (^ent_prior[i]);
+    end
+  end
+
   logic unused;
   assign unused = ^{cfg_i, retry_count, retry_overflow, pipe_overflow, own_skip_q, pipe_valid,
                     peer_pipe_overflow, c1_retries_q, c1_other_q, peer_skip_q, peer_pipe_valid,
-                    alloc_entry_d, np_valid_q};
+                    alloc_entry_d, np_valid_q, prior_fold};
 
 endmodule
