@@ -186,7 +186,7 @@ updated. The model runs are those reported in *Protocol models*.
        responses, with PIO packets to the requester and to another node),
        ``fabric_tx_read_pio_other``, ``fabric_tx_read_pio_other_burst`` (two
        PIO packets held behind older responses do not block a third to
-       another node, see row 31)
+       another node, see row 38)
    * - 14
      - A requester that sends reads on both ports gets every response on its
        bound port, so the other port carries only ACKs.
