@@ -12,3 +12,6 @@ SYNTH_CMD = mkdir -p build/syn && { gatesyn tools/synth.tcl > build/syn/synth.lo
 
 # Build check of a mutated copy without running it
 SIM_BUILD_CHECK := $(CURDIR)/tools/sim_build.sh
+
+# Synthesis of the voter and its checkers for fault simulation
+SYNTH_VOTER_CMD = mkdir -p build/faultsim/syn && { gatesyn tools/synth_voter.tcl > build/faultsim/syn/synth.log 2>&1; status=$$?; grep -E 'FLOW-040|ERROR' build/faultsim/syn/synth.log; test $$status -eq 0; }
