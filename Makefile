@@ -9,7 +9,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test verilator elab model mutants synth regs clean
+.PHONY: all lint test verilator elab model mutants synth faultsim regs clean
 
 all: lint test elab
 
@@ -49,6 +49,22 @@ mutants:
 # Full-size synthesis at the slow corner
 synth:
 	$(SYNTH_CMD)
+
+# Stuck-at fault simulation of the voter and its checkers, outside CI
+FAULTSIM_VENV := $(BUILD)/faultsim-venv
+FAULTSIM_JOBS ?= 3
+
+faultsim: $(FAULTSIM_VENV)/installed
+	$(SYNTH_VOTER_CMD)
+	QTM_SIM=$(SIM_HOOK) QTM_JOBS=2 $(PYTHON) faultsim/record.py $(BUILD)/faultsim/rec
+	NUMBA_CACHE_DIR=$(CURDIR)/$(BUILD)/faultsim/numba $(FAULTSIM_VENV)/bin/python faultsim/run_faultsim.py \
+	  $(BUILD)/faultsim/syn/qtm_voter_fs.v $(BUILD)/faultsim/escaped.txt \
+	  --list $(BUILD)/faultsim/rec/records.txt --jobs $(FAULTSIM_JOBS) $(FAULTSIM_ARGS)
+
+$(FAULTSIM_VENV)/installed: faultsim/requirements.txt
+	$(PYTHON) -m venv $(FAULTSIM_VENV)
+	$(FAULTSIM_VENV)/bin/pip install -q -r faultsim/requirements.txt
+	touch $@
 
 # Register header from the register package
 regs:

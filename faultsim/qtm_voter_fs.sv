@@ -1,0 +1,192 @@
+// Voter fault simulation boundary
+
+module qtm_voter_fs
+  import qtm_pkg::*;
+  import qtm_pio_voter_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration fields that the voter reads
+    input logic cfg_enable_i,
+    input logic cfg_allow_simplex_i,
+    input logic [TimerWidth-1:0] cfg_skew_limit_i,
+    input logic [TimerWidth-1:0] cfg_pio_read_timeout_i,
+
+    // Hub halt and the join hold
+    input logic halt_i,
+    input logic join_hold_i,
+
+    // Slice ops
+    input  logic [NumSlices-1:0] slice_valid_i,
+    input  pio_op_t [NumSlices-1:0] slice_op_i,
+    input  logic [NumSlices-1:0] slice_parity_i,
+    output logic [NumSlices-1:0] slice_ready_o,
+
+    // Membership
+    input logic [NumSlices-1:0] member_live_i,
+    input logic [NumSlices-1:0] member_joining_i,
+    input logic [NumSlices-1:0] member_probation_i,
+
+    // Packet requests to the transmitters
+    output logic tx_valid_o,
+    output tx_req_t tx_req_o,
+    output logic tx_pio_o,
+    output logic tx_port_o,
+    input logic tx_ready_i,
+    input logic tx_done_valid_i,
+    input logic [SeqWidth-1:0] tx_done_seq_i,
+    input logic [TagWidth-1:0] tx_done_tag_i,
+
+    // Hub registers
+    output logic local_req_valid_o,
+    output logic local_req_write_o,
+    output logic [PioLocalWidth-1:0] local_req_addr_o,
+    output logic [PioDataWidth-1:0] local_req_wdata_o,
+    output logic [NumSlices-1:0][PioDataWidth-1:0] local_req_slice_wdata_o,
+    output logic [PioStrbWidth-1:0] local_req_strb_o,
+    input logic local_req_ready_i,
+    input logic local_rsp_valid_i,
+    input logic [PioDataWidth-1:0] local_rsp_rdata_i,
+    input logic local_rsp_err_i,
+
+    // Read values to the slices
+    output logic rdval_valid_o,
+    output inb_op_t rdval_op_o,
+    input logic rdval_ready_i,
+
+    // Read responses and failures, fabric first
+    input logic [3:0] rsp_valid_i,
+    input logic [3:0][NodeWidth-1:0] rsp_node_i,
+    input logic [3:0][SeqWidth-1:0] rsp_seq_i,
+    input logic [3:0][TagWidth-1:0] rsp_tag_i,
+    input logic [3:0][LenWidth-1:0] rsp_len_i,
+    input logic [3:0][PioDataWidth-1:0] rsp_data_i,
+    input logic [3:0] rsp_err_i,
+
+    // Vote-outs, events and the join
+    output logic [NumSlices-1:0] voteout_req_o,
+    output vo_reason_e voteout_reason_o,
+    output logic voteout_halt_o,
+    output evt_t evt_o,
+    output logic decided_o,
+    output pio_op_t decided_op_o,
+
+    // Self-check
+    output logic freeze_o,
+    output logic halt_o
+);
+
+  cfg_t cfg;
+
+  qtm_pio_op_if slice_op[NumSlices] ();
+  qtm_tx_req_if tx_req ();
+  qtm_local_if local_reg ();
+  qtm_inb_op_if rdval_op ();
+  qtm_rdrsp_if rsp[4] ();
+  qtm_member_if member ();
+  qtm_voteout_if voteout ();
+  qtm_evt_if evt ();
+  qtm_evt_if selfcheck_evt ();
+  qtm_check_if #(.Rails(VoterRails)) check ();
+
+  // Fill the configuration
+  always_comb begin
+    cfg                  = '0;
+    cfg.enable           = cfg_enable_i;
+    cfg.allow_simplex    = cfg_allow_simplex_i;
+    cfg.skew_limit       = cfg_skew_limit_i;
+    cfg.pio_read_timeout = cfg_pio_read_timeout_i;
+  end
+
+  // Connect the ports
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    assign slice_op[s].valid  = slice_valid_i[s];
+    assign slice_op[s].op     = slice_op_i[s];
+    assign slice_op[s].parity = slice_parity_i[s];
+    assign slice_ready_o[s]   = slice_op[s].ready;
+  end
+
+  for (genvar r = 0; r < 4; r++) begin : g_rsp
+    assign rsp[r].valid = rsp_valid_i[r];
+    assign rsp[r].node  = rsp_node_i[r];
+    assign rsp[r].seq   = rsp_seq_i[r];
+    assign rsp[r].tag   = rsp_tag_i[r];
+    assign rsp[r].len   = rsp_len_i[r];
+    assign rsp[r].data  = rsp_data_i[r];
+    assign rsp[r].err   = rsp_err_i[r];
+  end
+
+  assign member.live          = member_live_i;
+  assign member.joining       = member_joining_i;
+  assign member.probation     = member_probation_i;
+
+  assign tx_valid_o           = tx_req.valid;
+  assign tx_req_o             = tx_req.req;
+  assign tx_pio_o             = tx_req.pio;
+  assign tx_port_o            = tx_req.port;
+  assign tx_req.ready         = tx_ready_i;
+  assign tx_req.done_valid    = tx_done_valid_i;
+  assign tx_req.done_seq      = tx_done_seq_i;
+  assign tx_req.done_tag      = tx_done_tag_i;
+
+  assign local_req_valid_o       = local_reg.req_valid;
+  assign local_req_write_o       = local_reg.req_write;
+  assign local_req_addr_o        = local_reg.req_addr;
+  assign local_req_wdata_o       = local_reg.req_wdata;
+  assign local_req_slice_wdata_o = local_reg.req_slice_wdata;
+  assign local_req_strb_o        = local_reg.req_strb;
+  assign local_reg.req_ready     = local_req_ready_i;
+  assign local_reg.rsp_valid     = local_rsp_valid_i;
+  assign local_reg.rsp_rdata     = local_rsp_rdata_i;
+  assign local_reg.rsp_err       = local_rsp_err_i;
+
+  assign rdval_valid_o  = rdval_op.valid;
+  assign rdval_op_o     = rdval_op.op;
+  assign rdval_op.ready = rdval_ready_i;
+
+  assign voteout_req_o    = voteout.req;
+  assign voteout_reason_o = voteout.reason;
+  assign voteout_halt_o   = voteout.halt;
+  assign evt_o            = evt.evt;
+
+  qtm_pio_voter u_pio_voter (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg),
+      .halt_i      (halt_i),
+      .join_hold_i (join_hold_i),
+      .decided_o   (decided_o),
+      .decided_op_o(decided_op_o),
+      .slice0_op   (slice_op[0]),
+      .slice1_op   (slice_op[1]),
+      .slice2_op   (slice_op[2]),
+      .tx_req      (tx_req),
+      .local_reg   (local_reg),
+      .rdval_op    (rdval_op),
+      .fabric_rsp  (rsp[0]),
+      .fail0       (rsp[1]),
+      .fail1       (rsp[2]),
+      .fail2       (rsp[3]),
+      .member      (member),
+      .voteout     (voteout),
+      .evt         (evt),
+      .check       (check)
+  );
+
+  // Reduce the voter's own checks
+  qtm_selfcheck #(
+      .NumFatal(1),
+      .NumRails(VoterRails)
+  ) u_selfcheck (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .fatal_i   (check.fatal),
+      .rails_i   (check.rails),
+      .halt_req_i(1'b0),
+      .freeze_o  (freeze_o),
+      .halt_o    (halt_o),
+      .evt       (selfcheck_evt)
+  );
+
+endmodule

@@ -1,0 +1,1 @@
+faultsim/qtm_fabric_path_dump.sv

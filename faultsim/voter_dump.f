@@ -1,0 +1,1 @@
+faultsim/qtm_voter_port_dump.sv
