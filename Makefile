@@ -9,7 +9,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test verilator elab model mutants synth faultsim regs clean
+.PHONY: all lint test verilator elab model mutants synth faultsim faultsim-check regs clean
 
 all: lint test elab
 
@@ -57,9 +57,19 @@ FAULTSIM_JOBS ?= 3
 faultsim: $(FAULTSIM_VENV)/installed
 	$(SYNTH_VOTER_CMD)
 	QTM_SIM=$(SIM_HOOK) QTM_JOBS=2 $(PYTHON) faultsim/record.py $(BUILD)/faultsim/rec
-	NUMBA_CACHE_DIR=$(CURDIR)/$(BUILD)/faultsim/numba $(FAULTSIM_VENV)/bin/python faultsim/run_faultsim.py \
-	  $(BUILD)/faultsim/syn/qtm_voter_fs.v $(BUILD)/faultsim/escaped.txt \
-	  --list $(BUILD)/faultsim/rec/records.txt --jobs $(FAULTSIM_JOBS) $(FAULTSIM_ARGS)
+	export NUMBA_CACHE_DIR=$(CURDIR)/$(BUILD)/faultsim/numba; \
+	$(FAULTSIM_VENV)/bin/python faultsim/run_faultsim.py $(BUILD)/faultsim/syn/qtm_voter_fs.v \
+	  $(BUILD)/faultsim/escaped.txt --list $(BUILD)/faultsim/rec/records.txt --jobs $(FAULTSIM_JOBS) \
+	  $(FAULTSIM_ARGS); status=$$?; \
+	$(FAULTSIM_VENV)/bin/python faultsim/classes.py $(BUILD)/faultsim/syn/qtm_voter_fs.v \
+	  $(BUILD)/faultsim/escaped.txt || status=1; exit $$status
+
+# The fault simulation flow against planted faults and a planted netlist bug
+faultsim-check: $(FAULTSIM_VENV)/installed
+	$(SYNTH_VOTER_CMD)
+	QTM_SIM=$(SIM_HOOK) QTM_JOBS=2 $(PYTHON) faultsim/record.py $(BUILD)/faultsim/rec
+	NUMBA_CACHE_DIR=$(CURDIR)/$(BUILD)/faultsim/numba $(FAULTSIM_VENV)/bin/python faultsim/check_flow.py \
+	  $(BUILD)/faultsim/syn/qtm_voter_fs.v $(BUILD)/faultsim/rec/unit_replayed.txt $(BUILD)/faultsim/check
 
 $(FAULTSIM_VENV)/installed: faultsim/requirements.txt
 	$(PYTHON) -m venv $(FAULTSIM_VENV)

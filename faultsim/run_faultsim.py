@@ -391,6 +391,9 @@ def run_batch(boundary, faults, slots_first, stimulus_data, args, good_check):
     extra_freeze = np.zeros(words, dtype=np.uint64)
     waiting = 0
     mismatches = {}
+    retired = np.zeros(words, dtype=np.uint64)
+    slot_word = inject_word
+    slot_bit = inject_clear.copy()
 
     for cycle in range(len(inputs)):
         # Close the segment: differences not yet due are judged now
@@ -448,6 +451,19 @@ def run_batch(boundary, faults, slots_first, stimulus_data, args, good_check):
 
         fault_kernel.clock(values, pending, boundary.fanout_start, boundary.fanout_ops,
                            boundary.state_ppi, state_ppo)
+
+        # Turn escaped machines back into good ones so that they stop costing time
+        if cycle % 1024 == 1023:
+            fresh = escaped & ~retired
+            fresh[0] &= ~np.uint64(1)
+            if fresh.any():
+                gone = (fresh[slot_word] & slot_bit) != 0
+                inject_clear[gone] = 0
+                inject_set[gone] = 0
+                good = np.where(values[:, 0] & np.uint64(1), ONES, np.uint64(0))
+                for w in np.flatnonzero(fresh):
+                    values[:, w] = (values[:, w] & ~fresh[w]) | (good & fresh[w])
+                retired |= fresh
         if cycle and cycle % 5000 == 0:
             progress(f"  machines {slots_first}..{slots_first + len(faults) - 1}: cycle {cycle}")
 

@@ -1608,6 +1608,8 @@ module tb_pio_voter;
     if (slice_queue[0].size() != 1) begin
       fail("op taken while disabled");
     end
+    // Enable away from the clock edge, so that the port recording sees what the voter took
+    @(negedge clk);
     cfg.enable = 1'b1;
     wait_cycles(20);
     expect_tx_count(1);

@@ -103,6 +103,8 @@ with `make mutants`.
 | `make verilator` | every test of `dv/tests.list` in Verilator (outside CI) |
 | `make model` | the rumur protocol models (outside CI) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner (outside CI) |
+| `make faultsim` | stuck-at fault simulation of the voter and its checkers in kyupy, described in `faultsim/README.rst` (outside CI, it takes hours) |
+| `make faultsim-check` | the fault simulation flow against its deliberate test bugs (outside CI) |
 
 The tools each target uses are listed in `tools/README.rst`.
 
