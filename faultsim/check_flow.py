@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""Check the fault simulation flow on planted faults and a planted netlist bug.
-
-Usage: check_flow.py NETLIST RECORD WORKDIR
-"""
+"""Fault simulation flow check."""
 
 import argparse
 import os
@@ -27,7 +24,7 @@ EXPECTED = [
 def classify(boundary, faults, record, margin):
     args = argparse.Namespace(margin=margin, halt_latency=3)
     data = run_faultsim.stimulus(boundary, [record])
-    escaped, differed, extra, _, _, mismatches = run_faultsim.run_batch(boundary, faults, 1, data, args,
+    escaped, differed, extra, _, _, mismatches, _ = run_faultsim.run_batch(boundary, faults, 1, data, args,
                                                                         good_check=True)
     escaped = run_faultsim.bits(escaped, len(faults))
     differed = run_faultsim.bits(differed, len(faults))

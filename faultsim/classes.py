@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""Group the faults of a fault simulation report by the register or port they reach.
-
-Usage: classes.py NETLIST REPORT [OUTPUT]
-"""
+"""Escaped fault groups."""
 
 import collections
 import os

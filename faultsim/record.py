@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Record the voter's port values from the unit testbench and from top-level tests.
-
-Runs each testbench in the simulator behind QTM_SIM with the port recorder
-bound to the voter, keeps the unit testbench's cases that can be replayed from
-the ports, and measures the cycles from a PIO request to the fabric. Usage:
-record.py OUTDIR
-"""
+"""Voter port recording."""
 
 import concurrent.futures
 import os

@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Stuck-at fault simulation of the voter and its checkers.
-
-Reads the synthesized boundary netlist with kyupy, replays recorded voter port
-values on it, and sorts every collapsed stuck-at fault into masked, flagged or
-escaped. Usage: run_faultsim.py NETLIST REPORT RECORD... [--margin N]
-[--halt-latency N] [--batch N] [--limit N] [--min-percent P]
-"""
+"""Voter stuck-at fault simulation."""
 
 import argparse
 import multiprocessing
@@ -39,6 +33,12 @@ QUALIFIERS = {
     "rdval_op_o": "rdval_valid_o",
     "decided_op_o": "decided_o",
 }
+
+# Output groups that an escaped fault is charged to
+GROUPS = (("tx_", "requests to the transmitters"), ("local_", "hub register accesses"),
+          ("rdval_", "read values to the slices"), ("slice_ready_", "slice op handshakes"),
+          ("voteout_", "vote-outs and halt requests"), ("evt_", "events"),
+          ("decided_", "decided ops shown to the join logic"))
 
 # Outputs that belong to the checkers, not to the voter's traffic
 CHECK_OUTPUTS = ("freeze_o", "halt_o")
@@ -147,6 +147,9 @@ class Boundary:
 
         # Translate the ops from line indices to value locations
         self.op_kind = ops.ops[:, 0].astype(np.int64)
+        unknown = set(self.op_kind.tolist()) - set(fault_kernel.KNOWN)
+        if unknown:
+            sys.exit(f"primitives that the kernel cannot evaluate: {sorted(unknown)}")
         self.op_loc = ops.c_locs[ops.ops[:, 1:6]].astype(np.int64)
         if (self.op_loc[:, :2] < 0).any():
             sys.exit("an op reads or writes a line without a value location")
@@ -357,8 +360,11 @@ def run_batch(boundary, faults, slots_first, stimulus_data, args, good_check):
     qualifiers = qualifier_locations(boundary, output_keys, read_location)
     reason_rows = np.array([i for i, key in enumerate(output_keys) if key[0] == "voteout_req_o"])
     plain = qualifiers != -2
-    counted_outputs = po_locations[plain]
-    counted_qualifiers = qualifiers[plain]
+    group_of = np.array([next(g for g, (prefix, _) in enumerate(GROUPS) if key[0].startswith(prefix))
+                         for key in output_keys])
+    group_outputs = [po_locations[plain & (group_of == g)] for g in range(len(GROUPS))]
+    group_qualifiers = [qualifiers[plain & (group_of == g)] for g in range(len(GROUPS))]
+    voteout_group = [g for g, (prefix, _) in enumerate(GROUPS) if prefix == "voteout_"][0]
     reason_outputs = po_locations[~plain]
     freeze = read_location(boundary.outputs[("freeze_o", 0)])
     halt_request = read_location(boundary.outputs[("voteout_halt_o", 0)])
@@ -383,7 +389,10 @@ def run_batch(boundary, faults, slots_first, stimulus_data, args, good_check):
     latency = args.halt_latency
     difference = np.zeros(words, dtype=np.uint64)
     reason_difference = np.zeros(words, dtype=np.uint64)
+    group_difference = np.zeros((len(GROUPS), words), dtype=np.uint64)
     history = np.zeros((margin + 1, words), dtype=np.uint64)
+    group_history = np.zeros((margin + 1, len(GROUPS), words), dtype=np.uint64)
+    charged = np.zeros((len(GROUPS) + 1, words), dtype=np.uint64)
     halt_history = np.zeros((latency + 1, words), dtype=np.uint64)
     raised = np.zeros(words, dtype=np.uint64)
     escaped = np.zeros(words, dtype=np.uint64)
@@ -400,7 +409,9 @@ def run_batch(boundary, faults, slots_first, stimulus_data, args, good_check):
         if cycle in starts:
             for k in range(min(waiting, margin)):
                 escaped |= history[(cycle - 1 - k) % (margin + 1)] & ~raised
+                charged[:len(GROUPS)] |= group_history[(cycle - 1 - k) % (margin + 1)] & ~raised
             history[:] = 0
+            group_history[:] = 0
             halt_history[:] = 0
             raised[:] = 0
             waiting = 0
@@ -410,7 +421,8 @@ def run_batch(boundary, faults, slots_first, stimulus_data, args, good_check):
         fault_kernel.step(ops, values, pending, enabled, boundary.fanout_start, boundary.fanout_ops,
                           inject_start, inject_end, inject_word, inject_clear, inject_set,
                           seen_one, seen_zero, cycle == 0)
-        fault_kernel.compare(values, counted_outputs, counted_qualifiers, difference)
+        for g in range(len(GROUPS)):
+            fault_kernel.compare(values, group_outputs[g], group_qualifiers[g], group_difference[g])
 
         # The reason counts only with a vote-out in either machine
         if reason_outputs.size:
@@ -423,7 +435,8 @@ def run_batch(boundary, faults, slots_first, stimulus_data, args, good_check):
                 any_request[:] = ONES
             fault_kernel.compare(values, reason_outputs, np.full(len(reason_outputs), -1, dtype=np.int64),
                                  reason_difference)
-            difference |= reason_difference & any_request
+            group_difference[voteout_group] |= reason_difference & any_request
+        difference = np.bitwise_or.reduce(group_difference, axis=0)
 
         # A halt asked of membership freezes the hub a fixed number of cycles later
         halt_history[cycle % (latency + 1)] = values[halt_request]
@@ -432,13 +445,16 @@ def run_batch(boundary, faults, slots_first, stimulus_data, args, good_check):
         raised |= frozen | halt_history[(cycle - latency) % (latency + 1)]
         if good_frozen:
             escaped |= ~frozen
+            charged[len(GROUPS)] |= ~frozen
         else:
             extra_freeze |= frozen
         differed |= difference
         history[cycle % (margin + 1)] = difference
+        group_history[cycle % (margin + 1)] = group_difference
         waiting += 1
         if waiting > margin:
             escaped |= history[(cycle - margin) % (margin + 1)] & ~raised
+            charged[:len(GROUPS)] |= group_history[(cycle - margin) % (margin + 1)] & ~raised
 
         # Check the good machine against the recorded RTL outputs
         if good_check:
@@ -469,9 +485,10 @@ def run_batch(boundary, faults, slots_first, stimulus_data, args, good_check):
 
     for k in range(min(waiting, margin)):
         escaped |= history[(len(inputs) - 1 - k) % (margin + 1)] & ~raised
+        charged[:len(GROUPS)] |= group_history[(len(inputs) - 1 - k) % (margin + 1)] & ~raised
     site_one = {line: bool(seen_one[location]) for line, location in boundary.site_location.items()}
     site_zero = {line: bool(seen_zero[location]) for line, location in boundary.site_location.items()}
-    return escaped, differed, extra_freeze, site_one, site_zero, mismatches
+    return escaped, differed, extra_freeze, site_one, site_zero, mismatches, charged
 
 
 SHARED = None
@@ -482,11 +499,11 @@ def simulate_batch(item):
     first, batch = item
     boundary, data, args = SHARED
     batch_start = time.time()
-    escaped, differed, extra, one, zero, wrong = run_batch(boundary, batch, first + 1, data, args,
-                                                           good_check=first == 0)
+    escaped, differed, extra, one, zero, wrong, charged = run_batch(boundary, batch, first + 1, data, args,
+                                                                    good_check=first == 0)
     progress(f"faults {first + 1} to {first + len(batch)} done in {time.time() - batch_start:.0f} s")
     return (bits(escaped, len(batch)), bits(differed, len(batch)), bits(extra, len(batch)), one, zero,
-            wrong)
+            wrong, [bits(row, len(batch)) for row in charged])
 
 
 def bits(words, count):
@@ -543,10 +560,12 @@ def main():
     else:
         results = [simulate_batch(batch) for batch in batches]
     mismatches = {}
-    for (first, batch), (escaped, differed, extra, one, zero, wrong) in zip(batches, results):
+    charges = {}
+    for (first, batch), (escaped, differed, extra, one, zero, wrong, charged) in zip(batches, results):
         if first == 0:
             seen_one, seen_zero, mismatches = one, zero, wrong
         for i, fault in enumerate(batch):
+            charges[fault] = [g for g in range(len(GROUPS) + 1) if charged[g][i]]
             if escaped[i]:
                 verdict[fault] = "escaped"
             elif differed[i] or extra[i]:
@@ -581,6 +600,12 @@ def main():
                      f"{counts['escaped']} escaped, {counts['untested']} in untested logic, "
                      f"{unobservable} on logic that reaches no output\n")
         handle.write(f"# {percent:.2f}% masked or flagged, margin {args.margin} cycles\n")
+        names = [name for _, name in GROUPS] + ["a freeze that the good machine raised"]
+        for g, name in enumerate(names):
+            count = sum(1 for fault, outcome in verdict.items()
+                        if outcome == "escaped" and g in charges.get(fault, []))
+            handle.write(f"# {count} escaped through {name}\n")
+            progress(f"{count} escaped faults changed {name} past the margin")
         for fault, outcome in sorted(verdict.items(), key=lambda item: boundary.site_names[item[0][0]]):
             if outcome in ("escaped", "untested"):
                 handle.write(f"{outcome} sa{fault[1]} {boundary.site_names[fault[0]]}\n")
