@@ -34,7 +34,11 @@ Targets
        hierarchy, outside the make targets
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
-     - not measured; no fault simulation has been run
+     - missed: 74.3% masked or flagged (±0.9% at 95% confidence) in an
+       evenly spaced sample of 8,191 of the 189,529 collapsed faults, by
+       ``make faultsim FAULTSIM_ARGS="--limit 8191"``. The run of every
+       collapsed fault has not been made, and no fault has been closed in
+       hardware yet. See *Voter and self-check*
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
      - not run; there is no ``make pnr`` target yet
@@ -154,8 +158,64 @@ Voter and self-check
 ~~~~~~~~~~~~~~~~~~~~
 
 The leader choice, the FIFO read select, the op number and the state update
-are duplicated and checked. These single faults are believed to stay
-unflagged, found by reading the design, not by fault simulation:
+are duplicated and checked. ``make faultsim`` measured the rest for the
+first time, on an evenly spaced sample of 8,191 collapsed stuck-at faults of
+the synthesized voter and its self-check, counted with their share of the
+faults on logic that reaches no output: 1,087 masked, 5,029 flagged, 1,876
+escaped, 199 never driven to their faulty value by the stimulus and 45 on
+logic that reaches no output, so 74.3% of 8,236 are masked or flagged
+against the 99% target. The sample took 19 minutes on one process, and the
+full list of 189,529 faults needs about 23 times that, so the full run was
+not made. None of the faults below has been closed in hardware yet, so the
+figure stands for the design as committed.
+
+Each escaped fault is charged to every group of outputs that it changed
+without a freeze within the margin, so one fault can count in several:
+
+============================================  ======
+Outputs changed                               Faults
+============================================  ======
+decided ops shown to the join logic           1,053
+hub register accesses                         588
+requests to the transmitters                  183
+events                                        165
+read values to the slices                     164
+vote-outs and halt requests                   91
+slice op handshakes                           54
+a freeze that the fault-free voter raised     46
+============================================  ======
+
+By the register or output that the faulty line reaches first
+(``build/faultsim/escaped_classes.txt``), most escaped faults of the sample
+lie in:
+
+* the leader FIFO entries and their write path (681). Parity catches a wrong
+  entry when it reaches execution, but the op is shown to the join logic
+  (``decided_op_o``) at the decision. In the one such fault that was traced,
+  execution was busy and the freeze came 7 cycles after the wrong op was
+  shown, one past the margin, and 2 cycles after the wrong request, which it
+  stopped in time.
+* the decided op as shown to the join logic (300), which has no second copy
+  and no check.
+* the buffer of decided ops with its per-slice rendezvous data (319), the
+  rendezvous data registers (102) and the per-slice register write data of
+  the execution stage (99): the rendezvous data path, which carries no
+  parity.
+* the execution stage: read value (78), request register (26), response
+  timer (14) and the source of dropped responses (13).
+* latent faults in the checkers: the voter's fatal register (13 escaped and
+  11 never exercised), the compare rail registers (51 never exercised) and
+  the second core's state (25 never exercised).
+
+The margin of the transmit path (6 cycles from a request handshake to the
+first beat) is applied to every output, also to the join, the vote-out, the
+register access and the read value, whose paths to a hub output are longer
+and have not been measured. Some faults counted as escaped may therefore be
+stopped in time. The list below, found earlier by reading the design, holds
+the same kinds of fault. The sample shows the rendezvous data path, the
+execution stage, the single-copy outputs and the latent checker faults among
+its escapes. The shared inputs, the deadline read select and the stage pop
+were not picked out in it one by one:
 
 * faults in inputs that both copies share (stage valid bits, the live and
   probation masks, the configuration, the execution ready and the deadline
