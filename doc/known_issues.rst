@@ -194,13 +194,15 @@ lie in:
   (``decided_op_o``) at the decision. In the one such fault that was traced,
   execution was busy and the freeze came 7 cycles after the wrong op was
   shown, one past the margin, and 2 cycles after the wrong request, which it
-  stopped in time.
+  stopped in time. Checking the parity of the head entry at the decision
+  would freeze the hub 3 cycles after they are shown, within the margin.
 * the decided op as shown to the join logic (300), which has no second copy
   and no check.
 * the buffer of decided ops with its per-slice rendezvous data (319), the
   rendezvous data registers (102) and the per-slice register write data of
   the execution stage (99): the rendezvous data path, which carries no
-  parity.
+  parity. Parity per slice from the stage to the register write would
+  cover it.
 * the execution stage: read value (78), request register (26), response
   timer (14) and the source of dropped responses (13).
 * latent faults in the checkers: the voter's fatal register (13 escaped and
