@@ -103,6 +103,8 @@ with `make mutants`.
 | `make verilator` | every test of `dv/tests.list` in Verilator (outside CI) |
 | `make model` | the rumur protocol models (outside CI) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner (outside CI) |
+| `make faultsim` | stuck-at fault simulation of the voter and its checkers in kyupy, described in `faultsim/README.rst` (outside CI, it takes hours) |
+| `make faultsim-check` | the fault simulation flow against its deliberate test bugs (outside CI) |
 
 The tools each target uses are listed in `tools/README.rst`.
 
@@ -115,7 +117,7 @@ The tools each target uses are listed in `tools/README.rst`.
 | standard-cell area | at most 0.05 mm² | 0.0492 mm² (49,187 µm², 370,599 cells) in the flat run, 49,247 µm² in the run that keeps the hierarchy, by unit in `doc/known_issues.rst` | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
 | clock | 450 MHz (2,222 ps) at the slow corner | met with 68 ps to spare by the layout estimate of synthesis | `make synth` |
-| stuck-at fault coverage of the voter | 99% | not measured | |
+| stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 74.3% (±0.9%) of an evenly spaced sample of 8,191 of the 189,529 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
