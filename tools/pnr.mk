@@ -1,0 +1,6 @@
+# Layout hook: synthesis of one design unit, then the stock flow with the router
+
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+
+PNR_CMD = bash tools/pnr.sh $(PNR_TOP) $(PNR_WORK) $(PNR_CORES) $(PNR_TARGET)

@@ -1,0 +1,56 @@
+#!/bin/bash
+# Synthesize one design unit and take it through the stock flow
+# usage: pnr.sh TOP WORK_DIR CORES [FLOW_TARGET]
+set -u
+top=$1
+work=$(realpath -m "$2")
+cores=$3
+target=${4:-finish}
+root=$(pwd)
+config=$root/syn/pnr/config.mk
+sdc=$root/syn/pnr/constraints.sdc
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+results=$work/results/asap7/$top/base
+netlist=$work/netlist/$top.v
+
+for tool in gatesyn laypnr; do
+  command -v "$tool" >/dev/null || { echo "pnr: $tool is missing"; exit 1; }
+done
+mkdir -p "$work/netlist" "$results" "$work/logs"
+
+# Read the standard cells first, since the first library sets the time unit
+libs=()
+for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+             SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  libs+=(--lib "$lib_dir/asap7sc7p5t_$group")
+done
+for macro in $(sed -n 's/^\([a-z][a-z0-9_]*\).*/\1/p' syn/macros.txt); do
+  libs+=(--lib "$lib_dir/$macro.lib")
+done
+
+# Synthesize the unit at the slow corner
+echo "pnr: synthesizing $top"
+start=$(date +%s)
+gatesyn --top "$top" "${libs[@]}" --sdc "$sdc" --same-polarity --threads "$cores" \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H \
+  --stages "$work/netlist/stages" --stat "$work/netlist/$top.stat" \
+  -o "$netlist" -f rtl/qtm.f > "$work/logs/synth.log" 2>&1
+status=$?
+tail -n 5 "$work/logs/synth.log"
+[ $status -eq 0 ] || { echo "pnr: synthesis failed ($status)"; exit 1; }
+echo "pnr: synthesis took $(( $(date +%s) - start )) s"
+
+# Hand the netlist to the flow in place of its own synthesis
+cp -p "$netlist" "$results/1_2_yosys.v"
+cp -p "$sdc" "$results/1_2_yosys.sdc"
+
+# Run the flow with the router, keeping make off the synthesis stage
+echo "pnr: flow target $target on $cores cores"
+start=$(date +%s)
+make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" DESIGN_NAME="$top" WORK_HOME="$work" \
+  OPENROAD_EXE=/usr/local/bin/laypnr SYNTH_NETLIST_FILES="$netlist" NUM_CORES="$cores" \
+  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" "$target"
+status=$?
+echo "pnr: flow took $(( $(date +%s) - start )) s, exit $status"
+exit $status
