@@ -1,0 +1,14 @@
+# Worst slack at each corner
+
+set report $::env(REPORTS_DIR)/6_corner_slack.rpt
+file delete $report
+
+# Report setup and hold at every corner
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set handle [open $report a]
+    puts $handle "corner $corner path_delay $delay"
+    close $handle
+    report_checks -path_delay $delay -corner $corner -format slack_only -digits 1 >> $report
+  }
+}
