@@ -1,6 +1,7 @@
 # Qomolangma-TMR build and test targets
 
 include tools/tools.mk
+include tools/pnr.mk
 
 PYTHON ?= python3
 TOP := qtm_top
@@ -9,7 +10,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test verilator elab model mutants synth regs clean
+.PHONY: all lint test verilator elab model mutants synth macros pnr pnr-report regs clean
 
 all: lint test elab
 
@@ -49,6 +50,24 @@ mutants:
 # Full-size synthesis at the slow corner
 synth:
 	$(SYNTH_CMD)
+
+# Macro models and RAM tiles against the macros' LEF and Liberty
+macros:
+	$(PYTHON) syn/pnr/check_macros.py
+
+# Layout in ASAP7 by the stock flow, one design unit at a time (PNR_TOP=qtm_top for the hub)
+PNR_TOP ?= qtm_read_cmp_desc
+PNR_CORES ?= 4
+PNR_TARGET ?= finish
+PNR_WORK = $(BUILD)/pnr/$(PNR_TOP)
+
+pnr: macros
+	$(PNR_CMD)
+	$(PYTHON) syn/pnr/pnr_summary.py $(PNR_WORK) $(PNR_TOP)
+
+# Layout figures of the last run, without running the flow
+pnr-report:
+	$(PYTHON) syn/pnr/pnr_summary.py $(PNR_WORK) $(PNR_TOP)
 
 # Register header from the register package
 regs:

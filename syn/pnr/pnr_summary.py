@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+"""Layout figures from the reports of one flow run."""
+
+import json
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+HUB = "qtm_top"
+CELL_AREA_TARGET_UM2 = 50000.0
+STAGES = [
+    ("1_synth", "netlist read"),
+    ("2_4_floorplan_pdn", "floorplan"),
+    ("3_5_place_dp", "placement"),
+    ("4_1_cts", "clock tree"),
+    ("5_1_grt", "global route"),
+    ("5_2_route", "detailed route"),
+    ("6_report", "final report"),
+]
+
+
+def fail(message):
+    sys.exit(f"pnr: FAIL: {message}")
+
+
+def read(path):
+    try:
+        with open(path) as handle:
+            return handle.read()
+    except OSError:
+        fail(f"report {path} is missing")
+
+
+def metrics(path, keys):
+    try:
+        data = json.loads(read(path))
+    except json.JSONDecodeError:
+        fail(f"report {path} is not valid JSON")
+    missing = [key for key in keys if not isinstance(data.get(key), (int, float))]
+    if missing:
+        fail(f"report {path} has no {', '.join(missing)}")
+    return {key: float(data[key]) for key in keys}
+
+
+def corner_slacks(path):
+    """Worst slack per corner and delay from the corner report, as {(corner, delay): ps}."""
+    text = read(path)
+    slacks = {}
+    sections = re.split(r"^corner (\w+) path_delay (max|min)\s*$", text, flags=re.M)
+    for corner, delay, body in zip(sections[1::3], sections[2::3], sections[3::3]):
+        rows = re.findall(r"^(\S+)\s+(-?[0-9.]+)\s*$", body, re.M)
+        if not rows:
+            fail(f"report {path} has no slack for corner {corner} {delay}")
+        slacks[(corner, delay)] = min(float(slack) for _, slack in rows)
+    for corner in CORNERS:
+        for delay in ("max", "min"):
+            if (corner, delay) not in slacks:
+                fail(f"report {path} has no section for corner {corner} {delay}")
+    return slacks
+
+
+def verdict(met):
+    return "met" if met else "MISSED"
+
+
+def main():
+    if len(sys.argv) != 3:
+        sys.exit("usage: pnr_summary.py WORK_DIR TOP")
+    work, top = sys.argv[1], sys.argv[2]
+    logs = f"{work}/logs/asap7/{top}/base"
+    reports = f"{work}/reports/asap7/{top}/base"
+    results = f"{work}/results/asap7/{top}/base"
+
+    # Report the last stage that finished
+    reached = [label for stage, label in STAGES if os.path.exists(f"{logs}/{stage}.json")]
+    if not reached:
+        fail(f"no stage of the flow has finished in {logs}")
+    print(f"pnr: {top}: stages finished up to {reached[-1]}, "
+          f"GDS {'written' if os.path.exists(f'{results}/6_final.gds') else 'not written'}")
+
+    # Timing at both corners
+    slacks = corner_slacks(f"{reports}/6_corner_slack.rpt")
+    for corner in CORNERS:
+        print(f"pnr: corner {corner}: setup worst slack {slacks[(corner, 'max')]:.1f} ps, "
+              f"hold worst slack {slacks[(corner, 'min')]:.1f} ps")
+    print(f"pnr: setup at the slow corner (2222 ps clock): {verdict(slacks[('WC', 'max')] >= 0)}")
+    print(f"pnr: hold at the fast corner: {verdict(slacks[('BC', 'min')] >= 0)}")
+
+    # Design rules after routing
+    drc = metrics(f"{logs}/5_2_route.json", ["detailedroute__route__drc_errors"])
+    read(f"{reports}/5_route_drc.rpt")
+    count = int(drc["detailedroute__route__drc_errors"])
+    print(f"pnr: DRC violations after detailed routing: {count}, {verdict(count == 0)}")
+
+    # Area
+    keys = ["finish__design__instance__utilization", "finish__design__core__area",
+            "finish__design__die__area", "finish__design__instance__area__stdcell",
+            "finish__design__instance__area__macros"]
+    area = metrics(f"{logs}/6_report.json", keys)
+    print(f"pnr: utilization {100 * area['finish__design__instance__utilization']:.1f} %, "
+          f"core {area['finish__design__core__area']:.1f} um2, die {area['finish__design__die__area']:.1f} um2")
+    cell_area = area["finish__design__instance__area__stdcell"]
+    if top == HUB:
+        note = f"target at most {CELL_AREA_TARGET_UM2:.0f}, {verdict(cell_area <= CELL_AREA_TARGET_UM2)}"
+    else:
+        note = "one unit, the area target is the hub's"
+    print(f"pnr: standard cells {cell_area:.1f} um2 without fill ({note}), "
+          f"macros {area['finish__design__instance__area__macros']:.1f} um2")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
