@@ -16,6 +16,9 @@ netlist=$work/netlist/$top.v
 for tool in gatesyn laypnr; do
   command -v "$tool" >/dev/null || { echo "pnr: $tool is missing"; exit 1; }
 done
+
+# Clear the last run, because -o below keeps make from redoing any stage after a new netlist
+rm -rf "$work/netlist" "$work/results" "$work/logs" "$work/reports" "$work/objects"
 mkdir -p "$work/netlist" "$results" "$work/logs"
 
 # Read the standard cells first, since the first library sets the time unit
