@@ -10,7 +10,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test verilator elab model mutants synth macros pnr pnr-report regs clean
+.PHONY: all lint test verilator elab model mutants synth macros pnr pnr-report pnr-eq regs clean
 
 all: lint test elab
 
@@ -68,6 +68,10 @@ pnr: macros
 # Layout figures of the last run, without running the flow
 pnr-report:
 	$(PYTHON) syn/pnr/pnr_summary.py $(PNR_WORK) $(PNR_TOP)
+
+# Equivalence of the last routed netlist against the RTL
+pnr-eq:
+	$(PNR_EQ_CMD)
 
 # Register header from the register package
 regs:
