@@ -37,7 +37,19 @@ Targets
      - not measured; no fault simulation has been run
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
-     - not run; there is no ``make pnr`` target yet
+     - partly run, and hold missed. The hub is laid out unit by unit.
+       ``make pnr`` took ``qtm_read_cmp_desc`` (1,175 cells, four
+       register-file macros) and ``qtm_fabric_tx`` (47,567 cells, three
+       macros) to GDS with no DRC violation after routing and setup met at
+       the slow corner (+338.4 ps and +38.3 ps). Hold is missed at both
+       corners, worst -131.2 ps and -176.7 ps at the fast corner (see
+       *Layout* below). ``make pnr-eq`` proved both routed netlists equal
+       to their RTL (exit 0, registers matched freely, macros compared at
+       their pins). The hub itself went only through floorplan and macro
+       placement (``make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan``), so
+       there is no hub figure after placement. Neither the top-level test on the
+       routed netlist from unknown values nor the reset check from unknown
+       values has been run
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
      - not run; ``make coverage`` and ``make formal`` do not exist yet
@@ -212,6 +224,56 @@ Transmitters
   destination down.
 * The event counters and the capture registers carry no parity. Only software
   reads them.
+
+Layout
+~~~~~~
+
+* Hold is missed in both units laid out. The worst paths run from an input
+  port, whose minimum delay is 0 ps, to a macro data pin or a register at
+  the end of the clock tree (about 80 ps of clock latency in
+  ``qtm_read_cmp_desc`` and 285 ps in ``qtm_fabric_tx`` at the slow
+  corner). Register-to-register paths miss hold too, by up to 9.6 ps and
+  33.1 ps at the fast corner. The 60 ps clock uncertainty of the
+  constraints applies to hold as well as setup, and the flow's hold repair
+  stopped at its buffer limit after clock tree synthesis and again after
+  global routing in both units (10,823 and 13,022 buffers in
+  ``qtm_fabric_tx``). Whether hold should carry the full 60 ps is not
+  settled. It is kept because synthesis uses the same figure.
+* Standard-cell area grows in layout. ``qtm_fabric_tx`` has 6,677 µm² of
+  standard cells after the synthesis inside ``make pnr`` and 9,288 µm²
+  without fill after layout, of which 2,475 µm² are timing repair buffers
+  and inverters. The hub already misses its area target in synthesis, so
+  the layout figure of the hub will miss it by more unless the hold
+  buffering is reduced.
+* The synthesis inside ``make pnr`` avoids the platform's don't-use cells
+  (drive strengths below 1, scan flip-flops and clock gates), which
+  ``make synth`` does not. For ``qtm_fabric_tx`` this raised the synthesis
+  area with macros from 6,066 µm² (a run outside the make targets) to
+  6,924 µm².
+* Global routing of ``qtm_fabric_tx`` needed five extra iterations to
+  clear congestion at 40% core utilization and ended with no overflow.
+* The macro placement of the hub splits the columns of one memory. The
+  first of the three register-file macros of each transmitter's store is
+  placed near the middle of the die, about 250 µm from the other two at the
+  top left corner, and the two columns of the read comparator's refetch
+  memory lie 232 µm apart on the right edge. Eleven of the 32 macros stand
+  more than 10 µm inside the core edge, the transmitters' stores 160 to
+  170 µm inside, where they cut the rows and routing around them. The
+  router's macro placer takes the flow's weights for wire length, boundary
+  and notches but does not use them. A fixed placement through the flow's
+  ``MACRO_PLACEMENT_TCL`` has not been tried. The hub's floorplan at 40%
+  utilization is 444 µm square (0.197 mm² die).
+* The hub synthesized inside ``make pnr`` has 420,662 cells and
+  60,943 µm² of standard cells at floorplan, against 52,835 µm² from
+  ``make synth``, because of the don't-use cells above.
+* A unit's ports are the edge of its layout, so its port paths have no
+  register at the other end. The hub's own figures may differ and have not
+  been measured.
+* The macros' LEF and Liberty views do not say what a register-file macro
+  returns when the word being read is written in the same cycle. The
+  behavioral models and the register branch of ``qtm_ram_1r1w`` return the
+  old word. ``make macros`` checks port names, directions, widths and a
+  read latency of one clock edge, not this.
 
 Verification
 ~~~~~~~~~~~~

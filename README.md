@@ -103,8 +103,48 @@ with `make mutants`.
 | `make verilator` | every test of `dv/tests.list` in Verilator (outside CI) |
 | `make model` | the rumur protocol models (outside CI) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner (outside CI) |
+| `make macros` | the macro models and RAM tiles against the macros' LEF and Liberty views |
+| `make pnr` | synthesis of one unit and layout by the stock OpenROAD flow, then the layout summary (outside CI) |
+| `make pnr-report` | the layout summary of the last `make pnr` run |
+| `make pnr-eq` | equivalence of the last routed netlist against its RTL (outside CI) |
 
 The tools each target uses are listed in `tools/README.rst`.
+
+## Layout
+
+`make pnr` runs the stock OpenROAD flow scripts for ASAP7 (`FLOW_HOME`,
+`/opt/orfs/flow` by default) from one configuration, `syn/pnr/config.mk`,
+and one set of constraints, `syn/pnr/constraints.sdc`. The flow's own
+synthesis is replaced by the project's, and the router runs every flow
+stage from floorplan to the final report. The hub synthesizes to about
+400,000 cells, so it is laid out unit by unit, as the requirements allow
+for a block past 40,000 cells. You choose the unit with `PNR_TOP`, which is
+the module name of the unit, and every unit uses the same configuration and
+constraints. `PNR_TOP=qtm_top` lays out the whole hub.
+
+```
+make pnr                                     # qtm_read_cmp_desc, to GDS
+make pnr PNR_TOP=qtm_fabric_tx PNR_CORES=4   # one fabric transmitter
+make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan PNR_CORES=2
+make pnr-eq PNR_TOP=qtm_fabric_tx
+```
+
+`PNR_TARGET` is the flow's make target (`finish` by default) and `PNR_CORES`
+the number of threads. The flow's logs, reports and results are written to
+`build/pnr/UNIT/`. Each run starts from an empty folder. `make pnr` first runs
+`make macros`, and at the end prints the worst setup and hold slack at both
+corners, the DRC count after routing, the utilization, the core and die area
+and the standard-cell area without fill. A missing report or section fails
+it. A missed target is printed as `MISSED` and does not fail the run.
+
+| Setting | Value |
+|---|---|
+| clock `clk_i` | 2,222 ps, 60 ps uncertainty for setup and hold |
+| data inputs and outputs | max delay 555.5 ps, min delay 0 ps |
+| `rst_ni` | untimed, because the reset is not buffered before placement |
+| corners | WC (SS, 0.63 V, 100 °C) for setup and BC (FF, 0.77 V, 25 °C) for hold |
+| macros | every macro of `syn/macros.txt`, 2 µm halo |
+| floorplan | 40% core utilization, aspect ratio 1, 2 µm core margin, placement density 0.60 |
 
 ## Measured results
 
@@ -115,16 +155,30 @@ The tools each target uses are listed in `tools/README.rst`.
 | standard-cell area | at most 0.05 mm² | 0.0528 mm² (52,835 µm², 400,640 cells), missed | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 27,760 bytes in 32 macros (16,029 µm²) | `make synth` |
 | clock | 450 MHz (2,222 ps) at the slow corner | met with 61 ps to spare by the layout estimate of synthesis | `make synth` |
+| setup after layout, slow corner | no negative slack at 2,222 ps | met in the two units laid out: +338.4 ps (`qtm_read_cmp_desc`), +38.3 ps (`qtm_fabric_tx`); the hub is not laid out | `make pnr` |
+| hold after layout, fast corner | no negative slack | missed: -131.2 ps (`qtm_read_cmp_desc`), -176.7 ps (`qtm_fabric_tx`) | `make pnr` |
+| DRC violations after routing | none | 0 in both units | `make pnr` |
+| routed netlist equal to the RTL | equivalence passes (exit 0) | passed for both units | `make pnr-eq` |
 | stuck-at fault coverage of the voter | 99% | not measured | |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
 (`build/syn/paths.txt`) shows -3,723 ps on a path from one register in the
 destination table (`wr_node_q`), which also drives the 64 write-mask pins of
-its register-file macro, a net that is buffered only by repair. Place and
-route has not been run, so no figure after layout exists yet. The area
+its register-file macro, a net that is buffered only by repair. The area
 misses its target after two rounds of reduction in the read comparator, and
 `doc/known_issues.rst` says where the rest of it lies.
+
+The layout figures are those of two units, each taken to GDS by `make pnr`
+on a shared machine: `qtm_read_cmp_desc` (1,175 cells, four register-file
+macros) in 7 minutes and `qtm_fabric_tx` (47,567 cells, three macros) in 13
+minutes. The hub itself went only through synthesis, floorplan and macro
+placement (`make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan PNR_CORES=2`, 13
+minutes), because the shared machine was saturated (load average 55 to 75
+on 8 cores), so its summary fails for want of the later reports. The test on
+the routed netlist from unknown values and the reset check from unknown
+values have not been run. `doc/known_issues.rst` lists what the layout runs
+showed about hold, area and macro placement.
 
 All figures were measured on the design as committed. `make test` runs 204
 tests in the simulator, of which 4 are expected to fail and are listed in
