@@ -13,6 +13,7 @@ lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 results=$work/results/asap7/$top/base
 netlist=$work/netlist/$top.v
 
+# Check the tools
 for tool in gatesyn laypnr; do
   command -v "$tool" >/dev/null || { echo "pnr: $tool is missing"; exit 1; }
 done
@@ -52,7 +53,7 @@ cp -p "$sdc" "$results/1_2_yosys.sdc"
 echo "pnr: flow target $target on $cores cores"
 start=$(date +%s)
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" DESIGN_NAME="$top" WORK_HOME="$work" \
-  OPENROAD_EXE=/usr/local/bin/laypnr SYNTH_NETLIST_FILES="$netlist" NUM_CORES="$cores" \
+  OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$netlist" NUM_CORES="$cores" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" "$target"
 status=$?
 echo "pnr: flow took $(( $(date +%s) - start )) s, exit $status"
