@@ -171,8 +171,8 @@ misses its target after two rounds of reduction in the read comparator, and
 
 The layout figures are those of two units, each taken to GDS by `make pnr`
 on a shared machine: `qtm_read_cmp_desc` (1,175 cells, four register-file
-macros) in 7 minutes and `qtm_fabric_tx` (47,567 cells, three macros) in 13
-minutes. The hub itself went only through synthesis, floorplan and macro
+macros) in 5 minutes and `qtm_fabric_tx` (47,567 cells, three macros) in 10
+minutes on four threads. An earlier run of each gave the same figures. The hub itself went only through synthesis, floorplan and macro
 placement (`make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan PNR_CORES=2`, 13
 minutes), because the shared machine was saturated (load average 55 to 75
 on 8 cores), so its summary fails for want of the later reports. The test on
