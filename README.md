@@ -137,6 +137,15 @@ corners, the DRC count after routing, the utilization, the core and die area
 and the standard-cell area without fill. A missing report or section fails
 it. A missed target is printed as `MISSED` and does not fail the run.
 
+`make macros` reads the LEF and Liberty views of every macro that the RAM
+tiles can instantiate and compares them with the behavioral models in
+`rtl/common/macros/`: port names, directions and widths, and a read that
+is registered on the clock of the Liberty arc. It also elaborates each tile
+setting in Verilator, which fails on a port of the wrong width. It found no
+mismatch in the seven macros. `fakeregfile_64x64` is not in
+`syn/macros.txt`, because no memory of the hub uses it, so synthesis and
+layout would lack its views if one did.
+
 | Setting | Value |
 |---|---|
 | clock `clk_i` | 2,222 ps, 60 ps uncertainty for setup and hold |
