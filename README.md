@@ -136,15 +136,11 @@ the number of threads. The flow's logs, reports and results are written to
 corners, the DRC count after routing, the utilization, the core and die area
 and the standard-cell area without fill. A missing report or section fails
 it. A missed target is printed as `MISSED` and does not fail the run.
+`make pnr-eq` writes a reference from the unit's RTL and proves the routed
+netlist of the last run equal to it, with the macros compared at their
+pins. Only exit 0 of the equivalence checker passes.
 
-`make macros` reads the LEF and Liberty views of every macro that the RAM
-tiles can instantiate and compares them with the behavioral models in
-`rtl/common/macros/`: port names, directions and widths, and a read that
-is registered on the clock of the Liberty arc. It also elaborates each tile
-setting in Verilator, which fails on a port of the wrong width. It found no
-mismatch in the seven macros. `fakeregfile_64x64` is not in
-`syn/macros.txt`, because no memory of the hub uses it, so synthesis and
-layout would lack its views if one did.
+The configuration and the constraints hold these settings.
 
 | Setting | Value |
 |---|---|
@@ -154,6 +150,15 @@ layout would lack its views if one did.
 | corners | WC (SS, 0.63 V, 100 °C) for setup and BC (FF, 0.77 V, 25 °C) for hold |
 | macros | every macro of `syn/macros.txt`, 2 µm halo |
 | floorplan | 40% core utilization, aspect ratio 1, 2 µm core margin, placement density 0.60 |
+
+`make macros` reads the LEF and Liberty views of every macro that the RAM
+tiles can instantiate and compares them with the behavioral models in
+`rtl/common/macros/`: port names, directions and widths, and a read that
+is registered on the clock of the Liberty arc. It also elaborates each tile
+setting in Verilator, which fails on a port of the wrong width. It found no
+mismatch in the seven macros. `fakeregfile_64x64` is not in
+`syn/macros.txt`, because no memory of the hub uses it, so synthesis and
+layout would lack its views if one did.
 
 ## Measured results
 
