@@ -105,8 +105,62 @@ with `make mutants`.
 | `make synth` | full-size synthesis at the ASAP7 slow corner (outside CI) |
 | `make faultsim` | stuck-at fault simulation of the voter and its checkers in kyupy, described in `faultsim/README.rst` (outside CI, it takes hours) |
 | `make faultsim-check` | the fault simulation flow against its deliberate test bugs (outside CI) |
+| `make macros` | the macro models and RAM tiles against the macros' LEF and Liberty views |
+| `make pnr` | synthesis of one unit and layout by the stock OpenROAD flow, then the layout summary (outside CI) |
+| `make pnr-report` | the layout summary of the last `make pnr` run |
+| `make pnr-eq` | equivalence of the last routed netlist against its RTL (outside CI) |
 
 The tools each target uses are listed in `tools/README.rst`.
+
+## Layout
+
+`make pnr` runs the stock OpenROAD flow scripts for ASAP7 (`FLOW_HOME`,
+`/opt/orfs/flow` by default) from one configuration, `syn/pnr/config.mk`,
+and one set of constraints, `syn/pnr/constraints.sdc`. The flow's own
+synthesis is replaced by the project's, and the router runs every flow
+stage from floorplan to the final report. The hub synthesizes to about
+400,000 cells, so it is laid out unit by unit, as the requirements allow
+for a block past 40,000 cells. You choose the unit with `PNR_TOP`, which is
+the module name of the unit, and every unit uses the same configuration and
+constraints. `PNR_TOP=qtm_top` lays out the whole hub.
+
+```
+make pnr                                     # qtm_read_cmp_desc, to GDS
+make pnr PNR_TOP=qtm_fabric_tx PNR_CORES=4   # one fabric transmitter
+make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan PNR_CORES=2
+make pnr-eq PNR_TOP=qtm_fabric_tx
+```
+
+`PNR_TARGET` is the flow's make target (`finish` by default) and `PNR_CORES`
+the number of threads. The flow's logs, reports and results are written to
+`build/pnr/UNIT/`. Each run starts from an empty folder. `make pnr` first runs
+`make macros`, and at the end prints the worst setup and hold slack at both
+corners, the DRC count after routing, the utilization, the core and die area
+and the standard-cell area without fill. A missing report or section fails
+it. A missed target is printed as `MISSED` and does not fail the run.
+`make pnr-eq` writes a reference from the unit's RTL and proves the routed
+netlist of the last run equal to it, with the macros compared at their
+pins. Only exit 0 of the equivalence checker passes.
+
+The configuration and the constraints hold these settings.
+
+| Setting | Value |
+|---|---|
+| clock `clk_i` | 2,222 ps, 60 ps uncertainty for setup and hold |
+| data inputs and outputs | max delay 555.5 ps, min delay 0 ps |
+| `rst_ni` | untimed, because the reset is not buffered before placement |
+| corners | WC (SS, 0.63 V, 100 °C) for setup and BC (FF, 0.77 V, 25 °C) for hold |
+| macros | every macro of `syn/macros.txt`, 2 µm halo |
+| floorplan | 40% core utilization, aspect ratio 1, 2 µm core margin, placement density 0.60 |
+
+`make macros` reads the LEF and Liberty views of every macro that the RAM
+tiles can instantiate and compares them with the behavioral models in
+`rtl/common/macros/`: port names, directions and widths, and a read that
+is registered on the clock of the Liberty arc. It also elaborates each tile
+setting in Verilator, which fails on a port of the wrong width. It found no
+mismatch in the seven macros. `fakeregfile_64x64` is not in
+`syn/macros.txt`, because no memory of the hub uses it, so synthesis and
+layout would lack its views if one did.
 
 ## Measured results
 
@@ -117,6 +171,10 @@ The tools each target uses are listed in `tools/README.rst`.
 | standard-cell area | at most 0.05 mm² | 0.0492 mm² (49,187 µm², 370,599 cells) in the flat run, 49,247 µm² in the run that keeps the hierarchy, by unit in `doc/known_issues.rst` | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
 | clock | 450 MHz (2,222 ps) at the slow corner | met with 68 ps to spare by the layout estimate of synthesis | `make synth` |
+| setup after layout, slow corner | no negative slack at 2,222 ps | met in the two units laid out: +338.4 ps (`qtm_read_cmp_desc`), +38.3 ps (`qtm_fabric_tx`); the hub is not laid out | `make pnr` |
+| hold after layout, fast corner | no negative slack | missed: -131.2 ps (`qtm_read_cmp_desc`), -176.7 ps (`qtm_fabric_tx`) | `make pnr` |
+| DRC violations after routing | none | 0 in both units | `make pnr` |
+| routed netlist equal to the RTL | equivalence passes (exit 0) | passed for both units | `make pnr-eq` |
 | stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 74.3% (±0.9%) of an evenly spaced sample of 8,191 of the 189,529 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
@@ -126,6 +184,18 @@ transmitter's table. The destination table's write mask, which was the worst
 path before, now has a register per macro pin. Place and route has not been
 run, so no figure after layout exists yet. The area meets its target with 813 µm² to
 spare, and `doc/known_issues.rst` gives the area of each unit.
+
+
+The layout figures are those of two units, each taken to GDS by `make pnr`
+on a shared machine: `qtm_read_cmp_desc` (1,175 cells, four register-file
+macros) in 5 minutes and `qtm_fabric_tx` (47,567 cells, three macros) in 10
+minutes on four threads. An earlier run of each gave the same figures. The hub itself went only through synthesis, floorplan and macro
+placement (`make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan PNR_CORES=2`, 13
+minutes), because the shared machine was saturated (load average 55 to 75
+on 8 cores), so its summary fails for want of the later reports. The test on
+the routed netlist from unknown values and the reset check from unknown
+values have not been run. `doc/known_issues.rst` lists what the layout runs
+showed about hold, area and macro placement.
 
 All figures were measured on the design as committed. `make test` runs 205
 tests in the simulator, of which 4 are expected to fail and are listed in
