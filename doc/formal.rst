@@ -11,6 +11,10 @@ the unit's inputs as the specification allows and states the property as
 immediate assertions. The same property is written as concurrent SVA in a
 checker bound into the unit for simulation (``*_proof_checker.sv``, listed in
 the unit's ``*_sva.f``), so every unit and top-level test checks it too.
+The voter is the exception. Its simulation checker flagged ops in the unit
+test and in most top-level tests where the testbench's own scoreboard saw a
+correct majority, so it was taken out of ``pio_voter_sva.f`` and the voter's
+property is checked only by the proof for now (see *Known issues*).
 
 You run the proofs with ``make formal``, which calls
 ``formal/run_formal.py``. It runs every proof and then every planted fault,
