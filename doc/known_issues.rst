@@ -250,9 +250,14 @@ Verification
 * ``top_random`` runs inbound reads, interrupts and rendezvous rounds, but no
   join, and its ring never fills. It turns the program's ring consumer
   writes into scratch writes while the ring is in use.
-* ``top_random`` counts a peer that gives up as an error, although a chain
-  of injected losses of one packet's copies is allowed to cause it. A seed
-  that meets such a chain fails for that reason alone.
+* A peer may give up on the hub only when the test spoiled every send of the
+  packet (see the test plan, section *Transmitter tests*). A copy that the
+  hub drops for want of a resource does not count as spoiled, although the
+  specification allows the drop. A chain of spoiled sends that ends in such a
+  drop therefore fails the test. An earlier version of ``top_resend_order``,
+  with the peer's limit of seven sends, failed once with six of the seven
+  sends spoiled and seven ``EVT_NO_RESOURCE`` drops in the run. Which drop
+  took the seventh send was not traced. That test now allows twelve sends.
 * The tests that do not pass in Verilator are listed in the test plan,
   section *Running the tests*. ``make test`` runs a subset there.
 
