@@ -9,7 +9,7 @@ the plan was fixed before the RTL was started. Rows 15 to 19 come from a
 second review of the fixed plan. Rows 20 to 29 come from a review of the
 remote read path, the interrupt ring and joins as specified and built, made
 from the requirements, the plan, the specification and the stated
-implementation choices, without the RTL. Rows 30 to 34 are faults in the
+implementation choices, without the RTL. Rows 30 to 35 are faults in the
 transmitters that failing tests found after the RTL was built. The rules
 that the fixes introduced are stated in the interface specification.
 
@@ -392,6 +392,19 @@ updated. The model runs are those reported in *Protocol models*.
        retry register, which it does not load then, and a resend in that
        register goes to the peer ahead of the relays, which are younger.
      - ``top_stall_partial_order_down`` (top-level test)
+   * - 35
+     - A packet was taken into a port's beat pipeline behind a held beat,
+       and its destination was then reset or taken down. The table failed
+       the packet, but its first beat still became valid on the link after
+       the command and the packet was delivered.
+     - major
+     - Each transmitter tracks the destination of every table packet from
+       its scheduling to the output register. A packet whose destination
+       fails in that time is dropped there, unless its first beat is already
+       valid on the link. Its beats still retire it in order, and the table
+       fails it as before.
+     - ``top_retry_dest_reset`` (a retry behind a held ACK when its
+       destination is reset)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

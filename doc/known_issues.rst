@@ -52,17 +52,18 @@ Failing tests
    * - Test
      - Reason
    * - ``top_handoff_dest_reset``, ``top_handoff_dest_down``
-     - Both passed before resends were ordered per destination, and fail
-       since. Port 0 stalls with two resends on its link and is marked down
-       while port 1 is held. The resends are now relayed to port 1 at once,
-       and port 1 takes them into its beat pipeline although its link holds
-       them. The destination is then reset (or taken down), and a packet of
-       the old incarnation starts on port 1 after the command, where only a
-       beat that was already valid may complete. Before the change the
-       packets stayed behind a retry register that could not drain (see the
-       deadlock in *Design review*, row 34), so none was handed over in
-       time. Holding resends and peer packets while the link holds a beat
-       kept one of the two back but not the other, so it was not kept.
+     - Port 0 stalls with two resends (sequences 6 and 7) on its link and is
+       marked down while port 1 is held. Both resends are relayed to port 1
+       at once. The first beat of sequence 6 becomes valid on port 1 three
+       cycles before the destination reset is taken (seven before the
+       ``ACK RESYNC`` takes the destination down), so it must complete, and
+       the destination gets it once port 1 resumes. Sequence 7 is dropped
+       and failed. The test expects all four lost packets to be failed and
+       counts the delivery of sequence 6 as an error, although its watch
+       allows a packet to start before the command. A copy of the test that
+       lets sequence 6 arrive passes in both variants. They passed before resends were ordered
+       per destination only because both resends stayed behind a retry
+       register that could not drain (*Design review*, row 34).
    * - ``top_read_throughput_deep``
      - With 15 reads in flight per requester (30 in all), ``READ_REQ``
        packets are refused for want of inbound queue entries: entries in use
@@ -232,10 +233,10 @@ Transmitters
   ``top_stall_partial_order`` shows it: after the failover, 19 later packets
   start on port 1 before the stuck packet, which is sent there only once the
   link stall limit has taken port 0 down.
-* A retry that is already in the handoff register when its destination is
-  reset still starts after the reset. ``top_retry_dest_reset`` shows it:
-  sequence 4 of the old incarnation starts on port 1 about 400 cycles after
-  the reset and is delivered.
+* A table packet whose destination fails after it was scheduled is dropped
+  at the output register. The paths from the destination updates and the
+  transmit queue notice to that decision have not been measured by a
+  synthesis run.
 * ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
   running timer can be delayed by up to 2^20 cycles.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination

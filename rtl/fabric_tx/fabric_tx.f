@@ -21,6 +21,7 @@ rtl/fabric_tx/qtm_tx_drain.sv
 rtl/fabric_tx/qtm_tx_table.sv
 rtl/fabric_tx/qtm_tx_builder.sv
 rtl/fabric_tx/qtm_tx_crc.sv
+rtl/fabric_tx/qtm_tx_gate.sv
 rtl/fabric_tx/qtm_tx_out.sv
 rtl/fabric_tx/qtm_fabric_tx.sv
 rtl/fabric_tx/qtm_tx_replay_arb.sv

@@ -108,6 +108,8 @@ module qtm_fabric_tx
   logic [TxEntryWidth:0] free_count;
   logic rsp_alloc;
   logic rsp_release;
+  logic [DestFails-1:0] dest_fail;
+  logic [DestFails-1:0][NodeWidth-1:0] dest_fail_node;
 
   qtm_tx_table #(
       .PortIndex(PortIndex)
@@ -159,6 +161,8 @@ module qtm_fabric_tx
       .rsp_release_o(rsp_release),
       .rsp_room_o(rsp_room_o),
       .txq_entry_o(txq_entry_o),
+      .dest_fail_o(dest_fail),
+      .dest_fail_node_o(dest_fail_node),
       .fatal_o(table_fatal)
   );
 
@@ -261,6 +265,22 @@ module qtm_fabric_tx
       .held_crc_o(crc_held)
   );
 
+  // Packets whose destination failed while in the CRC stages
+  logic crc_stale;
+  logic gate_parity_err;
+
+  qtm_tx_gate u_gate (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .advance_i(advance),
+      .in_valid_i(beat_valid),
+      .in_beat_i(beat),
+      .fail_i(dest_fail),
+      .fail_node_i(dest_fail_node),
+      .out_stale_o(crc_stale),
+      .parity_err_o(gate_parity_err)
+  );
+
   // Output
   logic out_parity_err;
 
@@ -274,6 +294,9 @@ module qtm_fabric_tx
       .in_beat_i(crc_beat),
       .in_crc_i(crc_value),
       .held_crc_i(crc_held),
+      .in_stale_i(crc_stale),
+      .fail_i(dest_fail),
+      .fail_node_i(dest_fail_node),
       .tx_tvalid(tx_tvalid),
       .tx_tready(tx_tready),
       .tx_tdata(tx_tdata),
@@ -295,7 +318,7 @@ module qtm_fabric_tx
     if (!rst_ni) begin
       fatal_q <= 1'b0;
     end else begin
-      fatal_q <= table_fatal || out_parity_err || ack_parity_err || credit_fatal;
+      fatal_q <= table_fatal || out_parity_err || gate_parity_err || ack_parity_err || credit_fatal;
     end
   end
 

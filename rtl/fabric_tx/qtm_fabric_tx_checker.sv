@@ -16,6 +16,13 @@ module qtm_fabric_tx_checker
     input logic advance,
     input logic beat_first,
     input logic beat_last,
+    input logic beat_table,
+    input logic [NodeWidth-1:0] beat_node,
+    input logic [DestFails-1:0] dest_fail,
+    input logic [DestFails-1:0][NodeWidth-1:0] dest_fail_node,
+    input logic start_valid,
+    input logic start_drop,
+    input logic [NodeWidth-1:0] start_dst,
     input logic ack_req_valid,
     input logic ack_req_ready,
     input logic handoff_valid,
@@ -71,5 +78,70 @@ module qtm_fabric_tx_checker
       (handoff_valid && !handoff_ready) |=> handoff_withdrawn || (handoff_valid && $stable(
       handoff_pkt
   )));
+
+  // Count the failures of every destination, and note the count when a table packet is
+  // scheduled. Its first beat may become valid on the link only while the count is unchanged,
+  // and it is dropped only when the count has moved.
+  localparam int unsigned GenWidth = 8;
+  localparam int unsigned StartDepth = 8;
+  localparam int unsigned StartCountWidth = $clog2(StartDepth) + 1;
+
+  logic [GenWidth-1:0] dest_gen_q[NumNodes];
+  logic [GenWidth-1:0] dest_gen_next[NumNodes];
+  logic [NodeWidth-1:0] start_dst_q[StartDepth];
+  logic [GenWidth-1:0] start_gen_q[StartDepth];
+  logic [$clog2(StartDepth)-1:0] start_head_q;
+  logic [$clog2(StartDepth)-1:0] start_tail_q;
+  logic [StartCountWidth-1:0] start_count_q;
+  logic schedule;
+
+  assign schedule = beat_valid && advance && beat_first && beat_table;
+
+  always_comb begin
+    dest_gen_next = dest_gen_q;
+    for (int unsigned f = 0; f < DestFails; f++) begin
+      if (dest_fail[f]) begin
+        dest_gen_next[dest_fail_node[f]] = dest_gen_next[dest_fail_node[f]] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        dest_gen_q[n] <= '0;
+      end
+      start_head_q  <= '0;
+      start_tail_q  <= '0;
+      start_count_q <= '0;
+    end else begin
+      dest_gen_q <= dest_gen_next;
+      if (schedule) begin
+        start_dst_q[start_tail_q] <= beat_node;
+        start_gen_q[start_tail_q] <= dest_gen_q[beat_node];
+        start_tail_q <= start_tail_q + 1'b1;
+      end
+      if (start_valid) begin
+        start_head_q <= start_head_q + 1'b1;
+      end
+      start_count_q <= start_count_q + StartCountWidth'(schedule) - StartCountWidth'(start_valid);
+    end
+  end
+
+  a_start_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_valid |-> (start_count_q != '0) && (start_dst_q[start_head_q] == start_dst));
+
+  a_start_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      schedule |-> (start_count_q < StartCountWidth'(StartDepth)) || start_valid);
+
+  a_no_start_after_fail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (start_valid && !start_drop) |-> (start_gen_q[start_head_q] == dest_gen_next[start_dst]));
+
+  a_drop_only_after_fail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (start_valid && start_drop) |-> (start_gen_q[start_head_q] != dest_gen_next[start_dst]));
 
 endmodule

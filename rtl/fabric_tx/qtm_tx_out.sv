@@ -13,6 +13,9 @@ module qtm_tx_out
     input beat_t in_beat_i,
     input logic [CrcWidth-1:0] in_crc_i,
     input logic [CrcWidth-1:0] held_crc_i,
+    input logic in_stale_i,
+    input logic [DestFails-1:0] fail_i,
+    input logic [DestFails-1:0][NodeWidth-1:0] fail_node_i,
     output logic tx_tvalid,
     input logic tx_tready,
     output logic [FabDataWidth-1:0] tx_tdata,
@@ -34,6 +37,7 @@ module qtm_tx_out
     logic last;
     logic own_entry;
     logic peer_entry;
+    logic first;  // first beat of a table packet
   } out_beat_t;
 
   // Merge the CRC into its lanes
@@ -55,6 +59,7 @@ module qtm_tx_out
     merged.last = in_beat_i.last;
     merged.own_entry = in_beat_i.own_entry;
     merged.peer_entry = in_beat_i.peer_entry;
+    merged.first = in_beat_i.first && (in_beat_i.own_entry || in_beat_i.peer_entry);
     for (int unsigned i = 0; i < BeatBytes; i++) begin
       if (in_beat_i.crc_lanes[i]) begin
         merged.data[8*i+:8] = rotated[8*(i%4)+:8];
@@ -74,9 +79,36 @@ module qtm_tx_out
   logic pop;
   logic incoming;
 
+  // A table packet whose destination failed after it was scheduled is dropped here, unless its
+  // first beat is already valid on the link. Its beats pass through the register without tvalid
+  // and without waiting for tready, so that its last beat still retires it in order.
+  logic main_drop_q;
+  logic spare_stale_q;
+  logic dropping_q;
+  logic spare_stale;
+  logic hold_main;
+  logic load_drop;
+  logic load_last;
+  logic spare_failed;
+
+  assign spare_failed = dest_failed(fail_i, fail_node_i, spare_q.data[NodeWidth-1:0]);
+  assign spare_stale = spare_stale_q || (spare_q.first && spare_failed);
+
   assign advance_o = !spare_valid_q;
   assign incoming = in_valid_i && advance_o;
-  assign pop = main_valid_q && tx_tready && !freeze_i;
+  assign pop = main_valid_q && (tx_tready || main_drop_q) && !freeze_i;
+  assign hold_main = main_valid_q && !pop;
+
+  // Decide at the first beat, and drop the rest of its packet with it
+  always_comb begin
+    if (spare_valid_q) begin
+      load_drop = spare_q.first ? spare_stale : dropping_q;
+      load_last = spare_q.last;
+    end else begin
+      load_drop = merged.first ? in_stale_i : dropping_q;
+      load_last = merged.last;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -84,25 +116,36 @@ module qtm_tx_out
       main_q <= '0;
       spare_valid_q <= 1'b0;
       spare_q <= '0;
-    end else if (main_valid_q && !pop) begin
+      main_drop_q <= 1'b0;
+      spare_stale_q <= 1'b0;
+      dropping_q <= 1'b0;
+    end else if (hold_main) begin
       if (incoming) begin
         spare_valid_q <= 1'b1;
         spare_q <= merged;
+        spare_stale_q <= in_stale_i;
+      end else if (spare_valid_q) begin
+        spare_stale_q <= spare_stale;
       end
     end else if (spare_valid_q) begin
       main_valid_q <= 1'b1;
       main_q <= spare_q;
+      main_drop_q <= load_drop;
+      dropping_q <= load_drop && !load_last;
       spare_valid_q <= 1'b0;
+      spare_stale_q <= 1'b0;
     end else begin
       main_valid_q <= incoming;
+      main_drop_q  <= load_drop && incoming;
       if (incoming) begin
         main_q <= merged;
+        dropping_q <= load_drop && !load_last;
       end
     end
   end
 
   // Freeze withdraws tvalid at once, even in mid-packet, on purpose
-  assign tx_tvalid = main_valid_q && !freeze_i;
+  assign tx_tvalid = main_valid_q && !main_drop_q && !freeze_i;
   assign tx_tdata = main_q.data;
   assign tx_tkeep = main_q.keep;
   assign tx_tlast = main_q.last;
@@ -132,7 +175,7 @@ module qtm_tx_out
 
   logic stall_over;
 
-  assign stalled = main_valid_q && !tx_tready && !freeze_i;
+  assign stalled = main_valid_q && !main_drop_q && !tx_tready && !freeze_i;
   assign stall_over = (cfg_i.link_stall_limit != '0) && (stall_count_q >= cfg_i.link_stall_limit);
 
   always_ff @(posedge clk_i) begin
@@ -162,6 +205,6 @@ module qtm_tx_out
   assign stall_evt_o = stall_evt_q;
 
   logic unused;
-  assign unused = ^{cfg_i, in_beat_i.data_bytes, in_beat_i.first, in_beat_i.crc_end};
+  assign unused = ^{cfg_i, in_beat_i.data_bytes, in_beat_i.crc_end, main_q.first};
 
 endmodule

@@ -85,6 +85,10 @@ package qtm_tx_pkg;
   localparam int unsigned LinkPipeDepth = 8;
   localparam int unsigned LinkPipeCountWidth = $clog2(LinkPipeDepth + 1);
 
+  // Destination failures a transmitter sees in one cycle: a fail notice, and a down on either
+  // transmitter
+  localparam int unsigned DestFails = 3;
+
   // Packet ready for the link
   typedef struct packed {
     pkt_hdr_t hdr;
@@ -154,6 +158,27 @@ package qtm_tx_pkg;
 
   function automatic logic pkt_parity(input link_pkt_t pkt);
     return ^pkt;
+  endfunction
+
+  // Destination of the header in a first beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [NodeWidth-1:0] beat_dst(input beat_t beat);
+    pkt_hdr_t hdr;
+    hdr = beat.data[$bits(pkt_hdr_t)-1:0];
+    return hdr.dst;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Match a destination against the failures of this cycle
+  function automatic logic dest_failed(input logic [DestFails-1:0] fail,
+                                       input logic [DestFails-1:0][NodeWidth-1:0] fail_node,
+                                       input logic [NodeWidth-1:0] dst);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned f = 0; f < DestFails; f++) begin
+      hit = hit | (fail[f] && (fail_node[f] == dst));
+    end
+    return hit;
   endfunction
 
   function automatic evt_rec_t make_evt(input evt_code_e code, input logic [23:0] info);

@@ -58,6 +58,8 @@ module qtm_tx_table
     output logic rsp_room_o,
 
     output logic [TxEntryWidth-1:0] txq_entry_o,
+    output logic [DestFails-1:0] dest_fail_o,
+    output logic [DestFails-1:0][NodeWidth-1:0] dest_fail_node_o,
     output logic fatal_o
 );
 
@@ -410,6 +412,14 @@ module qtm_tx_table
   assign own_upd_op = upd.op;
   assign own_upd_seen = upd.valid && upd.ready;
   assign peer_upd_seen = handoff_in.upd_valid;
+
+  // Report the destinations that fail now to the beat pipeline
+  assign dest_fail_o[0] = flush_seen && !txq.req.addr[NoticeRebindBit];
+  assign dest_fail_node_o[0] = txq.req.dst;
+  assign dest_fail_o[1] = own_upd_seen && (own_upd_op == NodeDown);
+  assign dest_fail_node_o[1] = upd.node;
+  assign dest_fail_o[2] = peer_upd_seen && (handoff_in.upd_op == NodeDown);
+  assign dest_fail_node_o[2] = handoff_in.upd_node;
 
   // Packet of the peer table, sent here
   logic fr_held;
