@@ -153,17 +153,21 @@ Failing tests
    * - Test
      - Reason
    * - ``top_handoff_dest_reset``, ``top_handoff_dest_down``
-     - Both passed before resends were ordered per destination, and fail
-       since. Port 0 stalls with two resends on its link and is marked down
-       while port 1 is held. The resends are now relayed to port 1 at once,
-       and port 1 takes them into its beat pipeline although its link holds
-       them. The destination is then reset (or taken down), and a packet of
-       the old incarnation starts on port 1 after the command, where only a
-       beat that was already valid may complete. Before the change the
-       packets stayed behind a retry register that could not drain (see the
-       deadlock in *Design review*, row 40), so none was handed over in
-       time. Holding resends and peer packets while the link holds a beat
-       kept one of the two back but not the other, so it was not kept.
+     - Port 0 stalls with two resends (sequences 6 and 7) on its link and is
+       marked down while port 1 is held. Both resends are relayed to port 1
+       at once. The first beat of sequence 6 becomes valid on port 1 three
+       cycles before the destination reset is taken (seven before the
+       ``ACK RESYNC`` takes the destination down), so it must complete, and
+       the destination gets it once port 1 resumes. Sequence 7 is dropped
+       and failed. The test expects all four lost packets to be failed and
+       counts the delivery of sequence 6 as an error, although its watch
+       allows a packet to start before the command. A copy of the test that
+       lets sequence 6 arrive passes in both variants, so the test's
+       expectation is what has to change, and the specification has to say
+       that a packet whose first beat is valid when its destination fails is
+       completed. Both tests passed before resends were ordered per
+       destination only because both resends stayed behind a retry register
+       that could not drain (*Design review*, row 40).
    * - ``top_link_stall_pio_reads``
      - While port 0 is down and its read responses move to port 1, port 1
        sends them back to back, and a PIO write to the other node waited 187
@@ -173,7 +177,8 @@ Failing tests
        down starts a new copy of response 62 that was not fetched again
    * - ``top_failover_pio_latency_stall``
      - While port 0 is down and hands its packets to port 1, PIO writes to the
-       node bound to port 1 wait up to 1,244 cycles with port 1 idle
+       node bound to port 1 wait up to 650 cycles with port 1 idle (1,244
+       before resends were ordered per destination)
    * - ``top_rsp_rebind_order``
      - After software rebinds a node while a ``READ_RSP`` to it is in
        progress on the old port, the next packet to it starts on the new port
@@ -185,10 +190,6 @@ Failing tests
        over while the port stalls nor moves to port 1 once the port is down.
        After the link resumes nothing more is sent to that node: 8 of 40
        packets arrive and none is failed
-   * - ``top_retry_dest_reset``
-     - A retry that waits behind a held ACK when its destination is reset
-       still starts after the reset, and the node receives a packet that the
-       hub had to fail
 
 Weaknesses
 ----------
@@ -437,10 +438,10 @@ Transmitters
   ``top_stall_partial_order`` shows it: after the failover, 19 later packets
   start on port 1 before the stuck packet, which is sent there only once the
   link stall limit has taken port 0 down.
-* A retry that is already in the handoff register when its destination is
-  reset still starts after the reset. ``top_retry_dest_reset`` shows it:
-  sequence 4 of the old incarnation starts on port 1 about 400 cycles after
-  the reset and is delivered.
+* A table packet whose destination fails after it was scheduled is dropped
+  at the output register. The paths from the destination updates and the
+  transmit queue notice to that decision have not been measured by a
+  synthesis run.
 * ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
   running timer can be delayed by up to 2^20 cycles.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination
