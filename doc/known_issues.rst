@@ -188,10 +188,10 @@ Failing tests
    * - ``top_join_stall_rate``
      - After the stalled joining slice is dropped, slice 0 is written at
        19.58 bytes a cycle, below the test's bound of 80% of the 26.72 it
-       had before the stall. The test passes with the read-path changes and
-       the transmitter changes each alone (22.90 after the drop) and fails
-       with both and the smaller replicator word queues together. Which of
-       the three sets the rate has not been traced.
+       had before the stall. On top of the read-path changes, the test passes
+       with the smaller replicator word queues alone and with the
+       transmitter changes alone (22.90 after the drop), and fails with both.
+       Which part of the two sets the rate has not been traced.
    * - ``top_stall_partial_order``
      - A retry queued behind a beat stuck on a stalled port neither fails
        over while the port stalls nor moves to port 1 once the port is down.
