@@ -24,11 +24,16 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - met: 0.0492 mm² (49,187 µm², 370,599 cells) by ``make synth``, with
-       SRAM macros at 28,312 of 28,672 bytes. That leaves 813 µm² for the
-       transmitter and read-path changes still open, less than the 4,000 µm²
-       of room that was aimed for. *Area by unit* below shows where the area
-       lies and which units would have to change for more room
+     - missed: 0.0515 mm² (51,511 µm², 392,761 cells) by ``make synth``,
+       with SRAM macros at 28,312 of 28,672 bytes and the clock met with 69
+       ps to spare by the layout estimate. Two rounds of storage reduction
+       brought the design without the transmitter changes to 49,187 µm²
+       (the best figure), and the ordered resend rounds then added about
+       700 µm² to each transmitter's table (the order matrix of 32 x 32 bits
+       and the parking paths). *Area by unit* below shows where the area lies
+       and which units would have to change. Note also that synthesis inside
+       ``make pnr`` avoids the platform's don't-use cells, which ``make
+       synth`` does not, and gave 60,943 µm² for the hub before placement
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
      - missed: 74.3% masked or flagged (±0.9% at 95% confidence) in an
@@ -64,8 +69,8 @@ Area by unit
 
 ``make synth`` also synthesizes the design with every module kept and logic
 optimised across the borders, and prints the standard-cell area of each unit
-and of its larger parts. That run gives 49,247 µm², 60 µm² more than the
-flat run, of which registers take 23,523 µm².
+and of its larger parts. That run gives 51,402 µm², of which registers take
+24,215 µm².
 
 .. list-table::
    :header-rows: 1
@@ -74,48 +79,48 @@ flat run, of which registers take 23,523 µm².
    * - Unit
      - Standard cells (µm²)
      - Registers (µm²)
-   * - replicator (``u_replicator``), three writers of 1,090 each
-     - 7,369
+   * - replicator (``u_replicator``), three writers of about 1,083 each
+     - 7,363
      - 3,543
-   * - transmitter 1 (``u_fabric_tx1``), table 3,643
-     - 5,948
-     - 2,695
-   * - transmitter 0 (``u_fabric_tx0``), table 3,647
-     - 5,932
-     - 2,703
-   * - read comparator (``u_read_cmp``), three fetches of 663 each
-     - 5,153
-     - 2,335
-   * - shared buffer (``u_buf``), eight banks of 487 each
-     - 4,416
-     - 2,080
+   * - transmitter 1 (``u_fabric_tx1``), table 4,375
+     - 6,692
+     - 3,038
+   * - transmitter 0 (``u_fabric_tx0``), table 4,352
+     - 6,662
+     - 3,018
+   * - read comparator (``u_read_cmp``), three fetches of about 670 each
+     - 5,195
+     - 2,366
+   * - shared buffer (``u_buf``), eight banks of about 488 each
+     - 4,448
+     - 2,082
    * - PIO voter (``u_pio_voter``)
-     - 3,585
+     - 3,578
      - 1,552
    * - receivers (``u_fabric_rx0``, ``u_fabric_rx1``)
-     - 3,889
-     - 2,154
+     - 3,915
+     - 2,151
    * - slice ports (``u_slice_port0`` to ``u_slice_port2``)
-     - 5,598
+     - 5,624
      - 3,843
    * - rendezvous and interrupts (``u_rdv_irq``)
-     - 1,625
+     - 1,557
      - 672
    * - receive staging (``u_rx_stage``)
-     - 1,116
+     - 1,113
      - 618
    * - destination table (``u_tx_node``)
-     - 775
-     - 443
+     - 756
+     - 444
    * - register block (``u_csr``)
-     - 734
-     - 362
+     - 744
+     - 365
    * - acceptance, access table, self-check, membership, joins, replay
        arbiter
      - 967
      - 524
    * - top-level logic
-     - 2,139
+     - 2,789
      - 0
 
 The reductions so far hold payload words in the shared buffer until a
@@ -127,8 +132,9 @@ without hold multiplexers. The buffer, the comparator's fetches and the
 replicator writers are now close to what their function needs. More room
 would have to come from these units:
 
-* the transmitters' tables and drains (about 4,800 µm² each), which the
-  transmitter work in progress is restructuring;
+* the transmitters' tables and drains (about 5,500 µm² each), where the
+  order matrix of the resend rounds could be kept as a per-destination
+  list in the table's register file instead of 1,024 flops a table;
 * the replicator's op queue outside the writers (about 4,100 µm²), whose
   control, address and short-data arrays are read by six walkers at once and
   so cannot move into a one-read macro;
