@@ -24,14 +24,19 @@ lint:
 	@echo "lint: register header"
 	$(PYTHON) scripts/gen_regs.py --check
 
-# Unit and top-level tests in the simulator, then the Verilator subset
+# Every test in the simulator, then every test in the Verilator coverage build
 test:
 	QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py
-	$(PYTHON) dv/run_tests.py --verilator --quick-build --list dv/verilator.list
+	$(PYTHON) dv/run_tests.py --coverage
 
-# Every test in Verilator, outside CI
+# Every test in Verilator without coverage
 verilator:
 	$(PYTHON) dv/run_tests.py --verilator
+
+# Line, branch and functional coverage of the test run above, run again if stale
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage_report.py
 
 # Elaboration by synthesis
 elab:

@@ -3,21 +3,27 @@
 
 By default every test runs in the simulator behind QTM_SIM. With --verilator
 the same testbenches are compiled by Verilator, once per testbench, into
-build/verilator and run from there; --quick-build compiles the C++ without
-optimization, which halves the build and slows the run. --list FILE restricts
-the run to the test names in FILE (dv/verilator.list names the tests that make
-test also runs in Verilator).
+build/verilator and run from there. With --coverage they are compiled with
+line, branch and user coverage into build/coverage instead, and every test
+leaves its coverage data in build/coverage/data for make coverage.
+--quick-build compiles the C++ without optimization. --list FILE restricts the
+run to the test names in FILE.
 """
 
 import concurrent.futures
 import os
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "test")
 VERILATOR_BUILD = os.path.join(ROOT, "build", "verilator")
+COVERAGE_BUILD = os.path.join(ROOT, "build", "coverage")
+COVERAGE_DATA = os.path.join(COVERAGE_BUILD, "data")
+COVERAGE_RESULTS = os.path.join(COVERAGE_BUILD, "results.txt")
+COVERAGE_CONTROL = os.path.join("dv", "cover", "coverage.vlt")
 DPI_SRC = os.path.join(ROOT, "dv", "common", "qtm_dpi.c")
 DPI_LIB = os.path.join(BUILD, "libqtm_dpi.so")
 
@@ -28,7 +34,11 @@ VERILATOR_WAIVERS = [
     "-Wno-TIMESCALEMOD",  # only the testbench top carries a timescale, --timescale sets the rest
     "-Wno-SYMRSVDWORD",  # testbench names such as "reference" are C++ words, which Verilator renames
     "-Wno-MULTIDRIVEN",  # unit testbenches force design state and drive inputs from initial and clocked blocks
+    "-Wno-IMPURE",  # test tasks kept out of line (no_inline_task) read testbench variables
 ]
+
+# Expected results: pass, xfail (fails in both simulators), vxfail (fails in Verilator only)
+EXPECTS = ("pass", "xfail", "vxfail")
 
 
 def load(path):
@@ -38,8 +48,8 @@ def load(path):
             line = line.split("#", 1)[0].split()
             if not line:
                 continue
-            if len(line) < 6 or line[4] not in ("pass", "xfail"):
-                sys.exit(f"{path}:{number}: expected NAME TOP SEED DUT pass|xfail FILELIST...")
+            if len(line) < 6 or line[4] not in EXPECTS:
+                sys.exit(f"{path}:{number}: expected NAME TOP SEED DUT pass|xfail|vxfail FILELIST...")
             tests.append({"name": line[0], "top": line[1], "seed": line[2], "dut": line[3],
                           "expect": line[4], "args": line[5:]})
     return tests
@@ -99,17 +109,22 @@ def uses_dpi(lists):
     return False
 
 
-def verilator_folder(top, quick):
-    return os.path.join(VERILATOR_BUILD, top + ("-quick" if quick else ""))
+def verilator_folder(top, quick, coverage):
+    base = COVERAGE_BUILD if coverage else VERILATOR_BUILD
+    return os.path.join(base, top + ("-quick" if quick else ""))
 
 
-def verilator_build(top, lists, jobs, quick):
+def verilator_build(top, lists, jobs, quick, coverage):
     """Compile one testbench; returns (ok, seconds, log)."""
-    folder = verilator_folder(top, quick)
+    folder = verilator_folder(top, quick, coverage)
     log = folder + ".build.log"
     command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "--top-module", top,
                "-Mdir", folder, "-o", top, "-j", str(jobs)] + VERILATOR_WAIVERS
+    # Line and branch coverage of the design, and the cover properties; the
+    # control file turns line coverage off in testbench and checker files
+    if coverage:
+        command += ["--coverage-line", "--coverage-user", COVERAGE_CONTROL]
     for name in lists:
         command += ["-f", name]
     # The C model links only into testbenches that import it
@@ -125,14 +140,57 @@ def verilator_build(top, lists, jobs, quick):
     return ok, time.time() - start, log
 
 
-def verilator_command(test, quick):
-    binary = os.path.join(verilator_folder(test["top"], quick), test["top"])
+def verilator_command(test, quick, coverage):
+    binary = os.path.join(verilator_folder(test["top"], quick, coverage), test["top"])
     seed = test["seed"]
     # A random start state for every variable without an initial value, as the
     # simulator gives the DUT; the design under test is two-state here
     reset = "2" if test["dut"] != "-" else "0"
-    return [binary, f"+verilator+seed+{seed}", f"+verilator+rand+reset+{reset}",
-            "+verilator+error+limit+100", f"+seed={seed}"] + plusargs(test)
+    command = [binary, f"+verilator+seed+{seed}", f"+verilator+rand+reset+{reset}",
+               "+verilator+error+limit+100", f"+seed={seed}"]
+    if coverage:
+        command.append(f"+verilator+coverage+file+{coverage_file(test)}")
+    return command + plusargs(test)
+
+
+class Slots:
+    """Job slots shared by builds and tests; a waiting build goes first."""
+
+    def __init__(self, count):
+        self.free = count
+        self.builds_waiting = 0
+        self.condition = threading.Condition()
+
+    def take(self, count, first=False):
+        with self.condition:
+            if first:
+                self.builds_waiting += 1
+            while self.free < count or (not first and self.builds_waiting):
+                self.condition.wait()
+            self.free -= count
+            if first:
+                self.builds_waiting -= 1
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
+
+
+def coverage_file(test):
+    return os.path.join(COVERAGE_DATA, test["name"] + ".dat")
+
+
+def verdict(test, ok, use_verilator):
+    """Word printed for a result, and whether it counts as a failure."""
+    expect = test["expect"]
+    if expect == "vxfail" and not use_verilator:
+        expect = "pass"
+    if expect == "pass":
+        return ("PASS", False) if ok else ("FAIL", True)
+    if expect == "vxfail":
+        return ("XPASS-V", False) if ok else ("XFAIL-V", False)
+    return ("XPASS", False) if ok else ("XFAIL", False)
 
 
 def run(test, command, folder, timeout):
@@ -157,7 +215,8 @@ def main():
     if "--dpi-only" in args:
         build_dpi()
         return 0
-    use_verilator = "--verilator" in args
+    coverage = "--coverage" in args
+    use_verilator = "--verilator" in args or coverage
     quick = "--quick-build" in args
     names = []
     list_file = None
@@ -186,67 +245,105 @@ def main():
         if not tests:
             sys.exit("no test matches " + " ".join(names))
     jobs = int(os.environ.get("QTM_JOBS", os.cpu_count() or 2))
-    failed = []
-    known = []
-    passed = 0
+    results = {}
+    start = time.time()
+
+    def report(test, ok, seconds, log):
+        word, failed = verdict(test, ok, use_verilator)
+        results[test["name"]] = (word, failed)
+        note = "  (expected to fail in Verilator only)" if word.endswith("-V") else ""
+        print(f"{word:7} {test['name']:40} {seconds:6.1f} s  {os.path.relpath(log, ROOT)}{note}", flush=True)
 
     if use_verilator:
-        folder = VERILATOR_BUILD
+        folder = COVERAGE_BUILD if coverage else VERILATOR_BUILD
         os.makedirs(folder, exist_ok=True)
+        if coverage:
+            os.makedirs(COVERAGE_DATA, exist_ok=True)
+            for test in tests:
+                if os.path.exists(coverage_file(test)):
+                    os.remove(coverage_file(test))
         builds = {}
         for test in tests:
             lists = filelists(test)
             if test["top"] in builds and builds[test["top"]] != lists:
                 sys.exit(f"{test['name']}: {test['top']} is listed with two different file lists")
             builds[test["top"]] = lists
-        # Split the jobs between parallel builds and their C++ compiles, largest testbench first
+        # Builds run largest first and take several jobs each; the tests of a
+        # testbench start as soon as it is built, on the jobs left over
         parallel = max(1, min(len(builds), jobs // 4))
         per_build = max(1, jobs // parallel)
         order = sorted(builds, key=lambda top: -len(sources(builds[top])))
-        print(f"verilator: building {len(builds)} testbenches, {parallel} at a time", flush=True)
-        broken = set()
-        with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
-            futures = {pool.submit(verilator_build, top, builds[top], per_build, quick): top for top in order}
-            for future in concurrent.futures.as_completed(futures):
-                top = futures[future]
-                ok, seconds, log = future.result()
-                word = "BUILT" if ok else "NOBUILD"
-                print(f"{word:7} {top:40} {seconds:6.1f} s  {os.path.relpath(log, ROOT)}", flush=True)
-                if not ok:
-                    broken.add(top)
-        for test in tests:
-            if test["top"] in broken:
-                word = "XFAIL" if test["expect"] == "xfail" else "FAIL"
-                print(f"{word:5} {test['name']:40} testbench did not build", flush=True)
-                if test["expect"] == "xfail":
-                    known.append(test["name"])
-                else:
-                    failed.append(test["name"])
-        tests = [test for test in tests if test["top"] not in broken]
-        commands = [(test, verilator_command(test, quick)) for test in tests]
+        print(f"verilator: building {len(builds)} testbenches, {parallel} at a time"
+              + (" with coverage" if coverage else "") + f", running tests on {jobs} jobs", flush=True)
+        slots = Slots(jobs)
+
+        def build(top):
+            slots.take(per_build, first=True)
+            try:
+                return verilator_build(top, builds[top], per_build, quick, coverage)
+            finally:
+                slots.give(per_build)
+
+        def test_run(test):
+            slots.take(1)
+            try:
+                return run(test, verilator_command(test, quick, coverage), folder, timeout)
+            finally:
+                slots.give(1)
+
+        run_start = time.time()
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds) + jobs) as pool:
+            pending = {pool.submit(build, top): top for top in order}
+            while pending:
+                done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    top = pending.pop(future)
+                    if isinstance(top, dict):
+                        report(*future.result())
+                        continue
+                    ok, seconds, log = future.result()
+                    word = "BUILT" if ok else "NOBUILD"
+                    print(f"{word:7} {top:40} {seconds:6.1f} s  {os.path.relpath(log, ROOT)}", flush=True)
+                    for test in tests:
+                        if test["top"] != top:
+                            continue
+                        if ok:
+                            pending[pool.submit(test_run, test)] = test
+                        else:
+                            word, failed = verdict(test, False, True)
+                            results[test["name"]] = (word, failed)
+                            print(f"{word:7} {test['name']:40} testbench did not build", flush=True)
     else:
         folder = BUILD
         build_dpi()
         commands = [(test, [simulator, test["top"], test["seed"], test["dut"], DPI_LIB] + test["args"])
                     for test in tests]
+        run_start = time.time()
+        print(f"running {len(commands)} tests on {jobs} jobs", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+            futures = [pool.submit(run, test, command, folder, timeout) for test, command in commands]
+            for future in concurrent.futures.as_completed(futures):
+                report(*future.result())
+    print(f"verilator and tests took {time.time() - start:.0f} s" if use_verilator
+          else f"tests took {time.time() - run_start:.0f} s", flush=True)
 
-    print(f"running {len(commands)} tests on {jobs} jobs", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run, test, command, folder, timeout) for test, command in commands]
-        for future in concurrent.futures.as_completed(futures):
-            test, ok, seconds, log = future.result()
-            if test["expect"] == "xfail":
-                word = "XPASS" if ok else "XFAIL"
-                known.append(test["name"])
-            else:
-                word = "PASS" if ok else "FAIL"
-                if ok:
-                    passed += 1
-                else:
-                    failed.append(test["name"])
-            print(f"{word:5} {test['name']:40} {seconds:6.1f} s  {os.path.relpath(log, ROOT)}", flush=True)
-    if known:
-        print(f"known issues, not counted: {' '.join(sorted(known))}")
+    # Results in list order, for the coverage report
+    if coverage:
+        with open(COVERAGE_RESULTS, "w") as handle:
+            for test in load(os.path.join(ROOT, "dv", "tests.list")):
+                if test["name"] in results:
+                    handle.write(f"{test['name']} {results[test['name']][0]}\n")
+
+    passed = sum(1 for word, _ in results.values() if word == "PASS")
+    failed = sorted(name for name, (_, bad) in results.items() if bad)
+    for label, words in (("known issues, not counted", ("XFAIL", "XPASS")),
+                         ("expected to fail in Verilator only, not counted", ("XFAIL-V", "XPASS-V"))):
+        listed = sorted(name for name, (word, _) in results.items() if word in words)
+        if listed:
+            print(f"{label}: {' '.join(listed)}")
+    unexpected = sorted(name for name, (word, _) in results.items() if word.startswith("XPASS"))
+    if unexpected:
+        print(f"passed although expected to fail: {' '.join(unexpected)}")
     for name in failed:
         print(f"failed: {name}")
     print(f"{passed} passed, {len(failed)} failed")

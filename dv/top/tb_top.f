@@ -6,3 +6,5 @@
 dv/env/qtm_tb_if.sv
 dv/env/qtm_env_pkg.sv
 dv/top/tb_top.sv
+dv/cover/qtm_cover.sv
+dv/cover/qtm_cover_bind.sv

@@ -89,7 +89,7 @@ endtask
 
 // One fault in a path of the voter that has a single copy in front of the
 // storage: freeze and halt within two cycles, no flit after, no wrong packet
-task automatic test_voter_fault(string path);
+task automatic test_voter_fault(string path); /*verilator no_inline_task*/
   longint disagree_at = -1;
   longint freeze_at = -1;
   longint halt_at = -1;
@@ -143,7 +143,7 @@ task automatic test_voter_fault(string path);
 endtask
 
 // Run the named test if it belongs here
-task automatic run_check_test(string name, output bit found);
+task automatic run_check_test(string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_voter_fault_leader_choice": test_voter_fault("leader_choice");

@@ -345,7 +345,7 @@ function automatic int check_random_blocks();
 endfunction
 
 // Every feature at once on one long program, checked by the scoreboard's three invariants
-task automatic test_random();
+task automatic test_random(); /*verilator no_inline_task*/
   qtm_random_knobs knobs = new();
   int unsigned skews[NumSlices];
   int diverge_op = -1;
@@ -603,7 +603,7 @@ task automatic watch_old_incarnation(int port, bit [NodeWidth-1:0] node, bit [In
 endtask
 
 // Both links stall with writes and a PIO remote read outstanding
-task automatic test_both_links_stall();
+task automatic test_both_links_stall(); /*verilator no_inline_task*/
   int read_op = 15;
   int first_lost_op = 12;
   int read_packet = -1;
@@ -675,7 +675,7 @@ task automatic test_both_links_stall();
 endtask
 
 // A timed-out packet rebinds its destination while its port stalls: packets start and arrive in order
-task automatic test_rebind_stall_order();
+task automatic test_rebind_stall_order(); /*verilator no_inline_task*/
   cfg.ack_timeout = 500;
   cfg.same_port_retries = 1;
   cfg.other_port_retries = 3;
@@ -703,7 +703,7 @@ task automatic test_rebind_stall_order();
 endtask
 
 // A packet waiting for the other port is failed, not sent, when its destination is reset (+down: goes down)
-task automatic test_handoff_dest_reset();
+task automatic test_handoff_dest_reset(); /*verilator no_inline_task*/
   bit down_variant = $test$plusargs("down");
   int resume_op = 10;
   int lost_from;
@@ -761,7 +761,7 @@ task automatic test_handoff_dest_reset();
 endtask
 
 // A port marked down by a link stall returns to service over APB and carries traffic after a rebind
-task automatic test_port_return();
+task automatic test_port_return(); /*verilator no_inline_task*/
   bit [NumPorts-1:0] down;
   int unsigned stalls;
   longint rebind_at;
@@ -833,7 +833,7 @@ task automatic test_port_return();
 endtask
 
 // tready held low in bursts: no packet is resent before the ACK timeout after its last beat
-task automatic test_ack_timer_backpressure();
+task automatic test_ack_timer_backpressure(); /*verilator no_inline_task*/
   bit done = 0;
   cfg.ack_timeout = 600;
   cfg.fault_rx_drop_percent = 3;
@@ -869,7 +869,7 @@ task automatic test_ack_timer_backpressure();
 endtask
 
 // PIO reads answered at once by an idle peer with no gaps on the receive channel
-task automatic test_read_fast_answer();
+task automatic test_read_fast_answer(); /*verilator no_inline_task*/
   cfg.weight_write = 0;
   cfg.weight_irq = 0;
   cfg.weight_read = 100;
@@ -898,7 +898,7 @@ task automatic test_read_fast_answer();
 endtask
 
 // PIO reads to one peer while the other transmitter resends to the other peer
-task automatic test_read_during_retry();
+task automatic test_read_during_retry(); /*verilator no_inline_task*/
   bit done = 0;
   cfg.ack_timeout = 600;
   cfg.pio_read_timeout = 20000;
@@ -934,7 +934,7 @@ task automatic test_read_during_retry();
 endtask
 
 // Run the named test if it belongs here
-task automatic run_random_test(string name, output bit found);
+task automatic run_random_test(string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_random": test_random();

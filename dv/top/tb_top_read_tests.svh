@@ -94,7 +94,7 @@ endtask
 // Scenarios -------------------------------------------------------------------
 
 // Random reads of 1 to 512 bytes with writes and a PIO program, +live=MASK picks the mode
-task automatic test_read_basic();
+task automatic test_read_basic(); /*verilator no_inline_task*/
   bit [NumSlices-1:0] live = 3'b111;
   if ($value$plusargs("live=%b", live)) cfg.live_mask = live;
   cfg.mem_latency = 40;
@@ -128,7 +128,7 @@ task automatic test_read_basic();
 endtask
 
 // Both ports busy with 512-byte reads at 200 cycles of memory latency; 14.4 payload bytes per cycle
-task automatic test_read_throughput();
+task automatic test_read_throughput(); /*verilator no_inline_task*/
   int unsigned per_port = 1000;
   int unsigned warmup = 60;
   int unsigned window = 12;
@@ -190,7 +190,7 @@ endtask
 // peer 0, and PIO packets to a third node bound to port 0 that has no responses queued. Port 1
 // carries PIO packets only. Each op to the third node follows an op to peer 0 closely, so that
 // it finds that packet waiting behind older responses.
-task automatic test_pio_latency_rsp_load();
+task automatic test_pio_latency_rsp_load(); /*verilator no_inline_task*/
   localparam int Third = NumPorts;
   localparam int IdleLimit = 12;
   localparam int BusyWait = 34;
@@ -294,7 +294,7 @@ task automatic test_pio_latency_rsp_load();
 endtask
 
 // One slice's read data differs: +role=reference or other, +mode=whole, first, last or mid
-task automatic test_read_diverge();
+task automatic test_read_diverge(); /*verilator no_inline_task*/
   string role = "reference";
   string mode_name = "whole";
   diverge_e mode;
@@ -365,7 +365,7 @@ task automatic slow_reference_phase(int leader, int reads, int unsigned gap);
 endtask
 
 // A slice lags past its read timeout while the others agree; a slice ahead and waiting is never timed out
-task automatic test_read_lag_timeout();
+task automatic test_read_lag_timeout(); /*verilator no_inline_task*/
   cfg.mem_read_timeout = 2000;
   cfg.weight_read = 0;
   start_program(6);
@@ -393,7 +393,7 @@ task automatic test_read_lag_timeout();
 endtask
 
 // Two live slices miscompare on a read: +probation=other, reference or none
-task automatic test_read_probation();
+task automatic test_read_probation(); /*verilator no_inline_task*/
   string which = "other";
   int target = 6;
   int unsigned offsets[$];
@@ -447,7 +447,7 @@ task automatic test_read_probation();
 endtask
 
 // The reference stalls mid-slot: it is voted out by its own timeout, the others are not
-task automatic test_reference_stall();
+task automatic test_reference_stall(); /*verilator no_inline_task*/
   int unsigned offset;
   cfg.mem_read_timeout = 2000;
   cfg.weight_read = 0;
@@ -493,7 +493,7 @@ function automatic void report_first_beats(bit [MemAddrWidth-1:0] addr);
 endfunction
 
 // The reference is voted out mid-slot, then the two survivors mismatch with a probation bit set
-task automatic test_reference_promotion();
+task automatic test_reference_promotion(); /*verilator no_inline_task*/
   int unsigned offset;
   int unsigned len = 320;
   cfg.mem_read_timeout = 2000;
@@ -528,7 +528,7 @@ task automatic test_reference_promotion();
 endtask
 
 // A read, then a write to the same bytes; the corrupt reference forces a repeated fetch after the write
-task automatic test_refetch_order();
+task automatic test_refetch_order(); /*verilator no_inline_task*/
   int unsigned offset = 'h2340;
   int unsigned len = 96;
   byte unsigned data[$];
@@ -558,7 +558,7 @@ task automatic test_refetch_order();
 endtask
 
 // The ACK of a READ_RSP is lost and the slices disagree on the replay: +live=111 or 011
-task automatic test_replay_mismatch();
+task automatic test_replay_mismatch(); /*verilator no_inline_task*/
   bit [NumSlices-1:0] live = 3'b011;
   int unsigned offset = 'h4410;
   int unsigned len = 128;
@@ -604,7 +604,7 @@ task automatic test_replay_mismatch();
 endtask
 
 // A read and a write to the same bytes from two sources, a few cycles apart in both orders
-task automatic test_read_write_order();
+task automatic test_read_write_order(); /*verilator no_inline_task*/
   int unsigned shared_window = 8;
   int rounds = 13;
   int saw_old = 0;
@@ -684,7 +684,7 @@ task automatic test_read_write_order();
 endtask
 
 // Remote reads under drop, corruption, duplication and delay on both ports
-task automatic test_read_lossy();
+task automatic test_read_lossy(); /*verilator no_inline_task*/
   cfg.fault_drop_percent = 4;
   cfg.fault_corrupt_percent = 4;
   cfg.fault_dup_percent = 5;
@@ -716,7 +716,7 @@ task automatic test_read_lossy();
 endtask
 
 // One R beat answered SLVERR votes its own slice out
-task automatic test_read_mem_error();
+task automatic test_read_mem_error(); /*verilator no_inline_task*/
   cfg.weight_read = 0;
   start_program(6);
   bring_up();
@@ -745,7 +745,7 @@ task automatic test_read_mem_error();
 endtask
 
 // The requester goes down with responses outstanding; after a destination reset more reads than slots succeed
-task automatic test_read_dest_down();
+task automatic test_read_dest_down(); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] value;
   int unsigned count;
   int polls = 0;
@@ -807,7 +807,7 @@ task automatic test_read_dest_down();
 endtask
 
 // A READ_REQ to a window without the read right gets DENIED and no READ_REQ reaches a slice
-task automatic test_read_denied();
+task automatic test_read_denied(); /*verilator no_inline_task*/
   int unsigned write_only = 9;
   int bursts[NumSlices];
   cfg.weight_read = 0;
@@ -887,7 +887,7 @@ endtask
 
 // A peer reads an unaligned range of its window while the slices write to the fabric. A second
 // read loses its first READ_RSP at the peer, so the hub replays it after the ACK timeout.
-task automatic test_read_smoke();
+task automatic test_read_smoke(); /*verilator no_inline_task*/
   qtm_packet req;
   qtm_packet lost_req;
   int unsigned offset = 'h413;
@@ -928,7 +928,7 @@ task automatic test_read_smoke();
 endtask
 
 // Run the named test if it belongs here
-task automatic run_read_test(string name, output bit found);
+task automatic run_read_test(string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_read_basic": test_read_basic();

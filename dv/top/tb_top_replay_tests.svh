@@ -42,7 +42,7 @@ endtask
 // Requesters on both ports lose their sync READ_RSPs, and the first resends too, while they read
 // until the slots run out. Every slot then holds a response waiting behind a sync packet, and
 // only the second replays of the two sync packets can free them.
-task automatic test_replay_slot_starve();
+task automatic test_replay_slot_starve(); /*verilator no_inline_task*/
   qtm_packet reqs[NumPorts][$];
   int unsigned offsets[NumPorts][$];
   int reads = 48;
@@ -130,7 +130,7 @@ endtask
 // is reset during the replay, while the slices write to the other peer. Afterwards a burst of
 // reads reuses the entries and slots. No data may reach the wrong packet, and no slot or entry
 // may be lost.
-task automatic test_replay_late_ack();
+task automatic test_replay_late_ack(); /*verilator no_inline_task*/
   qtm_packet reqs[$];
   int unsigned offsets[$];
   qtm_packet burst[NumPorts][$];
@@ -208,7 +208,7 @@ endtask
 // Reads are open when slice 2's join commits. Slice 2 was never handed those reads, so their
 // verdicts must rest on slices 0 and 1 alone. Reads accepted after the commit are fetched from all
 // three slices.
-task automatic test_join_read_open();
+task automatic test_join_read_open(); /*verilator no_inline_task*/
   qtm_pio_op ops[NumSlices][$];
   int unsigned pauses[NumSlices][$];
   int expect_resp[NumSlices][$];
@@ -265,7 +265,7 @@ task automatic test_join_read_open();
 endtask
 
 // Run the named test if it belongs here
-task automatic run_replay_test(string name, output bit found);
+task automatic run_replay_test(string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_replay_slot_starve": test_replay_slot_starve();

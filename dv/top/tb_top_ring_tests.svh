@@ -110,7 +110,7 @@ function automatic void check_block(int slice, bit [63:0] words[NumSlices][4], b
 endfunction
 
 // Rendezvous in TMR with the words far apart, then in DMR after a vote-out
-task automatic test_rendezvous();
+task automatic test_rendezvous(); /*verilator no_inline_task*/
   bit [63:0] words[NumSlices][4];
   qtm_pio_op ops[NumSlices][$];
   int unsigned pauses[NumSlices][$];
@@ -180,7 +180,7 @@ task automatic test_rendezvous();
 endtask
 
 // Hub events: a destination going down once for many failed packets, access-table parity and a vote-out
-task automatic test_hub_events();
+task automatic test_hub_events(); /*verilator no_inline_task*/
   int lost_op = 4;
   int unsigned parity_count;
   int unsigned down_count;
@@ -263,7 +263,7 @@ task automatic test_hub_events();
 endtask
 
 // An INTERRUPT is written after the data it announces, and irq_o follows the ring
-task automatic test_interrupt_order();
+task automatic test_interrupt_order(); /*verilator no_inline_task*/
   logic [127:0] entry;
   byte unsigned data[$];
   longint rise[NumSlices] = '{-1, -1, -1};
@@ -331,7 +331,7 @@ task automatic test_interrupt_order();
 endtask
 
 // A full ring accepts every INTERRUPT, drops the extra entries and keeps the last entry for overflow
-task automatic test_ring_full();
+task automatic test_ring_full(); /*verilator no_inline_task*/
   logic [127:0] entry;
   int unsigned overflows;
   int acked_before;
@@ -519,7 +519,7 @@ function automatic int last_voteout_info(int slice);
 endfunction
 
 // A voted-out slice is reset, joins under traffic, gets a memory copy and then votes
-task automatic test_join(bit force_clear);
+task automatic test_join(bit force_clear); /*verilator no_inline_task*/
   qtm_pio_op ops[NumSlices][$];
   int unsigned pauses[NumSlices][$];
   int expect_resp[NumSlices][$];
@@ -622,7 +622,7 @@ task automatic test_join(bit force_clear);
 endtask
 
 // A joining slice stalls on a replicated write: it is dropped and the live slices carry on
-task automatic test_join_stall();
+task automatic test_join_stall(); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] value;
   int log_start;
   int info;
@@ -650,7 +650,7 @@ task automatic test_join_stall();
 endtask
 
 // Commit and marker more than the skew limit apart fail the join, in either order
-task automatic test_join_fail(bit commit_first);
+task automatic test_join_fail(bit commit_first); /*verilator no_inline_task*/
   qtm_pio_op ops[NumSlices][$];
   int unsigned pauses[NumSlices][$];
   int expect_resp[NumSlices][$];
@@ -708,7 +708,7 @@ task automatic probe_write(int slice, output int resp);
 endtask
 
 // Global reset of an idle hub, then an APB read and a PIO write from every slice in its first cycle
-task automatic test_reset_global_idle();
+task automatic test_reset_global_idle(); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] id_value;
   bit slverr;
   int resp[NumSlices];
@@ -732,7 +732,7 @@ task automatic test_reset_global_idle();
 endtask
 
 // Soft reset or force-clear of slice 2, alone or with inbound traffic, then a write in its first cycle
-task automatic test_reset_slice(bit force_clear, bit traffic);
+task automatic test_reset_slice(bit force_clear, bit traffic); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] value;
   int resp;
   int polls = 0;
@@ -790,7 +790,7 @@ endtask
 
 // Destination reset, idle or with the last packets unacknowledged, then PIO writes to it from
 // the first cycle after
-task automatic test_reset_dest(bit traffic);
+task automatic test_reset_dest(bit traffic); /*verilator no_inline_task*/
   localparam int Half = 8;
   localparam int Lost = 2;
   bit [ApbDataWidth-1:0] value;
@@ -938,7 +938,7 @@ function automatic longint b_cycle_at(int slice, bit [MemAddrWidth-1:0] addr, lo
 endfunction
 
 // Each slice gets a voted SCRATCH value only after the B of every inbound write taken before it
-task automatic test_reg_read_after_write();
+task automatic test_reg_read_after_write(); /*verilator no_inline_task*/
   qtm_pio_op ops[NumSlices][$];
   int unsigned sent;
   int checked = 0;
@@ -1025,7 +1025,7 @@ always @(posedge clk_i) begin
 end
 
 // A hub event and a reflection are not held back by continuous acceptance
-task automatic test_ring_event_order();
+task automatic test_ring_event_order(); /*verilator no_inline_task*/
   int unsigned sent;
   longint vote_cycle = -1;
   int vote_index = -1;
@@ -1111,7 +1111,7 @@ task automatic test_ring_event_order();
 endtask
 
 // Rendezvous rounds while the ring is full: the done entry is not lost
-task automatic test_ring_event_burst();
+task automatic test_ring_event_burst(); /*verilator no_inline_task*/
   bit [63:0] words[NumSlices][4];
   qtm_pio_op ops[NumSlices][$];
   int unsigned pauses[NumSlices][$];
@@ -1155,7 +1155,7 @@ task automatic test_ring_event_burst();
 endtask
 
 // A RING_PRODUCER value reaches a slice after that slice has the B of every entry below it
-task automatic test_ring_producer_order();
+task automatic test_ring_producer_order(); /*verilator no_inline_task*/
   qtm_pio_op ops[NumSlices][$];
   int checked = 0;
   ring_bring_up(256);
@@ -1203,7 +1203,7 @@ task automatic test_ring_producer_order();
 endtask
 
 // A vote-out while the reflection's beats go out leaves a block whose mask and proposals agree
-task automatic test_ring_reflect_capture();
+task automatic test_ring_reflect_capture(); /*verilator no_inline_task*/
   bit [63:0] words[NumSlices][4];
   qtm_pio_op ops[NumSlices][$];
   int unsigned pauses[NumSlices][$];
@@ -1276,7 +1276,7 @@ task automatic test_ring_reflect_capture();
 endtask
 
 // Run the named test if it belongs here
-task automatic run_ring_test(string name, output bit found);
+task automatic run_ring_test(string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_rendezvous": test_rendezvous();

@@ -89,7 +89,7 @@ endtask
 // Scenarios -----------------------------------------------------------------
 
 // Random PIO program from three skewed slices to both ports
-task automatic test_pio_out();
+task automatic test_pio_out(); /*verilator no_inline_task*/
   cfg.num_ops = 120;
   cfg.tx_stall_percent = 20;
   start_program(cfg.num_ops);
@@ -101,7 +101,7 @@ task automatic test_pio_out();
 endtask
 
 // Busy ports: ACKs for a stream of peer writes share the port, 12 cycles plus 34 beats
-task automatic test_pio_latency_busy();
+task automatic test_pio_latency_busy(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 3, 9};
   int worst = 0;
   cfg.weight_read = 0;
@@ -132,7 +132,7 @@ task automatic test_pio_latency_busy();
 endtask
 
 // Large skew and long stalls: the leader fills its queue and waits for the others
-task automatic test_pio_skew();
+task automatic test_pio_skew(); /*verilator no_inline_task*/
   cfg.skew_limit = 40000;
   cfg.skew_max = '{0, 600, 1500};
   cfg.stall_percent = 30;
@@ -153,7 +153,7 @@ task automatic test_pio_skew();
 endtask
 
 // Slice-visible registers: every listed, reserved and unlisted offset, all sizes
-task automatic test_local_regs();
+task automatic test_local_regs(); /*verilator no_inline_task*/
   cfg.weight_write = 10;
   cfg.weight_irq = 0;
   cfg.weight_read = 5;
@@ -167,7 +167,7 @@ task automatic test_local_regs();
 endtask
 
 // Idle bound port: PIO write to first flit within 12 cycles
-task automatic test_pio_latency();
+task automatic test_pio_latency(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 3, 9};
   int worst = 0;
   cfg.weight_read = 0;
@@ -193,7 +193,7 @@ task automatic test_pio_latency();
 endtask
 
 // Remote writes of 1 to 512 bytes at every alignment from both ports
-task automatic test_inbound_writes();
+task automatic test_inbound_writes(); /*verilator no_inline_task*/
   cfg.weight_read = 0;
   cfg.weight_bad = 0;
   start_program(20);
@@ -215,7 +215,7 @@ task automatic test_inbound_writes();
 endtask
 
 // Faults on both directions: drop, corrupt, duplicate, delay, lost ACKs, out-of-window probes
-task automatic test_ack_faults();
+task automatic test_ack_faults(); /*verilator no_inline_task*/
   int unsigned crc_count;
   int corrupt_sent = 0;
   cfg.fault_drop_percent = 4;
@@ -257,7 +257,7 @@ task automatic test_ack_faults();
 endtask
 
 // Corrupted packets one at a time: each is dropped and counted once
-task automatic test_crc_errors();
+task automatic test_crc_errors(); /*verilator no_inline_task*/
   int unsigned count;
   int unsigned crc_before;
   start_program(4);
@@ -298,7 +298,7 @@ task automatic test_crc_errors();
 endtask
 
 // Random backpressure on every AXI and stream channel
-task automatic test_backpressure();
+task automatic test_backpressure(); /*verilator no_inline_task*/
   cfg.mem_stall_percent = 35;
   cfg.mem_latency = 60;
   cfg.mem_latency_jitter = 40;
@@ -324,7 +324,7 @@ task automatic test_backpressure();
 endtask
 
 // Global reset in mid-traffic, accesses in the first cycle after it, peers that keep sending
-task automatic test_reset_global();
+task automatic test_reset_global(); /*verilator no_inline_task*/
   qtm_pio_op probe;
   bit [ApbDataWidth-1:0] id_value;
   bit slverr;
@@ -393,7 +393,7 @@ task automatic test_reset_global();
 endtask
 
 // Soft reset of a voted-out slice whose B responses are still outstanding
-task automatic test_soft_reset(bit force_clear);
+task automatic test_soft_reset(bit force_clear); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] value;
   qtm_pio_op probe;
   qtm_pio_op single[$];
@@ -461,7 +461,7 @@ task automatic test_soft_reset(bit force_clear);
 endtask
 
 // A slice memory answers a replicated write with SLVERR: that slice is voted out
-task automatic test_mem_error();
+task automatic test_mem_error(); /*verilator no_inline_task*/
   cfg.weight_read = 0;
   start_program(10);
   env.ref_model.final_live = 3'b101;
@@ -481,7 +481,7 @@ task automatic test_mem_error();
 endtask
 
 // Access-table parity error on a window in use: packets dropped until software repairs the entry
-task automatic test_acc_parity();
+task automatic test_acc_parity(); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] value;
   int unsigned count;
   int polls = 0;
@@ -522,7 +522,7 @@ task automatic test_acc_parity();
 endtask
 
 // Configuration parity: a limit register stored with bad parity halts the hub
-task automatic test_cfg_parity();
+task automatic test_cfg_parity(); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] cause;
   qtm_pio_op probe;
   qtm_pio_op single[$];
@@ -568,7 +568,7 @@ task automatic test_cfg_parity();
 endtask
 
 // A slice lags past the skew limit while the other two agree
-task automatic test_lag_timeout();
+task automatic test_lag_timeout(); /*verilator no_inline_task*/
   int lag_op = 15;
   cfg.skew_limit = 1500;
   cfg.weight_read = 5;
@@ -586,7 +586,7 @@ task automatic test_lag_timeout();
 endtask
 
 // A slice lags within the skew limit: nothing leaves before it presents
-task automatic test_lag_within();
+task automatic test_lag_within(); /*verilator no_inline_task*/
   cfg.skew_limit = 3000;
   cfg.weight_read = 5;
   env.build_program(40);
@@ -600,7 +600,7 @@ task automatic test_lag_within();
 endtask
 
 // Short packets back to back from one source, alternating ports
-task automatic test_back_to_back();
+task automatic test_back_to_back(); /*verilator no_inline_task*/
   cfg.rx_gap_percent = 0;
   cfg.other_port_percent = 50;
   cfg.peer_window = 16;
@@ -617,7 +617,7 @@ task automatic test_back_to_back();
 endtask
 
 // A peer loses its state; software resets the destination before sending to it again
-task automatic test_peer_reset();
+task automatic test_peer_reset(); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] value;
   cfg.weight_read = 5;
   cfg.weight_bad = 0;
@@ -647,7 +647,7 @@ task automatic test_peer_reset();
 endtask
 
 // One slice's PIO data diverges in TMR
-task automatic test_tmr_diverge();
+task automatic test_tmr_diverge(); /*verilator no_inline_task*/
   cfg.diverge_slice = $urandom_range(2);
   cfg.weight_write = 100;
   cfg.weight_irq = 0;
@@ -666,7 +666,7 @@ task automatic test_tmr_diverge();
 endtask
 
 // Two live slices miscompare, with or without a probation bit
-task automatic test_dmr_miscompare(bit probation);
+task automatic test_dmr_miscompare(bit probation); /*verilator no_inline_task*/
   cfg.live_mask = 3'b011;
   cfg.probation = probation ? 3'b010 : 3'b000;
   cfg.diverge_slice = 1;
@@ -693,7 +693,7 @@ task automatic test_dmr_miscompare(bit probation);
 endtask
 
 // A faulty slice issues an extra write while the others are silent past the skew limit
-task automatic test_lone_write();
+task automatic test_lone_write(); /*verilator no_inline_task*/
   int at = 12;
   qtm_pio_op extra;
   cfg.skew_limit = 1200;
@@ -719,7 +719,7 @@ task automatic test_lone_write();
 endtask
 
 // Lone presenter in DMR: +probation=presenter, absent or none
-task automatic test_dmr_lone();
+task automatic test_dmr_lone(); /*verilator no_inline_task*/
   string which;
   int at = 8;
   qtm_pio_op extra;
@@ -748,7 +748,7 @@ task automatic test_dmr_lone();
 endtask
 
 // The sync packet after an incarnation change is lost and recovered by retry
-task automatic test_sync_loss();
+task automatic test_sync_loss(); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] value;
   cfg.ack_timeout = 800;
   cfg.weight_read = 10;
@@ -787,7 +787,7 @@ task automatic test_sync_loss();
 endtask
 
 // Destination reset while a packet to it is unacknowledged: the packet fails and is never resent
-task automatic test_dest_reset_outstanding();
+task automatic test_dest_reset_outstanding(); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] value;
   int lost_op = 6;
   int lost_packet;
@@ -832,7 +832,7 @@ task automatic test_dest_reset_outstanding();
 endtask
 
 // Every copy on the bound port is late; the retry on the other port succeeds first
-task automatic test_failover_late();
+task automatic test_failover_late(); /*verilator no_inline_task*/
   int late_op = 4;
   cfg.ack_timeout = 800;
   cfg.weight_write = 100;
@@ -872,7 +872,7 @@ endtask
 
 // PIO reads that fail: error flag, no answer within the timeout, then a late answer.
 // +rsp_long adds an answer of the wrong length, +count_late checks that the late answer is counted.
-task automatic test_read_errors();
+task automatic test_read_errors(); /*verilator no_inline_task*/
   int reads[4] = '{1, 3, 5, 7};
   rsp_mode_e modes[4] = '{RSP_ERROR, RSP_NORMAL, RSP_NORMAL, RSP_LATE};
   int fails = 2;
@@ -906,7 +906,7 @@ task automatic test_read_errors();
 endtask
 
 // An INTERRUPT becomes one ring entry and a READ_REQ is answered
-task automatic test_inbound_unsupported();
+task automatic test_inbound_unsupported(); /*verilator no_inline_task*/
   qtm_packet read_req;
   cfg.peer_ack_timeout = 600;
   cfg.weight_read = 0;
@@ -944,7 +944,7 @@ task automatic test_inbound_unsupported();
 endtask
 
 // Retries run out: the destination goes down, a PIO read to it fails, software resets it
-task automatic test_dest_down();
+task automatic test_dest_down(); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] value;
   int lost_op = 5;
   int read_op = 7;
@@ -1001,7 +1001,7 @@ task automatic test_dest_down();
 endtask
 
 // The destination goes down while a PIO read to it is pending: every slice gets SLVERR
-task automatic test_dest_down_read();
+task automatic test_dest_down_read(); /*verilator no_inline_task*/
   bit [ApbDataWidth-1:0] value;
   int read_op = 5;
   cfg.ack_timeout = 600;
@@ -1050,7 +1050,7 @@ task automatic test_dest_down_read();
 endtask
 
 // A transmit port stalls past the link stall limit; traffic moves to the other port
-task automatic test_link_stall();
+task automatic test_link_stall(); /*verilator no_inline_task*/
   cfg.link_stall_limit = 2000;
   cfg.weight_read = 5;
   start_program(60);
@@ -1072,7 +1072,7 @@ task automatic test_link_stall();
 endtask
 
 // Packets queued behind a stalled beat must leave on the other port in order
-task automatic test_link_stall_queued();
+task automatic test_link_stall_queued(); /*verilator no_inline_task*/
   byte unsigned data[$];
   int stall_op = 6;
   cfg.link_stall_limit = 2000;
@@ -1106,7 +1106,7 @@ task automatic test_link_stall_queued();
 endtask
 
 // Protocol model case: a retried sync WRITE reaches the hub after a reset that followed its delivery
-task automatic test_quiet_enable();
+task automatic test_quiet_enable(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 0, 0};
   byte unsigned data[$];
   longint late_at;
@@ -1142,7 +1142,7 @@ task automatic test_quiet_enable();
 endtask
 
 // Protocol model cases: a WRITE and its copy from one source reach acceptance 1 to 4 cycles apart
-task automatic test_accept_pairs();
+task automatic test_accept_pairs(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 0, 0};
   byte unsigned data[$];
   int unsigned count;
@@ -1189,7 +1189,7 @@ task automatic test_accept_pairs();
 endtask
 
 // A denied WRITE whose DENIED ACK is lost is denied again on retry
-task automatic test_denied_ack_lost();
+task automatic test_denied_ack_lost(); /*verilator no_inline_task*/
   byte unsigned data[$];
   cfg.weight_read = 0;
   start_program(10);
@@ -1212,7 +1212,7 @@ task automatic test_denied_ack_lost();
 endtask
 
 // An inbound write, then a PIO read value, with one slice's B delayed
-task automatic test_read_after_write();
+task automatic test_read_after_write(); /*verilator no_inline_task*/
   byte unsigned data[$];
   qtm_pio_op read_op;
   cfg.weight_read = 0;

@@ -480,7 +480,9 @@ module tb_qtm_buf;
       foreach (offer_pending[a]) offer_pending[a] = 1'b0;
     end else begin
       for (int a = 0; a < NumAllocPorts; a++) begin
-        int unsigned p = alloc_port[a];
+        int unsigned p;
+        // Assign apart from the declaration, which a static block initializes only once
+        p = alloc_port[a];
         // An offer stays until taken, unless the buffer halts
         if (offer_pending[a] && !halt &&
             (vslot[p].alloc_valid !== 1'b1 || vslot[p].alloc_slot !== offer_last[a])) begin

@@ -757,7 +757,7 @@ module tb_fabric_tx;
   endtask
 
   // Tests
-  task automatic test_latency();
+  task automatic test_latency(); /*verilator no_inline_task*/
     int txq_cycle;
     $display("latency: one PIO write to an idle port");
     issue(1'b1, PKT_WRITE, 8'h20, 8);
@@ -795,7 +795,7 @@ module tb_fabric_tx;
     end
   endtask
 
-  task automatic test_random(input int count);
+  task automatic test_random(input int count); /*verilator no_inline_task*/
     $display("random: %0d requests, ACKs delayed up to %0d cycles", count, ack_delay_max);
     fork
       begin
@@ -821,7 +821,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_back_to_back();
+  task automatic test_back_to_back(); /*verilator no_inline_task*/
     int start;
     int gaps;
     int beats;
@@ -850,7 +850,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_full();
+  task automatic test_full(); /*verilator no_inline_task*/
     int outstanding;
     $display("full table: ACKs held back");
     for (int n = 0; n < 3; n++) issue(1'b1, PKT_WRITE, 8'(8'h50 + 2 * n), 1);
@@ -882,7 +882,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_retry();
+  task automatic test_retry(); /*verilator no_inline_task*/
     int before_fail;
     int retries_before;
     $display("retry: three copies lost, then delivered on the other port");
@@ -940,7 +940,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_answers();
+  task automatic test_answers(); /*verilator no_inline_task*/
     int before_fail;
     int stale_before;
     $display("answers: RESYNC and DENIED take the destination down");
@@ -1019,7 +1019,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_stale();
+  task automatic test_stale(); /*verilator no_inline_task*/
     int stale_before;
     $display("stale: ACKs that match no entry are dropped and counted");
     hold_acks = 1'b1;
@@ -1049,7 +1049,7 @@ module tb_fabric_tx;
     end
   endtask
 
-  task automatic test_freeze();
+  task automatic test_freeze(); /*verilator no_inline_task*/
     $display("freeze: tvalid drops in mid-packet");
     ready_percent[0] = 100;
     issue(1'b1, PKT_WRITE, 8'h22, 8);
@@ -1065,7 +1065,7 @@ module tb_fabric_tx;
     end
   endtask
 
-  task automatic test_stall();
+  task automatic test_stall(); /*verilator no_inline_task*/
     int stall_start;
     $display("stall: port 0 holds tready low, its packets leave on port 1");
     issue(1'b1, PKT_WRITE, 8'h80, 4);
@@ -1091,7 +1091,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_stall_queue();
+  task automatic test_stall_queue(); /*verilator no_inline_task*/
     int before0;
     int before1;
     int retries;
@@ -1143,7 +1143,7 @@ module tb_fabric_tx;
     if (packets_seen[0] != before0) fail_check("a new packet was first sent on the stalled port");
   endtask
 
-  task automatic test_control();
+  task automatic test_control(); /*verilator no_inline_task*/
     int before0;
     int before1;
     int accepted;
@@ -1186,7 +1186,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_reset();
+  task automatic test_reset(); /*verilator no_inline_task*/
     bit in_reset_ready;
     $display("reset: hub reset in mid-traffic");
     for (int n = 16; n < 24; n++) issue(1'b1, PKT_WRITE, 8'(n), 2);
@@ -1275,7 +1275,7 @@ module tb_fabric_tx;
     issued[int'(node)].push_back(op);
   endtask
 
-  task automatic test_ack_timer();
+  task automatic test_ack_timer(); /*verilator no_inline_task*/
     int stall_cycles;
     $display("ack_timer: the ACK timeout counts from the last beat under backpressure");
     issue(1'b1, PKT_WRITE, 8'h24, 4);
@@ -1313,7 +1313,7 @@ module tb_fabric_tx;
     repeat (20) @(posedge clk);
   endtask
 
-  task automatic test_dead_links();
+  task automatic test_dead_links(); /*verilator no_inline_task*/
     int bound;
     int waited;
     int before_fail;
@@ -1350,7 +1350,7 @@ module tb_fabric_tx;
     if (fail_reports != before_fail + 1) fail_check("read to a dead link not failed");
   endtask
 
-  task automatic test_handoff_fail();
+  task automatic test_handoff_fail(); /*verilator no_inline_task*/
     longint held[$];
     int waited;
     int reset_cycle;
@@ -1411,7 +1411,7 @@ module tb_fabric_tx;
     repeat (10) @(posedge clk);
   endtask
 
-  task automatic test_port_return();
+  task automatic test_port_return(); /*verilator no_inline_task*/
     int before0;
     int waited;
     $display("port_return: software returns a stalled port to service");
@@ -1458,7 +1458,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_stall_order();
+  task automatic test_stall_order(); /*verilator no_inline_task*/
     int prior;
     $display("stall_order: a destination rebound during a link stall keeps its packets in order");
     issue(1'b1, PKT_WRITE, 8'h2e, 4);
@@ -1487,7 +1487,7 @@ module tb_fabric_tx;
     else $display("parity: %s flip raised the fatal check", name);
   endtask
 
-  task automatic test_parity();
+  task automatic test_parity(); /*verilator no_inline_task*/
     int waited;
     int prior;
     $display("parity: the new packet and retry registers");

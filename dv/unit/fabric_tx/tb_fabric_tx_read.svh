@@ -394,7 +394,7 @@ task automatic sync_nodes(input int first, input int count);
   drain();
 endtask
 
-task automatic test_read_mixed(input int count);
+task automatic test_read_mixed(input int count); /*verilator no_inline_task*/
   $display("read: %0d responses of 1 to 512 bytes among PIO packets, on both ports", count);
   sync_nodes(8'h30, 8);
   fork
@@ -425,7 +425,7 @@ task automatic test_read_mixed(input int count);
   check_read_idle("read");
 endtask
 
-task automatic test_read_rate(input int count);
+task automatic test_read_rate(input int count); /*verilator no_inline_task*/
   int first_beat[2];
   int last_beat[2];
   int beats[2];
@@ -474,7 +474,7 @@ task automatic test_read_rate(input int count);
   check_read_idle("read_rate");
 endtask
 
-task automatic test_read_pio();
+task automatic test_read_pio(); /*verilator no_inline_task*/
   int pio_fire;
   int pio_beat;
   int beats;
@@ -523,7 +523,7 @@ task automatic test_read_pio();
 endtask
 
 // A PIO packet to a node with no response queued must not wait for one that has, nor for several
-task automatic test_read_pio_other(input int held = 1);
+task automatic test_read_pio_other(input int held = 1); /*verilator no_inline_task*/
   int pio_fire;
   int pio_beat;
   int beats;
@@ -559,7 +559,7 @@ task automatic test_read_pio_other(input int held = 1);
   check_read_idle("read_pio_other");
 endtask
 
-task automatic test_read_replay();
+task automatic test_read_replay(); /*verilator no_inline_task*/
   int replays;
   int retries;
   $display("read_replay: a lost response is fetched again and resent with its seq and tag");
@@ -594,7 +594,7 @@ task automatic test_read_replay();
   check_read_idle("read_replay");
 endtask
 
-task automatic test_read_down();
+task automatic test_read_down(); /*verilator no_inline_task*/
   int down_before;
   int failed;
   int old_copies;
@@ -666,7 +666,7 @@ task automatic test_read_down();
   check_read_idle("read_down");
 endtask
 
-task automatic test_read_reset();
+task automatic test_read_reset(); /*verilator no_inline_task*/
   bit in_reset_busy;
   $display("read_reset: hub reset with responses in flight on both ports");
   sync_nodes(8'h48, 2);
@@ -723,7 +723,7 @@ task automatic test_read_reset();
 endtask
 
 // Responses released after a link stall leave on the other port
-task automatic test_read_stall();
+task automatic test_read_stall(); /*verilator no_inline_task*/
   int start1;
   int waited;
   $display("read_stall: port 0 stalls, its later responses leave on port 1");
@@ -755,7 +755,7 @@ task automatic test_read_stall();
 endtask
 
 // Responses already on their way to a stalled link are replayed on the other port
-task automatic test_read_stall_drain();
+task automatic test_read_stall_drain(); /*verilator no_inline_task*/
   int start1;
   int waited;
   $display("read_stall_drain: responses held at a stalled link are replayed on port 1");
@@ -782,7 +782,7 @@ endtask
 // Responses whose reservation is in the table of the port their requester is not bound to
 // leave on the bound port through the peer transmitter. A later packet can overtake them there,
 // which the receiver drops and the sender retries, so this test does not check arrival order.
-task automatic test_read_handoff();
+task automatic test_read_handoff(); /*verilator no_inline_task*/
   int start0;
   int start1;
   $display("read_handoff: responses reserved on the other port leave on the bound port");
@@ -805,7 +805,7 @@ task automatic test_read_handoff();
 endtask
 
 // The byte parity of the buffer reaches the link with the payload and is checked there
-task automatic test_read_parity();
+task automatic test_read_parity(); /*verilator no_inline_task*/
   int fatal_cycles;
   $display("read_parity: a payload byte with bad parity raises a fatal error at the output");
   sync_nodes(8'h24, 1);
@@ -825,7 +825,7 @@ task automatic test_read_parity();
   if (check1.fatal || node_check.fatal) fail_check("fatal error raised by the wrong unit");
 endtask
 
-task automatic test_read_credit();
+task automatic test_read_credit(); /*verilator no_inline_task*/
   int got;
   int accepted;
   $display("read_credit: reservations stop at the PIO reserve and are always kept");

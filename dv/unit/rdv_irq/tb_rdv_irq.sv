@@ -560,14 +560,15 @@ module tb_rdv_irq;
 
   // One rendezvous word, held while a round is open as the register block does
   task automatic write_word(input int word, input bit [2:0][63:0] data, input bit [7:0] strb,
-                            input logic [NumSlices-1:0] live_after = 'x);
+                            input int live_after = -1);
     @(negedge clk);
     while (regs.round_busy) @(negedge clk);
     proposal_we = 1'b1;
     proposal_word = 2'(word);
     proposal_strb = strb;
     proposal_wdata = data;
-    if (!$isunknown(live_after)) live = live_after;
+    // A negative mask keeps the live set; an X default reads as 0 in a two-state simulator
+    if (live_after >= 0) live = NumSlices'(live_after);
     for (int s = 0; s < NumSlices; s++)
       for (int b = 0; b < 8; b++) if (strb[b]) proposals[s][word][8*b+:8] = data[s][8*b+:8];
     if (word == 3) begin
@@ -587,11 +588,11 @@ module tb_rdv_irq;
     proposal_we = 1'b0;
   endtask
 
-  task automatic rendezvous_round(input int spread, input logic [NumSlices-1:0] live_after = 'x);
+  task automatic rendezvous_round(input int spread, input int live_after = -1);
     for (int word = 0; word < 4; word++) begin
       bit [2:0][63:0] data;
       foreach (data[s]) data[s] = {$urandom, $urandom};
-      write_word(word, data, 8'hFF, word == 3 ? live_after : 'x);
+      write_word(word, data, 8'hFF, word == 3 ? live_after : -1);
       if (word == 0) begin
         foreach (data[s]) data[s] = {$urandom, $urandom};
         write_word(0, data, 8'h3C);

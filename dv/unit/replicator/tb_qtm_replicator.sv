@@ -975,7 +975,9 @@ module tb_qtm_replicator;
         b_pending[1].delete();
         rdval_exp[1].delete();
         for (int i = 0; i < read_exp[1].size(); i++) begin
-          int seq = read_exp[1][i];
+          int seq;
+          // Assign apart from the declaration, which a static block initializes only once
+          seq = read_exp[1][i];
           read_handed[seq]--;
           if (read_handed[seq] == 0) slot_owner[ops[seq].op.slot] = -1;
         end

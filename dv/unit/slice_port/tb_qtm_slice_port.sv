@@ -1049,6 +1049,10 @@ module tb_qtm_slice_port;
     ctl.soft_reset_req = 1'b0;
     rdval.data = '0;
     rdval.err = 1'b0;
+    // Start the upstream memory requests idle, where a two-state start would be random
+    memw.aw_valid = 1'b0;
+    memw.w_valid = 1'b0;
+    memr.ar_valid = 1'b0;
 
     // Access in the first cycle after reset
     $display("tb_qtm_slice_port: reset, then a write in the first cycle after it");
