@@ -154,22 +154,38 @@ def verilator_command(test, quick, coverage):
 
 
 class Slots:
-    """Job slots shared by builds and tests; a waiting build goes first."""
+    """Job slots shared by builds and tests. A build collects its slots one at a
+    time as they come free, one build at a time, and takes half of them while
+    tests of the testbenches already built are waiting."""
 
     def __init__(self, count):
         self.free = count
-        self.builds_waiting = 0
+        self.tests_waiting = 0
         self.condition = threading.Condition()
+        self.collecting = threading.Lock()
 
-    def take(self, count, first=False):
+    def add_tests(self, count):
         with self.condition:
-            if first:
-                self.builds_waiting += 1
-            while self.free < count or (not first and self.builds_waiting):
+            self.tests_waiting += count
+
+    def take_test(self):
+        with self.condition:
+            while self.free < 1:
                 self.condition.wait()
-            self.free -= count
-            if first:
-                self.builds_waiting -= 1
+            self.free -= 1
+            self.tests_waiting -= 1
+
+    def take_build(self, count):
+        held = 0
+        with self.collecting:
+            with self.condition:
+                while held < count and not (self.tests_waiting and held >= max(1, count // 2)):
+                    if self.free < 1:
+                        self.condition.wait()
+                        continue
+                    self.free -= 1
+                    held += 1
+        return held
 
     def give(self, count):
         with self.condition:
@@ -278,14 +294,17 @@ def main():
         slots = Slots(jobs)
 
         def build(top):
-            slots.take(per_build, first=True)
+            taken = slots.take_build(per_build)
             try:
-                return verilator_build(top, builds[top], per_build, quick, coverage)
+                ok, seconds, log = verilator_build(top, builds[top], taken, quick, coverage)
+                if ok:
+                    slots.add_tests(sum(1 for test in tests if test["top"] == top))
+                return ok, seconds, log
             finally:
-                slots.give(per_build)
+                slots.give(taken)
 
         def test_run(test):
-            slots.take(1)
+            slots.take_test()
             try:
                 return run(test, verilator_command(test, quick, coverage), folder, timeout)
             finally:

@@ -1487,7 +1487,8 @@ module tb_fabric_tx;
     else $display("parity: %s flip raised the fatal check", name);
   endtask
 
-  task automatic test_parity(); /*verilator no_inline_task*/
+  // Inlined: its blocking writes into design registers are refused in a separate function
+  task automatic test_parity();
     int waited;
     int prior;
     $display("parity: the new packet and retry registers");
