@@ -1220,7 +1220,11 @@ task automatic test_read_after_write(); /*verilator no_inline_task*/
   cfg.weight_local = 0;
   env.build_program(4);
   read_op = new();
-  void'(read_op.randomize() with {kind == OP_READ; peer == 0; size_log == 3;});
+  // Fix the kind after randomize(): Verilator's solver cannot add an inline kind to the kind dist
+  if (!read_op.randomize()) fail("read op did not randomize");
+  read_op.kind = OP_READ;
+  read_op.peer = 0;
+  read_op.size_log = 3;
   read_op.index = 4;
   read_op.build(cfg);
   env.plan.push_back(read_op);
