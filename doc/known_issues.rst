@@ -222,8 +222,12 @@ Verification
 * ``top_random`` counts a peer that gives up as an error, although a chain
   of injected losses of one packet's copies is allowed to cause it. A seed
   that meets such a chain fails for that reason alone.
-* The tests that do not pass in Verilator are listed in the test plan,
-  section *Running the tests*. ``make test`` runs a subset there.
+* Every test of ``dv/tests.list`` runs in Verilator in ``make test``. A test
+  that the design fails in Verilator only would be marked ``vxfail`` in the
+  list and named here with its reason. No test is marked so, because every
+  Verilator failure found so far was a testbench difference, and those are
+  fixed (test plan, section *Running the tests*).
+* @@COVERAGE@@
 
 Other units
 ~~~~~~~~~~~

@@ -29,67 +29,192 @@ choice of the testbench. The random tests are listed twice, at seeds 1 and 2
 (the second with the suffix ``_seed2``). A cycle watchdog fails a test that
 runs past its limit (400,000 cycles unless ``+watchdog=N`` is given).
 
-Every unit and top-level testbench also runs in Verilator 5, which is the
-simulator that measures line and branch coverage. The test runner compiles
-each testbench once into ``build/verilator/TOP`` and runs the listed tests
-from there:
+Every unit and top-level test also runs in Verilator 5, the simulator that
+measures line and branch coverage. ``make test`` runs the whole list in the
+simulator first and then in Verilator. The Verilator run compiles each
+testbench once, with line, branch and user coverage, into
+``build/coverage/TOP``, and the same run gives both the verdicts and the
+coverage data of every test (``build/coverage/data/TEST.dat``). ``make
+verilator`` runs the list in a build without coverage in
+``build/verilator/TOP``. You can run single tests in either build:
 
 .. code-block:: text
 
-   python3 dv/run_tests.py --verilator top_pio_out fabric_tx_retry
-   python3 dv/run_tests.py --verilator --list dv/verilator.list
+   python3 dv/run_tests.py --coverage top_pio_out fabric_tx_retry
+   python3 dv/run_tests.py --verilator top_pio_out
 
-``make test`` runs the tests named in ``dv/verilator.list`` in Verilator after
-the full list in the simulator, so that the testbench keeps building there. It
-passes ``--quick-build``, which compiles the C++ model without optimization
-into ``build/verilator/TOP-quick``. That halves the build of ``tb_top`` and
-makes the run about four times slower, which is the better trade for a few
-short tests.
+The runner sets the number of parallel jobs from ``QTM_JOBS``. Builds run
+largest first, and the tests of a testbench start as soon as it is built.
+
 Verilator models two states only. A test whose DUT column names a module
-starts from random values in every variable without an initial value, and a
-test with ``-`` starts from zero. The runner raises the error limit, so a
-test goes on to its own verdict after the first ``$error``.
+starts from random values in every variable without an initial value, the
+testbench's included, and a test with ``-`` starts from zero. The runner
+raises the error limit, so a test goes on to its own verdict after the first
+``$error``.
 
-Every testbench builds in Verilator. In the last full Verilator run, made
-before the final changes to the transmitters, the read comparator and the
-interrupt unit and not repeated since, these tests did not pass there:
+The expected result in ``dv/tests.list`` is one of the following:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 14 86
 
-   * - Test
-     - Reason
-   * - ``slice_port``
-     - The checker's ``a_wlast_agrees`` fails eight cycles in from the
-       random start state, and the test passes from zero. Verilator also
-       randomizes the testbench's own variables, where the simulator
-       randomizes the DUT only, so the cause may lie in the testbench
-   * - ``buf``, ``buf_seed2``
-     - The testbench reports slots allocated twice from cycle 16,633 on.
-       Not analysed
-   * - ``rdv_irq``, ``rdv_irq_seed2``
-     - The testbench reports that slice 1 completed more entries than were
-       handed to it, from cycle 7,468 on. Not analysed
-   * - ``top_read_after_write``
-     - Slice 1 takes its R in the same cycle as the B of the inbound write
-       before it, where the simulator shows 14 to 50 cycles between the two
-       at seeds 1 to 13. Not analysed
-   * - ``top_ack_timer_backpressure``
-     - Destination 0x21 goes down, so the traffic does not settle. The
-       simulator shows the same at seeds 4 and 6, not at the listed seed
+   * - Expected
+     - Meaning
+   * - ``pass``
+     - the test must pass in both simulators (printed ``PASS`` or ``FAIL``)
+   * - ``xfail``
+     - the design fails the test, in both simulators. The runner prints
+       ``XFAIL``, or ``XPASS`` if it passed, and does not count it
+   * - ``vxfail``
+     - the test must pass in the simulator and is expected to fail in
+       Verilator only. The Verilator run prints ``XFAIL-V``, or ``XPASS-V``
+       if it passed, and lists the test at the end as expected to fail in
+       Verilator only
+
+Every ``xfail`` and ``vxfail`` test has its reason in *Known issues*.
+
+Differences between the simulators
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These differences between Verilator and the simulator were found by running
+the full list in both. The testbenches were changed so that they hold in
+both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Difference
+     - Where it showed and what the testbench does
+   * - Verilator randomizes the testbench's variables and interface signals
+       at the start, where the simulator randomizes the DUT only and leaves
+       the testbench at X
+     - ``slice_port``: the upstream memory request signals of the unit's
+       interfaces started high, so a W beat without an AW reached the unit
+       after reset and ``a_wlast_agrees`` failed. The testbench now starts
+       them low
+   * - ``'x`` reads as zero in Verilator, so ``$isunknown`` on an ``'x``
+       default is false there
+     - ``rdv_irq``: a rendezvous word without a new live mask set the live
+       mask to zero, and the checker then saw completions that were never
+       handed out. The task now takes -1 for "keep the live mask"
+   * - A variable declared with an initial value inside a loop of an
+       ``always`` or ``initial`` block is initialized once in Verilator, as
+       the standard says for a static block, and at every pass in the
+       simulator
+     - ``buf``: the allocation checker read port 0 three times per cycle and
+       reported slots allocated twice. ``replicator`` had the same pattern
+       when a slice leaves. Both now assign the value apart from the
+       declaration
+   * - Verilator inlines every task into its caller, so the test dispatch of
+       ``tb_top`` and ``tb_fabric_tx`` became one C++ function of 17 MB that
+       took most of the build
+     - The test tasks carry ``/*verilator no_inline_task*/``, which the
+       simulator reads as a comment. They then read testbench variables from
+       a function of their own, which Verilator flags as IMPURE and the
+       runner waives. ``tb_fabric_tx``'s ``test_parity`` stays inline,
+       because Verilator refuses its blocking writes into design registers
+       from a separate function
+   * - Verilator's solver cannot add an inline constraint on ``kind`` to
+       the ``dist`` of ``qtm_pio_op``. It warns ``UNSATCONSTR`` and leaves the
+       op unconstrained
+     - ``top_read_after_write``: the read that must follow the inbound write
+       became another access, which was answered before the write's B. The
+       test now sets the kind, peer and size after a plain ``randomize()``
+   * - ``randomize()`` runs about a hundred calls a second in Verilator
+     - long programs draw their ops with ``$urandom``
+   * - ``get_coverage()`` returns zero in Verilator
+     - the covergroup summary at the end of a test reads 0% there, and the
+       functional cover points below are ``cover property`` statements
+   * - Verilator does not check the sequence operators ``or``, ``within``
+       and ``[->N]``
+     - the testbench and the checkers do not use them
+   * - ``$urandom`` gives other values than in the simulator for the same
+       seed
+     - a test at one seed is a different stimulus in the two tools
 
 ``replicator_four_state`` runs in Verilator, but it checks nothing more than
 ``replicator`` there, because Verilator has no unknown values.
 
-Verilator differs from the simulator in a few ways that the testbench allows
-for. ``randomize()`` runs about a hundred calls a second, so long programs draw
-their ops with ``$urandom``. Covergroups are sampled, but ``get_coverage()``
-returns zero, so the coverage summary at the end of a test reads 0% there. The
-testbench uses no ``or``, ``within`` or ``[->N]`` sequence operators, which
-Verilator does not check. ``$urandom`` gives other values than in the
-simulator for the same seed, so a test at one seed is a different stimulus in
-the two tools.
+No test is marked ``vxfail`` at present. The failures of the earlier full
+Verilator run (``slice_port``, ``buf``, ``rdv_irq`` and
+``top_read_after_write``) were all testbench differences from the table
+above. ``top_ack_timer_backpressure`` fails in both simulators and is
+marked ``xfail``.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` merges the coverage data of every test that passed in the
+Verilator run of ``make test`` with ``verilator_coverage``, and runs that run
+first if it is missing or older than any source. It reports lines and
+branches per RTL folder and fails if any folder is below 90% of either. Only
+the design files of ``rtl/qtm.f`` and the macro models count. The checkers
+and bind files of ``rtl/qtm_sva.f`` and all testbench code are left out of
+the line coverage by ``dv/cover/coverage.vlt``. Verilator counts the
+statements of ``always`` blocks and their branches, not continuous
+assignments. A line counts as hit only when every coverage point on it was
+hit, summed over all instances. An exclusion is a line range in
+``dv/cover/exclusions.txt`` with its reason, and the report lists every
+exclusion and fails on one that no longer matches. The report is written to
+``build/coverage/report.txt``, and every missed line and branch to
+``build/coverage/missed_lines.txt``.
+
+@@COVERAGE@@
+
+The functional cover points are ``cover property`` statements in
+``dv/cover/qtm_cover.sv``, bound into ``qtm_top`` by
+``dv/cover/qtm_cover_bind.sv``. They watch the top's ports, and read by name
+the live, joining and probation masks, the voter's decided op, the event
+records of membership, the voter, acceptance and the interrupt unit, and the
+inputs of the read comparator's first verdict copy. The report prints each
+point as hit or missed, with the first test in list order that hit it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Points
+     - Condition
+   * - ``c_MODE_KIND``
+     - a voted op of each kind (remote write, remote read, interrupt, local
+       write, local read, invalid) in TMR, DMR and simplex, by the number of
+       live slices
+   * - ``c_voteout_REASON``
+     - a vote-out event of each reason (miscompare, skew, memory timeout,
+       memory error, software, join failure)
+   * - ``c_probation_set``, ``c_probation_clear``
+     - a probation bit rises or falls
+   * - ``c_lag_out_others_agree``
+     - a skew vote-out from three live slices
+   * - ``c_dmr_miscompare_probation``, ``c_dmr_miscompare_halt``
+     - a miscompare vote-out from two live slices, and a voter miscompare
+       that halts with two live slices
+   * - ``c_verdict_ROW``
+     - each row of the verdict table of a first fetch, counted from the
+       live and matching slices and the probation bits at the verdict, and
+       the replay rules (majority, fetch once more, error, simplex)
+   * - ``c_hub_resend_same_port``, ``c_hub_resend_other_port``
+     - a hub packet leaves again with the same destination, incarnation and
+       sequence number, on the same port or on the other
+   * - ``c_late_original_after_failover``
+     - a packet sent on both ports is acknowledged first on the port of the
+       resend and later on the port of the first copy
+   * - ``c_peer_resend_same_port``, ``c_peer_resend_other_port``
+     - a peer packet arrives again on the same port or on the other
+   * - ``c_acc_parity``, ``c_acc_parity_mid_burst``
+     - acceptance drops a packet for an access-table parity error, and does
+       so while a receive channel is inside a packet
+   * - ``c_join_write_stall``, ``c_join_dropped_on_write``
+     - a joining slice's memory write channel stalls for 64 cycles, and a
+       joining slice is dropped by its memory timeout
+   * - ``c_ring_full``
+     - the interrupt unit reports a ring overflow
+   * - ``c_write_cross_4k_portN``, ``c_read_req_cross_4k_portN``
+     - a ``WRITE`` or ``READ_REQ`` whose range crosses a 4 KB boundary
+       arrives on each port
+   * - ``c_txN_TYPE``, ``c_rxN_TYPE``
+     - every packet type in both directions on both ports
 
 Environment
 -----------

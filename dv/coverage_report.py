@@ -255,7 +255,7 @@ def main():
     if not rules:
         out.append("  none")
     for rule in rules:
-        out.append(f"  {rule['file']} {rule['first']}-{rule['last']} ({rule["points"]} lines and branches): {rule['reason']}")
+        out.append(f"  {rule['file']} {rule['first']}-{rule['last']} ({rule['points']} lines and branches): {rule['reason']}")
 
     # Cover points and the first passing test, in list order, that hit each
     names = cover_names()

@@ -97,10 +97,11 @@ with `make mutants`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design with and without its assertions, and the register header check |
-| `make test` | every unit and top-level testbench in `dv/tests.list` in the simulator with assertions on, then the tests of `dv/verilator.list` in Verilator |
+| `make test` | every unit and top-level test in `dv/tests.list` in the simulator with assertions on, then every test again in a Verilator build with coverage |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each against its test |
-| `make verilator` | every test of `dv/tests.list` in Verilator (outside CI) |
+| `make coverage` | line and branch coverage per RTL folder against 90%, and the functional cover points, from the Verilator run of `make test` |
+| `make verilator` | every test of `dv/tests.list` in Verilator without coverage (outside CI) |
 | `make model` | the rumur protocol models (outside CI) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner (outside CI) |
 
