@@ -154,13 +154,14 @@ def verilator_command(test, quick, coverage):
 
 
 class Slots:
-    """Job slots shared by builds and tests. A build collects its slots one at a
-    time as they come free, one build at a time, and takes half of them while
-    tests of the testbenches already built are waiting."""
+    """Job slots shared by builds and tests. One build at a time collects its
+    slots as they come free, half of them while built tests are waiting, and
+    tests wait until it has them so that builds are never starved."""
 
     def __init__(self, count):
         self.free = count
         self.tests_waiting = 0
+        self.build_short = 0
         self.condition = threading.Condition()
         self.collecting = threading.Lock()
 
@@ -170,22 +171,25 @@ class Slots:
 
     def take_test(self):
         with self.condition:
-            while self.free < 1:
+            while self.free < 1 or self.build_short:
                 self.condition.wait()
             self.free -= 1
             self.tests_waiting -= 1
 
     def take_build(self, count):
-        held = 0
         with self.collecting:
             with self.condition:
-                while held < count and not (self.tests_waiting and held >= max(1, count // 2)):
+                if self.tests_waiting:
+                    count = max(1, count // 2)
+                self.build_short = count
+                while self.build_short:
                     if self.free < 1:
                         self.condition.wait()
                         continue
                     self.free -= 1
-                    held += 1
-        return held
+                    self.build_short -= 1
+                self.condition.notify_all()
+        return count
 
     def give(self, count):
         with self.condition:
