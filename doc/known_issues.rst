@@ -222,11 +222,16 @@ Verification
 * ``top_random`` counts a peer that gives up as an error, although a chain
   of injected losses of one packet's copies is allowed to cause it. A seed
   that meets such a chain fails for that reason alone.
-* Every test of ``dv/tests.list`` runs in Verilator in ``make test``. A test
-  that the design fails in Verilator only would be marked ``vxfail`` in the
-  list and named here with its reason. No test is marked so, because every
-  Verilator failure found so far was a testbench difference, and those are
-  fixed (test plan, section *Running the tests*).
+* Every test of ``dv/tests.list`` runs in Verilator in ``make test``. The
+  differences between the two simulators found so far were in the
+  testbenches and are fixed (test plan, section *Running the tests*). Two
+  tests are marked ``vxfail``, expected to fail in Verilator only:
+  ``top_pio_latency_rsp_load`` and ``top_pio_latency_rsp_load_seed2``. In
+  Verilator the slices finish every op by cycle 13,400, but one packet that
+  peer 0 sent is never acknowledged, so the test waits for it
+  until the runner's wall-clock limit of 600 s stops it (near cycle 260,000).
+  Whether the testbench or the design is at fault has not been found. Both
+  pass in the simulator.
 * @@COVERAGE@@
 
 Other units

@@ -136,11 +136,11 @@ both.
 ``replicator_four_state`` runs in Verilator, but it checks nothing more than
 ``replicator`` there, because Verilator has no unknown values.
 
-No test is marked ``vxfail`` at present. The failures of the earlier full
-Verilator run (``slice_port``, ``buf``, ``rdv_irq`` and
-``top_read_after_write``) were all testbench differences from the table
-above. ``top_ack_timer_backpressure`` fails in both simulators and is
-marked ``xfail``.
+The failures of the earlier full Verilator run (``slice_port``, ``buf``,
+``rdv_irq`` and ``top_read_after_write``) were all testbench differences
+from the table above. ``top_ack_timer_backpressure`` fails in both
+simulators and is marked ``xfail``. ``top_pio_latency_rsp_load`` and its
+second seed are marked ``vxfail``, with the reason in *Known issues*.
 
 Coverage
 ~~~~~~~~
