@@ -232,7 +232,33 @@ Verification
   until the runner's wall-clock limit of 600 s stops it (near cycle 260,000).
   Whether the testbench or the design is at fault has not been found. Both
   pass in the simulator.
-* @@COVERAGE@@
+* ``top_ack_timer_backpressure_seed4`` and ``_seed6`` are marked ``vxfail``.
+  ``$urandom`` gives Verilator other stimulus at these seeds, and it meets
+  the resend-order fault described above for ``top_ack_timer_backpressure``:
+  destinations go down (``EVT_DEST_DOWN`` 58 at seed 4 and 37 at seed 6) and
+  the traffic does not settle within 300,000 cycles.
+* ``top_both_links_stall`` is marked ``vxfail``. In Verilator the slices
+  finish their ops, but the cycle watchdog ends the test after 400,000
+  cycles. The cause has not been found. It passes in the simulator.
+* ``top_random_seed1`` and ``top_random_seed2`` are marked ``vxfail``,
+  because their 20,000 ops do not finish within the runner's wall-clock limit
+  of 600 s in the Verilator coverage build (7,257 and 5,523 ops were done, on
+  a machine loaded by other jobs). They pass in the simulator, and
+  ``top_random_short`` and ``top_random_brief`` pass in Verilator.
+* ``make coverage`` has not yet been run to its end, so the coverage target
+  is not yet measured. A partial report over 147 passing tests, without
+  most unit tests, had every RTL folder at 90% of lines and branches or
+  more (test plan, section *Running the tests*). Two line ranges are
+  excluded, each with its reason in ``dv/cover/exclusions.txt``: the CRC
+  table functions of ``qtm_crc32`` and ``qtm_tx_crc``, which run only at
+  elaboration.
+* Seven cover points were missed in that partial report:
+  ``c_probation_clear``, ``c_verdict_dmr_reference_left``,
+  ``c_verdict_simplex_refetch``, ``c_verdict_replay_refetch``,
+  ``c_verdict_replay_simplex``, ``c_join_write_stall`` and
+  ``c_join_dropped_on_write``. The join tests were among the tests that had
+  passed, so the two join points are not reached by ``top_join_stall`` as
+  the points are written.
 
 Other units
 ~~~~~~~~~~~

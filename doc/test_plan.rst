@@ -160,7 +160,72 @@ exclusion and fails on one that no longer matches. The report is written to
 ``build/coverage/report.txt``, and every missed line and branch to
 ``build/coverage/missed_lines.txt``.
 
-@@COVERAGE@@
+``make coverage`` has not yet been run to its end. The figures below come
+from the first full Verilator run with coverage, which was still running
+when they were read with ``python3 dv/coverage_report.py --partial``: 147
+tests had passed, 11 had failed or were expected to fail, and 46 had not
+run: one top-level test and every unit test except those of the
+transmitter testbenches. They are therefore a lower bound for ``make
+coverage``.
+
+.. list-table:: Coverage per RTL folder in the partial report
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Folder
+     - Lines hit
+     - Branches hit
+   * - ``rtl/access_table``
+     - 44 of 44 (100.0%)
+     - 46 of 46 (100.0%)
+   * - ``rtl/buf``
+     - 76 of 76 (100.0%)
+     - 40 of 44 (90.9%)
+   * - ``rtl/common``
+     - 89 of 89 (100.0%)
+     - 57 of 58 (98.3%)
+   * - ``rtl/common/macros``
+     - 8 of 8 (100.0%)
+     - 24 of 24 (100.0%)
+   * - ``rtl/csr``
+     - 277 of 294 (94.2%)
+     - 133 of 140 (95.0%)
+   * - ``rtl/fabric_rx``
+     - 50 of 54 (92.6%)
+     - 66 of 68 (97.1%)
+   * - ``rtl/fabric_tx``
+     - 754 of 770 (97.9%)
+     - 350 of 356 (98.3%)
+   * - ``rtl/membership``
+     - 32 of 32 (100.0%)
+     - 34 of 34 (100.0%)
+   * - ``rtl/pio_voter``
+     - 305 of 323 (94.4%)
+     - 167 of 174 (96.0%)
+   * - ``rtl/rdv_irq``
+     - 130 of 144 (90.3%)
+     - 51 of 56 (91.1%)
+   * - ``rtl/read_cmp``
+     - 257 of 264 (97.3%)
+     - 103 of 104 (99.0%)
+   * - ``rtl/replicator``
+     - 120 of 120 (100.0%)
+     - 111 of 112 (99.1%)
+   * - ``rtl/rx_accept``
+     - 109 of 119 (91.6%)
+     - 61 of 62 (98.4%)
+   * - ``rtl/selfcheck``
+     - 13 of 13 (100.0%)
+     - 10 of 10 (100.0%)
+   * - ``rtl/slice_port``
+     - 88 of 95 (92.6%)
+     - 80 of 82 (97.6%)
+   * - all
+     - 2,352 of 2,445 (96.2%)
+     - 1,333 of 1,370 (97.3%)
+
+In the same partial report 69 of the 76 cover points below were hit. The
+seven that were not are listed in *Known issues*.
 
 The functional cover points are ``cover property`` statements in
 ``dv/cover/qtm_cover.sv``, bound into ``qtm_top`` by
