@@ -778,8 +778,8 @@ Rendezvous rounds
 
 ``top_random`` is listed at seeds 1 and 2, and ``top_random_noreads_seed4``
 leaves out the PIO remote reads (``+read_weight=0``). ``top_random_short``
-runs 2,000 ops and ``top_random_brief`` 600, which is the one that the
-Verilator run of ``make test`` takes. The new features run at these rates:
+runs 2,000 ops and ``top_random_brief`` 600. The new features run at these
+rates:
 
 .. list-table::
    :header-rows: 1
