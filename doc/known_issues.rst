@@ -237,6 +237,11 @@ Verification
   the resend-order fault described above for ``top_ack_timer_backpressure``:
   destinations go down (``EVT_DEST_DOWN`` 58 at seed 4 and 37 at seed 6) and
   the traffic does not settle within 300,000 cycles.
+* ``top_read_during_retry`` is marked ``vxfail``. In Verilator
+  ``EVT_DEST_DOWN`` counts 71 where the test expects none, and the traffic
+  does not settle. The resend-order fault above is suspected, because the
+  test makes the transmitter resend in bursts, but this has not been
+  confirmed.
 * ``top_both_links_stall`` is marked ``vxfail``. In Verilator the slices
   finish their ops, but the cycle watchdog ends the test after 400,000
   cycles. The cause has not been found. It passes in the simulator.

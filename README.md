@@ -131,7 +131,7 @@ misses its target after two rounds of reduction in the read comparator, and
 
 All figures were measured on the design as committed. `make test` runs 204
 tests in the simulator, of which 4 are expected to fail and are listed in
-`doc/known_issues.rst`, and then all of them in Verilator, where 10 more are
+`doc/known_issues.rst`, and then all of them in Verilator, where 11 more are
 expected to fail and are listed there too. `make mutants` runs
 31 one-line faults (29 killed, 2 waived as equivalent with their reasons in
 the table).
