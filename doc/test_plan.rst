@@ -139,8 +139,9 @@ both.
 The failures of the earlier full Verilator run (``slice_port``, ``buf``,
 ``rdv_irq`` and ``top_read_after_write``) were all testbench differences
 from the table above. ``top_ack_timer_backpressure`` fails in both
-simulators and is marked ``xfail``. ``top_pio_latency_rsp_load`` and its
-second seed are marked ``vxfail``, with the reason in *Known issues*.
+simulators and is marked ``xfail``. The eleven tests that still fail in
+Verilator only are marked ``vxfail`` and listed with their reasons in
+*Known issues*. The causes of most of them have not been found.
 
 Coverage
 ~~~~~~~~
