@@ -224,9 +224,10 @@ Verification
   that meets such a chain fails for that reason alone.
 * Every test of ``dv/tests.list`` runs in Verilator in ``make test``. The
   differences between the two simulators found so far were in the
-  testbenches and are fixed (test plan, section *Running the tests*). Two
-  tests are marked ``vxfail``, expected to fail in Verilator only:
-  ``top_pio_latency_rsp_load`` and ``top_pio_latency_rsp_load_seed2``. In
+  testbenches and are fixed (test plan, section *Running the tests*). The
+  eleven tests in the items below are marked ``vxfail``, expected to fail in
+  Verilator only, and the Verilator run prints them as ``XFAIL-V``.
+* ``top_pio_latency_rsp_load`` and ``top_pio_latency_rsp_load_seed2``. In
   Verilator the slices finish every op by cycle 13,400, but one packet that
   peer 0 sent is never acknowledged, so the test waits for it
   until the runner's wall-clock limit of 600 s stops it (near cycle 260,000).
@@ -253,8 +254,8 @@ Verification
 * ``read_cmp_contend``, ``read_cmp_contend_seed2`` and ``read_cmp_rails``
   are marked ``vxfail``. In Verilator the buffer of the comparator's unit
   testbench raises its fatal flag from cycle 9 in the first two, and the
-  third does not see its forced compare copy on the two-rail checker. Both
-  fail from a zero start as well, so the random start state is not the
+  third does not see its forced compare copy on the two-rail checker. All
+  three fail from a zero start as well, so the random start state is not the
   cause. The cause has not been found. They pass in the simulator.
 * ``make coverage`` has not yet been run to its end, so the coverage target
   is not yet measured. A partial report over 147 passing tests, without
