@@ -258,9 +258,10 @@ Verification
   three fail from a zero start as well, so the random start state is not the
   cause. The cause has not been found. They pass in the simulator.
 * ``make coverage`` has not yet been run to its end, so the coverage target
-  is not yet measured. A partial report over 147 passing tests, without
-  most unit tests, had every RTL folder at 90% of lines and branches or
-  more (test plan, section *Running the tests*). Two line ranges are
+  is not yet measured. A partial report over the 186 tests that passed in
+  the first full run, without the three ``replicator`` tests, had every RTL
+  folder at 92% of lines and 97% of branches or more (test plan, section
+  *Running the tests*). Two line ranges are
   excluded, each with its reason in ``dv/cover/exclusions.txt``: the CRC
   table functions of ``qtm_crc32`` and ``qtm_tx_crc``, which run only at
   elaboration.

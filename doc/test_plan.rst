@@ -162,12 +162,10 @@ exclusion and fails on one that no longer matches. The report is written to
 ``build/coverage/missed_lines.txt``.
 
 ``make coverage`` has not yet been run to its end. The figures below come
-from the first full Verilator run with coverage, which was still running
-when they were read with ``python3 dv/coverage_report.py --partial``: 147
-tests had passed, 11 had failed or were expected to fail, and 46 had not
-run: one top-level test and every unit test except those of the
-transmitter testbenches. They are therefore a lower bound for ``make
-coverage``.
+from the first full Verilator run with coverage, read with ``python3
+dv/coverage_report.py --partial`` when 201 of the 204 tests had run: 186
+had passed and count, 15 had failed or were expected to fail and do not
+count, and the three ``replicator`` tests had not run yet.
 
 .. list-table:: Coverage per RTL folder in the partial report
    :header-rows: 1
@@ -181,18 +179,18 @@ coverage``.
      - 46 of 46 (100.0%)
    * - ``rtl/buf``
      - 76 of 76 (100.0%)
-     - 40 of 44 (90.9%)
+     - 44 of 44 (100.0%)
    * - ``rtl/common``
-     - 89 of 89 (100.0%)
-     - 57 of 58 (98.3%)
+     - 94 of 94 (100.0%)
+     - 70 of 70 (100.0%)
    * - ``rtl/common/macros``
      - 8 of 8 (100.0%)
      - 24 of 24 (100.0%)
    * - ``rtl/csr``
-     - 277 of 294 (94.2%)
-     - 133 of 140 (95.0%)
+     - 294 of 294 (100.0%)
+     - 140 of 140 (100.0%)
    * - ``rtl/fabric_rx``
-     - 50 of 54 (92.6%)
+     - 54 of 54 (100.0%)
      - 66 of 68 (97.1%)
    * - ``rtl/fabric_tx``
      - 754 of 770 (97.9%)
@@ -201,19 +199,19 @@ coverage``.
      - 32 of 32 (100.0%)
      - 34 of 34 (100.0%)
    * - ``rtl/pio_voter``
-     - 305 of 323 (94.4%)
-     - 167 of 174 (96.0%)
+     - 314 of 323 (97.2%)
+     - 173 of 174 (99.4%)
    * - ``rtl/rdv_irq``
-     - 130 of 144 (90.3%)
-     - 51 of 56 (91.1%)
+     - 144 of 144 (100.0%)
+     - 54 of 56 (96.4%)
    * - ``rtl/read_cmp``
-     - 257 of 264 (97.3%)
-     - 103 of 104 (99.0%)
+     - 262 of 264 (99.2%)
+     - 104 of 104 (100.0%)
    * - ``rtl/replicator``
      - 120 of 120 (100.0%)
      - 111 of 112 (99.1%)
    * - ``rtl/rx_accept``
-     - 109 of 119 (91.6%)
+     - 111 of 119 (93.3%)
      - 61 of 62 (98.4%)
    * - ``rtl/selfcheck``
      - 13 of 13 (100.0%)
@@ -222,8 +220,8 @@ coverage``.
      - 88 of 95 (92.6%)
      - 80 of 82 (97.6%)
    * - all
-     - 2,352 of 2,445 (96.2%)
-     - 1,333 of 1,370 (97.3%)
+     - 2,408 of 2,450 (98.3%)
+     - 1,367 of 1,382 (98.9%)
 
 In the same partial report 69 of the 76 cover points below were hit. The
 seven that were not are listed in *Known issues*.

@@ -117,7 +117,7 @@ The tools each target uses are listed in `tools/README.rst`.
 | SRAM macros | at most 28 KB (28,672 bytes) | 27,760 bytes in 32 macros (16,029 µm²) | `make synth` |
 | clock | 450 MHz (2,222 ps) at the slow corner | met with 61 ps to spare by the layout estimate of synthesis | `make synth` |
 | stuck-at fault coverage of the voter | 99% | not measured | |
-| line and branch coverage | at least 90% of lines and branches in every RTL folder | not yet measured by `make coverage` over the whole list; a partial report over 147 passing tests, most unit tests not yet run, had every folder at 90% or more (96.2% of lines and 97.3% of branches in all) | `python3 dv/coverage_report.py --partial` |
+| line and branch coverage | at least 90% of lines and branches in every RTL folder | not yet measured by `make coverage` over the whole list; a partial report over 186 passing tests, the three replicator tests not yet run, had every folder at 92% of lines and 97% of branches or more (98.3% and 98.9% in all) | `python3 dv/coverage_report.py --partial` |
 | functional cover points | every cover point of the test plan | 69 of 76 hit in the same partial report | `python3 dv/coverage_report.py --partial` |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
