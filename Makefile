@@ -25,14 +25,19 @@ lint:
 	@echo "lint: register header"
 	$(PYTHON) scripts/gen_regs.py --check
 
-# Unit and top-level tests in the simulator, then the Verilator subset
+# Every test in the simulator, then the tests of dv/verilator.list in Verilator
 test:
 	QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py
 	$(PYTHON) dv/run_tests.py --verilator --quick-build --list dv/verilator.list
 
-# Every test in Verilator, outside CI
+# Every test in Verilator without coverage
 verilator:
 	$(PYTHON) dv/run_tests.py --verilator
+
+# Line, branch and functional coverage of every test in a Verilator coverage build, outside CI
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage_report.py
 
 # Elaboration by synthesis
 elab:

@@ -550,13 +550,62 @@ Verification
   with the peer's limit of seven sends, failed once with six of the seven
   sends spoiled and seven ``EVT_NO_RESOURCE`` drops in the run. Which drop
   took the seventh send was not traced. That test now allows twelve sends.
-* The tests that do not pass in Verilator are listed in the test plan,
-  section *Running the tests*. ``make test`` runs a subset there.
-* In Verilator a failed assertion does not fail a test. The runner raises
-  the error limit, and the run then exits 0 with the failures only printed,
-  so there a test fails only by its own checks or its watchdog (seen on
-  ``membership_fault_policy``). The fault-injection tests, which expect a
-  checker to fire, fail in Verilator for this reason.
+* In Verilator a failed assertion does not end a run. The runner raises
+  the error limit, and the run exits 0 with the failures only printed, so
+  the runner now also fails a Verilator run that printed ``%Error``. The
+  fault-injection tests (expectation ``fires``), which need ``$assertoff``
+  with a scope that Verilator ignores, are expected to fail there.
+* Every testbench builds in Verilator, and ``make verilator`` and ``make
+  coverage`` run every test of ``dv/tests.list`` there, but outside CI:
+  the first full coverage run, on a machine loaded by other jobs, took
+  2,367 s to build ``tb_top`` and 3,387 s to build ``tb_fabric_tx`` and
+  did not finish within 80 minutes, which does not fit the CI budget.
+  ``make test`` runs the tests of ``dv/verilator.list`` there. The
+  differences between the two simulators found so far were in the
+  testbenches and are fixed (test plan, section *Running the tests*). The
+  tests in the items below are marked ``vxfail``, expected to fail in
+  Verilator only, and the Verilator run prints them as ``XFAIL-V``. The
+  results were seen before the transmitter and read-path changes and the
+  runner's ``%Error`` check, and have not been repeated since.
+* ``top_pio_latency_rsp_load`` and ``top_pio_latency_rsp_load_seed2``. In
+  Verilator the slices finish every op by cycle 13,400, but one packet that
+  peer 0 sent is never acknowledged, so the test waits for it
+  until the runner's wall-clock limit of 600 s stops it (near cycle 260,000).
+  Whether the testbench or the design is at fault has not been found. Both
+  pass in the simulator.
+* ``top_read_during_retry`` is marked ``vxfail``. In Verilator, before
+  resends were ordered per destination, ``EVT_DEST_DOWN`` counted 71 where
+  the test expects none. The old resend order is suspected but this has not
+  been confirmed, and the test has not been run there since.
+* ``top_both_links_stall`` is marked ``vxfail``. In Verilator the slices
+  finish their ops, but the cycle watchdog ends the test after 400,000
+  cycles. The cause has not been found. It passes in the simulator.
+* ``top_random_seed1`` and ``top_random_seed2`` are marked ``vxfail``,
+  because their 20,000 ops do not finish within the runner's wall-clock limit
+  of 600 s in the Verilator coverage build (7,257 and 5,523 ops were done, on
+  a machine loaded by other jobs). They pass in the simulator, and
+  ``top_random_short`` and ``top_random_brief`` pass in Verilator.
+* ``read_cmp_contend``, ``read_cmp_contend_seed2`` and ``read_cmp_rails``
+  are marked ``vxfail``. In Verilator the buffer of the comparator's unit
+  testbench raises its fatal flag from cycle 9 in the first two, and the
+  third does not see its forced compare copy on the two-rail checker. All
+  three fail from a zero start as well, so the random start state is not the
+  cause. The cause has not been found. They pass in the simulator.
+* ``make coverage`` has not yet been run to its end, so the coverage target
+  is not yet measured. A partial report over the 186 tests that passed in
+  the first full run, without the three ``replicator`` tests, had every RTL
+  folder at 92% of lines and 97% of branches or more (test plan, section
+  *Running the tests*). Two line ranges are
+  excluded, each with its reason in ``dv/cover/exclusions.txt``: the CRC
+  table functions of ``qtm_crc32`` and ``qtm_tx_crc``, which run only at
+  elaboration.
+* Seven cover points were missed in that partial report:
+  ``c_probation_clear``, ``c_verdict_dmr_reference_left``,
+  ``c_verdict_simplex_refetch``, ``c_verdict_replay_refetch``,
+  ``c_verdict_replay_simplex``, ``c_join_write_stall`` and
+  ``c_join_dropped_on_write``. The join tests were among the tests that had
+  passed, so the two join points are not reached by ``top_join_stall`` as
+  the points are written.
 
 Other units
 ~~~~~~~~~~~

@@ -60,7 +60,7 @@ endtask
 
 // 16 reads of 512 bytes in flight per requester with loss, duplication and lost ACKs in both
 // directions on both ports. Every read must complete once.
-task automatic test_read_deep_lossy();
+task automatic test_read_deep_lossy(); /*verilator no_inline_task*/
   int unsigned total = 160;
   int unsigned window = 16;
   int issued[NumPorts] = '{0, 0};
@@ -147,7 +147,7 @@ endtask
 
 // Every slot held by a read while long inbound writes arrive. The writes are refused without an
 // ACK until the reads complete, then the peers' retries deliver them.
-task automatic test_read_slots_full();
+task automatic test_read_slots_full(); /*verilator no_inline_task*/
   localparam int unsigned Slots = 32;
   int accepted = 0;
   int acked_before[NumPorts];
@@ -218,7 +218,7 @@ endtask
 // Reads and long writes from both peers keep the buffer banks busy while one slice is voted out
 // in the middle of a burst: +victim=other (a comparing slice) or reference (promotion), and
 // +how=error (an R beat answered SLVERR) or software (APB vote-out)
-task automatic test_read_voteout_busy();
+task automatic test_read_voteout_busy(); /*verilator no_inline_task*/
   string role = "other";
   string how = "error";
   int victim;
@@ -312,7 +312,7 @@ endtask
 // software vote-out, an access-table parity error and a rendezvous round raise inserted entries.
 // An inserted op may be passed by at most three accepted ops once it is due, so no more than
 // three packets that reached the hub well after the event may land ahead of its entry.
-task automatic test_ring_stream_events();
+task automatic test_ring_stream_events(); /*verilator no_inline_task*/
   localparam int unsigned RingSize = 256;
   // A packet whose last beat came this long after the event was raised reaches acceptance after the
   // event is due: the vote-out takes effect with the APB write, and a voted write is executed within
@@ -533,7 +533,7 @@ endtask
 // The joining bit is set around the moment a READ_RSP is fetched again after its ACK was lost,
 // one round per offset from the ACK timeout. The repeated fetch must be answered with the live
 // slices' data and the joining slice must get no read.
-task automatic test_join_replay();
+task automatic test_join_replay(); /*verilator no_inline_task*/
   int rounds = 16;
   int unsigned len = 96;
   int number = 0;
@@ -618,7 +618,7 @@ endfunction
 // A joining slice stops answering B under a steady inbound load. It must be dropped within the
 // memory write timeout, the live slices must never go without a write for longer than that
 // timeout and the peers' retry time, their rate must recover after the drop, and nothing is lost.
-task automatic test_join_stall_rate();
+task automatic test_join_stall_rate(); /*verilator no_inline_task*/
   localparam int unsigned Span = 3000;
   int log_start;
   bit loading = 1;

@@ -109,7 +109,7 @@ endtask
 // packets and ACKs of one burst. In the last burst they hold every copy on the bound port until the
 // hub fails over, then let the held copies arrive late. Resends must come in sequence order, every
 // packet must arrive once and in order, and no destination may go down.
-task automatic test_resend_order();
+task automatic test_resend_order(); /*verilator no_inline_task*/
   localparam int Bursts = 6;
   localparam int PerNode = 24;
   localparam int Spread = 50;
@@ -232,7 +232,7 @@ endtask
 
 // Peer 0 keeps twelve 512-byte reads in flight while port 0 stalls past the link stall limit, so its
 // responses hand over to port 1. PIO writes to peer 1 on port 1 must meet the limits throughout.
-task automatic test_link_stall_pio_reads();
+task automatic test_link_stall_pio_reads(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 3, 9};
   int ops = 80;
   int stall_op = 12;
@@ -301,7 +301,7 @@ endtask
 // Writes to peer 0 lose their copies until the hub fails over to port 1 (+stall: port 0 stalls past
 // the link stall limit instead). PIO writes to peer 1, bound to port 1, must meet the limits while
 // port 0's packets move to port 1.
-task automatic test_failover_pio_latency();
+task automatic test_failover_pio_latency(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 3, 9};
   bit by_stall = $test$plusargs("stall");
   int ops = 150;
@@ -358,7 +358,7 @@ endtask
 // Peer 1 sends three one-byte writes every 36 cycles on port 1 and keeps six 512-byte reads in
 // flight, so that ACKs pile up behind every response. PIO writes to the spare node, rebound to
 // port 1, must meet the limits, and once a PIO packet waits, at most one ACK may go ahead of it.
-task automatic test_ack_burst_pio_latency();
+task automatic test_ack_burst_pio_latency(); /*verilator no_inline_task*/
   localparam int Third = NumPorts;
   int unsigned skews[NumSlices] = '{0, 3, 9};
   int ops = 200;
@@ -460,7 +460,7 @@ endtask
 // A READ_RSP's first copy is held at the requester until the hub fetches it again, then let through,
 // so that its ACK OK arrives during the repeated fetch. No copy may start after the ACK reached the
 // hub, and the ACK is no stale ACK.
-task automatic test_late_ack_replay();
+task automatic test_late_ack_replay(); /*verilator no_inline_task*/
   int unsigned release_after[4] = '{0, 60, 150, 250};
   int extras = 0;
   int hits = 0;
@@ -553,7 +553,7 @@ endtask
 // peer 0 to the other port, so that the other two were already meant for the old port. Without
 // +order they must start on the new port. With +order, a PIO write to peer 0 is voted while they
 // wait, and it must not overtake them.
-task automatic test_rsp_rebind();
+task automatic test_rsp_rebind(); /*verilator no_inline_task*/
   localparam int Rounds = 8;
   localparam int PerRound = 3;
   localparam int Pause = 2500;
@@ -650,7 +650,7 @@ endtask
 // port 1. With +down, only the first copy is lost, the next packet sticks, and the link stall limit
 // takes port 0 down while the retry waits behind the stuck beat. No later packet to peer 0 may start
 // on port 1 before the stuck packet has, and every packet must arrive while the link is still held.
-task automatic test_stall_partial_order();
+task automatic test_stall_partial_order(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 3, 6};
   bit down = $test$plusargs("down");
   int ops = 40;
@@ -733,7 +733,7 @@ endtask
 // Peer 1 loses four writes. Just before their ACK timeout, port 1 is held with an ACK presented, so
 // their retries wait behind it, and the destination is reset while they wait. No packet of the old
 // incarnation may start after the reset has been taken.
-task automatic test_retry_dest_reset();
+task automatic test_retry_dest_reset(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 3, 6};
   int ops = 16;
   int resume_op = 8;

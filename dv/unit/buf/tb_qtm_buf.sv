@@ -494,7 +494,9 @@ module tb_qtm_buf;
       foreach (offer_pending[a]) offer_pending[a] = 1'b0;
     end else begin
       for (int a = 0; a < NumAllocPorts; a++) begin
-        int unsigned p = alloc_port[a];
+        int unsigned p;
+        // Assign apart from the declaration, which a static block initializes only once
+        p = alloc_port[a];
         // An offer stays until taken, unless the buffer halts. Receive staging and the
         // comparator are offered a slot only while they ask, so theirs may go.
         if (offer_pending[a] && !halt && (p == 1) &&

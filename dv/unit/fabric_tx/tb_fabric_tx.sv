@@ -783,7 +783,7 @@ module tb_fabric_tx;
   endtask
 
   // Tests
-  task automatic test_latency();
+  task automatic test_latency(); /*verilator no_inline_task*/
     int txq_cycle;
     $display("latency: one PIO write to an idle port");
     issue(1'b1, PKT_WRITE, 8'h20, 8);
@@ -821,7 +821,7 @@ module tb_fabric_tx;
     end
   endtask
 
-  task automatic test_random(input int count);
+  task automatic test_random(input int count); /*verilator no_inline_task*/
     $display("random: %0d requests, ACKs delayed up to %0d cycles", count, ack_delay_max);
     fork
       begin
@@ -847,7 +847,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_back_to_back();
+  task automatic test_back_to_back(); /*verilator no_inline_task*/
     int start;
     int gaps;
     int beats;
@@ -876,7 +876,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_full();
+  task automatic test_full(); /*verilator no_inline_task*/
     int outstanding;
     $display("full table: ACKs held back");
     for (int n = 0; n < 3; n++) issue(1'b1, PKT_WRITE, 8'(8'h50 + 2 * n), 1);
@@ -908,7 +908,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_retry();
+  task automatic test_retry(); /*verilator no_inline_task*/
     int before_fail;
     int retries_before;
     $display("retry: three copies lost, then delivered on the other port");
@@ -966,7 +966,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_answers();
+  task automatic test_answers(); /*verilator no_inline_task*/
     int before_fail;
     int stale_before;
     $display("answers: RESYNC and DENIED take the destination down");
@@ -1045,7 +1045,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_stale();
+  task automatic test_stale(); /*verilator no_inline_task*/
     int stale_before;
     $display("stale: ACKs that match no entry are dropped and counted");
     hold_acks = 1'b1;
@@ -1075,7 +1075,7 @@ module tb_fabric_tx;
     end
   endtask
 
-  task automatic test_freeze();
+  task automatic test_freeze(); /*verilator no_inline_task*/
     $display("freeze: tvalid drops in mid-packet");
     ready_percent[0] = 100;
     issue(1'b1, PKT_WRITE, 8'h22, 8);
@@ -1091,7 +1091,7 @@ module tb_fabric_tx;
     end
   endtask
 
-  task automatic test_stall();
+  task automatic test_stall(); /*verilator no_inline_task*/
     int stall_start;
     $display("stall: port 0 holds tready low, its packets leave on port 1");
     issue(1'b1, PKT_WRITE, 8'h80, 4);
@@ -1117,7 +1117,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_stall_queue();
+  task automatic test_stall_queue(); /*verilator no_inline_task*/
     int before0;
     int before1;
     int retries;
@@ -1169,7 +1169,7 @@ module tb_fabric_tx;
     if (packets_seen[0] != before0) fail_check("a new packet was first sent on the stalled port");
   endtask
 
-  task automatic test_control();
+  task automatic test_control(); /*verilator no_inline_task*/
     int before0;
     int before1;
     int accepted;
@@ -1212,7 +1212,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_reset();
+  task automatic test_reset(); /*verilator no_inline_task*/
     bit in_reset_ready;
     $display("reset: hub reset in mid-traffic");
     for (int n = 16; n < 24; n++) issue(1'b1, PKT_WRITE, 8'(n), 2);
@@ -1301,7 +1301,7 @@ module tb_fabric_tx;
     issued[int'(node)].push_back(op);
   endtask
 
-  task automatic test_ack_timer();
+  task automatic test_ack_timer(); /*verilator no_inline_task*/
     int stall_cycles;
     $display("ack_timer: the ACK timeout counts from the last beat under backpressure");
     issue(1'b1, PKT_WRITE, 8'h24, 4);
@@ -1339,7 +1339,7 @@ module tb_fabric_tx;
     repeat (20) @(posedge clk);
   endtask
 
-  task automatic test_dead_links();
+  task automatic test_dead_links(); /*verilator no_inline_task*/
     int bound;
     int waited;
     int before_fail;
@@ -1376,7 +1376,7 @@ module tb_fabric_tx;
     if (fail_reports != before_fail + 1) fail_check("read to a dead link not failed");
   endtask
 
-  task automatic test_handoff_fail();
+  task automatic test_handoff_fail(); /*verilator no_inline_task*/
     longint held[$];
     int waited;
     int reset_cycle;
@@ -1437,7 +1437,7 @@ module tb_fabric_tx;
     repeat (10) @(posedge clk);
   endtask
 
-  task automatic test_port_return();
+  task automatic test_port_return(); /*verilator no_inline_task*/
     int before0;
     int waited;
     $display("port_return: software returns a stalled port to service");
@@ -1484,7 +1484,7 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  task automatic test_stall_order();
+  task automatic test_stall_order(); /*verilator no_inline_task*/
     int prior;
     $display("stall_order: a destination rebound during a link stall keeps its packets in order");
     issue(1'b1, PKT_WRITE, 8'h2e, 4);
@@ -1513,6 +1513,7 @@ module tb_fabric_tx;
     else $display("parity: %s flip raised the fatal check", name);
   endtask
 
+  // Inlined: its blocking writes into design registers are refused in a separate function
   task automatic test_parity();
     int waited;
     int prior;

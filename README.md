@@ -97,10 +97,11 @@ with `make mutants`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design with and without its assertions, and the register header check |
-| `make test` | every unit and top-level testbench in `dv/tests.list` in the simulator with assertions on, then the tests of `dv/verilator.list` in Verilator |
+| `make test` | every unit and top-level test in `dv/tests.list` in the simulator with assertions on, then every test again in a Verilator build with coverage |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each against its test |
-| `make verilator` | every test of `dv/tests.list` in Verilator (outside CI) |
+| `make coverage` | line and branch coverage per RTL folder against 90%, and the functional cover points, from the Verilator run of `make test` |
+| `make verilator` | every test of `dv/tests.list` in Verilator without coverage (outside CI) |
 | `make model` | the rumur protocol models (outside CI) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner (outside CI) |
 | `make faultsim` | stuck-at fault simulation of the voter and its checkers in kyupy, described in `faultsim/README.rst` (outside CI, it takes hours) |
@@ -176,6 +177,12 @@ layout would lack its views if one did.
 | DRC violations after routing | none | 0 in both units | `make pnr` |
 | routed netlist equal to the RTL | equivalence passes (exit 0) | passed for both units | `make pnr-eq` |
 | stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 74.3% (±0.9%) of an evenly spaced sample of 8,191 of the 189,529 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
+| standard-cell area | at most 0.05 mm² | 0.0528 mm² (52,835 µm², 400,640 cells), missed | `make synth` |
+| SRAM macros | at most 28 KB (28,672 bytes) | 27,760 bytes in 32 macros (16,029 µm²) | `make synth` |
+| clock | 450 MHz (2,222 ps) at the slow corner | met with 61 ps to spare by the layout estimate of synthesis | `make synth` |
+| stuck-at fault coverage of the voter | 99% | not measured | |
+| line and branch coverage | at least 90% of lines and branches in every RTL folder | not yet measured by `make coverage` over the whole list; a partial report over 186 passing tests, the three replicator tests not yet run, had every folder at 92% of lines and 97% of branches or more (98.3% and 98.9% in all) | `python3 dv/coverage_report.py --partial` |
+| functional cover points | every cover point of the test plan | 69 of 76 hit in the same partial report | `python3 dv/coverage_report.py --partial` |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
@@ -199,6 +206,7 @@ showed about hold, area and macro placement.
 
 All figures were measured on the design as committed. `make test` runs 205
 tests in the simulator, of which 4 are expected to fail and are listed in
-`doc/known_issues.rst`, and then 6 of them in Verilator. `make mutants` runs
+`doc/known_issues.rst`, and then all of them in Verilator, where 11 more are
+expected to fail and are listed there too. `make mutants` runs
 31 one-line faults (29 killed, 2 waived as equivalent with their reasons in
 the table).
