@@ -92,18 +92,19 @@ masks, and `qtm_selfcheck` collects every check and raises `halt_o`.
 ## Running
 
 The test command is `make lint test elab`, which `.ci/run` calls together
-with `make mutants`.
+with `make mutants` and `make model`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design with and without its assertions, and the register header check |
-| `make test` | every unit and top-level test in `dv/tests.list` in the simulator with assertions on, then every test again in a Verilator build with coverage |
+| `make test` | every unit and top-level test in `dv/tests.list` in the simulator with assertions on, then the tests of `dv/verilator.list` in Verilator |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each against its test |
-| `make coverage` | line and branch coverage per RTL folder against 90%, and the functional cover points, from the Verilator run of `make test` |
+| `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each against its test (`dv/mutants/run_mutants.py ID...` runs chosen rows) |
+| `make model` | the rumur models of the link protocol, the resend rounds and the acceptance pipeline, with variants that must fail |
+| `make formal` | the SymbiYosys proofs of `doc/formal.rst` and their planted faults (outside CI) |
 | `make verilator` | every test of `dv/tests.list` in Verilator without coverage (outside CI) |
-| `make model` | the rumur protocol models (outside CI) |
-| `make synth` | full-size synthesis at the ASAP7 slow corner (outside CI) |
+| `make coverage` | every test in a Verilator coverage build, then line and branch coverage per RTL folder against 90% and the functional cover points (outside CI) |
+| `make synth` | full-size synthesis at the ASAP7 slow corner, flat and with the hierarchy kept (outside CI) |
 | `make faultsim` | stuck-at fault simulation of the voter and its checkers in kyupy, described in `faultsim/README.rst` (outside CI, it takes hours) |
 | `make faultsim-check` | the fault simulation flow against its deliberate test bugs (outside CI) |
 | `make macros` | the macro models and RAM tiles against the macros' LEF and Liberty views |
