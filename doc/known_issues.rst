@@ -58,11 +58,15 @@ Targets
        values has been run
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
-     - coverage not run; ``make coverage`` does not exist yet. ``make
-       formal`` proves the voter's majority rule, the replicator's op
-       sequence, acceptance's sequence advance and the queue checkers
-       (*Formal proofs*), several of them only to a small bound. The
-       outstanding table of the transmitters has no proof yet
+     - coverage not measured over the whole list: ``make coverage`` exists,
+       but its first run did not finish on a loaded machine, and a partial
+       report over 186 passing tests, made before the transmitter and
+       read-path changes, had every RTL folder at 92% of lines and 97% of
+       branches or more, with 69 of 76 cover points hit. ``make formal``
+       proves the voter's majority rule, the replicator's op sequence,
+       acceptance's sequence advance and the queue checkers (*Formal
+       proofs*), several of them only to a small bound, and runs outside CI.
+       The outstanding table of the transmitters has no proof yet
 
 Area by unit
 ------------
@@ -630,8 +634,9 @@ Other units
   sink for unused fields, by the open synthesis tool's equivalence commands
   (``equiv_simple`` and ``equiv_induct``). The equivalence flow named for
   this, eqy, split the module into more than 3,000 partitions and was
-  stopped. The 11 rows M32 to M42 were run on their own, and M01 to M31 were
-  not run again with them, so their count comes from the last full run.
+  stopped. The count is that of a full ``make mutants`` run on the current
+  design. No row was drawn for the new resend-round logic of the
+  transmitters yet.
 * No mutant rows have been drawn yet in the 21 checker modules of the
   transmitters, acceptance, the read comparator, the replicator, the
   rendezvous and interrupt unit, the buffer, the common blocks, the voter

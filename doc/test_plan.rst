@@ -31,12 +31,17 @@ runs past its limit (400,000 cycles unless ``+watchdog=N`` is given).
 
 Every unit and top-level test also runs in Verilator 5, the simulator that
 measures line and branch coverage. ``make test`` runs the whole list in the
-simulator first and then in Verilator. The Verilator run compiles each
-testbench once, with line, branch and user coverage, into
-``build/coverage/TOP``, and the same run gives both the verdicts and the
-coverage data of every test (``build/coverage/data/TEST.dat``). ``make
-verilator`` runs the list in a build without coverage in
-``build/verilator/TOP``. You can run single tests in either build:
+simulator and then the tests of ``dv/verilator.list`` in a Verilator build
+compiled without C++ optimization (``build/verilator/TOP-quick``), so that
+every testbench that list uses keeps building there within the CI budget.
+``make coverage`` runs the whole list in Verilator, compiling each testbench
+once with line, branch and user coverage into ``build/coverage/TOP``, and
+the same run gives both the verdicts and the coverage data of every test
+(``build/coverage/data/TEST.dat``). ``make verilator`` runs the list in a
+build without coverage in ``build/verilator/TOP``. Neither runs in CI,
+because the first full coverage run took 2,367 s to build ``tb_top`` and
+3,387 s to build ``tb_fabric_tx`` on a loaded machine. You can run single
+tests in any of these builds:
 
 .. code-block:: text
 
@@ -147,8 +152,8 @@ Coverage
 ~~~~~~~~
 
 ``make coverage`` merges the coverage data of every test that passed in the
-Verilator run of ``make test`` with ``verilator_coverage``, and runs that run
-first if it is missing or older than any source. It reports lines and
+Verilator coverage run with ``verilator_coverage``, and runs that run first
+if it is missing or older than any source. It reports lines and
 branches per RTL folder and fails if any folder is below 90% of either. Only
 the design files of ``rtl/qtm.f`` and the macro models count. The checkers
 and bind files of ``rtl/qtm_sva.f`` and all testbench code are left out of
@@ -1368,10 +1373,12 @@ The table holds 42 rows. Rows M32 to M42 were drawn for the membership,
 access table, register, receiver and slice port units and their checkers,
 and were run with ``run_mutants.py`` (the script behind ``make mutants``).
 Seven were killed by the existing unit tests. Four weakened a check and
-survived, and each is killed by one of the fault-injection tests above. Rows
-M01 to M31 were not run again with these rows. Their last full
-``make mutants`` run, made before M32 to M42 were drawn, gave 29 killed and
-2 waived as equivalent (M10 and M28).
+survived, and each is killed by one of the fault-injection tests above. The
+last full ``make mutants`` run, made after the transmitter and read-path
+changes, gave 40 killed and 2 waived as equivalent (M10 and M28). In it M25
+and M29 were first reported stale because their statements had moved. Both
+rows were moved to the new line of the same statement and then killed, and
+the other rows' line numbers were brought up to date.
 
 Rows are still to be drawn for the nine units that were being rewritten
 when M32 to M42 were drawn, because a line drawn there would have moved:

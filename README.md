@@ -169,45 +169,43 @@ layout would lack its views if one did.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | PIO write to first flit, idle port | at most 12 cycles | 12 cycles, worst and mean of 40 packets | `make test` (`top_pio_latency`) |
-| read throughput, 512-byte reads, both ports busy, 200-cycle slice memory | at least 14.4 `READ_RSP` payload bytes per cycle per port (90% of 7.2 GB/s) | 15.02 on port 0 and 15.06 on port 1, over 1,000 reads per port after warm-up | `make test` (`top_read_throughput`) |
-| standard-cell area | at most 0.05 mm² | 0.0492 mm² (49,187 µm², 370,599 cells) in the flat run, 49,247 µm² in the run that keeps the hierarchy, by unit in `doc/known_issues.rst` | `make synth` |
+| read throughput, 512-byte reads, both ports busy, 200-cycle slice memory | at least 14.4 `READ_RSP` payload bytes per cycle per port (90% of 7.2 GB/s) | 15.06 on each port with 12 reads per requester, and 15.06 with 16 per requester (32 open) | `make test` (`top_read_throughput`, `top_read_throughput_deep`) |
+| remote reads open at once | 32 | 32 open with 16 per requester, none refused | `make test` (`top_read_throughput_deep`, `top_read_slots_full`) |
+| standard-cell area | at most 0.05 mm² | 0.0515 mm² (51,511 µm², 392,761 cells) in the flat run, 51,402 µm² in the run that keeps the hierarchy, by unit in `doc/known_issues.rst`, missed | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
-| clock | 450 MHz (2,222 ps) at the slow corner | met with 68 ps to spare by the layout estimate of synthesis | `make synth` |
+| clock | 450 MHz (2,222 ps) at the slow corner | met with 69 ps to spare by the layout estimate of synthesis | `make synth` |
 | setup after layout, slow corner | no negative slack at 2,222 ps | met in the two units laid out: +338.4 ps (`qtm_read_cmp_desc`), +38.3 ps (`qtm_fabric_tx`); the hub is not laid out | `make pnr` |
 | hold after layout, fast corner | no negative slack | missed: -131.2 ps (`qtm_read_cmp_desc`), -176.7 ps (`qtm_fabric_tx`) | `make pnr` |
 | DRC violations after routing | none | 0 in both units | `make pnr` |
 | routed netlist equal to the RTL | equivalence passes (exit 0) | passed for both units | `make pnr-eq` |
 | stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 74.3% (±0.9%) of an evenly spaced sample of 8,191 of the 189,529 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
-| standard-cell area | at most 0.05 mm² | 0.0528 mm² (52,835 µm², 400,640 cells), missed | `make synth` |
-| SRAM macros | at most 28 KB (28,672 bytes) | 27,760 bytes in 32 macros (16,029 µm²) | `make synth` |
-| clock | 450 MHz (2,222 ps) at the slow corner | met with 61 ps to spare by the layout estimate of synthesis | `make synth` |
-| stuck-at fault coverage of the voter | 99% | not measured | |
-| line and branch coverage | at least 90% of lines and branches in every RTL folder | not yet measured by `make coverage` over the whole list; a partial report over 186 passing tests, the three replicator tests not yet run, had every folder at 92% of lines and 97% of branches or more (98.3% and 98.9% in all) | `python3 dv/coverage_report.py --partial` |
+| line and branch coverage | at least 90% of lines and branches in every RTL folder | not measured over the whole list; a partial report over 186 passing tests, made before the transmitter and read-path changes, had every folder at 92% of lines and 97% of branches or more | `python3 dv/coverage_report.py --partial` |
 | functional cover points | every cover point of the test plan | 69 of 76 hit in the same partial report | `python3 dv/coverage_report.py --partial` |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
-(`build/syn/paths.txt`) shows -719 ps at worst, on a path inside a
-transmitter's table. The destination table's write mask, which was the worst
-path before, now has a register per macro pin. Place and route has not been
-run, so no figure after layout exists yet. The area meets its target with 813 µm² to
-spare, and `doc/known_issues.rst` gives the area of each unit.
-
+(`build/syn/paths.txt`) shows -661 ps at worst, inside a transmitter's
+table. The destination table's write mask, which was the worst path before,
+now has a register per macro pin. Two rounds of reduction brought the area
+to 49,187 µm² before the ordered resend rounds were added to the
+transmitters, and `doc/known_issues.rst` gives the area of each unit and the
+units that would have to change.
 
 The layout figures are those of two units, each taken to GDS by `make pnr`
 on a shared machine: `qtm_read_cmp_desc` (1,175 cells, four register-file
 macros) in 5 minutes and `qtm_fabric_tx` (47,567 cells, three macros) in 10
-minutes on four threads. An earlier run of each gave the same figures. The hub itself went only through synthesis, floorplan and macro
-placement (`make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan PNR_CORES=2`, 13
-minutes), because the shared machine was saturated (load average 55 to 75
-on 8 cores), so its summary fails for want of the later reports. The test on
-the routed netlist from unknown values and the reset check from unknown
-values have not been run. `doc/known_issues.rst` lists what the layout runs
-showed about hold, area and macro placement.
+minutes on four threads. The hub itself went only through synthesis,
+floorplan and macro placement (`make pnr PNR_TOP=qtm_top
+PNR_TARGET=floorplan PNR_CORES=2`, 13 minutes), so its summary fails for
+want of the later reports. The test on the routed netlist from unknown
+values and the reset check from unknown values have not been run.
+`doc/known_issues.rst` lists what the layout runs showed about hold, area
+and macro placement.
 
-All figures were measured on the design as committed. `make test` runs 205
-tests in the simulator, of which 4 are expected to fail and are listed in
-`doc/known_issues.rst`, and then all of them in Verilator, where 11 more are
-expected to fail and are listed there too. `make mutants` runs
-31 one-line faults (29 killed, 2 waived as equivalent with their reasons in
-the table).
+All figures were measured on the design as committed. `make test` runs 258
+tests in the simulator, of which 7 are expected to fail and are listed in
+`doc/known_issues.rst`, and then the 7 tests of `dv/verilator.list` in
+Verilator. `make mutants` runs 42 one-line faults (40 killed, 2 waived as
+equivalent with their reasons in the table). `make model` checks three
+models and their failing variants. `make formal` passed its 14 runs in 819
+s on four jobs of a loaded machine, which is why it is not in CI yet.
