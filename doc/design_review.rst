@@ -12,7 +12,7 @@ from the requirements, the plan, the specification and the stated
 implementation choices, without the RTL. Rows 30 to 36 come from the work that
 let 32 remote reads stay open, and were found by tests and by reading the
 RTL. Rows 37 to 42 are faults in the transmitters that failing tests found
-after the RTL was built. The rules that the fixes introduced are stated in
+after the RTL was built, and row 43 one in the inbound path. The rules that the fixes introduced are stated in
 the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -285,8 +285,8 @@ updated. The model runs are those reported in *Protocol models*.
      - critical
      - The reset value of both memory timeouts is now 8,192 cycles, and the
        register guide tells you to keep them below the peers' give-up time.
-     - not yet written (top-level test: joining or live slice stalls while
-       both peers send)
+     - ``top_join_stall_rate`` (a joining slice stalls while both peers
+       send)
    * - 24
      - A stream of accepted ops every cycle put off hub events and
        reflection blocks without bound, so an ``INTERRUPT`` accepted after a
@@ -473,6 +473,21 @@ updated. The model runs are those reported in *Protocol models*.
        fails it as before.
      - ``top_retry_dest_reset`` (a retry behind a held ACK when its
        destination is reset)
+   * - 43
+     - With both links full of long writes, receive staging and the
+       replicator met in one buffer bank about one cycle in eight, and each
+       lost half of those cycles. A replicator writer holds only the words
+       that the buffer's read latency covers, so every refused fetch left an
+       idle W beat at each slice. The writers fell behind the links, the
+       slots ran short, and staging dropped writes whose retries cost the
+       peers an ACK timeout. After a stalled joining slice was dropped, slice
+       0 was written at 19.58 bytes a cycle against 26.72 before the stall.
+     - major
+     - Receive staging steps aside for one cycle when the replicator wants
+       its bank, as a drain does for a comparator port, and absorbs the
+       cycle in its word queues. The writers' word queues stay at five
+       words. The cost is a few gates in each bank's request mask.
+     - ``top_join_stall_rate``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

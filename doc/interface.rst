@@ -1190,12 +1190,16 @@ and while slow slices hold them a ``READ_REQ`` can be refused for queue
 space (*Known issues*).
 
 A joining slice that stops returning B responses holds the retirement of
-inbound ops for at most the memory write timeout after its last B, after
-which it is dropped from the join. The live slices' writers do not wait for
-it. If the queue fills in that time, acceptance drops packets without an ACK
-(``EVT_NO_RESOURCE``) and their senders retry them, so nothing is lost as
-long as the memory write timeout stays below the peers' give-up time (see
-the register guide).
+inbound ops, and the slots of their payloads, for at most the memory write
+timeout after its last B. It is then dropped from the join and the ops it
+held retire. The live slices' writers do not wait for it, but once the queue
+or the free slots run out, new packets are dropped without an ACK
+(``EVT_NO_RESOURCE`` at acceptance, ``EVT_RX_DROP`` at the receiver) and
+their senders retry them. A joining slice's stall can therefore keep new
+inbound ops from the live slices for up to the memory write timeout. Nothing
+is lost as long as that timeout stays below the peers' give-up time (see the
+register guide), and once the slice is dropped the live slices take inbound
+writes at their earlier rate again.
 
 
 Membership changes

@@ -195,13 +195,6 @@ Failing tests
        and arrives first, so the node drops it and the packets behind it as
        out of window. The resend rounds that follow do not recover, and eight
        packets fail (``EVT_DEST_DOWN``) although nothing was lost
-   * - ``top_join_stall_rate``
-     - After the stalled joining slice is dropped, slice 0 is written at
-       19.58 bytes a cycle, below the test's bound of 80% of the 26.72 it
-       had before the stall. On top of the read-path changes, the test passes
-       with the smaller replicator word queues alone and with the
-       transmitter changes alone (22.90 after the drop), and fails with both.
-       Which part of the two sets the rate has not been traced.
    * - ``top_stall_partial_order``
      - A retry queued behind a beat stuck on a stalled port neither fails
        over while the port stalls nor moves to port 1 once the port is down.
@@ -281,11 +274,17 @@ Interrupt ring, rendezvous and joins
 
 * Between a join commit and a late marker the voter decides nothing, skew
   timeouts of live slices included, for up to the skew limit.
-* A joining slice that stalls holds the retirement of inbound queue entries
-  for up to the memory write timeout (*Slots, queue entries and progress*).
-  The live writers do not wait for it (``replicator``), but the queue can
-  fill, and acceptance then drops packets without an ACK until the slice is
-  dropped. No top-level test covers it yet.
+* A joining slice that stops returning B responses holds the retirement of
+  inbound ops, and the slots of their payloads, until the memory write
+  timeout drops it (*Slots, queue entries and progress*). The live writers
+  do not wait for it, but once the slots run short the receivers drop long
+  writes without an ACK, so the live slices get almost no new writes for the
+  rest of the stall. In ``top_join_stall_rate`` slice 0 was written at 1.90
+  bytes a cycle during a 3,000-cycle stall, against 26.91 before it and
+  22.96 from 500 cycles after the drop, a window that still holds the
+  peers' retries of the writes dropped during the stall. Keeping the live rate during the stall would
+  need storage for the whole stall, or a bound for joining slices shorter
+  than the memory write timeout, for which there is no register.
 * At a join start the replicator takes no read value or accepted op for a
   cycle or two. Repeated fetches are taken (``replicator``).
 * A write to ``RING_CONSUMER`` past the producer index is ignored, but its B

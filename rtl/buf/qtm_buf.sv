@@ -37,6 +37,8 @@ module qtm_buf
   localparam int unsigned CmpClients = NumSlices;
   localparam logic [NumClients-1:0] DrainClients = 7'b001_1000;
   localparam logic [NumClients-1:0] WriteClients = 7'b010_0111;
+  localparam int unsigned RxClient = 5;
+  localparam int unsigned ReplClient = 6;
 
   typedef struct packed {
     logic read;
@@ -201,10 +203,17 @@ module qtm_buf
   // Arbitrate each bank. A drain steps aside for one cycle when a comparator port wants its bank,
   // because a refused comparator word stalls the R channel of every slice, and then competes in
   // the round robin again, so that a packet on the link does not run dry.
+  //
+  // Receive staging likewise steps aside for one cycle when the replicator wants its bank. A
+  // replicator writer holds only as many words as the read latency covers, so every refused
+  // fetch leaves an idle W beat at each slice, and with both links full of writes the writers
+  // then fall behind the links. Staging absorbs the cycle in its word queues.
   logic [NumBanks-1:0][NumClients-1:0] bank_want;
   logic [NumBanks-1:0] bank_cmp;
+  logic [NumBanks-1:0] bank_repl;
   logic [NumClients-1:0] refused_q;
   logic [NumClients-1:0] yield_mask;
+  logic [NumClients-1:0] rx_yield_mask;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -215,6 +224,7 @@ module qtm_buf
   end
 
   assign yield_mask = DrainClients & ~refused_q;
+  assign rx_yield_mask = refused_q[RxClient] ? '0 : NumClients'(1 << RxClient);
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     for (genvar c = 0; c < NumClients; c++) begin : g_req
@@ -223,7 +233,9 @@ module qtm_buf
     end
 
     assign bank_cmp[b] = |bank_want[b][CmpClients-1:0];
-    assign bank_req[b] = bank_want[b] & ~(bank_cmp[b] ? yield_mask : '0);
+    assign bank_repl[b] = bank_want[b][ReplClient];
+    assign bank_req[b] = bank_want[b] & ~(bank_cmp[b] ? yield_mask : '0) &
+        ~(bank_repl[b] ? rx_yield_mask : '0);
 
     qtm_rr_arb #(
         .Num(NumClients)

@@ -1027,7 +1027,9 @@ module tb_read_cmp;
       slot = free_slot();
       open_slot(slot, 512, addr, 0);
       expect_src[slot] = 1;
-      repeat (300) @(posedge clk);
+      // Kill a cycle later each round, so that the takeover meets both phases of the bank's
+      // grants to the two contending ports
+      repeat (300 + i) @(posedge clk);
       kill[0] = 1'b1;
       settle(20000);
       if (voted_mask != '0 || halt_seen)
