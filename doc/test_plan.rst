@@ -621,7 +621,7 @@ in every byte or in one byte of the first, the last or a middle beat.
        DMR and simplex (``+live=MASK``). Memory latency 40 to 70 cycles and
        30% backpressure on every slice memory channel and on both transmit
        channels. Nobody may be voted out and every request must be answered
-   * - ``top_read_throughput``, ``_deep``, ``_short``
+   * - ``top_read_throughput``, ``_deep``, ``_short``, ``_128``
      - Both peers keep 12 reads of 512 bytes in flight (16 in ``_deep``,
        ``+window=N``), each peer bound to its own port, every slice memory
        at 200 cycles latency with no backpressure. After 60 responses per
@@ -630,9 +630,9 @@ in every byte or in one byte of the first, the last or a middle beat.
        per requester the two requesters fill the 32 slots, so the test also
        fails unless 32 reads are acknowledged and unanswered at one moment,
        and if any ``READ_REQ`` is refused (``EVT_NO_RESOURCE`` or
-       ``EVT_RX_DROP``). ``_short`` does the same with 64-byte reads
-       (``+len=64``), for which no rate is specified, so it prints the rate
-       and checks completion, order and the slots
+       ``EVT_RX_DROP``). ``_short`` and ``_128`` do the same with 64-byte
+       and 128-byte reads (``+len=N``), for which no rate is specified, so
+       they print the rate and check completion, order and the slots
    * - ``top_pio_latency_rsp_load``
      - 40 PIO writes and interrupts to both peers while peer 0 keeps 12
        reads of 512 bytes in flight, so port 0 is busy with responses and
@@ -733,6 +733,20 @@ allows them, and print the count.
        each peer then need a slot. None may be acknowledged while the slots
        are held, and refused copies must be counted. Once the R channels
        resume, every read and write must complete exactly once
+   * - ``top_read_open_writes``, ``_short``
+     - Both peers keep 16 reads of 512 bytes in flight, so that the reads
+       can fill the 32 slots, and each sends an inbound write every 200
+       cycles on the same stream, below the range that the reads cover.
+       Slice memory answers in 200 cycles. In ``top_read_open_writes`` the
+       writes are 17 to 512 bytes and need a slot. In ``_short`` they are 1
+       to 16 bytes and slice 2 returns its B after 400 cycles. Over 8,000
+       cycles after a warm-up of 2,000 the test prints the ``READ_RSP``
+       payload rate of each port, the rate at which the writes reach slice
+       0, the range of reads open and the copies refused at acceptance
+       (``EVT_NO_RESOURCE``) and at the receivers (``EVT_RX_DROP``). Every
+       read and write must complete once, the three memories must match and
+       no peer may give up. No rate is specified for this mix, so the test
+       does not fail on the figures
    * - ``top_read_voteout_bank``, ``_software``, ``_seed3``,
        ``top_read_promote_bank``, ``_software``, ``_seed3``
      - Reads of 33 to 512 bytes and writes of 17 to 512 bytes from both peers

@@ -704,6 +704,120 @@ task automatic test_join_stall_rate(); /*verilator no_inline_task*/
   finish_test();
 endtask
 
+// Inbound writes among open reads ----------------------------------------------------
+
+// Each peer keeps +window reads of +len bytes in flight (16 of 512 by default, so that reads
+// alone could fill the 32 slots) and sends an inbound write of +wlen_min to +wlen_max bytes every +write_gap
+// cycles (200 by default) on the same stream, below the range that the reads cover. Slice memory
+// answers in 200 cycles. +slow_b=N gives slice 2 a B latency of N cycles. The test checks that
+// every read and write completes once, and prints the read and write rates and the refused
+// copies.
+task automatic test_read_open_writes(); /*verilator no_inline_task*/
+  localparam int unsigned Warmup = 2000;
+  localparam int unsigned Span = 8000;
+  int unsigned window = 16;
+  int unsigned len = MaxPayloadBytes;
+  int unsigned wlen_min = 17;
+  int unsigned wlen_max = MaxPayloadBytes;
+  int unsigned slow_b = 0;
+  int unsigned write_gap = 200;
+  longint next_write[NumPorts] = '{0, 0};
+  int unsigned refused_before;
+  int unsigned refused_after;
+  int unsigned drops_before;
+  int unsigned drops_after;
+  int open_max = 0;
+  int open_min = 1000;
+  bit loading = 1;
+  longint start;
+  real read_rate[NumPorts];
+  real write_rate;
+  void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("len=%d", len));
+  void'($value$plusargs("wlen_min=%d", wlen_min));
+  void'($value$plusargs("wlen_max=%d", wlen_max));
+  void'($value$plusargs("slow_b=%d", slow_b));
+  void'($value$plusargs("write_gap=%d", write_gap));
+  cfg.weight_read = 0;
+  cfg.rx_gap_percent = 0;
+  cfg.peer_window = 32;
+  cfg.mem_read_timeout = 100000;
+  set_latency(200, 200, 200);
+  if (slow_b != 0) env.mems[2].latency = slow_b;
+  foreach (env.mems[s]) env.mems[s].stall_percent = 0;
+  foreach (env.fabric.sinks[p]) env.fabric.sinks[p].stall_percent = 0;
+  foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = 0;
+  env.build_program(0);
+  env.deal('{0, 0, 0});
+  bring_up();
+  $display("[%0d] %s: %0d reads of %0d bytes in flight per peer, a write of %0d to %0d bytes every %0d cycles, %s",
+           cycle, test_name, window, len, wlen_min, wlen_max, write_gap,
+           $sformatf("slice 2 B latency %0d", slow_b == 0 ? 200 : slow_b));
+
+  // Refill reads to the window and queue the writes
+  for (int p = 0; p < NumPorts; p++) begin
+    automatic int port = p;
+    fork
+      while (loading) begin
+        int writes_pending = 0;
+        int reads_pending = 0;
+        foreach (env.fabric.peers[port].pending[i])
+          if (env.fabric.peers[port].pending[i].ptype == PKT_WRITE) writes_pending++;
+          else reads_pending++;
+        while (env.sb.reads.in_flight(port) + reads_pending < window) begin
+          queue_read(port, cfg.in_span + 32 * $urandom_range((cfg.in_size - cfg.in_span - len) / 32, 0), len);
+          reads_pending++;
+        end
+        if (writes_pending == 0 && cycle >= next_write[port]) begin
+          byte unsigned data[$];
+          int unsigned wlen = $urandom_range(wlen_max, wlen_min);
+          next_write[port] = cycle + write_gap;
+          for (int b = 0; b < wlen; b++) data.push_back(8'($urandom()));
+          env.fabric.peers[port].queue_write(cfg.in_window[port], $urandom_range(cfg.in_span - wlen, 0), data);
+        end
+        @(posedge clk_i);
+      end
+    join_none
+  end
+
+  // Measure after the warm-up: READ_RSP payload per port, inbound write bytes and refusals
+  repeat (Warmup) @(posedge clk_i);
+  start = cycle;
+  $display("[%0d] %s: measuring for %0d cycles", cycle, test_name, Span);
+  foreach (read_rate[p]) env.sb.reads.meter_start(p);
+  read_event(EVT_NO_RESOURCE, refused_before);
+  read_event(EVT_RX_DROP, drops_before);
+  fork
+    while (cycle < start + Span) begin
+      int open;
+      repeat (10) @(posedge clk_i);
+      open = reads_accepted_open();
+      if (open > open_max) open_max = open;
+      if (open < open_min) open_min = open;
+    end
+  join
+  foreach (read_rate[p]) read_rate[p] = env.sb.reads.meter_stop(p);
+  read_event(EVT_NO_RESOURCE, refused_after);
+  read_event(EVT_RX_DROP, drops_after);
+  write_rate = real'(window_bytes(0, start, cycle)) / real'(cycle - start);
+  loading = 0;
+  foreach (read_rate[p])
+    $display("[%0d] %s: port %0d READ_RSP payload %0.2f bytes per cycle", cycle, test_name, p, read_rate[p]);
+  $display("[%0d] %s: inbound writes reached slice 0 at %0.2f bytes per cycle", cycle, test_name, write_rate);
+  $display("[%0d] %s: %0d to %0d reads accepted and open, %0d copies refused at acceptance, %0d at staging", cycle,
+           test_name, open_min, open_max, refused_after - refused_before, drops_after - drops_before);
+
+  // Everything completes once
+  wait_reads();
+  env.wait_quiet();
+  check_same_memory(0, 1, "slices 0 and 1");
+  check_same_memory(0, 2, "slices 0 and 2");
+  expect_no_give_up();
+  expect_event(EVT_VOTE_OUT, 0, 0);
+  expect_event(EVT_HALT, 0, 0);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_read2_test(string name, output bit found);
   found = 1'b1;
@@ -714,6 +828,7 @@ task automatic run_read2_test(string name, output bit found);
     "top_ring_stream_events": test_ring_stream_events();
     "top_join_replay": test_join_replay();
     "top_join_stall_rate": test_join_stall_rate();
+    "top_read_open_writes": test_read_open_writes();
     default: found = 1'b0;
   endcase
 endtask
