@@ -1161,7 +1161,9 @@ without waiting for a new packet to be accepted:
 Receive staging keeps one slot per receiver ready for the payload of a long
 packet. It takes it only while more than six slots are free, and hands its
 unused slots back while at most three are free, so those slots never keep a
-read out.
+read out. While 26 or more slots are held, a ``WRITE`` of more than 16 bytes
+therefore finds no slot and is dropped without an ACK (``EVT_RX_DROP``), and
+its sender retries it.
 
 A replay needs a free slot, because the slot of a response is freed when the
 response has been sent. A waiting replay takes the next slot that is freed,
@@ -1185,9 +1187,11 @@ so a full queue always drains, and a repeated fetch, which goes first, waits
 at most until the next op retires. With reads alone, every queued op holds a
 slot of its own, and a slot's earlier read has retired long before its
 repeated fetch is appended, so reads alone never find the queue full. Short
-writes, interrupts, read values and ring entries share the queue with reads,
-and while slow slices hold them a ``READ_REQ`` can be refused for queue
-space (*Known issues*).
+writes, interrupts, read values and ring entries share the queue with reads.
+Because a write waits for the R beats of the reads ahead of it and a read
+for the B of the writes ahead of it (see `Ordering per slice`_), a queue
+that mixes them retires slowly, and a ``READ_REQ`` can then be refused for
+queue space although fewer than 32 reads are open (*Known issues*).
 
 A joining slice that stops returning B responses holds the retirement of
 inbound ops, and the slots of their payloads, for at most the memory write
@@ -1545,7 +1549,9 @@ ACK.
 Throughput. With 512-byte remote reads, requesters bound to both ports, both
 ports busy and a slice memory latency of 200 cycles, each transmit port must
 carry ``READ_RSP`` payload at no less than 90% of 7.2 GB/s, that is 14.4
-payload bytes per cycle averaged over the measurement.
+payload bytes per cycle averaged over the measurement. The figure is for
+remote reads alone. Inbound writes mixed into the reads are ordered against
+them on every slice (see `Ordering per slice`_), which lowers the read rate.
 
 
 This release

@@ -237,16 +237,39 @@ Remote reads
   destination goes down or is reset. Its ACK is then counted as stale.
 * A response starts once two words are queued, so a buffer stall of more than
   about four cycles leaves an idle beat inside a packet.
-* A ``READ_REQ`` can still be refused for queue space while short writes,
-  interrupts, read values and ring entries wait in the inbound queue for a
-  slow slice's B, although fewer than 32 reads are open and none of these
-  holds a slot (*Slots, queue entries and progress*). Reads alone never fill
-  the queue. A queue sized for 32 reads plus the 16 short payloads would
-  remove this.
+* Inbound writes mixed into remote reads slow the reads down by an order of
+  magnitude. Each slice takes the two in the inbound order (*Ordering per
+  slice*), so a write waits for the last R beat of every read ahead of it
+  and a read for the B of every write ahead of it, and every change between
+  reads and writes costs a slice memory round trip. The inbound queue then
+  stays full and acceptance refuses packets, and each refusal holds the
+  sender's stream until its ACK timeout (3,000 cycles at the test peers).
+  With one write from each peer every 200 cycles and 16 reads of 512 bytes
+  requested per peer, the ports carried 1.09 and 1.02 bytes of
+  ``READ_RSP`` payload a cycle with writes of 17 to 512 bytes
+  (``top_read_open_writes``) and 1.79 and 1.73 with writes of 1 to 16 bytes
+  and slice 2 answering B in 400 cycles (``top_read_open_writes_short``),
+  against 15.06 with reads alone (``top_read_throughput_deep``), all by
+  ``make test``. Only a check of each write against the address ranges of
+  the open reads would let the two overlap.
+* A ``READ_REQ`` can be refused for queue space although fewer than 32 reads
+  are open, while short writes, interrupts, read values and ring entries
+  wait in the inbound queue behind the ordering above. In
+  ``top_read_open_writes_short`` 6 copies were refused at acceptance
+  (``EVT_NO_RESOURCE``) in 8,000 cycles with at most 23 reads open. A queue
+  of 48 entries, for 32 reads and the 16 short payloads, would remove the
+  refusals but not the ordering cost. It has not been built, because it
+  adds 16 entries of about 90 bits that six walkers read at once, and the
+  area is over its target.
 * Receive staging is offered a slot only while more than six are free. While
   reads hold 26 or more slots, a ``WRITE`` of more than 16 bytes therefore
   finds no staging slot, is dropped without an ACK (``EVT_RX_DROP``) and is
-  sent again by its source.
+  sent again by its source. In ``top_read_open_writes``, where open reads
+  and the payloads of queued writes held the slots, 62 copies were dropped
+  at staging in 8,000 cycles, and the writes reached slice 0 at 1.36 bytes a
+  cycle of at most 2.65 offered. With 32 reads open no slot is left for
+  a long write whatever the threshold, so only a limit on reads below 32
+  while writes wait would change this, and the specification allows 32.
 * With 32 reads open and loss on both ports, ``READ_RSP`` resends leave in the
   order of their entries' ACK timers, not in sequence order (see
   ``top_random_noreads_seed4`` above). The requester drops all but the oldest
@@ -261,11 +284,21 @@ Remote reads
 * The transmitters' drain and the comparator's compare reads do not look at
   the buffer's corrected and uncorrectable flags. The buffer reports both
   itself, and an uncorrectable word halts the hub.
+* Short reads are limited by the 32 slots, not by the link. With 32 reads
+  open ``top_read_throughput_short`` measured 4.03 bytes of ``READ_RSP``
+  payload a cycle on each port with 64-byte reads, and
+  ``top_read_throughput_128`` 7.91 with 128-byte reads (``make test``),
+  where the links could carry 10.67 and 12.8 with one ACK beat per read.
+  Both are one response every 16 cycles per port, which is 32 reads over a
+  round trip of about 255 cycles from request to response, 200 of them in
+  slice memory. A drain takes about seven cycles from a new response to its
+  first beat, so back-to-back short responses would leave gaps between
+  packets, but at this rate the drains are idle between responses.
 * The destination table takes one read response every three cycles at most.
-* A drain takes about seven cycles from a new response to its first beat, so
-  back-to-back short responses leave gaps between packets. Only 512-byte
-  responses were measured. No listed test sets a shorter read length, so the
-  rate for 64-byte reads is not known.
+  With 64-byte reads the hub released one response every 7.8 cycles, and a
+  probe on the table's request handshake, in a separate simulator run of
+  ``top_read_throughput_short`` outside the test list, saw no released
+  response wait for the table.
 * A read response whose destination is rebound after its table chose the
   port still carries the old port.
 
@@ -528,7 +561,7 @@ Verification
   checked against the survivor's memory and its own responses, not by the
   inbound order checks.
 * ``top_read_throughput``, with 24 reads in flight, saw one ``READ_REQ``
-  copy refused. It checks refusals only when all 32 slots are in use, so it
+  copy refused in an earlier run and none in the latest. It checks refusals only when all 32 slots are in use, so it
   does not fail on it.
 * The transmit sinks of the tests in ``tb_top_read2_tests.svh`` count idle
   beats inside a packet instead of failing on them, because the stream
