@@ -486,7 +486,9 @@ updated. The model runs are those reported in *Protocol models*.
      - Receive staging steps aside for one cycle when the replicator wants
        its bank, as a drain does for a comparator port, and absorbs the
        cycle in its word queues. The writers' word queues stay at five
-       words. The cost is a few gates in each bank's request mask.
+       words. A synthesis of the buffer alone, run outside the make
+       targets, grew by 14 µm² and one register, with the clock still met
+       by the layout estimate.
      - ``top_join_stall_rate``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
