@@ -267,8 +267,8 @@ Remote reads
   sent again by its source. In ``top_read_open_writes``, where open reads
   and the payloads of queued writes held the slots, 62 copies were dropped
   at staging in 8,000 cycles, and the writes reached slice 0 at 1.36 bytes a
-  cycle of at most 2.65 offered. With 32 reads open no slot is left for
-  a long write whatever the threshold, so only a limit on reads below 32
+  cycle of at most 2.65 offered. With 32 reads open no slot is left for a
+  long write whatever the threshold, so only a limit on reads below 32
   while writes wait would change this, and the specification allows 32.
 * With 32 reads open and loss on both ports, ``READ_RSP`` resends leave in the
   order of their entries' ACK timers, not in sequence order (see
@@ -315,9 +315,10 @@ Interrupt ring, rendezvous and joins
   rest of the stall. In ``top_join_stall_rate`` slice 0 was written at 1.90
   bytes a cycle during a 3,000-cycle stall, against 26.91 before it and
   22.96 from 500 cycles after the drop, a window that still holds the
-  peers' retries of the writes dropped during the stall. Keeping the live rate during the stall would
-  need storage for the whole stall, or a bound for joining slices shorter
-  than the memory write timeout, for which there is no register.
+  peers' retries of the writes dropped during the stall (``make test``).
+  Keeping the live rate during the stall would need storage for the whole
+  stall, or a bound for joining slices shorter than the memory write
+  timeout, for which there is no register.
 * At a join start the replicator takes no read value or accepted op for a
   cycle or two. Repeated fetches are taken (``replicator``).
 * A write to ``RING_CONSUMER`` past the producer index is ignored, but its B
@@ -561,8 +562,8 @@ Verification
   checked against the survivor's memory and its own responses, not by the
   inbound order checks.
 * ``top_read_throughput``, with 24 reads in flight, saw one ``READ_REQ``
-  copy refused in an earlier run and none in the latest. It checks refusals only when all 32 slots are in use, so it
-  does not fail on it.
+  copy refused in an earlier run and none in the latest. It checks refusals
+  only when all 32 slots are in use, so it does not fail on it.
 * The transmit sinks of the tests in ``tb_top_read2_tests.svh`` count idle
   beats inside a packet instead of failing on them, because the stream
   protocol allows them. One was seen in ``top_read_voteout_bank`` and
