@@ -636,6 +636,13 @@ Software resets the destination over APB. The reset advances its transmit
 incarnation by one, restarts its sequence at 0, marks it up with a sync
 pending and leaves its binding unchanged.
 
+A packet to the destination whose first beat is already valid on a transmit
+channel when the destination goes down or its reset is taken is still sent
+to its last beat, because a stream packet cannot be withdrawn once its first
+beat is valid. It is failed and counted like the other packets, it can still
+be delivered once, and the ``ACK`` that answers it is stale. No copy of a
+failed packet starts after the failure.
+
 Link stall
 ~~~~~~~~~~
 

@@ -162,22 +162,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_handoff_dest_reset``, ``top_handoff_dest_down``
-     - Port 0 stalls with two resends (sequences 6 and 7) on its link and is
-       marked down while port 1 is held. Both resends are relayed to port 1
-       at once. The first beat of sequence 6 becomes valid on port 1 three
-       cycles before the destination reset is taken (seven before the
-       ``ACK RESYNC`` takes the destination down), so it must complete, and
-       the destination gets it once port 1 resumes. Sequence 7 is dropped
-       and failed. The test expects all four lost packets to be failed and
-       counts the delivery of sequence 6 as an error, although its watch
-       allows a packet to start before the command. A copy of the test that
-       lets sequence 6 arrive passes in both variants, so the test's
-       expectation is what has to change, and the specification has to say
-       that a packet whose first beat is valid when its destination fails is
-       completed. Both tests passed before resends were ordered per
-       destination only because both resends stayed behind a retry register
-       that could not drain (*Design review*, row 40).
    * - ``top_link_stall_pio_reads``
      - While port 0 is down and its read responses move to port 1, port 1
        sends them back to back, and a PIO write to the other node waited 187
@@ -240,8 +224,6 @@ Remote reads
 * While one destination's response waits for its replay, retries to other
   destinations on the same transmitter wait too. This only happens under
   packet loss.
-* A response whose first beat is already on the link is still sent after its
-  destination goes down or is reset. Its ACK is then counted as stale.
 * A response starts once two words are queued, so a buffer stall of more than
   about four cycles leaves an idle beat inside a packet.
 * A ``READ_REQ`` can still be refused for queue space while short writes,

@@ -997,8 +997,11 @@ delivered or failed, in order, and never sent after it was failed.
        retries stall there until the port goes down, and port 1 is held
        short of its own limit so that the retries wait for it. The
        destination is then reset. From the cycle in which the command has
-       been taken, no packet of the old incarnation may start on port 1, and
-       the peer must never receive one of the failed packets.
+       been taken, no packet of the old incarnation may start on either
+       port. ``EVT_DEST_DOWN`` must count each of the four lost packets once.
+       A lost packet whose first beat was valid on a port when the command
+       was taken may reach the peer once, and each that does must be matched
+       by a stale ACK. No other lost packet may reach the peer.
        ``top_handoff_dest_down`` takes the destination down with an ``ACK
        RESYNC`` instead, and resets it afterwards
    * - ``top_port_return``

@@ -24,6 +24,8 @@ class qtm_scoreboard;
   int delivered[NumPeers];
   int next_delivery[NumPeers];
   bit failed[NumPeers][int];
+  bit late_allowed[NumPeers][int];
+  bit late_delivered[NumPeers][int];
   int resends[NumPeers];
   int latency[$];
   int latency_port[$];
@@ -57,6 +59,8 @@ class qtm_scoreboard;
       delivered[p] = 0;
       next_delivery[p] = 0;
       failed[p].delete();
+      late_allowed[p].delete();
+      late_delivered[p].delete();
       read_rsps[p].delete();
       rsp_delivered[p] = 0;
     end
@@ -157,7 +161,15 @@ class qtm_scoreboard;
       do begin
         if (n < ref_model.packets[peer].size() && seen_pkts[peer].exists(n) && seen_pkts[peer][n].same_content(pkt))
         begin
-          report($sformatf("peer %0d got packet %0d, which the hub had to fail: %s", peer, n, pkt.describe()));
+          if (late_allowed[peer].exists(n) && !late_delivered[peer].exists(n)) begin
+            late_delivered[peer][n] = 1;
+            $display("[%0d] scoreboard: peer %0d got failed packet %0d, whose first beat was on the link: %s", cycle,
+                     peer, n, pkt.describe());
+          end else if (late_delivered[peer].exists(n)) begin
+            report($sformatf("peer %0d got failed packet %0d a second time: %s", peer, n, pkt.describe()));
+          end else begin
+            report($sformatf("peer %0d got packet %0d, which the hub had to fail: %s", peer, n, pkt.describe()));
+          end
           return;
         end
       end while (failed[peer].next(n));
@@ -172,6 +184,16 @@ class qtm_scoreboard;
   // The test knows that the hub must fail this packet (a destination reset while it was unacknowledged)
   function void expect_failed(int peer, int n);
     failed[peer][n] = 1;
+  endfunction
+
+  // A failed packet whose first beat was already valid on a link still completes there, so it may reach
+  // the peer, once
+  function void allow_late_delivery(int peer, int n);
+    late_allowed[peer][n] = 1;
+  endfunction
+
+  function int late_deliveries(int peer);
+    return late_delivered[peer].num();
   endfunction
 
   // A refused packet must never reach a slice
@@ -352,6 +374,8 @@ class qtm_scoreboard;
                          want - failed[p].size()));
       $display("outbound to peer %0d: %0d of %0d voted packets seen, %0d delivered, %0d failed, %0d resends", p,
                seen_pkts[p].num(), want, delivered[p], failed[p].size(), resends[p]);
+      if (late_delivered[p].num() != 0)
+        $display("outbound to peer %0d: %0d failed packets reached it from the link", p, late_delivered[p].num());
     end
   endfunction
 

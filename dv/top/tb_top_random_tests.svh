@@ -786,6 +786,7 @@ int resends_early;
 int held_past_timeout;
 longint old_watch_from = -1;
 int old_started;
+int old_in_progress[NumPorts] = '{-1, -1};
 
 // Destination command: reset, or rebind to a port; waits until the table takes it
 task automatic dest_command(bit [NodeWidth-1:0] node, int port, bit reset);
@@ -858,7 +859,8 @@ task automatic watch_retry_gaps(int port, int unsigned timeout);
   end
 endtask
 
-// Watch one transmit port for packets to node of incarnation inc that start after the given cycle
+// Watch one transmit port for packets to node of incarnation inc that start after the given cycle, and
+// keep the sequence number of such a packet while it is on the link
 task automatic watch_old_incarnation(int port, bit [NodeWidth-1:0] node, bit [IncWidth-1:0] inc);
   virtual qtm_tb_stream_if vif = env.fabric.sinks[port].vif;
   bit presenting = 0;
@@ -867,14 +869,19 @@ task automatic watch_old_incarnation(int port, bit [NodeWidth-1:0] node, bit [In
     if (!rst_n || !vif.tvalid) continue;
     if (!presenting) begin
       presenting = 1;
-      if (old_watch_from >= 0 && cycle > old_watch_from && vif.tdata[7:0] == node && vif.tdata[31:24] == inc &&
-          vif.tdata[18:16] != PKT_ACK) begin
-        old_started++;
-        fail($sformatf("port %0d started seq %0d to %02h of incarnation %0d at cycle %0d, after %0d", port,
-                       vif.tdata[47:32], node, inc, cycle, old_watch_from));
+      if (vif.tdata[7:0] == node && vif.tdata[31:24] == inc && vif.tdata[18:16] != PKT_ACK) begin
+        old_in_progress[port] = int'(vif.tdata[47:32]);
+        if (old_watch_from >= 0 && cycle > old_watch_from) begin
+          old_started++;
+          fail($sformatf("port %0d started seq %0d to %02h of incarnation %0d at cycle %0d, after %0d", port,
+                         vif.tdata[47:32], node, inc, cycle, old_watch_from));
+        end
       end
     end
-    if (vif.tready && vif.tlast) presenting = 0;
+    if (vif.tready && vif.tlast) begin
+      presenting = 0;
+      old_in_progress[port] = -1;
+    end
   end
 endtask
 
@@ -978,21 +985,27 @@ task automatic test_rebind_stall_order(); /*verilator no_inline_task*/
   finish_test();
 endtask
 
-// A packet waiting for the other port is failed, not sent, when its destination is reset (+down: goes down)
+// A packet waiting for the other port is failed, not sent, when its destination is reset (+down: goes down).
+// A failed packet whose first beat is already on a link completes there and may arrive once.
 task automatic test_handoff_dest_reset(); /*verilator no_inline_task*/
   bit down_variant = $test$plusargs("down");
   int resume_op = 10;
   int lost_from;
   longint retry_start;
   int unsigned stalls;
+  int unsigned stale;
+  int late;
   write_program(16, 0, '{0, 3, 6});
   cfg.ack_timeout = 800;
   cfg.link_stall_limit = 1500;
   foreach (env.slices[s]) env.slices[s].pause[resume_op] = 20000;
   bring_up();
-  fork
-    watch_old_incarnation(1, cfg.peer_node[0], cfg.inc_base);
-  join_none
+  for (int p = 0; p < NumPorts; p++) begin
+    automatic int port = p;
+    fork
+      watch_old_incarnation(port, cfg.peer_node[0], cfg.inc_base);
+    join_none
+  end
   fork
     env.run_slices();
     begin
@@ -1027,12 +1040,28 @@ task automatic test_handoff_dest_reset(); /*verilator no_inline_task*/
         old_watch_from = cycle;
         $display("[%0d] %s: destination %02h reset with port 1 held", cycle, test_name, cfg.peer_node[0]);
       end
+      // Only a packet still on a link when the command was taken may reach the peer
+      foreach (old_in_progress[p]) begin
+        for (int n = lost_from; n < resume_op; n++) begin
+          if (old_in_progress[p] == int'(env.sb.seen_pkts[0][n].seq)) begin
+            env.sb.allow_late_delivery(0, n);
+            $display("[%0d] %s: packet %0d (seq %0d) is on port %0d at the command and may arrive", cycle,
+                     test_name, n, old_in_progress[p], p);
+          end
+        end
+      end
       env.fabric.peers[0].blackhole = 0;
     end
   join
   env.wait_quiet();
-  $display("[%0d] %s: %0d packets of the old incarnation started on port 1 after the command", cycle, test_name,
-           old_started);
+  $display("[%0d] %s: %0d packets of the old incarnation started after the command", cycle, test_name, old_started);
+
+  // Every lost packet is failed once, also one that arrived; the ACK of one that arrived is stale
+  late = env.sb.late_deliveries(0);
+  expect_event(EVT_DEST_DOWN, resume_op - lost_from, resume_op - lost_from);
+  read_event(EVT_STALE_ACK, stale);
+  $display("[%0d] %s: %0d failed packets arrived, EVT_STALE_ACK %0d", cycle, test_name, late, stale);
+  if (stale < late) fail($sformatf("%0d failed packets arrived but only %0d stale ACKs were counted", late, stale));
   finish_test();
 endtask
 
