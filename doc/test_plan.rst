@@ -275,8 +275,11 @@ point as hit or missed, with the first test in list order that hit it.
      - acceptance drops a packet for an access-table parity error, and does
        so while a receive channel is inside a packet
    * - ``c_join_write_stall``, ``c_join_dropped_on_write``
-     - a joining slice's memory write channel stalls for 64 cycles, and a
-       joining slice is dropped by its memory timeout
+     - a joining slice stalls on a write for 64 cycles, with its AW or W
+       channel held low or with no B while a write is owed, and a joining
+       slice is dropped by its memory timeout. The drop counts when the
+       vote-out event comes up to a few cycles after the joining bit has
+       cleared, which is when the hub records it
    * - ``c_ring_full``
      - the interrupt unit reports a ring overflow
    * - ``c_write_cross_4k_portN``, ``c_read_req_cross_4k_portN``
@@ -1201,6 +1204,53 @@ Every test also checks the three invariants above.
      - A fault is forced into one copy of the voter's duplicated control.
        Both fabric outputs must freeze and ``halt_o`` rise within two cycles,
        and no flit may leave after it.
+
+Probation, verdict and join stall tests
+---------------------------------------
+
+These tests are in ``dv/top/tb_top_cover_tests.svh``. Each reaches a cover
+point that the longer tests did not reach, and checks the outcome that the
+specification gives for it at the ports. Every test also checks the three
+invariants above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and expected outcome
+   * - ``top_probation_clear``
+     - DMR with the probation bit of slice 1 set at bring-up and cleared
+       over APB before any op. ``PROBATION`` must read back both values.
+       Slice 1 then miscompares on a write, and the hub must halt, as for a
+       DMR miscompare with no probation bit, with no vote-out
+   * - ``top_reference_left``, ``top_reference_left_dmr``
+     - Slice 0 is the reference of a 128-byte read and returns every word
+       wrong. The other live slices stop before their third beat, and
+       software votes slice 0 out. No survivor has matched a stored word, so
+       none may be promoted, the slot must be fetched again (a second read
+       burst on every survivor) and the response must carry the survivors'
+       data without the error flag. One vote-out, no halt. Run in TMR (two
+       survivors) and in DMR (one)
+   * - ``top_replay_reference``
+     - The ACK of a ``READ_RSP`` is lost, the bytes are rewritten, and on
+       the replay slice 0, the fastest and so the reference, returns other
+       data than slices 1 and 2. The replay must be fetched once more (three
+       bursts on every slice) and carry the rewritten bytes with its
+       sequence number and tag. No vote-out, no halt
+   * - ``top_replay_reference_simplex``
+     - The same in simplex with slice 0 alone. The replay must be fetched
+       once (two bursts) and carry the rewritten bytes
+   * - ``top_join_write_stall``
+     - The joining slice withholds its B responses under inbound traffic. It
+       must be dropped within the memory write timeout (plus 300 cycles for
+       polling) of its first write owed, the live slices must take writes
+       meanwhile, and its port must complete a soft reset once it answers
+       again. The vote-out entry must give a memory timeout of slice 2, with
+       one ``EVT_MEM_TIMEOUT`` and two ``EVT_VOTE_OUT``
+   * - ``top_join_write_stall_channel``
+     - The same with the joining slice holding ``awready`` and ``wready``
+       low instead. Listed as failing, see *Known issues*
 
 Protocol model cases
 --------------------

@@ -38,6 +38,12 @@ module qtm_cover
     input logic                    s2_mem_awready,
     input logic                    s2_mem_wvalid,
     input logic                    s2_mem_wready,
+    input logic                    s0_mem_bvalid,
+    input logic                    s0_mem_bready,
+    input logic                    s1_mem_bvalid,
+    input logic                    s1_mem_bready,
+    input logic                    s2_mem_bvalid,
+    input logic                    s2_mem_bready,
     input logic                    halt_o,
 
     // Internal signals, read by name in the bind
@@ -315,18 +321,49 @@ module qtm_cover
   `QTM_COVER(c_acc_parity, acc_parity)
   `QTM_COVER(c_acc_parity_mid_burst, acc_parity && (rx_inside_q != '0 || rx_first != '0))
 
-  // A joining slice stalls on a replicated write and is dropped
+  // A joining slice stalls on a replicated write and is dropped. A stall is either channel held
+  // low or no B for a write that is owed, because the memory write timeout drops a slice for the
+  // second.
+  logic [NumSlices-1:0] mem_aw_taken;
+  logic [NumSlices-1:0] mem_b_taken;
+  logic [NumSlices-1:0] mem_b_waiting;
   logic [NumSlices-1:0] mem_write_stalled;
+  logic [NumSlices-1:0] left_join_q;
+  logic [7:0]           writes_owed_q[NumSlices];
 
-  assign mem_write_stalled = {(s2_mem_awvalid && !s2_mem_awready) || (s2_mem_wvalid && !s2_mem_wready),
-                              (s1_mem_awvalid && !s1_mem_awready) || (s1_mem_wvalid && !s1_mem_wready),
-                              (s0_mem_awvalid && !s0_mem_awready) || (s0_mem_wvalid && !s0_mem_wready)};
+  assign mem_aw_taken = {s2_mem_awvalid && s2_mem_awready, s1_mem_awvalid && s1_mem_awready,
+                         s0_mem_awvalid && s0_mem_awready};
+  assign mem_b_taken = {s2_mem_bvalid && s2_mem_bready, s1_mem_bvalid && s1_mem_bready,
+                        s0_mem_bvalid && s0_mem_bready};
+  assign mem_b_waiting = {writes_owed_q[2] != 0 && !s2_mem_bvalid, writes_owed_q[1] != 0 && !s1_mem_bvalid,
+                          writes_owed_q[0] != 0 && !s0_mem_bvalid};
+  assign mem_write_stalled = mem_b_waiting
+      | {(s2_mem_awvalid && !s2_mem_awready) || (s2_mem_wvalid && !s2_mem_wready),
+         (s1_mem_awvalid && !s1_mem_awready) || (s1_mem_wvalid && !s1_mem_wready),
+         (s0_mem_awvalid && !s0_mem_awready) || (s0_mem_wvalid && !s0_mem_wready)};
+
+  // Count writes owed per live or joining slice, and remember a slice that left a join without
+  // becoming live, because the vote-out event can follow the cleared joining bit by a cycle
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      left_join_q <= '0;
+      for (int s = 0; s < NumSlices; s++) writes_owed_q[s] <= '0;
+    end else begin
+      left_join_q <= (left_join_q | (joining_q & ~joining_i & ~live_i)) & ~joining_i;
+      for (int s = 0; s < NumSlices; s++) begin
+        if (!live_i[s] && !joining_i[s]) writes_owed_q[s] <= '0;
+        else
+          writes_owed_q[s] <= writes_owed_q[s] + 8'(mem_aw_taken[s])
+              - 8'(mem_b_taken[s] && writes_owed_q[s] != 0);
+      end
+    end
+  end
 
   c_join_write_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       ((joining_i & mem_write_stalled) != '0) [* 64]);
   `QTM_COVER(c_join_dropped_on_write,
-             voteout && voteout_reason == VO_MEM_TIMEOUT && (voteout_mask & joining_q) != '0)
+             voteout && voteout_reason == VO_MEM_TIMEOUT && (voteout_mask & (joining_q | left_join_q)) != '0)
 
   // Interrupt ring overflow
   `QTM_COVER(c_ring_full, ring_evt_i.valid && ring_evt_i.code == EVT_RING_OVERFLOW)

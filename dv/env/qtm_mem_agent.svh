@@ -65,9 +65,10 @@ class qtm_mem_agent;
   qtm_mem_write current;
   int w_beat;
 
-  // Knobs: a slice whose read data diverges, and a slice that holds its B responses
+  // Knobs: a slice whose read data diverges, and a slice that holds its B responses or its AW and W channels
   bit corrupt_reads;
   bit hold_b;
+  bit hold_w;
   bit hold_r;
   int error_b;
   int unsigned stall_percent;
@@ -261,8 +262,8 @@ class qtm_mem_agent;
   endfunction
 
   function void drive();
-    vif.awready <= !stall();
-    vif.wready <= !stall() && aw_q.size() != 0;
+    vif.awready <= !stall() && !hold_w;
+    vif.wready <= !stall() && aw_q.size() != 0 && !hold_w;
     vif.arready <= !stall() && ar_q.size() < 40;
     if (b_q.size() != 0 && b_q[0].ready_cycle <= cycle && !hold_b && !(vif.bvalid && !vif.bready)) begin
       vif.bvalid <= !stall();
