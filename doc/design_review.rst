@@ -285,8 +285,11 @@ updated. The model runs are those reported in *Protocol models*.
      - critical
      - The reset value of both memory timeouts is now 8,192 cycles, and the
        register guide tells you to keep them below the peers' give-up time.
-     - not yet written (top-level test: joining or live slice stalls while
-       both peers send)
+     - ``top_live_write_stall`` (a live slice withholds B under writes from
+       both peers, with the timeouts at their reset values),
+       ``top_join_write_stall`` (a joining slice does the same).
+       ``top_join_write_stall_channel``, in which the joining slice holds AW
+       and W low instead, fails (*Known issues*)
    * - 24
      - A stream of accepted ops every cycle put off hub events and
        reflection blocks without bound, so an ``INTERRUPT`` accepted after a
@@ -305,7 +308,9 @@ updated. The model runs are those reported in *Protocol models*.
        waiting past 34 beats.
      - major
      - None yet. Listed in *Known issues*.
-     - not yet written (``top_link_stall_pio_reads``)
+     - ``top_link_stall_pio_reads`` shows the symptom (a PIO write on the
+       live port waits 187 cycles during the stall) and fails (*Known
+       issues*). Whether the held credits are its cause has not been traced
    * - 26
      - A join commits while a read is open. The new slice fetched nothing for
        that slot but was counted at the verdict, so it was voted out for a

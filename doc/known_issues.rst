@@ -514,12 +514,18 @@ Verification
 
 * ``top_random`` joins the first slice to leave, fills the ring, raises an
   access-table parity error and a late failover, and halts in DMR only in
-  the long seeds that set those knobs. It turns the program's ring consumer
-  writes into scratch writes while the ring is in use, and with joins also
-  the program's join and ``HUB_ID`` accesses, because the reference model
-  follows neither a join nor the live mask it changes. The joined slice is
-  checked against the survivor's memory and its own responses, not by the
-  inbound order checks.
+  the long seeds that set those knobs. Only the eight story seeds
+  (``top_random_story_seed21`` to ``_seed28``) have all of them in one run,
+  and they end in the halt, so their ring, reflection and joined-slice
+  checks are made while the slices are held before the final miscompare,
+  not at the end. It turns the program's ring consumer writes into scratch
+  writes while the ring is in use, and with joins also the program's join
+  and ``HUB_ID`` accesses, because the reference model does not follow the
+  join register or the live mask that ``HUB_ID`` returns. The joined slice
+  is checked against the survivor's memory and its own responses, not by
+  the inbound order checks. Whether the parity error of a run falls while a
+  receive channel is inside a packet is seen only by the cover point
+  ``c_acc_parity_mid_burst``, not checked by the test.
 * ``top_read_throughput``, with 24 reads in flight, saw one ``READ_REQ``
   copy refused. It checks refusals only when all 32 slots are in use, so it
   does not fail on it.

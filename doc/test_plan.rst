@@ -861,6 +861,9 @@ Rendezvous rounds
      - a ring of *N* entries, which fills
    * - ``+dmr_halt``
      - no probation bit, so the second vote-out halts the hub
+   * - ``+halt_last``
+     - with ``+joins``, the vote-outs come before the joins and the run ends
+       in a DMR miscompare without a probation bit, see below
 
 ``top_random`` is listed at seeds 1 and 2, and ``top_random_noreads_seed4``
 leaves out the PIO remote reads (``+read_weight=0``). ``top_random_short``
@@ -939,11 +942,35 @@ Halt (``+dmr_halt``)
    checks ``EVT_HALT`` and the responses and ends without the completion
    checks.
 
+Whole story (``+halt_last``)
+   Every corner case of the requirements in one run, each at a random op.
+   One slice lags past the skew limit in the first quarter of the program
+   while the other two agree. A second slice, the only one with a probation
+   bit, then writes other data than the third in DMR and is voted out, which
+   leaves the hub in simplex. The first slice joins three times as described
+   above, with both commits placed between that miscompare and the last
+   tenth of the program. The parity error comes in the first quarter and the
+   late failover before the last tenth. Every slice is then held before a
+   write at 85% to 90% of the program, the peers stop sending, and once the
+   traffic has settled the joined slice must hold the survivor's memory, the
+   ring must be full and alike on both live slices, and every rendezvous
+   round before the hold must have been reflected. The slices are released,
+   and one of the two live slices writes other data on that write. With no
+   probation bit the hub must halt there. The test then requires four
+   ``EVT_VOTE_OUT`` (skew, miscompare, the dropped and the failed join), at
+   least two ``EVT_MISCOMPARE``, and ``EVT_SKEW_TIMEOUT``,
+   ``EVT_MEM_TIMEOUT``, ``EVT_ACC_PARITY``, ``EVT_FAILOVER`` and
+   ``EVT_STALE_ACK``, and ``HALT_CAUSE`` must name membership. The reference
+   model takes the joined slice back as live after the successful commit.
+
 The other two corner cases of the requirements, a slice that lags past the
 skew limit while the other two agree and a two-slice miscompare with a
-probation bit, are the two vote-outs of every seed. With joins the first
-slice is back before the second vote-out, which then finds three live
-slices, so the seeds without joins cover the probation case. The long seeds
+probation bit, are the two vote-outs of every seed. Without ``+halt_last``
+the first slice is back before the second vote-out, which then finds three
+live slices, so only the seeds without joins cover the probation case. In
+``top_random_long_seed15`` the halt can come before the late failover is
+due, and the failover then never happens. Every run ends with a seed summary
+of the cycles taken and the event counts behind each case. The long seeds
 run 3,000 ops, 100,000 to 200,000 cycles each:
 
 .. list-table::
@@ -962,6 +989,15 @@ run 3,000 ops, 100,000 to 200,000 cycles each:
      - corners, halt
    * - ``top_random_long_seed16``
      - joins, a ring of 16 entries
+   * - ``top_random_story_seed21`` to ``_seed28``
+     - joins, corners, a ring of 16 entries, halt_last, 5% inbound reads,
+       10% ``INTERRUPT``, 2 rendezvous rounds per 1,000 ops
+
+The eight story seeds ran 140,207 to 174,489 cycles each to the halt and
+took 93 to 166 seconds each in the simulator, measured with ``QTM_JOBS=2
+python3 dv/run_tests.py`` (the runner behind ``make test``) on a shared,
+loaded machine.
+
 ``top_read_fast_answer`` is a directed companion: 400 PIO remote reads that
 the peers answer at once, with no gaps on the receive channels and, with
 ``+busy``, short inbound writes from both peers at the same time. No read may
@@ -1251,6 +1287,14 @@ invariants above.
    * - ``top_join_write_stall_channel``
      - The same with the joining slice holding ``awready`` and ``wready``
        low instead. Listed as failing, see *Known issues*
+   * - ``top_live_write_stall``
+     - Slice 2, live in TMR, withholds its B responses while both peers send
+       300 writes each. The memory timeouts are at their reset value of
+       8,192 cycles, and the peers give up after seven sends 4,096 cycles
+       apart, as with the reset values. Slice 2 must be voted out within the
+       write timeout (plus 300 cycles for polling) of its first B owed, no
+       peer may give up, and every acknowledged write must reach slices 0
+       and 1 in one order
 
 Protocol model cases
 --------------------

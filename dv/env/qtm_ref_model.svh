@@ -29,6 +29,9 @@ class qtm_ref_model;
   qtm_pio_op slice_ops[NumSlices][$];
   int absent_from[NumSlices] = '{-1, -1, -1};
 
+  // A slice that left and joins again becomes live after the commit op given here
+  int join_at[NumSlices] = '{-1, -1, -1};
+
   // Outputs
   qtm_expect_op outcomes[$];
   qtm_packet packets[NumPeers][$];
@@ -178,7 +181,8 @@ class qtm_ref_model;
     for (int s = 0; s < NumSlices; s++) begin
       copies[s] = null;
       if (!live[s]) continue;
-      if (absent_from[s] >= 0 && result.index >= absent_from[s]) continue;
+      if (absent_from[s] >= 0 && result.index >= absent_from[s] && !(join_at[s] >= 0 && result.index > join_at[s]))
+        continue;
       copies[s] = copy_of(s, result.index, 0);
       if (copies[s] != null) present.push_back(s);
     end
@@ -282,6 +286,7 @@ class qtm_ref_model;
         halt = 1;
         halt_op = k;
       end
+      for (int s = 0; s < NumSlices; s++) if (join_at[s] == k && !live[s] && !halt) live[s] = 1;
     end
     final_live = live;
 

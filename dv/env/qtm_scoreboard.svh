@@ -399,7 +399,11 @@ class qtm_scoreboard;
         if (!op.is_write() && result.rsp_beats != op.axlen + 1)
           report($sformatf("%s: %0d R beats", where, result.rsp_beats));
         case (want)
-          EXP_OKAY: if (resp != RSP_OKAY) report($sformatf("%s: response %0d, expected OKAY", where, resp));
+          // An op that must be answered OKAY shows the slice live at that point, as after a join
+          EXP_OKAY: begin
+            if (resp != RSP_OKAY) report($sformatf("%s: response %0d, expected OKAY", where, resp));
+            else saw_error = 0;
+          end
           EXP_SLVERR: if (resp != RSP_SLVERR) report($sformatf("%s: response %0d, expected SLVERR", where, resp));
           default: begin
             // An invalid op is answered SLVERR whether or not the slice is out yet

@@ -205,6 +205,51 @@ task automatic test_join_write_stall(); /*verilator no_inline_task*/
   finish_test();
 endtask
 
+// A live slice withholds its B responses while both peers send, with the memory timeouts at their reset
+// value and the peers giving up after the reset ACK timeout and seven sends. The slice must be voted out
+// within the write timeout, before any peer gives up, and no acknowledged write may be lost.
+task automatic test_live_write_stall(); /*verilator no_inline_task*/
+  bit done;
+  longint stall_from;
+  longint dropped;
+  cfg.mem_write_timeout = 8192;
+  cfg.mem_read_timeout = 8192;
+  cfg.peer_ack_timeout = 4096;
+  cfg.peer_max_sends = 7;
+  cfg.weight_read = 0;
+  cfg.peer_len_max = 64;
+  start_program(20);
+  bring_up();
+  env.run_slices();
+  $display("[%0d] %s: program done, both peers start sending", cycle, test_name);
+  fork
+    feed_peer_writes(300, done);
+    begin
+      // Stall slice 2 once the writes flow, and time its vote-out from its first B owed
+      while (env.sb.inbound[0].size() + env.sb.inbound[1].size() < 40) @(posedge clk_i);
+      env.mems[2].hold_b = 1;
+      while (env.mems[2].b_q.size() == 0) @(posedge clk_i);
+      stall_from = cycle;
+      $display("[%0d] %s: slice 2 withholds its B responses", cycle, test_name);
+      wait_members(3'b011, 3'b000, "live slice stalled on a write");
+      dropped = cycle;
+      $display("[%0d] %s: slice 2 voted out %0d cycles after its first B owed (write timeout %0d)", cycle, test_name,
+               dropped - stall_from, cfg.mem_write_timeout);
+      if (dropped - stall_from > cfg.mem_write_timeout + 300)
+        fail($sformatf("voted out %0d cycles after the stall, limit %0d", dropped - stall_from, cfg.mem_write_timeout));
+    end
+  join
+  env.mems[2].hold_b = 0;
+  expect_live(3'b011);
+  env.wait_quiet(800);
+  expect_no_give_up();
+  foreach (env.fabric.peers[p]) env.fabric.peers[p].check_give_ups();
+  expect_event(EVT_MEM_TIMEOUT, 1, 1);
+  expect_event(EVT_VOTE_OUT, 1, 1);
+  expect_event(EVT_HALT, 0, 0);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_cover_test(string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -213,6 +258,7 @@ task automatic run_cover_test(string name, output bit found); /*verilator no_inl
     "top_reference_left": test_reference_left();
     "top_replay_reference": test_replay_reference();
     "top_join_write_stall": test_join_write_stall();
+    "top_live_write_stall": test_live_write_stall();
     default: found = 1'b0;
   endcase
 endtask

@@ -19,10 +19,13 @@ class qtm_random_knobs;
   int unsigned rendezvous_per_thousand = 0;
   bit joins = 0;
 
-  // A ring small enough to fill, the corner cases at random times, and a halt by a two-slice miscompare
+  // A ring small enough to fill, the corner cases at random times, and a halt by a two-slice miscompare.
+  // With halt_last the lag comes first, the divergence follows in DMR with its probation bit, the joins
+  // follow in simplex, and the run ends with a DMR miscompare without a probation bit.
   int unsigned ring_size = 0;
   bit corners = 0;
   bit dmr_halt = 0;
+  bit halt_last = 0;
 
   function void from_plusargs();
     int value;
@@ -40,6 +43,7 @@ class qtm_random_knobs;
     if ($value$plusargs("ring_size=%d", value)) ring_size = value;
     if ($test$plusargs("corners")) corners = 1;
     if ($test$plusargs("dmr_halt")) dmr_halt = 1;
+    if ($test$plusargs("halt_last")) halt_last = 1;
   endfunction
 endclass
 
@@ -121,6 +125,10 @@ int random_rejoined = -1;
 int random_commit_fail = -1;
 int random_commit_ok = -1;
 bit random_halted;
+bit random_feed_paused;
+int random_halt_op = -1;
+int random_halt_slice = -1;
+int random_rounds_due = -1;
 
 // Keep the peers supplied with inbound writes until each has sent its share. Each write may bring a
 // READ_REQ and an INTERRUPT along; the dice are not thrown at zero percent, so a run without them
@@ -130,6 +138,7 @@ task automatic feed_peer_writes(int unsigned per_peer, ref bit done, input int u
   int unsigned queued[NumPorts] = '{0, 0};
   done = 0;
   while ((queued[0] < per_peer || queued[1] < per_peer) && !random_halted) begin
+    while (random_feed_paused) @(posedge clk_i);
     foreach (env.fabric.peers[p]) begin
       if (queued[p] < per_peer && env.fabric.peers[p].pending.size() < 3) begin
         env.queue_peer_writes(p, 1, 1);
@@ -553,16 +562,49 @@ task automatic random_membership(qtm_random_knobs knobs, int first_out);
   env.slices[slice].abandon = 0;
   env.ref_model.slice_ops[slice] = ops;
   env.ref_model.slice_expect[slice] = expect_list;
+
+  // With halt_last every slice stops ahead of the final miscompare until the checks there are done
+  if (knobs.halt_last) env.slices[slice].hold_before = resume + random_halt_op - random_commit_ok;
   fork
     env.slices[slice].run_program();
   join_none
-  foreach (env.slices[s]) if (s != slice) env.slices[s].hold_before = -1;
+  foreach (env.slices[s]) if (s != slice) env.slices[s].hold_before = knobs.halt_last ? random_halt_op : -1;
   do begin
     repeat (100) @(posedge clk_i);
     env.regs.read_status(status);
   end while (!status[qtm_reg_pkg::StatusLiveLsb+slice] && !halt_o);
   random_rejoined = slice;
   $display("[%0d] %s: slice %0d joined again, STATUS %08h", cycle, test_name, slice, status);
+  if (knobs.halt_last) random_quiesce(knobs, slice);
+endtask
+
+// Hold every slice ahead of the final miscompare and the peers' writes, let the traffic settle, and
+// check the joined slice, the reflections and the ring while the hub is still running
+task automatic random_quiesce(qtm_random_knobs knobs, int slice);
+  int rounds_done;
+  while ((random_progress() < random_halt_op || env.slices[slice].results.size() < env.slices[slice].hold_before) &&
+         !halt_o)
+    @(posedge clk_i);
+  random_feed_paused = 1;
+  if (knobs.inbound_read_percent != 0) wait_reads(600000);
+  env.wait_quiet(800, 600000);
+  $display("[%0d] %s: slices held before op %0d and traffic settled, checking the joined slice and the ring", cycle,
+           test_name, random_halt_op);
+  check_same_memory(random_survivor, slice, "joined slice before the final miscompare");
+  if (knobs.rendezvous_per_thousand != 0) begin
+    rounds_done = check_random_blocks();
+    if (rounds_done != random_rounds_due)
+      fail($sformatf("%0d of %0d rendezvous rounds before op %0d completed", rounds_done, random_rounds_due,
+                     random_halt_op));
+  end
+  if (knobs.interrupt_percent != 0) begin
+    check_random_ring(random_ring_fill ? knobs.ring_size : RandomRingSize, rounds_done);
+    if (random_ring_fill) expect_event(EVT_RING_OVERFLOW, 1);
+  end
+  foreach (env.slices[s]) env.slices[s].hold_before = -1;
+  random_feed_paused = 0;
+  $display("[%0d] %s: slices released, slice %0d miscompares at op %0d with no probation bit", cycle, test_name,
+           random_halt_slice, random_halt_op);
 endtask
 
 // Every feature at once on one long program, checked by the scoreboard's three invariants
@@ -588,6 +630,7 @@ task automatic test_random(); /*verilator no_inline_task*/
   knobs.from_plusargs();
   if (knobs.joins && (knobs.dmr_halt || !knobs.diverge || !knobs.lag_out))
     $fatal(1, "%s: joins need both vote-outs and no halt", test_name);
+  if (knobs.halt_last && !knobs.joins) $fatal(1, "%s: halt_last needs joins", test_name);
   uses_ring = knobs.interrupt_percent != 0 || knobs.rendezvous_per_thousand != 0;
   random_ring_fill = knobs.ring_size != 0;
   random_corners = knobs.corners;
@@ -624,14 +667,23 @@ task automatic test_random(); /*verilator no_inline_task*/
   if (knobs.rendezvous_per_thousand != 0) plan_rounds(knobs.rendezvous_per_thousand);
   if (uses_ring) keep_consumer();
   order = seed % 2;
-  if (knobs.diverge) begin
+  if (knobs.halt_last) begin
+    // The lag, then the divergence in DMR, then the joins, then the final miscompare, each at a random op
+    cfg.diverge_slice = seed % NumSlices;
+    lag_slice = (cfg.diverge_slice + 1 + (seed / 2) % 2) % NumSlices;
+    lag_op = $urandom_range(knobs.ops / 4, knobs.ops / 8);
+    diverge_op = data_write_from($urandom_range(knobs.ops * 2 / 5, lag_op + knobs.ops / 10));
+    cfg.diverge_op = diverge_op;
+    random_halt_op = data_write_from($urandom_range(knobs.ops * 9 / 10, knobs.ops * 17 / 20));
+    if (random_halt_op >= knobs.ops) $fatal(1, "%s: no write left for the final miscompare", test_name);
+  end else if (knobs.diverge) begin
     cfg.diverge_slice = seed % NumSlices;
     diverge_op = data_write_from(knobs.ops * (order == 0 ? 1 : 2) / 3);
     if (diverge_op >= knobs.ops) diverge_op = -1;
     cfg.diverge_op = diverge_op;
     if (diverge_op < 0) cfg.diverge_slice = -1;
   end
-  if (knobs.lag_out) begin
+  if (knobs.lag_out && !knobs.halt_last) begin
     lag_slice = (cfg.diverge_slice < 0 ? 0 : cfg.diverge_slice) + 1 + (seed / 2) % 2;
     lag_slice = lag_slice % NumSlices;
     lag_op = knobs.ops * (order == 0 ? 2 : 1) / 3 + $urandom_range(50);
@@ -653,7 +705,14 @@ task automatic test_random(); /*verilator no_inline_task*/
     int first_out = diverge_op < lag_op ? diverge_op : lag_op;
     int second_out = diverge_op < lag_op ? lag_op : diverge_op;
     random_join_slice = diverge_op < lag_op ? cfg.diverge_slice : lag_slice;
-    plan_joins(first_out, second_out);
+    // With halt_last the commits follow both vote-outs and the joined slice votes again
+    if (knobs.halt_last) begin
+      plan_joins(diverge_op, random_halt_op);
+      env.ref_model.join_at[random_join_slice] = random_commit_ok;
+      random_halt_slice = (seed / 4) % 2 == 0 ? random_survivor : random_join_slice;
+    end else begin
+      plan_joins(first_out, second_out);
+    end
     cfg.mem_write_timeout = 4000;
     $display("%s: slice %0d joins again, commits at ops %0d and %0d", test_name, random_join_slice,
              random_commit_fail, random_commit_ok);
@@ -664,6 +723,21 @@ task automatic test_random(); /*verilator no_inline_task*/
   env.deal(skews);
   deal_rounds();
   if (lag_op >= 0) env.slices[lag_slice].pause[lag_op] = cfg.skew_limit + 3000;
+
+  // The final miscompare: one of the two slices live then writes other data, and neither is on probation
+  if (knobs.halt_last) begin
+    qtm_pio_op other = env.slices[random_halt_slice].ops[random_halt_op].clone();
+    other.data = ~other.data;
+    other.wdata[0] = other.data;
+    env.slices[random_halt_slice].ops[random_halt_op] = other;
+    env.ref_model.slice_ops[random_halt_slice][random_halt_op] = other;
+    env.ref_model.predict();
+    if (!env.ref_model.halt || env.ref_model.halt_op != random_halt_op)
+      $fatal(1, "%s: the reference model halts at op %0d, planned %0d", test_name, env.ref_model.halt_op,
+             random_halt_op);
+    random_rounds_due = 0;
+    foreach (round_at[r]) if (round_at[r] + 4 <= random_halt_op) random_rounds_due++;
+  end
 
   // Lags within the skew limit on any slice, away from the vote-outs
   for (int i = 0; i < knobs.lags_within; i++) begin
@@ -678,6 +752,9 @@ task automatic test_random(); /*verilator no_inline_task*/
            knobs.peer_writes, knobs.fault_percent, cfg.probation);
   $display("%s: slice %0d diverges at op %0d, slice %0d lags past the skew limit at op %0d, expect live %03b",
            test_name, cfg.diverge_slice, diverge_op, lag_slice, lag_op, env.ref_model.final_live);
+  if (knobs.halt_last)
+    $display("%s: slice %0d rejoins with commits at ops %0d and %0d, slice %0d miscompares at op %0d in DMR", test_name,
+             random_join_slice, random_commit_fail, random_commit_ok, random_halt_slice, random_halt_op);
   if (uses_ring || knobs.inbound_read_percent != 0)
     $display("%s: %0d%% inbound reads, %0d%% INTERRUPTs per inbound write, %0d rendezvous rounds at ops %p",
              test_name, knobs.inbound_read_percent, knobs.interrupt_percent, random_rounds.size(), round_at);
@@ -709,10 +786,13 @@ task automatic test_random(); /*verilator no_inline_task*/
     env.run_slices();
     feed_peer_writes(knobs.peer_writes, feeding_done, knobs.inbound_read_percent, knobs.interrupt_percent);
     if (knobs.joins || knobs.corners) random_membership(knobs, diverge_op < lag_op ? diverge_op : lag_op);
-    if (knobs.corners) random_late_failover($urandom_range(knobs.ops * 3 / 4, knobs.ops / 4));
+    if (knobs.corners)
+      random_late_failover($urandom_range(knobs.halt_last ? random_halt_op - 100 : knobs.ops * 3 / 4, knobs.ops / 4));
   join
   if (random_halted) begin
     drop_peer_traffic();
+    if (knobs.halt_last) random_halt_checks(knobs);
+    random_summary(knobs, started);
     expect_event(EVT_HALT, 1);
     finish_test(0);
   end
@@ -773,7 +853,47 @@ task automatic test_random(); /*verilator no_inline_task*/
   end else if (knobs.joins) begin
     fail("the third join did not complete");
   end
+  random_summary(knobs, started);
   finish_test();
+endtask
+
+// Events that a halt_last run must have counted by its halt; the checks at the hold came before
+task automatic random_halt_checks(qtm_random_knobs knobs);
+  bit [ApbDataWidth-1:0] cause;
+  if (random_rejoined < 0) fail("the third join did not complete before the halt");
+  if (env.ref_model.halt_op != random_halt_op) fail($sformatf("halt predicted at op %0d", env.ref_model.halt_op));
+  expect_event(EVT_VOTE_OUT, 4, 4);
+  expect_event(EVT_SKEW_TIMEOUT, 1);
+  expect_event(EVT_MISCOMPARE, 2);
+  expect_event(EVT_MEM_TIMEOUT, 1);
+  if (knobs.corners) begin
+    expect_event(EVT_ACC_PARITY, 1);
+    expect_event(EVT_FAILOVER, 1);
+    expect_event(EVT_STALE_ACK, 1);
+  end
+  env.apb.read(qtm_reg_pkg::RegHaltCause, cause);
+  if (!cause[qtm_reg_pkg::HaltCauseHaltedLsb] || !cause[qtm_reg_pkg::HaltCauseMemberLsb])
+    fail($sformatf("HALT_CAUSE %08h, expected halted by membership", cause));
+  foreach (env.fabric.peers[p]) env.fabric.peers[p].check_give_ups();
+
+  // The joined slice missed writes while it was out, so the inbound order checks leave it out
+  env.ref_model.final_live[random_rejoined] = 1;
+  cfg.live_mask[random_rejoined] = 0;
+endtask
+
+// What the run did, read from the event counters and the membership story
+task automatic random_summary(qtm_random_knobs knobs, longint started);
+  int unsigned counts[6];
+  string story = "";
+  evt_code_e codes[6] = '{EVT_SKEW_TIMEOUT, EVT_MISCOMPARE, EVT_MEM_TIMEOUT, EVT_ACC_PARITY, EVT_FAILOVER,
+                          EVT_RING_OVERFLOW};
+  foreach (codes[i]) read_event(codes[i], counts[i]);
+  if (random_rejoined >= 0) story = {story, " stalled, failed and successful joins;"};
+  if (knobs.halt_last && halt_o) story = {story, " DMR miscompares with and without a probation bit;"};
+  $display("[%0d] %s: seed summary: %0d cycles, skew vote-outs %0d, miscompares %0d, write timeouts %0d", cycle,
+           test_name, cycle - started, counts[0], counts[1], counts[2]);
+  $display("[%0d] %s: seed summary: parity errors %0d, failovers %0d, ring overflows %0d, halted %0d;%s", cycle,
+           test_name, counts[3], counts[4], counts[5], halt_o, story);
 endtask
 
 // Liveness -----------------------------------------------------------------
