@@ -299,8 +299,9 @@ updated. The model runs are those reported in *Protocol models*.
      - Once an inserted op is due, at most three accepted ops pass ahead of
        it. It then takes the next place, and acceptance is refused for that
        cycle if its queue is full.
-     - ``rdv_irq`` (the bound). ``top_ring_event_order`` passes but does not
-       reach the bound at the top level
+     - ``rdv_irq`` (the bound), ``top_ring_stream_events`` (the bound at the
+       top level, with acceptance taking about one packet a cycle).
+       ``top_ring_event_order`` passes but does not reach the bound
    * - 25
      - During a link stall a requester still bound to the down port keeps its
        read credits in that port's table, which then always has packets to
@@ -477,7 +478,9 @@ updated. The model runs are those reported in *Protocol models*.
        valid on the link. Its beats still retire it in order, and the table
        fails it as before.
      - ``top_retry_dest_reset`` (a retry behind a held ACK when its
-       destination is reset)
+       destination is reset), ``top_handoff_dest_reset`` and
+       ``top_handoff_dest_down`` (a resend whose first beat is already valid
+       completes, is counted failed and may arrive once)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -605,9 +605,16 @@ Verification
   ``c_probation_clear``, ``c_verdict_dmr_reference_left``,
   ``c_verdict_simplex_refetch``, ``c_verdict_replay_refetch``,
   ``c_verdict_replay_simplex``, ``c_join_write_stall`` and
-  ``c_join_dropped_on_write``. The join tests were among the tests that had
-  passed, so the two join points are not reached by ``top_join_stall`` as
-  the points are written.
+  ``c_join_dropped_on_write``. The two join points did not match the event
+  they name: the stall point counted only AW and W held low, while the write
+  timeout acts on a withheld B, and the drop point looked for the joining
+  bit in the cycle of the vote-out event, which the hub records one cycle
+  after clearing that bit. Both were changed, and the tests of
+  ``dv/top/tb_top_cover_tests.svh`` were written for the other five. A
+  coverage run of six of those tests and ``top_join_stall`` alone
+  (``python3 dv/run_tests.py --coverage --quick-build`` with the test names,
+  then ``python3 dv/coverage_report.py --partial``) hit all seven points.
+  The whole list has not been run with coverage since.
 
 Other units
 ~~~~~~~~~~~

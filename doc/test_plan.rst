@@ -229,7 +229,8 @@ count, and the three ``replicator`` tests had not run yet.
      - 1,367 of 1,382 (98.9%)
 
 In the same partial report 69 of the 76 cover points below were hit. The
-seven that were not are listed in *Known issues*.
+seven that were not are listed in *Known issues*, with the later run that
+hit them.
 
 The functional cover points are ``cover property`` statements in
 ``dv/cover/qtm_cover.sv``, bound into ``qtm_top`` by
