@@ -288,8 +288,8 @@ updated. The model runs are those reported in *Protocol models*.
      - ``top_live_write_stall`` (a live slice withholds B under writes from
        both peers, with the timeouts at their reset values),
        ``top_join_write_stall`` (a joining slice does the same).
-       ``top_join_write_stall_channel``, in which the joining slice holds AW
-       and W low instead, fails (*Known issues*)
+       ``top_join_write_stall_channel`` and ``top_live_write_stall_channel``,
+       in which the slice holds AW and W low instead, fail (*Known issues*)
    * - 24
      - A stream of accepted ops every cycle put off hub events and
        reflection blocks without bound, so an ``INTERRUPT`` accepted after a

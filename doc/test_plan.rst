@@ -1296,6 +1296,9 @@ invariants above.
        write timeout (plus 300 cycles for polling) of its first B owed, no
        peer may give up, and every acknowledged write must reach slices 0
        and 1 in one order
+   * - ``top_live_write_stall_channel``
+     - The same with slice 2 holding ``awready`` and ``wready`` low instead.
+       Listed as failing, see *Known issues*
 
 Protocol model cases
 --------------------

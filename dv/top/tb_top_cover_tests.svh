@@ -158,6 +158,7 @@ endtask
 // writing meanwhile, and its port must drain afterwards.
 task automatic test_join_write_stall(); /*verilator no_inline_task*/
   string hold = "b";
+  int errors_before;
   int log_start;
   int info;
   int live_writes;
@@ -179,13 +180,16 @@ task automatic test_join_write_stall(); /*verilator no_inline_task*/
   stall_from = cycle;
   $display("[%0d] %s: slice 2 stalls on a replicated write (%s)", cycle, test_name,
            hold == "w" ? "AW and W held low" : "B withheld");
+  errors_before = test_errors;
   wait_members(3'b011, 3'b000, "joining slice stalled on a write");
   dropped = cycle;
   live_writes = env.mems[0].log.size() - live_writes;
-  $display("[%0d] %s: slice 2 dropped %0d cycles after its write stalled, slice 0 took %0d writes meanwhile", cycle,
-           test_name, dropped - stall_from, live_writes);
-  if (dropped - stall_from > cfg.mem_write_timeout + 300)
-    fail($sformatf("dropped %0d cycles after the stall, limit %0d", dropped - stall_from, cfg.mem_write_timeout));
+  if (test_errors == errors_before) begin
+    $display("[%0d] %s: slice 2 dropped %0d cycles after its write stalled, slice 0 took %0d writes meanwhile", cycle,
+             test_name, dropped - stall_from, live_writes);
+    if (dropped - stall_from > cfg.mem_write_timeout + 300)
+      fail($sformatf("dropped %0d cycles after the stall, limit %0d", dropped - stall_from, cfg.mem_write_timeout));
+  end
   if (live_writes == 0) fail("the live slices took no write while slice 2 stalled");
 
   // The held write drains once the slice answers again, and the port completes a soft reset
@@ -205,11 +209,14 @@ task automatic test_join_write_stall(); /*verilator no_inline_task*/
   finish_test();
 endtask
 
-// A live slice withholds its B responses while both peers send, with the memory timeouts at their reset
-// value and the peers giving up after the reset ACK timeout and seven sends. The slice must be voted out
-// within the write timeout, before any peer gives up, and no acknowledged write may be lost.
+// A live slice withholds its B responses (+hold=w: holds AW and W low) while both peers send, with the
+// memory timeouts at their reset value and the peers giving up after the reset ACK timeout and seven
+// sends. The slice must be voted out within the write timeout, before any peer gives up, and no
+// acknowledged write may be lost.
 task automatic test_live_write_stall(); /*verilator no_inline_task*/
+  string hold = "b";
   bit done;
+  int errors_before;
   longint stall_from;
   longint dropped;
   cfg.mem_write_timeout = 8192;
@@ -218,6 +225,7 @@ task automatic test_live_write_stall(); /*verilator no_inline_task*/
   cfg.peer_max_sends = 7;
   cfg.weight_read = 0;
   cfg.peer_len_max = 64;
+  void'($value$plusargs("hold=%s", hold));
   start_program(20);
   bring_up();
   env.run_slices();
@@ -227,19 +235,31 @@ task automatic test_live_write_stall(); /*verilator no_inline_task*/
     begin
       // Stall slice 2 once the writes flow, and time its vote-out from its first B owed
       while (env.sb.inbound[0].size() + env.sb.inbound[1].size() < 40) @(posedge clk_i);
-      env.mems[2].hold_b = 1;
-      while (env.mems[2].b_q.size() == 0) @(posedge clk_i);
+      if (hold == "w") begin
+        env.mems[2].hold_w = 1;
+        while (!env.mems[2].vif.awvalid && !env.mems[2].vif.wvalid) @(posedge clk_i);
+      end else begin
+        env.mems[2].hold_b = 1;
+        while (env.mems[2].b_q.size() == 0) @(posedge clk_i);
+      end
       stall_from = cycle;
-      $display("[%0d] %s: slice 2 withholds its B responses", cycle, test_name);
+      $display("[%0d] %s: slice 2 %s", cycle, test_name, hold == "w" ? "holds AW and W low" : "withholds its B");
+      errors_before = test_errors;
       wait_members(3'b011, 3'b000, "live slice stalled on a write");
       dropped = cycle;
-      $display("[%0d] %s: slice 2 voted out %0d cycles after its first B owed (write timeout %0d)", cycle, test_name,
-               dropped - stall_from, cfg.mem_write_timeout);
-      if (dropped - stall_from > cfg.mem_write_timeout + 300)
-        fail($sformatf("voted out %0d cycles after the stall, limit %0d", dropped - stall_from, cfg.mem_write_timeout));
+      if (test_errors == errors_before) begin
+        $display("[%0d] %s: slice 2 voted out %0d cycles after its write stalled (write timeout %0d)", cycle,
+                 test_name, dropped - stall_from, cfg.mem_write_timeout);
+        if (dropped - stall_from > cfg.mem_write_timeout + 300)
+          fail($sformatf("voted out %0d cycles after the stall, limit %0d", dropped - stall_from,
+                         cfg.mem_write_timeout));
+      end
+
+      // Let the slice answer again, so that a missing vote-out ends the test instead of stopping the peers
+      env.mems[2].hold_b = 0;
+      env.mems[2].hold_w = 0;
     end
   join
-  env.mems[2].hold_b = 0;
   expect_live(3'b011);
   env.wait_quiet(800);
   expect_no_give_up();
