@@ -525,9 +525,11 @@ Verification
   and ``HUB_ID`` accesses, because the reference model does not follow the
   join register or the live mask that ``HUB_ID`` returns. The joined slice
   is checked against the survivor's memory and its own responses, not by
-  the inbound order checks. Whether the parity error of a run falls while a
-  receive channel is inside a packet is seen only by the cover point
-  ``c_acc_parity_mid_burst``, not checked by the test.
+  the inbound order checks. Only the story seeds commit the bad access-table
+  entry while a long write is on a receive channel. In the other seeds
+  with ``+corners`` the error falls at a random point of the traffic, and
+  whether a channel is then inside a packet is seen only by the cover point
+  ``c_acc_parity_mid_burst``.
 * ``top_read_throughput``, with 24 reads in flight, saw one ``READ_REQ``
   copy refused. It checks refusals only when all 32 slots are in use, so it
   does not fail on it.

@@ -950,8 +950,11 @@ Whole story (``+halt_last``)
    bit, then writes other data than the third in DMR and is voted out, which
    leaves the hub in simplex. The first slice joins three times as described
    above, with both commits placed between that miscompare and the last
-   tenth of the program. The parity error comes in the first quarter and the
-   late failover before the last tenth. Every slice is then held before a
+   tenth of the program. The parity error comes in the first quarter. The
+   bad entry is staged first and committed once the first beat of a
+   ``WRITE`` of 256 bytes or more from that peer has been taken, and that
+   write must still be on its receive channel when the commit has been
+   taken. The late failover comes before the last tenth. Every slice is then held before a
    write at 85% to 90% of the program, the peers stop sending, and once the
    traffic has settled the joined slice must hold the survivor's memory, the
    ring must be full and alike on both live slices, and every rendezvous
@@ -994,10 +997,12 @@ run 3,000 ops, 100,000 to 200,000 cycles each:
      - joins, corners, a ring of 16 entries, halt_last, 5% inbound reads,
        10% ``INTERRUPT``, 2 rendezvous rounds per 1,000 ops
 
-The eight story seeds ran 140,207 to 174,489 cycles each to the halt and
-took 93 to 166 seconds each in the simulator, measured with ``QTM_JOBS=2
+The eight story seeds ran 147,637 to 170,176 cycles each to the halt and
+took 56 to 101 seconds each in the simulator, measured with ``QTM_JOBS=2
 python3 dv/run_tests.py`` (the runner behind ``make test``) on a shared,
-loaded machine.
+loaded machine. For comparison, ``top_random_seed1`` and
+``top_random_lossy_seed3`` ran 830,320 and 827,430 cycles in 147 and 153
+seconds the same way, with neither joins nor the corner cases.
 
 ``top_read_fast_answer`` is a directed companion: 400 PIO remote reads that
 the peers answer at once, with no gaps on the receive channels and, with

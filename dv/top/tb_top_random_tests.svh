@@ -448,16 +448,73 @@ task automatic random_wait_joining(int slice, bit joining, bit started, longint 
   else $display("[%0d] %s: %s, JOINING %03h", cycle, test_name, what, value);
 endtask
 
-// Store a peer's window with bad parity while its packets arrive, and repair it once it is reported
-task automatic random_parity_error(int peer);
+// Receive channel and state of the long write that a mid-burst parity error waits for
+int burst_port = -1;
+bit burst_open;
+bit random_parity_mid_burst;
+
+// Wait for the first beat of a WRITE of 256 bytes or more from node, and follow it to its last beat
+task automatic watch_long_write(bit [NodeWidth-1:0] node);
+  bit within_packet[NumPorts] = '{0, 0};
+  burst_port = -1;
+  while (burst_port < 0) begin
+    @(posedge clk_i);
+    foreach (env.fabric.sources[p]) begin
+      virtual qtm_tb_stream_if vif = env.fabric.sources[p].vif;
+      if (!(vif.tvalid && vif.tready)) continue;
+      if (burst_port < 0 && !within_packet[p] && !vif.tlast && vif.tdata[15:8] == node &&
+          vif.tdata[18:16] == PKT_WRITE && vif.tdata[63:54] >= 10'd256)
+        burst_port = p;
+      within_packet[p] = !vif.tlast;
+    end
+  end
+  burst_open = 1;
+  fork
+    begin
+      virtual qtm_tb_stream_if vif = env.fabric.sources[burst_port].vif;
+      do @(posedge clk_i); while (!(vif.tvalid && vif.tready && vif.tlast));
+      burst_open = 0;
+    end
+  join_none
+endtask
+
+// Store a peer's window with bad parity while its packets arrive, and repair it once it is reported.
+// With mid_burst the entry is staged first and committed while a long write of that peer is on a
+// receive channel, which must still be open when the commit has been taken.
+task automatic random_parity_error(int peer, bit mid_burst = 0);
   bit [ApbDataWidth-1:0] value;
   int unsigned count_before;
   int unsigned count;
   longint start;
   read_event(EVT_ACC_PARITY, count_before);
   env.apb.write(qtm_reg_pkg::RegAccCmd, 1 << qtm_reg_pkg::AccCmdInjectParityLsb);
-  env.regs.window(cfg.in_window[peer], cfg.peer_node[peer], cfg.in_base[peer], cfg.in_size, 1, 1);
-  $display("[%0d] %s: window %0d of peer %0d stored with bad parity", cycle, test_name, cfg.in_window[peer], peer);
+  if (mid_burst) begin
+    byte unsigned data[$];
+    bit [ApbDataWidth-1:0] flags = 0;
+    flags[qtm_reg_pkg::AccFlagsValidLsb] = 1;
+    flags[qtm_reg_pkg::AccFlagsReadLsb] = 1;
+    flags[qtm_reg_pkg::AccFlagsWriteLsb] = 1;
+    flags[qtm_reg_pkg::AccFlagsSrcNodeLsb+:8] = cfg.peer_node[peer];
+    flags[qtm_reg_pkg::AccFlagsSrcMaskLsb+:8] = 8'hff;
+    env.apb.write(qtm_reg_pkg::RegAccIndex, cfg.in_window[peer]);
+    env.apb.write(qtm_reg_pkg::RegAccFlags, flags);
+    env.apb.write(qtm_reg_pkg::RegAccBaseLo, cfg.in_base[peer][31:0]);
+    env.apb.write(qtm_reg_pkg::RegAccBaseHi, 32'(cfg.in_base[peer][MemAddrWidth-1:32]));
+    env.apb.write(qtm_reg_pkg::RegAccSize, cfg.in_size);
+    for (int b = 0; b < MaxPayloadBytes; b++) data.push_back(8'($urandom()));
+    env.fabric.peers[peer].queue_write(cfg.in_window[peer], $urandom_range(cfg.in_span - MaxPayloadBytes), data);
+    watch_long_write(cfg.peer_node[peer]);
+    env.apb.write(qtm_reg_pkg::RegAccCmd, 1 << qtm_reg_pkg::AccCmdCommitLsb);
+    do env.apb.read(qtm_reg_pkg::RegAccCmd, value); while (value[qtm_reg_pkg::AccCmdBusyLsb]);
+    $display("[%0d] %s: window %0d of peer %0d committed with bad parity while a long write is %s on port %0d",
+             cycle, test_name, cfg.in_window[peer], peer, burst_open ? "still" : "no longer", burst_port);
+    if (!burst_open) fail("the long write had ended before the bad entry was committed");
+    random_parity_mid_burst = burst_open;
+  end else begin
+    env.regs.window(cfg.in_window[peer], cfg.peer_node[peer], cfg.in_base[peer], cfg.in_size, 1, 1);
+    $display("[%0d] %s: window %0d of peer %0d stored with bad parity", cycle, test_name, cfg.in_window[peer],
+             peer);
+  end
   env.queue_peer_writes(peer, 3, 1);
   start = cycle;
   do begin
@@ -504,7 +561,7 @@ task automatic random_membership(qtm_random_knobs knobs, int first_out);
   if (knobs.corners) begin
     int at = $urandom_range(first_out * 9 / 10, first_out / 5);
     while (random_progress() < at && !halt_o) @(posedge clk_i);
-    if (!halt_o) random_parity_error($urandom_range(NumPorts - 1));
+    if (!halt_o) random_parity_error($urandom_range(NumPorts - 1), knobs.halt_last);
   end
   if (!knobs.joins) return;
 
@@ -889,6 +946,7 @@ task automatic random_summary(qtm_random_knobs knobs, longint started);
                           EVT_RING_OVERFLOW};
   foreach (codes[i]) read_event(codes[i], counts[i]);
   if (random_rejoined >= 0) story = {story, " stalled, failed and successful joins;"};
+  if (random_parity_mid_burst) story = {story, " parity error committed mid-burst;"};
   if (knobs.halt_last && halt_o) story = {story, " DMR miscompares with and without a probation bit;"};
   $display("[%0d] %s: seed summary: %0d cycles, skew vote-outs %0d, miscompares %0d, write timeouts %0d", cycle,
            test_name, cycle - started, counts[0], counts[1], counts[2]);
