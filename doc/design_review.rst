@@ -17,7 +17,8 @@ the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
-updated. The model runs are those reported in *Protocol models*.
+updated, except those that a row says fail, which are listed in *Known
+issues*. The model runs are those reported in *Protocol models*.
 
 .. list-table::
    :header-rows: 1
