@@ -1250,10 +1250,13 @@ Every test also checks the three invariants above.
 Probation, verdict and join stall tests
 ---------------------------------------
 
-These tests are in ``dv/top/tb_top_cover_tests.svh``. Each reaches a cover
-point that the longer tests did not reach, and checks the outcome that the
-specification gives for it at the ports. Every test also checks the three
-invariants above.
+These tests are in ``dv/top/tb_top_cover_tests.svh``. The probation,
+reference and replay tests reach verdict and probation cover points that the
+longer tests did not reach. The write stall tests reach a slice that stops
+answering under inbound traffic (*Design review*, row 23), and
+``top_join_write_stall`` also reaches the two join stall cover points. Each
+checks the outcome that the specification gives at the ports, and every
+test also checks the three invariants above.
 
 .. list-table::
    :header-rows: 1
