@@ -1046,7 +1046,10 @@ delivered or failed, in order, and never sent after it was failed.
        port. ``EVT_DEST_DOWN`` must count each of the four lost packets once.
        A lost packet whose first beat was valid on a port when the command
        was taken may reach the peer once, and each that does must be matched
-       by a stale ACK. No other lost packet may reach the peer.
+       by a stale ACK. No other lost packet may reach the peer. The test can
+       only see the command taken when it reads ``DEST_CMD.BUSY`` clear (or
+       ``EVT_DEST_DOWN`` counted), a few cycles after the hub took it, so a
+       packet that started in those cycles is not caught.
        ``top_handoff_dest_down`` takes the destination down with an ``ACK
        RESYNC`` instead, and resets it afterwards
    * - ``top_port_return``
