@@ -17,7 +17,8 @@ the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
-updated. The model runs are those reported in *Protocol models*.
+updated, except those that a row says fail, which are listed in *Known
+issues*. The model runs are those reported in *Protocol models*.
 
 .. list-table::
    :header-rows: 1
@@ -286,7 +287,11 @@ updated. The model runs are those reported in *Protocol models*.
      - The reset value of both memory timeouts is now 8,192 cycles, and the
        register guide tells you to keep them below the peers' give-up time.
      - ``top_join_stall_rate`` (a joining slice stalls while both peers
-       send)
+       send), ``top_live_write_stall`` (a live slice withholds B under writes from
+       both peers, with the timeouts at their reset values),
+       ``top_join_write_stall`` (a joining slice does the same).
+       ``top_join_write_stall_channel`` and ``top_live_write_stall_channel``,
+       in which the slice holds AW and W low instead, fail (*Known issues*)
    * - 24
      - A stream of accepted ops every cycle put off hub events and
        reflection blocks without bound, so an ``INTERRUPT`` accepted after a
@@ -296,8 +301,9 @@ updated. The model runs are those reported in *Protocol models*.
      - Once an inserted op is due, at most three accepted ops pass ahead of
        it. It then takes the next place, and acceptance is refused for that
        cycle if its queue is full.
-     - ``rdv_irq`` (the bound). ``top_ring_event_order`` passes but does not
-       reach the bound at the top level
+     - ``rdv_irq`` (the bound), ``top_ring_stream_events`` (the bound at the
+       top level, with acceptance taking about one packet a cycle).
+       ``top_ring_event_order`` passes but does not reach the bound
    * - 25
      - During a link stall a requester still bound to the down port keeps its
        read credits in that port's table, which then always has packets to
@@ -305,7 +311,9 @@ updated. The model runs are those reported in *Protocol models*.
        waiting past 34 beats.
      - major
      - None yet. Listed in *Known issues*.
-     - not yet written (``top_link_stall_pio_reads``)
+     - ``top_link_stall_pio_reads`` shows the symptom (a PIO write on the
+       live port waits 187 cycles during the stall) and fails (*Known
+       issues*). Whether the held credits are its cause has not been traced
    * - 26
      - A join commits while a read is open. The new slice fetched nothing for
        that slot but was counted at the verdict, so it was voted out for a
@@ -472,7 +480,9 @@ updated. The model runs are those reported in *Protocol models*.
        valid on the link. Its beats still retire it in order, and the table
        fails it as before.
      - ``top_retry_dest_reset`` (a retry behind a held ACK when its
-       destination is reset)
+       destination is reset), ``top_handoff_dest_reset`` and
+       ``top_handoff_dest_down`` (a resend whose first beat is already valid
+       completes, is counted failed and may arrive once)
    * - 43
      - With both links full of long writes, receive staging and the
        replicator met in one buffer bank about one cycle in eight, and each

@@ -162,22 +162,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_handoff_dest_reset``, ``top_handoff_dest_down``
-     - Port 0 stalls with two resends (sequences 6 and 7) on its link and is
-       marked down while port 1 is held. Both resends are relayed to port 1
-       at once. The first beat of sequence 6 becomes valid on port 1 three
-       cycles before the destination reset is taken (seven before the
-       ``ACK RESYNC`` takes the destination down), so it must complete, and
-       the destination gets it once port 1 resumes. Sequence 7 is dropped
-       and failed. The test expects all four lost packets to be failed and
-       counts the delivery of sequence 6 as an error, although its watch
-       allows a packet to start before the command. A copy of the test that
-       lets sequence 6 arrive passes in both variants, so the test's
-       expectation is what has to change, and the specification has to say
-       that a packet whose first beat is valid when its destination fails is
-       completed. Both tests passed before resends were ordered per
-       destination only because both resends stayed behind a retry register
-       that could not drain (*Design review*, row 40).
+   * - ``top_join_write_stall_channel``, ``top_live_write_stall_channel``
+     - A slice that holds ``awready`` and ``wready`` low on a replicated
+       write is never dropped from its join or voted out. After 21,200
+       cycles the joining slice was still joining and the live slice still
+       live, no ``EVT_MEM_TIMEOUT`` was counted, and the inbound queue stayed
+       full, so packets were dropped (97 and 65 ``EVT_RX_DROP``). The
+       specification bounds the hold at the memory write timeout after the
+       slice's last B (*Slots, queue entries and progress*), but its write
+       timeout is written for writes outstanding, which a write not yet
+       taken may not be. Either the timer or the specification has to
+       change. A slice that withholds B is dropped or voted out in time
+       (``top_join_write_stall``, ``top_live_write_stall``)
    * - ``top_link_stall_pio_reads``
      - While port 0 is down and its read responses move to port 1, port 1
        sends them back to back, and a PIO write to the other node waited 187
@@ -233,8 +229,6 @@ Remote reads
 * While one destination's response waits for its replay, retries to other
   destinations on the same transmitter wait too. This only happens under
   packet loss.
-* A response whose first beat is already on the link is still sent after its
-  destination goes down or is reset. Its ACK is then counted as stale.
 * A response starts once two words are queued, so a buffer stall of more than
   about four cycles leaves an idle beat inside a packet.
 * Inbound writes mixed into remote reads slow the reads down by an order of
@@ -555,12 +549,20 @@ Verification
 
 * ``top_random`` joins the first slice to leave, fills the ring, raises an
   access-table parity error and a late failover, and halts in DMR only in
-  the long seeds that set those knobs. It turns the program's ring consumer
-  writes into scratch writes while the ring is in use, and with joins also
-  the program's join and ``HUB_ID`` accesses, because the reference model
-  follows neither a join nor the live mask it changes. The joined slice is
-  checked against the survivor's memory and its own responses, not by the
-  inbound order checks.
+  the long seeds that set those knobs. Only the eight story seeds
+  (``top_random_story_seed21`` to ``_seed28``) have all of them in one run,
+  and they end in the halt, so their ring, reflection and joined-slice
+  checks are made while the slices are held before the final miscompare,
+  not at the end. It turns the program's ring consumer writes into scratch
+  writes while the ring is in use, and with joins also the program's join
+  and ``HUB_ID`` accesses, because the reference model does not follow the
+  join register or the live mask that ``HUB_ID`` returns. The joined slice
+  is checked against the survivor's memory and its own responses, not by
+  the inbound order checks. Only the story seeds commit the bad access-table
+  entry while a long write is on a receive channel. In the other seeds
+  with ``+corners`` the error falls at a random point of the traffic, and
+  whether a channel is then inside a packet is seen only by the cover point
+  ``c_acc_parity_mid_burst``.
 * ``top_read_throughput``, with 24 reads in flight, saw one ``READ_REQ``
   copy refused in an earlier run and none in the latest. It checks refusals
   only when all 32 slots are in use, so it does not fail on it.
@@ -640,9 +642,16 @@ Verification
   ``c_probation_clear``, ``c_verdict_dmr_reference_left``,
   ``c_verdict_simplex_refetch``, ``c_verdict_replay_refetch``,
   ``c_verdict_replay_simplex``, ``c_join_write_stall`` and
-  ``c_join_dropped_on_write``. The join tests were among the tests that had
-  passed, so the two join points are not reached by ``top_join_stall`` as
-  the points are written.
+  ``c_join_dropped_on_write``. The two join points did not match the event
+  they name: the stall point counted only AW and W held low, while the write
+  timeout acts on a withheld B, and the drop point looked for the joining
+  bit in the cycle of the vote-out event, which the hub records one cycle
+  after clearing that bit. Both were changed, and the tests of
+  ``dv/top/tb_top_cover_tests.svh`` were written for the other five. A
+  coverage run of six of those tests and ``top_join_stall`` alone
+  (``python3 dv/run_tests.py --coverage --quick-build`` with the test names,
+  then ``python3 dv/coverage_report.py --partial``) hit all seven points.
+  The whole list has not been run with coverage since.
 
 Other units
 ~~~~~~~~~~~

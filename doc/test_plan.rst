@@ -229,7 +229,8 @@ count, and the three ``replicator`` tests had not run yet.
      - 1,367 of 1,382 (98.9%)
 
 In the same partial report 69 of the 76 cover points below were hit. The
-seven that were not are listed in *Known issues*.
+seven that were not are listed in *Known issues*, with the later run that
+hit them.
 
 The functional cover points are ``cover property`` statements in
 ``dv/cover/qtm_cover.sv``, bound into ``qtm_top`` by
@@ -275,8 +276,11 @@ point as hit or missed, with the first test in list order that hit it.
      - acceptance drops a packet for an access-table parity error, and does
        so while a receive channel is inside a packet
    * - ``c_join_write_stall``, ``c_join_dropped_on_write``
-     - a joining slice's memory write channel stalls for 64 cycles, and a
-       joining slice is dropped by its memory timeout
+     - a joining slice stalls on a write for 64 cycles, with its AW or W
+       channel held low or with no B while a write is owed, and a joining
+       slice is dropped by its memory timeout. The drop counts when the
+       vote-out event comes up to a few cycles after the joining bit has
+       cleared, which is when the hub records it
    * - ``c_ring_full``
      - the interrupt unit reports a ring overflow
    * - ``c_write_cross_4k_portN``, ``c_read_req_cross_4k_portN``
@@ -872,6 +876,9 @@ Rendezvous rounds
      - a ring of *N* entries, which fills
    * - ``+dmr_halt``
      - no probation bit, so the second vote-out halts the hub
+   * - ``+halt_last``
+     - with ``+joins``, the vote-outs come before the joins and the run ends
+       in a DMR miscompare without a probation bit, see below
 
 ``top_random`` is listed at seeds 1 and 2, and ``top_random_noreads_seed4``
 leaves out the PIO remote reads (``+read_weight=0``). ``top_random_short``
@@ -950,11 +957,38 @@ Halt (``+dmr_halt``)
    checks ``EVT_HALT`` and the responses and ends without the completion
    checks.
 
+Whole story (``+halt_last``)
+   Every corner case of the requirements in one run, each at a random op.
+   One slice lags past the skew limit in the first quarter of the program
+   while the other two agree. A second slice, the only one with a probation
+   bit, then writes other data than the third in DMR and is voted out, which
+   leaves the hub in simplex. The first slice joins three times as described
+   above, with both commits placed between that miscompare and the last
+   tenth of the program. The parity error comes in the first quarter. The
+   bad entry is staged first and committed once the first beat of a
+   ``WRITE`` of 256 bytes or more from that peer has been taken, and that
+   write must still be on its receive channel when the commit has been
+   taken. The late failover comes before the last tenth. Every slice is then held before a
+   write at 85% to 90% of the program, the peers stop sending, and once the
+   traffic has settled the joined slice must hold the survivor's memory, the
+   ring must be full and alike on both live slices, and every rendezvous
+   round before the hold must have been reflected. The slices are released,
+   and one of the two live slices writes other data on that write. With no
+   probation bit the hub must halt there. The test then requires four
+   ``EVT_VOTE_OUT`` (skew, miscompare, the dropped and the failed join), at
+   least two ``EVT_MISCOMPARE``, and ``EVT_SKEW_TIMEOUT``,
+   ``EVT_MEM_TIMEOUT``, ``EVT_ACC_PARITY``, ``EVT_FAILOVER`` and
+   ``EVT_STALE_ACK``, and ``HALT_CAUSE`` must name membership. The reference
+   model takes the joined slice back as live after the successful commit.
+
 The other two corner cases of the requirements, a slice that lags past the
 skew limit while the other two agree and a two-slice miscompare with a
-probation bit, are the two vote-outs of every seed. With joins the first
-slice is back before the second vote-out, which then finds three live
-slices, so the seeds without joins cover the probation case. The long seeds
+probation bit, are the two vote-outs of every seed. Without ``+halt_last``
+the first slice is back before the second vote-out, which then finds three
+live slices, so only the seeds without joins cover the probation case. In
+``top_random_long_seed15`` the halt can come before the late failover is
+due, and the failover then never happens. Every run ends with a seed summary
+of the cycles taken and the event counts behind each case. The long seeds
 run 3,000 ops, 100,000 to 200,000 cycles each:
 
 .. list-table::
@@ -973,6 +1007,17 @@ run 3,000 ops, 100,000 to 200,000 cycles each:
      - corners, halt
    * - ``top_random_long_seed16``
      - joins, a ring of 16 entries
+   * - ``top_random_story_seed21`` to ``_seed28``
+     - joins, corners, a ring of 16 entries, halt_last, 5% inbound reads,
+       10% ``INTERRUPT``, 2 rendezvous rounds per 1,000 ops
+
+The eight story seeds ran 147,637 to 170,176 cycles each to the halt and
+took 56 to 101 seconds each in the simulator, measured with ``QTM_JOBS=2
+python3 dv/run_tests.py`` (the runner behind ``make test``) on a shared,
+loaded machine. For comparison, ``top_random_seed1`` and
+``top_random_lossy_seed3`` ran 830,320 and 827,430 cycles in 147 and 153
+seconds the same way, with neither joins nor the corner cases.
+
 ``top_read_fast_answer`` is a directed companion: 400 PIO remote reads that
 the peers answer at once, with no gaps on the receive channels and, with
 ``+busy``, short inbound writes from both peers at the same time. No read may
@@ -1011,8 +1056,14 @@ delivered or failed, in order, and never sent after it was failed.
        retries stall there until the port goes down, and port 1 is held
        short of its own limit so that the retries wait for it. The
        destination is then reset. From the cycle in which the command has
-       been taken, no packet of the old incarnation may start on port 1, and
-       the peer must never receive one of the failed packets.
+       been taken, no packet of the old incarnation may start on either
+       port. ``EVT_DEST_DOWN`` must count each of the four lost packets once.
+       A lost packet whose first beat was valid on a port when the command
+       was taken may reach the peer once, and each that does must be matched
+       by a stale ACK. No other lost packet may reach the peer. The test can
+       only see the command taken when it reads ``DEST_CMD.BUSY`` clear (or
+       ``EVT_DEST_DOWN`` counted), a few cycles after the hub took it, so a
+       packet that started in those cycles is not caught.
        ``top_handoff_dest_down`` takes the destination down with an ``ACK
        RESYNC`` instead, and resets it afterwards
    * - ``top_port_return``
@@ -1212,6 +1263,67 @@ Every test also checks the three invariants above.
      - A fault is forced into one copy of the voter's duplicated control.
        Both fabric outputs must freeze and ``halt_o`` rise within two cycles,
        and no flit may leave after it.
+
+Probation, verdict and join stall tests
+---------------------------------------
+
+These tests are in ``dv/top/tb_top_cover_tests.svh``. The probation,
+reference and replay tests reach verdict and probation cover points that the
+longer tests did not reach. The write stall tests reach a slice that stops
+answering under inbound traffic (*Design review*, row 23), and
+``top_join_write_stall`` also reaches the two join stall cover points. Each
+checks the outcome that the specification gives at the ports, and every
+test also checks the three invariants above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and expected outcome
+   * - ``top_probation_clear``
+     - DMR with the probation bit of slice 1 set at bring-up and cleared
+       over APB before any op. ``PROBATION`` must read back both values.
+       Slice 1 then miscompares on a write, and the hub must halt, as for a
+       DMR miscompare with no probation bit, with no vote-out
+   * - ``top_reference_left``, ``top_reference_left_dmr``
+     - Slice 0 is the reference of a 128-byte read and returns every word
+       wrong. The other live slices stop before their third beat, and
+       software votes slice 0 out. No survivor has matched a stored word, so
+       none may be promoted, the slot must be fetched again (a second read
+       burst on every survivor) and the response must carry the survivors'
+       data without the error flag. One vote-out, no halt. Run in TMR (two
+       survivors) and in DMR (one)
+   * - ``top_replay_reference``
+     - The ACK of a ``READ_RSP`` is lost, the bytes are rewritten, and on
+       the replay slice 0, the fastest and so the reference, returns other
+       data than slices 1 and 2. The replay must be fetched once more (three
+       bursts on every slice) and carry the rewritten bytes with its
+       sequence number and tag. No vote-out, no halt
+   * - ``top_replay_reference_simplex``
+     - The same in simplex with slice 0 alone. The replay must be fetched
+       once (two bursts) and carry the rewritten bytes
+   * - ``top_join_write_stall``
+     - The joining slice withholds its B responses under inbound traffic. It
+       must be dropped within the memory write timeout (plus 300 cycles for
+       polling) of its first write owed, the live slices must take writes
+       meanwhile, and its port must complete a soft reset once it answers
+       again. The vote-out entry must give a memory timeout of slice 2, with
+       one ``EVT_MEM_TIMEOUT`` and two ``EVT_VOTE_OUT``
+   * - ``top_join_write_stall_channel``
+     - The same with the joining slice holding ``awready`` and ``wready``
+       low instead. Listed as failing, see *Known issues*
+   * - ``top_live_write_stall``
+     - Slice 2, live in TMR, withholds its B responses while both peers send
+       300 writes each. The memory timeouts are at their reset value of
+       8,192 cycles, and the peers give up after seven sends 4,096 cycles
+       apart, as with the reset values. Slice 2 must be voted out within the
+       write timeout (plus 300 cycles for polling) of its first B owed, no
+       peer may give up, and every acknowledged write must reach slices 0
+       and 1 in one order
+   * - ``top_live_write_stall_channel``
+     - The same with slice 2 holding ``awready`` and ``wready`` low instead.
+       Listed as failing, see *Known issues*
 
 Protocol model cases
 --------------------
