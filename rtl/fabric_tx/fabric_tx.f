@@ -13,11 +13,14 @@ rtl/fabric_tx/qtm_tx_action.sv
 rtl/fabric_tx/qtm_tx_alloc.sv
 rtl/fabric_tx/qtm_tx_timer.sv
 rtl/fabric_tx/qtm_tx_round.sv
+rtl/fabric_tx/qtm_tx_order.sv
+rtl/fabric_tx/qtm_tx_retire.sv
 rtl/fabric_tx/qtm_tx_peer.sv
 rtl/fabric_tx/qtm_tx_notify.sv
 rtl/fabric_tx/qtm_tx_rsp.sv
 rtl/fabric_tx/qtm_tx_credit.sv
 rtl/fabric_tx/qtm_tx_drain.sv
+rtl/fabric_tx/qtm_tx_sched.sv
 rtl/fabric_tx/qtm_tx_table.sv
 rtl/fabric_tx/qtm_tx_builder.sv
 rtl/fabric_tx/qtm_tx_crc.sv

@@ -25,7 +25,7 @@ bind qtm_fabric_tx qtm_fabric_tx_checker u_checker (
     .ack_req_ready(ack_req.ready),
     .handoff_valid(handoff_out.valid),
     .handoff_ready(handoff_out.ready),
-    .handoff_withdrawn(u_table.u_queue.ho_doomed),
+    .handoff_withdrawn(u_table.u_sched.u_queue.ho_doomed),
     .handoff_pkt(handoff_out.pkt)
 );
 
@@ -45,7 +45,7 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .in_np(in_np),
     .ent_prior(ent_prior),
     .ent_fail_q(ent_fail_q),
-    .retry_overflow(retry_overflow),
+    .retry_overflow(u_sched.retry_overflow),
     .pipe_overflow(pipe_overflow),
     .upd_overflow(u_notify.u_report.upd_overflow),
     .evt_overflow(u_notify.u_report.evt_overflow),
@@ -64,15 +64,15 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .sent_valid_i(sent_valid_i),
     .sent_committed(nr_take_i),
     .sent_entry_i(sent_entry_i),
-    .np_valid_q(np_valid_q),
+    .np_valid_q(u_sched.np_valid_q),
     .np_entry(np_pkt_o.entry),
     .ent_state_d(ent_state_d),
     .alloc_entry_d(alloc_entry_d),
     .c1_entry_q(c1_entry_q),
     .c1_select_q(c1_select_q),
-    .c1_valid_q(c1_valid_q),
-    .c1_retries_q(c1_retries_q),
-    .c1_other_q(c1_other_q),
+    .c1_valid_q(u_sched.c1_valid_q),
+    .c1_retries_q(u_sched.c1_retries_q),
+    .c1_other_q(u_sched.c1_other_q),
     .c1_retries_now(ent_retries_q[c1_entry_q]),
     .c1_other_now(ent_other_q[c1_entry_q])
 );

@@ -87,7 +87,23 @@ module qtm_tx_table
 
   assign queues_room = report_room && free_room;
 
-  // ACKs from both receivers
+  // Entry state, order and resend rounds
+  ent_state_e ent_state_d[TxEntries];
+  logic [TxEntries-1:0] ent_lane_q;
+  logic [TxEntries-1:0] ent_relay_q;
+  logic [TxEntries-1:0] ent_rsp;
+  logic [TxEntries-1:0] ent_prior[TxEntries];
+  logic [TxEntries-1:0] ent_parked;
+  logic [TxEntries-1:0] ent_first;
+  logic [TxEntries-1:0] resend_pending;
+  logic [TxEntries-1:0] timer_due;
+  logic [TxEntries-1:0] in_np;
+  logic round_push;
+  logic [TxEntryWidth-1:0] round_entry;
+  logic [TxEntries-1:0] round_hits;
+  logic [FirstSends-1:0] first_blocked;
+
+  // ACKs, sends and retirement
   logic k2_apply;
   logic k2_ok;
   logic k2_sent;
@@ -99,96 +115,16 @@ module qtm_tx_table
   logic k2_fail_report;
   logic ack_overflow;
   logic ack_parity_err;
-
-  qtm_tx_ack #(
-      .PortIndex(PortIndex)
-  ) u_ack (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .ack_in0(ack_in0),
-      .ack_in1(ack_in1),
-      .room_i(queues_room),
-      .ent_state_i(ent_state_q),
-      .ent_dst_i(ent_dst_q),
-      .ent_seq_i(ent_seq_q),
-      .ent_inc_i(ent_inc_q),
-      .ent_par_i(ent_par_q),
-      .ent_fail_i(ent_fail_q),
-      .ent_sync_i(ent_sync_q),
-      .ent_pio_i(ent_pio_q),
-      .ent_read_i(ent_read_q),
-      .apply_o(k2_apply),
-      .ok_o(k2_ok),
-      .sent_o(k2_sent),
-      .entry_o(k2_entry),
-      .upd_o(k2_upd),
-      .upd_rec_o(k2_upd_rec),
-      .evt_o(k2_evt),
-      .evt_rec_o(k2_evt_rec),
-      .fail_report_o(k2_fail_report),
-      .overflow_o(ack_overflow),
-      .parity_err_o(ack_parity_err)
-  );
-
-  // Timers that ran out, and resends in sequence order per destination
-  logic [TxEntries-1:0] timer_due;
-  logic [TxEntries-1:0] ent_lane_q;
-  logic round_push;
-  logic [TxEntryWidth-1:0] round_entry;
-  logic [TxEntries-1:0] round_hits;
-  logic [TxEntries-1:0] resend_pending;
-  logic [TxEntries-1:0] ent_prior[TxEntries];
-  logic [TxEntryWidth-1:0] first_entry[FirstSends];
-  logic [FirstSends-1:0] first_blocked;
-  logic [NewPackets-1:0] np_round_blocked;
-  logic [TxEntries-1:0] park_now;
-  logic [TxEntries-1:0] ent_parked;
-  logic [TxEntries-1:0] ent_first;
-  logic [NewPackets-1:0] np_park;
-  logic [TxEntryWidth-1:0] np_entry[NewPackets];
-  logic nr_park;
-  logic [TxEntryWidth-1:0] nr_entry;
-  logic rt_park;
-  logic rt_first;
-
-  // Resends wait for action in round order, and so do entries relayed from a stalled port. A
-  // new read response whose destination is bound to the peer port goes through the action
-  // stage as a relay.
-  logic load_relay;
-  logic load_move;
-  logic move_pending;
+  logic reap_go;
+  logic [TxEntryWidth-1:0] reap_entry;
+  logic reap_read_fail;
+  logic [TxEntries-1:0] own_sent_now;
+  logic [TxEntries-1:0] peer_sent_now;
+  logic [TxEntries-1:0] drop_now;
+  logic [TxEntries-1:0] arm_now;
   logic [TxEntryWidth-1:0] alloc_entry_q;
-  logic relay_go;
-  logic [TxEntryWidth-1:0] relay_entry;
-  logic retry_valid;
-  logic retry_pop;
-  logic [TxEntryWidth-1:0] retry_head;
-  logic retry_parity_err;
-  logic [TxEntryWidth:0] retry_count;
-  logic retry_overflow;
-
-  qtm_tx_fifo #(
-      .Width (TxEntryWidth),
-      .Depth (TxEntries),
-      .Writes(3)
-  ) u_retry_queue (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i({load_relay, relay_go, round_push}),
-      .data_i({alloc_entry_q, relay_entry, round_entry}),
-      .valid_o(retry_valid),
-      .pop_i(retry_pop),
-      .data_o(retry_head),
-      .count_o(retry_count),
-      .overflow_o(retry_overflow),
-      .parity_err_o(retry_parity_err)
-  );
-
-  // Packet store
-  logic pop;
-  logic [TxEntryWidth-1:0] pop_entry;
-  tx_req_t c1_req;
-  logic c1_parity_err;
+  logic [TxEntryWidth-1:0] alloc_entry_d;
+  logic [TxEntryWidth:0] free_count_q;
 
   // Own packets on the link, and the port state
   logic own_down;
@@ -200,8 +136,9 @@ module qtm_tx_table
   logic [LinkPipeCountWidth-1:0] own_skip_q;
   logic pipe_overflow;
   logic pipe_parity_err;
-  logic [TxEntries-1:0] ent_relay_q;
   logic relay_busy;
+  logic relay_go;
+  logic [TxEntryWidth-1:0] relay_entry;
 
   qtm_tx_link u_link (
       .clk_i(clk_i),
@@ -235,37 +172,29 @@ module qtm_tx_table
 
   assign relay_entry = pipe_head;
 
-  // Read response paths between the registers
-  logic rt_to_nr;
-  logic rt_par;
-  logic rt_doomed;
+  // Action stage, packet registers and read responses
+  logic load_relay;
+  logic load_move;
+  logic retry_parity_err;
+  logic c1_parity_err;
   logic fr_to_nr;
   logic fr_ok;
   logic fr_par;
   logic fr_drop;
   logic nr_redirect;
-  link_pkt_t redirect_pkt;
-  logic redirect_par;
+  logic [TxEntryWidth-1:0] redirect_entry;
   logic back_valid;
   logic back_drop;
   logic back_push;
   logic [TxEntryWidth-1:0] back_entry;
   logic [TxEntries-1:0] rsp_drop;
-
-  // Action on an expired entry
-  logic c1_valid_q;
   logic [TxEntryWidth-1:0] c1_entry_q;
   logic [TxEntries-1:0] c1_select_q;
   action_e c1_action;
   logic c1_go;
-  logic ho_valid_q;
   logic rt_valid_q;
   logic [NodeWidth-1:0] c1_dst;
   logic [SeqWidth-1:0] c1_seq;
-  logic [IncWidth-1:0] c1_inc;
-  logic [3:0] c1_retries_q;
-  logic c1_other_q;
-  logic c1_sync;
   logic c1_pio;
   logic c1_read;
   logic c1_free;
@@ -274,90 +203,7 @@ module qtm_tx_table
   logic c1_evt;
   evt_rec_t c1_evt_rec;
   logic c1_fail_report;
-  logic c1_handoff;
   logic c1_to_other;
-  logic c1_retry_load;
-  logic c1_replay;
-  logic c1_rsp;
-  logic c1_hold;
-  logic [SlotWidth-1:0] c1_slot;
-  logic c1_done;
-  logic c1_err;
-  logic c1_peer;
-  logic head_blocked;
-  logic resend_valid;
-  logic [TxEntryWidth-1:0] resend_head;
-  logic resend_pop;
-  logic rq_busy;
-
-
-  qtm_tx_action #(
-      .PortIndex(PortIndex)
-  ) u_action (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .same_port_retries_i(cfg_i.same_port_retries),
-      .other_port_retries_i(cfg_i.other_port_retries),
-      .own_down_i(own_down),
-      .room_i(queues_room),
-      .ho_busy_i(ho_valid_q),
-      .rt_busy_i(rt_valid_q),
-      .retry_valid_i(retry_valid),
-      .retry_head_i(retry_head),
-      .head_blocked_i(head_blocked),
-      .retry_pop_o(retry_pop),
-      .resend_valid_i(resend_valid),
-      .resend_head_i(resend_head),
-      .resend_pop_o(resend_pop),
-      .pop_o(pop),
-      .pop_entry_o(pop_entry),
-      .rsp_i(c1_rsp),
-      .hold_i(c1_hold),
-      .done_i(c1_done),
-      .peer_i(c1_peer),
-      .rq_busy_i(rq_busy),
-      .ent_dst_i(ent_dst_q),
-      .ent_seq_i(ent_seq_q),
-      .ent_inc_i(ent_inc_q),
-      .ent_acked_i(ent_acked_q),
-      .ent_fail_i(ent_fail_q),
-      .ent_move_i(ent_move_q),
-      .ent_sync_i(ent_sync_q),
-      .ent_pio_i(ent_pio_q),
-      .ent_read_i(ent_read_q),
-      .ent_retries_i(ent_retries_q),
-      .ent_other_i(ent_other_q),
-      .ent_relay_i(ent_relay_q),
-      .ent_first_i(ent_first),
-      .ptype_i(c1_req.ptype),
-      .valid_o(c1_valid_q),
-      .entry_o(c1_entry_q),
-      .select_o(c1_select_q),
-      .retries_o(c1_retries_q),
-      .other_o(c1_other_q),
-      .dst_o(c1_dst),
-      .seq_o(c1_seq),
-      .inc_o(c1_inc),
-      .sync_o(c1_sync),
-      .pio_o(c1_pio),
-      .read_o(c1_read),
-      .go_o(c1_go),
-      .action_o(c1_action),
-      .free_o(c1_free),
-      .upd_o(c1_upd),
-      .upd_rec_o(c1_upd_rec),
-      .evt_o(c1_evt),
-      .evt_rec_o(c1_evt_rec),
-      .fail_report_o(c1_fail_report),
-      .handoff_o(c1_handoff),
-      .to_other_o(c1_to_other),
-      .retry_load_o(c1_retry_load),
-      .replay_o(c1_replay)
-  );
-
-  // New packet, retry and handoff registers
-  logic np_valid_q;
-  link_pkt_t ho_pkt_q;
   logic dp_go;
   logic [TxEntryWidth-1:0] dp_entry;
   pkt_type_e dp_type;
@@ -367,33 +213,21 @@ module qtm_tx_table
   logic rt_drop;
   logic np_drop;
   logic [TxEntryWidth-1:0] np_drop_entry;
-  logic np_load_index;
   logic [NewPackets-1:0] np_loaded;
   logic [NodeWidth-1:0] np_dst[NewPackets];
-  logic [NewPackets-1:0] np_behind;
   logic rd_go;
   logic rd_from_rt;
   logic [TxEntryWidth-1:0] rd_entry;
   logic [NodeWidth-1:0] rd_dst;
   logic np_room_free;
   logic queue_parity_err;
-  link_pkt_t c1_pkt;
-  logic c1_pkt_par;
-
-  // A replayed response carries the verdict's slot, or no payload and the error flag
-  always_comb begin
-    c1_pkt = make_pkt(PortIndex, c1_req, c1_seq, c1_inc, c1_sync, c1_entry_q, cfg_i.node_id);
-    if (c1_rsp) begin
-      c1_pkt.has_slot = c1_hold;
-      c1_pkt.slot = c1_slot;
-      if (c1_done && c1_err) begin
-        c1_pkt.hdr.len = '0;
-        c1_pkt.hdr.addr[RspErrBit] = 1'b1;
-      end
-    end
-  end
-
-  assign c1_pkt_par = pkt_parity(c1_pkt);
+  logic [NewPackets-1:0] np_park;
+  logic [TxEntryWidth-1:0] np_entry[NewPackets];
+  logic nr_park;
+  logic [TxEntryWidth-1:0] nr_entry;
+  logic rt_park;
+  logic c1_failover;
+  logic rsp_parity_err;
 
   assign handoff_out.port_down = port_down_i;
   assign handoff_out.upd_valid = upd.valid && upd.ready;
@@ -456,7 +290,6 @@ module qtm_tx_table
   );
 
   // New packets from the transmit queue
-  logic [TxEntryWidth:0] free_count_q;
   logic np_load;
   link_pkt_t np_pkt_in;
   tx_req_t np_req_in;
@@ -514,265 +347,107 @@ module qtm_tx_table
   );
   assign txq_entry_o = alloc_entry_q;
 
-  qtm_tx_store u_store (
-      .clk_i(clk_i),
-      .write_i(np_load),
-      .write_entry_i(alloc_entry_q),
-      .write_req_i(np_req_in),
-      .read_i(pop),
-      .read_entry_i(pop_entry),
-      .check_i(c1_valid_q),
-      .read_req_o(c1_req),
-      .parity_err_o(c1_parity_err)
-  );
-
-  qtm_tx_queue u_queue (
+  // ACKs, sends and entry retirement
+  qtm_tx_retire #(
+      .PortIndex(PortIndex)
+  ) u_retire (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .own_down_i(own_down),
-      .dead_both_i(dead_both),
-      .relay_busy_i(relay_busy),
-      .relay_pending_i(ent_relay_q != '0),
-      .move_pending_i(move_pending),
+      .ack_in0(ack_in0),
+      .ack_in1(ack_in1),
       .room_i(queues_room),
+      .ent_state_i(ent_state_q),
+      .ent_dst_i(ent_dst_q),
+      .ent_seq_i(ent_seq_q),
+      .ent_inc_i(ent_inc_q),
+      .ent_par_i(ent_par_q),
       .ent_fail_i(ent_fail_q),
+      .ent_sync_i(ent_sync_q),
       .ent_pio_i(ent_pio_q),
       .ent_read_i(ent_read_q),
-      .ent_move_i(ent_move_q),
-      .action_valid_i(c1_valid_q),
-      .action_go_i(c1_go),
-      .action_retry_i(c1_retry_load),
-      .action_handoff_i(c1_handoff),
-      .action_first_i(c1_action == ActFirst),
-      .action_pkt_i(c1_pkt),
-      .action_par_i(c1_pkt_par),
-      .rt_to_nr_i(rt_to_nr),
-      .redirect_i(nr_redirect),
-      .redirect_pkt_i(redirect_pkt),
-      .redirect_par_i(redirect_par),
-      .load_i(np_load && !txq_rsp && !load_move),
-      .load_pio_i(txq.pio),
-      .load_pkt_i(np_pkt_in),
-      .txq_pending_i(txq.valid && (txq.req.ptype != PKT_NONE)),
-      .np_room_o(np_room_free),
-      .np_load_index_o(np_load_index),
-      .np_loaded_o(np_loaded),
-      .np_dst_o(np_dst),
-      .np_behind_i(np_behind | np_round_blocked),
-      .np_park_i(np_behind | np_round_blocked),
-      .np_park_o(np_park),
-      .np_entry_o(np_entry),
-      .np_valid_o(np_valid_o),
-      .np_pio_o(np_pio_o),
-      .np_pkt_o(np_pkt_o),
-      .np_take_i(np_take_i),
-      .rt_valid_o(rt_valid_o),
-      .rt_pkt_o(rt_pkt_o),
-      .rt_take_i(rt_take_i),
-      .rt_park_i(first_blocked[NewPackets+1]),
-      .rt_park_o(rt_park),
-      .rt_first_o(rt_first),
-      .ho_valid_o(handoff_out.valid),
-      .ho_pkt_o(ho_pkt_q),
-      .ho_par_o(handoff_out.par),
-      .ho_ready_i(handoff_out.ready),
-      .hold_o(handoff_out.hold),
-      .peer_hold_i(handoff_in.hold),
-      .fr_held_i(fr_held),
-      .fr_dst_i(fr_pkt_o.hdr.dst),
-      .np_busy_o(np_valid_q),
-      .rt_busy_o(rt_valid_q),
-      .rt_par_o(rt_par),
-      .rt_doomed_o(rt_doomed),
-      .ho_busy_o(ho_valid_q),
-      .dp_go_o(dp_go),
-      .dp_entry_o(dp_entry),
-      .dp_type_o(dp_type),
-      .dp_read_fail_o(dp_read_fail),
-      .ho_fail_o(ho_fail_go),
-      .ho_read_fail_o(ho_read_fail),
-      .rt_drop_o(rt_drop),
-      .np_drop_o(np_drop),
-      .np_drop_entry_o(np_drop_entry),
-      .rd_go_o(rd_go),
-      .rd_from_rt_o(rd_from_rt),
-      .rd_entry_o(rd_entry),
-      .rd_dst_o(rd_dst),
-      .parity_err_o(queue_parity_err)
-  );
-
-  assign handoff_out.pkt = ho_pkt_q;
-
-  // Relays and moved packets still to reach the peer
-  logic [TxEntries-1:0] moved_relays;
-
-  // Parked first sends and queued resends still to reach the peer count like relays
-  logic [TxEntries-1:0] moved_parked;
-
-  always_comb begin
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      moved_relays[i] = ent_relay_q[i] && ent_move_q[i];
-      moved_parked[i] = (ent_parked[i] || resend_pending[i]) && (ent_move_q[i] || own_down);
-    end
-  end
-
-  assign move_pending = (moved_relays != '0) || (moved_parked != '0) || txq_move_pending;
-
-  logic c1_failover;
-  assign c1_failover = c1_go && (c1_action == ActFailover);
-
-  // Fail sent packets of a down or reset destination one a cycle, without waiting for their
-  // timers. Their ACKs are stale from the moment they are marked.
-  logic [TxEntries-1:0] reap_hits;
-  logic reap_go;
-  logic [TxEntryWidth-1:0] reap_entry;
-  logic reap_read_fail;
-
-  always_comb begin
-    reap_go = 1'b0;
-    reap_entry = '0;
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      reap_hits[i] = (ent_state_q[i] == EntSent) && ent_fail_q[i] &&
-          !(k2_apply && (k2_entry == TxEntryWidth'(i)));
-    end
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      if (reap_hits[i] && !reap_go) begin
-        reap_go = queues_room && !c1_failover;
-        reap_entry = TxEntryWidth'(i);
-      end
-    end
-  end
-
-  assign reap_read_fail = reap_go && ent_pio_q[reap_entry] && ent_read_q[reap_entry];
-
-  // Next state of every entry
-  ent_state_e ent_state_d[TxEntries];
-  logic peer_sent;
-  logic [TxEntryWidth-1:0] peer_sent_entry;
-
-  assign peer_sent = handoff_out.sent_valid;
-  assign peer_sent_entry = handoff_out.sent_entry;
-
-  // Start timers at the last beat, or at once where the packet cannot leave
-  logic [TxEntries-1:0] own_sent_now;
-  logic [TxEntries-1:0] peer_sent_now;
-  logic [TxEntries-1:0] drop_now;
-  logic [TxEntries-1:0] arm_now;
-
-  always_comb begin
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      own_sent_now[i] = sent_valid_i && (sent_entry_i == TxEntryWidth'(i));
-      peer_sent_now[i] = peer_sent && (peer_sent_entry == TxEntryWidth'(i));
-      drop_now[i] = (rt_drop && (rt_pkt_o.entry == TxEntryWidth'(i))) ||
-          (np_drop && (np_drop_entry == TxEntryWidth'(i))) || rsp_drop[i];
-      arm_now[i] = drop_now[i] || (peer_sent_now[i] && handoff_out.sent_drop) ||
-          (pipe_pop && !relay_go && pipe_live && (pipe_head == TxEntryWidth'(i))) ||
-          (handoff_out.done_valid && (handoff_out.done_entry == TxEntryWidth'(i)) &&
-          (ent_state_q[i] == EntSent) && ent_lane_q[i]);
-    end
-  end
-
-  // Entry allocation, the lowest entry free in the next cycle
-  logic [TxEntryWidth-1:0] alloc_entry_d;
-
-  qtm_tx_alloc u_alloc (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .ent_state_i(ent_state_q),
+      .ent_lane_i(ent_lane_q),
+      .own_sent_i(sent_valid_i),
+      .own_sent_entry_i(sent_entry_i),
+      .handoff_sent_i(handoff_out.sent_valid),
+      .handoff_sent_entry_i(handoff_out.sent_entry),
+      .handoff_sent_drop_i(handoff_out.sent_drop),
+      .handoff_done_i(handoff_out.done_valid),
+      .handoff_done_entry_i(handoff_out.done_entry),
+      .rt_drop_i(rt_drop),
+      .rt_drop_entry_i(rt_pkt_o.entry),
+      .np_drop_i(np_drop),
+      .np_drop_entry_i(np_drop_entry),
+      .rsp_drop_i(rsp_drop),
+      .pipe_pop_i(pipe_pop),
+      .pipe_live_i(pipe_live),
+      .pipe_head_i(pipe_head),
+      .relay_go_i(relay_go),
       .load_i(np_load),
-      .ack_free_i(k2_apply && k2_sent),
-      .ack_entry_i(k2_entry),
       .queued_free_i(dp_go),
       .queued_entry_i(dp_entry),
       .action_free_i(c1_free || ho_fail_go),
-      .action_entry_i(c1_free ? c1_entry_q : ho_pkt_q.entry),
-      .reap_free_i(reap_go),
-      .reap_entry_i(reap_entry),
+      .action_entry_i(c1_free ? c1_entry_q : handoff_out.pkt.entry),
+      .failover_i(c1_failover),
+      .ack_apply_o(k2_apply),
+      .ack_ok_o(k2_ok),
+      .ack_sent_o(k2_sent),
+      .ack_entry_o(k2_entry),
+      .ack_upd_o(k2_upd),
+      .ack_upd_rec_o(k2_upd_rec),
+      .ack_evt_o(k2_evt),
+      .ack_evt_rec_o(k2_evt_rec),
+      .ack_fail_report_o(k2_fail_report),
+      .ack_overflow_o(ack_overflow),
+      .ack_parity_err_o(ack_parity_err),
+      .reap_go_o(reap_go),
+      .reap_entry_o(reap_entry),
+      .reap_read_fail_o(reap_read_fail),
+      .own_sent_o(own_sent_now),
+      .peer_sent_o(peer_sent_now),
+      .drop_o(drop_now),
+      .arm_o(arm_now),
       .alloc_entry_o(alloc_entry_q),
       .alloc_entry_next_o(alloc_entry_d),
       .free_count_o(free_count_q)
   );
 
-  // Timers
-  qtm_tx_timer u_timer (
+  // Destination order, timers and resend rounds
+  qtm_tx_order u_order (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .ack_timeout_i(cfg_i.ack_timeout),
       .ent_state_i(ent_state_q),
       .ent_state_next_i(ent_state_d),
-      .ent_fail_i(ent_fail_q),
-      .arm_i(arm_now),
-      .sent_i(own_sent_now | peer_sent_now),
-      .ack_apply_i(k2_apply),
-      .ack_entry_i(k2_entry),
-      .take_i(round_hits),
-      .due_o(timer_due)
-  );
-
-  // Resend rounds
-  always_comb begin
-    for (int unsigned n = 0; n < NewPackets; n++) begin
-      first_entry[n] = np_entry[n];
-      np_round_blocked[n] = first_blocked[n];
-    end
-    first_entry[NewPackets]   = nr_entry;
-    first_entry[NewPackets+1] = rt_pkt_o.entry;
-  end
-
-  // First sends parked by the new packet and response registers
-  logic [TxEntries-1:0] ent_rsp;
-  logic [TxEntries-1:0] in_np;
-  logic [TxEntries-1:0] in_cp;
-
-  always_comb begin
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      in_cp[i] = nr_valid_o && (nr_pkt_o.entry == TxEntryWidth'(i));
-      in_np[i] = 1'b0;
-      for (int unsigned n = 0; n < NewPackets; n++) begin
-        if (np_loaded[n] && (np_entry[n] == TxEntryWidth'(i))) begin
-          in_np[i] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      park_now[i] = (nr_park && (nr_entry == TxEntryWidth'(i))) ||
-          (rt_park && (rt_pkt_o.entry == TxEntryWidth'(i)));
-      for (int unsigned n = 0; n < NewPackets; n++) begin
-        if (np_park[n] && (np_entry[n] == TxEntryWidth'(i))) begin
-          park_now[i] = 1'b1;
-        end
-      end
-    end
-  end
-
-  qtm_tx_round u_round (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .ent_state_i(ent_state_q),
-      .ent_state_next_i(ent_state_d),
       .ent_dst_i(ent_dst_q),
       .ent_fail_i(ent_fail_q),
+      .ent_rsp_i(ent_rsp),
       .load_i(np_load),
       .load_entry_i(alloc_entry_q),
       .load_dst_i(txq.req.dst),
-      .sent_i(own_sent_now | peer_sent_now | drop_now),
-      .due_i(timer_due),
-      .park_i(park_now),
-      .rsp_i(ent_rsp),
-      .in_np_i(in_np),
-      .in_cp_i(in_cp),
+      .sent_i(own_sent_now | peer_sent_now),
+      .drop_i(drop_now),
+      .arm_i(arm_now),
+      .ack_apply_i(k2_apply),
+      .ack_entry_i(k2_entry),
+      .np_loaded_i(np_loaded),
+      .np_entry_i(np_entry),
+      .np_park_i(np_park),
+      .nr_valid_i(nr_valid_o),
+      .nr_held_entry_i(nr_pkt_o.entry),
+      .nr_park_i(nr_park),
+      .nr_entry_i(nr_entry),
+      .rt_park_i(rt_park),
+      .rt_entry_i(rt_pkt_o.entry),
       .push_valid_o(round_push),
       .push_entry_o(round_entry),
       .push_hits_o(round_hits),
-      .first_entry_i(first_entry),
       .first_blocked_o(first_blocked),
+      .due_o(timer_due),
       .prior_o(ent_prior),
       .pending_o(resend_pending),
       .parked_o(ent_parked),
-      .first_o(ent_first)
+      .first_o(ent_first),
+      .in_np_o(in_np)
   );
 
   // Entry state and flags
@@ -788,7 +463,7 @@ module qtm_tx_table
       .relay_i(relay_go),
       .relay_entry_i(relay_entry),
       .moved_i(rd_go || nr_redirect),
-      .moved_entry_i(rd_go ? rd_entry : redirect_pkt.entry),
+      .moved_entry_i(rd_go ? rd_entry : redirect_entry),
       .ack_apply_i(k2_apply),
       .ack_sent_i(k2_sent),
       .ack_ok_i(k2_ok),
@@ -801,7 +476,7 @@ module qtm_tx_table
       .queued_fail_i(dp_go),
       .queued_fail_entry_i(dp_entry),
       .handoff_fail_i(ho_fail_go),
-      .handoff_fail_entry_i(ho_pkt_q.entry),
+      .handoff_fail_entry_i(handoff_out.pkt.entry),
       .reap_i(reap_go),
       .reap_entry_i(reap_entry),
       .load_i(np_load),
@@ -847,82 +522,116 @@ module qtm_tx_table
       .ent_gen_o(ent_gen_q)
   );
 
-  // Read response registers, replays and slot release
-  logic rsp_parity_err;
-  logic rsp_room;
-
-  qtm_tx_rsp #(
+  // Action stage, packet registers and read responses
+  qtm_tx_sched #(
       .PortIndex(PortIndex)
-  ) u_rsp (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .own_down_i(own_down),
-      .dead_both_i(dead_both),
+  ) u_sched (
+      .txq(txq),
+      .handoff_out(handoff_out),
+      .handoff_in(handoff_in),
       .replay(replay),
       .slot(slot),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .round_push_i(round_push),
+      .load_relay_i(load_relay),
+      .relay_go_i(relay_go),
+      .alloc_entry_i(alloc_entry_q),
+      .relay_entry_i(relay_entry),
+      .round_entry_i(round_entry),
+      .cfg_i(cfg_i),
+      .own_down_i(own_down),
+      .room_i(queues_room),
       .ent_dst_i(ent_dst_q),
-      .ent_fail_i(ent_fail_q),
+      .ent_seq_i(ent_seq_q),
+      .ent_inc_i(ent_inc_q),
       .ent_acked_i(ent_acked_q),
+      .ent_fail_i(ent_fail_q),
+      .ent_move_i(ent_move_q),
+      .ent_sync_i(ent_sync_q),
+      .ent_pio_i(ent_pio_q),
+      .ent_read_i(ent_read_q),
+      .ent_retries_i(ent_retries_q),
+      .ent_other_i(ent_other_q),
+      .ent_relay_i(ent_relay_q),
+      .ent_first_i(ent_first),
+      .np_load_i(np_load),
+      .np_req_i(np_req_in),
+      .dead_both_i(dead_both),
+      .relay_busy_i(relay_busy),
+      .txq_rsp_i(txq_rsp),
+      .load_move_i(load_move),
+      .np_pkt_i(np_pkt_in),
+      .np_take_i(np_take_i),
+      .rt_take_i(rt_take_i),
+      .first_blocked_i(first_blocked),
+      .fr_held_i(fr_held),
+      .fr_pkt_i(fr_pkt_o),
+      .ent_parked_i(ent_parked),
+      .resend_pending_i(resend_pending),
+      .txq_move_pending_i(txq_move_pending),
       .own_sent_i(own_sent_now),
       .peer_sent_i(peer_sent_now),
-      .load_i(np_load),
-      .load_rsp_i(txq_rsp),
-      .load_own_i(txq_bound_own),
-      .load_entry_i(alloc_entry_q),
-      .load_slot_i(txq.req.slot),
-      .load_pkt_i(np_pkt_in),
-      .load_fail_i(rsp_fail_seen),
-      .load_fail_slot_i(txq.req.slot),
-      .load_ready_o(rsp_load_ready),
-      .np_load_index_i(np_load_index),
-      .np_valid_i(np_loaded),
-      .np_dst_i(np_dst),
-      .retry_head_i(retry_head),
-      .head_blocked_o(head_blocked),
-      .resend_valid_o(resend_valid),
-      .resend_head_o(resend_head),
-      .resend_pop_i(resend_pop),
-      .rq_busy_o(rq_busy),
-      .action_select_i(c1_select_q),
-      .action_entry_i(c1_entry_q),
-      .action_go_i(c1_go),
-      .action_replay_i(c1_replay),
-      .action_retry_i(c1_action == ActRetry),
-      .action_free_i(c1_free),
-      .action_handoff_i(c1_handoff),
-      .action_addr_i(c1_req.data[MemAddrWidth-1:0]),
-      .action_len_i(c1_req.len),
-      .c1_rsp_o(c1_rsp),
-      .c1_hold_o(c1_hold),
-      .c1_slot_o(c1_slot),
-      .c1_done_o(c1_done),
-      .c1_err_o(c1_err),
-      .c1_peer_o(c1_peer),
-      .rt_valid_i(rt_valid_q),
-      .rt_doomed_i(rt_doomed),
-      .rt_pkt_i(rt_pkt_o),
-      .rt_par_i(rt_par),
-      .rt_first_i(rt_first),
-      .rt_to_nr_o(rt_to_nr),
-      .fr_valid_i(fr_held),
+      .txq_own_i(txq_bound_own),
+      .rsp_fail_i(rsp_fail_seen),
       .fr_ok_i(fr_ok),
-      .fr_pkt_i(fr_pkt_o),
       .fr_par_i(fr_par),
-      .fr_to_nr_o(fr_to_nr),
       .fr_drop_i(fr_drop),
-      .ho_busy_i(ho_valid_q),
-      .rd_go_i(rd_go),
-      .relay_busy_i(relay_busy),
-      .redirect_o(nr_redirect),
-      .redirect_pkt_o(redirect_pkt),
-      .redirect_par_o(redirect_par),
-      .dp_go_i(dp_go),
-      .dp_entry_i(dp_entry),
-      .ho_fail_i(ho_fail_go),
-      .ho_entry_i(ho_pkt_q.entry),
-      .reap_i(reap_go),
+      .reap_go_i(reap_go),
       .reap_entry_i(reap_entry),
-      .drop_o(rsp_drop),
+      .nr_take_i(nr_take_i),
+      .job_take_i(job_take_i),
+      .drain_free_i(drain_free_i),
+      .drain_free_slot_i(drain_free_slot_i),
+      .retry_parity_err_o(retry_parity_err),
+      .rt_busy_o(rt_valid_q),
+      .c1_entry_o(c1_entry_q),
+      .c1_select_o(c1_select_q),
+      .c1_dst_o(c1_dst),
+      .c1_seq_o(c1_seq),
+      .c1_pio_o(c1_pio),
+      .c1_read_o(c1_read),
+      .c1_go_o(c1_go),
+      .c1_action_o(c1_action),
+      .c1_free_o(c1_free),
+      .c1_upd_o(c1_upd),
+      .c1_upd_rec_o(c1_upd_rec),
+      .c1_evt_o(c1_evt),
+      .c1_evt_rec_o(c1_evt_rec),
+      .c1_fail_report_o(c1_fail_report),
+      .c1_to_other_o(c1_to_other),
+      .store_parity_err_o(c1_parity_err),
+      .redirect_o(nr_redirect),
+      .redirect_entry_o(redirect_entry),
+      .np_room_o(np_room_free),
+      .np_loaded_o(np_loaded),
+      .np_dst_o(np_dst),
+      .np_park_o(np_park),
+      .np_entry_o(np_entry),
+      .np_valid_o(np_valid_o),
+      .np_pio_o(np_pio_o),
+      .np_pkt_o(np_pkt_o),
+      .rt_valid_o(rt_valid_o),
+      .rt_pkt_o(rt_pkt_o),
+      .rt_park_o(rt_park),
+      .dp_go_o(dp_go),
+      .dp_entry_o(dp_entry),
+      .dp_type_o(dp_type),
+      .dp_read_fail_o(dp_read_fail),
+      .ho_fail_o(ho_fail_go),
+      .ho_read_fail_o(ho_read_fail),
+      .rt_drop_o(rt_drop),
+      .np_drop_o(np_drop),
+      .np_drop_entry_o(np_drop_entry),
+      .rd_go_o(rd_go),
+      .rd_from_rt_o(rd_from_rt),
+      .rd_entry_o(rd_entry),
+      .rd_dst_o(rd_dst),
+      .queue_parity_err_o(queue_parity_err),
+      .c1_failover_o(c1_failover),
+      .rsp_load_ready_o(rsp_load_ready),
+      .fr_to_nr_o(fr_to_nr),
+      .rsp_drop_o(rsp_drop),
       .back_valid_o(back_valid),
       .back_drop_o(back_drop),
       .back_push_o(back_push),
@@ -931,26 +640,16 @@ module qtm_tx_table
       .nr_own_o(nr_own_o),
       .nr_peer_o(nr_peer_o),
       .nr_pkt_o(nr_pkt_o),
-      .np_behind_o(np_behind),
-      .nr_blocked_i(first_blocked[NewPackets]),
       .nr_park_o(nr_park),
       .ent_rsp_o(ent_rsp),
       .nr_entry_o(nr_entry),
-      .nr_take_i(nr_take_i),
       .job_valid_o(job_valid_o),
       .job_slot_o(job_slot_o),
       .job_len_o(job_len_o),
-      .job_take_i(job_take_i),
-      .drain_free_i(drain_free_i),
-      .drain_free_slot_i(drain_free_slot_i),
-      .rsp_room_o(rsp_room),
       .free_room_o(free_room),
-      .parity_err_o(rsp_parity_err)
+      .rsp_parity_err_o(rsp_parity_err),
+      .rsp_room_o(rsp_room_o)
   );
-
-  // Take no new response while a parked one waits to leave, so that the responses ahead of a PIO
-  // packet stay as few as the response registers hold
-  assign rsp_room_o = rsp_room && ((ent_first & ent_rsp) == '0);
 
   // Reports to the destination table, the register block and the voter
   logic c1_read_fail;
@@ -989,10 +688,10 @@ module qtm_tx_table
       .queued_type_i(dp_type),
       .queued_read_fail_i(dp_read_fail),
       .handoff_fail_i(ho_fail_go),
-      .handoff_entry_i(ho_pkt_q.entry),
-      .handoff_type_i(ho_pkt_q.hdr.ptype),
-      .handoff_dst_i(ho_pkt_q.hdr.dst),
-      .handoff_seq_i(ho_pkt_q.hdr.seq),
+      .handoff_entry_i(handoff_out.pkt.entry),
+      .handoff_type_i(handoff_out.pkt.hdr.ptype),
+      .handoff_dst_i(handoff_out.pkt.hdr.dst),
+      .handoff_seq_i(handoff_out.pkt.hdr.seq),
       .handoff_read_fail_i(ho_read_fail),
       .reap_i(reap_go),
       .reap_entry_i(reap_entry),
@@ -1018,9 +717,8 @@ module qtm_tx_table
   assign fatal_o = fatal_q;
 
   // The retry queue holds every entry at most once, so it cannot overflow. The pipeline holds
-  // fewer packets than the pipe queue has places. The action stage copies, the peer pipe state,
-  // the next allocation, the new packet state and the destination order are read by the bound
-  // checker only.
+  // fewer packets than the pipe queue has places. The peer pipe state, the next allocation and
+  // the destination order are read by the bound checker only.
   logic prior_fold;
   always_comb begin
     prior_fold = 1'b0;
@@ -1030,8 +728,7 @@ module qtm_tx_table
   end
 
   logic unused;
-  assign unused = ^{cfg_i, retry_count, retry_overflow, pipe_overflow, own_skip_q, pipe_valid,
-                    peer_pipe_overflow, c1_retries_q, c1_other_q, peer_skip_q, peer_pipe_valid,
-                    alloc_entry_d, np_valid_q, prior_fold};
+  assign unused = ^{cfg_i, pipe_overflow, own_skip_q, pipe_valid, peer_pipe_overflow, peer_skip_q,
+                    peer_pipe_valid, alloc_entry_d, timer_due, in_np, prior_fold};
 
 endmodule

@@ -1388,18 +1388,18 @@ module tb_fabric_tx;
     for (int i = 0; i < 5; i++) issue(1'b1, PKT_WRITE, 8'h66, 8, 1'b0);
     ready_forced_low[1] = 1'b1;
     waited = 0;
-    while (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q) && waited < 5000) begin
+    while (!(u_tx0.u_table.u_sched.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q) && waited < 5000) begin
       @(posedge clk);
       waited++;
     end
-    if (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q)) begin
+    if (!(u_tx0.u_table.u_sched.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q)) begin
       fail_check("no packet held in the handoff register");
       return;
     end
-    held.push_back(key_of(8'h66, IncBase, u_tx0.u_table.ho_pkt_q.hdr.seq));
+    held.push_back(key_of(8'h66, IncBase, u_tx0.u_table.u_sched.ho_pkt_q.hdr.seq));
     held.push_back(key_of(8'h66, IncBase, u_tx1.u_table.u_peer.fr_pkt_q.hdr.seq));
     $display("handoff_fail: seq %0d in the handoff register, seq %0d at port 1",
-             u_tx0.u_table.ho_pkt_q.hdr.seq, u_tx1.u_table.u_peer.fr_pkt_q.hdr.seq);
+             u_tx0.u_table.u_sched.ho_pkt_q.hdr.seq, u_tx1.u_table.u_peer.fr_pkt_q.hdr.seq);
     before_down = events(EVT_DEST_DOWN);
     node_command(NodeReset, 8'h66, 1'b0);
     reset_cycle = cycle;
@@ -1531,32 +1531,32 @@ module tb_fabric_tx;
       for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'h2e, 8);
     join_none
     waited = 0;
-    while (!(u_tx0.u_table.np_valid_q && u_tx0.u_table.rt_valid_q) && waited < 2000) begin
+    while (!(u_tx0.u_table.u_sched.np_valid_q && u_tx0.u_table.rt_valid_q) && waited < 2000) begin
       @(posedge clk);
       waited++;
     end
-    if (!(u_tx0.u_table.np_valid_q && u_tx0.u_table.rt_valid_q)) begin
+    if (!(u_tx0.u_table.u_sched.np_valid_q && u_tx0.u_table.rt_valid_q)) begin
       fail_check($sformatf(
                  "packet registers not loaded (new %0d, retry %0d)",
-                 u_tx0.u_table.np_valid_q,
+                 u_tx0.u_table.u_sched.np_valid_q,
                  u_tx0.u_table.rt_valid_q
                  ));
       return;
     end
     expect_fatal = 1'b1;
     @(negedge clk);
-    u_tx0.u_table.u_queue.np_par_q[0] = !u_tx0.u_table.u_queue.np_par_q[0];
+    u_tx0.u_table.u_sched.u_queue.np_par_q[0] = !u_tx0.u_table.u_sched.u_queue.np_par_q[0];
     flip_expect("new packet register", 0);
     @(negedge clk);
-    u_tx0.u_table.u_queue.np_par_q[0] = !u_tx0.u_table.u_queue.np_par_q[0];
+    u_tx0.u_table.u_sched.u_queue.np_par_q[0] = !u_tx0.u_table.u_sched.u_queue.np_par_q[0];
     repeat (4) @(posedge clk);
     prior = fatal_seen[0];
     repeat (4) @(posedge clk);
     if (fatal_seen[0] != prior) fail_check("fatal check stays after the restore");
-    u_tx0.u_table.u_queue.rt_par_q = !u_tx0.u_table.u_queue.rt_par_q;
+    u_tx0.u_table.u_sched.u_queue.rt_par_q = !u_tx0.u_table.u_sched.u_queue.rt_par_q;
     flip_expect("retry register", 0);
     @(negedge clk);
-    u_tx0.u_table.u_queue.rt_par_q = !u_tx0.u_table.u_queue.rt_par_q;
+    u_tx0.u_table.u_sched.u_queue.rt_par_q = !u_tx0.u_table.u_sched.u_queue.rt_par_q;
     repeat (4) @(posedge clk);
     expect_fatal = 1'b0;
 
@@ -1572,20 +1572,20 @@ module tb_fabric_tx;
     for (int i = 0; i < 5; i++) issue(1'b1, PKT_WRITE, 8'h2c, 8, 1'b0);
     ready_forced_low[1] = 1'b1;
     waited = 0;
-    while (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q) && waited < 5000) begin
+    while (!(u_tx0.u_table.u_sched.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q) && waited < 5000) begin
       @(posedge clk);
       waited++;
     end
-    if (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q)) begin
+    if (!(u_tx0.u_table.u_sched.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q)) begin
       fail_check("handoff registers not loaded");
       return;
     end
     expect_fatal = 1'b1;
     @(negedge clk);
-    u_tx0.u_table.u_queue.ho_par_q = !u_tx0.u_table.u_queue.ho_par_q;
+    u_tx0.u_table.u_sched.u_queue.ho_par_q = !u_tx0.u_table.u_sched.u_queue.ho_par_q;
     flip_expect("handoff register", 0);
     @(negedge clk);
-    u_tx0.u_table.u_queue.ho_par_q = !u_tx0.u_table.u_queue.ho_par_q;
+    u_tx0.u_table.u_sched.u_queue.ho_par_q = !u_tx0.u_table.u_sched.u_queue.ho_par_q;
     u_tx1.u_table.u_peer.fr_par_q = !u_tx1.u_table.u_peer.fr_par_q;
     flip_expect("handed-over packet", 1);
     @(negedge clk);

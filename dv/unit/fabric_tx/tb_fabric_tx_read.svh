@@ -668,7 +668,7 @@ task automatic test_read_down(); /*verilator no_inline_task*/
   issue_rsp(8'h72, 512, 0);
   issue_rsp(8'h72, 512, 0, 1'b0);
   repeat (50) @(posedge clk);
-  if (!u_tx0.u_table.u_rsp.nr_valid_q) begin
+  if (!u_tx0.u_table.u_sched.u_rsp.nr_valid_q) begin
     fail_check("second response not waiting for the drain");
   end
   node_command(NodeReset, 8'h72, 1'b0);
