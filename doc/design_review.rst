@@ -12,7 +12,8 @@ from the requirements, the plan, the specification and the stated
 implementation choices, without the RTL. Rows 30 to 36 come from the work that
 let 32 remote reads stay open, and were found by tests and by reading the
 RTL. Rows 37 to 42 are faults in the transmitters that failing tests found
-after the RTL was built. The rules that the fixes introduced are stated in
+after the RTL was built, and row 43 is a transmitter fault that was listed
+as a known issue. The rules that the fixes introduced are stated in
 the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -473,6 +474,21 @@ updated. The model runs are those reported in *Protocol models*.
        fails it as before.
      - ``top_retry_dest_reset`` (a retry behind a held ACK when its
        destination is reset)
+   * - 43
+     - Software rebound a node while a ``READ_RSP`` to it was on the old
+       port. The next packet to the node went to the new port's table,
+       started at once and arrived first, and the node dropped it and the
+       packets behind it as out of window. Each table's resend rounds kept
+       only its own packets in order, so the rounds never recovered and
+       eight packets failed although none was lost. A response reserved in
+       the old port's table and released after the rebind could be
+       overtaken in the same way.
+     - critical
+     - A destination's packets are held by one transmitter at a time. The
+       destination table asks both transmitters whether they hold a packet
+       to the node, and a packet waits while the other one does. A response
+       sent through the other port also waits for its own transmitter.
+     - ``top_rsp_rebind_order``, ``top_rsp_rebind_port``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -608,6 +608,18 @@ another packet's failover, by software or by a link stall) counts against
 the other-port limit from then on. A packet is therefore sent at most
 1 + same-port limit + other-port limit times.
 
+The unacknowledged and queued packets of a destination are held by one
+transmitter at a time, so that its resend rounds keep all of them in sequence
+order. After a rebind, a new packet waits in the destination table while the
+other port's transmitter still holds a packet to its destination. A read
+response that leaves through the other port, because its entry was reserved
+in the table of the port that the requester was bound to at acceptance, also
+waits while its own transmitter holds a packet to the destination, because
+that packet may still be on the other link. While a packet waits, the
+destination table takes no other request. A transmitter whose port is down is
+not waited for, because it hands its packets over ahead of the other port's
+new packets (see `Link stall`_).
+
 A retried ``WRITE`` or ``INTERRUPT`` carries the same payload. A retried
 ``READ_RSP`` is fetched from slice memory again and voted again, see
 `Replayed read responses`_.
@@ -1536,7 +1548,9 @@ boundary. At most two such responses can wait besides the one in progress.
 A packet to a node with older packets waiting to be sent again waits for
 them in the same way. Packets held for their own node do not hold a PIO
 packet to another node, which waits only for the packet in progress and one
-ACK.
+ACK. These bounds do not hold while the destination table waits for a
+transmitter to give up a rebound destination (see `Port binding, retry and
+failover`_).
 
 Throughput. With 512-byte remote reads, requesters bound to both ports, both
 ports busy and a slice memory latency of 200 cycles, each transmit port must

@@ -189,12 +189,6 @@ Failing tests
      - While port 0 is down and hands its packets to port 1, PIO writes to the
        node bound to port 1 wait up to 650 cycles with port 1 idle (1,244
        before resends were ordered per destination)
-   * - ``top_rsp_rebind_order``
-     - After software rebinds a node while a ``READ_RSP`` to it is in
-       progress on the old port, the next packet to it starts on the new port
-       and arrives first, so the node drops it and the packets behind it as
-       out of window. The resend rounds that follow do not recover, and eight
-       packets fail (``EVT_DEST_DOWN``) although nothing was lost
    * - ``top_join_stall_rate``
      - After the stalled joining slice is dropped, slice 0 is written at
        19.58 bytes a cycle, below the test's bound of 80% of the 26.72 it
@@ -231,12 +225,11 @@ removed.
 Remote reads
 ~~~~~~~~~~~~
 
-* Ordering of read responses, and resend rounds, are kept within one
-  transmitter's table. A response reserved in the table of the port that the
-  requester was bound to at acceptance, and sent after a rebind on the other
-  port, can be overtaken by a later packet to the same node. The receiver drops the overtaking
-  packet as out of window and the sender's retry recovers, at the cost of a
-  timeout.
+* A read response reserved in the table of the port that the requester was
+  bound to at acceptance, and released after a rebind, waits in the
+  destination table until no transmitter holds a packet to its node. It
+  therefore waits for the ACKs of the packets ahead of it, and responses
+  released back to back after a rebind leave one ACK round trip apart.
 * While one destination's response waits for its replay, retries to other
   destinations on the same transmitter wait too. This only happens under
   packet loss.
@@ -406,11 +399,13 @@ Transmitters
   receiver drops as out of window until they are sent again). When the
   stalled link resumes while its port is still down, the down port starts a
   further copy of a response that was not fetched again.
-* A read response reserved in one table and a later packet to the same node
-  in the other table after a rebind are not ordered against each other.
-  ``top_rsp_rebind_order`` rebinds the requester while its responses are
-  sent and sees the later packets dropped as out of window in every round
-  until the destination goes down, with no packet lost.
+* After a rebind, by software or by a failover while both ports are up, a
+  new packet to the rebound destination waits in the destination table until
+  the old port's transmitter has no unacknowledged or queued packet to it,
+  and every other request waits behind it, PIO packets to other destinations
+  included. The wait lasts an ACK round trip, or longer under loss, and the
+  PIO latency of *Limits* does not hold in it. How long it lasts at the top
+  level has not been measured.
 * A packet taken off a stalled port and sent again on the same link after the
   port returns, or an entry reused while an old copy is still on the other
   port's link, can have its ACK timer started a few beats early by the old
@@ -426,10 +421,6 @@ Transmitters
   was rebound to the live port, so a resend round on the down port's table
   holds every new packet of the live port until the round has been handed
   over.
-* Resend rounds and parked packets are ordered within one transmitter's
-  table. A destination whose packets sit in both tables (see the first item
-  under *Remote reads*) has two rounds that are not ordered against each
-  other.
 * A new read response whose slot read has begun when a round of its
   destination starts is still sent ahead of that round. The receiver drops
   it as out of window if an older packet was lost, and it is sent again in

@@ -37,6 +37,12 @@ module qtm_tx_intake
     input logic [NodeWidth-1:0] offered_dst_i,
     input logic [NodeWidth-1:0] held_dst_i,
 
+    // Live entries, for the destination table's look-up
+    input logic own_down_i,
+    input ent_state_e ent_state_i[TxEntries],
+    input logic ent_fail_i[TxEntries],
+    input logic [NodeWidth-1:0] ent_dst_i[TxEntries],
+
     // Outcome
     output logic load_o,
     output logic load_rsp_o,
@@ -50,6 +56,29 @@ module qtm_tx_intake
     output logic offered_fails_o,
     output logic held_fails_o
 );
+
+  // Answer the destination table's look-up. An entry counts until it is acknowledged or failed.
+  // A down port answers no, because the hold on the peer already keeps the peer's new packets
+  // behind the ones handed over.
+  logic [TxEntries-1:0] look_hits;
+  logic look_hit_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      look_hits[i] = (ent_state_i[i] != EntFree) && !ent_fail_i[i] &&
+          (ent_dst_i[i] == txq.look_node);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      look_hit_q <= 1'b0;
+    end else begin
+      look_hit_q <= (look_hits != '0) && !own_down_i;
+    end
+  end
+
+  assign txq.look_hit = look_hit_q;
 
   // Decode the request
   logic txq_flush;

@@ -227,10 +227,21 @@ module qtm_tx_node
   assign txq_ready = {txq1.ready, txq0.ready};
   assign b_req = b_valid_q && b_op_q.is_req;
 
+  // Keep a destination's live packets in one transmitter at a time. A packet waits while the
+  // other transmitter still holds a packet to its node. A packet sent through the peer port also
+  // waits for its own transmitter's packets to that node, which may be on the other link.
+  logic [NumPorts-1:0] live_here;
+  logic order_wait;
+
+  assign txq0.look_node = next_node;
+  assign txq1.look_node = next_node;
+
   // A read response goes to the table holding its reservation, also when it fails
   assign b_rsp = b_req && !b_op_q.from_pio && (b_op_q.req.ptype == PKT_READ_RSP) &&
       b_op_q.req.has_slot;
   assign b_target = b_rsp ? b_op_q.rsp_port : cur_state.port;
+  assign order_wait = live_here[!b_target] ||
+      ((b_target != cur_state.port) && live_here[b_target]);
 
   always_comb begin
     b_fail = 1'b0;
@@ -245,7 +256,7 @@ module qtm_tx_node
         b_wait = 1'b1;
       end else if (cur_state.down) begin
         b_fail = 1'b1;
-      end else if (cur_state.sync_wait || flush_q[b_target]) begin
+      end else if (cur_state.sync_wait || flush_q[b_target] || order_wait) begin
         b_wait = 1'b1;
       end else begin
         b_dispatch = 1'b1;
@@ -487,6 +498,30 @@ module qtm_tx_node
       .overflow_o(done_overflow),
       .parity_err_o(done_parity_err)
   );
+
+  // The look-up sees each transmitter a cycle before the decision, so add the packet that it
+  // took in that cycle
+  logic [NumPorts-1:0] took_q;
+  logic [NodeWidth-1:0] took_node_q[NumPorts];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      took_q <= '0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        took_node_q[p] <= '0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        took_q[p] <= done_push[p+1];
+        took_node_q[p] <= txq_out[p].req.dst;
+      end
+    end
+  end
+
+  always_comb begin
+    live_here[0] = txq0.look_hit || (took_q[0] && (took_node_q[0] == b_op_q.node));
+    live_here[1] = txq1.look_hit || (took_q[1] && (took_node_q[1] == b_op_q.node));
+  end
 
   assign pio_req.done_valid = done_valid && done_head.from_pio;
   assign pio_req.done_seq   = done_head.seq;

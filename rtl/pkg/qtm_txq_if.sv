@@ -11,7 +11,11 @@ interface qtm_txq_if;
   logic [IncWidth-1:0] inc;
   logic sync;
 
-  modport src(output valid, req, pio, seq, inc, sync, input ready);
-  modport dst(input valid, req, pio, seq, inc, sync, output ready);
-  modport mon(input valid, ready, req, pio, seq, inc, sync);
+  // Whether the transmitter holds a live packet to look_node, answered a cycle later
+  logic [NodeWidth-1:0] look_node;
+  logic look_hit;
+
+  modport src(output valid, req, pio, seq, inc, sync, look_node, input ready, look_hit);
+  modport dst(input valid, req, pio, seq, inc, sync, look_node, output ready, look_hit);
+  modport mon(input valid, ready, req, pio, seq, inc, sync, look_node, look_hit);
 endinterface
