@@ -12,8 +12,8 @@ from the requirements, the plan, the specification and the stated
 implementation choices, without the RTL. Rows 30 to 36 come from the work that
 let 32 remote reads stay open, and were found by tests and by reading the
 RTL. Rows 37 to 42 are faults in the transmitters that failing tests found
-after the RTL was built, and row 43 is a transmitter fault that was listed
-as a known issue. The rules that the fixes introduced are stated in
+after the RTL was built, and rows 43 and 44 are transmitter faults that were
+listed as known issues. The rules that the fixes introduced are stated in
 the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -489,6 +489,15 @@ updated. The model runs are those reported in *Protocol models*.
        to the node, and a packet waits while the other one does. A response
        sent through the other port also waits for its own transmitter.
      - ``top_rsp_rebind_order``, ``top_rsp_rebind_port``
+   * - 44
+     - A read response waited at its transmitter's input while a failover
+       rebound its destination. It kept the port decided by the destination
+       table before the failover and was sent on the old port.
+     - minor
+     - The transmitter's input follows a rebind of the waiting response's
+       destination to either port.
+     - ``fabric_tx_read_rebind_wait`` (a response held at port 0's input
+       while its node fails over to port 1)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

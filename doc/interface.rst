@@ -618,7 +618,8 @@ waits while its own transmitter holds a packet to the destination, because
 that packet may still be on the other link. While a packet waits, the
 destination table takes no other request. A transmitter whose port is down is
 not waited for, because it hands its packets over ahead of the other port's
-new packets (see `Link stall`_).
+new packets (see `Link stall`_). A read response that waits at its
+transmitter's input when its destination is rebound leaves on the new port.
 
 A retried ``WRITE`` or ``INTERRUPT`` carries the same payload. A retried
 ``READ_RSP`` is fetched from slice memory again and voted again, see

@@ -266,8 +266,6 @@ Remote reads
   back-to-back short responses leave gaps between packets. Only 512-byte
   responses were measured. No listed test sets a shorter read length, so the
   rate for 64-byte reads is not known.
-* A read response whose destination is rebound after its table chose the
-  port still carries the old port.
 
 Interrupt ring, rendezvous and joins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

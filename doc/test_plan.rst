@@ -1119,6 +1119,13 @@ otherwise. When every send of a packet was lost outright, the peer must have
 given up on it. ``top_random``, ``top_resend_order`` and
 ``top_ack_burst_pio_latency`` apply this rule.
 
+The transmitter unit testbench (``dv/unit/fabric_tx``) has one test for a
+rebind that the top level cannot time. In ``fabric_tx_read_rebind_wait`` a
+write to a node bound to port 0 loses three copies, and a response to the
+same node is held at port 0's table input until the write's next timeout has
+failed the node over to port 1. The response must then be sent on port 1
+only.
+
 Interrupt, rendezvous, join, reset and self-check tests
 --------------------------------------------------------
 

@@ -122,13 +122,56 @@ module qtm_tx_intake
       (peer_upd_i && (peer_upd_op_i == NodeRebind) && (peer_upd_port_i != PortIndex) &&
       (peer_upd_node_i == txq.req.dst));
 
+  // A read response follows a rebind of its destination that comes while it waits here, to
+  // either port, because its bound port was decided before the destination table saw it
+  logic queued_rebind;
+  logic queued_rebind_port;
+  logic rebound_q;
+  logic rebound_port_q;
+  logic rsp_own;
+
+  always_comb begin
+    queued_rebind = 1'b0;
+    queued_rebind_port = 1'b0;
+    if (own_upd_i && (own_upd_op_i == NodeRebind) && (own_upd_node_i == txq.req.dst)) begin
+      queued_rebind = 1'b1;
+      queued_rebind_port = own_upd_port_i;
+    end else if (peer_upd_i && (peer_upd_op_i == NodeRebind) &&
+                 (peer_upd_node_i == txq.req.dst)) begin
+      queued_rebind = 1'b1;
+      queued_rebind_port = peer_upd_port_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rebound_q <= 1'b0;
+      rebound_port_q <= 1'b0;
+    end else if (!txq.valid || txq.ready) begin
+      rebound_q <= 1'b0;
+    end else if (queued_rebind) begin
+      rebound_q <= 1'b1;
+      rebound_port_q <= queued_rebind_port;
+    end
+  end
+
+  always_comb begin
+    if (queued_rebind) begin
+      rsp_own = (queued_rebind_port == PortIndex);
+    end else if (rebound_q) begin
+      rsp_own = (rebound_port_q == PortIndex);
+    end else begin
+      rsp_own = txq_bound_own;
+    end
+  end
+
   // A packet that goes to the peer port through the action stage waits while an older packet
   // to its destination still sits in a register here, because that one reaches the peer by
   // another path and must arrive first
   logic txq_relay;
   logic txq_older_here;
 
-  assign txq_relay = txq_rsp ? !txq_bound_own : (load_move_q || queued_moves);
+  assign txq_relay = txq_rsp ? !rsp_own : (load_move_q || queued_moves);
   assign txq_older_here = (np_loaded_i[0] && (np_dst_i[0] == txq.req.dst)) ||
       (np_loaded_i[1] && (np_dst_i[1] == txq.req.dst)) || (rt_valid_i && (rt_dst_i == txq.req.dst));
 
@@ -154,7 +197,7 @@ module qtm_tx_intake
   assign notice_o = txq.valid && txq.ready && txq_flush;
   assign rsp_fail_o = txq.valid && txq.ready && txq_rsp_fail;
   assign load_rsp_o = txq_rsp;
-  assign load_own_o = txq_bound_own;
+  assign load_own_o = rsp_own;
 
   // A packet that waits at the queue input while its destination goes down was decided before
   // the destination table saw the change, so it fails when it is loaded
@@ -185,7 +228,7 @@ module qtm_tx_intake
   end
 
   assign load_move_o = load_o && !txq_rsp && (load_move_q || queued_moves);
-  assign load_relay_o = load_o && ((txq_rsp && !txq_bound_own) || load_move_o);
+  assign load_relay_o = load_o && ((txq_rsp && !rsp_own) || load_move_o);
   assign move_pending_o = txq.valid && !txq_flush && !txq_rsp && (load_move_q || queued_moves);
 
 endmodule

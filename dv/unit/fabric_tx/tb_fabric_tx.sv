@@ -1785,6 +1785,11 @@ module tb_fabric_tx;
         ack_delay_max = 10;
         test_read_handoff();
       end
+      "read_rebind_wait": begin
+        reset_hub(300, 0);
+        ack_delay_max = 10;
+        test_read_rebind_wait();
+      end
       "read_reset": begin
         reset_hub(300, 0);
         ack_delay_max = 5;

@@ -21,6 +21,7 @@ logic [NodeWidth-1:0] rsp_node[logic [31:0]];
 logic [31:0] rsp_of_entry[2][TxEntries];
 bit rsp_entry_known[2][TxEntries];
 logic [31:0] rsp_first_tag[logic [31:0]];
+bit [1:0] rsp_ports[logic [31:0]];
 int rsp_id;
 typedef byte unsigned payload_q[$];
 payload_q rsp_old_payload[logic [31:0]][$];
@@ -85,6 +86,7 @@ function automatic void check_rsp_payload(input int port, input pkt_hdr_t hdr,
   logic [31:0] key;
   key = rsp_key(hdr.addr);
   rsp_packets_seen++;
+  rsp_ports[key] |= 2'(1 << port);
   rsp_of_entry[hdr.tag[TagPortBit]][hdr.tag[TxEntryWidth-1:0]] = key;
   rsp_entry_known[hdr.tag[TagPortBit]][hdr.tag[TxEntryWidth-1:0]] = 1'b1;
   if (!rsp_first_tag.exists(key)) begin
@@ -821,6 +823,32 @@ task automatic test_read_handoff(); /*verilator no_inline_task*/
   end
   strict_order = 1'b1;
   check_read_idle("read_handoff");
+endtask
+
+// A write to 46 loses three copies, so its next timeout fails 46 over to port 1. A response to 46
+// is queued for port 0 before that and held at the table's input until the failover is taken.
+// It must leave on port 1.
+task automatic test_read_rebind_wait(); /*verilator no_inline_task*/
+  logic [31:0] key;
+  int failovers;
+  $display("read_rebind_wait: a response waits at its table's input while its node fails over");
+  sync_nodes(8'h46, 1);
+  failovers = events(EVT_FAILOVER);
+  drop_packets[8'h46] = 3;
+  issue(1'b1, PKT_WRITE, 8'h46, 8);
+  @(negedge clk);
+  force u_tx0.u_table.u_intake.rsp_load_ready_i = 1'b0;
+  issue_rsp(8'h46, 128, 0);
+  key = rsp_release_order[$];
+  while (events(EVT_FAILOVER) == failovers) @(posedge clk);
+  repeat (20) @(posedge clk);
+  if (!txq0.valid || txq0.req.ptype != PKT_READ_RSP) fail_check("response not waiting at port 0");
+  @(negedge clk);
+  release u_tx0.u_table.u_intake.rsp_load_ready_i;
+  drain();
+  $display("read_rebind_wait: response sent on ports %02b", rsp_ports[key]);
+  if (rsp_ports[key] != 2'b10) fail_check("response not sent on port 1 alone");
+  check_read_idle("read_rebind_wait");
 endtask
 
 // The byte parity of the buffer reaches the link with the payload and is checked there
