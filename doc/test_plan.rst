@@ -1313,6 +1313,9 @@ operators:
      - one more row of the given kind for a unit that has rows
    * - ``draw_mutants.py --checker FILE``
      - one row in a bound checker module (``rtl/UNIT/*_checker.sv``)
+   * - ``draw_mutants.py --file FILE KIND``
+     - one more row of the given kind in one RTL file of a unit that has
+       rows
 
 New rows are committed before they are run. A row leaves the table only if
 its copy does not build or its line is gone, and later draws only add rows.

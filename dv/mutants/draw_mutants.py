@@ -4,6 +4,7 @@
 draw_mutants.py UNIT [SEED]               first draw of a unit, its share of rows
 draw_mutants.py --add UNIT KIND [SEED]    one more row of KIND for a unit with rows
 draw_mutants.py --checker FILE [SEED]     one row in a bound checker module
+draw_mutants.py --file FILE KIND [SEED]   one more row of KIND in one RTL file of a unit with rows
 """
 
 import os
@@ -39,11 +40,13 @@ SKIP_LINE = re.compile(r"^\s*(//|import|module|localparam|parameter|typedef|logi
                        r"end|begin|assert|assume|cover|default|\)|\(|`)")
 
 
-def candidates(unit, kind):
+def candidates(unit, kind, only=None):
     folder = os.path.join(ROOT, "rtl", unit)
     found = []
     for name in sorted(os.listdir(folder)):
         if not name.endswith(".sv") or name.endswith(("_checker.sv", "_bind.sv")):
+            continue
+        if only is not None and name != only:
             continue
         path = os.path.join("rtl", unit, name)
         with open(os.path.join(ROOT, path)) as handle:
@@ -178,6 +181,25 @@ def draw_more(unit, kind, seed, rows, next_id):
     append([row], unit, next_id, lambda path: default_test(unit, path))
 
 
+def draw_in_file(path, kind, seed, rows, next_id):
+    """One more row in one RTL file; the tag counts the file's rows, so each draw is new."""
+    if kind not in ("control", "data"):
+        sys.exit("kind is control or data")
+    path = os.path.relpath(os.path.join(ROOT, path), ROOT)
+    unit = path.split(os.sep)[1]
+    if path.endswith(("_checker.sv", "_bind.sv")) or not os.path.exists(os.path.join(ROOT, path)):
+        sys.exit(f"{path} is not an RTL file of a unit")
+    if not any(row[1] == unit for row in rows):
+        sys.exit(f"{unit} has no rows yet; draw the unit first")
+    own = [row for row in rows if row[2] == path]
+    taken = {(row[2], row[3]) for row in rows}
+    row = pick(candidates(unit, kind, os.path.basename(path)), f"{seed}-{path}-{len(own)}", kind,
+               taken)
+    if row is None:
+        sys.exit(f"no {kind} line in {path} takes an operator")
+    append([row], unit, next_id, lambda _: default_test(unit, path))
+
+
 def draw_checker(path, seed, rows, next_id):
     """One row in a checker; its kind alternates with the row number, as in a unit draw."""
     path = os.path.relpath(os.path.join(ROOT, path), ROOT)
@@ -203,6 +225,8 @@ def main():
     next_id = max([int(row[0][1:]) for row in rows] or [0]) + 1
     if args and args[0] == "--add":
         draw_more(args[1], args[2], args[3] if len(args) > 3 else "qtm", rows, next_id)
+    elif args and args[0] == "--file":
+        draw_in_file(args[1], args[2], args[3] if len(args) > 3 else "qtm", rows, next_id)
     elif args and args[0] == "--checker":
         draw_checker(args[1], args[2] if len(args) > 2 else "qtm", rows, next_id)
     else:
