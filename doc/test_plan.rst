@@ -1372,14 +1372,17 @@ named. The fault-injection tests are:
    * - ``slice_port_fault_mem_blocked``
      - ``qtm_slice_mem_checker``
      - the upstream AW ready is forced high while the memory side is blocked
+   * - ``fabric_tx_fault_stream``
+     - ``qtm_fabric_tx_checker``
+     - one data bit of a beat held by ``tready`` low is flipped for a cycle
 
 The fault-injection tests pass in the simulator only. In Verilator the
 scope given to ``$assertoff`` is ignored, and a run whose assertions fail
 still exits 0 once the runner has raised the error limit, so these tests
 fail there (``membership_fault_policy`` was run in Verilator, the other
-three were not).
+four were not).
 
-The table holds 42 rows. Rows M32 to M42 were drawn for the membership,
+The table holds 50 rows. Rows M32 to M42 were drawn for the membership,
 access table, register, receiver and slice port units and their checkers,
 and were run with ``run_mutants.py`` (the script behind ``make mutants``).
 Seven were killed by the existing unit tests. Four weakened a check and
@@ -1390,12 +1393,29 @@ and M29 were first reported stale because their statements had moved. Both
 rows were moved to the new line of the same statement and then killed, and
 the other rows' line numbers were brought up to date.
 
-Rows are still to be drawn for the nine units that were being rewritten
-when M32 to M42 were drawn, because a line drawn there would have moved:
-the transmitters, acceptance, the read comparator, the replicator, the
-rendezvous and interrupt unit, the buffer, the common blocks, the voter and
-self-check. Their 21 checker modules have no row yet, and the rendezvous and
-interrupt unit and self-check have one row each instead of two.
+Rows M43 to M50 were drawn for the transmitters after their tables were
+split: M43 and M44 in the resend-round selection and M45 in the parking
+logic, each with ``--file``, and one row in each of the output, credit,
+drain, destination table and outstanding table checkers. The first data
+draws of the output and outstanding table checkers were equivalent (an
+increment turned into a decrement of a counter that is only compared for
+equality, and a vector widened past the bits that are ever set), so those
+two checkers were drawn at odd row numbers, which draw a control fault. All
+eight rows were run with ``run_mutants.py M43 M44 M45 M46 M47 M48 M49 M50``.
+Six were killed by their tests. M45 marks the wrong entries as held in the
+new packet registers, which only delays parked responses, and it survived
+``fabric_tx_read_lossy`` until the outstanding table checker gained
+``a_in_np``, which compares that mark with the registers. M47 weakens the
+output checker's stream check, and it survived until
+``fabric_tx_fault_stream`` was added. Both were then killed.
+
+Rows are still to be drawn for the eight other units that were being
+rewritten when M32 to M42 were drawn, because a line drawn there would have
+moved: acceptance, the read comparator, the replicator, the rendezvous and
+interrupt unit, the buffer, the common blocks, the voter and self-check.
+Their checker modules and three of the transmitters' (the queue, response
+and replay arbiter checkers), 16 in all, have no row yet, and the rendezvous
+and interrupt unit and self-check have one row each instead of two.
 
 What is not tested
 ------------------

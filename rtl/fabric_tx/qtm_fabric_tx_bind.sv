@@ -43,6 +43,8 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .ent_first(ent_first),
     .ent_rsp(ent_rsp),
     .in_np(in_np),
+    .np_loaded(np_loaded),
+    .np_held_entry(np_entry),
     .ent_prior(ent_prior),
     .ent_fail_q(ent_fail_q),
     .retry_overflow(u_sched.retry_overflow),

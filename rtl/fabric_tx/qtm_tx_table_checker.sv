@@ -17,6 +17,8 @@ module qtm_tx_table_checker
     input logic [TxEntries-1:0] ent_first,
     input logic [TxEntries-1:0] ent_rsp,
     input logic [TxEntries-1:0] in_np,
+    input logic [NewPackets-1:0] np_loaded,
+    input logic [TxEntryWidth-1:0] np_held_entry[NewPackets],
     input logic [TxEntries-1:0] ent_prior[TxEntries],
     input logic ent_fail_q[TxEntries],
     input logic retry_overflow,
@@ -152,6 +154,20 @@ module qtm_tx_table_checker
 
   a_dst_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sent_behind == '0);
+
+  // The order logic sees exactly the entries held in loaded new packet registers
+  logic [TxEntries-1:0] held_in_np;
+  always_comb begin
+    held_in_np = '0;
+    for (int unsigned n = 0; n < NewPackets; n++) begin
+      if (np_loaded[n]) begin
+        held_in_np[np_held_entry[n]] = 1'b1;
+      end
+    end
+  end
+
+  a_in_np :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_np == held_in_np);
 
   // Entries of one destination are ordered one way only
   logic [TxEntries-1:0] prior_pairs;

@@ -1091,6 +1091,27 @@ module tb_fabric_tx;
     end
   endtask
 
+  // A beat held by tready low changes one data bit for a cycle, with only the output checker's
+  // stream check on. The checker must fire.
+  task automatic inject_stream_change(); /*verilator no_inline_task*/
+    logic [FabDataWidth-1:0] held;
+    $display("fault_stream: a held beat changes its data");
+    $assertoff(0);
+    $asserton(0, u_tx0.u_checker.a_stream_stable);
+    ready_forced_low[0] = 1'b1;
+    issue(1'b1, PKT_WRITE, 8'h24, 8);
+    wait (tvalid[0]);
+    repeat (4) @(negedge clk);
+    if (!tvalid[0] || tready[0]) fail_check("no beat held on port 0");
+    held = tdata[0];
+    force u_tx0.tx_tdata = held ^ FabDataWidth'(1);
+    @(negedge clk);
+    release u_tx0.tx_tdata;
+    @(negedge clk);
+    ready_forced_low[0] = 1'b0;
+    drain();
+  endtask
+
   task automatic test_stall(); /*verilator no_inline_task*/
     int stall_start;
     $display("stall: port 0 holds tready low, its packets leave on port 1");
@@ -1816,6 +1837,10 @@ module tb_fabric_tx;
       "freeze": begin
         reset_hub(300, 0);
         test_freeze();
+      end
+      "fault_stream": begin
+        reset_hub(300, 0);
+        inject_stream_change();
       end
       default: fail_check({"unknown test ", test_name});
     endcase
