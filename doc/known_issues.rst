@@ -263,9 +263,16 @@ Remote reads
   itself, and an uncorrectable word halts the hub.
 * The destination table takes one read response every three cycles at most.
 * A drain takes about seven cycles from a new response to its first beat, so
-  back-to-back short responses leave gaps between packets. Only 512-byte
-  responses were measured. No listed test sets a shorter read length, so the
-  rate for 64-byte reads is not known.
+  back-to-back short responses leave gaps between packets. With 64-byte
+  responses released back to back to both ports and ``tready`` high,
+  ``fabric_tx_read_rate_short`` (run by ``make test``) measured 9.2 payload
+  bytes a cycle on each port, 0.72 beats a cycle with about two idle cycles
+  between packets, where five-beat packets could carry 12.8. A copy of the
+  destination table that took one response in flight for each transmitter,
+  instead of one for both, gave the same figure, so the gaps come from the
+  transmitters' response path. The throughput target of *Limits* is for
+  512-byte reads, which ``fabric_tx_read_rate`` measured at 15.5 payload
+  bytes a cycle on each port.
 
 Interrupt ring, rendezvous and joins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1124,7 +1124,11 @@ rebind that the top level cannot time. In ``fabric_tx_read_rebind_wait`` a
 write to a node bound to port 0 loses three copies, and a response to the
 same node is held at port 0's table input until the write's next timeout has
 failed the node over to port 1. The response must then be sent on port 1
-only.
+only. ``fabric_tx_read_rate_short`` releases 40 responses of 64 bytes to each
+port back to back and prints the payload rate on each port. It checks every
+beat and payload, but sets no bound on the rate, because *Limits* gives the
+throughput target for 512-byte reads only, which ``fabric_tx_read_rate``
+checks.
 
 Interrupt, rendezvous, join, reset and self-check tests
 --------------------------------------------------------

@@ -1779,6 +1779,10 @@ module tb_fabric_tx;
         reset_hub(400, 0);
         test_read_rate(40);
       end
+      "read_rate_short": begin
+        reset_hub(400, 0);
+        test_read_rate(40, 64);
+      end
       "read_pio": begin
         reset_hub(400, 0);
         test_read_pio();
@@ -1847,7 +1851,7 @@ module tb_fabric_tx;
     if (test_name != "freeze" && test_name != "read_parity") check_delivery();
     if (test_name == "random" || test_name == "latency" || test_name == "full" ||
         test_name == "stall" || test_name == "stall_queue" || test_name == "read" ||
-        test_name == "read_rate") begin
+        test_name == "read_rate" || test_name == "read_rate_short") begin
       check_dones();
     end
     $display("tb_fabric_tx: packets %0d/%0d new, copies %0d/%0d, ACKs sent %0d/%0d, requests %0d",

@@ -376,6 +376,83 @@ task automatic issue_rsp(input logic [NodeWidth-1:0] node, input int len, input 
   if (expect_delivery) issued[int'(node)].push_back(op);
 endtask
 
+// Take credits of one port as fast as it offers them
+task automatic take_credits(input int port, input int count);
+  int taken;
+  taken = 0;
+  while (taken < count) begin
+    @(negedge clk);
+    if (port == 0) credit0.take <= credit0.avail;
+    else credit1.take <= credit1.avail;
+    @(posedge clk);
+    if (port == 0 ? (credit0.take && credit0.avail) : (credit1.take && credit1.avail)) begin
+      taken++;
+      taken_credits[port]++;
+    end
+    if (taken == count) begin
+      @(negedge clk);
+      if (port == 0) credit0.take <= 1'b0;
+      else credit1.take <= 1'b0;
+    end
+  end
+endtask
+
+// Release responses alternately to both ports, a new request in the cycle after each is
+// taken, each once its port's credit has been taken
+task automatic issue_rsp_stream(input int count, input int len);
+  int sent[2];
+  sent = '{0, 0};
+  fork
+    take_credits(0, count);
+    take_credits(1, count);
+    for (int i = 0; i < 2 * count; i++) begin
+      int port;
+      int slot;
+      logic [NodeWidth-1:0] node;
+      logic [31:0] key;
+      op_t op;
+      port = i % 2;
+      node = 8'(8'h40 + (i % 4));
+      while (taken_credits[port] <= sent[port]) @(posedge clk);
+      slot = free_slot_pick();
+      while (slot < 0) begin
+        @(posedge clk);
+        slot = free_slot_pick();
+      end
+      slot_busy[slot] = 1'b1;
+      slots_used++;
+      key = {1'b0, 9'd0, 6'($urandom()), 16'(rsp_id)};
+      rsp_id++;
+      rsp_node[key] = node;
+      fill_slot(SlotWidth'(slot), key, len);
+      op.ptype = PKT_READ_RSP;
+      op.addr  = key;
+      op.len   = LenWidth'(len);
+      op.data  = first_bytes(key);
+      rsp_req.valid <= 1'b1;
+      rsp_req.pio <= 1'b0;
+      rsp_req.port <= 1'(port);
+      rsp_req.req <= '{
+          ptype: PKT_READ_RSP,
+          dst: node,
+          addr: key,
+          len: op.len,
+          data: {24'd0, 40'($urandom()) << 5},
+          has_slot: 1'b1,
+          slot: SlotWidth'(slot)
+      };
+      @(posedge clk);
+      while (!rsp_req.ready) @(posedge clk);
+      sent[port]++;
+      rsp_release_order.push_back(key);
+      accepted_reqs++;
+      issued[int'(node)].push_back(op);
+    end
+  join
+  rsp_req.valid <= 1'b0;
+  rsp_req.req.has_slot <= 1'b0;
+endtask
+
 // Wait until every slot is back and no reservation is left
 task automatic check_read_idle(input string what);
   if (slots_used != 0) fail_check($sformatf("%s: %0d slots still in use", what, slots_used));
@@ -427,13 +504,15 @@ task automatic test_read_mixed(input int count); /*verilator no_inline_task*/
   check_read_idle("read");
 endtask
 
-task automatic test_read_rate(input int count); /*verilator no_inline_task*/
+task automatic test_read_rate(input int count, input int len = 512); /*verilator no_inline_task*/
   int first_beat[2];
   int last_beat[2];
   int beats[2];
   int idle[2];
   int packets[2];
-  $display("read_rate: %0d responses of 512 bytes on each port, tready high", count);
+  int packet_beats;
+  packet_beats = (HeaderBytes + len + FabDataWidth / 8 - 1) / (FabDataWidth / 8);
+  $display("read_rate: %0d responses of %0d bytes on each port, tready high", count, len);
   sync_nodes(8'h40, 4);
   first_beat = '{-1, -1};
   last_beat = '{0, 0};
@@ -442,7 +521,11 @@ task automatic test_read_rate(input int count); /*verilator no_inline_task*/
   packets = '{0, 0};
   fork
     begin
-      for (int i = 0; i < 2 * count; i++) issue_rsp(8'(8'h40 + (i % 4)), 512, i % 2);
+      if (len == MaxPayloadBytes) begin
+        for (int i = 0; i < 2 * count; i++) issue_rsp(8'(8'h40 + (i % 4)), len, i % 2);
+      end else begin
+        issue_rsp_stream(count, len);
+      end
     end
     begin
       while (packets[0] < count || packets[1] < count) begin
@@ -467,9 +550,11 @@ task automatic test_read_rate(input int count); /*verilator no_inline_task*/
         "read_rate: port %0d: %0d beats in %0d cycles, %0d idle, %0.3f beats per cycle, %0.1f payload bytes per cycle",
         p, beats[p], last_beat[p] - first_beat[p] + 1, idle[p],
         real'(beats[p]) / real'(last_beat[p] - first_beat[p] + 1),
-        512.0 * count / real'(last_beat[p] - first_beat[p] + 1));
-    if (beats[p] != 33 * count) fail_check($sformatf("port %0d: %0d beats", p, beats[p]));
-    if (idle[p] != 0)
+        real'(len) * count / real'(last_beat[p] - first_beat[p] + 1));
+    if (beats[p] != packet_beats * count) fail_check($sformatf("port %0d: %0d beats", p, beats[p]));
+
+    // Only full-size responses must leave back to back; shorter ones are measured
+    if (len == MaxPayloadBytes && idle[p] != 0)
       fail_check($sformatf("port %0d: %0d idle cycles between responses", p, idle[p]));
   end
   drain();
