@@ -411,6 +411,10 @@ Transmitters
   included. The wait lasts an ACK round trip, or longer under loss, and the
   PIO latency of *Limits* does not hold in it. How long it lasts at the top
   level has not been measured.
+* Each transmitter answers the destination table's look-up by comparing the
+  node with the destination of each of its 32 entries, and the answer is
+  registered for the decision a cycle later. The area and timing of these
+  comparators have not been measured by a synthesis run.
 * A packet taken off a stalled port and sent again on the same link after the
   port returns, or an entry reused while an old copy is still on the other
   port's link, can have its ACK timer started a few beats early by the old
