@@ -87,7 +87,7 @@ module qtm_tx_table
 
   assign queues_room = report_room && free_room;
 
-  // Entry state, order and resend rounds
+  // Order, timers and parking
   ent_state_e ent_state_d[TxEntries];
   logic [TxEntries-1:0] ent_lane_q;
   logic [TxEntries-1:0] ent_relay_q;
@@ -103,7 +103,7 @@ module qtm_tx_table
   logic [TxEntries-1:0] round_hits;
   logic [FirstSends-1:0] first_blocked;
 
-  // ACKs, sends and retirement
+  // ACK and retirement results
   logic k2_apply;
   logic k2_ok;
   logic k2_sent;
@@ -172,7 +172,7 @@ module qtm_tx_table
 
   assign relay_entry = pipe_head;
 
-  // Action stage, packet registers and read responses
+  // Action stage and packet register results
   logic load_relay;
   logic load_move;
   logic retry_parity_err;
