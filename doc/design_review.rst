@@ -488,7 +488,8 @@ updated. The model runs are those reported in *Protocol models*.
        destination table asks both transmitters whether they hold a packet
        to the node, and a packet waits while the other one does. A response
        sent through the other port also waits for its own transmitter.
-     - ``top_rsp_rebind_order``, ``top_rsp_rebind_port``
+     - ``top_rsp_rebind_order``, ``top_rsp_rebind_port``,
+       ``top_rebind_wait`` (a rebind while the old port's copies are held)
    * - 44
      - A read response waited at its transmitter's input while a failover
        rebound its destination. It kept the port decided by the destination

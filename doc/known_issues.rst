@@ -409,8 +409,10 @@ Transmitters
   the old port's transmitter has no unacknowledged or queued packet to it,
   and every other request waits behind it, PIO packets to other destinations
   included. The wait lasts an ACK round trip, or longer under loss, and the
-  PIO latency of *Limits* does not hold in it. How long it lasts at the top
-  level has not been measured.
+  PIO latency of *Limits* does not hold in it. In ``top_rebind_wait`` (run by
+  ``make test``) the rebound node held the old port's copies for 400 cycles,
+  and writes to another node waited up to 301 cycles from their W handshake
+  to their first beat.
 * Each transmitter answers the destination table's look-up by comparing the
   node with the destination of each of its 32 entries, and the answer is
   registered for the decision a cycle later. The area and timing of these

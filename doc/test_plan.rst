@@ -1090,6 +1090,13 @@ presented nothing from the handshake until the packet could have started, and
        peer 0 must drop nothing as out of window, with no ``EVT_RETRY``. In
        ``_port`` every response that starts more than 12 cycles after the
        command has been taken must leave on the new port
+   * - ``top_rebind_wait``
+     - Writes alternate between peers 0 and 1 on their own ports. Peer 0
+       holds the copies that reach it on port 0 for 400 cycles, and while
+       they are held software rebinds it to port 1. Peer 0 must drop nothing
+       as out of window, with no ``EVT_RETRY``. The test prints the longest
+       wait of a write to peer 1 after the rebind. It is in
+       ``dv/top/tb_top_order_tests.svh``
    * - ``top_stall_partial_order``, ``_down``
      - Peer 0 loses the first two copies of one write, then port 0 stalls
        after the first beat of its next packet. The write's next timeout

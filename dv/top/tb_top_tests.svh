@@ -1260,6 +1260,7 @@ endtask
 `include "tb_top_replay_tests.svh"
 `include "tb_top_read2_tests.svh"
 `include "tb_top_tx_tests.svh"
+`include "tb_top_order_tests.svh"
 
 initial begin : main
   virtual qtm_tb_pio_if pio_v[NumSlices];
@@ -1331,6 +1332,7 @@ initial begin : main
       if (!found) run_replay_test(test_name, found);
       if (!found) run_read2_test(test_name, found);
       if (!found) run_tx_test(test_name, found);
+      if (!found) run_order_test(test_name, found);
       if (!found) begin
         $error("unknown test %s", test_name);
         $display("TEST FAILED tb_top (unknown test)");
