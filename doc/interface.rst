@@ -1549,9 +1549,7 @@ boundary. At most two such responses can wait besides the one in progress.
 A packet to a node with older packets waiting to be sent again waits for
 them in the same way. Packets held for their own node do not hold a PIO
 packet to another node, which waits only for the packet in progress and one
-ACK. These bounds do not hold while the destination table waits for a
-transmitter to give up a rebound destination (see `Port binding, retry and
-failover`_).
+ACK.
 
 Throughput. With 512-byte remote reads, requesters bound to both ports, both
 ports busy and a slice memory latency of 200 cycles, each transmit port must

@@ -408,8 +408,8 @@ Transmitters
   new packet to the rebound destination waits in the destination table until
   the old port's transmitter has no unacknowledged or queued packet to it,
   and every other request waits behind it, PIO packets to other destinations
-  included. The wait lasts an ACK round trip, or longer under loss, and the
-  PIO latency of *Limits* does not hold in it. In ``top_rebind_wait`` (run by
+  included. The wait lasts an ACK round trip, or longer under loss, and PIO
+  packets miss the latency of *Limits* in it. In ``top_rebind_wait`` (run by
   ``make test``) the rebound node held the old port's copies for 400 cycles,
   and writes to another node waited up to 301 cycles from their W handshake
   to their first beat.
