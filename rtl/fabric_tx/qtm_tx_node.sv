@@ -240,8 +240,7 @@ module qtm_tx_node
   assign b_rsp = b_req && !b_op_q.from_pio && (b_op_q.req.ptype == PKT_READ_RSP) &&
       b_op_q.req.has_slot;
   assign b_target = b_rsp ? b_op_q.rsp_port : cur_state.port;
-  assign order_wait = live_here[!b_target] ||
-      ((b_target != cur_state.port) && live_here[b_target]);
+  assign order_wait = live_here[!b_target] || ((b_target != cur_state.port) && live_here[b_target]);
 
   always_comb begin
     b_fail = 1'b0;
@@ -501,7 +500,7 @@ module qtm_tx_node
 
   // The look-up sees each transmitter a cycle before the decision, so add the packet that it
   // took in that cycle
-  logic [NumPorts-1:0] took_q;
+  logic [ NumPorts-1:0] took_q;
   logic [NodeWidth-1:0] took_node_q[NumPorts];
 
   always_ff @(posedge clk_i) begin
