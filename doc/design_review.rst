@@ -12,7 +12,9 @@ from the requirements, the plan, the specification and the stated
 implementation choices, without the RTL. Rows 30 to 36 come from the work that
 let 32 remote reads stay open, and were found by tests and by reading the
 RTL. Rows 37 to 42 are faults in the transmitters that failing tests found
-after the RTL was built, and row 43 one in the inbound path. The rules that the fixes introduced are stated in
+after the RTL was built, row 43 is one in the inbound path, and rows 44 and 45
+are transmitter faults that were listed as known issues. The rules that the
+fixes introduced are stated in
 the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -500,6 +502,31 @@ issues*. The model runs are those reported in *Protocol models*.
        targets, grew by 14 µm² and one register, with the clock still met
        by the layout estimate.
      - ``top_join_stall_rate``
+   * - 44
+     - Software rebound a node while a ``READ_RSP`` to it was on the old
+       port. The next packet to the node went to the new port's table,
+       started at once and arrived first, and the node dropped it and the
+       packets behind it as out of window. Each table's resend rounds kept
+       only its own packets in order, so the rounds never recovered and
+       eight packets failed although none was lost. A response reserved in
+       the old port's table and released after the rebind could be
+       overtaken in the same way.
+     - critical
+     - A destination's packets are held by one transmitter at a time. The
+       destination table asks both transmitters whether they hold a packet
+       to the node, and a packet waits while the other one does. A response
+       sent through the other port also waits for its own transmitter.
+     - ``top_rsp_rebind_order``, ``top_rsp_rebind_port``,
+       ``top_rebind_wait`` (a rebind while the old port's copies are held)
+   * - 45
+     - A read response waited at its transmitter's input while a failover
+       rebound its destination. It kept the port decided by the destination
+       table before the failover and was sent on the old port.
+     - minor
+     - The transmitter's input follows a rebind of the waiting response's
+       destination to either port.
+     - ``fabric_tx_read_rebind_wait`` (a response held at port 0's input
+       while its node fails over to port 1)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

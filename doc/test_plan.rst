@@ -1155,6 +1155,13 @@ presented nothing from the handshake until the packet could have started, and
        peer 0 must drop nothing as out of window, with no ``EVT_RETRY``. In
        ``_port`` every response that starts more than 12 cycles after the
        command has been taken must leave on the new port
+   * - ``top_rebind_wait``
+     - Writes alternate between peers 0 and 1 on their own ports. Peer 0
+       holds the copies that reach it on port 0 for 400 cycles, and while
+       they are held software rebinds it to port 1. Peer 0 must drop nothing
+       as out of window, with no ``EVT_RETRY``. The test prints the longest
+       wait of a write to peer 1 after the rebind. It is in
+       ``dv/top/tb_top_order_tests.svh``
    * - ``top_stall_partial_order``, ``_down``
      - Peer 0 loses the first two copies of one write, then port 0 stalls
        after the first beat of its next packet. The write's next timeout
@@ -1183,6 +1190,17 @@ allowed only when every send of the packet was spoiled, and the test fails
 otherwise. When every send of a packet was lost outright, the peer must have
 given up on it. ``top_random``, ``top_resend_order`` and
 ``top_ack_burst_pio_latency`` apply this rule.
+
+The transmitter unit testbench (``dv/unit/fabric_tx``) has one test for a
+rebind that the top level cannot time. In ``fabric_tx_read_rebind_wait`` a
+write to a node bound to port 0 loses three copies, and a response to the
+same node is held at port 0's table input until the write's next timeout has
+failed the node over to port 1. The response must then be sent on port 1
+only. ``fabric_tx_read_rate_short`` releases 40 responses of 64 bytes to each
+port back to back and prints the payload rate on each port. It checks every
+beat and payload, but sets no bound on the rate, because *Limits* gives the
+throughput target for 512-byte reads only, which ``fabric_tx_read_rate``
+checks.
 
 Interrupt, rendezvous, join, reset and self-check tests
 --------------------------------------------------------
@@ -1432,6 +1450,9 @@ operators:
      - one more row of the given kind for a unit that has rows
    * - ``draw_mutants.py --checker FILE``
      - one row in a bound checker module (``rtl/UNIT/*_checker.sv``)
+   * - ``draw_mutants.py --file FILE KIND``
+     - one more row of the given kind in one RTL file of a unit that has
+       rows
 
 New rows are committed before they are run. A row leaves the table only if
 its copy does not build or its line is gone, and later draws only add rows.
@@ -1488,14 +1509,17 @@ named. The fault-injection tests are:
    * - ``slice_port_fault_mem_blocked``
      - ``qtm_slice_mem_checker``
      - the upstream AW ready is forced high while the memory side is blocked
+   * - ``fabric_tx_fault_stream``
+     - ``qtm_fabric_tx_checker``
+     - one data bit of a beat held by ``tready`` low is flipped for a cycle
 
 The fault-injection tests pass in the simulator only. In Verilator the
 scope given to ``$assertoff`` is ignored, and a run whose assertions fail
 still exits 0 once the runner has raised the error limit, so these tests
 fail there (``membership_fault_policy`` was run in Verilator, the other
-three were not).
+four were not).
 
-The table holds 42 rows. Rows M32 to M42 were drawn for the membership,
+The table holds 50 rows. Rows M32 to M42 were drawn for the membership,
 access table, register, receiver and slice port units and their checkers,
 and were run with ``run_mutants.py`` (the script behind ``make mutants``).
 Seven were killed by the existing unit tests. Four weakened a check and
@@ -1506,12 +1530,29 @@ and M29 were first reported stale because their statements had moved. Both
 rows were moved to the new line of the same statement and then killed, and
 the other rows' line numbers were brought up to date.
 
-Rows are still to be drawn for the nine units that were being rewritten
-when M32 to M42 were drawn, because a line drawn there would have moved:
-the transmitters, acceptance, the read comparator, the replicator, the
-rendezvous and interrupt unit, the buffer, the common blocks, the voter and
-self-check. Their 21 checker modules have no row yet, and the rendezvous and
-interrupt unit and self-check have one row each instead of two.
+Rows M43 to M50 were drawn for the transmitters after their tables were
+split: M43 and M44 in the resend-round selection and M45 in the parking
+logic, each with ``--file``, and one row in each of the output, credit,
+drain, destination table and outstanding table checkers. The first data
+draws of the output and outstanding table checkers were equivalent (an
+increment turned into a decrement of a counter that is only compared for
+equality, and a vector widened past the bits that are ever set), so those
+two checkers were drawn at odd row numbers, which draw a control fault. All
+eight rows were run with ``run_mutants.py M43 M44 M45 M46 M47 M48 M49 M50``.
+Six were killed by their tests. M45 marks the wrong entries as held in the
+new packet registers, which only delays parked responses, and it survived
+``fabric_tx_read_lossy`` until the outstanding table checker gained
+``a_in_np``, which compares that mark with the registers. M47 weakens the
+output checker's stream check, and it survived until
+``fabric_tx_fault_stream`` was added. Both were then killed.
+
+Rows are still to be drawn for the eight other units that were being
+rewritten when M32 to M42 were drawn, because a line drawn there would have
+moved: acceptance, the read comparator, the replicator, the rendezvous and
+interrupt unit, the buffer, the common blocks, the voter and self-check.
+Their checker modules and three of the transmitters' (the queue, response
+and replay arbiter checkers), 16 in all, have no row yet, and the rendezvous
+and interrupt unit and self-check have one row each instead of two.
 
 What is not tested
 ------------------

@@ -1261,6 +1261,7 @@ endtask
 `include "tb_top_read2_tests.svh"
 `include "tb_top_tx_tests.svh"
 `include "tb_top_cover_tests.svh"
+`include "tb_top_order_tests.svh"
 
 initial begin : main
   virtual qtm_tb_pio_if pio_v[NumSlices];
@@ -1333,6 +1334,7 @@ initial begin : main
       if (!found) run_read2_test(test_name, found);
       if (!found) run_tx_test(test_name, found);
       if (!found) run_cover_test(test_name, found);
+      if (!found) run_order_test(test_name, found);
       if (!found) begin
         $error("unknown test %s", test_name);
         $display("TEST FAILED tb_top (unknown test)");

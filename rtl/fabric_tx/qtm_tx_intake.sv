@@ -37,6 +37,12 @@ module qtm_tx_intake
     input logic [NodeWidth-1:0] offered_dst_i,
     input logic [NodeWidth-1:0] held_dst_i,
 
+    // Live entries, for the destination table's look-up
+    input logic own_down_i,
+    input ent_state_e ent_state_i[TxEntries],
+    input logic ent_fail_i[TxEntries],
+    input logic [NodeWidth-1:0] ent_dst_i[TxEntries],
+
     // Outcome
     output logic load_o,
     output logic load_rsp_o,
@@ -50,6 +56,29 @@ module qtm_tx_intake
     output logic offered_fails_o,
     output logic held_fails_o
 );
+
+  // Answer the destination table's look-up. An entry counts until it is acknowledged or failed.
+  // A down port answers no, because the hold on the peer already keeps the peer's new packets
+  // behind the ones handed over.
+  logic [TxEntries-1:0] look_hits;
+  logic look_hit_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      look_hits[i] = (ent_state_i[i] != EntFree) && !ent_fail_i[i] &&
+          (ent_dst_i[i] == txq.look_node);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      look_hit_q <= 1'b0;
+    end else begin
+      look_hit_q <= (look_hits != '0) && !own_down_i;
+    end
+  end
+
+  assign txq.look_hit = look_hit_q;
 
   // Decode the request
   logic txq_flush;
@@ -93,13 +122,56 @@ module qtm_tx_intake
       (peer_upd_i && (peer_upd_op_i == NodeRebind) && (peer_upd_port_i != PortIndex) &&
       (peer_upd_node_i == txq.req.dst));
 
+  // A read response follows a rebind of its destination that comes while it waits here, to
+  // either port, because its bound port was decided before the destination table saw it
+  logic queued_rebind;
+  logic queued_rebind_port;
+  logic rebound_q;
+  logic rebound_port_q;
+  logic rsp_own;
+
+  always_comb begin
+    queued_rebind = 1'b0;
+    queued_rebind_port = 1'b0;
+    if (own_upd_i && (own_upd_op_i == NodeRebind) && (own_upd_node_i == txq.req.dst)) begin
+      queued_rebind = 1'b1;
+      queued_rebind_port = own_upd_port_i;
+    end else if (peer_upd_i && (peer_upd_op_i == NodeRebind) &&
+                 (peer_upd_node_i == txq.req.dst)) begin
+      queued_rebind = 1'b1;
+      queued_rebind_port = peer_upd_port_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rebound_q <= 1'b0;
+      rebound_port_q <= 1'b0;
+    end else if (!txq.valid || txq.ready) begin
+      rebound_q <= 1'b0;
+    end else if (queued_rebind) begin
+      rebound_q <= 1'b1;
+      rebound_port_q <= queued_rebind_port;
+    end
+  end
+
+  always_comb begin
+    if (queued_rebind) begin
+      rsp_own = (queued_rebind_port == PortIndex);
+    end else if (rebound_q) begin
+      rsp_own = (rebound_port_q == PortIndex);
+    end else begin
+      rsp_own = txq_bound_own;
+    end
+  end
+
   // A packet that goes to the peer port through the action stage waits while an older packet
   // to its destination still sits in a register here, because that one reaches the peer by
   // another path and must arrive first
   logic txq_relay;
   logic txq_older_here;
 
-  assign txq_relay = txq_rsp ? !txq_bound_own : (load_move_q || queued_moves);
+  assign txq_relay = txq_rsp ? !rsp_own : (load_move_q || queued_moves);
   assign txq_older_here = (np_loaded_i[0] && (np_dst_i[0] == txq.req.dst)) ||
       (np_loaded_i[1] && (np_dst_i[1] == txq.req.dst)) || (rt_valid_i && (rt_dst_i == txq.req.dst));
 
@@ -125,7 +197,7 @@ module qtm_tx_intake
   assign notice_o = txq.valid && txq.ready && txq_flush;
   assign rsp_fail_o = txq.valid && txq.ready && txq_rsp_fail;
   assign load_rsp_o = txq_rsp;
-  assign load_own_o = txq_bound_own;
+  assign load_own_o = rsp_own;
 
   // A packet that waits at the queue input while its destination goes down was decided before
   // the destination table saw the change, so it fails when it is loaded
@@ -156,7 +228,7 @@ module qtm_tx_intake
   end
 
   assign load_move_o = load_o && !txq_rsp && (load_move_q || queued_moves);
-  assign load_relay_o = load_o && ((txq_rsp && !txq_bound_own) || load_move_o);
+  assign load_relay_o = load_o && ((txq_rsp && !rsp_own) || load_move_o);
   assign move_pending_o = txq.valid && !txq_flush && !txq_rsp && (load_move_q || queued_moves);
 
 endmodule

@@ -1091,6 +1091,27 @@ module tb_fabric_tx;
     end
   endtask
 
+  // A beat held by tready low changes one data bit for a cycle, with only the output checker's
+  // stream check on. The checker must fire.
+  task automatic inject_stream_change(); /*verilator no_inline_task*/
+    logic [FabDataWidth-1:0] held;
+    $display("fault_stream: a held beat changes its data");
+    $assertoff(0);
+    $asserton(0, u_tx0.u_checker.a_stream_stable);
+    ready_forced_low[0] = 1'b1;
+    issue(1'b1, PKT_WRITE, 8'h24, 8);
+    wait (tvalid[0]);
+    repeat (4) @(negedge clk);
+    if (!tvalid[0] || tready[0]) fail_check("no beat held on port 0");
+    held = tdata[0];
+    force u_tx0.tx_tdata = held ^ FabDataWidth'(1);
+    @(negedge clk);
+    release u_tx0.tx_tdata;
+    @(negedge clk);
+    ready_forced_low[0] = 1'b0;
+    drain();
+  endtask
+
   task automatic test_stall(); /*verilator no_inline_task*/
     int stall_start;
     $display("stall: port 0 holds tready low, its packets leave on port 1");
@@ -1388,18 +1409,18 @@ module tb_fabric_tx;
     for (int i = 0; i < 5; i++) issue(1'b1, PKT_WRITE, 8'h66, 8, 1'b0);
     ready_forced_low[1] = 1'b1;
     waited = 0;
-    while (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q) && waited < 5000) begin
+    while (!(u_tx0.u_table.u_sched.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q) && waited < 5000) begin
       @(posedge clk);
       waited++;
     end
-    if (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q)) begin
+    if (!(u_tx0.u_table.u_sched.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q)) begin
       fail_check("no packet held in the handoff register");
       return;
     end
-    held.push_back(key_of(8'h66, IncBase, u_tx0.u_table.ho_pkt_q.hdr.seq));
+    held.push_back(key_of(8'h66, IncBase, u_tx0.u_table.u_sched.ho_pkt_q.hdr.seq));
     held.push_back(key_of(8'h66, IncBase, u_tx1.u_table.u_peer.fr_pkt_q.hdr.seq));
     $display("handoff_fail: seq %0d in the handoff register, seq %0d at port 1",
-             u_tx0.u_table.ho_pkt_q.hdr.seq, u_tx1.u_table.u_peer.fr_pkt_q.hdr.seq);
+             u_tx0.u_table.u_sched.ho_pkt_q.hdr.seq, u_tx1.u_table.u_peer.fr_pkt_q.hdr.seq);
     before_down = events(EVT_DEST_DOWN);
     node_command(NodeReset, 8'h66, 1'b0);
     reset_cycle = cycle;
@@ -1531,32 +1552,32 @@ module tb_fabric_tx;
       for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'h2e, 8);
     join_none
     waited = 0;
-    while (!(u_tx0.u_table.np_valid_q && u_tx0.u_table.rt_valid_q) && waited < 2000) begin
+    while (!(u_tx0.u_table.u_sched.np_valid_q && u_tx0.u_table.rt_valid_q) && waited < 2000) begin
       @(posedge clk);
       waited++;
     end
-    if (!(u_tx0.u_table.np_valid_q && u_tx0.u_table.rt_valid_q)) begin
+    if (!(u_tx0.u_table.u_sched.np_valid_q && u_tx0.u_table.rt_valid_q)) begin
       fail_check($sformatf(
                  "packet registers not loaded (new %0d, retry %0d)",
-                 u_tx0.u_table.np_valid_q,
+                 u_tx0.u_table.u_sched.np_valid_q,
                  u_tx0.u_table.rt_valid_q
                  ));
       return;
     end
     expect_fatal = 1'b1;
     @(negedge clk);
-    u_tx0.u_table.u_queue.np_par_q[0] = !u_tx0.u_table.u_queue.np_par_q[0];
+    u_tx0.u_table.u_sched.u_queue.np_par_q[0] = !u_tx0.u_table.u_sched.u_queue.np_par_q[0];
     flip_expect("new packet register", 0);
     @(negedge clk);
-    u_tx0.u_table.u_queue.np_par_q[0] = !u_tx0.u_table.u_queue.np_par_q[0];
+    u_tx0.u_table.u_sched.u_queue.np_par_q[0] = !u_tx0.u_table.u_sched.u_queue.np_par_q[0];
     repeat (4) @(posedge clk);
     prior = fatal_seen[0];
     repeat (4) @(posedge clk);
     if (fatal_seen[0] != prior) fail_check("fatal check stays after the restore");
-    u_tx0.u_table.u_queue.rt_par_q = !u_tx0.u_table.u_queue.rt_par_q;
+    u_tx0.u_table.u_sched.u_queue.rt_par_q = !u_tx0.u_table.u_sched.u_queue.rt_par_q;
     flip_expect("retry register", 0);
     @(negedge clk);
-    u_tx0.u_table.u_queue.rt_par_q = !u_tx0.u_table.u_queue.rt_par_q;
+    u_tx0.u_table.u_sched.u_queue.rt_par_q = !u_tx0.u_table.u_sched.u_queue.rt_par_q;
     repeat (4) @(posedge clk);
     expect_fatal = 1'b0;
 
@@ -1572,20 +1593,20 @@ module tb_fabric_tx;
     for (int i = 0; i < 5; i++) issue(1'b1, PKT_WRITE, 8'h2c, 8, 1'b0);
     ready_forced_low[1] = 1'b1;
     waited = 0;
-    while (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q) && waited < 5000) begin
+    while (!(u_tx0.u_table.u_sched.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q) && waited < 5000) begin
       @(posedge clk);
       waited++;
     end
-    if (!(u_tx0.u_table.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q)) begin
+    if (!(u_tx0.u_table.u_sched.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q)) begin
       fail_check("handoff registers not loaded");
       return;
     end
     expect_fatal = 1'b1;
     @(negedge clk);
-    u_tx0.u_table.u_queue.ho_par_q = !u_tx0.u_table.u_queue.ho_par_q;
+    u_tx0.u_table.u_sched.u_queue.ho_par_q = !u_tx0.u_table.u_sched.u_queue.ho_par_q;
     flip_expect("handoff register", 0);
     @(negedge clk);
-    u_tx0.u_table.u_queue.ho_par_q = !u_tx0.u_table.u_queue.ho_par_q;
+    u_tx0.u_table.u_sched.u_queue.ho_par_q = !u_tx0.u_table.u_sched.u_queue.ho_par_q;
     u_tx1.u_table.u_peer.fr_par_q = !u_tx1.u_table.u_peer.fr_par_q;
     flip_expect("handed-over packet", 1);
     @(negedge clk);
@@ -1758,6 +1779,10 @@ module tb_fabric_tx;
         reset_hub(400, 0);
         test_read_rate(40);
       end
+      "read_rate_short": begin
+        reset_hub(400, 0);
+        test_read_rate(40, 64);
+      end
       "read_pio": begin
         reset_hub(400, 0);
         test_read_pio();
@@ -1784,6 +1809,11 @@ module tb_fabric_tx;
         reset_hub(300, 0);
         ack_delay_max = 10;
         test_read_handoff();
+      end
+      "read_rebind_wait": begin
+        reset_hub(300, 0);
+        ack_delay_max = 10;
+        test_read_rebind_wait();
       end
       "read_reset": begin
         reset_hub(300, 0);
@@ -1812,12 +1842,16 @@ module tb_fabric_tx;
         reset_hub(300, 0);
         test_freeze();
       end
+      "fault_stream": begin
+        reset_hub(300, 0);
+        inject_stream_change();
+      end
       default: fail_check({"unknown test ", test_name});
     endcase
     if (test_name != "freeze" && test_name != "read_parity") check_delivery();
     if (test_name == "random" || test_name == "latency" || test_name == "full" ||
         test_name == "stall" || test_name == "stall_queue" || test_name == "read" ||
-        test_name == "read_rate") begin
+        test_name == "read_rate" || test_name == "read_rate_short") begin
       check_dones();
     end
     $display("tb_fabric_tx: packets %0d/%0d new, copies %0d/%0d, ACKs sent %0d/%0d, requests %0d",
