@@ -57,7 +57,9 @@ def candidates(unit, kind):
 
 
 CHECKER_SKIP = re.compile(r"^\s*(//|import|module|endmodule|function|endfunction|input|output|`|"
+                          r"localparam|parameter|typedef|logic|int|genvar|"
                           r"\)\s*;?\s*$|\(\s*$|[a-z_0-9]+ :\s*$)")
+STRING = re.compile(r'"(?:[^"\\]|\\.)*"')
 
 
 def checker_candidates(path, kind):
@@ -76,8 +78,10 @@ def checker_candidates(path, kind):
 def mutate(text, kind):
     operators = CONTROL_OPERATORS if kind == "control" else DATA_OPERATORS
     code, _, comment = text.partition("//")
+    # Match operators outside string literals, so a message is never the fault
+    masked = STRING.sub(lambda found: '"' + " " * (len(found.group()) - 2) + '"', code)
     for pattern, replacement in operators:
-        match = re.search(pattern, code)
+        match = re.search(pattern, masked)
         if match:
             new = code[:match.start()] + replacement + code[match.end():]
             if pattern == r"if \(":
@@ -194,7 +198,8 @@ def draw_checker(path, seed, rows, next_id):
             break
     else:
         sys.exit(f"no line in {path} takes an operator")
-    append([row], unit, next_id, lambda _: default_test(unit, path.replace("_checker", "")))
+    checked = re.sub(r"(_proof)?_checker", "", path)
+    append([row], unit, next_id, lambda _: default_test(unit, checked))
 
 
 def main():
