@@ -1362,14 +1362,36 @@ named. The fault-injection tests are:
    * - ``slice_port_fault_mem_blocked``
      - ``qtm_slice_mem_checker``
      - the upstream AW ready is forced high while the memory side is blocked
+   * - ``buf_fault_moved_request``
+     - ``qtm_buf_checker``
+     - three writes meet in one bank, and one that waits is moved to another
+       word of the bank before its grant
+   * - ``rdv_irq_fault_consumer_past``
+     - ``qtm_rdv_irq_checker``
+     - a consumer index write puts the consumer half the index space past
+       the producer
+   * - ``rdv_irq_fault_queue_upset``
+     - ``qtm_rdv_evq_proof_checker``
+     - a write pointer bit of the event queue is inverted and its parity
+       error is forced low
+   * - ``replicator_fault_address_seen``
+     - ``qtm_replicator_proof_checker``
+     - the checker's own copy of slice 1's third write address is changed,
+       while the slices and the scoreboard see correct traffic
 
 The fault-injection tests pass in the simulator only. In Verilator the
 scope given to ``$assertoff`` is ignored, and a run whose assertions fail
 still exits 0 once the runner has raised the error limit, so these tests
-fail there (``membership_fault_policy`` was run in Verilator, the other
-three were not).
+fail there (``membership_fault_policy`` was run in Verilator, the others
+were not).
 
-The table holds 42 rows. Rows M32 to M42 were drawn for the membership,
+One more test was added for a checker fault. ``common_crc32_reset_mid_packet``
+resets the CRC engine after the first one or two beats of a packet while the
+source goes on to the packet's last beat, then sends whole packets. The
+tail's result must come at its latency, with any value, and every later
+result must be correct.
+
+The table holds 57 rows. Rows M32 to M42 were drawn for the membership,
 access table, register, receiver and slice port units and their checkers,
 and were run with ``run_mutants.py`` (the script behind ``make mutants``).
 Seven were killed by the existing unit tests. Four weakened a check and
@@ -1380,12 +1402,22 @@ and M29 were first reported stale because their statements had moved. Both
 rows were moved to the new line of the same statement and then killed, and
 the other rows' line numbers were brought up to date.
 
-Rows are still to be drawn for the nine units that were being rewritten
-when M32 to M42 were drawn, because a line drawn there would have moved:
-the transmitters, acceptance, the read comparator, the replicator, the
-rendezvous and interrupt unit, the buffer, the common blocks, the voter and
-self-check. Their 21 checker modules have no row yet, and the rendezvous and
-interrupt unit and self-check have one row each instead of two.
+Rows M43 to M57 add a second row for the rendezvous and interrupt unit and
+one row in each of the 14 checker modules of the buffer, the common blocks,
+the rendezvous and interrupt unit, the read comparator, the replicator and
+acceptance. The checker draw skips declarations and matches operators
+outside string literals, so that no row changes only a message or the width
+of a declaration. All 15 rows were run with ``run_mutants.py``. Ten were
+killed by the existing tests. Five weakened a check and survived, and each
+is killed by one of the fault-injection tests above or by
+``common_crc32_reset_mid_packet`` (M46). The five new tests kill their rows
+in a second run. M55 also showed that the replicator's op sequence checker
+did not compare two slices that take the same item in the same cycle, so it
+now does.
+
+Rows are still to be drawn for the checker modules of the transmitters, the
+voter and self-check, whose own units are being changed, and self-check has
+one row instead of two.
 
 What is not tested
 ------------------

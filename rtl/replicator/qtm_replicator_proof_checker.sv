@@ -94,7 +94,8 @@ module qtm_replicator_proof_checker
     end
   end
 
-  // Compare each new item with the same item of every tracked slice that passed it already
+  // Compare each new item with the same item of every tracked slice that passed it already, or
+  // that takes it in the same cycle
   logic mismatch;
   int unsigned mismatch_slice;
   int unsigned mismatch_item;
@@ -112,6 +113,18 @@ module qtm_replicator_proof_checker
             mismatch = 1'b1;
             mismatch_slice = s;
             mismatch_item = address_count_q[s];
+          end
+          if (aw_take[s] && aw_take[t] && address_count_q[t] == address_count_q[s] &&
+              address_now[t] != address_now[s]) begin
+            mismatch = 1'b1;
+            mismatch_slice = s;
+            mismatch_item = address_count_q[s];
+          end
+          if (data_take[s] && data_take[t] && data_count_q[t] == data_count_q[s] &&
+              data_now[t] != data_now[s]) begin
+            mismatch = 1'b1;
+            mismatch_slice = s;
+            mismatch_item = data_count_q[s] + 32'h8000_0000;
           end
           if (data_take[s] && data_count_q[t] > data_count_q[s] &&
               data_count_q[t] - data_count_q[s] <= Kept &&

@@ -98,6 +98,8 @@ module tb_qtm_buf;
   int unsigned fatal_seen = 0;
   bit fatal_allowed = 1'b0;
   bit events_allowed = 1'b0;
+  bit fault_move = 1'b0;
+  bit fault_moved = 1'b0;
 
   // Traffic settings
   bit traffic = 1'b0;
@@ -241,6 +243,18 @@ module tb_qtm_buf;
     if (rst_n && check.rails[0] != 2'b01 && check.rails[0] != 2'b10) begin
       $error("cycle %0d: rails %b not a good code", cycle, check.rails);
       errors++;
+    end
+
+    // Move one waiting request to another word of its bank
+    if (fault_move && !fault_moved) begin
+      for (int c = 0; c < NumClients; c++) begin
+        if (!fault_moved && pending[c] && vbus[c].req_valid && !vbus[c].req_ready) begin
+          current[c].addr = current[c].addr + BufAddrWidth'(NumBanks);
+          fault_moved = 1'b1;
+          $display("cycle %0d: client %0d moves its waiting request to word %0d", cycle, c,
+                   current[c].addr);
+        end
+      end
     end
 
     // Next requests
@@ -747,7 +761,39 @@ module tb_qtm_buf;
     fatal_allowed = 1'b0;
   endtask
 
+  // Change a request before its grant, with every assertion off but the port checker's
+  task automatic inject_moved_request();
+    $display("tb_qtm_buf: fault injection, a waiting write changes its address");
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    $assertoff(0, u_dut);
+    $asserton(0, u_dut.u_buf_checker);
+    fault_move = 1'b1;
+
+    // Three writes to bank 0 at once, so that two of them wait
+    access(0, 1'b1, BufAddrWidth'(8), random_word(), 1'b0);
+    access(1, 1'b1, BufAddrWidth'(40), random_word(), 1'b0);
+    access(2, 1'b1, BufAddrWidth'(72), random_word(), 1'b0);
+    drain();
+
+    // Read the words back from where they were written
+    for (int a = 8; a <= 80; a += 8) begin
+      if (ecc_state[a] == RSP_CLEAN && model[a] !== 'x) begin
+        access(3, 1'b0, BufAddrWidth'(a), '0, 1'b0);
+      end
+    end
+    drain();
+    if (!fault_moved) begin
+      $error("no request waited, so none was moved");
+      errors++;
+    end
+    if (errors == 0 && reads_checked == 3) $display("TEST PASSED tb_qtm_buf");
+    else $display("TEST FAILED tb_qtm_buf: %0d errors, %0d reads checked", errors, reads_checked);
+  endtask
+
   initial begin
+    string fault;
     #1;
     for (int c = 0; c < NumClients; c++) pending[c] = 1'b0;
     foreach (evt_count[i]) evt_count[i] = 0;
@@ -756,6 +802,13 @@ module tb_qtm_buf;
       vslot[p].alloc_ready = 1'b0;
       vslot[p].free_valid  = 1'b0;
       vslot[p].free_slot   = '0;
+    end
+
+    // Fault injection runs alone
+    if ($value$plusargs("fault=%s", fault)) begin
+      if (fault == "moved_request") inject_moved_request();
+      else $display("TEST FAILED tb_qtm_buf: unknown fault %s", fault);
+      $finish;
     end
 
     $display("tb_qtm_buf: reset");

@@ -27,6 +27,7 @@ module tb_qtm_crc32;
   int unsigned checked = 0;
   int unsigned expected_crc[$];
   int unsigned expected_cycle[$];
+  bit expected_any[$];
 
   always #5 clk = ~clk;
 
@@ -61,7 +62,8 @@ module tb_qtm_crc32;
       end else begin
         automatic int unsigned want = expected_crc.pop_front();
         automatic int unsigned when = expected_cycle.pop_front();
-        if (crc !== want || cycle != when) begin
+        automatic bit any = expected_any.pop_front();
+        if ((crc !== want && !any) || cycle != when) begin
           $error("packet %0d: crc %08x at cycle %0d, expected %08x at cycle %0d", checked, crc,
                  cycle, want, when);
           errors++;
@@ -115,11 +117,34 @@ module tb_qtm_crc32;
       end
       if (b == total_beats - 1) begin
         expected_crc.push_back(qtm_crc32(bytes, int'(length)));
+        expected_any.push_back(1'b0);
       end
       send_beat(beat_data, beat_keep, b == 0, b == total_beats - 1, gaps);
       if (b == total_beats - 1) begin
         expected_cycle.push_back(cycle + Latency);
       end
+    end
+  endtask
+
+  // Reset the engine after the first beats of a packet while the source finishes the packet.
+  // The tail's result has no defined value, but its timing and every later result do.
+  task automatic send_cut_packet(input int unsigned beats, input int unsigned cut);
+    valid <= 1'b0;
+    repeat (Latency + 2) @(posedge clk);
+    for (int unsigned b = 0; b < beats; b++) begin
+      if (b == cut) begin
+        valid <= 1'b0;
+        rst_n <= 1'b0;
+        repeat (2) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      if (b == beats - 1) begin
+        expected_crc.push_back(0);
+        expected_any.push_back(1'b1);
+      end
+      send_beat({4{$urandom}}, (b == beats - 1) ? 16'h00ff : 16'hffff, b == 0, b == beats - 1,
+                1'b0);
+      if (b == beats - 1) expected_cycle.push_back(cycle + Latency);
     end
   endtask
 
@@ -133,6 +158,14 @@ module tb_qtm_crc32;
     $display("tb_qtm_crc32: directed lengths 0 to 40 and 500 to 528");
     for (int unsigned l = 0; l <= 40; l++) send_packet(l, 1'b0, 1'b0);
     for (int unsigned l = 500; l <= MaxBytes; l++) send_packet(l, l % 3 == 0, 1'b0);
+
+    if ($test$plusargs("reset_mid_packet")) begin
+      $display("tb_qtm_crc32: resets in mid-packet, each followed by whole packets");
+      for (int unsigned n = 0; n < 40; n++) begin
+        send_cut_packet($urandom_range(3, 8), $urandom_range(1, 2));
+        for (int unsigned k = 0; k < 4; k++) send_packet($urandom_range(MaxBytes), 1'b0, 1'b1);
+      end
+    end
 
     $display("tb_qtm_crc32: %0d random packets", NumPackets);
     for (int unsigned n = 0; n < NumPackets; n++) begin

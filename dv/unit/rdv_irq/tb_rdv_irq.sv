@@ -971,12 +971,51 @@ module tb_rdv_irq;
     end
   end
 
+  // Faults that a bound checker must catch, with every other assertion of the unit off
+  task automatic inject_fault(input string fault);
+    $display("[%0d] fault injection: %s", cycle, fault);
+    parity_phase = 1'b1;
+    $assertoff(0, dut);
+    if (fault == "consumer_past") begin
+      // Write a consumer index half the index space past the producer
+      $asserton(0, dut.u_checker.a_ring_bound);
+      @(negedge clk);
+      cons_we = 1'b1;
+      cons_wdata = dut.prod_q + 16'h8000;
+      @(negedge clk);
+      cons_we = 1'b0;
+      idle(2);
+      expect_eq("consumer index in place", dut.cons_q, 16'(dut.prod_q + 16'h8000));
+    end else if (fault == "queue_upset") begin
+      // Flip a write pointer bit of the event queue and hide its parity error
+      $asserton(0, dut.u_queue.u_evq_proof_checker);
+      @(negedge clk);
+      flipped_ptr = dut.u_queue.write_ptr_q ^ 2'b01;
+      force dut.u_queue.write_ptr_q = flipped_ptr;
+      force dut.u_queue.parity_err_o = 1'b0;
+      @(negedge clk);
+      release dut.u_queue.write_ptr_q;
+      release dut.u_queue.parity_err_o;
+    end else begin
+      fail($sformatf("unknown fault %s", fault));
+    end
+    idle(4);
+  endtask
+
   initial begin
+    string fault;
     $display("tb_rdv_irq: rendezvous and interrupt unit test");
     foreach (node_down[n]) node_down[n] = 1'b0;
     proposals = '0;
     idle(5);
     rst_n = 1'b1;
+    if ($value$plusargs("fault=%s", fault)) begin
+      idle(10);
+      inject_fault(fault);
+      if (errors == 0) $display("TEST PASSED tb_rdv_irq");
+      else $display("TEST FAILED tb_rdv_irq: %0d errors", errors);
+      $finish;
+    end
     test_ring_fill();
     test_events_while_full();
     test_lost_events();

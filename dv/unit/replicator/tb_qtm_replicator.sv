@@ -688,6 +688,34 @@ module tb_qtm_replicator;
     end
   endtask
 
+  // Show the op sequence checker one wrong write address on slice 1. Only the checker's own
+  // input is forced, so the slices and the testbench's scoreboard see correct traffic.
+  task automatic inject_address_seen();
+    logic [MemAddrWidth-1:0] seen;
+    bit forced;
+    $display("tb_qtm_replicator: fault injection, the op sequence checker sees a wrong address");
+    $assertoff(0, dut);
+    $asserton(0, dut.u_proof_checker);
+    forced = 1'b0;
+    acc_gap = 0;
+    for (int n = 0; n < 6; n++) send_write(INB_WRITE, 64, 40'h12_3456_7000 + 40'(n * 64));
+    while (!forced && cycle < 20000) begin
+      @(negedge clk);
+      if (memw[1].aw_valid && memw[1].aw_ready && dut.u_proof_checker.address_count_q[1] >= 2) begin
+        seen = memw[1].aw_addr ^ 40'h1000;
+        force dut.u_proof_checker.aw_addr[1] = seen;
+        @(negedge clk);
+        release dut.u_proof_checker.aw_addr[1];
+        forced = 1'b1;
+      end
+    end
+    if (!forced) fail("slice 1 took no third write address");
+    wait_idle(20000);
+    check_slices_done();
+    if (errors == 0) $display("TEST PASSED tb_qtm_replicator");
+    else $display("TEST FAILED tb_qtm_replicator: %0d errors", errors);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------------
@@ -710,6 +738,12 @@ module tb_qtm_replicator;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // Fault injection runs alone
+    if ($test$plusargs("fault=address_seen")) begin
+      inject_address_seen();
+      $finish;
+    end
 
     // Every length at every alignment across a 4 KB boundary
     $display("tb_qtm_replicator: lengths 1..512 at every alignment across 4 KB");
