@@ -642,8 +642,10 @@ module tb_pio_voter;
     fault_expected = 1'b1;
     fatal_expected = 1'b1;
 
-    // The voter's own assertions see the faulty copy and are switched off
+    // The voter's own assertions see the faulty copy and are switched off, and so is the
+    // majority check, because a faulty copy can execute a wrong op before the freeze
     $assertoff(0, u_dut.u_checker);
+    $assertoff(0, u_dut.u_majority_checker);
     ops[0] = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
     ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
     ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
@@ -720,6 +722,7 @@ module tb_pio_voter;
     end
 
     $asserton(0, u_dut.u_checker);
+    $asserton(0, u_dut.u_majority_checker);
 
     // Report and judge
     $display("  %s: disagreement at %0d, freeze at +%0d, halt at +%0d, %0d requests", path,
