@@ -104,7 +104,6 @@ module qtm_replicator_harness
       .rst_ni          (rst_ni),
       .cfg_i           (cfg),
       .halt_i          (halt_i),
-      .reserve_i       ('0),
       .refetch_op      (refetch_op),
       .acc_op          (acc_op),
       .buf_port        (buf_port),

@@ -5,20 +5,23 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 FORMAL = ROOT / "formal"
 BUILD = Path(os.environ.get("QTM_FORMAL_BUILD", ROOT / "build" / "formal"))
-JOBS = int(os.environ.get("QTM_FORMAL_JOBS", os.cpu_count() or 2))
+JOBS = int(os.environ.get("QTM_FORMAL_JOBS", min(2, os.cpu_count() or 2)))
 LIMIT = int(os.environ.get("QTM_FORMAL_TIMEOUT", "900"))
 
 # Proofs and their tasks, the longest first; every one must pass
 PROOFS = [
     ("replicator", ["bmc", "cover"]),
+    ("tx_entries", ["prove", "cover"]),
     ("voter", ["bmc", "cover"]),
     ("rx_accept", [None]),
     ("voter_decide", [None]),
@@ -34,6 +37,9 @@ FAULTS = [
     ("replicator_value_passed_over", "replicator", "bmc", "rtl/replicator/qtm_repl_writer.sv",
      "rdval_ready_state && (rdval_ready_i || !enable_i || skip)",
      "rdval_ready_state && (1'b1 || !enable_i || skip)"),
+    ("tx_alloc_offer_loaded", "tx_entries", "prove", "rtl/fabric_tx/qtm_tx_alloc.sv",
+     "assign alloc_entry_next_o = load_i ? late_pick_kept.entry : late_pick.entry;",
+     "assign alloc_entry_next_o = late_pick.entry;"),
     ("accept_no_w_bypass", "rx_accept", None, "rtl/rx_accept/qtm_rx_accept.sv",
      "if (w_valid_q && same_w_q) begin", "if (1'b0) begin"),
     ("voter_single_copy", "voter_decide", None, "rtl/pio_voter/qtm_pio_vote_decide.sv",
@@ -45,6 +51,18 @@ FAULTS = [
 ]
 
 FAULT_DEPTH = 20
+
+# Proofs run at a smaller size than the design's: changes to copies of package files, as
+# proof, file, old text, new text. The table proof counts free entries, which the solvers
+# could not finish for 32 entries within the run limit.
+SIZED = {
+    "tx_entries": [("rtl/pkg/qtm_pkg.sv", "localparam int unsigned TxEntries = 32;",
+                    "localparam int unsigned TxEntries = 8;")],
+}
+
+# Proofs by k-induction whose faults show only past the base case's depth, so their faults
+# are run as bounded checks of FAULT_DEPTH steps too
+INDUCTION_PROOFS = {"tx_entries"}
 
 
 def sections(text):
@@ -93,62 +111,92 @@ def describe(sby_text, task):
 
 
 def run_sby(sby_file, task, workdir):
-    """Run one task; return its status and seconds."""
+    """Run one task; return its status, wall seconds, CPU seconds and first failed assertion."""
     if workdir.exists():
         shutil.rmtree(workdir)
     workdir.parent.mkdir(parents=True, exist_ok=True)
     command = ["sby", "-f", "-d", str(workdir), str(sby_file)]
     if task:
         command.append(task)
+    log_path = workdir.parent / (workdir.name + ".log")
     start = time.monotonic()
-    try:
-        result = subprocess.run(command, cwd=sby_file.parent, capture_output=True, text=True,
-                                timeout=LIMIT, env=dict(os.environ, TMPDIR="/tmp"))
-    except subprocess.TimeoutExpired:
-        return "TIMEOUT", time.monotonic() - start, ""
+
+    # Wait with wait4, so that the CPU time of the run and of every tool below it is known
+    with open(log_path, "w") as log_file:
+        process = subprocess.Popen(command, cwd=sby_file.parent, stdout=log_file,
+                                   stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=dict(os.environ, TMPDIR="/tmp"))
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(LIMIT, stop)
+        timer.start()
+        _, code, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(code)
     seconds = time.monotonic() - start
-    log = result.stdout + result.stderr
-    (workdir.parent / (workdir.name + ".log")).write_text(log)
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return "TIMEOUT", seconds, cpu, ""
+    log = log_path.read_text()
     match = re.search(r"DONE \((\w+), rc=\d+\)", log)
     status = match.group(1) if match else "ERROR"
     failed = re.findall(r"failed assertion (\S+ at \S+)", log)
-    return status, seconds, failed[0] if failed else ""
+    return status, seconds, cpu, failed[0] if failed else ""
+
+
+def copied_sby(name, changes, copy_dir):
+    """Write copies of the changed files and an sby file that reads them; None if a change
+    does not apply once."""
+    copy_dir.mkdir(parents=True, exist_ok=True)
+    sby_text = (FORMAL / f"{name}.sby").read_text()
+    head, files = sby_text.split("[files]\n", 1)
+    listed = [line.strip() for line in files.splitlines() if line.strip()]
+    copies = {}
+    for path, old, new in changes:
+        source = ROOT / path
+        relative = os.path.relpath(source, FORMAL)
+        text = (copies[relative].read_text() if relative in copies else source.read_text())
+        if text.count(old) != 1 or listed.count(relative) != 1:
+            return None
+        copy = copy_dir / source.name
+        copy.write_text(text.replace(old, new))
+        copies[relative] = copy
+    absolute = [str(copies[line]) if line in copies else str((FORMAL / line).resolve())
+                for line in listed]
+    return head + "[files]\n" + "\n".join(absolute) + "\n"
 
 
 def proof_job(name, task):
-    sby_file = FORMAL / f"{name}.sby"
     label = f"{name}_{task}" if task else name
+    sby_file = FORMAL / f"{name}.sby"
+    if name in SIZED:
+        sby_text = copied_sby(name, SIZED[name], BUILD / "sized" / name)
+        if sby_text is None:
+            return False, 0.0, f"FAIL {label}: a size change does not apply to the sources"
+        sby_file = BUILD / "sized" / name / f"{name}.sby"
+        sby_file.write_text(sby_text)
     engine, depth = describe(sby_file.read_text(), task)
-    status, seconds, failed = run_sby(sby_file, task, BUILD / label)
+    status, seconds, cpu, failed = run_sby(sby_file, task, BUILD / label)
     ok = status == "PASS"
-    detail = f"{engine}, {depth}, {seconds:.1f} s"
+    detail = f"{engine}, {depth}, {seconds:.1f} s, CPU {cpu:.1f} s"
     if not ok and failed:
         detail += f", {failed}"
-    return ok, f"{'PASS' if ok else 'FAIL'} {label}: {status}, {detail}"
+    return ok, cpu, f"{'PASS' if ok else 'FAIL'} {label}: {status}, {detail}"
 
 
 def fault_job(fault, name, task, path, old, new):
     """Apply a fault to a copy and run the proof as a bounded check."""
-    source = ROOT / path
-    text = source.read_text()
-    if text.count(old) != 1:
-        return False, f"FAIL fault {fault}: text to replace found {text.count(old)} times in {path}"
     copy_dir = BUILD / "faults" / fault
-    copy_dir.mkdir(parents=True, exist_ok=True)
-    copy = copy_dir / source.name
-    copy.write_text(text.replace(old, new))
+    sby_text = copied_sby(name, SIZED.get(name, []) + [(path, old, new)], copy_dir)
+    if sby_text is None:
+        return False, 0.0, f"FAIL fault {fault}: its text or file is not found once for {name}.sby"
 
-    # Point the sby file at the copy and make it a bounded check with traces
-    sby_text = (FORMAL / f"{name}.sby").read_text()
-    head, files = sby_text.split("[files]\n", 1)
-    listed = [line.strip() for line in files.splitlines() if line.strip()]
-    relative = os.path.relpath(source, FORMAL)
-    if listed.count(relative) != 1:
-        return False, f"FAIL fault {fault}: {relative} is not listed once in {name}.sby"
-    absolute = [str(copy) if line == relative else str((FORMAL / line).resolve())
-                for line in listed]
-    sby_text = head + "[files]\n" + "\n".join(absolute) + "\n"
-    if "abc pdr" in sby_text:
+    # Make it a bounded check with traces
+    if "abc pdr" in sby_text or name in INDUCTION_PROOFS:
         sby_text = re.sub(r"\[options\]\n(.*?)\n\n",
                           f"[options]\nmode bmc\ndepth {FAULT_DEPTH}\n\n", sby_text, flags=re.S)
     if "abc " in sby_text:
@@ -156,12 +204,12 @@ def fault_job(fault, name, task, path, old, new):
                           flags=re.S)
     sby_file = copy_dir / f"{name}.sby"
     sby_file.write_text(sby_text)
-    status, seconds, failed = run_sby(sby_file, task, BUILD / "faults" / f"{fault}_run")
+    status, seconds, cpu, failed = run_sby(sby_file, task, BUILD / "faults" / f"{fault}_run")
     ok = status == "FAIL"
     engine, depth = describe(sby_text, task)
-    return ok, (f"{'PASS' if ok else 'FAIL'} fault {fault} on {name}: {status} (expected FAIL), "
-                f"{engine}, {depth}, {seconds:.1f} s"
-                + (f", {failed}" if failed else ""))
+    return ok, cpu, (f"{'PASS' if ok else 'FAIL'} fault {fault} on {name}: {status} (expected FAIL), "
+                     f"{engine}, {depth}, {seconds:.1f} s, CPU {cpu:.1f} s"
+                     + (f", {failed}" if failed else ""))
 
 
 def main():
@@ -186,17 +234,20 @@ def main():
     print(f"formal: {len(jobs)} runs on {JOBS} jobs, limit {LIMIT} s each")
     start = time.monotonic()
     failures = 0
+    cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
         futures = [pool.submit(function, *args) for function, args in jobs]
         for future in concurrent.futures.as_completed(futures):
-            ok, line = future.result()
+            ok, cpu, line = future.result()
             print(line, flush=True)
             failures += 0 if ok else 1
+            cpu_total += cpu
     total = time.monotonic() - start
+    summary = f"wall {total:.0f} s, CPU {cpu_total:.0f} s on {JOBS} jobs"
     if failures:
-        print(f"formal: {failures} of {len(jobs)} failed, {total:.0f} s")
+        print(f"formal: {failures} of {len(jobs)} failed, {summary}")
         return 1
-    print(f"formal: all {len(jobs)} passed, {total:.0f} s")
+    print(f"formal: all {len(jobs)} passed, {summary}")
     return 0
 
 
