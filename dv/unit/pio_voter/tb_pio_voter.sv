@@ -628,6 +628,8 @@ module tb_pio_voter;
         wrong_read || (tx.valid && u_dut.u_exec.req_q !== u_dut.u_exec.req_check_q);
   endfunction
 
+  bit keep_majority = 1'b0;
+
   // Force one fault in the first control copy while three ops are voted, then
   // check freeze and halt within two cycles and that no wrong op could leave
   task automatic voter_fault(input string path);
@@ -645,7 +647,7 @@ module tb_pio_voter;
     // The voter's own assertions see the faulty copy and are switched off, and so is the
     // majority check, because a faulty copy can execute a wrong op before the freeze
     $assertoff(0, u_dut.u_checker);
-    $assertoff(0, u_dut.u_majority_checker);
+    if (!keep_majority) $assertoff(0, u_dut.u_majority_checker);
     ops[0] = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
     ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
     ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
@@ -777,6 +779,18 @@ module tb_pio_voter;
     done_suppress = 1'b0;
     local_if.rsp_err = 1'b0;
     local_if.rsp_rdata = '0;
+
+    // Let a wrong leader FIFO read execute a wrong op, which the majority checker must flag
+    // before self-check halts the hub
+    if ($test$plusargs("fault=majority")) begin
+      keep_majority = 1'b1;
+      voter_fault("read_select");
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
 
     // Three live, all agree, and the latency
     start_case("tmr_agree_latency", 3'b111, 3'b000, 1'b1, 64);
