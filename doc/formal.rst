@@ -4,22 +4,23 @@ Formal proofs
 SymbiYosys proves a few properties that simulation misses most easily: that a
 voted op has a majority behind it, that every live slice receives the same
 inbound sequence, that acceptance advances a source's sequence number once
-per accepted packet, and that the queue checkers see every single upset of
-their control state. Each proof runs on the unit's own
+per accepted packet, that the transmitters' outstanding table never loses
+or duplicates an entry, and that the queue checkers see every single upset
+of their control state. Each proof runs on the unit's own
 RTL, read with ``read_slang``, inside a harness in ``formal/`` that drives
 the unit's inputs as the specification allows and states the property as
 immediate assertions. The same property is written as concurrent SVA in a
 checker bound into the unit for simulation (``*_proof_checker.sv``, listed in
 the unit's ``*_sva.f``), so every unit and top-level test checks it too.
-The voter is the exception. Its simulation checker flagged ops in the unit
-test and in most top-level tests where the testbench's own scoreboard saw a
-correct majority, so it was taken out of ``pio_voter_sva.f`` and the voter's
-property is checked only by the proof for now (see *Known issues*).
+The voter's simulation checker (``qtm_pio_majority_checker``) is written
+from the voter's ports alone, so that it does not follow the voter's
+internals, and is described below.
 
 You run the proofs with ``make formal``, which calls
 ``formal/run_formal.py``. It runs every proof and then every planted fault,
-in parallel (``QTM_FORMAL_JOBS``, by default one job per hardware thread),
-and prints each run's result, engine, depth or induction and time. The
+in parallel (``QTM_FORMAL_JOBS`` runs at a time, by default two), and prints
+each run's result, engine, depth or induction, wall time and CPU time, and
+the wall and CPU time of the whole target. The
 target fails when a tool is missing, a proof does not pass (a failed
 assertion, an unknown result, a tool error) or runs past its limit
 (``QTM_FORMAL_TIMEOUT``, 900 s), and when a planted fault does not make its
@@ -69,6 +70,17 @@ Properties
        lookup's answers, the resources and the configuration are free in
        every cycle. Payloads carry one free bit.
      - bounded, 13 cycles after the sweep
+   * - ``tx_entries``
+     - ``qtm_tx_alloc`` and ``qtm_tx_entries``: the free count equals the
+       number of free entries, the offered entry is free while the count is
+       not zero, and a chosen entry is held exactly from its load to its
+       free (see *Outstanding table*).
+     - Reset in the first cycle, then free. The table's stages are free
+       inputs within the table's own gating. Runs on a copy of the package
+       with 8 entries instead of 32.
+     - complete (k-induction, depth 2). The cover task shows the chosen
+       entry loaded again after its free, and an ACK, a reap and a load in
+       one cycle.
    * - ``voter_decide``
      - The decision logic (``qtm_pio_vote_decide``) executes an op only when
        every slice that stays live after the decision's vote-outs presented
@@ -113,8 +125,96 @@ Properties
      - bounded, 9 cycles from reset. The cover task shows two slices with
        two items each at step 5.
 
-The proof of the outstanding table (``rtl/fabric_tx/``) is not written
-yet; see *What is not proved*.
+Properties in simulation
+------------------------
+
+Every proven property is also a concurrent assertion in a checker that is
+bound into the unit and listed in its ``*_sva.f``, so every unit and
+top-level test that contains the unit checks it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - Bound checker
+   * - ``fifo_flip``
+     - ``qtm_fifo_proof_checker``
+   * - ``evq_flip``
+     - ``qtm_rdv_evq_proof_checker``
+   * - ``rx_accept``
+     - ``qtm_rx_accept_proof_checker``
+   * - ``replicator``
+     - ``qtm_replicator_proof_checker``
+   * - ``voter``, ``voter_decide``
+     - ``qtm_pio_majority_checker``
+   * - ``tx_entries``
+     - ``qtm_tx_alloc_proof_checker`` and ``qtm_tx_entries_proof_checker``
+
+Voter majority in simulation
+----------------------------
+
+``qtm_pio_majority_checker`` keeps every copy that a tracked slice hands to
+the voter in a queue of its own, and takes the oldest copy of every tracked
+slice off its queue when the voter executes an op (``decided_o``). One cycle
+later, when the vote-outs of that decision show on the voter's vote-out
+port, it checks that every tracked slice that stays live had a copy and
+that the copy agrees with ``decided_op_o`` on the fields of *What is
+compared*, and that the slices that stay live are a strict majority of the
+slices the voter counts, or the one slice that the two-live rule leaves
+after voting out a slice with a probation bit. A slice is tracked from the
+cycle after software makes it live, and not after a join, until it leaves,
+the hub is disabled or halts.
+
+The checker that it replaces compared against ``member.live`` in the cycle
+of the decision. The voter stops counting a slice as soon as it has asked
+for its vote-out, one cycle before membership clears the live bit, so an op
+decided in that cycle was judged against a slice that had already been
+voted out, and the checker fired on correct majorities. The new checker
+follows the requested vote-outs from the vote-out port until the live bit
+falls, as the voter does.
+
+It was run on ``pio_voter``, ``pio_voter_seed2``, ``pio_voter_seed3``, the
+top-level tests ``top_pio*``, ``top_lone*``, ``top_dmr*`` and
+``top_random_brief``, and 17 more top-level tests with votes, joins, resets
+and voter faults (``top_voter_fault_*``, ``top_join*`` but
+``top_join_stall_rate``, ``top_rendezvous``, ``top_reset_global``,
+``top_soft_reset``, ``top_reset_soft_traffic`` and ``top_read_probation``),
+and all pass. The voter's unit test switches it off
+during its control-copy fault cases, like the voter's own checker, because a
+faulty control copy executes a wrong op before self-check freezes the
+outputs. The fault-injection test ``pio_voter_fault_majority``
+forces a wrong leader FIFO read, so that the voter executes an op that no
+slice presented, with only this checker on, and the checker fires before
+self-check halts the hub.
+
+Outstanding table
+-----------------
+
+``tx_entries`` proves, on ``qtm_tx_alloc`` and ``qtm_tx_entries`` wired as
+the transmitter's table wires them, that the table never loses or
+duplicates an entry:
+
+* the free count always equals the number of entries in the free state;
+* while the count is not zero, the entry offered for the next load is free,
+  so a load never takes a held entry;
+* for one chosen entry (a free harness input that stays constant), a
+  shadow bit set at its load and cleared at its free always equals whether
+  the entry is held.
+
+The stages around the two modules are free inputs, constrained as the
+table's own gating constrains them: each free names a held entry in the
+state its stage frees from (an ACK a sent entry, the queue a queued entry,
+the action stage an entry waiting for its action, the reaper a sent entry),
+no entry is freed twice in a cycle, every other event names a held entry,
+an entry that is freed has no other event in that cycle, and a load comes
+only while the free count is not zero. The same constraints are concurrent
+assertions in ``qtm_tx_entries_proof_checker``, bound into
+``qtm_tx_entries``, and the three properties are checked in
+``qtm_tx_alloc_proof_checker`` and ``qtm_tx_entries_proof_checker``, so every
+transmitter and top-level test checks both what the proof assumes and what
+it proves. The 37 ``fabric_tx`` tests and the 17 top-level tests named
+above pass with them.
 
 Planted faults
 --------------
@@ -152,96 +252,131 @@ cycles with Yices; a bounded proof keeps its engine and depth.
      - ``replicator``
      - ``qtm_repl_writer``: a read value counts as handed over without its
        slice's ready, so a slice that is not ready misses it.
+   * - ``tx_alloc_offer_loaded``
+     - ``tx_entries``
+     - ``qtm_tx_alloc``: the next offer ignores the load, so the entry just
+       loaded is offered again. It runs as a bounded check of 20 cycles.
 
 Results
 -------
 
-The figures are from one run of ``make formal`` with ``QTM_FORMAL_JOBS=4``
-on a machine whose eight threads carried a load average of about 70 from
-other jobs, so they are far longer than on an idle machine. The whole target
-took 819 s. The replicator proof then had a bound of 10 cycles and took
-811 s, close to the limit, so its bound was cut to 9 cycles and its three
-runs were made again with ``make formal`` limited to them
-(``formal/run_formal.py replicator``), which took 200 s. The replicator rows
-below are from that second run. All runs passed, and every planted fault
-made its proof fail.
+The figures are from one run of ``make formal`` with the default of two
+runs at a time, on a machine whose eight threads carried a load average of
+50 to 90 from other jobs. All 17 runs passed, and every planted fault made
+its proof fail. The whole target took 162 s of wall time and 241 s of CPU
+time (234 s user and 7 s system, as ``/usr/bin/time`` reports for the
+make). An earlier run with four at a time, on a machine loaded about as
+much, took 819 s before the replicator's bound was cut from 10 cycles to 9.
+The target runs outside CI. At two runs at a time it needs about 2.5
+minutes of two cores, which fits the half-hour budget of the later CI
+targets, but it has not been run on CI's own machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 22 28 20
+   :widths: 30 18 22 16 14
 
    * - Run
      - Engine
      - Depth or induction
-     - Time
-   * - ``fifo_flip`` (depth 4)
-     - abc pdr
-     - unbounded
-     - 4.6 s
-   * - ``fifo_flip`` (depth 3)
-     - abc pdr
-     - unbounded
-     - 3.3 s
-   * - ``evq_flip``
-     - abc pdr
-     - unbounded
-     - 5.4 s
-   * - ``rx_accept``
-     - smtbmc bitwuzla
-     - bounded, 13
-     - 315.7 s
-   * - ``voter_decide``
-     - smtbmc yices
-     - complete (no state)
-     - 3.4 s
-   * - ``voter`` (bmc)
-     - abc bmc3
-     - bounded, 7
-     - 219.8 s
-   * - ``voter`` (cover)
-     - smtbmc yices
-     - cover, 7
-     - 31.8 s
+     - Wall time
+     - CPU time
    * - ``replicator`` (bmc)
      - abc bmc3
      - bounded, 9
-     - 199.9 s
+     - 115.6 s
+     - 84.7 s
    * - ``replicator`` (cover)
      - smtbmc yices
      - cover, 9
-     - 32.2 s
-   * - fault ``fifo_no_state_check``
+     - 9.0 s
+     - 7.1 s
+   * - ``tx_entries`` (prove)
      - smtbmc yices
-     - bounded, 20
-     - 5.3 s, fails
-   * - fault ``evq_no_state_parity``
+     - k-induction, 2
+     - 40.7 s
+     - 25.7 s
+   * - ``tx_entries`` (cover)
      - smtbmc yices
-     - bounded, 20
-     - 8.2 s, fails
-   * - fault ``accept_no_w_bypass``
+     - cover, 6
+     - 2.4 s
+     - 1.6 s
+   * - ``voter`` (bmc)
+     - abc bmc3
+     - bounded, 7
+     - 42.0 s
+     - 27.6 s
+   * - ``voter`` (cover)
+     - smtbmc yices
+     - cover, 7
+     - 9.9 s
+     - 8.5 s
+   * - ``rx_accept``
      - smtbmc bitwuzla
      - bounded, 13
-     - 60.1 s, fails
-   * - fault ``voter_single_copy``
+     - 53.2 s
+     - 45.3 s
+   * - ``voter_decide``
      - smtbmc yices
      - complete (no state)
-     - 5.6 s, fails
+     - 1.8 s
+     - 1.4 s
+   * - ``fifo_flip`` (depth 4)
+     - abc pdr
+     - unbounded
+     - 2.1 s
+     - 1.4 s
+   * - ``fifo_flip`` (depth 3)
+     - abc pdr
+     - unbounded
+     - 1.0 s
+     - 0.9 s
+   * - ``evq_flip``
+     - abc pdr
+     - unbounded
+     - 3.0 s
+     - 2.1 s
    * - fault ``replicator_value_passed_over``
      - smtbmc yices
      - bounded, 9
-     - 90.6 s, fails
-
-With the load of that run the target does not fit in five minutes on eight
-threads. It is not run in CI until it has been timed on CI's own cores.
+     - 26.7 s, fails
+     - 23.3 s
+   * - fault ``tx_alloc_offer_loaded``
+     - smtbmc yices
+     - bounded, 20
+     - 2.6 s, fails
+     - 1.8 s
+   * - fault ``accept_no_w_bypass``
+     - smtbmc bitwuzla
+     - bounded, 13
+     - 8.7 s, fails
+     - 7.3 s
+   * - fault ``voter_single_copy``
+     - smtbmc yices
+     - complete (no state)
+     - 1.6 s, fails
+     - 1.1 s
+   * - fault ``fifo_no_state_check``
+     - smtbmc yices
+     - bounded, 20
+     - 1.4 s, fails
+     - 0.8 s
+   * - fault ``evq_no_state_parity``
+     - smtbmc yices
+     - bounded, 20
+     - 1.1 s, fails
+     - 0.8 s
 
 What is not proved
 ------------------
 
-* The outstanding table of the transmitters (``qtm_tx_table``): no proof
-  that it never loses or duplicates an entry was written. The table is
-  being restructured for resend rounds, and no new table had landed when
-  this work ended, so only the current table's own bound checker
-  (``qtm_tx_table_checker``) covers it, in simulation.
+* The outstanding table is proved at 8 entries, on a copy of the package
+  made by ``formal/run_formal.py``. At 32 entries, k-induction with Yices
+  did not finish within the 900 s limit and ABC's PDR did not finish in
+  about 10 minutes, because the solvers must count the free entries. The
+  allocation logic is the same code at both sizes. The proof covers the
+  two modules below ``qtm_tx_table``, not the stages that drive them. What
+  it assumes of those stages is checked only in simulation, by
+  ``qtm_tx_entries_proof_checker``.
 * The voter and the replicator are proved on the whole unit only to a small
   bound from reset (7 and 9 cycles), with few free bits in each op and no
   joins. The voter's decision logic alone is proved for every input, but the
@@ -256,6 +391,10 @@ What is not proved
   pointers, so they have no such proof.
 * A single upset is proved to be flagged in the cycle it appears. Two
   upsets, and upsets of the memory words, are not covered.
+* The voter's simulation checker does not follow a slice that became live
+  by a join, because the ports do not show which of its copies the voter
+  counts before the commit. Such a slice still counts toward the live set
+  of the majority rule, but its copies are not compared.
 * The replicator harness makes slices live only after reset, as the
   membership unit does. With a slice live in the first cycle after a
   one-cycle reset, the writers take their start pointer from the queue's

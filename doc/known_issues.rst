@@ -64,9 +64,11 @@ Targets
        read-path changes, had every RTL folder at 92% of lines and 97% of
        branches or more, with 69 of 76 cover points hit. ``make formal``
        proves the voter's majority rule, the replicator's op sequence,
-       acceptance's sequence advance and the queue checkers (*Formal
-       proofs*), several of them only to a small bound, and runs outside CI.
-       The outstanding table of the transmitters has no proof yet
+       acceptance's sequence advance, the queue checkers and, at 8 entries,
+       that the transmitters' outstanding table never loses or duplicates
+       an entry (*Formal proofs*), several of them only to a small bound. It
+       took 162 s of wall time and 241 s of CPU time at two runs at a time,
+       and runs outside CI
 
 Area by unit
 ------------
@@ -539,13 +541,16 @@ Verification
 * The formal proof of the voter covers the whole unit only to 7 cycles from
   reset and the replicator's to 9, with few free op bits. The voter's
   decision logic alone is proved for every input.
-* The voter's majority property has no simulation checker. The one written
-  for it, which kept every slice's copy by op number and compared the
-  executed op with each live copy, fired from the first ops of the voter's
-  unit test and of 25 top-level tests whose scoreboards saw every op
-  executed with a correct majority. The checker was removed rather than
-  analysed further, so the property is checked only by ``make formal``,
-  whose harness has its own checker.
+* The voter's majority property is checked in simulation by
+  ``qtm_pio_majority_checker``, written from the voter's ports. The earlier
+  checker fired on correct majorities because it judged an op decided in
+  the cycle after a vote-out request against the live mask that membership
+  had not yet changed, while the voter had already stopped counting that
+  slice. The new checker does not compare the copies of a slice that
+  became live by a join.
+* The outstanding table proof runs at 8 entries, not 32 (*Formal proofs*),
+  and covers the allocator and the entry state only. What it assumes of the
+  table's stages is checked in simulation, not proved.
 * A peer may give up on the hub only when the test spoiled every send of the
   packet (see the test plan, section *Transmitter tests*). A copy that the
   hub drops for want of a resource does not count as spoiled, although the

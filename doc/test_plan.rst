@@ -1378,6 +1378,10 @@ named. The fault-injection tests are:
      - ``qtm_replicator_proof_checker``
      - the checker's own copy of slice 1's third write address is changed,
        while the slices and the scoreboard see correct traffic
+   * - ``pio_voter_fault_majority``
+     - ``qtm_pio_majority_checker``
+     - a wrong leader FIFO read in the first control copy makes the voter
+       execute an op that no slice presented, before self-check halts it
 
 The fault-injection tests pass in the simulator only. In Verilator the
 scope given to ``$assertoff`` is ignored, and a run whose assertions fail
