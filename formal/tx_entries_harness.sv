@@ -8,30 +8,30 @@ module qtm_tx_entries_harness
     input logic                    rst_ni,
     input logic [TxEntryWidth-1:0] track_i,
 
-    input logic [TxEntries-1:0]    own_sent_i,
-    input logic [TxEntries-1:0]    peer_sent_i,
-    input logic [TxEntries-1:0]    drop_i,
-    input logic [TxEntries-1:0]    expire_i,
-    input logic                    relay_i,
-    input logic [TxEntryWidth-1:0] relay_entry_i,
-    input logic                    moved_i,
-    input logic [TxEntryWidth-1:0] moved_entry_i,
-    input logic                    ack_valid_i,
-    input logic                    ack_ok_i,
-    input logic [TxEntryWidth-1:0] ack_entry_i,
-    input logic                    action_go_i,
-    input action_e                 action_i,
-    input logic [TxEntryWidth-1:0] action_entry_i,
-    input logic                    action_to_other_i,
-    input logic                    action_free_i,
-    input logic                    queued_fail_i,
-    input logic [TxEntryWidth-1:0] queued_fail_entry_i,
-    input logic                    handoff_fail_i,
-    input logic [TxEntryWidth-1:0] handoff_fail_entry_i,
-    input logic                    reap_i,
-    input logic [TxEntryWidth-1:0] reap_entry_i,
-    input logic                    load_i,
-    input logic                    load_relay_i
+    input logic    [   TxEntries-1:0] own_sent_i,
+    input logic    [   TxEntries-1:0] peer_sent_i,
+    input logic    [   TxEntries-1:0] drop_i,
+    input logic    [   TxEntries-1:0] expire_i,
+    input logic                       relay_i,
+    input logic    [TxEntryWidth-1:0] relay_entry_i,
+    input logic                       moved_i,
+    input logic    [TxEntryWidth-1:0] moved_entry_i,
+    input logic                       ack_valid_i,
+    input logic                       ack_ok_i,
+    input logic    [TxEntryWidth-1:0] ack_entry_i,
+    input logic                       action_go_i,
+    input action_e                    action_i,
+    input logic    [TxEntryWidth-1:0] action_entry_i,
+    input logic                       action_to_other_i,
+    input logic                       action_free_i,
+    input logic                       queued_fail_i,
+    input logic    [TxEntryWidth-1:0] queued_fail_entry_i,
+    input logic                       handoff_fail_i,
+    input logic    [TxEntryWidth-1:0] handoff_fail_entry_i,
+    input logic                       reap_i,
+    input logic    [TxEntryWidth-1:0] reap_entry_i,
+    input logic                       load_i,
+    input logic                       load_relay_i
 );
 
   ent_state_e ent_state[TxEntries];
@@ -189,7 +189,7 @@ module qtm_tx_entries_harness
     assume (!overlap);
     assume ((freed & ~held_now) == '0);
     assume ((touched & ~held_now) == '0);
-    assume ((freed & touched & ~(action_select & {TxEntries{action_free_i}})) == '0);
+    assume ((freed & touched & ~(action_select &{TxEntries{action_free_i}})) == '0);
     if (queued_fail_i) assume (ent_state[queued_fail_entry_i] == EntQueued);
     if (action_go_i) assume (ent_state[action_entry_i] == EntRetry);
     if (action_go_i) assume (!(action_free_i && action_to_other_i));

@@ -4,12 +4,12 @@ module qtm_tx_alloc_proof_checker
   import qtm_pkg::*;
   import qtm_tx_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input ent_state_e              ent_state [TxEntries],
-    input logic                    load,
-    input logic [TxEntryWidth-1:0] alloc_entry,
-    input logic [  TxEntryWidth:0] free_count
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input ent_state_e                    ent_state  [TxEntries],
+    input logic                          load,
+    input logic       [TxEntryWidth-1:0] alloc_entry,
+    input logic       [  TxEntryWidth:0] free_count
 );
 
   logic [TxEntryWidth:0] free_entries;

@@ -4,31 +4,30 @@ module qtm_tx_entries_proof_checker
   import qtm_pkg::*;
   import qtm_tx_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input ent_state_e              ent_state     [TxEntries],
-    input logic [TxEntries-1:0]    own_sent,
-    input logic [TxEntries-1:0]    peer_sent,
-    input logic [TxEntries-1:0]    drop,
-    input logic [TxEntries-1:0]    expire,
-    input logic                    relay,
-    input logic [TxEntryWidth-1:0] relay_entry,
-    input logic                    moved,
-    input logic [TxEntryWidth-1:0] moved_entry,
-    input logic                    ack_free,
-    input logic [TxEntryWidth-1:0] ack_entry,
-    input logic                    action_go,
-    input logic [TxEntries-1:0]    action_select,
-    input logic                    action_to_other,
-    input logic                    action_free,
-    input logic                    queued_fail,
-    input logic [TxEntryWidth-1:0] queued_fail_entry,
-    input logic                    handoff_fail,
-    input logic [TxEntryWidth-1:0] handoff_fail_entry,
-    input logic                    reap,
-    input logic [TxEntryWidth-1:0] reap_entry,
-    input logic                    load,
-    input logic [TxEntryWidth-1:0] load_entry
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input ent_state_e                    ent_state         [TxEntries],
+    input logic       [   TxEntries-1:0] own_sent,
+    input logic       [   TxEntries-1:0] peer_sent,
+    input logic       [   TxEntries-1:0] drop,
+    input logic       [   TxEntries-1:0] expire,
+    input logic                          relay,
+    input logic       [TxEntryWidth-1:0] relay_entry,
+    input logic                          moved,
+    input logic       [TxEntryWidth-1:0] moved_entry,
+    input logic                          ack_free,
+    input logic       [TxEntryWidth-1:0] ack_entry,
+    input logic                          action_go,
+    input logic       [   TxEntries-1:0] action_select,
+    input logic                          action_free,
+    input logic                          queued_fail,
+    input logic       [TxEntryWidth-1:0] queued_fail_entry,
+    input logic                          handoff_fail,
+    input logic       [TxEntryWidth-1:0] handoff_fail_entry,
+    input logic                          reap,
+    input logic       [TxEntryWidth-1:0] reap_entry,
+    input logic                          load,
+    input logic       [TxEntryWidth-1:0] load_entry
 );
 
   typedef logic [TxEntries-1:0] mask_t;
@@ -40,7 +39,7 @@ module qtm_tx_entries_proof_checker
   mask_t held;
   mask_t freed;
   mask_t touched;
-  logic overlap;
+  logic  overlap;
 
   // Gather the frees and the other events of each entry
   always_comb begin
@@ -50,11 +49,11 @@ module qtm_tx_entries_proof_checker
     ways[2] = action_free ? action_select : '0;
     ways[3] = one(handoff_fail, handoff_fail_entry);
     ways[4] = one(reap, reap_entry);
-    freed = '0;
+    freed   = '0;
     overlap = 1'b0;
     for (int unsigned w = 0; w < 5; w++) begin
       overlap = overlap || ((freed & ways[w]) != '0);
-      freed = freed | ways[w];
+      freed   = freed | ways[w];
     end
     for (int unsigned i = 0; i < TxEntries; i++) begin
       held[i] = (ent_state[i] != EntFree);
@@ -104,7 +103,6 @@ bind qtm_tx_entries qtm_tx_entries_proof_checker u_entries_proof_checker (
     .ack_entry         (ack_entry_i),
     .action_go         (action_go_i),
     .action_select     (action_select_i),
-    .action_to_other   (action_to_other_i),
     .action_free       (action_free_i),
     .queued_fail       (queued_fail_i),
     .queued_fail_entry (queued_fail_entry_i),

@@ -26,6 +26,7 @@ module qtm_pio_majority_checker
   typedef logic [NumSlices-1:0] mask_t;
 
   // Agree on the compared fields, never on the ID or unstrobed bytes
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic agree(input pio_op_t a, input pio_op_t b);
     logic [PioDataWidth-1:0] mask;
     logic same;
@@ -41,6 +42,7 @@ module qtm_pio_majority_checker
     end
     return same;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int unsigned ones(input mask_t mask);
     return int'(mask[0]) + int'(mask[1]) + int'(mask[2]);
@@ -117,8 +119,7 @@ module qtm_pio_majority_checker
   end
 
   // Judge each executed op one cycle later, when its vote-outs show
-  logic exec_q;
-  pio_op_t executed_q;
+  logic  exec_q;
   mask_t counted_q;
   mask_t tracked_exec_q;
   mask_t agreed_q;
@@ -131,7 +132,6 @@ module qtm_pio_majority_checker
     end else begin
       exec_q <= execute && !halt_i;
     end
-    executed_q <= executed_op;
     counted_q <= counted;
     tracked_exec_q <= tracked_q & counted;
     probation_q <= probation;
@@ -148,7 +148,10 @@ module qtm_pio_majority_checker
                    exec_q |-> (survivors != '0) && ((survivors & tracked_exec_q & ~agreed_q) == '0))
   else
     $error(
-        "%m: op executed, survivors %b, tracked %b, agreeing %b", survivors, tracked_exec_q, agreed_q
+        "%m: op executed, survivors %b, tracked %b, agreeing %b",
+        survivors,
+        tracked_exec_q,
+        agreed_q
     );
 
   // The survivors are a strict majority of the counted slices, or the one slice left by the
