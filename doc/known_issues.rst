@@ -633,18 +633,18 @@ Other units
   under five minutes, so it has no out-of-window packets. The message model
   and the acceptance unit test send them, but not cycle by cycle through the
   pipeline's bypasses.
-* The mutant table holds 57 faults, which are deliberate test bugs that
+* The mutant table holds 60 faults, which are deliberate test bugs that
   ``make mutants`` applies to copies of the tree. In the last full run of
   ``make mutants``, over the first 42, 40 were killed and 2 waived as
   equivalent: M10 by reasoning, and M28, whose line only drives a sink for
   unused fields, by the open synthesis tool's equivalence commands
   (``equiv_simple`` and ``equiv_induct``). The equivalence flow named for
   this, eqy, split the module into more than 3,000 partitions and was
-  stopped. Rows M43 to M57 were run alone with ``run_mutants.py`` and are all
-  killed, five of them only by the tests added for them. No waiver is left,
+  stopped. Rows M43 to M60 were run together with ``run_mutants.py`` and are
+  all killed, five of them only by the tests added for them. No waiver is left,
   so a later survivor needs a test. No row was drawn for the new
   resend-round logic of the transmitters yet.
-* The checker modules of the transmitters, the voter and self-check have no
-  mutant row yet, and self-check has only one row, not two. These units were
+* The older checker modules of the transmitters, the voter and self-check
+  have no mutant row yet, and self-check has only one row, not two. These units were
   being changed when the last rows were drawn, and a line drawn there would
   have moved.

@@ -1395,7 +1395,7 @@ source goes on to the packet's last beat, then sends whole packets. The
 tail's result must come at its latency, with any value, and every later
 result must be correct.
 
-The table holds 57 rows. Rows M32 to M42 were drawn for the membership,
+The table holds 60 rows. Rows M32 to M42 were drawn for the membership,
 access table, register, receiver and slice port units and their checkers,
 and were run with ``run_mutants.py`` (the script behind ``make mutants``).
 Seven were killed by the existing unit tests. Four weakened a check and
@@ -1419,9 +1419,15 @@ in a second run. M55 also showed that the replicator's op sequence checker
 did not compare two slices that take the same item in the same cycle, so it
 now does.
 
-Rows are still to be drawn for the checker modules of the transmitters, the
-voter and self-check, whose own units are being changed, and self-check has
-one row instead of two.
+Rows M58 to M60 are one row in each of the three checker modules added with
+the voter's majority checker and the outstanding table proof
+(``qtm_pio_majority_checker``, ``qtm_tx_alloc_proof_checker`` and
+``qtm_tx_entries_proof_checker``). All three are killed by the unit tests
+named in their rows. A last run of M43 to M60 together killed all 18.
+
+Rows are still to be drawn for the older checker modules of the
+transmitters, the voter and self-check, whose own units are being changed,
+and self-check has one row instead of two.
 
 What is not tested
 ------------------
