@@ -640,11 +640,11 @@ Other units
   unused fields, by the open synthesis tool's equivalence commands
   (``equiv_simple`` and ``equiv_induct``). The equivalence flow named for
   this, eqy, split the module into more than 3,000 partitions and was
-  stopped. Rows M43 to M60 were run together with ``run_mutants.py`` and are
-  all killed, five of them only by the tests added for them. No waiver is left,
-  so a later survivor needs a test. No row was drawn for the new
+  stopped. Rows M43 to M60 were run together with ``run_mutants.py``, and
+  all are killed, five of them only by the tests added for them. No waiver
+  is left, so a later survivor needs a test. No row was drawn for the new
   resend-round logic of the transmitters yet.
 * The older checker modules of the transmitters, the voter and self-check
-  have no mutant row yet, and self-check has only one row, not two. These units were
-  being changed when the last rows were drawn, and a line drawn there would
-  have moved.
+  have no mutant row yet, and self-check has only one row, not two. These
+  units were being changed when the last rows were drawn, and a line drawn
+  there would have moved.
