@@ -203,18 +203,22 @@ duplicates an entry:
   the entry is held.
 
 The stages around the two modules are free inputs, constrained as the
-table's own gating constrains them: each free names a held entry in the
-state its stage frees from (an ACK a sent entry, the queue a queued entry,
-the action stage an entry waiting for its action, the reaper a sent entry),
-no entry is freed twice in a cycle, every other event names a held entry,
-an entry that is freed has no other event in that cycle, and a load comes
-only while the free count is not zero. The same constraints are concurrent
+table's own gating constrains them: each free names a held entry, no entry
+is freed twice in a cycle, every other event names a held entry, an entry
+that is freed has no other event in that cycle, a failed handoff never
+frees in a cycle in which the action stage frees (the two share one free
+input of the allocator), and a load comes only while the free count is not
+zero. The same constraints are concurrent
 assertions in ``qtm_tx_entries_proof_checker``, bound into
 ``qtm_tx_entries``, and the three properties are checked in
 ``qtm_tx_alloc_proof_checker`` and ``qtm_tx_entries_proof_checker``, so every
 transmitter and top-level test checks both what the proof assumes and what
-it proves. The 37 ``fabric_tx`` tests and the 17 top-level tests named
-above pass with them.
+it proves. The 37 ``fabric_tx`` tests, the 17 top-level tests named above
+and 49 top-level tests of acknowledgment, retry, failover, link stalls,
+destination resets and lossy links (those whose names contain ``ack``,
+``dest``, ``failover``, ``link_stall``, ``lossy``, ``rebind``, ``resend``,
+``retry``, ``stall``, ``backpressure`` or ``back_to_back``, and
+``top_random_short``) pass with them.
 
 Planted faults
 --------------
@@ -371,8 +375,10 @@ What is not proved
 
 * The outstanding table is proved at 8 entries, on a copy of the package
   made by ``formal/run_formal.py``. At 32 entries, k-induction with Yices
-  did not finish within the 900 s limit and ABC's PDR did not finish in
-  about 10 minutes, because the solvers must count the free entries. The
+  passed its base case but not its induction step within the 900 s limit,
+  and an earlier PDR run, on the model before it was flattened, had not
+  finished after 10 minutes. The solvers must count the free entries, which
+  they do poorly. The
   allocation logic is the same code at both sizes. The proof covers the
   two modules below ``qtm_tx_table``, not the stages that drive them. What
   it assumes of those stages is checked only in simulation, by

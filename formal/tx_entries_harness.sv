@@ -185,22 +185,19 @@ module qtm_tx_entries_harness
     if (!started_q) assume (!rst_ni);
     if (started_q) assume (track_i == track_q);
 
-    // An event names a held entry, a free names it once, and a freed entry has no other event
+    // An event names a held entry, a free names it once, and a freed entry has no other event.
+    // A failed handoff and the action stage share one free port of the allocator.
     assume (!overlap);
     assume ((freed & ~held_now) == '0);
     assume ((touched & ~held_now) == '0);
     assume ((freed & touched & ~(action_select &{TxEntries{action_free_i}})) == '0);
-    if (queued_fail_i) assume (ent_state[queued_fail_entry_i] == EntQueued);
-    if (action_go_i) assume (ent_state[action_entry_i] == EntRetry);
-    if (action_go_i) assume (!(action_free_i && action_to_other_i));
     if (handoff_fail_i) assume (!(action_go_i && action_free_i));
-    if (reap_i) assume (ent_state[reap_entry_i] == EntSent);
 
     // A packet is loaded only while the free count shows room
     if (load_i) assume (free_count != '0);
   end
 
-  // Show a reuse of the chosen entry and a full table
+  // Show a reuse of the chosen entry, and an ACK, a reap and a load in one cycle
   logic tracked_freed_q;
 
   always_ff @(posedge clk_i) begin

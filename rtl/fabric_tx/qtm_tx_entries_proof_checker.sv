@@ -80,6 +80,11 @@ module qtm_tx_entries_proof_checker
                    (freed & touched & ~(action_free ? action_select : '0)) == '0)
   else $error("%m: entries %h freed and moved in one cycle", freed & touched);
 
+  // The allocator takes one free from the action stage and the handoff together
+  a_one_action_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(handoff_fail && action_free))
+  else $error("%m: handoff and action stage free in one cycle");
+
   // What it proves, also checked here: a load takes a free entry
   a_load_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !held[load_entry])
