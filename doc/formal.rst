@@ -266,14 +266,16 @@ Results
 
 The figures are from one run of ``make formal`` with the default of two
 runs at a time, on a machine whose eight threads carried a load average of
-50 to 90 from other jobs. All 17 runs passed, and every planted fault made
-its proof fail. The whole target took 162 s of wall time and 241 s of CPU
-time (234 s user and 7 s system, as ``/usr/bin/time`` reports for the
-make). An earlier run with four at a time, on a machine loaded about as
-much, took 819 s before the replicator's bound was cut from 10 cycles to 9.
-The target runs outside CI. At two runs at a time it needs about 2.5
-minutes of two cores, which fits the half-hour budget of the later CI
-targets, but it has not been run on CI's own machine.
+22 to 38 from other jobs. All 17 runs passed, and every planted fault made
+its proof fail. The whole target took 142 s of wall time and 231 s of CPU
+time (225 s user and 7 s system, as ``/usr/bin/time`` reports for the
+make). An earlier run of the same proofs, before the table proof's
+assumptions were narrowed and at a load average of 50 to 90, took 162 s of
+wall time and 241 s of CPU time. A run with four at a time before this
+work, on a machine loaded about as much, took 819 s, when the replicator's
+bound was still 10 cycles. The target runs outside CI. At two runs at a
+time it needs under 3 minutes of two cores, which fits the half-hour budget
+of the later CI targets, but it has not been run on CI's own machine.
 
 .. list-table::
    :header-rows: 1
@@ -287,87 +289,87 @@ targets, but it has not been run on CI's own machine.
    * - ``replicator`` (bmc)
      - abc bmc3
      - bounded, 9
-     - 115.6 s
-     - 84.7 s
+     - 100.2 s
+     - 80.7 s
    * - ``replicator`` (cover)
      - smtbmc yices
      - cover, 9
-     - 9.0 s
-     - 7.1 s
+     - 7.5 s
+     - 5.9 s
    * - ``tx_entries`` (prove)
      - smtbmc yices
      - k-induction, 2
-     - 40.7 s
-     - 25.7 s
+     - 23.4 s
+     - 20.0 s
    * - ``tx_entries`` (cover)
      - smtbmc yices
      - cover, 6
-     - 2.4 s
-     - 1.6 s
+     - 2.5 s
+     - 1.7 s
    * - ``voter`` (bmc)
      - abc bmc3
      - bounded, 7
-     - 42.0 s
-     - 27.6 s
+     - 30.7 s
+     - 24.9 s
    * - ``voter`` (cover)
      - smtbmc yices
      - cover, 7
      - 9.9 s
-     - 8.5 s
+     - 8.0 s
    * - ``rx_accept``
      - smtbmc bitwuzla
      - bounded, 13
-     - 53.2 s
-     - 45.3 s
+     - 53.8 s
+     - 48.4 s
    * - ``voter_decide``
      - smtbmc yices
      - complete (no state)
-     - 1.8 s
-     - 1.4 s
+     - 2.0 s
+     - 1.2 s
    * - ``fifo_flip`` (depth 4)
      - abc pdr
      - unbounded
-     - 2.1 s
+     - 1.7 s
      - 1.4 s
    * - ``fifo_flip`` (depth 3)
      - abc pdr
      - unbounded
-     - 1.0 s
-     - 0.9 s
+     - 1.6 s
+     - 1.1 s
    * - ``evq_flip``
      - abc pdr
      - unbounded
-     - 3.0 s
-     - 2.1 s
+     - 2.7 s
+     - 2.3 s
    * - fault ``replicator_value_passed_over``
      - smtbmc yices
      - bounded, 9
-     - 26.7 s, fails
-     - 23.3 s
+     - 24.1 s, fails
+     - 21.8 s
    * - fault ``tx_alloc_offer_loaded``
      - smtbmc yices
      - bounded, 20
-     - 2.6 s, fails
-     - 1.8 s
+     - 2.3 s, fails
+     - 1.6 s
    * - fault ``accept_no_w_bypass``
      - smtbmc bitwuzla
      - bounded, 13
-     - 8.7 s, fails
-     - 7.3 s
+     - 10.5 s, fails
+     - 9.2 s
    * - fault ``voter_single_copy``
      - smtbmc yices
      - complete (no state)
-     - 1.6 s, fails
-     - 1.1 s
+     - 1.8 s, fails
+     - 1.2 s
    * - fault ``fifo_no_state_check``
      - smtbmc yices
      - bounded, 20
-     - 1.4 s, fails
-     - 0.8 s
+     - 1.5 s, fails
+     - 0.9 s
    * - fault ``evq_no_state_parity``
      - smtbmc yices
      - bounded, 20
-     - 1.1 s, fails
+     - 1.2 s, fails
      - 0.8 s
 
 What is not proved

@@ -67,7 +67,7 @@ Targets
        acceptance's sequence advance, the queue checkers and, at 8 entries,
        that the transmitters' outstanding table never loses or duplicates
        an entry (*Formal proofs*), several of them only to a small bound. It
-       took 162 s of wall time and 241 s of CPU time at two runs at a time,
+       took 142 s of wall time and 231 s of CPU time at two runs at a time,
        and runs outside CI
 
 Area by unit
