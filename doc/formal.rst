@@ -271,11 +271,12 @@ its proof fail. The whole target took 142 s of wall time and 231 s of CPU
 time (225 s user and 7 s system, as ``/usr/bin/time`` reports for the
 make). An earlier run of the same proofs, before the table proof's
 assumptions were narrowed and at a load average of 50 to 90, took 162 s of
-wall time and 241 s of CPU time. A run with four at a time before this
-work, on a machine loaded about as much, took 819 s, when the replicator's
-bound was still 10 cycles. The target runs outside CI. At two runs at a
-time it needs under 3 minutes of two cores, which fits the half-hour budget
-of the later CI targets, but it has not been run on CI's own machine.
+wall time and 241 s of CPU time. A run with four at a time, made before
+the table proof was added and on a machine loaded about as much, took
+819 s, when the replicator's bound was still 10 cycles. The target runs
+outside CI. At two runs at a time it needs under 3 minutes of two cores,
+which fits the half-hour budget of the later CI targets, but it has not been
+run on CI's own machine.
 
 .. list-table::
    :header-rows: 1
