@@ -1512,14 +1512,40 @@ named. The fault-injection tests are:
    * - ``fabric_tx_fault_stream``
      - ``qtm_fabric_tx_checker``
      - one data bit of a beat held by ``tready`` low is flipped for a cycle
+   * - ``buf_fault_moved_request``
+     - ``qtm_buf_checker``
+     - three writes meet in one bank, and one that waits is moved to another
+       word of the bank before its grant
+   * - ``rdv_irq_fault_consumer_past``
+     - ``qtm_rdv_irq_checker``
+     - a consumer index write puts the consumer half the index space past
+       the producer
+   * - ``rdv_irq_fault_queue_upset``
+     - ``qtm_rdv_evq_proof_checker``
+     - a write pointer bit of the event queue is inverted and its parity
+       error is forced low
+   * - ``replicator_fault_address_seen``
+     - ``qtm_replicator_proof_checker``
+     - the checker's own copy of slice 1's third write address is changed,
+       while the slices and the scoreboard see correct traffic
+   * - ``pio_voter_fault_majority``
+     - ``qtm_pio_majority_checker``
+     - a wrong leader FIFO read in the first control copy makes the voter
+       execute an op that no slice presented, before self-check halts it
 
 The fault-injection tests pass in the simulator only. In Verilator the
 scope given to ``$assertoff`` is ignored, and a run whose assertions fail
 still exits 0 once the runner has raised the error limit, so these tests
-fail there (``membership_fault_policy`` was run in Verilator, the other
-four were not).
+fail there (``membership_fault_policy`` was run in Verilator, the others
+were not).
 
-The table holds 50 rows. Rows M32 to M42 were drawn for the membership,
+One more test was added for a checker fault. ``common_crc32_reset_mid_packet``
+resets the CRC engine after the first one or two beats of a packet while the
+source goes on to the packet's last beat, then sends whole packets. The
+tail's result must come at its latency, with any value, and every later
+result must be correct.
+
+The table holds 68 rows. Rows M32 to M42 were drawn for the membership,
 access table, register, receiver and slice port units and their checkers,
 and were run with ``run_mutants.py`` (the script behind ``make mutants``).
 Seven were killed by the existing unit tests. Four weakened a check and
@@ -1546,13 +1572,28 @@ new packet registers, which only delays parked responses, and it survived
 output checker's stream check, and it survived until
 ``fabric_tx_fault_stream`` was added. Both were then killed.
 
-Rows are still to be drawn for the eight other units that were being
-rewritten when M32 to M42 were drawn, because a line drawn there would have
-moved: acceptance, the read comparator, the replicator, the rendezvous and
-interrupt unit, the buffer, the common blocks, the voter and self-check.
-Their checker modules and three of the transmitters' (the queue, response
-and replay arbiter checkers), 16 in all, have no row yet, and the rendezvous
-and interrupt unit and self-check have one row each instead of two.
+Rows M51 to M65 add a second row for the rendezvous and interrupt unit and
+one row in each of the 14 checker modules of the buffer, the common blocks,
+the rendezvous and interrupt unit, the read comparator, the replicator and
+acceptance. The checker draw skips declarations and matches operators
+outside string literals, so that no row changes only a message or the width
+of a declaration. All 15 rows were run with ``run_mutants.py``. Ten were
+killed by the existing tests. Five weakened a check and survived, and each
+is killed by one of the fault-injection tests above or by
+``common_crc32_reset_mid_packet`` (M54). The five new tests kill their rows
+in a second run. M63 also showed that the replicator's op sequence checker
+did not compare two slices that take the same item in the same cycle, so it
+now does.
+
+Rows M66 to M68 are one row in each of the three checker modules added with
+the voter's majority checker and the outstanding table proof
+(``qtm_pio_majority_checker``, ``qtm_tx_alloc_proof_checker`` and
+``qtm_tx_entries_proof_checker``). All three are killed by the unit tests
+named in their rows. A last run of M51 to M68 together killed all 18.
+
+Rows are still to be drawn for the older checker modules of the
+transmitters, the voter and self-check, whose own units are being changed,
+and self-check has one row instead of two.
 
 What is not tested
 ------------------
