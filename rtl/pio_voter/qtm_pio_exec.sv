@@ -13,6 +13,7 @@ module qtm_pio_exec
     input pio_op_t op_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumSlices-1:0][PioDataWidth-1:0] slice_data_i,
+    input logic [NumSlices-1:0] slice_parity_i,
     output logic op_ready_o,
     qtm_tx_req_if.src tx_req,
     qtm_local_if.mgr local_reg,
@@ -26,6 +27,7 @@ module qtm_pio_exec
     output logic [23:0] evt_info_o,
     input logic evt_ack_i,
     output logic fatal_o,
+    output logic parity_error_o,
     output logic [1:0] request_z_o
 );
 
@@ -55,6 +57,10 @@ module qtm_pio_exec
   logic [PioDataWidth-1:0] local_wdata_q;
   logic [NumSlices-1:0][PioDataWidth-1:0] local_slice_wdata_q;
   logic [PioStrbWidth-1:0] local_strb_q;
+  logic local_parity_q;
+  logic [NumSlices-1:0] local_slice_parity_q;
+  logic local_error;
+  logic [NumSlices-1:0] slice_error;
   logic [LaneWidth-1:0] lane_q;
   logic [2:0] size_q;
   logic [PioDataWidth-1:0] value_q;
@@ -251,15 +257,17 @@ module qtm_pio_exec
   always_ff @(posedge clk_i) begin
     value_q <= value_d;
     if (load && !sink) begin
-      write_q             <= op.write;
-      req_q               <= req_d;
-      req_check_q         <= req_check_d;
-      local_addr_q        <= op.addr[PioLocalWidth-1:0];
-      local_wdata_q       <= op.data;
-      local_slice_wdata_q <= slice_data_i;
-      local_strb_q        <= op.strb;
-      lane_q              <= op.addr[LaneWidth-1:0];
-      size_q              <= op.size;
+      write_q              <= op.write;
+      req_q                <= req_d;
+      req_check_q          <= req_check_d;
+      local_addr_q         <= op.addr[PioLocalWidth-1:0];
+      local_wdata_q        <= op.data;
+      local_slice_wdata_q  <= slice_data_i;
+      local_strb_q         <= op.strb;
+      local_parity_q       <= ^{op.write, op.addr[PioLocalWidth-1:0], op.data, op.strb};
+      local_slice_parity_q <= slice_parity_i;
+      lane_q               <= op.addr[LaneWidth-1:0];
+      size_q               <= op.size;
     end
     if (state_q == XAlloc && tx_req.done_valid && skip_q == '0) begin
       seq_q <= tx_req.done_seq;
@@ -351,18 +359,29 @@ module qtm_pio_exec
       .z_o    (request_z_o)
   );
 
-  // Drive the outputs, all valids low in reset
-  assign tx_req.valid              = rst_ni && state_q == XSend;
-  assign tx_req.req                = req_q;
-  assign tx_req.pio                = 1'b1;
-  assign tx_req.port               = 1'b0;
+  // Check the register access while it is offered
+  assign local_error = ^{write_q, local_addr_q, local_wdata_q, local_strb_q, local_parity_q};
 
-  assign local_reg.req_valid       = rst_ni && state_q == XLocalReq;
-  assign local_reg.req_write       = write_q;
-  assign local_reg.req_addr        = local_addr_q;
-  assign local_reg.req_wdata       = local_wdata_q;
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      slice_error[s] = ^{local_slice_wdata_q[s], local_slice_parity_q[s]};
+    end
+  end
+
+  assign parity_error_o = (state_q == XLocalReq) && (local_error || (write_q && (|slice_error)));
+
+  // Drive the outputs, all valids low in reset
+  assign tx_req.valid = rst_ni && state_q == XSend;
+  assign tx_req.req = req_q;
+  assign tx_req.pio = 1'b1;
+  assign tx_req.port = 1'b0;
+
+  assign local_reg.req_valid = rst_ni && state_q == XLocalReq;
+  assign local_reg.req_write = write_q;
+  assign local_reg.req_addr = local_addr_q;
+  assign local_reg.req_wdata = local_wdata_q;
   assign local_reg.req_slice_wdata = local_slice_wdata_q;
-  assign local_reg.req_strb        = local_strb_q;
+  assign local_reg.req_strb = local_strb_q;
 
   always_comb begin
     rdval_op.op      = '0;

@@ -32,7 +32,7 @@ module qtm_pio_voter
 
   localparam int unsigned OpWidth = $bits(pio_op_t);
   localparam int unsigned CompareBits = 6 * NumSlices;
-  localparam int unsigned StatePairs = StateWidth + DriveWidth + NumSlices + 2;
+  localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2;
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
 
@@ -65,8 +65,9 @@ module qtm_pio_voter
   logic dissent_parity_q;
   op_num_t dissent_tag_q;
 
-  // Rendezvous data
+  // Rendezvous data with its parity
   logic [NumSlices-1:0][PioDataWidth-1:0] rdv_data_q;
+  logic [NumSlices-1:0] rdv_parity_q;
 
   // Both copies of the control core
   vote_state_t state_a;
@@ -149,6 +150,7 @@ module qtm_pio_voter
   typedef struct packed {
     logic parity;
     pio_op_t op;
+    logic [NumSlices-1:0] slice_parity;
     logic [NumSlices-1:0][PioDataWidth-1:0] slice_data;
   } exec_entry_t;
 
@@ -162,6 +164,10 @@ module qtm_pio_voter
   logic [23:0] exec_evt_info;
   logic exec_evt_ack;
   logic exec_fatal;
+  logic exec_parity_error;
+  logic head_rendezvous;
+  logic [NumSlices-1:0] rdv_select_a;
+  logic [NumSlices-1:0] rdv_select_b;
   logic [1:0] request_z;
   index_t head_index;
   pio_op_t head_op;
@@ -369,7 +375,8 @@ module qtm_pio_voter
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (capture_a[s]) begin
-        rdv_data_q[s] <= stage_op[s].data;
+        rdv_data_q[s]   <= stage_op[s].data;
+        rdv_parity_q[s] <= ^stage_op[s].data;
       end
     end
   end
@@ -399,14 +406,27 @@ module qtm_pio_voter
   assign head_parity = decision_a.use_dissent ? dissent_parity_q : entry_parity_q[head_index];
   assign head_tag = decision_a.use_dissent ? {1'b1, dissent_tag_q} : {1'b0, entry_num_q[head_index]};
 
+  // Pick each slice's register write data, with its parity
+  assign head_rendezvous = is_rendezvous_write(head_op);
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      rdv_select_a[s] = live[s] && !decision_a.voteout[s] && state_a.rdv_valid[s] &&
+          (state_a.rdv_num[s] == state_a.head);
+      rdv_select_b[s] = live_b[s] && !decision_b.voteout[s] && state_b.rdv_valid[s] &&
+          (state_b.rdv_num[s] == state_b.head);
+    end
+  end
+
   always_comb begin
     exec_in.parity = head_parity;
     exec_in.op = head_op;
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      exec_in.slice_data[s] = head_op.data;
-      if (is_rendezvous_write(head_op)) begin
-        exec_in.slice_data[s] = (live[s] && !decision_a.voteout[s] && state_a.rdv_valid[s] &&
-                                 state_a.rdv_num[s] == head_q) ? rdv_data_q[s] : '0;
+      exec_in.slice_data[s]   = head_op.data;
+      exec_in.slice_parity[s] = ^head_op.data;
+      if (head_rendezvous) begin
+        exec_in.slice_data[s]   = rdv_select_a[s] ? rdv_data_q[s] : '0;
+        exec_in.slice_parity[s] = rdv_select_a[s] && rdv_parity_q[s];
       end
     end
   end
@@ -441,6 +461,7 @@ module qtm_pio_voter
       .op_valid_i    (op_valid_q),
       .op_i          (exec_out.op),
       .slice_data_i  (exec_out.slice_data),
+      .slice_parity_i(exec_out.slice_parity),
       .op_ready_o    (op_ready),
       .tx_req        (tx_req),
       .local_reg     (local_reg),
@@ -454,6 +475,7 @@ module qtm_pio_voter
       .evt_info_o    (exec_evt_info),
       .evt_ack_i     (exec_evt_ack),
       .fatal_o       (exec_fatal),
+      .parity_error_o(exec_parity_error),
       .request_z_o   (request_z)
   );
 
@@ -505,7 +527,7 @@ module qtm_pio_voter
 
   // Check parity of every copy read and of the deadlines
   always_comb begin
-    fatal_d = exec_fatal;
+    fatal_d = exec_fatal || exec_parity_error;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (stage_valid[s] && live[s] && (^{stage_op[s], stage_parity[s]})) begin
         fatal_d = 1'b1;
@@ -521,6 +543,10 @@ module qtm_pio_voter
              entry_deadline_parity_q[index_t'(done_q[s])]})) begin
         fatal_d = 1'b1;
       end
+    end
+    // Check the head again at the decision, because the join logic sees it then
+    if (decision_a.execute && (^{head_op, head_parity})) begin
+      fatal_d = 1'b1;
     end
     if (op_valid_q && (^{exec_out.op, exec_out.parity})) begin
       fatal_d = 1'b1;
@@ -573,6 +599,10 @@ module qtm_pio_voter
       };
     end
     state_pairs[StateWidth+7*NumSlices] = {accept, !accept_b};
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      state_pairs[StateWidth+DriveWidth+NumSlices+2+s] = decision_b.execute ?
+          {rdv_select_a[s], !rdv_select_b[s]} : RailGood;
+    end
     state_pairs[StateWidth+DriveWidth+NumSlices] = {
       !decision_b.execute || (head_tag == {decision_b.use_dissent, state_b.head}), 1'b0
     };
