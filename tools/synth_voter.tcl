@@ -31,7 +31,7 @@ foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_
 set_design_rules -same_polarity
 
 # Read the boundary and the hub constraints
-set_thread_count 4
+set_thread_count 2
 read_rtl -top qtm_voter_fs {*}[read_list $root/faultsim/voter_fs.f]
 read_sdc $root/syn/constraints.sdc
 synthesize
