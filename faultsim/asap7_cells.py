@@ -30,6 +30,7 @@ OR5x{1,2}_ASAP7_75t_R input(A,B,C,D,E) output(Y) P=OR4(A,B,C,D) Y=OR2(P,E) ;
 NOR2x{1,1p5,2}_ASAP7_75t_R input(A,B) output(Y) Y=NOR2(A,B) ;
 NOR2xp{33,67}_ASAP7_75t_R input(A,B) output(Y) Y=NOR2(A,B) ;
 NOR3xp33_ASAP7_75t_R input(A,B,C) output(Y) Y=NOR3(A,B,C) ;
+NOR3x{1,2}_ASAP7_75t_R input(A,B,C) output(Y) Y=NOR3(A,B,C) ;
 NOR4xp{25,75}_ASAP7_75t_R input(A,B,C,D) output(Y) Y=NOR4(A,B,C,D) ;
 NOR5xp2_ASAP7_75t_R input(A,B,C,D,E) output(Y) P=OR4(A,B,C,D) Y=NOR2(P,E) ;
 XOR2x{1,2}_ASAP7_75t_R input(A,B) output(Y) Y=XOR2(A,B) ;
