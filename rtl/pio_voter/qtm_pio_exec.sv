@@ -67,6 +67,12 @@ module qtm_pio_exec
   logic value_err_q;
   logic [PioDataWidth-1:0] value_d;
   logic value_err_d;
+  logic value_parity_q;
+  logic value_parity_d;
+  logic size_parity_q;
+  logic [PioStrbWidth-1:0] rsp_byte_parity;
+  logic [PioStrbWidth-1:0] rsp_byte_kept;
+  logic read_error;
   logic [TimerWidth-1:0] timer_q;
   logic read_sent_q;
   logic [PendingWidth-1:0] pending_q;
@@ -171,6 +177,14 @@ module qtm_pio_exec
       (fail_valid_q[1] && (fail_seq_q[1] == seq_q) && (fail_tag_q[1] == tag_q)) ||
       (fail_valid_q[2] && (fail_seq_q[2] == seq_q) && (fail_tag_q[2] == tag_q));
 
+  // Predict the parity of a read value from the response bytes that survive the shift
+  always_comb begin
+    for (int unsigned i = 0; i < PioStrbWidth; i++) begin
+      rsp_byte_parity[i] = ^rsp_data_q[8*i+:8];
+      rsp_byte_kept[i]   = (i < (32'd1 << size_q)) && ((i + 32'(lane_q)) < PioStrbWidth);
+    end
+  end
+
   always_comb begin
     length_mask = '0;
     for (int unsigned i = 0; i < PioStrbWidth; i++) begin
@@ -180,10 +194,11 @@ module qtm_pio_exec
 
   // Step the state
   always_comb begin
-    state_d     = state_q;
-    value_d     = value_q;
-    value_err_d = value_err_q;
-    read_fail   = 1'b0;
+    state_d        = state_q;
+    value_d        = value_q;
+    value_err_d    = value_err_q;
+    value_parity_d = value_parity_q;
+    read_fail      = 1'b0;
     case (state_q)
       XIdle, XPush, XSend, XLocalReq: begin
         if (free) begin
@@ -197,9 +212,10 @@ module qtm_pio_exec
         end
         if (load && !sink) begin
           if (invalid) begin
-            state_d     = XPush;
-            value_d     = '0;
-            value_err_d = 1'b1;
+            state_d        = XPush;
+            value_d        = '0;
+            value_err_d    = 1'b1;
+            value_parity_d = 1'b1;
           end else if (region == PIO_REGION_LOCAL) begin
             state_d = XLocalReq;
           end else begin
@@ -209,32 +225,36 @@ module qtm_pio_exec
       end
       XAlloc: begin
         if (timer_done) begin
-          state_d     = XPush;
-          value_d     = '0;
-          value_err_d = 1'b1;
-          read_fail   = 1'b1;
+          state_d        = XPush;
+          value_d        = '0;
+          value_err_d    = 1'b1;
+          value_parity_d = 1'b1;
+          read_fail      = 1'b1;
         end else if (tx_req.done_valid && skip_q == '0) begin
           state_d = XResponse;
         end
       end
       XResponse: begin
         if (rsp_match) begin
-          state_d     = XPush;
-          value_err_d = rsp_bad;
-          value_d     = rsp_bad ? '0 : ((rsp_data_q & length_mask) << {lane_q, 3'b000});
-          read_fail   = rsp_bad;
+          state_d        = XPush;
+          value_err_d    = rsp_bad;
+          value_d        = rsp_bad ? '0 : ((rsp_data_q & length_mask) << {lane_q, 3'b000});
+          value_parity_d = rsp_bad || (^(rsp_byte_parity & rsp_byte_kept));
+          read_fail      = rsp_bad;
         end else if (fail_match || timer_done) begin
-          state_d     = XPush;
-          value_d     = '0;
-          value_err_d = 1'b1;
-          read_fail   = 1'b1;
+          state_d        = XPush;
+          value_d        = '0;
+          value_err_d    = 1'b1;
+          value_parity_d = 1'b1;
+          read_fail      = 1'b1;
         end
       end
       XLocalRsp: begin
         if (local_reg.rsp_valid) begin
-          state_d     = XPush;
-          value_err_d = local_reg.rsp_err;
-          value_d     = local_reg.rsp_err ? '0 : local_reg.rsp_rdata;
+          state_d        = XPush;
+          value_err_d    = local_reg.rsp_err;
+          value_d        = local_reg.rsp_err ? '0 : local_reg.rsp_rdata;
+          value_parity_d = local_reg.rsp_err || (^local_reg.rsp_rdata);
         end
       end
       default: state_d = XIdle;
@@ -255,7 +275,8 @@ module qtm_pio_exec
 
   // Hold the op being executed
   always_ff @(posedge clk_i) begin
-    value_q <= value_d;
+    value_q        <= value_d;
+    value_parity_q <= value_parity_d;
     if (load && !sink) begin
       write_q              <= op.write;
       req_q                <= req_d;
@@ -268,6 +289,7 @@ module qtm_pio_exec
       local_slice_parity_q <= slice_parity_i;
       lane_q               <= op.addr[LaneWidth-1:0];
       size_q               <= op.size;
+      size_parity_q        <= ^op.size;
     end
     if (state_q == XAlloc && tx_req.done_valid && skip_q == '0) begin
       seq_q <= tx_req.done_seq;
@@ -368,7 +390,11 @@ module qtm_pio_exec
     end
   end
 
-  assign parity_error_o = (state_q == XLocalReq) && (local_error || (write_q && (|slice_error)));
+  // Check the read value and its length while it is offered
+  assign read_error = (^{value_q, value_err_q, value_parity_q}) || (^{size_q, size_parity_q});
+
+  assign parity_error_o = ((state_q == XLocalReq) && (local_error || (write_q && (|slice_error)))) ||
+      ((state_q == XPush) && read_error);
 
   // Drive the outputs, all valids low in reset
   assign tx_req.valid = rst_ni && state_q == XSend;

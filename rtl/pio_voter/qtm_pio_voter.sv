@@ -32,7 +32,9 @@ module qtm_pio_voter
 
   localparam int unsigned OpWidth = $bits(pio_op_t);
   localparam int unsigned CompareBits = 6 * NumSlices;
-  localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2;
+  localparam int unsigned ReasonWidth = $bits(vo_reason_e);
+  localparam int unsigned OutputPairs = NumSlices + ReasonWidth + 1 + $bits(evt_t) + 1;
+  localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs;
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
 
@@ -174,14 +176,22 @@ module qtm_pio_voter
   logic head_parity;
   tag_t head_tag;
 
-  // Outputs
+  // Outputs, with the second copies they are checked against
   logic [NumSlices-1:0] voteout_q;
   vo_reason_e reason_q;
   logic voteout_halt_q;
   evt_t evt_q;
   evt_t evt_d;
+  logic [NumSlices-1:0] voteout_b_q;
+  vo_reason_e reason_b_q;
+  logic voteout_halt_b_q;
+  evt_t evt_b_q;
+  evt_t evt_b_d;
+  logic [OutputPairs-1:0][1:0] output_pairs;
   logic fatal_d;
   logic fatal_q;
+  logic fatal_clear_q;
+  logic phase_q;
 
   // Gather the slice ports
   assign port_valid[0] = slice0_op.valid;
@@ -492,6 +502,18 @@ module qtm_pio_voter
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      voteout_b_q      <= '0;
+      reason_b_q       <= VO_MISCOMPARE;
+      voteout_halt_b_q <= 1'b0;
+    end else begin
+      voteout_b_q      <= decision_b.voteout;
+      reason_b_q       <= decision_b.skew ? VO_SKEW : VO_MISCOMPARE;
+      voteout_halt_b_q <= decision_b.halt;
+    end
+  end
+
   assign voteout.req = rst_ni ? voteout_q : '0;
   assign voteout.reason = reason_q;
   assign voteout.halt = rst_ni && voteout_halt_q;
@@ -515,11 +537,30 @@ module qtm_pio_voter
     end
   end
 
+  // Build the event again from the second core's decision
+  always_comb begin
+    evt_b_d = '0;
+    if (decision_b.voteout != '0 || decision_b.halt) begin
+      evt_b_d.valid = 1'b1;
+      evt_b_d.code = decision_b.skew ? EVT_SKEW_TIMEOUT : EVT_MISCOMPARE;
+      evt_b_d.info[NumSlices-1:0] = decision_b.voteout;
+      evt_b_d.info[4+:OpNumWidth] = state_b.head;
+      evt_b_d.info[12] = decision_b.discard;
+      evt_b_d.info[13] = decision_b.halt;
+    end else if (exec_evt_valid) begin
+      evt_b_d.valid = 1'b1;
+      evt_b_d.code  = exec_evt_code;
+      evt_b_d.info  = exec_evt_info;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      evt_q <= '0;
+      evt_q   <= '0;
+      evt_b_q <= '0;
     end else begin
-      evt_q <= evt_d;
+      evt_q   <= evt_d;
+      evt_b_q <= evt_b_d;
     end
   end
 
@@ -569,12 +610,16 @@ module qtm_pio_voter
       decision_a_q     <= '0;
       decision_b_q     <= '0;
       fatal_q          <= 1'b0;
+      fatal_clear_q    <= 1'b1;
+      phase_q          <= 1'b0;
       control_parity_q <= 1'b1;
     end else begin
-      compare_pairs_q  <= compare_pairs_d;
-      decision_a_q     <= decision_a;
-      decision_b_q     <= decision_b;
+      compare_pairs_q  <= compare_pairs_d ^ {CompareBits{{2{phase_q}}}};
+      decision_a_q     <= decision_a ^ {DecisionWidth{phase_q}};
+      decision_b_q     <= decision_b ^ {DecisionWidth{phase_q}};
       fatal_q          <= fatal_d;
+      fatal_clear_q    <= !fatal_d;
+      phase_q          <= !phase_q;
       control_parity_q <= ^state_d_a;
     end
   end
@@ -607,6 +652,26 @@ module qtm_pio_voter
       !decision_b.execute || (head_tag == {decision_b.use_dissent, state_b.head}), 1'b0
     };
     state_pairs[StateWidth+DriveWidth+NumSlices+1] = request_z;
+    for (int unsigned i = 0; i < OutputPairs; i++) begin
+      state_pairs[StateWidth+DriveWidth+2*NumSlices+2+i] = output_pairs[i];
+    end
+  end
+
+  // Pair every single-copy output with its second copy, read back from the port
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      output_pairs[s] = {voteout.req[s], !(rst_ni && voteout_b_q[s])};
+    end
+    for (int unsigned i = 0; i < ReasonWidth; i++) begin
+      output_pairs[NumSlices+i] = {voteout.reason[i], !reason_b_q[i]};
+    end
+    output_pairs[NumSlices+ReasonWidth] = {voteout.halt, !(rst_ni && voteout_halt_b_q)};
+    for (int unsigned i = 0; i < $bits(evt_t); i++) begin
+      output_pairs[NumSlices+ReasonWidth+1+i] = {evt.evt[i], !(rst_ni && evt_b_q[i])};
+    end
+    // A fatal shows as a non-code word here as well as on the fatal line, so
+    // either register alone still halts the hub.
+    output_pairs[OutputPairs-1] = {1'b0, fatal_clear_q};
   end
 
   qtm_tworail_tree #(

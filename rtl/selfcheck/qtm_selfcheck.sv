@@ -27,6 +27,7 @@ module qtm_selfcheck
   logic fatal_error;
   logic error;
   logic halt_q;
+  logic run_q;
   evt_t evt_q;
   evt_t evt_d;
 
@@ -55,17 +56,20 @@ module qtm_selfcheck
   assign fatal_error = |fatal_q;
   assign error       = rail_error || fatal_error || halt_req_q;
 
-  // Hold the halt until reset
+  // Hold the halt until reset, in two registers of opposite sense so that
+  // neither one stuck at its idle value can keep the hub running
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       halt_q <= 1'b0;
+      run_q  <= 1'b1;
     end else if (error) begin
       halt_q <= 1'b1;
+      run_q  <= 1'b0;
     end
   end
 
-  assign freeze_o = rst_ni && halt_q;
-  assign halt_o   = rst_ni && halt_q;
+  assign freeze_o = rst_ni && (halt_q || !run_q);
+  assign halt_o   = rst_ni && (halt_q || !run_q);
 
   // Report the first cause once
   always_comb begin

@@ -420,7 +420,8 @@ module tb_pio_voter;
       for (int r = 0; r < VoterRails; r++) begin
         if (check.rails[r] == 2'b00 || check.rails[r] == 2'b11) begin
           rail_flagged[r] <= 1'b1;
-          if (!fault_expected) begin
+          // The fatal register's inverted copy shows on the state rail as well
+          if (!fault_expected && !(r == 2 && fatal_expected && check.fatal)) begin
             fail($sformatf("rail %0d flagged without a fault", r));
           end
         end
@@ -739,6 +740,147 @@ module tb_pio_voter;
       // The first flit can leave no earlier than 1 + 5 cycles after the request
       if (!known && (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
         fail($sformatf("%s: wrong request %0d could leave before the freeze", path, i));
+      end
+    end
+  endtask
+
+  // Force one fault on a path that has a single copy and a parity bit or a
+  // second copy, and check that the hub freezes within three cycles of the
+  // first wrong value at the voter's outputs
+  task automatic late_fault(input string path);
+    pio_op_t ops[3];
+    longint wrong_at;
+    longint freeze_at;
+    bit injected;
+    logic [NumSlices-1:0][PioDataWidth-1:0] fault_data;
+    logic [PioDataWidth-1:0] fault_value;
+    logic [NumSlices-1:0] fault_mask;
+
+    start_case({"late_", path}, 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    $assertoff(0, u_dut.u_checker);
+    case (path)
+      "head_parity": begin
+        // A read that gets no answer keeps execution busy behind the third op
+        ops[0] = remote_read(8'h05, 32'h1000, 3'd3);
+        ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
+        ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
+      end
+      "rendezvous_data": begin
+        ops[0] = local_access(1'b1, 12'h118, DataA, 8'hFF);
+        ops[1] = local_access(1'b1, 12'h008, DataB, 8'hFF);
+        ops[2] = local_access(1'b1, 12'h010, DataC, 8'hFF);
+      end
+      "read_value": begin
+        ops[0] = local_access(1'b0, 12'h008, '0, '0);
+        ops[1] = local_access(1'b1, 12'h010, DataB, 8'hFF);
+        ops[2] = local_access(1'b1, 12'h018, DataC, 8'hFF);
+      end
+      default: begin
+        ops[0] = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+        ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
+        ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
+      end
+    endcase
+    if (path == "rendezvous_data") begin
+      present(0, local_access(1'b1, 12'h118, DataA, 8'hFF), 1);
+      present(1, local_access(1'b1, 12'h118, DataB, 8'hFF), 1);
+      present(2, local_access(1'b1, 12'h118, DataC, 8'hFF), 1);
+      for (int i = 1; i < 3; i++) begin
+        present_all(3'b111, ops[i], 2 + 2 * i);
+      end
+    end else begin
+      for (int i = 0; i < 3; i++) begin
+        present_all(3'b111, ops[i], 1 + 2 * i);
+      end
+    end
+
+    wrong_at = -1;
+    freeze_at = -1;
+    injected = 1'b0;
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      if (!injected) begin
+        case (path)
+          "head_parity": begin
+            if (u_dut.decision_a.execute && u_dut.head_q == op_num_t'(2)) begin
+              flipped_bit = !u_dut.head_parity;
+              force u_dut.head_parity = flipped_bit;
+              injected = 1'b1;
+            end
+          end
+          "rendezvous_data": begin
+            if (u_dut.state_a.rdv_valid == 3'b111) begin
+              fault_data = u_dut.rdv_data_q;
+              fault_data[1][0] = !fault_data[1][0];
+              force u_dut.rdv_data_q = fault_data;
+              injected = 1'b1;
+            end
+          end
+          "read_value": begin
+            if (rdval.valid) begin
+              fault_value = u_dut.u_exec.value_q;
+              fault_value[5] = !fault_value[5];
+              force u_dut.u_exec.value_q = fault_value;
+              injected = 1'b1;
+            end
+          end
+          "voteout": begin
+            if (u_dut.head_q == op_num_t'(1)) begin
+              fault_mask = 3'b010;
+              force u_dut.voteout_q = fault_mask;
+              injected = 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end else if (path != "rendezvous_data") begin
+        release u_dut.head_parity;
+        release u_dut.u_exec.value_q;
+        release u_dut.voteout_q;
+      end
+      @(posedge clk);
+      if (wrong_at < 0) begin
+        case (path)
+          "head_parity":
+          if (u_dut.decision_a.execute && (^{u_dut.head_op, u_dut.head_parity})) begin
+            wrong_at = cycle;
+          end
+          "rendezvous_data":
+          if (local_if.req_valid && local_if.req_addr == 12'h118) begin
+            if (local_if.req_slice_wdata[1] != DataB) begin
+              wrong_at = cycle;
+            end
+          end
+          "read_value":
+          if (rdval.valid && rdval.op.data[5] != 1'b0) begin
+            wrong_at = cycle;
+          end
+          "voteout":
+          if (voteout.req != '0) begin
+            wrong_at = cycle;
+          end
+          default: ;
+        endcase
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.rdv_data_q;
+    $asserton(0, u_dut.u_checker);
+
+    $display("  %s: wrong value at %0d, freeze at +%0d, %0d requests", path, wrong_at,
+             freeze_at - wrong_at, tx_log.size());
+    if (!injected || wrong_at < 0) begin
+      fail($sformatf("%s: the fault was not injected or reached no output", path));
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail($sformatf("%s: no freeze within three cycles of the wrong value", path));
+    end
+    foreach (tx_log[i]) begin
+      if (tx_log[i].at >= wrong_at && (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("%s: request %0d could leave before the freeze", path, i));
       end
     end
   endtask
@@ -1772,6 +1914,24 @@ module tb_pio_voter;
     voter_fault("op_number");
     voter_fault("state_update");
     voter_fault("request");
+
+    // One fault on each path that a parity bit or a second copy now covers
+    late_fault("head_parity");
+    late_fault("rendezvous_data");
+    late_fault("read_value");
+    late_fault("voteout");
+
+    // A fatal with the voter's fatal register stuck low still halts the hub
+    start_case("fatal_register_stuck", 3'b111, 3'b000, 1'b1, 40);
+    fatal_expected = 1'b1;
+    fault_expected = 1'b1;
+    force u_dut.fatal_q = 1'b0;
+    slice_queue[1].push_back('{op: op_b, at: cycle + 1, bad_parity: 1'b1});
+    wait_cycles(10);
+    release u_dut.fatal_q;
+    if (!freeze) begin
+      fail("parity error did not freeze with the fatal register stuck low");
+    end
 
     rst_n = 1'b0;
     wait_cycles(2);

@@ -143,6 +143,19 @@ module tb_selfcheck;
       fail("good rail codes raised halt");
     end
 
+    // Either halt register alone must still freeze the hub
+    restart("halt_register_stuck");
+    force u_dut.halt_q = 1'b0;
+    fatal[0] = 1'b1;
+    pulse_and_check(EVT_PARITY_FATAL);
+    release u_dut.halt_q;
+
+    restart("run_register_stuck");
+    force u_dut.run_q = 1'b1;
+    rails[1] = 2'b11;
+    pulse_and_check(EVT_TWORAIL);
+    release u_dut.run_q;
+
     restart("reset_clears");
     if (freeze || halted) begin
       fail("reset did not clear the halt");
