@@ -22,7 +22,7 @@ module qtm_pio_vote_compare
     logic data_equal;
     data_mask = '0;
     strb_mask = '0;
-    if (reference.write) begin
+    if (reference.write && !reference.err) begin
       strb_mask = '1;
       if (!is_rendezvous_write(reference)) begin
         data_mask = strobe_mask(reference.strb);

@@ -1218,6 +1218,23 @@ module tb_pio_voter;
     end
     expect_voteouts('0, VO_MISCOMPARE);
 
+    // Invalid writes that differ only in strobes and data agree
+    start_case("invalid_write_data", 3'b111, 3'b000, 1'b1, 40);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    op_a.err = 1'b1;
+    present(0, op_a, 1);
+    op_a.data = DataB;
+    present(1, op_a, 2);
+    op_a.data = DataC;
+    op_a.strb = 8'h0F;
+    present(2, op_a, 3);
+    present_all(3'b111, remote_write(8'h05, 32'h2000, DataA, 8'hFF), 4);
+    wait_cycles(20);
+    expect_voteouts('0, VO_MISCOMPARE);
+    expect_events(EVT_MISCOMPARE, 0);
+    expect_tx_count(1);
+    expect_halt(1'b0);
+
     // Remote read with a response
     start_case("remote_read_response", 3'b111, 3'b000, 1'b1, 40);
     op_a = remote_read(8'h07, 32'h0000_2004, 3'd2);
