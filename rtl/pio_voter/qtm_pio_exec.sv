@@ -44,6 +44,7 @@ module qtm_pio_exec
   localparam int unsigned PendingWidth = 4;
   localparam int unsigned LaneWidth = $clog2(PioStrbWidth);
   localparam logic [1:0] RailGood = 2'b01;
+  localparam int unsigned RequestPairs = $bits(tx_req_t) + 3;
 
   exec_state_e state_q;
   exec_state_e state_d;
@@ -52,7 +53,10 @@ module qtm_pio_exec
   tx_req_t req_d;
   tx_req_t req_check_q;
   tx_req_t req_check_d;
-  logic [$bits(tx_req_t)-1:0][1:0] request_pairs;
+  logic [RequestPairs-1:0][1:0] request_pairs;
+  logic send_q;
+  logic local_req_q;
+  logic push_q;
   logic [PioLocalWidth-1:0] local_addr_q;
   logic [PioDataWidth-1:0] local_wdata_q;
   logic [NumSlices-1:0][PioDataWidth-1:0] local_slice_wdata_q;
@@ -273,6 +277,19 @@ module qtm_pio_exec
     end
   end
 
+  // Decode the offering states again into flags of their own, to check the valids
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      send_q      <= 1'b0;
+      local_req_q <= 1'b0;
+      push_q      <= 1'b0;
+    end else begin
+      send_q      <= state_d == XSend;
+      local_req_q <= state_d == XLocalReq;
+      push_q      <= state_d == XPush;
+    end
+  end
+
   // Hold the op being executed
   always_ff @(posedge clk_i) begin
     value_q        <= value_d;
@@ -372,10 +389,13 @@ module qtm_pio_exec
     for (int unsigned i = 0; i < $bits(tx_req_t); i++) begin
       request_pairs[i] = tx_req.valid ? {req_q[i], !req_check_q[i]} : RailGood;
     end
+    request_pairs[$bits(tx_req_t)]   = {tx_req.valid, !(rst_ni && send_q)};
+    request_pairs[$bits(tx_req_t)+1] = {local_reg.req_valid, !(rst_ni && local_req_q)};
+    request_pairs[$bits(tx_req_t)+2] = {rdval_op.valid, !(rst_ni && push_q)};
   end
 
   qtm_tworail_tree #(
-      .Num($bits(tx_req_t))
+      .Num(RequestPairs)
   ) u_request_tree (
       .rails_i(request_pairs),
       .z_o    (request_z_o)

@@ -33,7 +33,9 @@ module qtm_pio_voter
   localparam int unsigned OpWidth = $bits(pio_op_t);
   localparam int unsigned CompareBits = 6 * NumSlices;
   localparam int unsigned ReasonWidth = $bits(vo_reason_e);
-  localparam int unsigned OutputPairs = NumSlices + ReasonWidth + 1 + $bits(evt_t) + 1;
+  localparam int unsigned OutputPairs = NumSlices + ReasonWidth + 1 + $bits(
+      evt_t
+  ) + 1 + 1 + NumSlices;
   localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs;
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
@@ -671,7 +673,13 @@ module qtm_pio_voter
     end
     // A fatal shows as a non-code word here as well as on the fatal line, so
     // either register alone still halts the hub.
-    output_pairs[OutputPairs-1] = {1'b0, fatal_clear_q};
+    output_pairs[OutputPairs-NumSlices-2] = {1'b0, fatal_clear_q};
+    output_pairs[OutputPairs-NumSlices-1] = {decided_o, !decision_b.execute};
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      output_pairs[OutputPairs-NumSlices+s] = {
+        port_ready[s], !(rst_ni && (live_b[s] ? (accept_b && stage_in_ready[s]) : 1'b1))
+      };
+    end
   end
 
   qtm_tworail_tree #(

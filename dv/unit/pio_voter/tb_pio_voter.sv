@@ -617,6 +617,9 @@ module tb_pio_voter;
   logic [IndexWidth-1:0] fault_index;
   vote_state_t fault_state;
   tx_req_t fault_request;
+  logic [NumSlices-1:0][PioDataWidth-1:0] fault_data;
+  logic [PioDataWidth-1:0] fault_value;
+  logic [NumSlices-1:0] fault_mask;
 
   // Copies of the control core that differ, or a FIFO read whose entry is not
   // the head op that the second copy expects
@@ -752,9 +755,6 @@ module tb_pio_voter;
     longint wrong_at;
     longint freeze_at;
     bit injected;
-    logic [NumSlices-1:0][PioDataWidth-1:0] fault_data;
-    logic [PioDataWidth-1:0] fault_value;
-    logic [NumSlices-1:0] fault_mask;
 
     start_case({"late_", path}, 3'b111, 3'b000, 1'b1, 40);
     fault_expected = 1'b1;
@@ -826,6 +826,12 @@ module tb_pio_voter;
               injected = 1'b1;
             end
           end
+          "send_state": begin
+            if (tx_log.size() == 3 && u_dut.u_exec.state_q == u_dut.u_exec.XIdle) begin
+              force u_dut.u_exec.state_q = u_dut.u_exec.XSend;
+              injected = 1'b1;
+            end
+          end
           "voteout": begin
             if (u_dut.head_q == op_num_t'(1)) begin
               fault_mask = 3'b010;
@@ -839,6 +845,7 @@ module tb_pio_voter;
         release u_dut.head_parity;
         release u_dut.u_exec.value_q;
         release u_dut.voteout_q;
+        release u_dut.u_exec.state_q;
       end
       @(posedge clk);
       if (wrong_at < 0) begin
@@ -859,6 +866,10 @@ module tb_pio_voter;
           end
           "voteout":
           if (voteout.req != '0) begin
+            wrong_at = cycle;
+          end
+          "send_state":
+          if (injected && tx.valid) begin
             wrong_at = cycle;
           end
           default: ;
@@ -1937,6 +1948,7 @@ module tb_pio_voter;
     late_fault("rendezvous_data");
     late_fault("read_value");
     late_fault("voteout");
+    late_fault("send_state");
 
     // A fatal with the voter's fatal register stuck low still halts the hub
     start_case("fatal_register_stuck", 3'b111, 3'b000, 1'b1, 40);
