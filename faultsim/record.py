@@ -25,8 +25,8 @@ TOP_TESTS = [
 # Unit cases that force values inside the voter cannot be replayed from its
 # ports. The two 1 ms skew cases take 450,000 cycles each and are left out for
 # run time; skew_within and skew_past time the same paths with a shorter limit.
-UNIT_EXCLUDED = re.compile(r"^(fault_.*|late_.*|fatal_register_stuck|entry_parity|dissent_parity|deadline_parity|control_parity|"
-                           r"skew_one_ms_within|skew_one_ms_past)$")
+UNIT_EXCLUDED = re.compile(r"^(fault_.*|late_.*|fatal_register_stuck|entry_parity|dissent_parity|"
+                           r"deadline_parity|control_parity|skew_one_ms_within|skew_one_ms_past)$")
 
 # Only the first random cases, for run time
 UNIT_RANDOM = re.compile(r"^random_fault_(\d+)$")
