@@ -125,6 +125,7 @@ module qtm_pio_voter
   time_t now_q;
   time_t deadline_base_q;
   logic [NumSlices-1:0] passed;
+  logic [NumSlices-1:0] passed_b;
 
   // Comparison
   pio_op_t [NumSlices-1:0] reference_op;
@@ -282,7 +283,7 @@ module qtm_pio_voter
       .stage_op_i      (stage_op),
       .agree_entry_i   (agree_entry_b),
       .agree_dissent_i (agree_dissent_b),
-      .passed_i        (passed),
+      .passed_i        (passed_b),
       .state_o         (state_b),
       // The next state, go, flush and distances are checked through the state
       /* verilator lint_off PINCONNECTEMPTY */
@@ -394,13 +395,20 @@ module qtm_pio_voter
   end
 
   // Time the absent slices against the leader's deadline
-  always_comb begin
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      time_t late;
-      late      = now_q - entry_deadline_q[index_t'(done_q[s])];
-      passed[s] = !late[DeadlineSign];
-    end
-  end
+  qtm_pio_vote_deadline u_deadline_a (
+      .now_i     (now_q),
+      .deadline_i(entry_deadline_q),
+      .done_i    (done_q),
+      .passed_o  (passed)
+  );
+
+  // The second core reads the deadlines through its own comparison
+  qtm_pio_vote_deadline u_deadline_b (
+      .now_i     (now_q),
+      .deadline_i(entry_deadline_q),
+      .done_i    (state_b.done),
+      .passed_o  (passed_b)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -652,7 +652,13 @@ module tb_pio_voter;
     ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
     ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
     for (int i = 0; i < 3; i++) begin
-      present_all(3'b111, ops[i], 1 + 6 * i);
+      if (path == "deadline") begin
+        // Slice 2 lags, so the deadline comparison decides its fate
+        present_all(3'b011, ops[i], 1 + 6 * i);
+        present(2, ops[i], 4 + 6 * i);
+      end else begin
+        present_all(3'b111, ops[i], 1 + 6 * i);
+      end
     end
 
     // Inject at a negative edge, on the third op's leader or head decision
@@ -688,6 +694,12 @@ module tb_pio_voter;
               injected = 1'b1;
             end
           end
+          "deadline": begin
+            if (u_dut.tail_q == op_num_t'(3) && u_dut.done_q[2] != op_num_t'(3)) begin
+              force u_dut.passed = '1;
+              injected = 1'b1;
+            end
+          end
           "request": begin
             if (u_dut.u_exec.load && tx_log.size() == 1) begin
               fault_request = u_dut.u_exec.req_d;
@@ -710,6 +722,7 @@ module tb_pio_voter;
         release u_dut.head_index;
         release u_dut.u_core_a.state_d;
         release u_dut.u_exec.req_d;
+        release u_dut.passed;
       end
       @(posedge clk);
       if (copies_disagree() && disagree_at < 0) begin
@@ -1942,6 +1955,7 @@ module tb_pio_voter;
     voter_fault("op_number");
     voter_fault("state_update");
     voter_fault("request");
+    voter_fault("deadline");
 
     // One fault on each path that a parity bit or a second copy now covers
     late_fault("head_parity");
