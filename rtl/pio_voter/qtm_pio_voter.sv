@@ -33,9 +33,8 @@ module qtm_pio_voter
   localparam int unsigned OpWidth = $bits(pio_op_t);
   localparam int unsigned CompareBits = 6 * NumSlices;
   localparam int unsigned ReasonWidth = $bits(vo_reason_e);
-  localparam int unsigned OutputPairs = NumSlices + ReasonWidth + 1 + $bits(
-      evt_t
-  ) + 1 + 1 + NumSlices;
+  localparam int unsigned EventWidth = $bits(evt_t);
+  localparam int unsigned OutputPairs = 3 * NumSlices + ReasonWidth + EventWidth + 3;
   localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs;
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
@@ -676,16 +675,19 @@ module qtm_pio_voter
       output_pairs[NumSlices+i] = {voteout.reason[i], !reason_b_q[i]};
     end
     output_pairs[NumSlices+ReasonWidth] = {voteout.halt, !(rst_ni && voteout_halt_b_q)};
-    for (int unsigned i = 0; i < $bits(evt_t); i++) begin
+    for (int unsigned i = 0; i < EventWidth; i++) begin
       output_pairs[NumSlices+ReasonWidth+1+i] = {evt.evt[i], !(rst_ni && evt_b_q[i])};
     end
     // A fatal shows as a non-code word here as well as on the fatal line, so
     // either register alone still halts the hub.
-    output_pairs[OutputPairs-NumSlices-2] = {1'b0, fatal_clear_q};
-    output_pairs[OutputPairs-NumSlices-1] = {decided_o, !decision_b.execute};
+    output_pairs[OutputPairs-2*NumSlices-2] = {1'b0, fatal_clear_q};
+    output_pairs[OutputPairs-2*NumSlices-1] = {decided_o, !decision_b.execute};
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      output_pairs[OutputPairs-NumSlices+s] = {
+      output_pairs[OutputPairs-2*NumSlices+s] = {
         port_ready[s], !(rst_ni && (live_b[s] ? (accept_b && stage_in_ready[s]) : 1'b1))
+      };
+      output_pairs[OutputPairs-NumSlices+s] = {
+        stage_ready[s], state_b.live_prev[s] && !record_b[s]
       };
     end
   end

@@ -629,7 +629,8 @@ module tb_pio_voter;
         (u_dut.exec_in.op !== u_dut.entry_op_q[u_dut.state_b.head[IndexWidth-1:0]]);
     return (u_dut.state_a !== u_dut.state_b) || (u_dut.lead !== u_dut.lead_b) ||
         (u_dut.record !== u_dut.record_b) || (u_dut.decision_a !== u_dut.decision_b) ||
-        wrong_read || (tx.valid && u_dut.u_exec.req_q !== u_dut.u_exec.req_check_q);
+        wrong_read || (tx.valid && u_dut.u_exec.req_q !== u_dut.u_exec.req_check_q) ||
+        (u_dut.stage_ready !== (~u_dut.state_b.live_prev | u_dut.record_b));
   endfunction
 
   // Force one fault in the first control copy while three ops are voted, then
@@ -652,7 +653,7 @@ module tb_pio_voter;
     ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
     ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
     for (int i = 0; i < 3; i++) begin
-      if (path == "deadline") begin
+      if (path == "deadline" || path == "stage_pop") begin
         // Slice 2 lags, so the deadline comparison decides its fate
         present_all(3'b011, ops[i], 1 + 6 * i);
         present(2, ops[i], 4 + 6 * i);
@@ -694,6 +695,13 @@ module tb_pio_voter;
               injected = 1'b1;
             end
           end
+          "stage_pop": begin
+            if (u_dut.record[1] && u_dut.tail_q == op_num_t'(2)) begin
+              fault_mask = u_dut.stage_ready & 3'b101;
+              force u_dut.stage_ready = fault_mask;
+              injected = 1'b1;
+            end
+          end
           "deadline": begin
             if (u_dut.tail_q == op_num_t'(3) && u_dut.done_q[2] != op_num_t'(3)) begin
               force u_dut.passed = '1;
@@ -723,6 +731,7 @@ module tb_pio_voter;
         release u_dut.u_core_a.state_d;
         release u_dut.u_exec.req_d;
         release u_dut.passed;
+        release u_dut.stage_ready;
       end
       @(posedge clk);
       if (copies_disagree() && disagree_at < 0) begin
@@ -1956,6 +1965,7 @@ module tb_pio_voter;
     voter_fault("state_update");
     voter_fault("request");
     voter_fault("deadline");
+    voter_fault("stage_pop");
 
     // One fault on each path that a parity bit or a second copy now covers
     late_fault("head_parity");
