@@ -54,6 +54,7 @@ module qtm_pio_exec
   tx_req_t req_check_q;
   tx_req_t req_check_d;
   logic [RequestPairs-1:0][1:0] request_pairs;
+  logic request_held;
   logic send_q;
   logic local_req_q;
   logic push_q;
@@ -380,14 +381,16 @@ module qtm_pio_exec
     end
   end
 
-  assign evt_valid_o = evt_valid_q || (drop_count_q != '0);
-  assign evt_code_o  = evt_valid_q ? EVT_PIO_READ_FAIL : EVT_RX_DROP;
-  assign evt_info_o  = evt_valid_q ? evt_info_q : {16'd0, drop_node_q};
+  assign evt_valid_o  = evt_valid_q || (drop_count_q != '0);
+  assign evt_code_o   = evt_valid_q ? EVT_PIO_READ_FAIL : EVT_RX_DROP;
+  assign evt_info_o   = evt_valid_q ? evt_info_q : {16'd0, drop_node_q};
 
-  // Pair both requests while one is offered
+  // Pair both requests while one is offered and while its read is answered
+  assign request_held = tx_req.valid || state_q == XAlloc || state_q == XResponse;
+
   always_comb begin
     for (int unsigned i = 0; i < $bits(tx_req_t); i++) begin
-      request_pairs[i] = tx_req.valid ? {req_q[i], !req_check_q[i]} : RailGood;
+      request_pairs[i] = request_held ? {req_q[i], !req_check_q[i]} : RailGood;
     end
     request_pairs[$bits(tx_req_t)]   = {tx_req.valid, !(rst_ni && send_q)};
     request_pairs[$bits(tx_req_t)+1] = {local_reg.req_valid, !(rst_ni && local_req_q)};
