@@ -416,7 +416,7 @@ module qtm_pio_exec
   // Check the read value and its length while it is offered
   assign read_error = (^{value_q, value_err_q, value_parity_q}) || (^{size_q, size_parity_q});
 
-  assign parity_error_o = ((state_q == XLocalReq) && (local_error || (write_q && (|slice_error)))) ||
+  assign parity_error_o = ((state_q == XLocalReq) && (local_error || (|slice_error))) ||
       ((state_q == XPush) && read_error);
 
   // Drive the outputs, all valids low in reset
