@@ -936,6 +936,53 @@ and the live mask keeps the slices removed before it. The recorded reason of
 a slice is that of the first requester in the order voter, read comparator,
 replicator, slice port, APB.
 
+Voter self-checks
+~~~~~~~~~~~~~~~~~
+
+The voter halts the hub rather than let a wrong op leave when one of its own
+gates or registers is stuck. Each part is either built twice and compared on
+two-rail pairs, or carries parity that is checked where its value is used.
+Every check feeds the self-check, which freezes the fabric outputs as
+described in `Halt`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Part
+     - Check
+   * - control state, leader choice, FIFO read select, op number
+     - second control core, compared on two-rail pairs
+   * - leader FIFO entries, dissent copy, buffer of decided ops
+     - the op's parity from the slice port, checked at the comparison, at the
+       decision (before the join logic sees the op) and at execution
+   * - rendezvous data
+     - parity per slice from its capture to the register write. The choice
+       of each slice's data is made by both cores and compared
+   * - register access
+     - parity over the write flag, offset, data and strobes, checked while
+       the access is offered
+   * - read value
+     - parity predicted from the response bytes, checked while the value is
+       offered, and parity of the access size
+   * - packet request
+     - two request builders, compared while the request is offered
+   * - request, register access and read value valids
+     - compared with flags of their own decoded from the next state
+   * - vote-out, reason, halt request, event, decided flag, slice readies
+     - second copy built from the second core, compared with the port
+   * - fatal flag
+     - held twice, the second copy inverted and shown on a two-rail pair
+   * - compare and decision rail registers
+     - a phase that toggles every cycle, so a stuck register shows as a
+       non-code word
+   * - self-check halt
+     - two registers of opposite sense, either of which freezes the hub
+
+The inputs that both cores share (the stage valid bits, the live and
+probation masks, the configuration, the execution ready and the deadline
+comparison) are not checked inside the voter.
+
 
 Outbound operations
 -------------------
