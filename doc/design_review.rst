@@ -12,7 +12,11 @@ from the requirements, the plan, the specification and the stated
 implementation choices, without the RTL. Rows 30 to 36 come from the work that
 let 32 remote reads stay open, and were found by tests and by reading the
 RTL. Rows 37 to 42 are faults in the transmitters that failing tests found
-after the RTL was built. The rules that the fixes introduced are stated in
+after the RTL was built. Rows 43 to 51 are classes of stuck-at fault in the
+voter and its checkers that ``make faultsim`` showed escaping, or that were
+found by reading the voter, and row 52 is a comparison rule found by
+reading. The counts of escaped faults that these rows give are those of
+``make faultsim FAULTSIM_ARGS="--limit 8191"`` before and after the change. The rules that the fixes introduced are stated in
 the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -473,6 +477,89 @@ updated. The model runs are those reported in *Protocol models*.
        fails it as before.
      - ``top_retry_dest_reset`` (a retry behind a held ACK when its
        destination is reset)
+   * - 43
+     - A wrong leader FIFO entry, or a fault in the read of the head entry,
+       was shown to the join logic at the decision, and its parity was
+       checked only when execution took the op. With execution busy, the
+       freeze came 7 cycles after the op was shown.
+     - major
+     - The parity of the head op is checked at the decision, so the hub
+       freezes within three cycles of the op being shown.
+     - ``pio_voter`` (case ``late_head_parity``). The leader FIFO entries
+       went from 681 to 103 escaped faults, and 90 are left after row 47
+   * - 44
+     - The rendezvous data path (the per-slice data registers, the buffer of
+       decided ops and the per-slice register write data) carried no parity,
+       so a stuck bit wrote a wrong proposal.
+     - major
+     - Each slice's data carries its own parity from capture to the register
+       write, where it is checked, and the choice of each slice's data is
+       made by both cores and compared.
+     - ``pio_voter`` (case ``late_rendezvous_data``). The data path went
+       from about 520 escaped faults to 2 on its parity registers and 13 on
+       the output lines
+   * - 45
+     - The execution stage's register access fields (write flag, offset,
+       data and strobes) had no check.
+     - major
+     - A parity bit over these fields is set when the op is loaded and
+       checked while the access is offered.
+     - ``make faultsim``, in which no escaped fault reaches these
+       registers first after the change
+   * - 46
+     - The read value and its length had no check between the response and
+       the slices.
+     - major
+     - The parity of the value is predicted from the bytes of the response
+       that survive the lane shift, and the access size has its own parity.
+       Both are checked while the value is offered.
+     - ``pio_voter`` (case ``late_read_value``). The read value register
+       went from 80 escaped faults to 21
+   * - 47
+     - The vote-out, reason, halt request and event registers, the decided
+       flag and the slice readies had one copy each.
+     - major
+     - Each gets a second copy built from the second core, paired with the
+       output as read back from the port.
+     - ``pio_voter`` (case ``late_voteout``)
+   * - 48
+     - The request, register access and read value valids came from the one
+       execution state register, so a stuck state bit could send a packet
+       twice or drop one. The request register was compared only while it
+       was offered, although a read's response is matched against it later.
+     - major
+     - The offering states are decoded again from the next state into flags
+       of their own, which are paired with the valids. The two request
+       registers are compared until the read is answered.
+     - ``pio_voter`` (case ``late_send_state``)
+   * - 49
+     - Both cores read the leader's deadlines through one comparison, so a
+       fault in it gave both the same wrong skew timeout.
+     - minor
+     - The comparison is built twice and kept apart through synthesis, each
+       copy indexed by its own core's op numbers.
+     - ``pio_voter`` (case ``fault_deadline``)
+   * - 50
+     - The stage pops came from the first core alone, and a stuck pop lost or
+       repeated one slice's op, which in simplex runs a wrong op.
+     - major
+     - Each pop is paired with the same signal built from the second core.
+     - ``pio_voter`` (case ``fault_stage_pop``)
+   * - 51
+     - The voter's fatal register and the self-check's halt register each
+       hid every later fatal when stuck at their idle value.
+     - major
+     - The fatal flag is also held inverted and shown on the state rail, and
+       the self-check holds the halt in two registers of opposite sense.
+     - ``pio_voter`` (case ``fatal_register_stuck``), ``selfcheck`` (cases
+       ``halt_register_stuck`` and ``run_register_stuck``)
+   * - 52
+     - The voter compared the strobes and strobed data of an invalid write,
+       although the specification leaves them out, so two slices that
+       presented the same invalid write with different data miscompared.
+     - major
+     - A write with its error flag set is compared on its header only.
+     - ``pio_voter`` (case ``invalid_write_data``)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -36,11 +36,12 @@ Targets
        synth`` does not, and gave 60,943 µm² for the hub before placement
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
-     - missed: 74.3% masked or flagged (±0.9% at 95% confidence) in an
-       evenly spaced sample of 8,191 of the 189,529 collapsed faults, by
-       ``make faultsim FAULTSIM_ARGS="--limit 8191"``. The run of every
-       collapsed fault has not been made, and no fault has been closed in
-       hardware yet. See *Voter and self-check*
+     - missed: 92.2% masked or flagged (±0.6% at 95% confidence) in an
+       evenly spaced sample of 8,191 of the 206,265 collapsed faults, by
+       ``make faultsim FAULTSIM_ARGS="--limit 8191"``, after two rounds of
+       checks added to the voter (88.5% after the first, 74.3% before). The
+       run of every collapsed fault has not been made. See *Voter and
+       self-check*
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
      - partly run, and hold missed. The hub is laid out unit by unit.
@@ -126,6 +127,12 @@ and of its larger parts. That run gives 51,402 µm², of which registers take
    * - top-level logic
      - 2,789
      - 0
+
+The table was measured before the voter's self-checks (*Voter and self-check*
+below) were added. With them, the same run of ``make synth`` gives 3,765 µm²
+for ``u_pio_voter`` (1,564 µm² of registers) instead of 3,578, 105 µm² for
+the self-check instead of 97, and 51,709 µm² for the hub. The flat run, which
+gives the area figure of the targets, was not repeated.
 
 The reductions so far hold payload words in the shared buffer until a
 replicator writer needs them (five words per writer, down from eight), keep
@@ -301,95 +308,117 @@ Interrupt ring, rendezvous and joins
 Voter and self-check
 ~~~~~~~~~~~~~~~~~~~~
 
-The leader choice, the FIFO read select, the op number and the state update
-are duplicated and checked. ``make faultsim`` measured the rest for the
-first time, on an evenly spaced sample of 8,191 collapsed stuck-at faults of
-the synthesized voter and its self-check, counted with their share of the
-faults on logic that reaches no output: 1,087 masked, 5,029 flagged, 1,876
-escaped, 199 never driven to their faulty value by the stimulus and 45 on
-logic that reaches no output, so 74.3% of 8,236 are masked or flagged
-against the 99% target. The sample took 19 minutes on one process, and the
-full list of 189,529 faults needs about 23 times that, so the full run was
-not made. None of the faults below has been closed in hardware yet, so the
-figure stands for the design as committed.
+The voter's own checks are listed in *Voter self-checks* of the interface
+specification. ``make faultsim FAULTSIM_ARGS="--limit 8191"`` measured them
+on an evenly spaced sample of 8,191 collapsed stuck-at faults of the
+synthesized voter and its self-check, counted with their share of the faults
+on logic that reaches no output. It was run on the design before any fault
+was closed, after the first round of changes (the head entry's parity checked
+at the decision, parity on the rendezvous data and on the register access)
+and after the second (every other check of the table):
 
-Each escaped fault is charged to every group of outputs that it changed
-without a freeze within the margin, so one fault can count in several:
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 24
+
+   * - Design
+     - Masked
+     - Flagged
+     - Escaped
+     - Untested
+     - No output
+     - Masked or flagged
+   * - before
+     - 1,087
+     - 5,029
+     - 1,876
+     - 199
+     - 45
+     - 74.3% of 8,236
+   * - first round
+     - 1,062
+     - 6,235
+     - 681
+     - 213
+     - 53
+     - 88.5% of 8,244 (±0.7%)
+   * - second round
+     - 1,302
+     - 6,296
+     - 357
+     - 236
+     - 50
+     - 92.2% of 8,241 (±0.6%)
+
+"Untested" counts faults that the stimulus never drove to their faulty
+value, and both it and "no output" count as escaped. The target of 99% is
+missed. The three samples are not the same faults, because the netlist grew
+from 189,529 collapsed faults to 193,256 and then 206,265, and the second
+round's stimulus holds one more unit case (``invalid_write_data``). The
+fault simulation of the two rounds' samples took 15 and 17 minutes on two
+processes of a loaded machine, after synthesis and the recording, and the
+run of every collapsed fault has not been made.
+
+Each escaped fault of the second round is charged to every group of outputs
+that it changed without a freeze within the margin, so one fault can count in
+several:
 
 ============================================  ======
 Outputs changed                               Faults
 ============================================  ======
-decided ops shown to the join logic           1,053
-hub register accesses                         588
-requests to the transmitters                  183
-events                                        165
-read values to the slices                     164
-vote-outs and halt requests                   91
-slice op handshakes                           54
-a freeze that the fault-free voter raised     46
+decided ops shown to the join logic           179
+requests to the transmitters                  152
+events                                        127
+read values to the slices                     106
+vote-outs and halt requests                   67
+hub register accesses                         57
+slice op handshakes                           31
+a freeze that the fault-free voter raised     25
 ============================================  ======
 
 By the register or output that the faulty line reaches first
-(``build/faultsim/escaped_classes.txt``), most escaped faults of the sample
-lie in:
+(``build/faultsim/escaped_classes.txt``), most escaped faults of the second
+round lie in:
 
-* the leader FIFO entries and their write path (681). Parity catches a wrong
-  entry when it reaches execution, but the op is shown to the join logic
-  (``decided_op_o``) at the decision. In the one such fault that was traced,
-  execution was busy and the freeze came 7 cycles after the wrong op was
-  shown, one past the margin, and 2 cycles after the wrong request, which it
-  stopped in time. Checking the parity of the head entry at the decision
-  would freeze the hub 3 cycles after they are shown, within the margin.
-* the decided op as shown to the join logic (300), which has no second copy
-  and no check.
-* the buffer of decided ops with its per-slice rendezvous data (319), the
-  rendezvous data registers (102) and the per-slice register write data of
-  the execution stage (99): the rendezvous data path, which carries no
-  parity. Parity per slice from the stage to the register write would
-  cover it.
-* the execution stage: read value (78), request register (26), response
-  timer (14) and the source of dropped responses (13).
-* latent faults in the checkers: the voter's fatal register (13 escaped and
-  11 never exercised), the compare rail registers (51 never exercised) and
-  the second core's state (25 never exercised).
+* the leader FIFO entries and their write path (90 escaped, 33 untested)
+  and the decided op at the port to the join logic (28 escaped, 13
+  untested). Checking the head entry's parity at the decision brought the
+  first group down from 681 escaped faults before the changes to 103 in the
+  first round. The remaining ones have not been traced one by one.
+* the execution stage's read path: the read value (21), the request register
+  (15 and 4 in its copy), the response timer (11), the source of dropped
+  responses (11), the sequence and tag of the read (9) and the allocation
+  counters (8). These have one copy, except the request register.
+* the slice op stage registers (22 escaped, 8 untested) and the voter's
+  timers (``now_q`` 10, the deadline base 6).
+* the output lines past their last check: the per-slice register data (13),
+  the request (10), the read value (9) and the register data (5).
+* latent faults in the checkers: the compare rail registers (47 untested and
+  9 escaped), both cores' state (44 untested), the logic ahead of the
+  inverted fatal register (18 untested) and the self-check's rail registers
+  (9 untested). Lines that no test drives to their other value cannot be
+  told from a stuck line by simulation.
 
 The margin of the transmit path (6 cycles from a request handshake to the
 first beat) is applied to every output, also to the join, the vote-out, the
 register access and the read value, whose paths to a hub output are longer
 and have not been measured. Some faults counted as escaped may therefore be
-stopped in time. The list below, found earlier by reading the design, holds
-the same kinds of fault. The sample shows the rendezvous data path, the
-execution stage, the single-copy outputs and the latent checker faults among
-its escapes. The shared inputs, the deadline read select and the stage pop
-were not picked out in it one by one:
+stopped in time.
 
-* faults in inputs that both copies share (stage valid bits, the live and
-  probation masks, the configuration, the execution ready and the deadline
-  comparison). Most give a wrong vote-out. In simplex a stuck valid bit can
-  run an op twice.
-* faults in the deadline FIFO read select, which has parity but no tag. They
-  give a wrong skew timeout, not wrong bytes.
-* faults in the single execution state machine and in the request lines from
-  its register to the transmitters, which carry no check. A stuck state bit
-  can send a packet twice or drop one.
-* faults in the single-copy outputs (rendezvous data path, vote-out, reason
-  and halt-request registers, event register).
-* latent faults in the checkers themselves, such as a tag comparator stuck at
-  equal, which show nothing alone.
-* a stuck stage pop past the comparison point, which loses or repeats one
-  slice's op. That is a miscompare in TMR but can run a wrong op in simplex.
+These weaknesses, found by reading the design, are still open:
+
+* faults in inputs that both cores share (the stage valid bits, the live and
+  probation masks, the configuration and the execution ready). Most give a
+  wrong vote-out. In simplex a stuck valid bit can run an op twice.
+* faults in the execution state machine other than those on the offering
+  states, and in its response matching (sequence, tag, timer), which have a
+  single copy. They can fail a read or answer it with the wrong response.
+* latent faults inside the two-rail trees and the parity trees, such as a
+  tree output stuck at a good code, which show nothing alone.
 
 When the dissent register is busy with one op, a second disagreeing copy of
 another op is recorded without its data, so a later majority on it halts the
 hub instead of executing. This needs two faults.
-
-The voter compares the strobes and the strobed data bytes of an invalid write
-(error flag set) like those of a valid one, although *What is compared*
-excludes them. Two slices that present the same invalid access with
-different data then miscompare, and a healthy slice can be voted out. Found
-by reading ``qtm_pio_vote_compare`` while writing the voter proof, not run.
-The majority proof does not see it, because comparing more fields only makes
-the vote stricter.
 
 Transmitters
 ~~~~~~~~~~~~
