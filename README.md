@@ -178,7 +178,7 @@ layout would lack its views if one did.
 | hold after layout, fast corner | no negative slack | missed: -131.2 ps (`qtm_read_cmp_desc`), -176.7 ps (`qtm_fabric_tx`) | `make pnr` |
 | DRC violations after routing | none | 0 in both units | `make pnr` |
 | routed netlist equal to the RTL | equivalence passes (exit 0) | passed for both units | `make pnr-eq` |
-| stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 74.3% (±0.9%) of an evenly spaced sample of 8,191 of the 189,529 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
+| stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 92.2% (±0.6%) of an evenly spaced sample of 8,191 of the 206,265 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
 | line and branch coverage | at least 90% of lines and branches in every RTL folder | not measured over the whole list; a partial report over 186 passing tests, made before the transmitter and read-path changes, had every folder at 92% of lines and 97% of branches or more | `python3 dv/coverage_report.py --partial` |
 | functional cover points | every cover point of the test plan | 69 of 76 hit in the same partial report | `python3 dv/coverage_report.py --partial` |
 
