@@ -396,8 +396,10 @@ round lie in:
 * latent faults in the checkers: the compare rail registers (47 untested and
   9 escaped), both cores' state (44 untested), the logic ahead of the
   inverted fatal register (18 untested) and the self-check's rail registers
-  (9 untested). Lines that no test drives to their other value cannot be
-  told from a stuck line by simulation.
+  (9 untested). The compare and decision rail registers were given a phase
+  that toggles every cycle in the second round, and the compare group only
+  went from 61 untested and 10 escaped to 47 and 9, so most of it lies in
+  the logic ahead of those registers. It has not been traced further.
 
 The margin of the transmit path (6 cycles from a request handshake to the
 first beat) is applied to every output, also to the join, the vote-out, the
