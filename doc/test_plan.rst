@@ -1545,7 +1545,7 @@ source goes on to the packet's last beat, then sends whole packets. The
 tail's result must come at its latency, with any value, and every later
 result must be correct.
 
-The table holds 68 rows. Rows M32 to M42 were drawn for the membership,
+The table holds 72 rows. Rows M32 to M42 were drawn for the membership,
 access table, register, receiver and slice port units and their checkers,
 and were run with ``run_mutants.py`` (the script behind ``make mutants``).
 Seven were killed by the existing unit tests. Four weakened a check and
@@ -1591,9 +1591,13 @@ the voter's majority checker and the outstanding table proof
 ``qtm_tx_entries_proof_checker``). All three are killed by the unit tests
 named in their rows. A last run of M51 to M68 together killed all 18.
 
-Rows are still to be drawn for the older checker modules of the
-transmitters, the voter and self-check, whose own units are being changed,
-and self-check has one row instead of two.
+Rows M69 to M72 give self-check its second row and put one row in each of the
+voter's, the join logic's and self-check's checker modules. M71 is run
+against ``top_join_fail_commit_first``, because the voter's unit testbench
+does not contain the join logic.
+
+Rows are still to be drawn for the transmitters' queue, response and replay
+arbiter checkers.
 
 What is not tested
 ------------------

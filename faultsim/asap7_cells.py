@@ -30,6 +30,7 @@ OR5x{1,2}_ASAP7_75t_R input(A,B,C,D,E) output(Y) P=OR4(A,B,C,D) Y=OR2(P,E) ;
 NOR2x{1,1p5,2}_ASAP7_75t_R input(A,B) output(Y) Y=NOR2(A,B) ;
 NOR2xp{33,67}_ASAP7_75t_R input(A,B) output(Y) Y=NOR2(A,B) ;
 NOR3xp33_ASAP7_75t_R input(A,B,C) output(Y) Y=NOR3(A,B,C) ;
+NOR3x{1,2}_ASAP7_75t_R input(A,B,C) output(Y) Y=NOR3(A,B,C) ;
 NOR4xp{25,75}_ASAP7_75t_R input(A,B,C,D) output(Y) Y=NOR4(A,B,C,D) ;
 NOR5xp2_ASAP7_75t_R input(A,B,C,D,E) output(Y) P=OR4(A,B,C,D) Y=NOR2(P,E) ;
 XOR2x{1,2}_ASAP7_75t_R input(A,B) output(Y) Y=XOR2(A,B) ;
@@ -49,6 +50,7 @@ AO33x2_ASAP7_75t_R input(A1,A2,A3,B1,B2,B3) output(Y) P=AND3(A1,A2,A3) Q=AND3(B1
 AO331x{1,2}_ASAP7_75t_R input(A1,A2,A3,B1,B2,B3,C) output(Y) P=AND3(A1,A2,A3) Q=AND3(B1,B2,B3) Y=OR3(P,Q,C) ;
 AO332x{1,2}_ASAP7_75t_R input(A1,A2,A3,B1,B2,B3,C1,C2) output(Y) P=AND3(A1,A2,A3) Q=AND3(B1,B2,B3) R=AND2(C1,C2) Y=OR3(P,Q,R) ;
 A2O1A1Ixp33_ASAP7_75t_R input(A1,A2,B,C) output(Y) P=AO21(A1,A2,B) Y=NAND2(P,C) ;
+A2O1A1O1Ixp25_ASAP7_75t_R input(A1,A2,B,C,D) output(Y) P=AO21(A1,A2,B) Q=AND2(P,C) Y=NOR2(Q,D) ;
 AOI211xp5_ASAP7_75t_R input(A1,A2,B,C) output(Y) Y=AOI211(A1,A2,B,C) ;
 AOI21xp{33,5}_ASAP7_75t_R input(A1,A2,B) output(Y) Y=AOI21(A1,A2,B) ;
 AOI21x1_ASAP7_75t_R input(A1,A2,B) output(Y) Y=AOI21(A1,A2,B) ;
@@ -63,7 +65,7 @@ AOI322xp5_ASAP7_75t_R input(A1,A2,A3,B1,B2,C1,C2) output(Y) P=AND3(A1,A2,A3) Q=A
 AOI32xp33_ASAP7_75t_R input(A1,A2,A3,B1,B2) output(Y) P=AND3(A1,A2,A3) Y=AOI21(B1,B2,P) ;
 AOI331xp33_ASAP7_75t_R input(A1,A2,A3,B1,B2,B3,C1) output(Y) P=AND3(A1,A2,A3) Q=AND3(B1,B2,B3) Y=NOR3(P,Q,C1) ;
 AOI33xp33_ASAP7_75t_R input(A1,A2,A3,B1,B2,B3) output(Y) P=AND3(A1,A2,A3) Q=AND3(B1,B2,B3) Y=NOR2(P,Q) ;
-O2A1O1Ixp33_ASAP7_75t_R input(A1,A2,B,C) output(Y) P=OA21(A1,A2,B) Y=NOR2(P,C) ;
+O2A1O1Ixp{33,5}_ASAP7_75t_R input(A1,A2,B,C) output(Y) P=OA21(A1,A2,B) Y=NOR2(P,C) ;
 OA211x2_ASAP7_75t_R input(A1,A2,B,C) output(Y) Y=OA211(A1,A2,B,C) ;
 OA21x2_ASAP7_75t_R input(A1,A2,B) output(Y) Y=OA21(A1,A2,B) ;
 OA22x2_ASAP7_75t_R input(A1,A2,B1,B2) output(Y) Y=OA22(A1,A2,B1,B2) ;

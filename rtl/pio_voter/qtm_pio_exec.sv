@@ -13,6 +13,7 @@ module qtm_pio_exec
     input pio_op_t op_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumSlices-1:0][PioDataWidth-1:0] slice_data_i,
+    input logic [NumSlices-1:0] slice_parity_i,
     output logic op_ready_o,
     qtm_tx_req_if.src tx_req,
     qtm_local_if.mgr local_reg,
@@ -26,6 +27,7 @@ module qtm_pio_exec
     output logic [23:0] evt_info_o,
     input logic evt_ack_i,
     output logic fatal_o,
+    output logic parity_error_o,
     output logic [1:0] request_z_o
 );
 
@@ -42,6 +44,7 @@ module qtm_pio_exec
   localparam int unsigned PendingWidth = 4;
   localparam int unsigned LaneWidth = $clog2(PioStrbWidth);
   localparam logic [1:0] RailGood = 2'b01;
+  localparam int unsigned RequestPairs = $bits(tx_req_t) + 3;
 
   exec_state_e state_q;
   exec_state_e state_d;
@@ -50,17 +53,31 @@ module qtm_pio_exec
   tx_req_t req_d;
   tx_req_t req_check_q;
   tx_req_t req_check_d;
-  logic [$bits(tx_req_t)-1:0][1:0] request_pairs;
+  logic [RequestPairs-1:0][1:0] request_pairs;
+  logic request_held;
+  logic send_q;
+  logic local_req_q;
+  logic push_q;
   logic [PioLocalWidth-1:0] local_addr_q;
   logic [PioDataWidth-1:0] local_wdata_q;
   logic [NumSlices-1:0][PioDataWidth-1:0] local_slice_wdata_q;
   logic [PioStrbWidth-1:0] local_strb_q;
+  logic local_parity_q;
+  logic [NumSlices-1:0] local_slice_parity_q;
+  logic local_error;
+  logic [NumSlices-1:0] slice_error;
   logic [LaneWidth-1:0] lane_q;
   logic [2:0] size_q;
   logic [PioDataWidth-1:0] value_q;
   logic value_err_q;
   logic [PioDataWidth-1:0] value_d;
   logic value_err_d;
+  logic value_parity_q;
+  logic value_parity_d;
+  logic size_parity_q;
+  logic [PioStrbWidth-1:0] rsp_byte_parity;
+  logic [PioStrbWidth-1:0] rsp_byte_kept;
+  logic read_error;
   logic [TimerWidth-1:0] timer_q;
   logic read_sent_q;
   logic [PendingWidth-1:0] pending_q;
@@ -165,6 +182,14 @@ module qtm_pio_exec
       (fail_valid_q[1] && (fail_seq_q[1] == seq_q) && (fail_tag_q[1] == tag_q)) ||
       (fail_valid_q[2] && (fail_seq_q[2] == seq_q) && (fail_tag_q[2] == tag_q));
 
+  // Predict the parity of a read value from the response bytes that survive the shift
+  always_comb begin
+    for (int unsigned i = 0; i < PioStrbWidth; i++) begin
+      rsp_byte_parity[i] = ^rsp_data_q[8*i+:8];
+      rsp_byte_kept[i]   = (i < (32'd1 << size_q)) && ((i + 32'(lane_q)) < PioStrbWidth);
+    end
+  end
+
   always_comb begin
     length_mask = '0;
     for (int unsigned i = 0; i < PioStrbWidth; i++) begin
@@ -174,10 +199,11 @@ module qtm_pio_exec
 
   // Step the state
   always_comb begin
-    state_d     = state_q;
-    value_d     = value_q;
-    value_err_d = value_err_q;
-    read_fail   = 1'b0;
+    state_d        = state_q;
+    value_d        = value_q;
+    value_err_d    = value_err_q;
+    value_parity_d = value_parity_q;
+    read_fail      = 1'b0;
     case (state_q)
       XIdle, XPush, XSend, XLocalReq: begin
         if (free) begin
@@ -191,9 +217,10 @@ module qtm_pio_exec
         end
         if (load && !sink) begin
           if (invalid) begin
-            state_d     = XPush;
-            value_d     = '0;
-            value_err_d = 1'b1;
+            state_d        = XPush;
+            value_d        = '0;
+            value_err_d    = 1'b1;
+            value_parity_d = 1'b1;
           end else if (region == PIO_REGION_LOCAL) begin
             state_d = XLocalReq;
           end else begin
@@ -203,32 +230,36 @@ module qtm_pio_exec
       end
       XAlloc: begin
         if (timer_done) begin
-          state_d     = XPush;
-          value_d     = '0;
-          value_err_d = 1'b1;
-          read_fail   = 1'b1;
+          state_d        = XPush;
+          value_d        = '0;
+          value_err_d    = 1'b1;
+          value_parity_d = 1'b1;
+          read_fail      = 1'b1;
         end else if (tx_req.done_valid && skip_q == '0) begin
           state_d = XResponse;
         end
       end
       XResponse: begin
         if (rsp_match) begin
-          state_d     = XPush;
-          value_err_d = rsp_bad;
-          value_d     = rsp_bad ? '0 : ((rsp_data_q & length_mask) << {lane_q, 3'b000});
-          read_fail   = rsp_bad;
+          state_d        = XPush;
+          value_err_d    = rsp_bad;
+          value_d        = rsp_bad ? '0 : ((rsp_data_q & length_mask) << {lane_q, 3'b000});
+          value_parity_d = rsp_bad || (^(rsp_byte_parity & rsp_byte_kept));
+          read_fail      = rsp_bad;
         end else if (fail_match || timer_done) begin
-          state_d     = XPush;
-          value_d     = '0;
-          value_err_d = 1'b1;
-          read_fail   = 1'b1;
+          state_d        = XPush;
+          value_d        = '0;
+          value_err_d    = 1'b1;
+          value_parity_d = 1'b1;
+          read_fail      = 1'b1;
         end
       end
       XLocalRsp: begin
         if (local_reg.rsp_valid) begin
-          state_d     = XPush;
-          value_err_d = local_reg.rsp_err;
-          value_d     = local_reg.rsp_err ? '0 : local_reg.rsp_rdata;
+          state_d        = XPush;
+          value_err_d    = local_reg.rsp_err;
+          value_d        = local_reg.rsp_err ? '0 : local_reg.rsp_rdata;
+          value_parity_d = local_reg.rsp_err || (^local_reg.rsp_rdata);
         end
       end
       default: state_d = XIdle;
@@ -247,19 +278,36 @@ module qtm_pio_exec
     end
   end
 
+  // Decode the offering states again into flags of their own, to check the valids
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      send_q      <= 1'b0;
+      local_req_q <= 1'b0;
+      push_q      <= 1'b0;
+    end else begin
+      send_q      <= state_d == XSend;
+      local_req_q <= state_d == XLocalReq;
+      push_q      <= state_d == XPush;
+    end
+  end
+
   // Hold the op being executed
   always_ff @(posedge clk_i) begin
-    value_q <= value_d;
+    value_q        <= value_d;
+    value_parity_q <= value_parity_d;
     if (load && !sink) begin
-      write_q             <= op.write;
-      req_q               <= req_d;
-      req_check_q         <= req_check_d;
-      local_addr_q        <= op.addr[PioLocalWidth-1:0];
-      local_wdata_q       <= op.data;
-      local_slice_wdata_q <= slice_data_i;
-      local_strb_q        <= op.strb;
-      lane_q              <= op.addr[LaneWidth-1:0];
-      size_q              <= op.size;
+      write_q              <= op.write;
+      req_q                <= req_d;
+      req_check_q          <= req_check_d;
+      local_addr_q         <= op.addr[PioLocalWidth-1:0];
+      local_wdata_q        <= op.data;
+      local_slice_wdata_q  <= slice_data_i;
+      local_strb_q         <= op.strb;
+      local_parity_q       <= ^{op.write, op.addr[PioLocalWidth-1:0], op.data, op.strb};
+      local_slice_parity_q <= slice_parity_i;
+      lane_q               <= op.addr[LaneWidth-1:0];
+      size_q               <= op.size;
+      size_parity_q        <= ^op.size;
     end
     if (state_q == XAlloc && tx_req.done_valid && skip_q == '0) begin
       seq_q <= tx_req.done_seq;
@@ -333,36 +381,56 @@ module qtm_pio_exec
     end
   end
 
-  assign evt_valid_o = evt_valid_q || (drop_count_q != '0);
-  assign evt_code_o  = evt_valid_q ? EVT_PIO_READ_FAIL : EVT_RX_DROP;
-  assign evt_info_o  = evt_valid_q ? evt_info_q : {16'd0, drop_node_q};
+  assign evt_valid_o  = evt_valid_q || (drop_count_q != '0);
+  assign evt_code_o   = evt_valid_q ? EVT_PIO_READ_FAIL : EVT_RX_DROP;
+  assign evt_info_o   = evt_valid_q ? evt_info_q : {16'd0, drop_node_q};
 
-  // Pair both requests while one is offered
+  // Pair both requests while one is offered and while its read is answered
+  assign request_held = tx_req.valid || state_q == XAlloc || state_q == XResponse;
+
   always_comb begin
     for (int unsigned i = 0; i < $bits(tx_req_t); i++) begin
-      request_pairs[i] = tx_req.valid ? {req_q[i], !req_check_q[i]} : RailGood;
+      request_pairs[i] = request_held ? {req_q[i], !req_check_q[i]} : RailGood;
     end
+    request_pairs[$bits(tx_req_t)]   = {tx_req.valid, !(rst_ni && send_q)};
+    request_pairs[$bits(tx_req_t)+1] = {local_reg.req_valid, !(rst_ni && local_req_q)};
+    request_pairs[$bits(tx_req_t)+2] = {rdval_op.valid, !(rst_ni && push_q)};
   end
 
   qtm_tworail_tree #(
-      .Num($bits(tx_req_t))
+      .Num(RequestPairs)
   ) u_request_tree (
       .rails_i(request_pairs),
       .z_o    (request_z_o)
   );
 
-  // Drive the outputs, all valids low in reset
-  assign tx_req.valid              = rst_ni && state_q == XSend;
-  assign tx_req.req                = req_q;
-  assign tx_req.pio                = 1'b1;
-  assign tx_req.port               = 1'b0;
+  // Check the register access while it is offered
+  assign local_error = ^{write_q, local_addr_q, local_wdata_q, local_strb_q, local_parity_q};
 
-  assign local_reg.req_valid       = rst_ni && state_q == XLocalReq;
-  assign local_reg.req_write       = write_q;
-  assign local_reg.req_addr        = local_addr_q;
-  assign local_reg.req_wdata       = local_wdata_q;
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      slice_error[s] = ^{local_slice_wdata_q[s], local_slice_parity_q[s]};
+    end
+  end
+
+  // Check the read value and its length while it is offered
+  assign read_error = (^{value_q, value_err_q, value_parity_q}) || (^{size_q, size_parity_q});
+
+  assign parity_error_o = ((state_q == XLocalReq) && (local_error || (|slice_error))) ||
+      ((state_q == XPush) && read_error);
+
+  // Drive the outputs, all valids low in reset
+  assign tx_req.valid = rst_ni && state_q == XSend;
+  assign tx_req.req = req_q;
+  assign tx_req.pio = 1'b1;
+  assign tx_req.port = 1'b0;
+
+  assign local_reg.req_valid = rst_ni && state_q == XLocalReq;
+  assign local_reg.req_write = write_q;
+  assign local_reg.req_addr = local_addr_q;
+  assign local_reg.req_wdata = local_wdata_q;
   assign local_reg.req_slice_wdata = local_slice_wdata_q;
-  assign local_reg.req_strb        = local_strb_q;
+  assign local_reg.req_strb = local_strb_q;
 
   always_comb begin
     rdval_op.op      = '0;

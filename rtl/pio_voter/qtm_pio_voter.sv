@@ -32,7 +32,10 @@ module qtm_pio_voter
 
   localparam int unsigned OpWidth = $bits(pio_op_t);
   localparam int unsigned CompareBits = 6 * NumSlices;
-  localparam int unsigned StatePairs = StateWidth + DriveWidth + NumSlices + 2;
+  localparam int unsigned ReasonWidth = $bits(vo_reason_e);
+  localparam int unsigned EventWidth = $bits(evt_t);
+  localparam int unsigned OutputPairs = 3 * NumSlices + ReasonWidth + EventWidth + 3;
+  localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs;
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
 
@@ -65,8 +68,9 @@ module qtm_pio_voter
   logic dissent_parity_q;
   op_num_t dissent_tag_q;
 
-  // Rendezvous data
+  // Rendezvous data with its parity
   logic [NumSlices-1:0][PioDataWidth-1:0] rdv_data_q;
+  logic [NumSlices-1:0] rdv_parity_q;
 
   // Both copies of the control core
   vote_state_t state_a;
@@ -120,6 +124,7 @@ module qtm_pio_voter
   time_t now_q;
   time_t deadline_base_q;
   logic [NumSlices-1:0] passed;
+  logic [NumSlices-1:0] passed_b;
 
   // Comparison
   pio_op_t [NumSlices-1:0] reference_op;
@@ -149,6 +154,7 @@ module qtm_pio_voter
   typedef struct packed {
     logic parity;
     pio_op_t op;
+    logic [NumSlices-1:0] slice_parity;
     logic [NumSlices-1:0][PioDataWidth-1:0] slice_data;
   } exec_entry_t;
 
@@ -162,20 +168,32 @@ module qtm_pio_voter
   logic [23:0] exec_evt_info;
   logic exec_evt_ack;
   logic exec_fatal;
+  logic exec_parity_error;
+  logic head_rendezvous;
+  logic [NumSlices-1:0] rdv_select_a;
+  logic [NumSlices-1:0] rdv_select_b;
   logic [1:0] request_z;
   index_t head_index;
   pio_op_t head_op;
   logic head_parity;
   tag_t head_tag;
 
-  // Outputs
+  // Outputs, with the second copies they are checked against
   logic [NumSlices-1:0] voteout_q;
   vo_reason_e reason_q;
   logic voteout_halt_q;
   evt_t evt_q;
   evt_t evt_d;
+  logic [NumSlices-1:0] voteout_b_q;
+  vo_reason_e reason_b_q;
+  logic voteout_halt_b_q;
+  evt_t evt_b_q;
+  evt_t evt_b_d;
+  logic [OutputPairs-1:0][1:0] output_pairs;
   logic fatal_d;
   logic fatal_q;
+  logic fatal_clear_q;
+  logic phase_q;
 
   // Gather the slice ports
   assign port_valid[0] = slice0_op.valid;
@@ -264,7 +282,7 @@ module qtm_pio_voter
       .stage_op_i      (stage_op),
       .agree_entry_i   (agree_entry_b),
       .agree_dissent_i (agree_dissent_b),
-      .passed_i        (passed),
+      .passed_i        (passed_b),
       .state_o         (state_b),
       // The next state, go, flush and distances are checked through the state
       /* verilator lint_off PINCONNECTEMPTY */
@@ -369,19 +387,27 @@ module qtm_pio_voter
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (capture_a[s]) begin
-        rdv_data_q[s] <= stage_op[s].data;
+        rdv_data_q[s]   <= stage_op[s].data;
+        rdv_parity_q[s] <= ^stage_op[s].data;
       end
     end
   end
 
   // Time the absent slices against the leader's deadline
-  always_comb begin
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      time_t late;
-      late      = now_q - entry_deadline_q[index_t'(done_q[s])];
-      passed[s] = !late[DeadlineSign];
-    end
-  end
+  qtm_pio_vote_deadline u_deadline_a (
+      .now_i     (now_q),
+      .deadline_i(entry_deadline_q),
+      .done_i    (done_q),
+      .passed_o  (passed)
+  );
+
+  // The second core reads the deadlines through its own comparison
+  qtm_pio_vote_deadline u_deadline_b (
+      .now_i     (now_q),
+      .deadline_i(entry_deadline_q),
+      .done_i    (state_b.done),
+      .passed_o  (passed_b)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -399,14 +425,27 @@ module qtm_pio_voter
   assign head_parity = decision_a.use_dissent ? dissent_parity_q : entry_parity_q[head_index];
   assign head_tag = decision_a.use_dissent ? {1'b1, dissent_tag_q} : {1'b0, entry_num_q[head_index]};
 
+  // Pick each slice's register write data, with its parity
+  assign head_rendezvous = is_rendezvous_write(head_op);
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      rdv_select_a[s] = live[s] && !decision_a.voteout[s] && state_a.rdv_valid[s] &&
+          (state_a.rdv_num[s] == state_a.head);
+      rdv_select_b[s] = live_b[s] && !decision_b.voteout[s] && state_b.rdv_valid[s] &&
+          (state_b.rdv_num[s] == state_b.head);
+    end
+  end
+
   always_comb begin
     exec_in.parity = head_parity;
     exec_in.op = head_op;
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      exec_in.slice_data[s] = head_op.data;
-      if (is_rendezvous_write(head_op)) begin
-        exec_in.slice_data[s] = (live[s] && !decision_a.voteout[s] && state_a.rdv_valid[s] &&
-                                 state_a.rdv_num[s] == head_q) ? rdv_data_q[s] : '0;
+      exec_in.slice_data[s]   = head_op.data;
+      exec_in.slice_parity[s] = ^head_op.data;
+      if (head_rendezvous) begin
+        exec_in.slice_data[s]   = rdv_select_a[s] ? rdv_data_q[s] : '0;
+        exec_in.slice_parity[s] = rdv_select_a[s] && rdv_parity_q[s];
       end
     end
   end
@@ -441,6 +480,7 @@ module qtm_pio_voter
       .op_valid_i    (op_valid_q),
       .op_i          (exec_out.op),
       .slice_data_i  (exec_out.slice_data),
+      .slice_parity_i(exec_out.slice_parity),
       .op_ready_o    (op_ready),
       .tx_req        (tx_req),
       .local_reg     (local_reg),
@@ -454,6 +494,7 @@ module qtm_pio_voter
       .evt_info_o    (exec_evt_info),
       .evt_ack_i     (exec_evt_ack),
       .fatal_o       (exec_fatal),
+      .parity_error_o(exec_parity_error),
       .request_z_o   (request_z)
   );
 
@@ -467,6 +508,18 @@ module qtm_pio_voter
       voteout_q      <= decision_a.voteout;
       reason_q       <= decision_a.skew ? VO_SKEW : VO_MISCOMPARE;
       voteout_halt_q <= decision_a.halt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      voteout_b_q      <= '0;
+      reason_b_q       <= VO_MISCOMPARE;
+      voteout_halt_b_q <= 1'b0;
+    end else begin
+      voteout_b_q      <= decision_b.voteout;
+      reason_b_q       <= decision_b.skew ? VO_SKEW : VO_MISCOMPARE;
+      voteout_halt_b_q <= decision_b.halt;
     end
   end
 
@@ -493,11 +546,30 @@ module qtm_pio_voter
     end
   end
 
+  // Build the event again from the second core's decision
+  always_comb begin
+    evt_b_d = '0;
+    if (decision_b.voteout != '0 || decision_b.halt) begin
+      evt_b_d.valid = 1'b1;
+      evt_b_d.code = decision_b.skew ? EVT_SKEW_TIMEOUT : EVT_MISCOMPARE;
+      evt_b_d.info[NumSlices-1:0] = decision_b.voteout;
+      evt_b_d.info[4+:OpNumWidth] = state_b.head;
+      evt_b_d.info[12] = decision_b.discard;
+      evt_b_d.info[13] = decision_b.halt;
+    end else if (exec_evt_valid) begin
+      evt_b_d.valid = 1'b1;
+      evt_b_d.code  = exec_evt_code;
+      evt_b_d.info  = exec_evt_info;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      evt_q <= '0;
+      evt_q   <= '0;
+      evt_b_q <= '0;
     end else begin
-      evt_q <= evt_d;
+      evt_q   <= evt_d;
+      evt_b_q <= evt_b_d;
     end
   end
 
@@ -505,7 +577,7 @@ module qtm_pio_voter
 
   // Check parity of every copy read and of the deadlines
   always_comb begin
-    fatal_d = exec_fatal;
+    fatal_d = exec_fatal || exec_parity_error;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (stage_valid[s] && live[s] && (^{stage_op[s], stage_parity[s]})) begin
         fatal_d = 1'b1;
@@ -521,6 +593,10 @@ module qtm_pio_voter
              entry_deadline_parity_q[index_t'(done_q[s])]})) begin
         fatal_d = 1'b1;
       end
+    end
+    // Check the head again at the decision, because the join logic sees it then
+    if (decision_a.execute && (^{head_op, head_parity})) begin
+      fatal_d = 1'b1;
     end
     if (op_valid_q && (^{exec_out.op, exec_out.parity})) begin
       fatal_d = 1'b1;
@@ -543,12 +619,16 @@ module qtm_pio_voter
       decision_a_q     <= '0;
       decision_b_q     <= '0;
       fatal_q          <= 1'b0;
+      fatal_clear_q    <= 1'b1;
+      phase_q          <= 1'b0;
       control_parity_q <= 1'b1;
     end else begin
-      compare_pairs_q  <= compare_pairs_d;
-      decision_a_q     <= decision_a;
-      decision_b_q     <= decision_b;
+      compare_pairs_q  <= compare_pairs_d ^ {CompareBits{{2{phase_q}}}};
+      decision_a_q     <= decision_a ^ {DecisionWidth{phase_q}};
+      decision_b_q     <= decision_b ^ {DecisionWidth{phase_q}};
       fatal_q          <= fatal_d;
+      fatal_clear_q    <= !fatal_d;
+      phase_q          <= !phase_q;
       control_parity_q <= ^state_d_a;
     end
   end
@@ -573,10 +653,43 @@ module qtm_pio_voter
       };
     end
     state_pairs[StateWidth+7*NumSlices] = {accept, !accept_b};
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      state_pairs[StateWidth+DriveWidth+NumSlices+2+s] = decision_b.execute ?
+          {rdv_select_a[s], !rdv_select_b[s]} : RailGood;
+    end
     state_pairs[StateWidth+DriveWidth+NumSlices] = {
       !decision_b.execute || (head_tag == {decision_b.use_dissent, state_b.head}), 1'b0
     };
     state_pairs[StateWidth+DriveWidth+NumSlices+1] = request_z;
+    for (int unsigned i = 0; i < OutputPairs; i++) begin
+      state_pairs[StateWidth+DriveWidth+2*NumSlices+2+i] = output_pairs[i];
+    end
+  end
+
+  // Pair every single-copy output with its second copy, read back from the port
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      output_pairs[s] = {voteout.req[s], !(rst_ni && voteout_b_q[s])};
+    end
+    for (int unsigned i = 0; i < ReasonWidth; i++) begin
+      output_pairs[NumSlices+i] = {voteout.reason[i], !reason_b_q[i]};
+    end
+    output_pairs[NumSlices+ReasonWidth] = {voteout.halt, !(rst_ni && voteout_halt_b_q)};
+    for (int unsigned i = 0; i < EventWidth; i++) begin
+      output_pairs[NumSlices+ReasonWidth+1+i] = {evt.evt[i], !(rst_ni && evt_b_q[i])};
+    end
+    // A fatal shows as a non-code word here as well as on the fatal line, so
+    // either register alone still halts the hub.
+    output_pairs[OutputPairs-2*NumSlices-2] = {1'b0, fatal_clear_q};
+    output_pairs[OutputPairs-2*NumSlices-1] = {decided_o, !decision_b.execute};
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      output_pairs[OutputPairs-2*NumSlices+s] = {
+        port_ready[s], !(rst_ni && (live_b[s] ? (accept_b && stage_in_ready[s]) : 1'b1))
+      };
+      output_pairs[OutputPairs-NumSlices+s] = {
+        stage_ready[s], state_b.live_prev[s] && !record_b[s]
+      };
+    end
   end
 
   qtm_tworail_tree #(

@@ -420,7 +420,8 @@ module tb_pio_voter;
       for (int r = 0; r < VoterRails; r++) begin
         if (check.rails[r] == 2'b00 || check.rails[r] == 2'b11) begin
           rail_flagged[r] <= 1'b1;
-          if (!fault_expected) begin
+          // The fatal register's inverted copy shows on the state rail as well
+          if (!fault_expected && !(r == 2 && fatal_expected && check.fatal)) begin
             fail($sformatf("rail %0d flagged without a fault", r));
           end
         end
@@ -616,6 +617,9 @@ module tb_pio_voter;
   logic [IndexWidth-1:0] fault_index;
   vote_state_t fault_state;
   tx_req_t fault_request;
+  logic [NumSlices-1:0][PioDataWidth-1:0] fault_data;
+  logic [PioDataWidth-1:0] fault_value;
+  logic [NumSlices-1:0] fault_mask;
 
   // Copies of the control core that differ, or a FIFO read whose entry is not
   // the head op that the second copy expects
@@ -625,7 +629,8 @@ module tb_pio_voter;
         (u_dut.exec_in.op !== u_dut.entry_op_q[u_dut.state_b.head[IndexWidth-1:0]]);
     return (u_dut.state_a !== u_dut.state_b) || (u_dut.lead !== u_dut.lead_b) ||
         (u_dut.record !== u_dut.record_b) || (u_dut.decision_a !== u_dut.decision_b) ||
-        wrong_read || (tx.valid && u_dut.u_exec.req_q !== u_dut.u_exec.req_check_q);
+        wrong_read || (tx.valid && u_dut.u_exec.req_q !== u_dut.u_exec.req_check_q) ||
+        (u_dut.stage_ready !== (~u_dut.state_b.live_prev | u_dut.record_b));
   endfunction
 
   bit keep_majority = 1'b0;
@@ -652,7 +657,13 @@ module tb_pio_voter;
     ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
     ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
     for (int i = 0; i < 3; i++) begin
-      present_all(3'b111, ops[i], 1 + 6 * i);
+      if (path == "deadline" || path == "stage_pop") begin
+        // Slice 2 lags, so the deadline comparison decides its fate
+        present_all(3'b011, ops[i], 1 + 6 * i);
+        present(2, ops[i], 4 + 6 * i);
+      end else begin
+        present_all(3'b111, ops[i], 1 + 6 * i);
+      end
     end
 
     // Inject at a negative edge, on the third op's leader or head decision
@@ -688,6 +699,19 @@ module tb_pio_voter;
               injected = 1'b1;
             end
           end
+          "stage_pop": begin
+            if (u_dut.record[1] && u_dut.tail_q == op_num_t'(2)) begin
+              fault_mask = u_dut.stage_ready & 3'b101;
+              force u_dut.stage_ready = fault_mask;
+              injected = 1'b1;
+            end
+          end
+          "deadline": begin
+            if (u_dut.tail_q == op_num_t'(3) && u_dut.done_q[2] != op_num_t'(3)) begin
+              force u_dut.passed = '1;
+              injected = 1'b1;
+            end
+          end
           "request": begin
             if (u_dut.u_exec.load && tx_log.size() == 1) begin
               fault_request = u_dut.u_exec.req_d;
@@ -710,6 +734,8 @@ module tb_pio_voter;
         release u_dut.head_index;
         release u_dut.u_core_a.state_d;
         release u_dut.u_exec.req_d;
+        release u_dut.passed;
+        release u_dut.stage_ready;
       end
       @(posedge clk);
       if (copies_disagree() && disagree_at < 0) begin
@@ -744,6 +770,155 @@ module tb_pio_voter;
       // The first flit can leave no earlier than 1 + 5 cycles after the request
       if (!known && (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
         fail($sformatf("%s: wrong request %0d could leave before the freeze", path, i));
+      end
+    end
+  endtask
+
+  // Force one fault on a path that has a single copy and a parity bit or a
+  // second copy, and check that the hub freezes within three cycles of the
+  // first wrong value at the voter's outputs
+  task automatic late_fault(input string path);
+    pio_op_t ops[3];
+    longint wrong_at;
+    longint freeze_at;
+    bit injected;
+
+    start_case({"late_", path}, 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    $assertoff(0, u_dut.u_checker);
+    case (path)
+      "head_parity": begin
+        // A read that gets no answer keeps execution busy behind the third op
+        ops[0] = remote_read(8'h05, 32'h1000, 3'd3);
+        ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
+        ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
+      end
+      "rendezvous_data": begin
+        ops[0] = local_access(1'b1, 12'h118, DataA, 8'hFF);
+        ops[1] = local_access(1'b1, 12'h008, DataB, 8'hFF);
+        ops[2] = local_access(1'b1, 12'h010, DataC, 8'hFF);
+      end
+      "read_value": begin
+        ops[0] = local_access(1'b0, 12'h008, '0, '0);
+        ops[1] = local_access(1'b1, 12'h010, DataB, 8'hFF);
+        ops[2] = local_access(1'b1, 12'h018, DataC, 8'hFF);
+      end
+      default: begin
+        ops[0] = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+        ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
+        ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
+      end
+    endcase
+    if (path == "rendezvous_data") begin
+      present(0, local_access(1'b1, 12'h118, DataA, 8'hFF), 1);
+      present(1, local_access(1'b1, 12'h118, DataB, 8'hFF), 1);
+      present(2, local_access(1'b1, 12'h118, DataC, 8'hFF), 1);
+      for (int i = 1; i < 3; i++) begin
+        present_all(3'b111, ops[i], 2 + 2 * i);
+      end
+    end else begin
+      for (int i = 0; i < 3; i++) begin
+        present_all(3'b111, ops[i], 1 + 2 * i);
+      end
+    end
+
+    wrong_at = -1;
+    freeze_at = -1;
+    injected = 1'b0;
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      if (!injected) begin
+        case (path)
+          "head_parity": begin
+            if (u_dut.decision_a.execute && u_dut.head_q == op_num_t'(2)) begin
+              flipped_bit = !u_dut.head_parity;
+              force u_dut.head_parity = flipped_bit;
+              injected = 1'b1;
+            end
+          end
+          "rendezvous_data": begin
+            if (u_dut.state_a.rdv_valid == 3'b111) begin
+              fault_data = u_dut.rdv_data_q;
+              fault_data[1][0] = !fault_data[1][0];
+              force u_dut.rdv_data_q = fault_data;
+              injected = 1'b1;
+            end
+          end
+          "read_value": begin
+            if (rdval.valid) begin
+              fault_value = u_dut.u_exec.value_q;
+              fault_value[5] = !fault_value[5];
+              force u_dut.u_exec.value_q = fault_value;
+              injected = 1'b1;
+            end
+          end
+          "send_state": begin
+            if (tx_log.size() == 3 && u_dut.u_exec.state_q == u_dut.u_exec.XIdle) begin
+              force u_dut.u_exec.state_q = u_dut.u_exec.XSend;
+              injected = 1'b1;
+            end
+          end
+          "voteout": begin
+            if (u_dut.head_q == op_num_t'(1)) begin
+              fault_mask = 3'b010;
+              force u_dut.voteout_q = fault_mask;
+              injected = 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end else if (path != "rendezvous_data") begin
+        release u_dut.head_parity;
+        release u_dut.u_exec.value_q;
+        release u_dut.voteout_q;
+        release u_dut.u_exec.state_q;
+      end
+      @(posedge clk);
+      if (wrong_at < 0) begin
+        case (path)
+          "head_parity":
+          if (u_dut.decision_a.execute && (^{u_dut.head_op, u_dut.head_parity})) begin
+            wrong_at = cycle;
+          end
+          "rendezvous_data":
+          if (local_if.req_valid && local_if.req_addr == 12'h118) begin
+            if (local_if.req_slice_wdata[1] != DataB) begin
+              wrong_at = cycle;
+            end
+          end
+          "read_value":
+          if (rdval.valid && rdval.op.data[5] != 1'b0) begin
+            wrong_at = cycle;
+          end
+          "voteout":
+          if (voteout.req != '0) begin
+            wrong_at = cycle;
+          end
+          "send_state":
+          if (injected && tx.valid) begin
+            wrong_at = cycle;
+          end
+          default: ;
+        endcase
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.rdv_data_q;
+    $asserton(0, u_dut.u_checker);
+
+    $display("  %s: wrong value at %0d, freeze at +%0d, %0d requests", path, wrong_at,
+             freeze_at - wrong_at, tx_log.size());
+    if (!injected || wrong_at < 0) begin
+      fail($sformatf("%s: the fault was not injected or reached no output", path));
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail($sformatf("%s: no freeze within three cycles of the wrong value", path));
+    end
+    foreach (tx_log[i]) begin
+      if (tx_log[i].at >= wrong_at && (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("%s: request %0d could leave before the freeze", path, i));
       end
     end
   endtask
@@ -1092,6 +1267,23 @@ module tb_pio_voter;
       fail("invalid read was not answered with an error read value");
     end
     expect_voteouts('0, VO_MISCOMPARE);
+
+    // Invalid writes that differ only in strobes and data agree
+    start_case("invalid_write_data", 3'b111, 3'b000, 1'b1, 40);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    op_a.err = 1'b1;
+    present(0, op_a, 1);
+    op_a.data = DataB;
+    present(1, op_a, 2);
+    op_a.data = DataC;
+    op_a.strb = 8'h0F;
+    present(2, op_a, 3);
+    present_all(3'b111, remote_write(8'h05, 32'h2000, DataA, 8'hFF), 4);
+    wait_cycles(20);
+    expect_voteouts('0, VO_MISCOMPARE);
+    expect_events(EVT_MISCOMPARE, 0);
+    expect_tx_count(1);
+    expect_halt(1'b0);
 
     // Remote read with a response
     start_case("remote_read_response", 3'b111, 3'b000, 1'b1, 40);
@@ -1789,6 +1981,27 @@ module tb_pio_voter;
     voter_fault("op_number");
     voter_fault("state_update");
     voter_fault("request");
+    voter_fault("deadline");
+    voter_fault("stage_pop");
+
+    // One fault on each path that a parity bit or a second copy now covers
+    late_fault("head_parity");
+    late_fault("rendezvous_data");
+    late_fault("read_value");
+    late_fault("voteout");
+    late_fault("send_state");
+
+    // A fatal with the voter's fatal register stuck low still halts the hub
+    start_case("fatal_register_stuck", 3'b111, 3'b000, 1'b1, 40);
+    fatal_expected = 1'b1;
+    fault_expected = 1'b1;
+    force u_dut.fatal_q = 1'b0;
+    slice_queue[1].push_back('{op: op_b, at: cycle + 1, bad_parity: 1'b1});
+    wait_cycles(10);
+    release u_dut.fatal_q;
+    if (!freeze) begin
+      fail("parity error did not freeze with the fatal register stuck low");
+    end
 
     rst_n = 1'b0;
     wait_cycles(2);
