@@ -162,18 +162,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_join_write_stall_channel``, ``top_live_write_stall_channel``
-     - A slice that holds ``awready`` and ``wready`` low on a replicated
-       write is never dropped from its join or voted out. After 21,200
-       cycles the joining slice was still joining and the live slice still
-       live, no ``EVT_MEM_TIMEOUT`` was counted, and the inbound queue stayed
-       full, so packets were dropped (97 and 65 ``EVT_RX_DROP``). The
-       specification bounds the hold at the memory write timeout after the
-       slice's last B (*Slots, queue entries and progress*), but its write
-       timeout is written for writes outstanding, which a write not yet
-       taken may not be. Either the timer or the specification has to
-       change. A slice that withholds B is dropped or voted out in time
-       (``top_join_write_stall``, ``top_live_write_stall``)
    * - ``top_link_stall_pio_reads``
      - While port 0 is down and its read responses move to port 1, port 1
        sends them back to back, and a PIO write to the other node waited 187

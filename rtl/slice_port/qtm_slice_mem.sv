@@ -155,6 +155,11 @@ module qtm_slice_mem
   logic b_skid_out_valid;
   logic b_skid_err;
 
+  logic aw_waiting;
+  logic w_waiting;
+  logic b_owed;
+  logic write_progress;
+
   // Accept a burst while there is room, or sink it while fenced
   assign write_room = (writes_accepted_q != WriteLimit) && lenq_in_ready && aw_skid_in_ready;
   assign memw_aw_ready_o = rst_ni && !block_i && (fence_i || write_room);
@@ -380,14 +385,20 @@ module qtm_slice_mem
   // Timers
   // ---------------------------------------------------------------------------
 
-  // The write timer restarts at every B and pauses while B is held back
+  // Run the write timer while AW or W waits for the slice, or a sent write waits for its B. A slice
+  // that never takes a write must time out as one that never answers it.
+  assign aw_waiting = mem_awvalid && !mem_awready;
+  assign w_waiting = mem_wvalid && !mem_wready;
+  assign b_owed = (aw_sent_q != '0) && (w_done_q != '0);
+  assign write_progress = aw_fire || (mem_wvalid && mem_wready) || b_fire;
+
   qtm_slice_timer u_write_timer (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (clear_i),
-      .run_i    (timers_on_i && (aw_sent_q != '0) && (w_done_q != '0)),
+      .run_i    (timers_on_i && (aw_waiting || w_waiting || b_owed)),
       .hold_i   (mem_bvalid && !mem_bready),
-      .restart_i(b_fire),
+      .restart_i(write_progress),
       .limit_i  (write_timeout_i),
       .expired_o(write_expired_o)
   );

@@ -5,8 +5,12 @@ module qtm_slice_mem_checker
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic clear_i,
     input logic block_i,
     input logic fence_i,
+    input logic timers_on_i,
+    input logic [TimerWidth-1:0] write_timeout_i,
+    input logic write_expired_o,
     input logic mem_awvalid,
     input logic mem_awready,
     input logic [MemIdWidth-1:0] mem_awid,
@@ -17,6 +21,7 @@ module qtm_slice_mem_checker
     input logic [MemDataWidth-1:0] mem_wdata,
     input logic [MemStrbWidth-1:0] mem_wstrb,
     input logic mem_wlast,
+    input logic mem_bvalid,
     input logic mem_bready,
     input logic mem_arvalid,
     input logic mem_arready,
@@ -97,5 +102,28 @@ module qtm_slice_mem_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) lenq_pop |-> lenq_out_valid);
   a_wlast_agrees :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !w_last_mismatch);
+
+  // Count cycles that a write waits on AW or W with no write handshake
+  logic write_stalled;
+  logic write_moved;
+  logic [TimerWidth:0] stall_cycles_q;
+
+  assign write_stalled = (mem_awvalid && !mem_awready) || (mem_wvalid && !mem_wready);
+  assign write_moved = (mem_awvalid && mem_awready) || (mem_wvalid && mem_wready) ||
+      (mem_bvalid && mem_bready);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i || !timers_on_i || !write_stalled || write_moved) begin
+      stall_cycles_q <= '0;
+    end else if (!(mem_bvalid && !mem_bready) && !stall_cycles_q[TimerWidth]) begin
+      stall_cycles_q <= stall_cycles_q + 1'b1;
+    end
+  end
+
+  // A slice that holds AW or W low for the write timeout times out
+  a_write_stall_expires :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   timers_on_i && (write_timeout_i != '0) && write_stalled &&
+                   (stall_cycles_q >= {1'b0, write_timeout_i}) |=> write_expired_o);
 
 endmodule

@@ -745,6 +745,9 @@ module tb_qtm_slice_port;
   int unsigned data_beats = 0;
   bit slave_stall_r = 1'b0;
   bit slave_stall_b = 1'b0;
+  bit slave_hold_aw = 1'b0;
+  bit slave_hold_w = 1'b0;
+  int unsigned slave_ready_every = 0;
   bit slave_err_b = 1'b0;
   bit slave_err_r = 1'b0;
   int unsigned slave_latency = 20;
@@ -761,8 +764,14 @@ module tb_qtm_slice_port;
       mem_bvalid  <= 0;
       mem_rvalid  <= 0;
     end else begin
-      mem_awready <= ($urandom_range(0, 3) != 0);
-      mem_wready  <= ($urandom_range(0, 3) != 0);
+      mem_awready <= ($urandom_range(0, 3) != 0) && !slave_hold_aw;
+      mem_wready  <= ($urandom_range(0, 3) != 0) && !slave_hold_w;
+
+      // Take AW and W once every few cycles on a slow slice
+      if (slave_ready_every != 0) begin
+        mem_awready <= (cycle % slave_ready_every == 0) && !slave_hold_aw;
+        mem_wready  <= (cycle % slave_ready_every == 0) && !slave_hold_w;
+      end
       mem_arready <= ($urandom_range(0, 3) != 0);
 
       if (mem_awvalid && mem_awready) begin
@@ -961,6 +970,7 @@ module tb_qtm_slice_port;
   evt_code_e last_event;
   int unsigned events = 0;
   int unsigned voteout_cycle = 0;
+  int unsigned stall_cycle = 0;
   bit apply_voteout = 1'b1;
   bit voted_out = 1'b0;
   bit live_cmd = 1'b1;
@@ -1348,6 +1358,56 @@ module tb_qtm_slice_port;
     wait_cycles(300);
     if (voteouts != 3 || last_reason != VO_MEM_TIMEOUT) fail("no vote-out for a write timeout");
     slave_stall_b = 0;
+    wait_cycles(100);
+    soft_reset(0);
+
+    // A slow slice that takes a beat now and then is never timed out
+    $display("tb_qtm_slice_port: slow slice takes AW and W every 150 cycles");
+    set_live(1);
+    slave_ready_every = 150;
+    aw_taken = 0;
+    data_beats = 0;
+    mem_write(40'h3400, 8'd7, -1);
+    mem_write(40'h3800, 8'd3, -1);
+    wait_mem_queues();
+    wait_mem_idle();
+    slave_ready_every = 0;
+    $display("tb_qtm_slice_port: slow writes done, %0d addresses and %0d beats taken", aw_taken,
+             data_beats);
+    if (aw_taken != 2 || data_beats != 12) fail("slow writes not completed");
+    if (voteouts != 3) fail("vote-out of a slow slice that kept taking beats");
+
+    // A slice that never takes the address times out
+    $display("tb_qtm_slice_port: slice holds AW and W low");
+    slave_hold_aw = 1;
+    slave_hold_w  = 1;
+    mem_write(40'h3c00, 8'd1, -1);
+    while (!mem_awvalid) @(posedge clk);
+    stall_cycle = cycle;
+    wait_cycles(300);
+    if (voteouts != 4 || last_reason != VO_MEM_TIMEOUT || last_event != EVT_MEM_TIMEOUT)
+      fail("no vote-out for a slice that holds AW low");
+    else if (voteout_cycle - stall_cycle < 200) fail("write timeout too early with AW held");
+    else $display("tb_qtm_slice_port: voted out %0d cycles after AW", voteout_cycle - stall_cycle);
+    slave_hold_aw = 0;
+    slave_hold_w  = 0;
+    wait_cycles(100);
+    soft_reset(0);
+
+    // A slice that takes the address but never the data times out
+    $display("tb_qtm_slice_port: slice takes AW and holds W low");
+    set_live(1);
+    slave_hold_w = 1;
+    aw_taken = 0;
+    mem_write(40'h4000, 8'd1, -1);
+    while (aw_taken == 0) @(posedge clk);
+    stall_cycle = cycle;
+    wait_cycles(300);
+    if (voteouts != 5 || last_reason != VO_MEM_TIMEOUT || last_event != EVT_MEM_TIMEOUT)
+      fail("no vote-out for a slice that holds W low");
+    else if (voteout_cycle - stall_cycle < 200) fail("write timeout too early with W held");
+    else $display("tb_qtm_slice_port: voted out %0d cycles after AW", voteout_cycle - stall_cycle);
+    slave_hold_w = 0;
     wait_cycles(100);
     soft_reset(0);
 
