@@ -12,7 +12,8 @@ from the requirements, the plan, the specification and the stated
 implementation choices, without the RTL. Rows 30 to 36 come from the work that
 let 32 remote reads stay open, and were found by tests and by reading the
 RTL. Rows 37 to 42 are faults in the transmitters that failing tests found
-after the RTL was built, and row 43 one in the inbound path. The rules that the fixes introduced are stated in
+after the RTL was built, row 43 one in the inbound path, and row 44 one in
+the slice memory port that a failing test found. The rules that the fixes introduced are stated in
 the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -500,6 +501,18 @@ issues*. The model runs are those reported in *Protocol models*.
        targets, grew by 14 µm² and one register, with the clock still met
        by the layout estimate.
      - ``top_join_stall_rate``
+   * - 44
+     - A slice that held ``awready`` and ``wready`` low on a replicated
+       write was never timed out, because the write timeout only ran while
+       a sent write waited for its B. A joining slice stayed joining and a
+       live one stayed live, the inbound queue stayed full, and new packets
+       were dropped (97 and 65 ``EVT_RX_DROP`` in 21,200 cycles).
+     - major
+     - The write timeout also counts while AW or W is offered to the slice
+       and not taken, and restarts at every AW, W or B handshake, so a slow
+       slice that keeps taking beats is never timed out.
+     - ``top_join_write_stall_channel``, ``top_live_write_stall_channel``,
+       ``slice_port`` (a slow slice, AW and W held, W alone held)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

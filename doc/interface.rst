@@ -1035,11 +1035,15 @@ so a slow slice holds buffer slots but does not stall the others. An inbound
 op retires, and frees its slot, when every live and joining slice has its B.
 A slice that leaves no longer counts.
 
-A slice that has writes outstanding and returns no B for more than the
-memory write timeout is voted out (memory timeout), or dropped from the join
-if it is joining. The count restarts at every B and pauses while the hub
-holds ``bready`` low. A B with a response other than ``OKAY`` votes the slice
-out (memory error).
+The memory write timeout counts the cycles in which a write waits for the
+slice. A write waits while its address on AW or a beat on W is offered and
+not taken, and while its address and last beat have been sent and its B has
+not come. The count restarts at every AW, W and B handshake with the slice,
+pauses while the hub holds ``bready`` low, and returns to zero while no write
+waits. A slice whose count reaches the timeout is voted out (memory
+timeout), or dropped from the join if it is joining. A slow slice that keeps
+taking beats is not timed out. A B with a response other than ``OKAY`` votes
+the slice out (memory error).
 
 Ordering per slice
 ~~~~~~~~~~~~~~~~~~
@@ -1200,10 +1204,10 @@ for the B of the writes ahead of it (see `Ordering per slice`_), a queue
 that mixes them retires slowly, and a ``READ_REQ`` can then be refused for
 queue space although fewer than 32 reads are open (*Known issues*).
 
-A joining slice that stops returning B responses holds the retirement of
-inbound ops, and the slots of their payloads, for at most the memory write
-timeout after its last B. It is then dropped from the join and the ops it
-held retire. The live slices' writers do not wait for it, but once the queue
+A joining slice that stops taking writes or returning their B responses
+holds the retirement of inbound ops, and the slots of their payloads, for at
+most the memory write timeout from its last write handshake (see `Inbound
+writes`_). It is then dropped from the join and the ops it held retire. The live slices' writers do not wait for it, but once the queue
 or the free slots run out, new packets are dropped without an ACK
 (``EVT_NO_RESOURCE`` at acceptance, ``EVT_RX_DROP`` at the receiver) and
 their senders retry them. A joining slice's stall can therefore keep new

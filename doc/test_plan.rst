@@ -1312,7 +1312,7 @@ test also checks the three invariants above.
        one ``EVT_MEM_TIMEOUT`` and two ``EVT_VOTE_OUT``
    * - ``top_join_write_stall_channel``
      - The same with the joining slice holding ``awready`` and ``wready``
-       low instead. Listed as failing, see *Known issues*
+       low instead, timed from the first AW or W that it is offered
    * - ``top_live_write_stall``
      - Slice 2, live in TMR, withholds its B responses while both peers send
        300 writes each. The memory timeouts are at their reset value of
@@ -1322,8 +1322,8 @@ test also checks the three invariants above.
        peer may give up, and every acknowledged write must reach slices 0
        and 1 in one order
    * - ``top_live_write_stall_channel``
-     - The same with slice 2 holding ``awready`` and ``wready`` low instead.
-       Listed as failing, see *Known issues*
+     - The same with slice 2 holding ``awready`` and ``wready`` low instead,
+       timed from the first AW or W that it is offered
 
 Protocol model cases
 --------------------
