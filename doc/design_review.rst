@@ -18,8 +18,8 @@ classes of stuck-at fault in the voter and its checkers that ``make
 faultsim`` showed escaping, or that were found by reading the voter, and row
 55 is a comparison rule found by reading. The counts of escaped faults that
 these rows give are those of ``make faultsim FAULTSIM_ARGS="--limit 8191"``
-before and after the change. The rules that the fixes introduced are stated
-in
+before and after the change. Row 56 is a fault in the slice memory port that
+a failing test found. The rules that the fixes introduced are stated in
 the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -297,8 +297,8 @@ issues*. The model runs are those reported in *Protocol models*.
        send), ``top_live_write_stall`` (a live slice withholds B under writes from
        both peers, with the timeouts at their reset values),
        ``top_join_write_stall`` (a joining slice does the same).
-       ``top_join_write_stall_channel`` and ``top_live_write_stall_channel``,
-       in which the slice holds AW and W low instead, fail (*Known issues*)
+       ``top_join_write_stall_channel`` and ``top_live_write_stall_channel``
+       (the slice holds AW and W low instead, row 56)
    * - 24
      - A stream of accepted ops every cycle put off hub events and
        reflection blocks without bound, so an ``INTERRUPT`` accepted after a
@@ -615,6 +615,18 @@ issues*. The model runs are those reported in *Protocol models*.
      - major
      - A write with its error flag set is compared on its header only.
      - ``pio_voter`` (case ``invalid_write_data``)
+   * - 56
+     - A slice that held ``awready`` and ``wready`` low on a replicated
+       write was never timed out, because the write timeout only ran while
+       a sent write waited for its B. A joining slice stayed joining and a
+       live one stayed live, the inbound queue stayed full, and new packets
+       were dropped (97 and 65 ``EVT_RX_DROP`` in 21,200 cycles).
+     - major
+     - The write timeout also counts while AW or W is offered to the slice
+       and not taken, and restarts at every AW, W or B handshake, so a slow
+       slice that keeps taking beats is never timed out.
+     - ``top_join_write_stall_channel``, ``top_live_write_stall_channel``,
+       ``slice_port`` (a slow slice, AW and W held, W alone held)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
