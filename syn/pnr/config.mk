@@ -26,5 +26,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Hold repair aims 10 ps past zero, so that routing does not push an end back
+# below it, and may add buffers up to 60% of the instance count after the
+# clock tree
+export HOLD_SLACK_MARGIN = 10
+export HOLD_BUFFER_PERCENT ?= 60
+export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
+
 # Report the worst slack at each corner after the final extraction
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)corner_slack.tcl
