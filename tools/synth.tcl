@@ -39,7 +39,11 @@ foreach line [split [read $handle] "\n"] {
 close $handle
 
 # Read the design and the constraints; the machine is shared, so four threads at most
-set_thread_count 4
+set threads 4
+if {[info exists ::env(QTM_SYNTH_THREADS)]} {
+  set threads [expr {min($::env(QTM_SYNTH_THREADS), 4)}]
+}
+set_thread_count $threads
 if {$mode eq "hier"} {
   set_keep_hierarchy -all -across
 }
