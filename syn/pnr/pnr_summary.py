@@ -84,14 +84,21 @@ def main():
     for corner in CORNERS:
         print(f"pnr: corner {corner}: setup worst slack {slacks[(corner, 'max')]:.1f} ps, "
               f"hold worst slack {slacks[(corner, 'min')]:.1f} ps")
-    print(f"pnr: setup at the slow corner (2222 ps clock): {verdict(slacks[('WC', 'max')] >= 0)}")
-    print(f"pnr: hold at the fast corner: {verdict(slacks[('BC', 'min')] >= 0)}")
+    missed = []
+    for corner, name in (("WC", "slow"), ("BC", "fast")):
+        for delay, check in (("max", "setup"), ("min", "hold")):
+            met = slacks[(corner, delay)] >= 0
+            print(f"pnr: {check} at the {name} corner (2222 ps clock): {verdict(met)}")
+            if not met:
+                missed.append(f"{check} at the {name} corner")
 
     # Design rules after routing
     drc = metrics(f"{logs}/5_2_route.json", ["detailedroute__route__drc_errors"])
     read(f"{reports}/5_route_drc.rpt")
     count = int(drc["detailedroute__route__drc_errors"])
     print(f"pnr: DRC violations after detailed routing: {count}, {verdict(count == 0)}")
+    if count != 0:
+        missed.append("DRC")
 
     # Area
     keys = ["finish__design__instance__utilization", "finish__design__core__area",
@@ -107,6 +114,8 @@ def main():
         note = "one unit, the area target is the hub's"
     print(f"pnr: standard cells {cell_area:.1f} um2 without fill ({note}), "
           f"macros {area['finish__design__instance__area__macros']:.1f} um2")
+    if missed:
+        fail(f"missed: {', '.join(missed)}")
     return 0
 
 
