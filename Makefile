@@ -10,7 +10,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test verilator elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq regs clean
+.PHONY: all lint test verilator elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq gate gate-reset regs clean
 
 all: lint test elab
 
@@ -107,6 +107,19 @@ pnr-report:
 # Equivalence of the last routed netlist against the RTL
 pnr-eq:
 	$(PNR_EQ_CMD)
+
+# A top-level test and the reset check on the synthesized hub netlist, from unknown values
+GATE_NETLIST ?= $(BUILD)/syn/qtm_top.v
+GATE_TEST ?= top_pio_out
+
+$(BUILD)/syn/qtm_top.v: rtl/qtm.f $(wildcard rtl/*/*.sv rtl/*/*.f) syn/constraints.sdc syn/macros.txt
+	$(GATE_SYNTH_CMD)
+
+gate: $(GATE_NETLIST)
+	QTM_GATE_SIM=$(GATE_SIM_HOOK) $(PYTHON) dv/gate/run_gate.py $(GATE_NETLIST) $(GATE_TEST)
+
+gate-reset: $(GATE_NETLIST)
+	QTM_GATE_SIM=$(GATE_SIM_HOOK) $(PYTHON) dv/gate/run_gate.py $(GATE_NETLIST) gate_reset_x
 
 # Register header from the register package
 regs:
