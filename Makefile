@@ -10,7 +10,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test verilator elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq gate gate-reset regs clean
+.PHONY: all lint test verilator elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq gate gate-reset gate-check regs clean
 
 all: lint test elab
 
@@ -120,6 +120,10 @@ gate: $(GATE_NETLIST)
 
 gate-reset: $(GATE_NETLIST)
 	QTM_GATE_SIM=$(GATE_SIM_HOOK) $(PYTHON) dv/gate/run_gate.py $(GATE_NETLIST) gate_reset_x
+
+# The reset check against its deliberate test bugs, each planted in a copy of the netlist
+gate-check: $(GATE_NETLIST)
+	QTM_GATE_SIM=$(GATE_SIM_HOOK) $(PYTHON) dv/gate/check_planted.py $(GATE_NETLIST)
 
 # Register header from the register package
 regs:

@@ -143,7 +143,9 @@ def main():
     parser.add_argument("netlist", help="synthesized netlist of qtm_top")
     parser.add_argument("test", help="test name, top_pio_out or gate_reset_x")
     parser.add_argument("--seed", default="1")
+    parser.add_argument("--build", default=BUILD, help="folder for the file list, register list and log")
     args = parser.parse_args()
+    build = os.path.abspath(args.build)
     netlist = os.path.abspath(args.netlist)
     if not os.path.isfile(netlist):
         fail(f"netlist {netlist} is missing")
@@ -152,19 +154,19 @@ def main():
     packages = [name for name in list_files("rtl/qtm.f") if name.endswith("_pkg.sv")]
     sources = packages + list_files("rtl/common/macro_models.f") + cell_models() + [netlist]
     sources += ["dv/env/qtm_tb_if.sv", "dv/env/qtm_env_pkg.sv", "dv/gate/tb_gate.sv"]
-    os.makedirs(BUILD, exist_ok=True)
-    names = os.path.join(BUILD, "reset_registers.txt")
-    list_reset_registers(netlist, os.path.join(BUILD, "gate_registers.svh"), names)
-    file_list = os.path.join(BUILD, "tb_gate.f")
+    os.makedirs(build, exist_ok=True)
+    names = os.path.join(build, "reset_registers.txt")
+    list_reset_registers(netlist, os.path.join(build, "gate_registers.svh"), names)
+    file_list = os.path.join(build, "tb_gate.f")
     with open(file_list, "w") as handle:
-        handle.write(f"+incdir+dv/env\n+incdir+dv/gate\n+incdir+{BUILD}\n")
+        handle.write(f"+incdir+dv/env\n+incdir+dv/gate\n+incdir+{build}\n")
         handle.writelines(f"{name}\n" for name in sources)
 
     # Run and read the verdict from the log
     run_tests.build_dpi()
     simulator = os.environ.get("QTM_GATE_SIM", os.path.join(ROOT, "tools", "gate_sim.sh"))
     timeout = int(os.environ.get("QTM_GATE_TIMEOUT", "3600"))
-    log = os.path.join(BUILD, f"{args.test}.log")
+    log = os.path.join(build, f"{args.test}.log")
     command = [simulator, "tb_gate", args.seed, run_tests.DPI_LIB, file_list, f"+test={args.test}",
                f"+registers={names}"]
     print(f"gate: running {args.test} on {os.path.relpath(netlist, ROOT)}, log {os.path.relpath(log, ROOT)}",
