@@ -43,19 +43,19 @@ Targets
        hardware yet. See *Voter and self-check*
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
-     - partly run, and hold missed. The hub is laid out unit by unit.
-       ``make pnr`` took ``qtm_read_cmp_desc`` (1,175 cells, four
-       register-file macros) and ``qtm_fabric_tx`` (47,567 cells, three
-       macros) to GDS with no DRC violation after routing and setup met at
-       the slow corner (+338.4 ps and +38.3 ps). Hold is missed at both
-       corners, worst -131.2 ps and -176.7 ps at the fast corner (see
-       *Layout* below). ``make pnr-eq`` proved both routed netlists equal
-       to their RTL (exit 0, registers matched freely, macros compared at
-       their pins). The hub itself went only through floorplan and macro
-       placement (``make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan``), so
-       there is no hub figure after placement. Neither the top-level test on the
-       routed netlist from unknown values nor the reset check from unknown
-       values has been run
+     - partly run. The hub is laid out unit by unit. ``make pnr`` took
+       ``qtm_read_cmp_desc`` (1,175 cells, four register-file macros) and
+       ``qtm_fabric_tx`` (60,566 cells, three macros) to GDS with no DRC
+       violation after routing and setup and hold met at both corners (see
+       *Layout* below). That every net is routed has not been checked apart
+       from the router's own report. ``make pnr-eq`` proved the routed
+       netlist of ``qtm_read_cmp_desc`` equal to its RTL (exit 0, registers
+       matched freely, macros compared at their pins). The hub itself went
+       only through floorplan and macro placement in an earlier run (``make
+       pnr PNR_TOP=qtm_top PNR_TARGET=floorplan``), so there is no hub
+       figure after placement. ``make gate`` and ``make gate-reset`` pass on
+       the synthesized hub netlist from unknown values, but no routed
+       netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
      - coverage not measured over the whole list: ``make coverage`` exists,
@@ -470,30 +470,32 @@ Transmitters
 Layout
 ~~~~~~
 
-* Hold is missed in both units laid out. The worst paths run from an input
-  port, whose minimum delay is 0 ps, to a macro data pin or a register at
-  the end of the clock tree (about 80 ps of clock latency in
-  ``qtm_read_cmp_desc`` and 285 ps in ``qtm_fabric_tx`` at the slow
-  corner). Register-to-register paths miss hold too, by up to 9.6 ps and
-  33.1 ps at the fast corner. The 60 ps clock uncertainty of the
-  constraints applies to hold as well as setup, and the flow's hold repair
-  stopped at its buffer limit after clock tree synthesis and again after
-  global routing in both units (10,823 and 13,022 buffers in
-  ``qtm_fabric_tx``). Whether hold should carry the full 60 ps is not
-  settled. It is kept because synthesis uses the same figure.
-* Standard-cell area grows in layout. ``qtm_fabric_tx`` has 6,677 µm² of
-  standard cells after the synthesis inside ``make pnr`` and 9,288 µm²
-  without fill after layout, of which 2,475 µm² are timing repair buffers
-  and inverters. The hub already misses its area target in synthesis, so
-  the layout figure of the hub will miss it by more unless the hold
-  buffering is reduced.
+* Hold is met in both units laid out, at a cost in buffers. With the hold
+  uncertainty at 20 ps and the port minimum delays of a neighbouring
+  register, the flow's own repair after the clock tree still stopped at its
+  cap of 20% of the instance count (433 buffers in ``qtm_read_cmp_desc``,
+  13,739 in ``qtm_fabric_tx``). The second pass then added 362 and 1,174
+  and cleared every hold violation, and the repair after global routing
+  added 46 and 1,620. The worst ends are paths from input ports to
+  registers at the end of the clock tree, whose insertion delay the input
+  minimum delay does not offset, because the constraints give the
+  neighbour's clock no latency. In the hub, the neighbour would sit on the
+  same tree, so these buffers are partly an artefact of laying out units
+  alone. Their count in the hub has not been measured.
+* Standard-cell area grows in layout. ``qtm_fabric_tx`` has 8,494 µm² of
+  standard cells after the synthesis inside ``make pnr`` and 10,283 µm²
+  without fill after layout, of which 1,727 µm² are timing repair buffers
+  and 139 µm² timing repair inverters. The hub already misses its area
+  target in synthesis, so the layout figure of the hub will miss it by
+  more.
+* The transmitter has grown from 47,567 to 60,566 cells since the earlier
+  layout, so ``qtm_fabric_tx`` is now itself past 40,000 cells. It was
+  still laid out whole, as one unit, in 19 minutes on two threads.
 * The synthesis inside ``make pnr`` avoids the platform's don't-use cells
   (drive strengths below 1, scan flip-flops and clock gates), which
   ``make synth`` does not. For ``qtm_fabric_tx`` this raised the synthesis
   area with macros from 6,066 µm² (a run outside the make targets) to
-  6,924 µm².
-* Global routing of ``qtm_fabric_tx`` needed five extra iterations to
-  clear congestion at 40% core utilization and ended with no overflow.
+  6,924 µm², measured before the transmitter grew.
 * The macro placement of the hub splits the columns of one memory. The
   first of the three register-file macros of each transmitter's store is
   placed near the middle of the die, about 250 µm from the other two at the
@@ -505,17 +507,37 @@ Layout
   and notches but does not use them. A fixed placement through the flow's
   ``MACRO_PLACEMENT_TCL`` has not been tried. The hub's floorplan at 40%
   utilization is 444 µm square (0.197 mm² die).
-* The hub synthesized inside ``make pnr`` has 420,662 cells and
+* The hub synthesized inside ``make pnr`` had 420,662 cells and
   60,943 µm² of standard cells at floorplan, against 52,835 µm² from
   ``make synth``, because of the don't-use cells above.
 * A unit's ports are the edge of its layout, so its port paths have no
-  register at the other end. The hub's own figures may differ and have not
-  been measured.
+  register at the other end. The minimum and maximum delays stand for one,
+  but the hub's own figures may differ and have not been measured.
 * The macros' LEF and Liberty views do not say what a register-file macro
   returns when the word being read is written in the same cycle. The
   behavioral models and the register branch of ``qtm_ram_1r1w`` return the
   old word. ``make macros`` checks port names, directions, widths and a
   read latency of one clock edge, not this.
+* The gate-level test and the reset check run on the synthesized netlist,
+  not on a routed one, and without delays. The routed netlist of a unit
+  has no testbench of its own.
+* The reset check finds a register with a reset by the name that
+  synthesis gives it. A register whose reset synthesis folded into other
+  logic, or one reset by a functional clear rather than ``rst_ni`` (the
+  write data of the acceptance table's sweep, for example), is classed by
+  that name alone. Registers without a reset are not checked, except
+  through the outputs.
+* The first run of the reset check failed on 245 bits of registers with a
+  reset that were still unknown after configuration. Every one lies in a
+  payload field that is loaded on every cycle and used only under a known
+  valid, step or enable bit: event information (``evt_q`` of both
+  receivers and acceptance), the bank of a buffer read in flight, the slot
+  and last flag of the comparator's stage registers and its match flags,
+  the slot freed by the replicator, the failed destination nodes of the
+  transmitter's gate, and the write data and mask of the acceptance table.
+  These fields are listed in ``dv/gate/reset_payload.tsv`` with their
+  reasons and left out of the check. In silicon they start at arbitrary
+  values, and the outputs stayed known in both gate-level runs.
 
 Verification
 ~~~~~~~~~~~~

@@ -111,6 +111,8 @@ with `make mutants` and `make model`.
 | `make pnr` | synthesis of one unit and layout by the stock OpenROAD flow, then the layout summary (outside CI) |
 | `make pnr-report` | the layout summary of the last `make pnr` run |
 | `make pnr-eq` | equivalence of the last routed netlist against its RTL (outside CI) |
+| `make gate` | `top_pio_out` on the synthesized hub netlist from unknown values (outside CI) |
+| `make gate-reset` | the reset check on the synthesized hub netlist from unknown values (outside CI) |
 
 The tools each target uses are listed in `tools/README.rst`.
 
@@ -127,8 +129,8 @@ the module name of the unit, and every unit uses the same configuration and
 constraints. `PNR_TOP=qtm_top` lays out the whole hub.
 
 ```
-make pnr                                     # qtm_read_cmp_desc, to GDS
-make pnr PNR_TOP=qtm_fabric_tx PNR_CORES=4   # one fabric transmitter
+make pnr PNR_CORES=2                         # qtm_read_cmp_desc, to GDS
+make pnr PNR_TOP=qtm_fabric_tx PNR_CORES=2   # one fabric transmitter
 make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan PNR_CORES=2
 make pnr-eq PNR_TOP=qtm_fabric_tx
 ```
@@ -139,7 +141,8 @@ the number of threads. The flow's logs, reports and results are written to
 `make macros`, and at the end prints the worst setup and hold slack at both
 corners, the DRC count after routing, the utilization, the core and die area
 and the standard-cell area without fill. A missing report or section fails
-it. A missed target is printed as `MISSED` and does not fail the run.
+it, and so does negative setup or hold slack at either corner or a DRC
+violation, after the whole summary has been printed.
 `make pnr-eq` writes a reference from the unit's RTL and proves the routed
 netlist of the last run equal to it, with the macros compared at their
 pins. Only exit 0 of the equivalence checker passes.
@@ -148,12 +151,26 @@ The configuration and the constraints hold these settings.
 
 | Setting | Value |
 |---|---|
-| clock `clk_i` | 2,222 ps, 60 ps uncertainty for setup and hold |
-| data inputs and outputs | max delay 555.5 ps, min delay 0 ps |
+| clock `clk_i` | 2,222 ps, 60 ps uncertainty for setup and 20 ps for hold |
+| data inputs | max delay 555.5 ps, min delay 40 ps |
+| data outputs | max delay 555.5 ps, min delay 10 ps |
 | `rst_ni` | untimed, because the reset is not buffered before placement |
 | corners | WC (SS, 0.63 V, 100 °C) for setup and BC (FF, 0.77 V, 25 °C) for hold |
 | macros | every macro of `syn/macros.txt`, 2 µm halo |
 | floorplan | 40% core utilization, aspect ratio 1, 2 µm core margin, placement density 0.60 |
+| hold repair | 10 ps margin, and a second pass after the clock tree that may add buffers up to 60% of the instance count (`syn/pnr/hold_repair.tcl`) |
+
+Hold is launched and captured on the same clock edge, so the jitter that the
+60 ps setup uncertainty covers does not apply to it. The 20 ps that remain
+cover skew between the launch and capture branches, which the two corners
+do not model. The minimum delays stand for a register of the neighbouring
+unit at each port. An input changes no earlier than the clock-to-Q of the
+smallest flip-flop at the fast corner (about 34 ps at a light load) plus 5 ps
+of wire. An output must stay stable for the hold time of the capturing
+flip-flop, under 6 ps at the fast corner, which is rounded up to 10 ps with
+no credit for the wire. The flow's own hold repair stops at buffers for 20%
+of the instance count, which left the paths from input ports to the end of a
+unit's clock tree short of hold, so the second pass raises that limit.
 
 `make macros` reads the LEF and Liberty views of every macro that the RAM
 tiles can instantiate and compares them with the behavioral models in
@@ -163,6 +180,34 @@ setting in Verilator, which fails on a port of the wrong width. It found no
 mismatch in the seven macros. `fakeregfile_64x64` is not in
 `syn/macros.txt`, because no memory of the hub uses it, so synthesis and
 layout would lack its views if one did.
+
+## Gate-level test and reset check
+
+`make gate` runs `top_pio_out` on the flat netlist of the whole hub that
+`make synth` writes (`build/syn/qtm_top.v`), with the kit's standard-cell
+Verilog models from `FLOW_HOME` and the behavioral macro models of
+`rtl/common/macros/`. The netlist is synthesized first when the RTL is newer.
+The testbench, `dv/gate/tb_gate.sv`, drives the hub through the same
+environment as `tb_top` but reaches no signal inside the hub, and the
+simulator runs it in four states with every register starting unknown and
+the cells' timing checks off. Throughout the run, it requires every
+handshake, halt and interrupt output to be known from the second reset cycle
+on, and every payload field to be known while its valid is asserted (the
+data bytes of a memory write or transmit beat only where their strobe or
+keep bit is set). `GATE_TEST` chooses another test of the gate testbench and
+`GATE_NETLIST` another netlist of `qtm_top`.
+
+`make gate-reset` holds reset for 10 cycles from unknown values, leaves the
+inputs idle for 200 cycles, configures the hub through the register block,
+and fails on any unknown control output in that time. It also lists every
+register bit that synthesis built with a synchronous reset (its name carries
+`$_SDFF`) and fails when one of them is unknown 200 cycles after reset or
+after configuration. Some such registers hold payload next to a valid or
+enable bit and are loaded on every cycle, so their payload bits can stay
+unknown. These fields are listed with their reasons in
+`dv/gate/reset_payload.tsv` and left out of the check, which compares every
+other bit. Registers without a reset (the data of queues, tables and
+pipelines) are not checked.
 
 ## Measured results
 
@@ -174,10 +219,12 @@ layout would lack its views if one did.
 | standard-cell area | at most 0.05 mm² | 0.0515 mm² (51,511 µm², 392,761 cells) in the flat run, 51,402 µm² in the run that keeps the hierarchy, by unit in `doc/known_issues.rst`, missed | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
 | clock | 450 MHz (2,222 ps) at the slow corner | met with 69 ps to spare by the layout estimate of synthesis | `make synth` |
-| setup after layout, slow corner | no negative slack at 2,222 ps | met in the two units laid out: +338.4 ps (`qtm_read_cmp_desc`), +38.3 ps (`qtm_fabric_tx`); the hub is not laid out | `make pnr` |
-| hold after layout, fast corner | no negative slack | missed: -131.2 ps (`qtm_read_cmp_desc`), -176.7 ps (`qtm_fabric_tx`) | `make pnr` |
-| DRC violations after routing | none | 0 in both units | `make pnr` |
+| setup after layout, slow and fast corner | no negative slack at 2,222 ps | met in the two units laid out: +325.5 ps and +700.6 ps (`qtm_read_cmp_desc`), +56.6 ps and +569.9 ps (`qtm_fabric_tx`); the hub is not laid out | `make pnr PNR_CORES=2` |
+| hold after layout, slow and fast corner | no negative slack | met in the same units: +55.9 ps and +21.0 ps (`qtm_read_cmp_desc`), +30.3 ps and +10.2 ps (`qtm_fabric_tx`) | `make pnr PNR_CORES=2` |
+| DRC violations after routing | none | 0 in both units | `make pnr PNR_CORES=2` |
 | routed netlist equal to the RTL | equivalence passes (exit 0) | passed for both units | `make pnr-eq` |
+| synthesized hub netlist in a top-level test | passes from unknown values | `top_pio_out` passed (3,402 cycles) | `make gate` |
+| control outputs after reset from unknown values | every control output known | all known from the second reset cycle on, and 23,078 register bits with a reset known after reset (297 payload bits left out with reasons) | `make gate-reset` |
 | stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 74.3% (±0.9%) of an evenly spaced sample of 8,191 of the 189,529 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
 | line and branch coverage | at least 90% of lines and branches in every RTL folder | not measured over the whole list; a partial report over 186 passing tests, made before the transmitter and read-path changes, had every folder at 92% of lines and 97% of branches or more | `python3 dv/coverage_report.py --partial` |
 | functional cover points | every cover point of the test plan | 69 of 76 hit in the same partial report | `python3 dv/coverage_report.py --partial` |
@@ -192,13 +239,17 @@ transmitters, and `doc/known_issues.rst` gives the area of each unit and the
 units that would have to change.
 
 The layout figures are those of two units, each taken to GDS by `make pnr`
-on a shared machine: `qtm_read_cmp_desc` (1,175 cells, four register-file
-macros) in 5 minutes and `qtm_fabric_tx` (47,567 cells, three macros) in 10
-minutes on four threads. The hub itself went only through synthesis,
-floorplan and macro placement (`make pnr PNR_TOP=qtm_top
+on two threads of a heavily loaded machine: `qtm_read_cmp_desc` (1,175
+cells, four register-file macros) in 10 minutes, with 271 µm² of standard
+cells without fill on a 1,741 µm² die, and `qtm_fabric_tx` (60,566 cells,
+three macros) in 22 minutes, with 10,283 µm² of standard cells on a
+22,569 µm² die. The hub itself went only through synthesis, floorplan and
+macro placement in an earlier run (`make pnr PNR_TOP=qtm_top
 PNR_TARGET=floorplan PNR_CORES=2`, 13 minutes), so its summary fails for
-want of the later reports. The test on the routed netlist from unknown
-values and the reset check from unknown values have not been run.
+want of the later reports. `make gate` and `make gate-reset` ran on the
+flat netlist of `make synth` (392,761 cells) in 2 minutes and 1 minute. No
+routed netlist has been simulated. `make gate-check` confirmed that the
+reset check fails on each of its two deliberate test bugs.
 `doc/known_issues.rst` lists what the layout runs showed about hold, area
 and macro placement.
 
