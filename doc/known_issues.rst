@@ -48,9 +48,9 @@ Targets
        ``qtm_fabric_tx`` (60,566 cells, three macros) to GDS with no DRC
        violation after routing and setup and hold met at both corners (see
        *Layout* below). That every net is routed has not been checked apart
-       from the router's own report. ``make pnr-eq`` proved the routed
-       netlist of ``qtm_read_cmp_desc`` equal to its RTL (exit 0, registers
-       matched freely, macros compared at their pins). The hub itself went
+       from the router's own report. ``make pnr-eq`` proved both routed
+       netlists equal to their RTL (exit 0, registers matched freely, macros
+       compared at their pins). The hub itself went
        only through floorplan and macro placement in an earlier run (``make
        pnr PNR_TOP=qtm_top PNR_TARGET=floorplan``), so there is no hub
        figure after placement. ``make gate`` and ``make gate-reset`` pass on
