@@ -44,12 +44,12 @@ Targets
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
      - partly run. The hub is laid out unit by unit. ``make pnr`` took
-       ``qtm_read_cmp_desc`` (1,175 cells, four register-file macros) and
-       ``qtm_fabric_tx`` (60,566 cells, three macros) to GDS with no DRC
-       violation after routing and setup and hold met at both corners (see
-       *Layout* below). That every net is routed has not been checked apart
-       from the router's own report. ``make pnr-eq`` proved both routed
-       netlists equal to their RTL (exit 0, registers matched freely, macros
+       ``qtm_read_cmp_desc`` (1,175 cells, four register-file macros),
+       ``qtm_fabric_tx`` (60,566 cells, three macros) and ``qtm_pio_voter``
+       (28,920 cells) to GDS with no DRC violation after routing and setup
+       and hold met at both corners (see *Layout* below). That every net is routed has not been checked apart
+       from the router's own report. ``make pnr-eq`` proved all three
+       routed netlists equal to their RTL (exit 0, registers matched freely, macros
        compared at their pins). The hub itself went
        only through floorplan and macro placement in an earlier run (``make
        pnr PNR_TOP=qtm_top PNR_TARGET=floorplan``), so there is no hub
@@ -470,13 +470,15 @@ Transmitters
 Layout
 ~~~~~~
 
-* Hold is met in both units laid out, at a cost in buffers. With the hold
+* Hold is met in the three units laid out, at a cost in buffers. With the hold
   uncertainty at 20 ps and the port minimum delays of a neighbouring
   register, the flow's own repair after the clock tree still stopped at its
   cap of 20% of the instance count (433 buffers in ``qtm_read_cmp_desc``,
   13,739 in ``qtm_fabric_tx``). The second pass then added 362 and 1,174
   and cleared every hold violation, and the repair after global routing
-  added 46 and 1,620. The worst ends are paths from input ports to
+  added 46 and 1,620. In ``qtm_pio_voter`` the flow's own repair cleared
+  hold with 4,970 buffers, under its cap, and 1,654 more were added after
+  global routing. The worst ends are paths from input ports to
   registers at the end of the clock tree, whose insertion delay the input
   minimum delay does not offset, because the constraints give the
   neighbour's clock no latency. In the hub, the neighbour would sit on the
@@ -485,7 +487,9 @@ Layout
 * Standard-cell area grows in layout. ``qtm_fabric_tx`` has 8,494 µm² of
   standard cells after the synthesis inside ``make pnr`` and 10,283 µm²
   without fill after layout, of which 1,727 µm² are timing repair buffers
-  and 139 µm² timing repair inverters. The hub already misses its area
+  and 139 µm² timing repair inverters. ``qtm_pio_voter`` has 4,095 µm²
+  after synthesis and 4,975 µm² after layout, 717 µm² of it timing repair
+  buffers. The hub already misses its area
   target in synthesis, so the layout figure of the hub will miss it by
   more.
 * The transmitter has grown from 47,567 to 60,566 cells since the earlier

@@ -219,10 +219,10 @@ pipelines) are not checked.
 | standard-cell area | at most 0.05 mm² | 0.0515 mm² (51,511 µm², 392,761 cells) in the flat run, 51,402 µm² in the run that keeps the hierarchy, by unit in `doc/known_issues.rst`, missed | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
 | clock | 450 MHz (2,222 ps) at the slow corner | met with 69 ps to spare by the layout estimate of synthesis | `make synth` |
-| setup after layout, slow and fast corner | no negative slack at 2,222 ps | met in the two units laid out: +325.5 ps and +700.6 ps (`qtm_read_cmp_desc`), +56.6 ps and +569.9 ps (`qtm_fabric_tx`); the hub is not laid out | `make pnr PNR_CORES=2` |
-| hold after layout, slow and fast corner | no negative slack | met in the same units: +55.9 ps and +21.0 ps (`qtm_read_cmp_desc`), +30.3 ps and +10.2 ps (`qtm_fabric_tx`) | `make pnr PNR_CORES=2` |
-| DRC violations after routing | none | 0 in both units | `make pnr PNR_CORES=2` |
-| routed netlist equal to the RTL | equivalence passes (exit 0) | passed for both units | `make pnr-eq` |
+| setup after layout, slow and fast corner | no negative slack at 2,222 ps | met in the three units laid out: +325.5 ps and +700.6 ps (`qtm_read_cmp_desc`), +56.6 ps and +569.9 ps (`qtm_fabric_tx`), +87.8 ps and +562.0 ps (`qtm_pio_voter`); the hub is not laid out | `make pnr PNR_CORES=2` |
+| hold after layout, slow and fast corner | no negative slack | met in the same units: +55.9 ps and +21.0 ps (`qtm_read_cmp_desc`), +30.3 ps and +10.2 ps (`qtm_fabric_tx`), +54.3 ps and +13.2 ps (`qtm_pio_voter`) | `make pnr PNR_CORES=2` |
+| DRC violations after routing | none | 0 in all three units | `make pnr PNR_CORES=2` |
+| routed netlist equal to the RTL | equivalence passes (exit 0) | passed for all three units | `make pnr-eq` |
 | synthesized hub netlist in a top-level test | passes from unknown values | `top_pio_out` passed (3,402 cycles) | `make gate` |
 | control outputs after reset from unknown values | every control output known | all known from the second reset cycle on, and 23,078 register bits with a reset known after reset (297 payload bits left out with reasons) | `make gate-reset` |
 | stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 74.3% (±0.9%) of an evenly spaced sample of 8,191 of the 189,529 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
@@ -238,12 +238,13 @@ to 49,187 µm² before the ordered resend rounds were added to the
 transmitters, and `doc/known_issues.rst` gives the area of each unit and the
 units that would have to change.
 
-The layout figures are those of two units, each taken to GDS by `make pnr`
-on two threads of a heavily loaded machine: `qtm_read_cmp_desc` (1,175
+The layout figures are those of three units, each taken to GDS by `make
+pnr` on two threads of a heavily loaded machine: `qtm_read_cmp_desc` (1,175
 cells, four register-file macros) in 10 minutes, with 271 µm² of standard
-cells without fill on a 1,741 µm² die, and `qtm_fabric_tx` (60,566 cells,
+cells without fill on a 1,741 µm² die, `qtm_fabric_tx` (60,566 cells,
 three macros) in 22 minutes, with 10,283 µm² of standard cells on a
-22,569 µm² die. The hub itself went only through synthesis, floorplan and
+22,569 µm² die, and `qtm_pio_voter` (28,920 cells, no macro) in 11 minutes,
+with 4,975 µm² of standard cells on an 11,062 µm² die. The hub itself went only through synthesis, floorplan and
 macro placement in an earlier run (`make pnr PNR_TOP=qtm_top
 PNR_TARGET=floorplan PNR_CORES=2`, 13 minutes), so its summary fails for
 want of the later reports. `make gate` and `make gate-reset` ran on the
