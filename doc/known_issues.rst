@@ -478,12 +478,14 @@ Layout
   and cleared every hold violation, and the repair after global routing
   added 46 and 1,620. In ``qtm_pio_voter`` the flow's own repair cleared
   hold with 4,970 buffers, under its cap, and 1,654 more were added after
-  global routing. The worst ends are paths from input ports to
-  registers at the end of the clock tree, whose insertion delay the input
-  minimum delay does not offset, because the constraints give the
-  neighbour's clock no latency. In the hub, the neighbour would sit on the
-  same tree, so these buffers are partly an artefact of laying out units
-  alone. Their count in the hub has not been measured.
+  global routing. Before repair, 7,142 ends of ``qtm_fabric_tx`` missed hold,
+  the worst by 268.7 ps (``u_table.u_peer.fr_pkt_q[11]``). The earlier run
+  traced such ends to paths from input ports to registers at the end of the
+  clock tree, whose insertion delay the input minimum delay does not
+  offset, because the constraints give the neighbour's clock no latency.
+  The paths of this run were not traced. In the hub, the neighbour would
+  sit on the same tree, so these buffers are probably in part an artefact
+  of laying out units alone. Their count in the hub has not been measured.
 * Standard-cell area grows in layout. ``qtm_fabric_tx`` has 8,494 µm² of
   standard cells after the synthesis inside ``make pnr`` and 10,283 µm²
   without fill after layout, of which 1,727 µm² are timing repair buffers
