@@ -113,6 +113,7 @@ with `make mutants` and `make model`.
 | `make pnr-eq` | equivalence of the last routed netlist against its RTL (outside CI) |
 | `make gate` | `top_pio_out` on the synthesized hub netlist from unknown values (outside CI) |
 | `make gate-reset` | the reset check on the synthesized hub netlist from unknown values (outside CI) |
+| `make gate-check` | the reset check against its deliberate test bugs in `dv/gate/planted.tsv` (outside CI) |
 
 The tools each target uses are listed in `tools/README.rst`.
 
@@ -243,11 +244,11 @@ pnr` on two threads of a heavily loaded machine: `qtm_read_cmp_desc` (1,175
 cells, four register-file macros) in 10 minutes, with 271 µm² of standard
 cells without fill on a 1,741 µm² die, `qtm_fabric_tx` (60,566 cells,
 three macros) in 22 minutes, with 10,283 µm² of standard cells on a
-22,569 µm² die, and `qtm_pio_voter` (28,920 cells, no macro) in 11 minutes,
-with 4,975 µm² of standard cells on an 11,062 µm² die. The hub itself went only through synthesis, floorplan and
-macro placement in an earlier run (`make pnr PNR_TOP=qtm_top
-PNR_TARGET=floorplan PNR_CORES=2`, 13 minutes), so its summary fails for
-want of the later reports. `make gate` and `make gate-reset` ran on the
+22,569 µm² die, and `qtm_pio_voter` (28,920 cells, no macro) in 11
+minutes, with 4,975 µm² of standard cells on an 11,062 µm² die. The hub
+itself went only through synthesis, floorplan and macro placement in an
+earlier run (`make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan PNR_CORES=2`,
+13 minutes), so its summary fails for want of the later reports. `make gate` and `make gate-reset` ran on the
 flat netlist of `make synth` (392,761 cells) in 2 minutes and 1 minute. No
 routed netlist has been simulated. `make gate-check` confirmed that the
 reset check fails on each of its two deliberate test bugs.
