@@ -470,8 +470,8 @@ Transmitters
 Layout
 ~~~~~~
 
-* Hold is met in the three units laid out, at a cost in buffers. With the hold
-  uncertainty at 20 ps and the port minimum delays of a neighbouring
+* Hold is met in the three units laid out, at a cost in buffers. With the
+  hold uncertainty at 20 ps and the port minimum delays of a neighbouring
   register, the flow's own repair after the clock tree still stopped at its
   cap of 20% of the instance count (433 buffers in ``qtm_read_cmp_desc``,
   13,739 in ``qtm_fabric_tx``). The second pass then added 362 and 1,174
@@ -491,12 +491,12 @@ Layout
   without fill after layout, of which 1,727 µm² are timing repair buffers
   and 139 µm² timing repair inverters. ``qtm_pio_voter`` has 4,095 µm²
   after synthesis and 4,975 µm² after layout, 717 µm² of it timing repair
-  buffers. The hub already misses its area
-  target in synthesis, so the layout figure of the hub will miss it by
-  more.
+  buffers. The hub already misses its area target in synthesis, so the
+  layout figure of the hub will miss it by more.
 * The transmitter has grown from 47,567 to 60,566 cells since the earlier
   layout, so ``qtm_fabric_tx`` is now itself past 40,000 cells. It was
-  still laid out whole, as one unit, in 19 minutes on two threads.
+  still laid out whole, as one unit, in 22 minutes on two threads with its
+  synthesis.
 * The synthesis inside ``make pnr`` avoids the platform's don't-use cells
   (drive strengths below 1, scan flip-flops and clock gates), which
   ``make synth`` does not. For ``qtm_fabric_tx`` this raised the synthesis
