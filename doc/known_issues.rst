@@ -51,9 +51,10 @@ Targets
        from the router's own report. ``make pnr-eq`` proved all three
        routed netlists equal to their RTL (exit 0, registers matched freely, macros
        compared at their pins). The hub itself went
-       only through floorplan and macro placement in an earlier run (``make
-       pnr PNR_TOP=qtm_top PNR_TARGET=floorplan``), so there is no hub
-       figure after placement. ``make gate`` and ``make gate-reset`` pass on
+       through placement only (``make pnr PNR_TOP=qtm_top
+       PNR_TARGET=place PNR_CORES=2``), with setup short by 13.9 ps at the
+       slow corner before the clock tree and no routing, so there is no
+       routed hub figure. ``make gate`` and ``make gate-reset`` pass on
        the synthesized hub netlist from unknown values, but no routed
        netlist has been simulated
    * - coverage and formal
@@ -502,20 +503,32 @@ Layout
   ``make synth`` does not. For ``qtm_fabric_tx`` this raised the synthesis
   area with macros from 6,066 µm² (a run outside the make targets) to
   6,924 µm², measured before the transmitter grew.
-* The macro placement of the hub splits the columns of one memory. The
-  first of the three register-file macros of each transmitter's store is
-  placed near the middle of the die, about 250 µm from the other two at the
-  top left corner, and the two columns of the read comparator's refetch
-  memory lie 232 µm apart on the right edge. Eleven of the 32 macros stand
-  more than 10 µm inside the core edge, the transmitters' stores 160 to
-  170 µm inside, where they cut the rows and routing around them. The
-  router's macro placer takes the flow's weights for wire length, boundary
-  and notches but does not use them. A fixed placement through the flow's
-  ``MACRO_PLACEMENT_TCL`` has not been tried. The hub's floorplan at 40%
-  utilization is 444 µm square (0.197 mm² die).
-* The hub synthesized inside ``make pnr`` had 420,662 cells and
-  60,943 µm² of standard cells at floorplan, against 52,835 µm² from
-  ``make synth``, because of the don't-use cells above.
+* In the earlier floorplan run, the macro placement of the hub split the
+  columns of one memory. The first of the three register-file macros of
+  each transmitter's store was placed near the middle of the die, about
+  250 µm from the other two at the top left corner, and the two columns of
+  the read comparator's refetch memory lay 232 µm apart on the right edge.
+  Eleven of the 32 macros stood more than 10 µm inside the core edge, the
+  transmitters' stores 160 to 170 µm inside, where they cut the rows and
+  routing around them. The router's macro placer takes the flow's weights
+  for wire length, boundary and notches but does not use them. The macro
+  placement of the latest run (35 macros) has not been examined, and a
+  fixed placement through the flow's ``MACRO_PLACEMENT_TCL`` has not been
+  tried.
+* The hub synthesized inside ``make pnr`` has 405,899 cells and
+  59,169 µm² of standard cells at floorplan (420,662 cells and
+  60,943 µm² in the earlier run), against 52,835 µm² from ``make synth``,
+  because of the don't-use cells above. After placement it has 459,633
+  instances and 62,534 µm² of standard cells at 41.8% utilization of a
+  440 µm square die (0.194 mm²).
+* The placed hub misses setup by 13.9 ps at the slow corner (4 ends,
+  31.7 ps in all), with ideal clocks and before the timing repair of the
+  later stages. The worst path runs from the input port ``f1_tx_tready``,
+  whose maximum input delay is a quarter of the period, to
+  ``u_read_cmp.state_parity_q[21]``. Hold is short by 21.0 ps at 576 ends
+  before the clock tree, which is where hold repair runs. The hub has not
+  been taken through the clock tree and routing, which would take longer
+  than the time left for this run.
 * A unit's ports are the edge of its layout, so its port paths have no
   register at the other end. The minimum and maximum delays stand for one,
   but the hub's own figures may differ and have not been measured.

@@ -132,7 +132,7 @@ constraints. `PNR_TOP=qtm_top` lays out the whole hub.
 ```
 make pnr PNR_CORES=2                         # qtm_read_cmp_desc, to GDS
 make pnr PNR_TOP=qtm_fabric_tx PNR_CORES=2   # one fabric transmitter
-make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan PNR_CORES=2
+make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2
 make pnr-eq PNR_TOP=qtm_fabric_tx
 ```
 
@@ -246,9 +246,12 @@ cells without fill on a 1,741 µm² die, `qtm_fabric_tx` (60,566 cells,
 three macros) in 22 minutes, with 10,283 µm² of standard cells on a
 22,569 µm² die, and `qtm_pio_voter` (28,920 cells, no macro) in 11
 minutes, with 4,975 µm² of standard cells on an 11,062 µm² die. The hub
-itself went only through synthesis, floorplan and macro placement in an
-earlier run (`make pnr PNR_TOP=qtm_top PNR_TARGET=floorplan PNR_CORES=2`,
-13 minutes), so its summary fails for want of the later reports. `make gate` and `make gate-reset` ran on the
+itself went through synthesis and placement (`make pnr PNR_TOP=qtm_top
+PNR_TARGET=place PNR_CORES=2`, 29 minutes) and not further, so its summary
+fails for want of the later reports. After placement it has 459,633
+instances and 62,534 µm² of standard cells on a 0.194 mm² die, and misses
+setup by 13.9 ps at the slow corner before the clock tree
+(`tools/logs/pnr_qtm_top.txt`). `make gate` and `make gate-reset` ran on the
 flat netlist of `make synth` (392,761 cells) in 2 minutes and 1 minute. No
 routed netlist has been simulated. `make gate-check` confirmed that the
 reset check fails on each of its two deliberate test bugs.
