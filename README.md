@@ -220,7 +220,7 @@ pipelines) are not checked.
 | standard-cell area | at most 0.05 mm² | 0.0515 mm² (51,511 µm², 392,761 cells) in the flat run, 51,402 µm² in the run that keeps the hierarchy, by unit in `doc/known_issues.rst`, missed | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
 | clock | 450 MHz (2,222 ps) at the slow corner | met with 69 ps to spare by the layout estimate of synthesis | `make synth` |
-| setup after layout, slow and fast corner | no negative slack at 2,222 ps | met in the three units laid out: +325.5 ps and +700.6 ps (`qtm_read_cmp_desc`), +56.6 ps and +569.9 ps (`qtm_fabric_tx`), +87.8 ps and +562.0 ps (`qtm_pio_voter`); the hub is not laid out | `make pnr PNR_CORES=2` |
+| setup after layout, slow and fast corner | no negative slack at 2,222 ps | met in the three units laid out: +325.5 ps and +700.6 ps (`qtm_read_cmp_desc`), +56.6 ps and +569.9 ps (`qtm_fabric_tx`), +87.8 ps and +562.0 ps (`qtm_pio_voter`); the hub went through placement only, -13.9 ps at the slow corner before the clock tree | `make pnr PNR_CORES=2` |
 | hold after layout, slow and fast corner | no negative slack | met in the same units: +55.9 ps and +21.0 ps (`qtm_read_cmp_desc`), +30.3 ps and +10.2 ps (`qtm_fabric_tx`), +54.3 ps and +13.2 ps (`qtm_pio_voter`) | `make pnr PNR_CORES=2` |
 | DRC violations after routing | none | 0 in all three units | `make pnr PNR_CORES=2` |
 | routed netlist equal to the RTL | equivalence passes (exit 0) | passed for all three units | `make pnr-eq` |
