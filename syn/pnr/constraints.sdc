@@ -17,8 +17,9 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 set input_min 40
 
 # A neighbour's register captures each output. Its hold time at the fast
-# corner is under 6 ps; 10 ps is kept and the wire is given no credit.
-set output_min 10
+# corner is up to 15 ps for clock and data transitions up to 40 ps, and the
+# wire is given no credit. A hold time enters as a negative minimum delay.
+set output_min -15
 
 # Collect the data inputs
 set data_inputs {}

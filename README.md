@@ -154,7 +154,7 @@ The configuration and the constraints hold these settings.
 |---|---|
 | clock `clk_i` | 2,222 ps, 60 ps uncertainty for setup and 20 ps for hold |
 | data inputs | max delay 555.5 ps, min delay 40 ps |
-| data outputs | max delay 555.5 ps, min delay 10 ps |
+| data outputs | max delay 555.5 ps, min delay -15 ps |
 | `rst_ni` | untimed, because the reset is not buffered before placement |
 | corners | WC (SS, 0.63 V, 100 °C) for setup and BC (FF, 0.77 V, 25 °C) for hold |
 | macros | every macro of `syn/macros.txt`, 2 µm halo |
@@ -168,8 +168,9 @@ do not model. The minimum delays stand for a register of the neighbouring
 unit at each port. An input changes no earlier than the clock-to-Q of the
 smallest flip-flop at the fast corner (about 34 ps at a light load) plus 5 ps
 of wire. An output must stay stable for the hold time of the capturing
-flip-flop, under 6 ps at the fast corner, which is rounded up to 10 ps with
-no credit for the wire. The flow's own hold repair stops at buffers for 20%
+flip-flop, up to 15 ps at the fast corner for clock and data transitions up
+to 40 ps, with no credit for the wire. A hold time enters the constraints
+as a negative minimum output delay, so the value is -15 ps. The flow's own hold repair stops at buffers for 20%
 of the instance count, which left the paths from input ports to the end of a
 unit's clock tree short of hold, so the second pass raises that limit.
 
