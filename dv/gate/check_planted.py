@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the reset check on copies of the hub netlist with deliberate test bugs, each of which it must catch."""
+"""Reset check against its deliberate test bugs."""
 
 import os
 import re
