@@ -526,9 +526,11 @@ Layout
   later stages. The worst path runs from the input port ``f1_tx_tready``,
   whose maximum input delay is a quarter of the period, to
   ``u_read_cmp.state_parity_q[21]``. Hold is short by 21.0 ps at 576 ends
-  before the clock tree, which is where hold repair runs. The hub has not
-  been taken through the clock tree and routing, which would take longer
-  than the time left for this run.
+  before the clock tree, which is where hold repair runs. That run was made
+  before the minimum output delay was corrected from +10 ps to -15 ps, so
+  its hold figure is the looser one. The hub has not been taken through the
+  clock tree and routing, which would take longer than the time left for
+  this run.
 * A unit's ports are the edge of its layout, so its port paths have no
   register at the other end. The minimum and maximum delays stand for one,
   but the hub's own figures may differ and have not been measured.
