@@ -496,7 +496,7 @@ Layout
   layout figure of the hub will miss it by more.
 * The transmitter has grown from 47,567 to 60,566 cells since the earlier
   layout, so ``qtm_fabric_tx`` is now itself past 40,000 cells. It was
-  still laid out whole, as one unit, in 22 minutes on two threads with its
+  still laid out whole, as one unit, in 11 minutes on two threads with its
   synthesis.
 * The synthesis inside ``make pnr`` avoids the platform's don't-use cells
   (drive strengths below 1, scan flip-flops and clock gates), which

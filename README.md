@@ -241,12 +241,14 @@ transmitters, and `doc/known_issues.rst` gives the area of each unit and the
 units that would have to change.
 
 The layout figures are those of three units, each taken to GDS by `make
-pnr` on two threads of a heavily loaded machine: `qtm_read_cmp_desc` (1,175
-cells, four register-file macros) in 10 minutes, with 271 µm² of standard
-cells without fill on a 1,741 µm² die, `qtm_fabric_tx` (60,566 cells,
-three macros) in 22 minutes, with 10,283 µm² of standard cells on a
-22,569 µm² die, and `qtm_pio_voter` (28,920 cells, no macro) in 11
-minutes, with 4,975 µm² of standard cells on an 11,062 µm² die. The hub
+pnr` on two threads of a shared machine: `qtm_read_cmp_desc` (1,175 cells,
+four register-file macros) in 5 minutes, with 271 µm² of standard cells
+without fill on a 1,741 µm² die, `qtm_fabric_tx` (60,566 cells, three
+macros) in 11 minutes, with 10,283 µm² of standard cells on a 22,569 µm²
+die, and `qtm_pio_voter` (28,920 cells, no macro) in 6 minutes, with
+4,975 µm² of standard cells on an 11,062 µm² die. The same figures came out
+of the first runs with the output minimum delay at +10 ps, made on a more
+heavily loaded machine in 10, 22 and 11 minutes. The hub
 itself went through synthesis and placement (`make pnr PNR_TOP=qtm_top
 PNR_TARGET=place PNR_CORES=2`, 29 minutes) and not further, so its summary
 fails for want of the later reports. After placement it has 459,633
