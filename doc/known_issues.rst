@@ -47,16 +47,16 @@ Targets
        ``qtm_read_cmp_desc`` (1,175 cells, four register-file macros),
        ``qtm_fabric_tx`` (60,566 cells, three macros) and ``qtm_pio_voter``
        (28,920 cells) to GDS with no DRC violation after routing and setup
-       and hold met at both corners (see *Layout* below). That every net is routed has not been checked apart
-       from the router's own report. ``make pnr-eq`` proved all three
-       routed netlists equal to their RTL (exit 0, registers matched freely, macros
-       compared at their pins). The hub itself went
-       through placement only (``make pnr PNR_TOP=qtm_top
-       PNR_TARGET=place PNR_CORES=2``), with setup short by 13.9 ps at the
-       slow corner before the clock tree and no routing, so there is no
-       routed hub figure. ``make gate`` and ``make gate-reset`` pass on
-       the synthesized hub netlist from unknown values, but no routed
-       netlist has been simulated
+       and hold met at both corners (see *Layout* below). That every net is
+       routed has not been checked apart from the router's own report.
+       ``make pnr-eq`` proved all three routed netlists equal to their RTL
+       (exit 0, registers matched freely, macros compared at their pins).
+       The hub itself went through placement only (``make pnr
+       PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with setup short by
+       13.9 ps at the slow corner before the clock tree and no routing, so
+       there is no routed hub figure. ``make gate`` and ``make gate-reset``
+       pass on the synthesized hub netlist from unknown values, but no
+       routed netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
      - coverage not measured over the whole list: ``make coverage`` exists,
