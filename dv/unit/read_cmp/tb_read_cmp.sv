@@ -142,9 +142,13 @@ module tb_read_cmp;
     end
   end
 
-  assign buf_rx.req_valid = rx_valid;
-  assign buf_rx.req_write = 1'b0;
-  assign buf_rx.req_addr = rx_addr;
+  // Fill writes share the rx port with the contending reads
+  bit fill_valid;
+  logic [BufAddrWidth-1:0] fill_addr;
+
+  assign buf_rx.req_valid = rx_valid || fill_valid;
+  assign buf_rx.req_write = fill_valid;
+  assign buf_rx.req_addr = fill_valid ? fill_addr : rx_addr;
   assign buf_rx.req_wdata = '0;
   assign buf_rx.req_wpar = '0;
   assign buf_repl.req_valid = repl_valid;
@@ -787,6 +791,8 @@ module tb_read_cmp;
     live_q = live;
     probation_q = probation;
     contend_slice = -1;
+    fill_valid = 1'b0;
+    fill_addr = '0;
     contend_waits = 0;
     contend_word = 5;
     contend_always = 1'b0;
@@ -1041,7 +1047,25 @@ module tb_read_cmp;
     if (promote_waits == 0) fail("promotion under contention: no takeover waited for a bank");
   endtask
 
+  // Write every buffer word once before the contending clients read words that no slice has
+  // written. An unwritten word is X in the simulator, which hides its ECC error, but random or
+  // zero in Verilator, where it raises the buffer's fatal flag.
+  task automatic fill_buffer();
+    restart(3'b111, 3'b000);
+    for (int a = 0; a < 2 ** BufAddrWidth; a++) begin
+      @(negedge clk);
+      fill_valid = 1'b1;
+      fill_addr  = BufAddrWidth'(a);
+      @(posedge clk);
+      while (!buf_rx.req_ready) @(posedge clk);
+    end
+    @(negedge clk);
+    fill_valid = 1'b0;
+    repeat (10) @(posedge clk);
+  endtask
+
   task automatic test_contend();
+    fill_buffer();
     for (int i = 0; i < 6; i++) begin
       contended_read("tmr other dissents, banks contended", 3'b111, 3'b000, 0, 0);
       contended_read("dmr probation on other, banks contended", 3'b110, 3'b100, 1, 1);
@@ -1480,6 +1504,7 @@ module tb_read_cmp;
   initial begin
     cfg = '0;
     contend_slice = -1;
+    fill_valid = 1'b0;
     contend_waits = 0;
     contend_word = 5;
     contend_always = 1'b0;
