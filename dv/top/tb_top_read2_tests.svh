@@ -64,9 +64,9 @@ task automatic test_read_deep_lossy(); /*verilator no_inline_task*/
   int unsigned total = 160;
   int unsigned window = 16;
   int issued[NumPorts] = '{0, 0};
-  bit loading = 1;
   int unsigned retries;
   int unsigned dups;
+  loading = 1;
   void'($value$plusargs("reads=%d", total));
   cfg.fault_drop_percent = 3;
   cfg.fault_dup_percent = 3;
@@ -222,11 +222,11 @@ task automatic test_read_voteout_busy(); /*verilator no_inline_task*/
   string role = "other";
   string how = "error";
   int victim;
-  bit loading = 1;
   int window = 8;
   longint hit = -1;
   bit [MemAddrWidth-1:0] hit_addr;
   longint first[NumSlices];
+  loading = 1;
   void'($value$plusargs("victim=%s", role));
   void'($value$plusargs("how=%s", how));
   victim = role == "reference" ? 0 : 1;
@@ -621,7 +621,6 @@ endfunction
 task automatic test_join_stall_rate(); /*verilator no_inline_task*/
   localparam int unsigned Span = 3000;
   int log_start;
-  bit loading = 1;
   longint stalled;
   longint dropped = -1;
   longint gap_max = 0;
@@ -630,6 +629,7 @@ task automatic test_join_stall_rate(); /*verilator no_inline_task*/
   real rate_during;
   real rate_after;
   bit [ApbDataWidth-1:0] status;
+  loading = 1;
   cfg.mem_write_timeout = 3000;
   cfg.peer_ack_timeout = 600;
   cfg.peer_window = 16;

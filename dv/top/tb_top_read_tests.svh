@@ -235,7 +235,7 @@ task automatic test_pio_latency_rsp_load(); /*verilator no_inline_task*/
   int queued_worst = 0;
   int queued_seen[MaxQueued+2] = '{default: 0};
   int passes = 0;
-  bit loading = 1;
+  loading = 1;
   cfg.weight_read = 0;
   cfg.weight_local = 0;
   cfg.weight_bad = 0;

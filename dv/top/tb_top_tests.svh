@@ -5,6 +5,10 @@ qtm_env env;
 string test_name;
 int test_errors;
 
+// Run flag of the forked load loops. Keep it out of the tasks, because in Verilator a forked loop
+// never sees a later write to a local variable of the task that forked it.
+bit loading;
+
 // Count a test-level failure
 function automatic void fail(string text);
   $error("%s: %s", test_name, text);
