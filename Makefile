@@ -25,16 +25,16 @@ lint:
 	@echo "lint: register header"
 	$(PYTHON) scripts/gen_regs.py --check
 
-# Every test in the simulator, then the tests of dv/verilator.list in Verilator
+# Every test in the simulator, then every test in the Verilator coverage build
 test:
 	QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py
-	$(PYTHON) dv/run_tests.py --verilator --quick-build --list dv/verilator.list
+	$(PYTHON) dv/run_tests.py --coverage
 
 # Every test in Verilator without coverage
 verilator:
 	$(PYTHON) dv/run_tests.py --verilator
 
-# Line, branch and functional coverage of every test in a Verilator coverage build, outside CI
+# Line, branch and functional coverage of the last make test, or of a new coverage run
 .PHONY: coverage
 coverage:
 	$(PYTHON) dv/coverage_report.py

@@ -1,16 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and functional coverage of the design over the whole test list.
-
-Reads the per-test coverage data that `run_tests.py --coverage` leaves in
-build/coverage/data (and runs it first if that run is missing or older than
-the sources), merges the data of every test that passed with
-verilator_coverage, and reports lines and branches per RTL folder against the
-90% target, the exclusions of dv/cover/exclusions.txt with their reasons, and
-every cover point of dv/cover/qtm_cover.sv with the first test that hit it.
-Exits 1 when a unit is below target or any input is missing. With --partial
-it reports the tests of the last coverage run as they are, which is for
-subsets during development and never meets the target by itself.
-"""
+"""Line, branch and functional coverage report of the Verilator run."""
 
 import os
 import re

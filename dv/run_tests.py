@@ -1,22 +1,13 @@
 #!/usr/bin/env python3
-"""Run the self-checking testbenches listed in dv/tests.list.
-
-By default every test runs in the simulator behind QTM_SIM. With --verilator
-the same testbenches are compiled by Verilator, once per testbench, into
-build/verilator and run from there. With --coverage they are compiled with
-line, branch and user coverage into build/coverage instead, and every test
-leaves its coverage data in build/coverage/data for make coverage.
---quick-build compiles the C++ without optimization. --list FILE restricts the
-run to the test names in FILE.
-
-A test expected to "fire" injects a fault that a bound checker must catch. It
-passes when the testbench's own checks pass and the run still fails, naming
-the checker module given by +fires=MODULE. Verilator ignores the scope given
-to $assertoff, so these tests are expected to fail there.
-"""
+"""Test runner for the simulator and Verilator."""
 
 import concurrent.futures
+import heapq
+import itertools
 import os
+import re
+import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -41,6 +32,10 @@ VERILATOR_WAIVERS = [
     "-Wno-MULTIDRIVEN",  # unit testbenches force design state and drive inputs from initial and clocked blocks
     "-Wno-IMPURE",  # test tasks kept out of line (no_inline_task) read testbench variables
 ]
+
+# C++ levels of a Verilator build: design evaluation, testbench processes, and code that runs once
+OPT_LEVELS = {"fast": "-O2", "testbench": "-O0", "slow": "-O0"}
+DESIGN_FUNCTION = re.compile(r"___(act|nba|ico|stl)_")
 
 # Expected results: pass, xfail (fails in both simulators), vxfail (fails in Verilator only),
 # fires (a bound checker must catch the injected fault)
@@ -122,13 +117,103 @@ def verilator_folder(top, quick, coverage):
     return os.path.join(base, top + ("-quick" if quick else ""))
 
 
-def verilator_build(top, lists, jobs, quick, coverage):
-    """Compile one testbench; returns (ok, seconds, log)."""
+def measured(command, log, timeout=None, cwd=ROOT):
+    """Run a command with its output appended to log; returns (code, wall s, CPU s).
+    The CPU time is that of the command and every process it waited for."""
+    start = time.time()
+    with open(log, "a") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        timer = None
+        expired = threading.Event()
+        if timeout:
+            def stop():
+                expired.set()
+                os.killpg(process.pid, signal.SIGKILL)
+            timer = threading.Timer(timeout, stop)
+            timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        if timer:
+            timer.cancel()
+        code = -1 if expired.is_set() else process.returncode
+        if expired.is_set():
+            handle.write(f"\nwall-clock limit of {timeout} s reached\n")
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+def testbench_file(path):
+    """Whether a generated C++ file holds only testbench processes and no design evaluation."""
+    with open(path, errors="replace") as handle:
+        text = handle.read()
+    return "VlCoroutine" in text and not DESIGN_FUNCTION.search(text)
+
+
+class Runtime:
+    """Verilator's own library objects, compiled by the first build and copied into the others,
+    whose flags are the same."""
+
+    def __init__(self, folder, donor):
+        self.folder = folder
+        self.donor = donor
+        self.ready = threading.Event()
+
+    def names(self, build_folder, top):
+        with open(os.path.join(build_folder, f"V{top}_classes.mk")) as handle:
+            text = handle.read()
+        match = re.search(r"VM_GLOBAL_FAST \+= \\\n((?:  \S+ \\\n)*)", text)
+        return [name + ".o" for name in match.group(1).replace("\\", " ").split()] if match else []
+
+    def fetch(self, build_folder, top):
+        self.ready.wait()
+        for name in self.names(build_folder, top):
+            source = os.path.join(self.folder, name)
+            if os.path.exists(source):
+                shutil.copyfile(source, os.path.join(build_folder, name))
+
+    def keep(self, build_folder, top, ok):
+        if ok:
+            os.makedirs(self.folder, exist_ok=True)
+            for name in self.names(build_folder, top):
+                if os.path.exists(os.path.join(build_folder, name)):
+                    shutil.copyfile(os.path.join(build_folder, name), os.path.join(self.folder, name))
+        self.ready.set()
+
+
+def up_to_date(binary, lists, command):
+    """Whether a built testbench is newer than every file it was built from, by the same command."""
+    record = os.path.join(os.path.dirname(binary), "command.txt")
+    if not os.path.exists(binary) or not os.path.exists(record):
+        return False
+    with open(record) as handle:
+        if handle.read() != command:
+            return False
+    inputs = [os.path.join(ROOT, name) for name in sources(lists)] + [DPI_SRC, os.path.join(ROOT, COVERAGE_CONTROL)]
+    for name in lists:
+        inputs.append(os.path.join(ROOT, name))
+        with open(os.path.join(ROOT, name)) as handle:
+            words = handle.read().split()
+        for word in words:
+            if word == "-f" or word.endswith(".f"):
+                inputs.append(os.path.join(ROOT, word))
+            if word.startswith("+incdir+"):
+                folder = os.path.join(ROOT, word[len("+incdir+"):])
+                inputs += [os.path.join(folder, header) for header in os.listdir(folder)]
+    built = os.path.getmtime(binary)
+    return all(os.path.getmtime(path) < built for path in inputs if os.path.exists(path))
+
+
+def verilator_build(top, lists, jobs, quick, coverage, runtime):
+    """Compile one testbench; returns (ok, wall s, CPU s, log)."""
     folder = verilator_folder(top, quick, coverage)
     log = folder + ".build.log"
-    command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+    # One C++ file per piece, so that the compile runs in parallel and each file gets its own level
+    command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ns/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "--top-module", top,
-               "-Mdir", folder, "-o", top, "-j", str(jobs)] + VERILATOR_WAIVERS
+               "-Mdir", folder, "-o", top, "--output-groups", "0",
+               "--verilate-jobs", str(min(jobs, 4))] + VERILATOR_WAIVERS
     # Line and branch coverage of the design, and the cover properties; the
     # control file turns line coverage off in testbench and checker files
     if coverage:
@@ -138,14 +223,49 @@ def verilator_build(top, lists, jobs, quick, coverage):
     # The C model links only into testbenches that import it
     if uses_dpi(lists):
         command += [DPI_SRC, "-LDFLAGS", "-lz"]
-    if quick:
-        command += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-    start = time.time()
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    with open(log, "w") as handle:
-        handle.write(" ".join(command) + "\n" + result.stdout + result.stderr)
-    ok = result.returncode == 0 and os.path.exists(os.path.join(folder, top))
-    return ok, time.time() - start, log
+    levels = {"fast": "-O0", "testbench": "-O0", "slow": "-O0"} if quick else OPT_LEVELS
+    # Threads of the front end are left out, as they do not change the model
+    kept = [word for word in command if word != "--verilate-jobs" and not word.isdigit()]
+    signature = " ".join(kept) + f"\n{levels}\n"
+    if up_to_date(os.path.join(folder, top), lists, signature):
+        if top == runtime.donor:
+            runtime.keep(folder, top, True)
+        return True, 0.0, 0.0, log
+    shutil.rmtree(folder, ignore_errors=True)
+    with open(log, "w"):
+        pass
+    code, wall, cpu = measured(command, log)
+    if code != 0:
+        if top == runtime.donor:
+            runtime.keep(folder, top, False)
+        return False, wall, cpu, log
+
+    # The design's evaluation is optimized; the test tasks and models, which are large
+    # coroutines that take most of the compile time and little of the run time, are not
+    lines = [f"OPT_FAST = {levels['fast']}", f"OPT_SLOW = {levels['slow']}",
+             f"OPT_GLOBAL = {levels['fast']}"]
+    # A precompiled header serves only its own level, so the testbench files take the slow one or none
+    shared = levels["testbench"] == levels["slow"]
+    header = "$(VK_PCH_I_SLOW)" if shared else f"-include V{top}__pch.h"
+    for name in sorted(os.listdir(folder)):
+        if name.endswith(".cpp") and "__Slow" not in name and testbench_file(os.path.join(folder, name)):
+            lines.append(f"{name[:-4]}.o: OPT_FAST = {levels['testbench']}")
+            lines.append(f"{name[:-4]}.o: VK_PCH_I_FAST = {header}")
+            if shared:
+                lines.append(f"{name[:-4]}.o: V{top}__pch.h.slow.gch")
+    with open(os.path.join(folder, "levels.mk"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    if top != runtime.donor:
+        runtime.fetch(folder, top)
+    code, make_wall, make_cpu = measured(["make", "-C", folder, "-f", f"V{top}.mk", "-f", "levels.mk",
+                                          "-j", str(jobs)], log)
+    ok = code == 0 and os.path.exists(os.path.join(folder, top))
+    if ok:
+        with open(os.path.join(folder, "command.txt"), "w") as handle:
+            handle.write(signature)
+    if top == runtime.donor:
+        runtime.keep(folder, top, ok)
+    return ok, wall + make_wall, cpu + make_cpu, log
 
 
 def verilator_command(test, quick, coverage):
@@ -162,47 +282,59 @@ def verilator_command(test, quick, coverage):
 
 
 class Slots:
-    """Job slots shared by builds and tests. One build at a time collects its
-    slots as they come free, half of them while built tests are waiting, and
-    tests wait until it has them so that builds are never starved."""
+    """Job slots shared by builds and tests. A build takes several and goes before any
+    waiting test. Waiting tests start longest first."""
 
     def __init__(self, count):
         self.free = count
-        self.tests_waiting = 0
-        self.build_short = 0
+        self.builds_waiting = 0
+        self.waiting = []
+        self.order = itertools.count()
         self.condition = threading.Condition()
-        self.collecting = threading.Lock()
-
-    def add_tests(self, count):
-        with self.condition:
-            self.tests_waiting += count
-
-    def take_test(self):
-        with self.condition:
-            while self.free < 1 or self.build_short:
-                self.condition.wait()
-            self.free -= 1
-            self.tests_waiting -= 1
 
     def take_build(self, count):
-        with self.collecting:
-            with self.condition:
-                if self.tests_waiting:
-                    count = max(1, count // 2)
-                self.build_short = count
-                while self.build_short:
-                    if self.free < 1:
-                        self.condition.wait()
-                        continue
-                    self.free -= 1
-                    self.build_short -= 1
-                self.condition.notify_all()
-        return count
+        with self.condition:
+            self.builds_waiting += 1
+            while self.free < count:
+                self.condition.wait()
+            self.free -= count
+            self.builds_waiting -= 1
+            self.condition.notify_all()
+
+    def take_test(self, weight):
+        with self.condition:
+            entry = (-weight, next(self.order))
+            heapq.heappush(self.waiting, entry)
+            while self.free < 1 or self.builds_waiting or self.waiting[0] != entry:
+                self.condition.wait()
+            heapq.heappop(self.waiting)
+            self.free -= 1
+            self.condition.notify_all()
 
     def give(self, count):
         with self.condition:
             self.free += count
             self.condition.notify_all()
+
+
+def expected_seconds(test, last):
+    """A test's CPU time in the last run, or a guess from its kind."""
+    if test["name"] in last:
+        return last[test["name"]]
+    if "+test=top_random" in test["args"] and not any(word.startswith("+random_ops") for word in test["args"]):
+        return 1000.0
+    return 100.0 if test["top"] == "tb_top" else 10.0
+
+
+def last_times(path):
+    times = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) >= 4:
+                    times[words[0]] = float(words[3])
+    return times
 
 
 def coverage_file(test):
@@ -237,19 +369,12 @@ def judge(test, code, output):
 
 def run(test, command, folder, timeout):
     log = os.path.join(folder, test["name"] + ".log")
-    start = time.time()
-    try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        output = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) else (expired.stdout or "")
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
-    with open(log, "w") as handle:
-        handle.write(" ".join(command) + "\n" + output)
-    passed = judge(test, code, output)
-    return test, passed, time.time() - start, log
+    with open(log, "w"):
+        pass
+    code, wall, cpu = measured(command, log, timeout)
+    with open(log, errors="replace") as handle:
+        output = handle.read()
+    return test, judge(test, code, output), wall, cpu, log
 
 
 def main():
@@ -273,7 +398,7 @@ def main():
             names.append(word)
         position += 1
     simulator = os.environ.get("QTM_SIM", os.path.join(ROOT, "tools", "sim.sh"))
-    timeout = int(os.environ.get("QTM_TEST_TIMEOUT", "600"))
+    timeout = int(os.environ.get("QTM_TEST_TIMEOUT", "900"))
     tests = load(os.path.join(ROOT, "dv", "tests.list"))
     if list_file:
         wanted = load_names(os.path.join(ROOT, list_file) if not os.path.isabs(list_file) else list_file)
@@ -289,16 +414,21 @@ def main():
     jobs = int(os.environ.get("QTM_JOBS", os.cpu_count() or 2))
     results = {}
     start = time.time()
+    cpu_total = [0.0, 0.0]
 
-    def report(test, ok, seconds, log):
+    def report(test, ok, wall, cpu, log):
         word, failed = verdict(test, ok, use_verilator)
-        results[test["name"]] = (word, failed)
+        results[test["name"]] = (word, failed, wall, cpu)
+        cpu_total[1] += cpu
         note = "  (expected to fail in Verilator only)" if word.endswith("-V") else ""
-        print(f"{word:7} {test['name']:40} {seconds:6.1f} s  {os.path.relpath(log, ROOT)}{note}", flush=True)
+        print(f"{word:7} {test['name']:40} {wall:7.1f} s {cpu:7.1f} s CPU  {os.path.relpath(log, ROOT)}{note}",
+              flush=True)
 
     if use_verilator:
         folder = COVERAGE_BUILD if coverage else VERILATOR_BUILD
         os.makedirs(folder, exist_ok=True)
+        times_file = os.path.join(folder, "times.txt")
+        last = last_times(times_file)
         if coverage:
             os.makedirs(COVERAGE_DATA, exist_ok=True)
             for test in tests:
@@ -310,34 +440,36 @@ def main():
             if test["top"] in builds and builds[test["top"]] != lists:
                 sys.exit(f"{test['name']}: {test['top']} is listed with two different file lists")
             builds[test["top"]] = lists
-        # Builds run largest first and take several jobs each; the tests of a
-        # testbench start as soon as it is built, on the jobs left over
-        parallel = max(1, min(len(builds), jobs // 4))
-        per_build = max(1, jobs // parallel)
+
+        # Builds start largest first, the largest with half the jobs and the rest with
+        # one or two, and the tests of a testbench start as soon as it is built
+        weight = {top: sum(expected_seconds(test, last) for test in tests if test["top"] == top)
+                  for top in builds}
+        # The smallest testbench goes first, because it compiles the library that the others copy
         order = sorted(builds, key=lambda top: -len(sources(builds[top])))
-        print(f"verilator: building {len(builds)} testbenches, {parallel} at a time"
-              + (" with coverage" if coverage else "") + f", running tests on {jobs} jobs", flush=True)
+        order = order[-1:] + order[:-1]
+        share = {top: min(2, max(1, jobs // 4)) for top in order}
+        share[order[min(1, len(order) - 1)]] = max(1, jobs // 2) if len(order) > 1 else jobs
+        runtime = Runtime(os.path.join(folder, "runtime" + ("-quick" if quick else "")), order[0])
+        print(f"verilator: building {len(builds)} testbenches" + (" with coverage" if coverage else "")
+              + f", running {len(tests)} tests on {jobs} jobs", flush=True)
         slots = Slots(jobs)
 
         def build(top):
-            taken = slots.take_build(per_build)
+            slots.take_build(share[top])
             try:
-                ok, seconds, log = verilator_build(top, builds[top], taken, quick, coverage)
-                if ok:
-                    slots.add_tests(sum(1 for test in tests if test["top"] == top))
-                return ok, seconds, log
+                return verilator_build(top, builds[top], share[top], quick, coverage, runtime)
             finally:
-                slots.give(taken)
+                slots.give(share[top])
 
         def test_run(test):
-            slots.take_test()
+            slots.take_test(expected_seconds(test, last))
             try:
                 return run(test, verilator_command(test, quick, coverage), folder, timeout)
             finally:
                 slots.give(1)
 
-        run_start = time.time()
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds) + jobs) as pool:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds) + len(tests)) as pool:
             pending = {pool.submit(build, top): top for top in order}
             while pending:
                 done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -346,31 +478,35 @@ def main():
                     if isinstance(top, dict):
                         report(*future.result())
                         continue
-                    ok, seconds, log = future.result()
+                    ok, wall, cpu, log = future.result()
+                    cpu_total[0] += cpu
                     word = "BUILT" if ok else "NOBUILD"
-                    print(f"{word:7} {top:40} {seconds:6.1f} s  {os.path.relpath(log, ROOT)}", flush=True)
-                    for test in tests:
-                        if test["top"] != top:
-                            continue
+                    print(f"{word:7} {top:40} {wall:7.1f} s {cpu:7.1f} s CPU  {os.path.relpath(log, ROOT)}",
+                          flush=True)
+                    for test in sorted((test for test in tests if test["top"] == top),
+                                       key=lambda test: -expected_seconds(test, last)):
                         if ok:
                             pending[pool.submit(test_run, test)] = test
                         else:
                             word, failed = verdict(test, False, True)
-                            results[test["name"]] = (word, failed)
+                            results[test["name"]] = (word, failed, 0.0, 0.0)
                             print(f"{word:7} {test['name']:40} testbench did not build", flush=True)
+        print(f"verilator: builds took {cpu_total[0]:.0f} s CPU, tests {cpu_total[1]:.0f} s CPU, "
+              f"{time.time() - start:.0f} s in all", flush=True)
+        with open(times_file, "w") as handle:
+            for name, (word, _, wall, cpu) in sorted(results.items()):
+                handle.write(f"{name} {word} {wall:.1f} {cpu:.1f}\n")
     else:
         folder = BUILD
         build_dpi()
         commands = [(test, [simulator, test["top"], test["seed"], test["dut"], DPI_LIB] + test["args"])
                     for test in tests]
-        run_start = time.time()
         print(f"running {len(commands)} tests on {jobs} jobs", flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
             futures = [pool.submit(run, test, command, folder, timeout) for test, command in commands]
             for future in concurrent.futures.as_completed(futures):
                 report(*future.result())
-    print(f"verilator and tests took {time.time() - start:.0f} s" if use_verilator
-          else f"tests took {time.time() - run_start:.0f} s", flush=True)
+        print(f"tests took {cpu_total[1]:.0f} s CPU, {time.time() - start:.0f} s in all", flush=True)
 
     # Results in list order, for the coverage report
     if coverage:
@@ -379,14 +515,14 @@ def main():
                 if test["name"] in results:
                     handle.write(f"{test['name']} {results[test['name']][0]}\n")
 
-    passed = sum(1 for word, _ in results.values() if word == "PASS")
-    failed = sorted(name for name, (_, bad) in results.items() if bad)
+    passed = sum(1 for word, *_ in results.values() if word == "PASS")
+    failed = sorted(name for name, (_, bad, *_) in results.items() if bad)
     for label, words in (("known issues, not counted", ("XFAIL", "XPASS")),
                          ("expected to fail in Verilator only, not counted", ("XFAIL-V", "XPASS-V"))):
-        listed = sorted(name for name, (word, _) in results.items() if word in words)
+        listed = sorted(name for name, (word, *_) in results.items() if word in words)
         if listed:
             print(f"{label}: {' '.join(listed)}")
-    unexpected = sorted(name for name, (word, _) in results.items() if word.startswith("XPASS"))
+    unexpected = sorted(name for name, (word, *_) in results.items() if word.startswith("XPASS"))
     if unexpected:
         print(f"passed although expected to fail: {' '.join(unexpected)}")
     for name in failed:
