@@ -1006,6 +1006,7 @@ module tb_read_cmp;
   task automatic test_leave();
     string rows[4] = '{"compare waits, vote-out", "reference write waits, vote-out",
                        "compare waits, R error", "reference write waits, R error"};
+    fill_buffer();
     for (int r = 0; r < 4; r++) begin
       int hits = 0;
       for (int i = 0; i < 12 && hits < 3; i++) begin
@@ -1019,6 +1020,7 @@ module tb_read_cmp;
   // The reference leaves while the others wait at its stored word, and the takeover write meets
   // a bank that another client holds
   task automatic test_promote_contend();
+    fill_buffer();
     for (int i = 0; i < 6; i++) begin
       int slot;
       longint unsigned addr;
