@@ -559,42 +559,49 @@ Verification
   the runner now also fails a Verilator run that printed ``%Error``. The
   fault-injection tests (expectation ``fires``), which need ``$assertoff``
   with a scope that Verilator ignores, are expected to fail there.
-* Every testbench builds in Verilator, and ``make verilator`` and ``make
-  coverage`` run every test of ``dv/tests.list`` there, but outside CI:
-  the first full coverage run, on a machine loaded by other jobs, took
-  2,367 s to build ``tb_top`` and 3,387 s to build ``tb_fabric_tx`` and
-  did not finish within 80 minutes, which does not fit the CI budget.
-  ``make test`` runs the tests of ``dv/verilator.list`` there. The
-  differences between the two simulators found so far were in the
-  testbenches and are fixed (test plan, section *Running the tests*). The
-  tests in the items below are marked ``vxfail``, expected to fail in
-  Verilator only, and the Verilator run prints them as ``XFAIL-V``. The
-  results were seen before the transmitter and read-path changes and the
-  runner's ``%Error`` check, and have not been repeated since.
-* ``top_pio_latency_rsp_load`` and ``top_pio_latency_rsp_load_seed2``. In
-  Verilator the slices finish every op by cycle 13,400, but one packet that
-  peer 0 sent is never acknowledged, so the test waits for it
-  until the runner's wall-clock limit of 600 s stops it (near cycle 260,000).
-  Whether the testbench or the design is at fault has not been found. Both
-  pass in the simulator.
-* ``top_read_during_retry`` is marked ``vxfail``. In Verilator, before
-  resends were ordered per destination, ``EVT_DEST_DOWN`` counted 71 where
-  the test expects none. The old resend order is suspected but this has not
-  been confirmed, and the test has not been run there since.
+* ``make test`` runs every test in Verilator as well, and the tests marked
+  ``vxfail`` below are expected to fail there only. The Verilator run prints
+  them as ``XFAIL-V``, or ``XPASS-V`` when they pass. Because ``$urandom``
+  draws other values there, a test at one seed is another stimulus in each
+  simulator, so a test can fail in one only because its stimulus reached a
+  case that the other did not.
+* ``top_pio_latency_rsp_load`` is marked ``vxfail``. With Verilator's
+  stimulus a PIO write to node 20 (op 13) waited 81 cycles behind one
+  queued 512-byte response, one cycle over the test's bound of 80 (12 idle,
+  34 busy and 34 per queued response). Whether the bound or the transmitter
+  is at fault has not been decided. The test passes in the simulator, and
+  ``top_pio_latency_rsp_load_seed2`` passes in both. Before the testbench's
+  load loop was fixed (test plan, section *Running the tests*), both seeds
+  hung in Verilator instead.
 * ``top_both_links_stall`` is marked ``vxfail``. In Verilator the slices
-  finish their ops, but the cycle watchdog ends the test after 400,000
-  cycles. The cause has not been found. It passes in the simulator.
-* ``top_random_seed1`` and ``top_random_seed2`` are marked ``vxfail``,
-  because their 20,000 ops do not finish within the runner's wall-clock limit
-  of 600 s in the Verilator coverage build (7,257 and 5,523 ops were done, on
-  a machine loaded by other jobs). They pass in the simulator, and
-  ``top_random_short`` and ``top_random_brief`` pass in Verilator.
-* ``read_cmp_contend``, ``read_cmp_contend_seed2`` and ``read_cmp_rails``
-  are marked ``vxfail``. In Verilator the buffer of the comparator's unit
-  testbench raises its fatal flag from cycle 9 in the first two, and the
-  third does not see its forced compare copy on the two-rail checker. All
-  three fail from a zero start as well, so the random start state is not the
-  cause. The cause has not been found. They pass in the simulator.
+  finish all 24 ops, but the test never reaches the point where it holds
+  both links, and the cycle watchdog ends it after 400,000 cycles. It waits
+  there for the ``READ_REQ`` of op 15 to be seen at peer 0, after it has
+  made both peers drop everything. The cause has not been found. It passes
+  in the simulator.
+* ``read_cmp_rails`` is marked ``vxfail``. In Verilator the forced compare
+  copy (``u_compare_b.match_o`` held at zero for three cycles) never shows
+  on the two-rail checker, also from a zero start, while the forced verdict
+  copy does. A force on a submodule's output in a small example works in
+  Verilator 5.052, so the force itself is not known to be the cause. It
+  passes in the simulator.
+* ``top_rsp_rebind_port`` is marked ``vxfail``. In Verilator a
+  ``READ_RSP`` to peer 0 starts on the old port 26 cycles after software
+  rebinds the node to the other port, in each of the rounds (read 4 on port
+  1 at cycle 2,558 after the rebind to port 0, then reads 7, 10 and 13 the
+  same way). The test expects every response that starts after the rebind
+  on the new port. This may be a fault of the transmitters' rebind that
+  only Verilator's stimulus reaches, and it has not been traced. It passes
+  in the simulator.
+* ``top_failover_pio_latency`` and ``top_ack_burst_pio_latency`` are marked
+  ``vxfail``, because with Verilator's stimulus they never reach the case
+  they measure: no PIO packet meets a busy port in the first, and no
+  waiting PIO packet passes two or more queued ACKs in the second. Both
+  check that the case was reached and fail otherwise. They pass in the
+  simulator.
+* ``top_join_stall_rate``, which fails in the simulator, passes in
+  Verilator, where slice 0 wrote 22.38 bytes a cycle after the drop against
+  23.36 before the stall.
 * ``make coverage`` has not yet been run to its end, so the coverage target
   is not yet measured. A partial report over the 186 tests that passed in
   the first full run, without the three ``replicator`` tests, had every RTL
