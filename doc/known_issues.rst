@@ -602,21 +602,21 @@ Verification
 * ``top_join_stall_rate``, which fails in the simulator, passes in
   Verilator, where slice 0 wrote 22.38 bytes a cycle after the drop against
   23.36 before the stall.
-* ``make coverage`` has not yet been run to its end, so the coverage target
-  is not yet measured. A partial report over the 186 tests that passed in
-  the first full run, without the three ``replicator`` tests, had every RTL
-  folder at 92% of lines and 97% of branches or more (test plan, section
-  *Running the tests*). Two line ranges are
-  excluded, each with its reason in ``dv/cover/exclusions.txt``: the CRC
-  table functions of ``qtm_crc32`` and ``qtm_tx_crc``, which run only at
-  elaboration.
-* Seven cover points were missed in that partial report:
+* ``make coverage`` has not yet been run on one run of the whole list, so
+  the coverage target is measured only in part. Its report over 229
+  passing tests of the three-part Verilator run (test plan, section
+  *Running the tests*) had every RTL folder at 92.6% of lines and 96.4% of
+  branches or more. Two line ranges are excluded, each with its reason in
+  ``dv/cover/exclusions.txt``: the CRC table functions of ``qtm_crc32`` and
+  ``qtm_tx_crc``, which run only at elaboration.
+* Seven cover points were missed in that report, as in the earlier one:
   ``c_probation_clear``, ``c_verdict_dmr_reference_left``,
   ``c_verdict_simplex_refetch``, ``c_verdict_replay_refetch``,
   ``c_verdict_replay_simplex``, ``c_join_write_stall`` and
   ``c_join_dropped_on_write``. The join tests were among the tests that had
-  passed, so the two join points are not reached by ``top_join_stall`` as
-  the points are written.
+  passed, and in Verilator ``top_join_stall_rate`` passed and dropped its
+  joining slice by the memory write timeout, so the two join points do not
+  catch those cases as they are written.
 
 Other units
 ~~~~~~~~~~~

@@ -31,25 +31,47 @@ runs past its limit (400,000 cycles unless ``+watchdog=N`` is given).
 
 Every unit and top-level test also runs in Verilator 5, the simulator that
 measures line and branch coverage. ``make test`` runs the whole list in the
-simulator and then the tests of ``dv/verilator.list`` in a Verilator build
-compiled without C++ optimization (``build/verilator/TOP-quick``), so that
-every testbench that list uses keeps building there within the CI budget.
-``make coverage`` runs the whole list in Verilator, compiling each testbench
-once with line, branch and user coverage into ``build/coverage/TOP``, and
-the same run gives both the verdicts and the coverage data of every test
-(``build/coverage/data/TEST.dat``). ``make verilator`` runs the list in a
-build without coverage in ``build/verilator/TOP``. Neither runs in CI,
-because the first full coverage run took 2,367 s to build ``tb_top`` and
-3,387 s to build ``tb_fabric_tx`` on a loaded machine. You can run single
-tests in any of these builds:
+simulator and then again in Verilator, where each testbench is built once
+with line, branch and user coverage into ``build/coverage/TOP``. The same
+run gives the Verilator verdict and the coverage data of every test
+(``build/coverage/data/TEST.dat``), which ``make coverage`` reads. ``make
+verilator`` runs the list in a build without coverage in
+``build/verilator/TOP``. You can run single tests in either build:
 
 .. code-block:: text
 
    python3 dv/run_tests.py --coverage top_pio_out fabric_tx_retry
    python3 dv/run_tests.py --verilator top_pio_out
 
-The runner sets the number of parallel jobs from ``QTM_JOBS``. Builds run
-largest first, and the tests of a testbench start as soon as it is built.
+The runner sets the number of parallel jobs from ``QTM_JOBS`` and stops a
+test after ``QTM_TEST_TIMEOUT`` seconds (900 unless set), which counts as a
+failure. Every build and every test prints its wall and CPU time. A
+testbench that is newer than its sources and was built by the same command
+is kept.
+
+A Verilator build is costly, because the test tasks of ``tb_top`` and
+``tb_fabric_tx`` become coroutines of tens of thousands of lines, which the
+C++ compiler optimizes slowly. The runner therefore writes each testbench
+as separate C++ files, compiles the files that evaluate the design at
+``-O2`` and the testbench's processes and the code that runs once without
+optimization. The smallest testbench is built first and compiles
+Verilator's own library, which the other builds copy. The largest build
+gets half the jobs, and the tests of a testbench start as soon as it is
+built, longest first by the CPU time of the last run
+(``build/coverage/times.txt``).
+
+The time of ``.ci/run`` is estimated from the CPU times of the three-part
+run below (``make test``), taken on a machine loaded by other jobs, so it
+is likely high for an idle one. With eight jobs, ``tb_top`` (about 50 s of
+front end and 1,200 s of compiling on four jobs) is built in about six
+minutes, while the other 23 builds (1,521 s) share the other four jobs.
+The tests take about 7,400 s, of which the eleven random tests of 20,000
+ops take 200 to 500 s each (the eight ``top_random_lossy`` seeds counted at
+the 475 s of the two seeds with the same settings), so they need about 15.5
+minutes on eight jobs after ``tb_top`` is built, and the Verilator part
+about 22 minutes. With the simulator's 8 minutes, about 5 for lint,
+elaboration, the mutants and the models, and under a minute for ``make
+coverage``, ``.ci/run`` should take about 36 minutes.
 
 Verilator models two states only. A test whose DUT column names a module
 starts from random values in every variable without an initial value, the
@@ -137,16 +159,37 @@ both.
    * - ``$urandom`` gives other values than in the simulator for the same
        seed
      - a test at one seed is a different stimulus in the two tools
+   * - A loop forked by a task does not see a later write by that task to
+       one of its local variables in Verilator, with ``join_any`` and
+       ``join_none`` alike. Writes in the other direction are seen
+     - ``top_pio_latency_rsp_load``: the read load never stopped, so the test
+       waited for its reads until the runner stopped it.
+       ``top_read_deep_lossy``, the ``top_read_voteout_busy`` tests and
+       ``top_join_stall_rate`` have the same pattern. The flag of those loops
+       is now the testbench variable ``loading``
+   * - A RAM word that was never written is unknown in the simulator, but
+       random or zero in Verilator, and the buffer's SECDED code, which
+       folds in the address, finds no zero word valid
+     - ``read_cmp_contend``: the contending clients read words that no slice
+       had written, and Verilator raised the buffer's fatal flag, which the
+       simulator left unknown and the testbench's ``if`` took as false. The
+       test now writes every buffer word first
 
 ``replicator_four_state`` runs in Verilator, but it checks nothing more than
 ``replicator`` there, because Verilator has no unknown values.
 
-The failures of the earlier full Verilator run (``slice_port``, ``buf``,
-``rdv_irq`` and ``top_read_after_write``) were all testbench differences
-from the table above. ``top_ack_timer_backpressure`` fails in both
-simulators and is marked ``xfail``. The eleven tests that still fail in
-Verilator only are marked ``vxfail`` and listed with their reasons in
-*Known issues*. The causes of most of them have not been found.
+The whole list was run in the Verilator coverage build in three parts,
+each with ``QTM_JOBS=3`` on a machine loaded by other jobs, because the run
+was cut short once to rebuild a testbench: ``python3 dv/run_tests.py
+--coverage`` with the names of each part. The failures that came from the
+testbenches are the differences in the table above and are fixed. The
+tests marked ``vxfail`` are listed with what was seen in *Known issues*:
+the fault-injection tests, ``read_cmp_rails``, ``top_both_links_stall``,
+``top_pio_latency_rsp_load``, ``top_rsp_rebind_port``,
+``top_failover_pio_latency`` and ``top_ack_burst_pio_latency``. All but
+the fault-injection tests pass in the simulator, and the last two fail in
+Verilator only because its stimulus never reaches the case that they
+measure.
 
 Coverage
 ~~~~~~~~
@@ -166,11 +209,14 @@ exclusion and fails on one that no longer matches. The report is written to
 ``build/coverage/report.txt``, and every missed line and branch to
 ``build/coverage/missed_lines.txt``.
 
-``make coverage`` has not yet been run to its end. The figures below come
-from the first full Verilator run with coverage, read with ``python3
-dv/coverage_report.py --partial`` when 201 of the 204 tests had run: 186
-had passed and count, 15 had failed or were expected to fail and do not
-count, and the three ``replicator`` tests had not run yet.
+``make coverage`` has not yet been run on one run of the whole list. The
+figures below are its report over the three parts of the run described
+above, read with ``python3 dv/coverage_report.py --partial`` when 248 of
+the 258 tests had run: 229 had passed and count, 19 had failed or were
+expected to fail and do not count, and ``top_pio_out``,
+``top_random_brief`` and the eight ``top_random_lossy`` seeds had not run
+in that build. ``rtl/pkg`` and ``rtl/top`` hold no statements that
+Verilator counts.
 
 .. list-table:: Coverage per RTL folder in the partial report
    :header-rows: 1
@@ -183,11 +229,11 @@ count, and the three ``replicator`` tests had not run yet.
      - 44 of 44 (100.0%)
      - 46 of 46 (100.0%)
    * - ``rtl/buf``
-     - 76 of 76 (100.0%)
-     - 44 of 44 (100.0%)
+     - 91 of 91 (100.0%)
+     - 50 of 50 (100.0%)
    * - ``rtl/common``
-     - 94 of 94 (100.0%)
-     - 70 of 70 (100.0%)
+     - 103 of 103 (100.0%)
+     - 72 of 72 (100.0%)
    * - ``rtl/common/macros``
      - 8 of 8 (100.0%)
      - 24 of 24 (100.0%)
@@ -195,11 +241,11 @@ count, and the three ``replicator`` tests had not run yet.
      - 294 of 294 (100.0%)
      - 140 of 140 (100.0%)
    * - ``rtl/fabric_rx``
-     - 54 of 54 (100.0%)
-     - 66 of 68 (97.1%)
+     - 56 of 56 (100.0%)
+     - 68 of 70 (97.1%)
    * - ``rtl/fabric_tx``
-     - 754 of 770 (97.9%)
-     - 350 of 356 (98.3%)
+     - 851 of 866 (98.3%)
+     - 382 of 390 (97.9%)
    * - ``rtl/membership``
      - 32 of 32 (100.0%)
      - 34 of 34 (100.0%)
@@ -210,11 +256,11 @@ count, and the three ``replicator`` tests had not run yet.
      - 144 of 144 (100.0%)
      - 54 of 56 (96.4%)
    * - ``rtl/read_cmp``
-     - 262 of 264 (99.2%)
-     - 104 of 104 (100.0%)
+     - 279 of 281 (99.3%)
+     - 130 of 130 (100.0%)
    * - ``rtl/replicator``
-     - 120 of 120 (100.0%)
-     - 111 of 112 (99.1%)
+     - 119 of 119 (100.0%)
+     - 114 of 114 (100.0%)
    * - ``rtl/rx_accept``
      - 111 of 119 (93.3%)
      - 61 of 62 (98.4%)
@@ -223,10 +269,10 @@ count, and the three ``replicator`` tests had not run yet.
      - 10 of 10 (100.0%)
    * - ``rtl/slice_port``
      - 88 of 95 (92.6%)
-     - 80 of 82 (97.6%)
+     - 81 of 82 (98.8%)
    * - all
-     - 2,408 of 2,450 (98.3%)
-     - 1,367 of 1,382 (98.9%)
+     - 2,547 of 2,588 (98.4%)
+     - 1,439 of 1,454 (99.0%)
 
 In the same partial report 69 of the 76 cover points below were hit. The
 seven that were not are listed in *Known issues*.

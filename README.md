@@ -92,18 +92,18 @@ masks, and `qtm_selfcheck` collects every check and raises `halt_o`.
 ## Running
 
 The test command is `make lint test elab`, which `.ci/run` calls together
-with `make mutants` and `make model`.
+with `make mutants`, `make model` and `make coverage`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design with and without its assertions, and the register header check |
-| `make test` | every unit and top-level test in `dv/tests.list` in the simulator with assertions on, then the tests of `dv/verilator.list` in Verilator |
+| `make test` | every unit and top-level test in `dv/tests.list` in the simulator with assertions on, then every test again in Verilator, in one coverage build of each testbench |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each against its test (`dv/mutants/run_mutants.py ID...` runs chosen rows) |
 | `make model` | the rumur models of the link protocol, the resend rounds and the acceptance pipeline, with variants that must fail |
 | `make formal` | the SymbiYosys proofs of `doc/formal.rst` and their planted faults (outside CI) |
 | `make verilator` | every test of `dv/tests.list` in Verilator without coverage (outside CI) |
-| `make coverage` | every test in a Verilator coverage build, then line and branch coverage per RTL folder against 90% and the functional cover points (outside CI) |
+| `make coverage` | line and branch coverage per RTL folder against 90% and the functional cover points, from the Verilator run of `make test` (it starts that run if it is missing or older than a source) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, flat and with the hierarchy kept (outside CI) |
 | `make faultsim` | stuck-at fault simulation of the voter and its checkers in kyupy, described in `faultsim/README.rst` (outside CI, it takes hours) |
 | `make faultsim-check` | the fault simulation flow against its deliberate test bugs (outside CI) |
@@ -179,7 +179,7 @@ layout would lack its views if one did.
 | DRC violations after routing | none | 0 in both units | `make pnr` |
 | routed netlist equal to the RTL | equivalence passes (exit 0) | passed for both units | `make pnr-eq` |
 | stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 74.3% (±0.9%) of an evenly spaced sample of 8,191 of the 189,529 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
-| line and branch coverage | at least 90% of lines and branches in every RTL folder | not measured over the whole list; a partial report over 186 passing tests, made before the transmitter and read-path changes, had every folder at 92% of lines and 97% of branches or more | `python3 dv/coverage_report.py --partial` |
+| line and branch coverage | at least 90% of lines and branches in every RTL folder | not measured over one run of the whole list; a partial report over 229 passing tests of the Verilator part of `make test`, run in parts, had every folder at 92.6% of lines and 96.4% of branches or more | `python3 dv/coverage_report.py --partial` |
 | functional cover points | every cover point of the test plan | 69 of 76 hit in the same partial report | `python3 dv/coverage_report.py --partial` |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
@@ -204,8 +204,16 @@ and macro placement.
 
 All figures were measured on the design as committed. `make test` runs 258
 tests in the simulator, of which 7 are expected to fail and are listed in
-`doc/known_issues.rst`, and then the 7 tests of `dv/verilator.list` in
-Verilator. `make mutants` runs 42 one-line faults (40 killed, 2 waived as
+`doc/known_issues.rst`, and then the same 258 in Verilator, where those 7
+are expected to fail as well and the five fault-injection tests and six
+more are expected to fail there only, each listed there too. The Verilator part of `make test` was measured in parts on a
+machine loaded by other jobs, with `QTM_JOBS=3`. Its 24 builds took 2,771 s
+of CPU time, 1,250 s of it for `tb_top` and 510 s for `tb_fabric_tx`, and
+its tests about 7,400 s, of which the eleven random tests of 20,000 ops
+take 200 to 500 s each (eight of them counted at the 475 s of the two
+seeds that were measured). From these figures `doc/test_plan.rst`
+estimates `.ci/run` at about 36 minutes on eight cores. `make mutants`
+runs 42 one-line faults (40 killed, 2 waived as
 equivalent with their reasons in the table). `make model` checks three
 models and their failing variants. `make formal` passed its 14 runs in 819
 s on four jobs of a loaded machine, which is why it is not in CI yet.
