@@ -131,7 +131,10 @@ def measured(command, log, timeout=None, cwd=ROOT):
         if timeout:
             def stop():
                 expired.set()
-                os.killpg(process.pid, signal.SIGKILL)
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
             timer = threading.Timer(timeout, stop)
             timer.start()
         _, status, usage = os.wait4(process.pid, 0)
