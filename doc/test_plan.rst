@@ -71,7 +71,9 @@ the 475 s of the two seeds with the same settings), so they need about 15.5
 minutes on eight jobs after ``tb_top`` is built, and the Verilator part
 about 22 minutes. With the simulator's 8 minutes, about 5 for lint,
 elaboration, the mutants and the models, and under a minute for ``make
-coverage``, ``.ci/run`` should take about 36 minutes.
+coverage``, ``.ci/run`` should take about 36 minutes. The random tests of
+20,000 ops (``top_random_seed1`` ran about 840,000 cycles) therefore stay
+in CI as they are, each well inside the runner's limit.
 
 Verilator models two states only. A test whose DUT column names a module
 starts from random values in every variable without an initial value, the
