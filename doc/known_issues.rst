@@ -599,6 +599,12 @@ Verification
   waiting PIO packet passes two or more queued ACKs in the second. Both
   check that the case was reached and fail otherwise. They pass in the
   simulator.
+* The testbenches' monitors test flags such as the buffer's fatal flag
+  with ``if``, which takes an unknown value as false in the simulator. A
+  flag that is unknown there, as the buffer's was when its contending
+  readers met unwritten words, is therefore caught only by the Verilator
+  run, where no value is unknown. The monitors have not been changed to
+  fail on an unknown flag.
 * ``top_join_stall_rate``, which fails in the simulator, passes in
   Verilator, where slice 0 wrote 22.38 bytes a cycle after the drop against
   23.36 before the stall.
