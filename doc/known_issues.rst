@@ -58,11 +58,10 @@ Targets
        values has been run
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
-     - coverage not measured over the whole list: ``make coverage`` exists,
-       but its first run did not finish on a loaded machine, and a partial
-       report over 186 passing tests, made before the transmitter and
-       read-path changes, had every RTL folder at 92% of lines and 97% of
-       branches or more, with 69 of 76 cover points hit. ``make formal``
+     - coverage met: ``make coverage`` had every RTL folder at 92.6% of
+       lines and 96.4% of branches or more over 242 passing tests of the
+       Verilator run of the whole list, made in parts, with 69 of 76 cover
+       points hit. ``make formal``
        proves the voter's majority rule, the replicator's op sequence,
        acceptance's sequence advance and the queue checkers (*Formal
        proofs*), several of them only to a small bound, and runs outside CI.
@@ -608,13 +607,13 @@ Verification
 * ``top_join_stall_rate``, which fails in the simulator, passes in
   Verilator, where slice 0 wrote 22.38 bytes a cycle after the drop against
   23.36 before the stall.
-* ``make coverage`` has not yet been run on one run of the whole list, so
-  the coverage target is measured only in part. Its report over 229
-  passing tests of the three-part Verilator run (test plan, section
-  *Running the tests*) had every RTL folder at 92.6% of lines and 96.4% of
-  branches or more. Two line ranges are excluded, each with its reason in
-  ``dv/cover/exclusions.txt``: the CRC table functions of ``qtm_crc32`` and
-  ``qtm_tx_crc``, which run only at elaboration.
+* ``make coverage`` was measured on the Verilator run of the whole list
+  made in parts (test plan, section *Running the tests*), not on one run of
+  ``make test``. It had every RTL folder at 92.6% of lines and 96.4% of
+  branches or more over 242 passing tests. Two line ranges are excluded,
+  each with its reason in ``dv/cover/exclusions.txt``: the CRC table
+  functions of ``qtm_crc32`` and ``qtm_tx_crc``, which run only at
+  elaboration.
 * Seven cover points were missed in that report, as in the earlier one:
   ``c_probation_clear``, ``c_verdict_dmr_reference_left``,
   ``c_verdict_simplex_refetch``, ``c_verdict_replay_refetch``,

@@ -60,18 +60,18 @@ gets half the jobs, and the tests of a testbench start as soon as it is
 built, longest first by the CPU time of the last run
 (``build/coverage/times.txt``).
 
-The time of ``.ci/run`` is estimated from the CPU times of the three-part
-run below (``make test``), taken on a machine loaded by other jobs, so it
+The time of ``.ci/run`` is estimated from the CPU times of the run in
+parts described below (``make test``), taken on a machine loaded by other jobs, so it
 is likely high for an idle one. With eight jobs, ``tb_top`` (about 50 s of
 front end and 1,200 s of compiling on four jobs) is built in about six
 minutes, while the other 23 builds (1,521 s) share the other four jobs.
-The tests take about 7,400 s, of which the eleven random tests of 20,000
-ops take 200 to 500 s each (the eight ``top_random_lossy`` seeds counted at
-the 475 s of the two seeds with the same settings), so they need about 15.5
-minutes on eight jobs after ``tb_top`` is built, and the Verilator part
-about 22 minutes. With the simulator's 8 minutes, about 5 for lint,
-elaboration, the mutants and the models, and under a minute for ``make
-coverage``, ``.ci/run`` should take about 36 minutes. The random tests of
+The tests took 7,865 s, of which the eleven random tests of 20,000 ops
+took 202 to 548 s each and the unit tests 96 s, so the tests of ``tb_top``
+need about 16 minutes on eight jobs after it is built, the longest
+starting first, and the Verilator part about 23 minutes. With the
+simulator's 8 minutes, about 5 for lint, elaboration, the mutants and the
+models, and under a minute for ``make coverage``, ``.ci/run`` should take
+about 37 minutes. The random tests of
 20,000 ops (``top_random_seed1`` ran about 840,000 cycles) therefore stay
 in CI as they are, each well inside the runner's limit.
 
@@ -180,9 +180,10 @@ both.
 ``replicator_four_state`` runs in Verilator, but it checks nothing more than
 ``replicator`` there, because Verilator has no unknown values.
 
-The whole list was run in the Verilator coverage build in three parts,
-each with ``QTM_JOBS=3`` on a machine loaded by other jobs, because the run
-was cut short once to rebuild a testbench: ``python3 dv/run_tests.py
+The whole list was run in the Verilator coverage build in four parts,
+each with ``QTM_JOBS=3`` or less on a machine loaded by other jobs,
+because the first was stopped to run the long tests last and three tests
+were run again after a testbench fix: ``python3 dv/run_tests.py
 --coverage`` with the names of each part. The failures that came from the
 testbenches are the differences in the table above and are fixed. The
 tests marked ``vxfail`` are listed with what was seen in *Known issues*:
@@ -211,16 +212,12 @@ exclusion and fails on one that no longer matches. The report is written to
 ``build/coverage/report.txt``, and every missed line and branch to
 ``build/coverage/missed_lines.txt``.
 
-``make coverage`` has not yet been run on one run of the whole list. The
-figures below are its report over the three parts of the run described
-above, read with ``python3 dv/coverage_report.py --partial`` when 248 of
-the 258 tests had run: 229 had passed and count, 19 had failed or were
-expected to fail and do not count, and ``top_pio_out``,
-``top_random_brief`` and the eight ``top_random_lossy`` seeds had not run
-in that build. ``rtl/pkg`` and ``rtl/top`` hold no statements that
-Verilator counts.
+``make coverage`` passed on the results of that run in parts, which it
+took as one run: 242 of the 258 tests passed and count, and the 16 that
+failed or were expected to fail do not. ``rtl/pkg`` and ``rtl/top`` hold
+no statements that Verilator counts.
 
-.. list-table:: Coverage per RTL folder in the partial report
+.. list-table:: Coverage per RTL folder (``make coverage``)
    :header-rows: 1
    :widths: 30 35 35
 
@@ -276,7 +273,7 @@ Verilator counts.
      - 2,547 of 2,588 (98.4%)
      - 1,439 of 1,454 (99.0%)
 
-In the same partial report 69 of the 76 cover points below were hit. The
+In the same report 69 of the 76 cover points below were hit. The
 seven that were not are listed in *Known issues*.
 
 The functional cover points are ``cover property`` statements in

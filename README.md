@@ -179,8 +179,8 @@ layout would lack its views if one did.
 | DRC violations after routing | none | 0 in both units | `make pnr` |
 | routed netlist equal to the RTL | equivalence passes (exit 0) | passed for both units | `make pnr-eq` |
 | stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 74.3% (±0.9%) of an evenly spaced sample of 8,191 of the 189,529 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
-| line and branch coverage | at least 90% of lines and branches in every RTL folder | not measured over one run of the whole list; a partial report over 229 passing tests of the Verilator part of `make test`, run in parts, had every folder at 92.6% of lines and 96.4% of branches or more | `python3 dv/coverage_report.py --partial` |
-| functional cover points | every cover point of the test plan | 69 of 76 hit in the same partial report | `python3 dv/coverage_report.py --partial` |
+| line and branch coverage | at least 90% of lines and branches in every RTL folder | met: every folder at 92.6% of lines and 96.4% of branches or more over the 242 passing tests, from the Verilator part of `make test` run in parts | `make coverage` |
+| functional cover points | every cover point of the test plan | missed: 69 of 76 hit in the same report | `make coverage` |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
@@ -209,10 +209,9 @@ are expected to fail as well and the five fault-injection tests and six
 more are expected to fail there only, each listed there too. The Verilator part of `make test` was measured in parts on a
 machine loaded by other jobs, with `QTM_JOBS=3`. Its 24 builds took 2,771 s
 of CPU time, 1,250 s of it for `tb_top` and 510 s for `tb_fabric_tx`, and
-its tests about 7,400 s, of which the eleven random tests of 20,000 ops
-take 200 to 500 s each (eight of them counted at the 475 s of the two
-seeds that were measured). From these figures `doc/test_plan.rst`
-estimates `.ci/run` at about 36 minutes on eight cores. `make mutants`
+its tests 7,865 s, of which the eleven random tests of 20,000 ops took
+202 to 548 s each. From these figures `doc/test_plan.rst` estimates
+`.ci/run` at about 37 minutes on eight cores. `make mutants`
 runs 42 one-line faults (40 killed, 2 waived as
 equivalent with their reasons in the table). `make model` checks three
 models and their failing variants. `make formal` passed its 14 runs in 819
