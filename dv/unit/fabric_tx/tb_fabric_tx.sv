@@ -1093,8 +1093,10 @@ module tb_fabric_tx;
 
   // A beat held by tready low changes one data bit for a cycle, with only the output checker's
   // stream check on. The checker must fire.
+  // Keep the forced beat outside the task, because Verilator cannot force from a task's variable
+  logic [FabDataWidth-1:0] held_beat;
+
   task automatic inject_stream_change(); /*verilator no_inline_task*/
-    logic [FabDataWidth-1:0] held;
     $display("fault_stream: a held beat changes its data");
     $assertoff(0);
     $asserton(0, u_tx0.u_checker.a_stream_stable);
@@ -1103,8 +1105,8 @@ module tb_fabric_tx;
     wait (tvalid[0]);
     repeat (4) @(negedge clk);
     if (!tvalid[0] || tready[0]) fail_check("no beat held on port 0");
-    held = tdata[0];
-    force u_tx0.tx_tdata = held ^ FabDataWidth'(1);
+    held_beat = tdata[0];
+    force u_tx0.tx_tdata = held_beat ^ FabDataWidth'(1);
     @(negedge clk);
     release u_tx0.tx_tdata;
     @(negedge clk);
