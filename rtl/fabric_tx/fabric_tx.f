@@ -9,6 +9,7 @@ rtl/fabric_tx/qtm_tx_intake.sv
 rtl/fabric_tx/qtm_tx_store.sv
 rtl/fabric_tx/qtm_tx_queue.sv
 rtl/fabric_tx/qtm_tx_link.sv
+rtl/fabric_tx/qtm_tx_hold.sv
 rtl/fabric_tx/qtm_tx_action.sv
 rtl/fabric_tx/qtm_tx_alloc.sv
 rtl/fabric_tx/qtm_tx_timer.sv

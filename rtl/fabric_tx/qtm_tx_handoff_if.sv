@@ -25,14 +25,22 @@ interface qtm_tx_handoff_if;
   logic [NodeWidth-1:0] upd_node;
   logic upd_port;
   logic port_down;
-  logic hold;  // sender's port is down and it still has packets to hand over
+
+  // New packet loaded by the receiver, and the hold of each of its new packet registers while
+  // the sender still has older packets of that node to hand over
+  logic np_load;
+  logic np_load_index;
+  logic [NodeWidth-1:0] np_load_dst;
+  logic [NewPackets-1:0] hold;
 
   modport src(
       output valid, pkt, par, upd_valid, upd_op, upd_node, upd_port, port_down, hold,
-      input ready, sent_valid, sent_entry, sent_drop, done_valid, done_entry
+      input ready, sent_valid, sent_entry, sent_drop, done_valid, done_entry, np_load,
+      np_load_index, np_load_dst
   );
   modport dst(
       input valid, pkt, par, upd_valid, upd_op, upd_node, upd_port, port_down, hold,
-      output ready, sent_valid, sent_entry, sent_drop, done_valid, done_entry
+      output ready, sent_valid, sent_entry, sent_drop, done_valid, done_entry, np_load,
+      np_load_index, np_load_dst
   );
 endinterface

@@ -29,6 +29,7 @@ module qtm_tx_link
     output logic [LinkPipeCountWidth-1:0] skip_o,
     output logic relay_go_o,
     output logic relay_busy_o,
+    output logic [TxEntries-1:0] onlink_o,
     output logic pipe_overflow_o,
     output logic parity_err_o
 );
@@ -101,6 +102,24 @@ module qtm_tx_link
       !expire_hits_i[pipe_head] && !(ack_apply_i && (ack_entry_i == pipe_head));
   assign relay_busy_o = pipe_valid || (ent_relay_i != '0);
 
+  // Mark the entries scheduled here until their copy leaves the pipe
+  logic [TxEntries-1:0] onlink_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      onlink_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < TxEntries; i++) begin
+        if (sent_valid_i && (sent_entry_i == TxEntryWidth'(i))) begin
+          onlink_q[i] <= 1'b1;
+        end else if (pipe_pop && (pipe_head == TxEntryWidth'(i))) begin
+          onlink_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign onlink_o = onlink_q;
   assign own_down_o = own_down;
   assign dead_both_o = dead_both;
   assign pipe_valid_o = pipe_valid;

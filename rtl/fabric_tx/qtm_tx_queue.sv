@@ -10,7 +10,7 @@ module qtm_tx_queue
     input logic dead_both_i,
     input logic relay_busy_i,
     input logic relay_pending_i,
-    input logic move_pending_i,
+    input logic [TxEntries-1:0] onlink_i,
     input logic room_i,
     input logic ent_fail_i[TxEntries],
     input logic ent_pio_i[TxEntries],
@@ -36,7 +36,6 @@ module qtm_tx_queue
     input logic load_i,
     input logic load_pio_i,
     input link_pkt_t load_pkt_i,
-    input logic txq_pending_i,
     output logic np_room_o,
     output logic np_load_index_o,
     output logic [NewPackets-1:0] np_loaded_o,
@@ -63,8 +62,7 @@ module qtm_tx_queue
     output link_pkt_t ho_pkt_o,
     output logic ho_par_o,
     input logic ho_ready_i,
-    output logic hold_o,
-    input logic peer_hold_i,
+    input logic [NewPackets-1:0] peer_hold_i,
     input logic fr_held_i,
     input logic [NodeWidth-1:0] fr_dst_i,
 
@@ -175,7 +173,19 @@ module qtm_tx_queue
     assign np_moved_each[i] = np_valid_q[i] && ent_move_i[np_pkt_q[i].entry];
   end
   assign np_moved = np_moved_each != '0;
-  assign rd_move_go = !own_down_i && (rt_moved || np_moved) && !relay_pending_i;
+
+  // A moved packet still on this link may be older than the ones queued here, so they wait for
+  // its last beat. On a stalled link that is until the port goes down and relays it.
+  logic moved_onlink;
+
+  always_comb begin
+    moved_onlink = 1'b0;
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      moved_onlink = moved_onlink || (onlink_i[i] && ent_move_i[i]);
+    end
+  end
+
+  assign rd_move_go = !own_down_i && (rt_moved || np_moved) && !relay_pending_i && !moved_onlink;
 
   // Hand over the older new packet when down, else the older moved one
   assign rd_np_index = (own_down_i || np_moved_each[np_head]) ? np_head : np_tail;
@@ -297,13 +307,13 @@ module qtm_tx_queue
     end
   end
 
-  // Send a new packet only after the older packets that the peer hands over. A destination
-  // rebound from a stalled port would otherwise see a later packet first.
+  // Send a new packet only after the older packets of its node that the peer hands over. A
+  // destination rebound from a stalled port would otherwise see a later packet first.
   logic [NewPackets-1:0] np_behind;
   logic [NewPackets-1:0] np_ready;
 
   for (genvar i = 0; i < NewPackets; i++) begin : g_np_ready
-    assign np_behind[i] = peer_hold_i || (fr_held_i && (fr_dst_i == np_pkt_q[i].hdr.dst)) ||
+    assign np_behind[i] = peer_hold_i[i] || (fr_held_i && (fr_dst_i == np_pkt_q[i].hdr.dst)) ||
         np_behind_i[i];
     assign np_ready[i] = np_valid_q[i] && !own_down_i && !np_doomed[i] && !dead_both_i &&
         !np_moved_each[i] && !np_behind[i];
@@ -328,12 +338,6 @@ module qtm_tx_queue
   assign np_pkt_o = np_pkt_q[np_select];
   assign np_load_index_o = np_load_index;
   assign np_loaded_o = np_valid_q;
-
-  // Hold the peer's new packets while this port is down and has packets still to hand over, and
-  // while packets of a destination rebound to the peer have still to reach it
-  assign hold_o = (own_down_i && (txq_pending_i || (np_valid_q != '0) || rt_valid_q ||
-      relay_busy_i || ho_valid_q)) || np_moved || (ho_valid_q && ent_move_i[ho_pkt_q.entry]) ||
-      move_pending_i;
 
   // Check the parity of the packet registers where they feed the link or the peer
   logic [NewPackets-1:0] np_parity_err;

@@ -156,7 +156,6 @@ module qtm_tx_table
   // stage as a relay.
   logic load_relay;
   logic load_move;
-  logic move_pending;
   logic [TxEntryWidth-1:0] alloc_entry_q;
   logic relay_go;
   logic [TxEntryWidth-1:0] relay_entry;
@@ -202,6 +201,7 @@ module qtm_tx_table
   logic pipe_parity_err;
   logic [TxEntries-1:0] ent_relay_q;
   logic relay_busy;
+  logic [TxEntries-1:0] ent_onlink;
 
   qtm_tx_link u_link (
       .clk_i(clk_i),
@@ -229,6 +229,7 @@ module qtm_tx_table
       .skip_o(own_skip_q),
       .relay_go_o(relay_go),
       .relay_busy_o(relay_busy),
+      .onlink_o(ent_onlink),
       .pipe_overflow_o(pipe_overflow),
       .parity_err_o(pipe_parity_err)
   );
@@ -533,7 +534,7 @@ module qtm_tx_table
       .dead_both_i(dead_both),
       .relay_busy_i(relay_busy),
       .relay_pending_i(ent_relay_q != '0),
-      .move_pending_i(move_pending),
+      .onlink_i(ent_onlink),
       .room_i(queues_room),
       .ent_fail_i(ent_fail_q),
       .ent_pio_i(ent_pio_q),
@@ -553,7 +554,6 @@ module qtm_tx_table
       .load_i(np_load && !txq_rsp && !load_move),
       .load_pio_i(txq.pio),
       .load_pkt_i(np_pkt_in),
-      .txq_pending_i(txq.valid && (txq.req.ptype != PKT_NONE)),
       .np_room_o(np_room_free),
       .np_load_index_o(np_load_index),
       .np_loaded_o(np_loaded),
@@ -576,7 +576,6 @@ module qtm_tx_table
       .ho_pkt_o(ho_pkt_q),
       .ho_par_o(handoff_out.par),
       .ho_ready_i(handoff_out.ready),
-      .hold_o(handoff_out.hold),
       .peer_hold_i(handoff_in.hold),
       .fr_held_i(fr_held),
       .fr_dst_i(fr_pkt_o.hdr.dst),
@@ -603,20 +602,27 @@ module qtm_tx_table
 
   assign handoff_out.pkt = ho_pkt_q;
 
-  // Relays and moved packets still to reach the peer
-  logic [TxEntries-1:0] moved_relays;
+  // Hold of the peer's new packets to nodes with older packets still to reach it
+  assign handoff_in.np_load = np_load && !txq_rsp && !load_move;
+  assign handoff_in.np_load_index = np_load_index;
+  assign handoff_in.np_load_dst = txq.req.dst;
 
-  // Parked first sends and queued resends still to reach the peer count like relays
-  logic [TxEntries-1:0] moved_parked;
-
-  always_comb begin
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      moved_relays[i] = ent_relay_q[i] && ent_move_q[i];
-      moved_parked[i] = (ent_parked[i] || resend_pending[i]) && (ent_move_q[i] || own_down);
-    end
-  end
-
-  assign move_pending = (moved_relays != '0) || (moved_parked != '0) || txq_move_pending;
+  qtm_tx_hold u_hold (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .own_down_i(own_down),
+      .ent_state_i(ent_state_q),
+      .ent_dst_i(ent_dst_q),
+      .ent_fail_i(ent_fail_q),
+      .ent_move_i(ent_move_q),
+      .ent_stuck_i(ent_onlink),
+      .load_i(np_load),
+      .load_entry_i(alloc_entry_q),
+      .peer_load_i(handoff_out.np_load),
+      .peer_load_index_i(handoff_out.np_load_index),
+      .peer_load_dst_i(handoff_out.np_load_dst),
+      .hold_o(handoff_out.hold)
+  );
 
   logic c1_failover;
   assign c1_failover = c1_go && (c1_action == ActFailover);
@@ -1019,8 +1025,9 @@ module qtm_tx_table
 
   // The retry queue holds every entry at most once, so it cannot overflow. The pipeline holds
   // fewer packets than the pipe queue has places. The action stage copies, the peer pipe state,
-  // the next allocation, the new packet state and the destination order are read by the bound
-  // checker only.
+  // the next allocation, the new packet state, the destination order and the round state are
+  // read by the bound checker only. The queue's notice of a move is not needed, because a
+  // destination's packets are decided in order and the peer holds per node.
   logic prior_fold;
   always_comb begin
     prior_fold = 1'b0;
@@ -1032,6 +1039,7 @@ module qtm_tx_table
   logic unused;
   assign unused = ^{cfg_i, retry_count, retry_overflow, pipe_overflow, own_skip_q, pipe_valid,
                     peer_pipe_overflow, c1_retries_q, c1_other_q, peer_skip_q, peer_pipe_valid,
-                    alloc_entry_d, np_valid_q, prior_fold};
+                    alloc_entry_d, np_valid_q, prior_fold, txq_move_pending, resend_pending,
+                    ent_parked};
 
 endmodule
