@@ -102,6 +102,8 @@ module qtm_fabric_tx
   logic [SlotWidth-1:0] job_slot;
   logic [LenWidth-1:0] job_len;
   logic job_take;
+  logic drain_cancel;
+  logic drain_cancel_free;
   logic drain_free;
   logic [SlotWidth-1:0] drain_free_slot;
   logic [TxEntryWidth:0] reserved;
@@ -160,6 +162,8 @@ module qtm_fabric_tx
       .rsp_alloc_o(rsp_alloc),
       .rsp_release_o(rsp_release),
       .rsp_room_o(rsp_room_o),
+      .drain_cancel_o(drain_cancel),
+      .drain_cancel_free_o(drain_cancel_free),
       .txq_entry_o(txq_entry_o),
       .dest_fail_o(dest_fail),
       .dest_fail_node_o(dest_fail_node),
@@ -194,6 +198,8 @@ module qtm_fabric_tx
       .job_slot_i(job_slot),
       .job_len_i(job_len),
       .job_take_o(job_take),
+      .cancel_i(drain_cancel),
+      .cancel_free_i(drain_cancel_free),
       .ready_o(rsp_ready),
       .start_i(nr_take),
       .hdr_i(nr_pkt.hdr),
@@ -304,6 +310,7 @@ module qtm_fabric_tx
       .tx_tlast(tx_tlast),
       .parity_err_o(out_parity_err),
       .up_req_i(port_ctl.up_req),
+      .peer_down_i(handoff_in.port_down),
       .port_down_o(port_down),
       .link_dead_o(link_dead),
       .stall_evt_o(stall_evt),

@@ -20,6 +20,7 @@ bind qtm_fabric_tx qtm_fabric_tx_checker u_checker (
     .start_valid(!u_out.hold_main && (u_out.spare_valid_q ? u_out.spare_q.first :
         (u_out.incoming && u_out.merged.first))),
     .start_drop(u_out.load_drop),
+    .start_down(u_out.down_drop),
     .start_dst(u_out.spare_valid_q ? u_out.spare_q.data[7:0] : u_out.merged.data[7:0]),
     .ack_req_valid(ack_req.valid),
     .ack_req_ready(ack_req.ready),

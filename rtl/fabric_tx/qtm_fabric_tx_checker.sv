@@ -22,6 +22,7 @@ module qtm_fabric_tx_checker
     input logic [DestFails-1:0][NodeWidth-1:0] dest_fail_node,
     input logic start_valid,
     input logic start_drop,
+    input logic start_down,
     input logic [NodeWidth-1:0] start_dst,
     input logic ack_req_valid,
     input logic ack_req_ready,
@@ -81,7 +82,7 @@ module qtm_fabric_tx_checker
 
   // Count the failures of every destination, and note the count when a table packet is
   // scheduled. Its first beat may become valid on the link only while the count is unchanged,
-  // and it is dropped only when the count has moved.
+  // and it is dropped only when the count has moved or the port is down.
   localparam int unsigned GenWidth = 8;
   localparam int unsigned StartDepth = 8;
   localparam int unsigned StartCountWidth = $clog2(StartDepth) + 1;
@@ -142,6 +143,7 @@ module qtm_fabric_tx_checker
 
   a_drop_only_after_fail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (start_valid && start_drop) |-> (start_gen_q[start_head_q] != dest_gen_next[start_dst]));
+      (start_valid && start_drop && !start_down) |->
+      (start_gen_q[start_head_q] != dest_gen_next[start_dst]));
 
 endmodule

@@ -12,6 +12,8 @@ module qtm_tx_drain
     input logic [SlotWidth-1:0] job_slot_i,
     input logic [LenWidth-1:0] job_len_i,
     output logic job_take_o,
+    input logic cancel_i,
+    input logic cancel_free_i,
 
     // Packet of the taken response
     output logic ready_o,
@@ -46,6 +48,8 @@ module qtm_tx_drain
   typedef struct packed {
     logic read;
     logic last;
+    logic newest;  // word of the job taken last
+    logic drop;  // word of a cancelled job
     logic [SlotWidth-1:0] slot;
   } flight_t;
 
@@ -62,6 +66,9 @@ module qtm_tx_drain
   logic [WordIndexWidth:0] taken_words_q;
   logic rd_fire;
   logic pop;
+
+  // A cancelled job that still has a read offered completes that read and drops its word
+  logic rd_drop_q;
 
   assign job_take_o = rst_ni && job_valid_i && !rd_active_q;
   assign drain.req_valid = rd_active_q && (held_q < CountWidth'(Depth));
@@ -84,6 +91,12 @@ module qtm_tx_drain
       rd_word_q <= '0;
       rd_last_q <= WordIndexWidth'(words_of(job_len_i) - 1'b1);
       taken_words_q <= words_of(job_len_i);
+    end else if (cancel_i) begin
+      if (rd_fire || !drain.req_valid) begin
+        rd_active_q <= 1'b0;
+      end else begin
+        rd_last_q <= rd_word_q;
+      end
     end else if (rd_fire) begin
       rd_word_q <= rd_word_q + 1'b1;
       if (rd_word_q == rd_last_q) begin
@@ -92,35 +105,134 @@ module qtm_tx_drain
     end
   end
 
+  // Follow each read to its data. A cancel drops the words of the job taken last, which has not
+  // started, whether they are queued or still in flight.
+  flight_t [BufReadLatency-1:0] flight_q;
+  flight_t arriving;
+  logic arrive_keep;
+  logic arrive_drop;
+  logic [CountWidth-1:0] newest_words_q;
+
+  always_comb begin
+    arriving = flight_q[BufReadLatency-1];
+    arriving.drop = arriving.drop || (cancel_i && arriving.newest);
+  end
+
+  assign arrive_keep = drain.rsp_valid && !arriving.drop;
+  assign arrive_drop = drain.rsp_valid && arriving.drop;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flight_q  <= '0;
+      rd_drop_q <= 1'b0;
+    end else begin
+      flight_q[0] <= '{
+          read: rd_fire,
+          last: rd_fire && (rd_word_q == rd_last_q),
+          newest: 1'b1,
+          drop: rd_drop_q || cancel_i,
+          slot: rd_slot_q
+      };
+      for (int unsigned s = 1; s < BufReadLatency; s++) begin
+        flight_q[s] <= flight_q[s-1];
+        flight_q[s].drop <= flight_q[s-1].drop || (cancel_i && flight_q[s-1].newest);
+      end
+      if (job_take_o) begin
+        for (int unsigned s = 0; s < BufReadLatency; s++) begin
+          flight_q[s].newest <= 1'b0;
+        end
+      end
+      rd_drop_q <= (rd_drop_q || (cancel_i && rd_active_q && !rd_fire && drain.req_valid)) &&
+          !rd_fire && !job_take_o;
+    end
+  end
+
+  // Count the queued words of the newest job, so that a cancel can take them back
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      newest_words_q <= '0;
+    end else if (job_take_o || cancel_i) begin
+      newest_words_q <= '0;
+    end else if (arrive_keep && arriving.newest) begin
+      newest_words_q <= newest_words_q + 1'b1;
+    end
+  end
+
   // Count words held in the queue or in flight
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + CountWidth'(rd_fire) - CountWidth'(pop);
+      held_q <= held_q + CountWidth'(rd_fire) - CountWidth'(pop) - CountWidth'(arrive_drop) -
+          (cancel_i ? newest_words_q : '0);
     end
   end
 
-  // Follow each read to its data and free the slot with its last word
-  flight_t [BufReadLatency-1:0] flight_q;
+  // Free the slot with its last word once its packet has started. A cancelled job keeps its slot
+  // when its packet goes to the other port with it, and frees it otherwise. The free of a job
+  // that started as the next job was taken waits in a register of its own.
+  logic newest_started_q;
+  logic free_release_q;
+  logic free_wait_q;
+  logic [SlotWidth-1:0] free_wait_slot_q;
+  logic free_old_q;
+  logic [SlotWidth-1:0] free_old_slot_q;
+  logic free_now;
+  logic free_defer;
+  logic free_old_go;
+  logic free_wait_go;
+
+  assign free_now = arrive_keep && arriving.last && (!arriving.newest || newest_started_q);
+  assign free_defer = arrive_keep && arriving.last && arriving.newest && !newest_started_q;
+  assign free_old_go = free_old_q && !free_now;
+  assign free_wait_go = free_wait_q && (newest_started_q || free_release_q) && !free_now &&
+      !free_old_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      flight_q <= '0;
+      newest_started_q <= 1'b0;
+      free_release_q <= 1'b0;
+      free_wait_q <= 1'b0;
+      free_wait_slot_q <= '0;
+      free_old_q <= 1'b0;
+      free_old_slot_q <= '0;
     end else begin
-      flight_q[0] <= '{
-          read: rd_fire,
-          last: rd_fire && (rd_word_q == rd_last_q),
-          slot: rd_slot_q
-      };
-      for (int unsigned s = 1; s < BufReadLatency; s++) begin
-        flight_q[s] <= flight_q[s-1];
+      if (job_take_o) begin
+        newest_started_q <= 1'b0;
+      end else if (start_i) begin
+        newest_started_q <= 1'b1;
+      end
+
+      if (job_take_o && ((free_wait_q && !free_wait_go) || free_defer)) begin
+        free_old_q <= 1'b1;
+        free_old_slot_q <= free_defer ? arriving.slot : free_wait_slot_q;
+      end else if (free_old_go) begin
+        free_old_q <= 1'b0;
+      end
+
+      free_release_q <= (free_release_q || (cancel_i && cancel_free_i)) && !free_wait_go;
+      if (cancel_i) begin
+        free_wait_q <= cancel_free_i;
+        free_wait_slot_q <= rd_slot_q;
+      end else if (job_take_o || free_wait_go) begin
+        free_wait_q <= 1'b0;
+      end else if (free_defer) begin
+        free_wait_q <= 1'b1;
+        free_wait_slot_q <= arriving.slot;
       end
     end
   end
 
-  assign free_valid_o = flight_q[BufReadLatency-1].read && flight_q[BufReadLatency-1].last;
-  assign free_slot_o  = flight_q[BufReadLatency-1].slot;
+  assign free_valid_o = free_now || free_old_go || free_wait_go;
+  always_comb begin
+    if (free_now) begin
+      free_slot_o = arriving.slot;
+    end else if (free_old_q) begin
+      free_slot_o = free_old_slot_q;
+    end else begin
+      free_slot_o = free_wait_slot_q;
+    end
+  end
 
   // Word queue
   word_t mem_q[Depth];
@@ -136,18 +248,17 @@ module qtm_tx_drain
       rd_ptr_q <= '0;
       count_q  <= '0;
     end else begin
-      if (drain.rsp_valid) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
-      end
+      wr_ptr_q <= wr_ptr_q + PtrWidth'(arrive_keep) - (cancel_i ? PtrWidth'(newest_words_q) : '0);
       if (pop) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      count_q <= count_q + CountWidth'(drain.rsp_valid) - CountWidth'(pop);
+      count_q <= count_q + CountWidth'(arrive_keep) - CountWidth'(pop) -
+          (cancel_i ? newest_words_q : '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (drain.rsp_valid) begin
+    if (arrive_keep) begin
       mem_q[wr_ptr_q] <= '{parity: drain.rsp_rpar, data: drain.rsp_rdata};
     end
   end
@@ -278,6 +389,6 @@ module qtm_tx_drain
   assign beat_o = beat;
 
   logic unused;
-  assign unused = ^{drain.rsp_corrected, drain.rsp_uncorrectable};
+  assign unused = ^{drain.rsp_corrected, drain.rsp_uncorrectable, arriving.read};
 
 endmodule

@@ -20,6 +20,21 @@ module qtm_tx_link
     input logic [TxEntries-1:0] expire_hits_i,
     input logic ack_apply_i,
     input logic [TxEntryWidth-1:0] ack_entry_i,
+
+    // Committed read response whose packet has not started
+    input logic cp_own_i,
+    input logic cp_orphan_i,
+    input logic [TxEntryWidth-1:0] cp_entry_i,
+    input logic cp_take_i,
+    output logic cp_cancel_o,
+    output logic cp_cancel_free_o,
+
+    // Action stage
+    input logic action_go_i,
+    input action_e action_i,
+    input logic [TxEntries-1:0] action_select_i,
+    input logic action_replay_i,
+
     output logic own_down_o,
     output logic dead_both_o,
     output logic pipe_valid_o,
@@ -28,6 +43,7 @@ module qtm_tx_link
     output logic pipe_live_o,
     output logic [LinkPipeCountWidth-1:0] skip_o,
     output logic relay_go_o,
+    output logic [TxEntryWidth-1:0] relay_entry_o,
     output logic relay_busy_o,
     output logic [TxEntries-1:0] onlink_o,
     output logic pipe_overflow_o,
@@ -95,12 +111,57 @@ module qtm_tx_link
     end
   end
 
+  // Take back the committed response of a down port before it starts, together with its slot
+  // read, and relay it behind the packets of the pipe, so that it reaches the peer port ahead of
+  // the later responses with the slot it holds. A response left by the peer on this port is taken
+  // back too, and its slot freed, because the peer's timer replays it.
+  logic cp_relay_q;
+  logic [TxEntryWidth-1:0] cp_relay_entry_q;
+  logic cp_relay_go;
+
+  assign cp_cancel_o = ((own_down && cp_own_i) || cp_orphan_i) && !cp_take_i;
+  assign cp_cancel_free_o = !cp_own_i;
+  assign cp_relay_go = cp_relay_q && !pipe_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cp_relay_q <= 1'b0;
+      cp_relay_entry_q <= '0;
+    end else if (cp_cancel_o && cp_own_i) begin
+      cp_relay_q <= 1'b1;
+      cp_relay_entry_q <= cp_entry_i;
+    end else if (cp_relay_go) begin
+      cp_relay_q <= 1'b0;
+    end
+  end
+
   // Relay the packets held behind a stalled beat through the retry queue, in the order they were
   // scheduled. Queued packets wait until every relay has been handed to the peer port, so that no
   // later packet to a destination overtakes them.
-  assign relay_go_o = own_down && down_pop && pipe_live && !ent_fail_i[pipe_head] &&
+  logic pipe_relay_go;
+
+  assign pipe_relay_go = own_down && down_pop && pipe_live && !ent_fail_i[pipe_head] &&
       !expire_hits_i[pipe_head] && !(ack_apply_i && (ack_entry_i == pipe_head));
-  assign relay_busy_o = pipe_valid || (ent_relay_i != '0);
+  assign relay_go_o = pipe_relay_go || cp_relay_go;
+  assign relay_entry_o = cp_relay_go ? cp_relay_entry_q : pipe_head;
+
+  // A relayed response whose slot was drained is fetched again before the peer gets it, and the
+  // queued packets wait for it as for the other relays
+  logic [TxEntries-1:0] relay_fetch_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      relay_fetch_q <= '0;
+    end else if (action_go_i) begin
+      for (int unsigned i = 0; i < TxEntries; i++) begin
+        if (action_select_i[i]) begin
+          relay_fetch_q[i] <= (action_i == ActRelay) && action_replay_i;
+        end
+      end
+    end
+  end
+
+  assign relay_busy_o = pipe_valid || (ent_relay_i != '0) || cp_relay_q || (relay_fetch_q != '0);
 
   // Mark the entries scheduled here until their copy leaves the pipe
   logic [TxEntries-1:0] onlink_q;

@@ -23,6 +23,7 @@ module qtm_tx_out
     output logic tx_tlast,
     output logic parity_err_o,
     input logic up_req_i,
+    input logic peer_down_i,
     output logic port_down_o,
     output logic link_dead_o,
     output logic stall_evt_o,
@@ -99,13 +100,19 @@ module qtm_tx_out
   assign pop = main_valid_q && (tx_tready || main_drop_q) && !freeze_i;
   assign hold_main = main_valid_q && !pop;
 
+  // Drop every table packet that has not started while this port is down and the peer is up,
+  // because its entry has been taken off this link and goes to the peer port instead
+  logic down_drop;
+
+  assign down_drop = port_down_q && !peer_down_i;
+
   // Decide at the first beat, and drop the rest of its packet with it
   always_comb begin
     if (spare_valid_q) begin
-      load_drop = spare_q.first ? spare_stale : dropping_q;
+      load_drop = spare_q.first ? (spare_stale || down_drop) : dropping_q;
       load_last = spare_q.last;
     end else begin
-      load_drop = merged.first ? in_stale_i : dropping_q;
+      load_drop = merged.first ? (in_stale_i || down_drop) : dropping_q;
       load_last = merged.last;
     end
   end

@@ -57,6 +57,8 @@ module qtm_tx_table
     output logic rsp_release_o,
     output logic rsp_room_o,
 
+    output logic drain_cancel_o,
+    output logic drain_cancel_free_o,
     output logic [TxEntryWidth-1:0] txq_entry_o,
     output logic [DestFails-1:0] dest_fail_o,
     output logic [DestFails-1:0][NodeWidth-1:0] dest_fail_node_o,
@@ -202,6 +204,10 @@ module qtm_tx_table
   logic [TxEntries-1:0] ent_relay_q;
   logic relay_busy;
   logic [TxEntries-1:0] ent_onlink;
+  logic [TxEntries-1:0] c1_select_q;
+  action_e c1_action;
+  logic c1_go;
+  logic c1_replay;
 
   qtm_tx_link u_link (
       .clk_i(clk_i),
@@ -227,14 +233,23 @@ module qtm_tx_table
       .pipe_head_o(pipe_head),
       .pipe_live_o(pipe_live),
       .skip_o(own_skip_q),
+      .cp_own_i(nr_valid_o && nr_own_o),
+      .cp_orphan_i(nr_valid_o && !nr_own_o && !nr_peer_o),
+      .cp_entry_i(nr_pkt_o.entry),
+      .cp_take_i(nr_take_i),
+      .cp_cancel_o(drain_cancel_o),
+      .cp_cancel_free_o(drain_cancel_free_o),
+      .action_go_i(c1_go),
+      .action_i(c1_action),
+      .action_select_i(c1_select_q),
+      .action_replay_i(c1_replay),
       .relay_go_o(relay_go),
+      .relay_entry_o(relay_entry),
       .relay_busy_o(relay_busy),
       .onlink_o(ent_onlink),
       .pipe_overflow_o(pipe_overflow),
       .parity_err_o(pipe_parity_err)
   );
-
-  assign relay_entry = pipe_head;
 
   // Read response paths between the registers
   logic rt_to_nr;
@@ -256,9 +271,6 @@ module qtm_tx_table
   // Action on an expired entry
   logic c1_valid_q;
   logic [TxEntryWidth-1:0] c1_entry_q;
-  logic [TxEntries-1:0] c1_select_q;
-  action_e c1_action;
-  logic c1_go;
   logic ho_valid_q;
   logic rt_valid_q;
   logic [NodeWidth-1:0] c1_dst;
@@ -278,7 +290,6 @@ module qtm_tx_table
   logic c1_handoff;
   logic c1_to_other;
   logic c1_retry_load;
-  logic c1_replay;
   logic c1_rsp;
   logic c1_hold;
   logic [SlotWidth-1:0] c1_slot;
@@ -942,7 +953,7 @@ module qtm_tx_table
       .nr_park_o(nr_park),
       .ent_rsp_o(ent_rsp),
       .nr_entry_o(nr_entry),
-      .nr_take_i(nr_take_i),
+      .nr_take_i(nr_take_i || drain_cancel_o),
       .job_valid_o(job_valid_o),
       .job_slot_o(job_slot_o),
       .job_len_o(job_len_o),
