@@ -77,6 +77,7 @@ module qtm_fabric_tx
   // Outstanding table
   logic port_down;
   logic link_dead;
+  logic link_stuck;
   logic stall_evt;
   logic own_done;
   logic peer_done;
@@ -129,6 +130,7 @@ module qtm_fabric_tx
       .evt(evt),
       .port_down_i(port_down),
       .link_dead_i(link_dead),
+      .link_stuck_i(link_stuck),
       .stall_evt_i(stall_evt),
       .own_done_i(own_done),
       .peer_done_i(peer_done),
@@ -313,6 +315,7 @@ module qtm_fabric_tx
       .peer_down_i(handoff_in.port_down),
       .port_down_o(port_down),
       .link_dead_o(link_dead),
+      .link_stuck_o(link_stuck),
       .stall_evt_o(stall_evt),
       .own_done_o(own_done),
       .peer_done_o(peer_done)

@@ -37,7 +37,7 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .free_count_q(free_count_q),
     .np_load(np_load),
     .alloc_entry_q(alloc_entry_q),
-    .timer_due(timer_due),
+    .timer_due(timer_due | stuck_due),
     .round_hits(round_hits),
     .resend_pending(resend_pending),
     .ent_parked(ent_parked),

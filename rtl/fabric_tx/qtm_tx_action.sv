@@ -27,11 +27,14 @@ module qtm_tx_action
     output logic [TxEntryWidth-1:0] pop_entry_o,
 
     // Read response state of the entry in the stage
-    input logic rsp_i,
-    input logic hold_i,
-    input logic done_i,
-    input logic peer_i,
-    input logic rq_busy_i,
+    input  logic rsp_i,
+    input  logic hold_i,
+    input  logic done_i,
+    input  logic peer_i,
+    input  logic rq_busy_i,
+    input  logic moved_onlink_i,
+    input  logic requeue_ready_i,
+    output logic requeue_o,
 
     // Entry fields
     input logic [NodeWidth-1:0] ent_dst_i[TxEntries],
@@ -180,8 +183,14 @@ module qtm_tx_action
 
   assign c1_needs_rt = ((c1_action == ActRetry) && !c1_replay) || (c1_action == ActFirst) ||
       ((c1_action == ActResend) && !c1_resend_peer);
+  // A first send of a rebound destination goes back to the end of the retry queue while a moved
+  // packet is still on this link, because that one may be older and is relayed behind it
+  logic c1_relay_wait;
+
+  assign c1_relay_wait = (c1_action == ActRelay) && c1_move && moved_onlink_i;
+  assign requeue_o = c1_valid_q && c1_relay_wait && requeue_ready_i;
   assign c1_go = c1_valid_q && room_i && !(c1_needs_ho && ho_busy_i) &&
-      !(c1_replay && rq_busy_i) && !(c1_needs_rt && rt_busy_i);
+      !(c1_replay && rq_busy_i) && !(c1_needs_rt && rt_busy_i) && !c1_relay_wait;
 
   // Copy the retry count and the other-port and relay flags at the pop. They change only when this
   // stage acts on the entry, and the copies keep their lookup off the path to the allocation.
@@ -202,7 +211,7 @@ module qtm_tx_action
       c1_other_q   <= ent_other_i[pop_entry];
       c1_relay_q   <= ent_relay_i[pop_entry];
       c1_first_q   <= ent_first_i[pop_entry];
-    end else if (c1_go) begin
+    end else if (c1_go || requeue_o) begin
       c1_valid_q <= 1'b0;
     end
   end

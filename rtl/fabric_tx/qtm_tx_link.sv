@@ -9,11 +9,13 @@ module qtm_tx_link
     input logic port_down_i,
     input logic peer_down_i,
     input logic link_dead_i,
+    input logic link_stuck_i,
     input logic own_done_i,
     input logic sent_valid_i,
     input logic [TxEntryWidth-1:0] sent_entry_i,
     input ent_state_e ent_state_i[TxEntries],
     input logic ent_fail_i[TxEntries],
+    input logic ent_move_i[TxEntries],
     input logic [TxEntries-1:0] ent_lane_i,
     input logic [TxEntries-1:0] ent_relay_i,
     input logic [TxEntries-1:0] ent_gen_i,
@@ -46,6 +48,8 @@ module qtm_tx_link
     output logic [TxEntryWidth-1:0] relay_entry_o,
     output logic relay_busy_o,
     output logic [TxEntries-1:0] onlink_o,
+    output logic moved_onlink_o,
+    output logic [TxEntries-1:0] stuck_due_o,
     output logic pipe_overflow_o,
     output logic parity_err_o
 );
@@ -71,6 +75,8 @@ module qtm_tx_link
   logic pipe_pop;
   logic done_pop;
   logic down_pop;
+  logic move_pop;
+  logic early_pop;
   logic [TxEntryWidth-1:0] pipe_head;
   logic pipe_head_gen;
   logic pipe_live;
@@ -98,7 +104,13 @@ module qtm_tx_link
   // counted, and as many later last beats are skipped, because its beats may still leave.
   assign done_pop = own_done_i && (own_skip_q == '0);
   assign down_pop = pipe_valid && !done_pop && (own_down || dead_both);
-  assign pipe_pop = done_pop || down_pop;
+
+  // Take a packet of a rebound destination off a stuck link too, and let it time out at once, so
+  // that its resend round sends it on the peer port in sequence order. If the link resumes, the
+  // rest of its copy still leaves here.
+  assign move_pop = pipe_valid && !done_pop && !down_pop && link_stuck_i && ent_move_i[pipe_head];
+  assign early_pop = down_pop || move_pop;
+  assign pipe_pop = done_pop || early_pop;
   assign pipe_live = (ent_gen_i[pipe_head] == pipe_head_gen) &&
       (ent_state_i[pipe_head] == EntSent) && !ent_lane_i[pipe_head];
 
@@ -107,7 +119,7 @@ module qtm_tx_link
       own_skip_q <= '0;
     end else begin
       own_skip_q <= own_skip_q - LinkPipeCountWidth'(own_done_i && (own_skip_q != '0)) +
-          LinkPipeCountWidth'(down_pop);
+          LinkPipeCountWidth'(early_pop);
     end
   end
 
@@ -181,6 +193,32 @@ module qtm_tx_link
   end
 
   assign onlink_o = onlink_q;
+
+  logic [TxEntries-1:0] stuck_due_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stuck_due_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < TxEntries; i++) begin
+        if (move_pop && pipe_live && (pipe_head == TxEntryWidth'(i))) begin
+          stuck_due_q[i] <= 1'b1;
+        end else if (expire_hits_i[i] || (ent_state_i[i] != EntSent) || ent_fail_i[i]) begin
+          stuck_due_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign stuck_due_o = stuck_due_q;
+
+  // Report a moved packet still on this link or not yet in its resend round
+  always_comb begin
+    moved_onlink_o = stuck_due_q != '0;
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      moved_onlink_o = moved_onlink_o || (onlink_q[i] && ent_move_i[i]);
+    end
+  end
   assign own_down_o = own_down;
   assign dead_both_o = dead_both;
   assign pipe_valid_o = pipe_valid;

@@ -26,6 +26,7 @@ module qtm_tx_out
     input logic peer_down_i,
     output logic port_down_o,
     output logic link_dead_o,
+    output logic link_stuck_o,
     output logic stall_evt_o,
     output logic own_done_o,
     output logic peer_done_o
@@ -205,11 +206,15 @@ module qtm_tx_out
       end
     end
   end
-  assign port_down_o = port_down_q;
+  assign port_down_o  = port_down_q;
 
   // A down port whose beat is still stalled past the limit holds its packets for good
-  assign link_dead_o = port_down_q && stalled && stall_over;
-  assign stall_evt_o = stall_evt_q;
+  assign link_dead_o  = port_down_q && stalled && stall_over;
+
+  // A beat stalled for an ACK timeout counts as stuck, so that a packet of a rebound destination
+  // behind it can be retried on the other port before this one is marked down
+  assign link_stuck_o = stalled && (stall_count_q >= cfg_i.ack_timeout);
+  assign stall_evt_o  = stall_evt_q;
 
   logic unused;
   assign unused = ^{cfg_i, in_beat_i.data_bytes, in_beat_i.crc_end, main_q.first};

@@ -10,7 +10,7 @@ module qtm_tx_queue
     input logic dead_both_i,
     input logic relay_busy_i,
     input logic relay_pending_i,
-    input logic [TxEntries-1:0] onlink_i,
+    input logic moved_onlink_i,
     input logic room_i,
     input logic ent_fail_i[TxEntries],
     input logic ent_pio_i[TxEntries],
@@ -174,18 +174,11 @@ module qtm_tx_queue
   end
   assign np_moved = np_moved_each != '0;
 
-  // A moved packet still on this link may be older than the ones queued here, so they wait for
-  // its last beat. On a stalled link that is until the port goes down and relays it.
-  logic moved_onlink;
-
-  always_comb begin
-    moved_onlink = 1'b0;
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      moved_onlink = moved_onlink || (onlink_i[i] && ent_move_i[i]);
-    end
-  end
-
-  assign rd_move_go = !own_down_i && (rt_moved || np_moved) && !relay_pending_i && !moved_onlink;
+  // A moved packet still on this link, or taken off a stuck link and not yet in its resend
+  // round, may be older than the ones queued here, so they wait for it. A moved new packet also
+  // waits behind a resend round of its node.
+  assign rd_move_go = !own_down_i && (rt_moved || np_moved) && !relay_pending_i &&
+      !moved_onlink_i && (rt_moved || !np_behind_i[rd_np_index]);
 
   // Hand over the older new packet when down, else the older moved one
   assign rd_np_index = (own_down_i || np_moved_each[np_head]) ? np_head : np_tail;

@@ -19,6 +19,7 @@ module qtm_tx_table
     qtm_evt_if.src evt,
     input logic port_down_i,
     input logic link_dead_i,
+    input logic link_stuck_i,
     input logic stall_evt_i,
     input logic own_done_i,
     input logic peer_done_i,
@@ -175,8 +176,8 @@ module qtm_tx_table
   ) u_retry_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i({load_relay, relay_go, round_push}),
-      .data_i({alloc_entry_q, relay_entry, round_entry}),
+      .push_i({load_relay, relay_go || requeue, round_push}),
+      .data_i({alloc_entry_q, relay_go ? relay_entry : c1_entry_q, round_entry}),
       .valid_o(retry_valid),
       .pop_i(retry_pop),
       .data_o(retry_head),
@@ -204,6 +205,10 @@ module qtm_tx_table
   logic [TxEntries-1:0] ent_relay_q;
   logic relay_busy;
   logic [TxEntries-1:0] ent_onlink;
+  logic moved_onlink;
+  logic [TxEntries-1:0] stuck_due;
+  logic requeue;
+  logic [TxEntryWidth-1:0] c1_entry_q;
   logic [TxEntries-1:0] c1_select_q;
   action_e c1_action;
   logic c1_go;
@@ -215,11 +220,13 @@ module qtm_tx_table
       .port_down_i(port_down_i),
       .peer_down_i(handoff_in.port_down),
       .link_dead_i(link_dead_i),
+      .link_stuck_i(link_stuck_i),
       .own_done_i(own_done_i),
       .sent_valid_i(sent_valid_i),
       .sent_entry_i(sent_entry_i),
       .ent_state_i(ent_state_q),
       .ent_fail_i(ent_fail_q),
+      .ent_move_i(ent_move_q),
       .ent_lane_i(ent_lane_q),
       .ent_relay_i(ent_relay_q),
       .ent_gen_i(ent_gen_q),
@@ -247,6 +254,8 @@ module qtm_tx_table
       .relay_entry_o(relay_entry),
       .relay_busy_o(relay_busy),
       .onlink_o(ent_onlink),
+      .moved_onlink_o(moved_onlink),
+      .stuck_due_o(stuck_due),
       .pipe_overflow_o(pipe_overflow),
       .parity_err_o(pipe_parity_err)
   );
@@ -270,7 +279,6 @@ module qtm_tx_table
 
   // Action on an expired entry
   logic c1_valid_q;
-  logic [TxEntryWidth-1:0] c1_entry_q;
   logic ho_valid_q;
   logic rt_valid_q;
   logic [NodeWidth-1:0] c1_dst;
@@ -328,6 +336,9 @@ module qtm_tx_table
       .done_i(c1_done),
       .peer_i(c1_peer),
       .rq_busy_i(rq_busy),
+      .moved_onlink_i(moved_onlink),
+      .requeue_ready_i(!relay_go),
+      .requeue_o(requeue),
       .ent_dst_i(ent_dst_q),
       .ent_seq_i(ent_seq_q),
       .ent_inc_i(ent_inc_q),
@@ -545,7 +556,7 @@ module qtm_tx_table
       .dead_both_i(dead_both),
       .relay_busy_i(relay_busy),
       .relay_pending_i(ent_relay_q != '0),
-      .onlink_i(ent_onlink),
+      .moved_onlink_i(moved_onlink),
       .room_i(queues_room),
       .ent_fail_i(ent_fail_q),
       .ent_pio_i(ent_pio_q),
@@ -626,7 +637,7 @@ module qtm_tx_table
       .ent_dst_i(ent_dst_q),
       .ent_fail_i(ent_fail_q),
       .ent_move_i(ent_move_q),
-      .ent_stuck_i(ent_onlink),
+      .ent_stuck_i(ent_onlink | stuck_due),
       .load_i(np_load),
       .load_entry_i(alloc_entry_q),
       .peer_load_i(handoff_out.np_load),
@@ -776,7 +787,7 @@ module qtm_tx_table
       .load_entry_i(alloc_entry_q),
       .load_dst_i(txq.req.dst),
       .sent_i(own_sent_now | peer_sent_now | drop_now),
-      .due_i(timer_due),
+      .due_i(timer_due | stuck_due),
       .park_i(park_now),
       .rsp_i(ent_rsp),
       .in_np_i(in_np),
