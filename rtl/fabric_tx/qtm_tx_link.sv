@@ -194,6 +194,7 @@ module qtm_tx_link
 
   assign onlink_o = onlink_q;
 
+  // Keep a packet taken off a stuck link due until its round takes it
   logic [TxEntries-1:0] stuck_due_q;
 
   always_ff @(posedge clk_i) begin
@@ -219,6 +220,7 @@ module qtm_tx_link
       moved_onlink_o = moved_onlink_o || (onlink_q[i] && ent_move_i[i]);
     end
   end
+
   assign own_down_o = own_down;
   assign dead_both_o = dead_both;
   assign pipe_valid_o = pipe_valid;

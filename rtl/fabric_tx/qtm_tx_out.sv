@@ -92,6 +92,7 @@ module qtm_tx_out
   logic load_drop;
   logic load_last;
   logic spare_failed;
+  logic port_down_q;
 
   assign spare_failed = dest_failed(fail_i, fail_node_i, spare_q.data[NodeWidth-1:0]);
   assign spare_stale = spare_stale_q || (spare_q.first && spare_failed);
@@ -177,7 +178,6 @@ module qtm_tx_out
   // Detect a stalled link; a zero limit turns the check off. The port stays down until software
   // returns it to service, and the stall count starts again from that cycle.
   logic [TimerWidth-1:0] stall_count_q;
-  logic port_down_q;
   logic stall_evt_q;
   logic stalled;
 

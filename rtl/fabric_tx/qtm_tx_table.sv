@@ -162,6 +162,8 @@ module qtm_tx_table
   logic [TxEntryWidth-1:0] alloc_entry_q;
   logic relay_go;
   logic [TxEntryWidth-1:0] relay_entry;
+  logic requeue;
+  logic [TxEntryWidth-1:0] c1_entry_q;
   logic retry_valid;
   logic retry_pop;
   logic [TxEntryWidth-1:0] retry_head;
@@ -207,8 +209,6 @@ module qtm_tx_table
   logic [TxEntries-1:0] ent_onlink;
   logic moved_onlink;
   logic [TxEntries-1:0] stuck_due;
-  logic requeue;
-  logic [TxEntryWidth-1:0] c1_entry_q;
   logic [TxEntries-1:0] c1_select_q;
   action_e c1_action;
   logic c1_go;
