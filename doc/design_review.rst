@@ -11,7 +11,7 @@ remote read path, the interrupt ring and joins as specified and built, made
 from the requirements, the plan, the specification and the stated
 implementation choices, without the RTL. Rows 30 to 36 come from the work that
 let 32 remote reads stay open, and were found by tests and by reading the
-RTL. Rows 37 to 42 are faults in the transmitters that failing tests found
+RTL. Rows 37 to 44 are faults in the transmitters that failing tests found
 after the RTL was built. The rules that the fixes introduced are stated in
 the interface specification.
 
@@ -304,8 +304,12 @@ updated. The model runs are those reported in *Protocol models*.
        hand over, and the coarse hold keeps the live port's PIO packets
        waiting past 34 beats.
      - major
-     - None yet. Listed in *Known issues*.
-     - not yet written (``top_link_stall_pio_reads``)
+     - The hold is kept per destination. When the live port loads a new
+       packet, the down port records which of its own entries go to the
+       same node, and the new packet waits only while one of them still has
+       to reach the live port. Packets to other nodes, PIO packets first,
+       leave at once.
+     - ``top_link_stall_pio_reads``
    * - 26
      - A join commits while a read is open. The new slice fetched nothing for
        that slot but was counted at the verdict, so it was voted out for a
@@ -473,6 +477,30 @@ updated. The model runs are those reported in *Protocol models*.
        fails it as before.
      - ``top_retry_dest_reset`` (a retry behind a held ACK when its
        destination is reset)
+   * - 43
+     - A port went down with a read response scheduled behind its stalled
+       beat and the next one committed. The committed one was given up and
+       fetched again only after its ACK timeout, so the later responses to
+       its node left on the other port first and were dropped as out of
+       window. When the link resumed, the down port sent the scheduled
+       response too, as a copy that was not fetched again.
+     - major
+     - A down port cancels the slot read of its committed response and
+       relays the response behind the stalled pipe with the slot it holds.
+       Queued packets wait while a relayed response is fetched again, and
+       the output register of a down port drops every table packet that has
+       not started.
+     - ``top_link_stall_pio_reads``
+   * - 44
+     - A destination failed over while one of its packets was stuck partway
+       on a stalled link that was not yet marked down. The stuck packet had
+       no timer, so every later packet to the node overtook it on the other
+       port and was dropped as out of window.
+     - major
+     - Once the link has held the beat for the ACK timeout, the packet is
+       taken off the link and joins its resend round on the other port, and
+       the later packets of its node wait for it on both ports.
+     - ``top_stall_partial_order``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -642,16 +642,32 @@ Link stall
 A transmitter whose ``tready`` stays low for the link stall limit while it has
 a beat valid marks its port down (``EVT_LINK_STALL``). The port stays down
 until software returns it to service with ``PORT_CMD`` (see `Registers`_) or
-the global reset. While it is down, and the other port is up, every
-packet bound to it (queued, first sent or retried) leaves on the other port,
-and destinations whose packets time out are rebound to the other port.
-Packets already sent on the stalled port are retried on the other port when
-their ACK timeout runs out. The stalled beat stays valid, as the stream
-protocol requires, and the rest of that packet is sent if the link resumes.
-A copy that then arrives twice is acknowledged as a duplicate. If both ports
-are down, each sends its own packets. A packet that cannot leave on a dead
-link still counts its retries, so its destination goes down once its limits
-run out and every packet ends delivered or failed.
+the global reset. While it is down, and the other port is up, every packet
+bound to it (queued, first sent or retried) leaves on the other port, and
+destinations whose packets time out are rebound to the other port. Packets
+already sent on the stalled port are retried on the other port when their ACK
+timeout runs out. The stalled beat stays valid, as the stream protocol
+requires, and the rest of that packet is sent if the link resumes. A copy that
+then arrives twice is acknowledged as a duplicate. Packets scheduled behind
+the stalled beat whose first beat is not yet valid, and a read response whose
+slot read has begun, are taken off the stalled port in order and sent on the
+other port. Their copies are never started on the down port, also when its
+link resumes. A read response that was scheduled is fetched again for the
+other port. One whose slot read had begun but that was not yet scheduled keeps
+its buffer slot and is not fetched again. If both ports are down, each sends
+its own packets. A packet that cannot leave on a dead link still counts its
+retries, so its destination goes down once its limits run out and every packet
+ends delivered or failed.
+
+A packet whose destination is rebound to the other port while the packet is
+partway out on a stalled link is retried on the other port once the link has
+held its beat for the ACK timeout, also before the link stall limit marks the
+port down. It is sent there in sequence order with the round of its
+destination, ahead of every later packet to that destination.
+
+While packets of a destination still wait to move from one port to the other,
+only the later packets to that destination wait for them. Packets to other
+destinations leave within the PIO latency of `Limits`_.
 
 A port returned to service carries only the destinations still bound to it.
 Destinations that were rebound during the stall stay on the other port until

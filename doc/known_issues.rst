@@ -178,17 +178,20 @@ Failing tests
        completed. Both tests passed before resends were ordered per
        destination only because both resends stayed behind a retry register
        that could not drain (*Design review*, row 40).
-   * - ``top_link_stall_pio_reads``
-     - While port 0 is down and its read responses move to port 1, port 1
-       sends them back to back, and a PIO write to the other node waited 187
-       cycles, more than the 12 cycles and 34 beats of *Limits* (*Design
-       review*, row 25). The moved responses also start out of sequence order
-       (63 to 69 before 62), and once the link resumes, the port that is still
-       down starts a new copy of response 62 that was not fetched again
    * - ``top_failover_pio_latency_stall``
-     - While port 0 is down and hands its packets to port 1, PIO writes to the
-       node bound to port 1 wait up to 650 cycles with port 1 idle (1,244
-       before resends were ordered per destination)
+     - PIO writes to peer 1 wait up to 1,232 cycles with port 1 idle
+       (``make test``). They
+       wait while port 0 stalls and before it is marked down, not during
+       the handover. Port 0's table takes writes to peer 0 until its two new
+       packet registers are full, and the destination table then decides no
+       request for either port, because it waits while either port's queue
+       register holds one. The writes to peer 1 are decided once the link
+       stall limit has marked port 0 down and its packets move to port 1.
+       A trial that parked the stalled port's new packets in their table
+       entries after 64 cycles of stall brought every write to peer 1 within
+       12 cycles, but then no write met a busy port 1, which the test also
+       requires, and ``fabric_tx_parity``, which holds the new packet
+       registers loaded behind a stalled link, failed. It was not kept
    * - ``top_rsp_rebind_order``
      - After software rebinds a node while a ``READ_RSP`` to it is in
        progress on the old port, the next packet to it starts on the new port
@@ -202,11 +205,6 @@ Failing tests
        with the smaller replicator word queues alone and with the
        transmitter changes alone (22.90 after the drop), and fails with both.
        Which part of the two sets the rate has not been traced.
-   * - ``top_stall_partial_order``
-     - A retry queued behind a beat stuck on a stalled port neither fails
-       over while the port stalls nor moves to port 1 once the port is down.
-       After the link resumes nothing more is sent to that node: 8 of 40
-       packets arrive and none is failed
 
 Weaknesses
 ----------
@@ -394,18 +392,26 @@ the vote stricter.
 Transmitters
 ~~~~~~~~~~~~
 
-* While one port is down and still hands packets over to the other, the live
-  port's new packets wait for the handover, PIO packets included, so the
-  12-cycle PIO latency does not hold in that state. The top-level tests
-  ``top_failover_pio_latency_stall`` and ``top_link_stall_pio_reads``
-  measured waits of up to 650 and 625 cycles for PIO packets to a node bound
-  to the live port.
-* After a link stall with read responses queued, the responses handed over
-  to the live port can leave out of sequence order (seen in
-  ``top_link_stall_pio_reads``: responses 63 to 69 before 62, which the
-  receiver drops as out of window until they are sent again). When the
-  stalled link resumes while its port is still down, the down port starts a
-  further copy of a response that was not fetched again.
+* While a port stalls and before the link stall limit marks it down, PIO
+  packets on the other port can wait until it is marked down (see
+  ``top_failover_pio_latency_stall`` under *Failing tests*).
+* While a read response relayed from a down port is fetched again, every
+  queued packet of that port waits for it, not only those to its node. Once
+  the port's queue register then holds a request, the destination table
+  decides nothing for either port, so a PIO packet on the live port can wait
+  for the fetch. This was found by reading the design. In
+  ``top_link_stall_pio_reads`` the worst PIO packet on port 1 took 44 cycles
+  against the 46 of a busy port (``make test``).
+* Queued packets of a rebound destination wait to move to the other port
+  while any packet of a rebound destination is still on the link, or has
+  been taken off a stuck link and waits for its resend round, also when
+  that packet goes to another node. A first send of a rebound destination
+  that meets this in the action stage goes back to the end of the retry
+  queue, once a cycle, until the packet has left the link.
+* A packet of a rebound destination that is stuck partway out on a stalled
+  link holds the later packets to its node on both ports until the link has
+  held its beat for the ACK timeout. It is then resent on the other port,
+  and counts one ``EVT_RETRY``.
 * A read response reserved in one table and a later packet to the same node
   in the other table after a rebind are not ordered against each other.
   ``top_rsp_rebind_order`` rebinds the requester while its responses are
@@ -419,13 +425,8 @@ Transmitters
   limit, the retry limits and the ACK timeout. With a link stall limit of 0
   stall detection is off and a dead link never times out.
 * During a link stall a requester still bound to the down port keeps its
-  read credits in that port's table. That table then always has packets to
-  hand over, and the hold keeps the live port's PIO packets waiting past the
-  34 beats of *Limits* (*Design review*, row 25). No test covers it. The
-  hold also covers parked packets and queued resends of a destination that
-  was rebound to the live port, so a resend round on the down port's table
-  holds every new packet of the live port until the round has been handed
-  over.
+  read credits in that port's table, and its responses are handed over to
+  the live port one at a time.
 * Resend rounds and parked packets are ordered within one transmitter's
   table. A destination whose packets sit in both tables (see the first item
   under *Remote reads*) has two rounds that are not ordered against each
@@ -448,13 +449,13 @@ Transmitters
   of the paths from the ACK stage through a row of it to the link scheduler,
   have not been measured by a synthesis run.
 * A request for one port waits while the other port's register in the
-  destination table is full, which only happens while that transmitter's
-  table is full.
-* A packet stuck partway through on a stalled port can be overtaken on the
-  other port after a failover that comes before the port is marked down.
-  ``top_stall_partial_order`` shows it: after the failover, 19 later packets
-  start on port 1 before the stuck packet, which is sent there only once the
-  link stall limit has taken port 0 down.
+  destination table is full. That happens while that transmitter's table is
+  full, and while its new packet registers are full behind a stalled link
+  (see the first item).
+* A read response's buffer slot is freed once its last word has been read
+  and its packet has started, so that a response taken back from a down port
+  still owns it. A short response whose words are all read before it starts
+  therefore keeps its slot for up to the packet in progress.
 * A table packet whose destination fails after it was scheduled is dropped
   at the output register. The paths from the destination updates and the
   transmit queue notice to that decision have not been measured by a

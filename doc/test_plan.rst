@@ -1378,7 +1378,10 @@ last full ``make mutants`` run, made after the transmitter and read-path
 changes, gave 40 killed and 2 waived as equivalent (M10 and M28). In it M25
 and M29 were first reported stale because their statements had moved. Both
 rows were moved to the new line of the same statement and then killed, and
-the other rows' line numbers were brought up to date.
+the other rows' line numbers were brought up to date. After the hand-over
+changes of the transmitters, M25 and M27 were moved again to the new lines
+of their statements, and each was run alone with ``run_mutants.py`` and
+killed.
 
 Rows are still to be drawn for the nine units that were being rewritten
 when M32 to M42 were drawn, because a line drawn there would have moved:
