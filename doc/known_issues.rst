@@ -24,9 +24,11 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - missed: 0.0515 mm² (51,511 µm², 392,761 cells) by ``make synth``,
-       with SRAM macros at 28,312 of 28,672 bytes and the clock met with 69
-       ps to spare by the layout estimate. Two rounds of storage reduction
+     - missed: 0.0517 mm² (51,725 µm², 394,504 cells) by ``make synth``,
+       with SRAM macros at 28,312 of 28,672 bytes and the clock met with 57
+       ps to spare by the layout estimate. The hand-over changes of the
+       transmitters added about 210 µm² to the 51,511 µm² of the run
+       before them. Two rounds of storage reduction
        brought the design without the transmitter changes to 49,187 µm²
        (the best figure), and the ordered resend rounds then added about
        700 µm² to each transmitter's table (the order matrix of 32 x 32 bits
@@ -74,7 +76,9 @@ Area by unit
 ``make synth`` also synthesizes the design with every module kept and logic
 optimised across the borders, and prints the standard-cell area of each unit
 and of its larger parts. That run gives 51,402 µm², of which registers take
-24,215 µm².
+24,215 µm². The table below is from the run before the hand-over changes of
+the transmitters. The last ``make synth`` run was stopped after its flat
+synthesis, so the kept-hierarchy run and its table were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -445,9 +449,18 @@ Transmitters
   destination. This only happens behind a resend round or behind a PIO
   packet that waits for an older response to its node.
 * The order of each destination's packets is kept in a 32 by 32 bit matrix
-  per transmitter, written when a packet is loaded. Its area, and the timing
-  of the paths from the ACK stage through a row of it to the link scheduler,
-  have not been measured by a synthesis run.
+  per transmitter, written when a packet is loaded. The last ``make synth``
+  run, after the hand-over changes, meets the clock with 57 ps to spare by
+  its layout estimate, whose latest path runs in the read comparator. By
+  ideal clocks and before any repair, its ten worst paths all run in the
+  transmitters' tables: from the ACK stage to a write of the retry queue
+  (-534.8 ps, the worst of the run), and from the ACK stage and from a new
+  packet register to the entry allocation (down to -499.8 ps). The retry
+  queue now also takes the relay of a committed response and the requeue of
+  a waiting first send. Its write was not among the ten worst paths when the
+  flat synthesis of ``make synth`` was run on the design before the
+  hand-over changes, whose worst path (-660.8 ps) ran in the read
+  comparator.
 * A request for one port waits while the other port's register in the
   destination table is full. That happens while that transmitter's table is
   full, and while its new packet registers are full behind a stalled link
@@ -456,10 +469,10 @@ Transmitters
   and its packet has started, so that a response taken back from a down port
   still owns it. A short response whose words are all read before it starts
   therefore keeps its slot for up to the packet in progress.
-* A table packet whose destination fails after it was scheduled is dropped
-  at the output register. The paths from the destination updates and the
-  transmit queue notice to that decision have not been measured by a
-  synthesis run.
+* A table packet whose destination fails after it was scheduled, or that
+  has not started on a port that is down, is dropped at the output
+  register. None of the paths to that decision, nor those of the per-node
+  hold, is among the ten worst that ``make synth`` reports.
 * ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
   running timer can be delayed by up to 2^20 cycles.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination
