@@ -114,5 +114,6 @@ bind qtm_tx_queue qtm_tx_queue_checker u_checker (
     .np_dst_0(np_pkt_q[0].hdr.dst),
     .np_dst_1(np_pkt_q[1].hdr.dst),
     .np_select(np_select),
-    .np_tail(np_tail)
+    .np_tail(np_tail),
+    .peer_hold(peer_hold_i)
 );

@@ -18,7 +18,9 @@ module qtm_tx_drain_checker
     input logic start,
     input logic busy,
     input logic job_take,
-    input logic rd_active
+    input logic rd_active,
+    input logic cancel,
+    input logic newest_started
 );
 
   // Hold a buffer read until it is granted
@@ -45,5 +47,10 @@ module qtm_tx_drain_checker
 
   a_take_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_take |-> !rd_active);
+
+  // A cancel takes back only a job whose packet has not started
+  a_cancel_unstarted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cancel |-> !newest_started && !start && !job_take);
 
 endmodule

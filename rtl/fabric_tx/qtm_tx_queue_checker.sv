@@ -15,7 +15,8 @@ module qtm_tx_queue_checker
     input logic [NodeWidth-1:0] np_dst_0,
     input logic [NodeWidth-1:0] np_dst_1,
     input logic np_select,
-    input logic np_tail
+    input logic np_tail,
+    input logic [NewPackets-1:0] peer_hold
 );
 
   // Load only into a free register
@@ -26,6 +27,10 @@ module qtm_tx_queue_checker
   a_np_take_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       np_take_i |-> np_valid_o && np_ready[np_select]);
+
+  // A packet held for older packets of its node on the peer port never leaves
+  a_np_take_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) np_take_i |-> !peer_hold[np_select]);
 
   // The younger packet passes the older one only to another destination
   a_np_pass_other :

@@ -16,6 +16,8 @@ bind qtm_tx_drain qtm_tx_drain_checker #(
     .start(start_i),
     .busy(active_q),
     .job_take(job_take_o),
+    .cancel(cancel_i),
+    .newest_started(newest_started_q),
     .rd_active(rd_active_q)
 );
 
