@@ -19,7 +19,8 @@ faultsim`` showed escaping, or that were found by reading the voter, and row
 55 is a comparison rule found by reading. The counts of escaped faults that
 these rows give are those of ``make faultsim FAULTSIM_ARGS="--limit 8191"``
 before and after the change. Row 56 is a fault in the slice memory port that
-a failing test found. The rules that the fixes introduced are stated in
+a failing test found, and rows 57 and 58 are transmitter faults that
+failing tests found. The rules that the fixes introduced are stated in
 the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -317,10 +318,12 @@ issues*. The model runs are those reported in *Protocol models*.
        hand over, and the coarse hold keeps the live port's PIO packets
        waiting past 34 beats.
      - major
-     - None yet. Listed in *Known issues*.
-     - ``top_link_stall_pio_reads`` shows the symptom (a PIO write on the
-       live port waits 187 cycles during the stall) and fails (*Known
-       issues*). Whether the held credits are its cause has not been traced
+     - The hold is kept per destination. When the live port loads a new
+       packet, the down port records which of its own entries go to the
+       same node, and the new packet waits only while one of them still has
+       to reach the live port. Packets to other nodes, PIO packets first,
+       leave at once.
+     - ``top_link_stall_pio_reads``
    * - 26
      - A join commits while a read is open. The new slice fetched nothing for
        that slot but was counted at the verdict, so it was voted out for a
@@ -627,6 +630,30 @@ issues*. The model runs are those reported in *Protocol models*.
        slice that keeps taking beats is never timed out.
      - ``top_join_write_stall_channel``, ``top_live_write_stall_channel``,
        ``slice_port`` (a slow slice, AW and W held, W alone held)
+   * - 57
+     - A port went down with a read response scheduled behind its stalled
+       beat and the next one committed. The committed one was given up and
+       fetched again only after its ACK timeout, so the later responses to
+       its node left on the other port first and were dropped as out of
+       window. When the link resumed, the down port sent the scheduled
+       response too, as a copy that was not fetched again.
+     - major
+     - A down port cancels the slot read of its committed response and
+       relays the response behind the stalled pipe with the slot it holds.
+       Queued packets wait while a relayed response is fetched again, and
+       the output register of a down port drops every table packet that has
+       not started.
+     - ``top_link_stall_pio_reads``
+   * - 58
+     - A destination failed over while one of its packets was stuck partway
+       on a stalled link that was not yet marked down. The stuck packet had
+       no timer, so every later packet to the node overtook it on the other
+       port and was dropped as out of window.
+     - major
+     - Once the link has held the beat for the ACK timeout, the packet is
+       taken off the link and joins its resend round on the other port, and
+       the later packets of its node wait for it on both ports.
+     - ``top_stall_partial_order``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -24,9 +24,11 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - missed: 0.0515 mm² (51,511 µm², 392,761 cells) by ``make synth``,
-       with SRAM macros at 28,312 of 28,672 bytes and the clock met with 69
-       ps to spare by the layout estimate. Two rounds of storage reduction
+     - missed: 0.0517 mm² (51,725 µm², 394,504 cells) by ``make synth``,
+       with SRAM macros at 28,312 of 28,672 bytes and the clock met with 57
+       ps to spare by the layout estimate. The hand-over changes of the
+       transmitters added about 210 µm² to the 51,511 µm² of the run
+       before them. Two rounds of storage reduction
        brought the design without the transmitter changes to 49,187 µm²
        (the best figure), and the ordered resend rounds then added about
        700 µm² to each transmitter's table (the order matrix of 32 x 32 bits
@@ -77,7 +79,9 @@ Area by unit
 ``make synth`` also synthesizes the design with every module kept and logic
 optimised across the borders, and prints the standard-cell area of each unit
 and of its larger parts. That run gives 51,402 µm², of which registers take
-24,215 µm².
+24,215 µm². The table below is from the run before the hand-over changes of
+the transmitters. The last ``make synth`` run was stopped after its flat
+synthesis, so the kept-hierarchy run and its table were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -171,22 +175,20 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_link_stall_pio_reads``
-     - While port 0 is down and its read responses move to port 1, port 1
-       sends them back to back, and a PIO write to the other node waited 187
-       cycles, more than the 12 cycles and 34 beats of *Limits* (*Design
-       review*, row 25). The moved responses also start out of sequence order
-       (63 to 69 before 62), and once the link resumes, the port that is still
-       down starts a new copy of response 62 that was not fetched again
    * - ``top_failover_pio_latency_stall``
-     - While port 0 is down and hands its packets to port 1, PIO writes to the
-       node bound to port 1 wait up to 650 cycles with port 1 idle (1,244
-       before resends were ordered per destination)
-   * - ``top_stall_partial_order``
-     - A retry queued behind a beat stuck on a stalled port neither fails
-       over while the port stalls nor moves to port 1 once the port is down.
-       After the link resumes nothing more is sent to that node: 8 of 40
-       packets arrive and none is failed
+     - PIO writes to peer 1 wait up to 1,232 cycles with port 1 idle
+       (``make test``). They
+       wait while port 0 stalls and before it is marked down, not during
+       the handover. Port 0's table takes writes to peer 0 until its two new
+       packet registers are full, and the destination table then decides no
+       request for either port, because it waits while either port's queue
+       register holds one. The writes to peer 1 are decided once the link
+       stall limit has marked port 0 down and its packets move to port 1.
+       A trial that parked the stalled port's new packets in their table
+       entries after 64 cycles of stall brought every write to peer 1 within
+       12 cycles, but then no write met a busy port 1, which the test also
+       requires, and ``fabric_tx_parity``, which holds the new packet
+       registers loaded behind a stalled link, failed. It was not kept
 
 Weaknesses
 ----------
@@ -444,18 +446,26 @@ hub instead of executing. This needs two faults.
 Transmitters
 ~~~~~~~~~~~~
 
-* While one port is down and still hands packets over to the other, the live
-  port's new packets wait for the handover, PIO packets included, so the
-  12-cycle PIO latency does not hold in that state. The top-level tests
-  ``top_failover_pio_latency_stall`` and ``top_link_stall_pio_reads``
-  measured waits of up to 650 and 625 cycles for PIO packets to a node bound
-  to the live port.
-* After a link stall with read responses queued, the responses handed over
-  to the live port can leave out of sequence order (seen in
-  ``top_link_stall_pio_reads``: responses 63 to 69 before 62, which the
-  receiver drops as out of window until they are sent again). When the
-  stalled link resumes while its port is still down, the down port starts a
-  further copy of a response that was not fetched again.
+* While a port stalls and before the link stall limit marks it down, PIO
+  packets on the other port can wait until it is marked down (see
+  ``top_failover_pio_latency_stall`` under *Failing tests*).
+* While a read response relayed from a down port is fetched again, every
+  queued packet of that port waits for it, not only those to its node. Once
+  the port's queue register then holds a request, the destination table
+  decides nothing for either port, so a PIO packet on the live port can wait
+  for the fetch. This was found by reading the design. In
+  ``top_link_stall_pio_reads`` the worst PIO packet on port 1 took 44 cycles
+  against the 46 of a busy port (``make test``).
+* Queued packets of a rebound destination wait to move to the other port
+  while any packet of a rebound destination is still on the link, or has
+  been taken off a stuck link and waits for its resend round, also when
+  that packet goes to another node. A first send of a rebound destination
+  that meets this in the action stage goes back to the end of the retry
+  queue, once a cycle, until the packet has left the link.
+* A packet of a rebound destination that is stuck partway out on a stalled
+  link holds the later packets to its node on both ports until the link has
+  held its beat for the ACK timeout. It is then resent on the other port,
+  and counts one ``EVT_RETRY``.
 * After a rebind, by software or by a failover while both ports are up, a
   new packet to the rebound destination waits in the destination table until
   the old port's transmitter has no unacknowledged or queued packet to it,
@@ -477,13 +487,8 @@ Transmitters
   limit, the retry limits and the ACK timeout. With a link stall limit of 0
   stall detection is off and a dead link never times out.
 * During a link stall a requester still bound to the down port keeps its
-  read credits in that port's table. That table then always has packets to
-  hand over, and the hold keeps the live port's PIO packets waiting past the
-  34 beats of *Limits* (*Design review*, row 25). No test covers it. The
-  hold also covers parked packets and queued resends of a destination that
-  was rebound to the live port, so a resend round on the down port's table
-  holds every new packet of the live port until the round has been handed
-  over.
+  read credits in that port's table, and its responses are handed over to
+  the live port one at a time.
 * A new read response whose slot read has begun when a round of its
   destination starts is still sent ahead of that round. The receiver drops
   it as out of window if an older packet was lost, and it is sent again in
@@ -498,21 +503,30 @@ Transmitters
   destination. This only happens behind a resend round or behind a PIO
   packet that waits for an older response to its node.
 * The order of each destination's packets is kept in a 32 by 32 bit matrix
-  per transmitter, written when a packet is loaded. Its area, and the timing
-  of the paths from the ACK stage through a row of it to the link scheduler,
-  have not been measured by a synthesis run.
+  per transmitter, written when a packet is loaded. The last ``make synth``
+  run, after the hand-over changes, meets the clock with 57 ps to spare by
+  its layout estimate, whose latest path runs in the read comparator. By
+  ideal clocks and before any repair, its ten worst paths all run in the
+  transmitters' tables: from the ACK stage to a write of the retry queue
+  (-534.8 ps, the worst of the run), and from the ACK stage and from a new
+  packet register to the entry allocation (down to -499.8 ps). The retry
+  queue now also takes the relay of a committed response and the requeue of
+  a waiting first send. Its write was not among the ten worst paths when the
+  flat synthesis of ``make synth`` was run on the design before the
+  hand-over changes, whose worst path (-660.8 ps) ran in the read
+  comparator.
 * A request for one port waits while the other port's register in the
-  destination table is full, which only happens while that transmitter's
-  table is full.
-* A packet stuck partway through on a stalled port can be overtaken on the
-  other port after a failover that comes before the port is marked down.
-  ``top_stall_partial_order`` shows it: after the failover, 19 later packets
-  start on port 1 before the stuck packet, which is sent there only once the
-  link stall limit has taken port 0 down.
-* A table packet whose destination fails after it was scheduled is dropped
-  at the output register. The paths from the destination updates and the
-  transmit queue notice to that decision have not been measured by a
-  synthesis run.
+  destination table is full. That happens while that transmitter's table is
+  full, and while its new packet registers are full behind a stalled link
+  (see the first item).
+* A read response's buffer slot is freed once its last word has been read
+  and its packet has started, so that a response taken back from a down port
+  still owns it. A short response whose words are all read before it starts
+  therefore keeps its slot for up to the packet in progress.
+* A table packet whose destination fails after it was scheduled, or that
+  has not started on a port that is down, is dropped at the output
+  register. None of the paths to that decision, nor those of the per-node
+  hold, is among the ten worst that ``make synth`` reports.
 * ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
   running timer can be delayed by up to 2^20 cycles.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination

@@ -20,6 +20,7 @@ bind qtm_fabric_tx qtm_fabric_tx_checker u_checker (
     .start_valid(!u_out.hold_main && (u_out.spare_valid_q ? u_out.spare_q.first :
         (u_out.incoming && u_out.merged.first))),
     .start_drop(u_out.load_drop),
+    .start_down(u_out.down_drop),
     .start_dst(u_out.spare_valid_q ? u_out.spare_q.data[7:0] : u_out.merged.data[7:0]),
     .ack_req_valid(ack_req.valid),
     .ack_req_ready(ack_req.ready),
@@ -36,7 +37,7 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .free_count_q(free_count_q),
     .np_load(np_load),
     .alloc_entry_q(alloc_entry_q),
-    .timer_due(timer_due),
+    .timer_due(timer_due | stuck_due),
     .round_hits(round_hits),
     .resend_pending(resend_pending),
     .ent_parked(ent_parked),
@@ -115,5 +116,6 @@ bind qtm_tx_queue qtm_tx_queue_checker u_checker (
     .np_dst_0(np_pkt_q[0].hdr.dst),
     .np_dst_1(np_pkt_q[1].hdr.dst),
     .np_select(np_select),
-    .np_tail(np_tail)
+    .np_tail(np_tail),
+    .peer_hold(peer_hold_i)
 );

@@ -19,6 +19,7 @@ module qtm_tx_table
     qtm_evt_if.src evt,
     input logic port_down_i,
     input logic link_dead_i,
+    input logic link_stuck_i,
     input logic stall_evt_i,
     input logic own_done_i,
     input logic peer_done_i,
@@ -57,6 +58,8 @@ module qtm_tx_table
     output logic rsp_release_o,
     output logic rsp_room_o,
 
+    output logic drain_cancel_o,
+    output logic drain_cancel_free_o,
     output logic [TxEntryWidth-1:0] txq_entry_o,
     output logic [DestFails-1:0] dest_fail_o,
     output logic [DestFails-1:0][NodeWidth-1:0] dest_fail_node_o,
@@ -139,6 +142,13 @@ module qtm_tx_table
   logic relay_busy;
   logic relay_go;
   logic [TxEntryWidth-1:0] relay_entry;
+  logic [TxEntries-1:0] ent_onlink;
+  logic moved_onlink;
+  logic [TxEntries-1:0] stuck_due;
+  logic [TxEntries-1:0] c1_select_q;
+  action_e c1_action;
+  logic c1_go;
+  logic c1_replay;
 
   qtm_tx_link u_link (
       .clk_i(clk_i),
@@ -146,11 +156,13 @@ module qtm_tx_table
       .port_down_i(port_down_i),
       .peer_down_i(handoff_in.port_down),
       .link_dead_i(link_dead_i),
+      .link_stuck_i(link_stuck_i),
       .own_done_i(own_done_i),
       .sent_valid_i(sent_valid_i),
       .sent_entry_i(sent_entry_i),
       .ent_state_i(ent_state_q),
       .ent_fail_i(ent_fail_q),
+      .ent_move_i(ent_move_q),
       .ent_lane_i(ent_lane_q),
       .ent_relay_i(ent_relay_q),
       .ent_gen_i(ent_gen_q),
@@ -164,13 +176,25 @@ module qtm_tx_table
       .pipe_head_o(pipe_head),
       .pipe_live_o(pipe_live),
       .skip_o(own_skip_q),
+      .cp_own_i(nr_valid_o && nr_own_o),
+      .cp_orphan_i(nr_valid_o && !nr_own_o && !nr_peer_o),
+      .cp_entry_i(nr_pkt_o.entry),
+      .cp_take_i(nr_take_i),
+      .cp_cancel_o(drain_cancel_o),
+      .cp_cancel_free_o(drain_cancel_free_o),
+      .action_go_i(c1_go),
+      .action_i(c1_action),
+      .action_select_i(c1_select_q),
+      .action_replay_i(c1_replay),
       .relay_go_o(relay_go),
+      .relay_entry_o(relay_entry),
       .relay_busy_o(relay_busy),
+      .onlink_o(ent_onlink),
+      .moved_onlink_o(moved_onlink),
+      .stuck_due_o(stuck_due),
       .pipe_overflow_o(pipe_overflow),
       .parity_err_o(pipe_parity_err)
   );
-
-  assign relay_entry = pipe_head;
 
   // Action stage and packet register results
   logic load_relay;
@@ -189,9 +213,6 @@ module qtm_tx_table
   logic [TxEntryWidth-1:0] back_entry;
   logic [TxEntries-1:0] rsp_drop;
   logic [TxEntryWidth-1:0] c1_entry_q;
-  logic [TxEntries-1:0] c1_select_q;
-  action_e c1_action;
-  logic c1_go;
   logic rt_valid_q;
   logic [NodeWidth-1:0] c1_dst;
   logic [SeqWidth-1:0] c1_seq;
@@ -214,6 +235,7 @@ module qtm_tx_table
   logic np_drop;
   logic [TxEntryWidth-1:0] np_drop_entry;
   logic [NewPackets-1:0] np_loaded;
+  logic np_load_index;
   logic [NodeWidth-1:0] np_dst[NewPackets];
   logic rd_go;
   logic rd_from_rt;
@@ -433,6 +455,7 @@ module qtm_tx_table
       .arm_i(arm_now),
       .ack_apply_i(k2_apply),
       .ack_entry_i(k2_entry),
+      .stuck_due_i(stuck_due),
       .np_loaded_i(np_loaded),
       .np_entry_i(np_entry),
       .np_park_i(np_park),
@@ -545,6 +568,7 @@ module qtm_tx_table
       .round_entry_i(round_entry),
       .cfg_i(cfg_i),
       .own_down_i(own_down),
+      .moved_onlink_i(moved_onlink),
       .room_i(queues_room),
       .ent_dst_i(ent_dst_q),
       .ent_seq_i(ent_seq_q),
@@ -571,9 +595,6 @@ module qtm_tx_table
       .first_blocked_i(first_blocked),
       .fr_held_i(fr_held),
       .fr_pkt_i(fr_pkt_o),
-      .ent_parked_i(ent_parked),
-      .resend_pending_i(resend_pending),
-      .txq_move_pending_i(txq_move_pending),
       .own_sent_i(own_sent_now),
       .peer_sent_i(peer_sent_now),
       .txq_own_i(txq_bound_own),
@@ -583,7 +604,7 @@ module qtm_tx_table
       .fr_drop_i(fr_drop),
       .reap_go_i(reap_go),
       .reap_entry_i(reap_entry),
-      .nr_take_i(nr_take_i),
+      .nr_take_i(nr_take_i || drain_cancel_o),
       .job_take_i(job_take_i),
       .drain_free_i(drain_free_i),
       .drain_free_slot_i(drain_free_slot_i),
@@ -597,6 +618,7 @@ module qtm_tx_table
       .c1_read_o(c1_read),
       .c1_go_o(c1_go),
       .c1_action_o(c1_action),
+      .c1_replay_o(c1_replay),
       .c1_free_o(c1_free),
       .c1_upd_o(c1_upd),
       .c1_upd_rec_o(c1_upd_rec),
@@ -608,6 +630,7 @@ module qtm_tx_table
       .redirect_o(nr_redirect),
       .redirect_entry_o(redirect_entry),
       .np_room_o(np_room_free),
+      .np_load_index_o(np_load_index),
       .np_loaded_o(np_loaded),
       .np_dst_o(np_dst),
       .np_park_o(np_park),
@@ -653,6 +676,28 @@ module qtm_tx_table
       .free_room_o(free_room),
       .rsp_parity_err_o(rsp_parity_err),
       .rsp_room_o(rsp_room_o)
+  );
+
+  // Hold of the peer's new packets to nodes with older packets still to reach it
+  assign handoff_in.np_load = np_load && !txq_rsp && !load_move;
+  assign handoff_in.np_load_index = np_load_index;
+  assign handoff_in.np_load_dst = txq.req.dst;
+
+  qtm_tx_hold u_hold (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .own_down_i(own_down),
+      .ent_state_i(ent_state_q),
+      .ent_dst_i(ent_dst_q),
+      .ent_fail_i(ent_fail_q),
+      .ent_move_i(ent_move_q),
+      .ent_stuck_i(ent_onlink | stuck_due),
+      .load_i(np_load),
+      .load_entry_i(alloc_entry_q),
+      .peer_load_i(handoff_out.np_load),
+      .peer_load_index_i(handoff_out.np_load_index),
+      .peer_load_dst_i(handoff_out.np_load_dst),
+      .hold_o(handoff_out.hold)
   );
 
   // Reports to the destination table, the register block and the voter
@@ -720,9 +765,10 @@ module qtm_tx_table
   end
   assign fatal_o = fatal_q;
 
-  // The retry queue holds every entry at most once, so it cannot overflow. The pipeline holds
-  // fewer packets than the pipe queue has places. The peer pipe state, the next allocation and
-  // the destination order are read by the bound checker only.
+  // The pipeline holds fewer packets than the pipe queue has places. The peer pipe state, the next
+  // allocation, the destination order and the round state are read by the bound checker only. The
+  // queue's notice of a move is not needed, because a destination's packets are decided in order
+  // and the peer holds per node.
   logic prior_fold;
   always_comb begin
     prior_fold = 1'b0;
@@ -733,6 +779,7 @@ module qtm_tx_table
 
   logic unused;
   assign unused = ^{cfg_i, pipe_overflow, own_skip_q, pipe_valid, peer_pipe_overflow, peer_skip_q,
-                    peer_pipe_valid, alloc_entry_d, timer_due, in_np, prior_fold};
+                    peer_pipe_valid, alloc_entry_d, timer_due, in_np, prior_fold, txq_move_pending,
+                    resend_pending, ent_parked};
 
 endmodule
