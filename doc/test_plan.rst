@@ -1598,7 +1598,10 @@ last full ``make mutants`` run, made after the transmitter and read-path
 changes, gave 40 killed and 2 waived as equivalent (M10 and M28). In it M25
 and M29 were first reported stale because their statements had moved. Both
 rows were moved to the new line of the same statement and then killed, and
-the other rows' line numbers were brought up to date.
+the other rows' line numbers were brought up to date. After the hand-over
+changes of the transmitters, M25 and M27 were moved again to the new lines
+of their statements, and each was run alone with ``run_mutants.py`` and
+killed.
 
 Rows M43 to M50 were drawn for the transmitters after their tables were
 split: M43 and M44 in the resend-round selection and M45 in the parking

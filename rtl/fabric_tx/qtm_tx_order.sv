@@ -24,6 +24,7 @@ module qtm_tx_order
     input logic [TxEntries-1:0] arm_i,
     input logic ack_apply_i,
     input logic [TxEntryWidth-1:0] ack_entry_i,
+    input logic [TxEntries-1:0] stuck_due_i,
 
     // First sends in the new packet, response and retry registers
     input logic [NewPackets-1:0] np_loaded_i,
@@ -117,7 +118,7 @@ module qtm_tx_order
       .load_entry_i(load_entry_i),
       .load_dst_i(load_dst_i),
       .sent_i(sent_i | drop_i),
-      .due_i(due_o),
+      .due_i(due_o | stuck_due_i),
       .park_i(park_now),
       .rsp_i(ent_rsp_i),
       .in_np_i(in_np_o),

@@ -23,8 +23,10 @@ module qtm_tx_out
     output logic tx_tlast,
     output logic parity_err_o,
     input logic up_req_i,
+    input logic peer_down_i,
     output logic port_down_o,
     output logic link_dead_o,
+    output logic link_stuck_o,
     output logic stall_evt_o,
     output logic own_done_o,
     output logic peer_done_o
@@ -90,6 +92,7 @@ module qtm_tx_out
   logic load_drop;
   logic load_last;
   logic spare_failed;
+  logic port_down_q;
 
   assign spare_failed = dest_failed(fail_i, fail_node_i, spare_q.data[NodeWidth-1:0]);
   assign spare_stale = spare_stale_q || (spare_q.first && spare_failed);
@@ -99,13 +102,19 @@ module qtm_tx_out
   assign pop = main_valid_q && (tx_tready || main_drop_q) && !freeze_i;
   assign hold_main = main_valid_q && !pop;
 
+  // Drop every table packet that has not started while this port is down and the peer is up,
+  // because its entry has been taken off this link and goes to the peer port instead
+  logic down_drop;
+
+  assign down_drop = port_down_q && !peer_down_i;
+
   // Decide at the first beat, and drop the rest of its packet with it
   always_comb begin
     if (spare_valid_q) begin
-      load_drop = spare_q.first ? spare_stale : dropping_q;
+      load_drop = spare_q.first ? (spare_stale || down_drop) : dropping_q;
       load_last = spare_q.last;
     end else begin
-      load_drop = merged.first ? in_stale_i : dropping_q;
+      load_drop = merged.first ? (in_stale_i || down_drop) : dropping_q;
       load_last = merged.last;
     end
   end
@@ -169,7 +178,6 @@ module qtm_tx_out
   // Detect a stalled link; a zero limit turns the check off. The port stays down until software
   // returns it to service, and the stall count starts again from that cycle.
   logic [TimerWidth-1:0] stall_count_q;
-  logic port_down_q;
   logic stall_evt_q;
   logic stalled;
 
@@ -198,11 +206,15 @@ module qtm_tx_out
       end
     end
   end
-  assign port_down_o = port_down_q;
+  assign port_down_o  = port_down_q;
 
   // A down port whose beat is still stalled past the limit holds its packets for good
-  assign link_dead_o = port_down_q && stalled && stall_over;
-  assign stall_evt_o = stall_evt_q;
+  assign link_dead_o  = port_down_q && stalled && stall_over;
+
+  // A beat stalled for an ACK timeout counts as stuck, so that a packet of a rebound destination
+  // behind it can be retried on the other port before this one is marked down
+  assign link_stuck_o = stalled && (stall_count_q >= cfg_i.ack_timeout);
+  assign stall_evt_o  = stall_evt_q;
 
   logic unused;
   assign unused = ^{cfg_i, in_beat_i.data_bytes, in_beat_i.crc_end, main_q.first};

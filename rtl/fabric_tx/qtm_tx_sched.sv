@@ -17,6 +17,7 @@ module qtm_tx_sched
 
     // Port state and room in the report queues
     input logic own_down_i,
+    input logic moved_onlink_i,
     input logic dead_both_i,
     input logic relay_busy_i,
     input logic room_i,
@@ -35,8 +36,6 @@ module qtm_tx_sched
     input logic ent_other_i[TxEntries],
     input logic [TxEntries-1:0] ent_relay_i,
     input logic [TxEntries-1:0] ent_first_i,
-    input logic [TxEntries-1:0] ent_parked_i,
-    input logic [TxEntries-1:0] resend_pending_i,
 
     // Resends, relays and sends
     input logic round_push_i,
@@ -58,7 +57,6 @@ module qtm_tx_sched
     input logic txq_own_i,
     input logic load_relay_i,
     input logic load_move_i,
-    input logic txq_move_pending_i,
     input logic rsp_fail_i,
 
     // Packet of the peer table
@@ -85,6 +83,7 @@ module qtm_tx_sched
     output logic c1_read_o,
     output logic c1_go_o,
     output action_e c1_action_o,
+    output logic c1_replay_o,
     output logic c1_free_o,
     output logic c1_upd_o,
     output upd_rec_t c1_upd_rec_o,
@@ -96,6 +95,7 @@ module qtm_tx_sched
 
     // Packet registers
     output logic np_room_o,
+    output logic np_load_index_o,
     output logic [NewPackets-1:0] np_loaded_o,
     output logic [NodeWidth-1:0] np_dst_o[NewPackets],
     output logic [NewPackets-1:0] np_park_o,
@@ -157,7 +157,8 @@ module qtm_tx_sched
 
   // Resends wait for action in round order, and so do entries relayed from a stalled port. A
   // new read response whose destination is bound to the peer port goes through the action
-  // stage as a relay.
+  // stage as a relay. An entry that the action stage sends back goes to the end.
+  logic requeue;
   logic retry_valid;
   logic retry_pop;
   logic [TxEntryWidth-1:0] retry_head;
@@ -171,8 +172,8 @@ module qtm_tx_sched
   ) u_retry_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i({load_relay_i, relay_go_i, round_push_i}),
-      .data_i({alloc_entry_i, relay_entry_i, round_entry_i}),
+      .push_i({load_relay_i, relay_go_i || requeue, round_push_i}),
+      .data_i({alloc_entry_i, relay_go_i ? relay_entry_i : c1_entry_o, round_entry_i}),
       .valid_o(retry_valid),
       .pop_i(retry_pop),
       .data_o(retry_head),
@@ -192,7 +193,6 @@ module qtm_tx_sched
   logic c1_sync;
   logic c1_handoff;
   logic c1_retry_load;
-  logic c1_replay;
   logic c1_rsp;
   logic c1_hold;
   logic [SlotWidth-1:0] c1_slot;
@@ -231,6 +231,9 @@ module qtm_tx_sched
       .done_i(c1_done),
       .peer_i(c1_peer),
       .rq_busy_i(rq_busy),
+      .moved_onlink_i(moved_onlink_i),
+      .requeue_ready_i(!relay_go_i),
+      .requeue_o(requeue),
       .ent_dst_i(ent_dst_i),
       .ent_seq_i(ent_seq_i),
       .ent_inc_i(ent_inc_i),
@@ -267,7 +270,7 @@ module qtm_tx_sched
       .handoff_o(c1_handoff),
       .to_other_o(c1_to_other_o),
       .retry_load_o(c1_retry_load),
-      .replay_o(c1_replay)
+      .replay_o(c1_replay_o)
   );
 
   assign c1_failover_o = c1_go_o && (c1_action_o == ActFailover);
@@ -303,25 +306,8 @@ module qtm_tx_sched
 
   assign c1_pkt_par = pkt_parity(c1_pkt);
 
-  // Relays and moved packets still to reach the peer
-  logic [TxEntries-1:0] moved_relays;
-
-  // Parked first sends and queued resends still to reach the peer count like relays
-  logic [TxEntries-1:0] moved_parked;
-  logic move_pending;
-
-  always_comb begin
-    for (int unsigned i = 0; i < TxEntries; i++) begin
-      moved_relays[i] = ent_relay_i[i] && ent_move_i[i];
-      moved_parked[i] = (ent_parked_i[i] || resend_pending_i[i]) && (ent_move_i[i] || own_down_i);
-    end
-  end
-
-  assign move_pending = (moved_relays != '0) || (moved_parked != '0) || txq_move_pending_i;
-
   // New packet, retry and handoff registers
   logic np_valid_q;
-  logic np_load_index;
   logic [NewPackets-1:0] np_behind;
   logic rt_first;
   logic rt_par;
@@ -338,7 +324,7 @@ module qtm_tx_sched
       .dead_both_i(dead_both_i),
       .relay_busy_i(relay_busy_i),
       .relay_pending_i(ent_relay_i != '0),
-      .move_pending_i(move_pending),
+      .moved_onlink_i(moved_onlink_i),
       .room_i(room_i),
       .ent_fail_i(ent_fail_i),
       .ent_pio_i(ent_pio_i),
@@ -358,9 +344,8 @@ module qtm_tx_sched
       .load_i(np_load_i && !txq_rsp_i && !load_move_i),
       .load_pio_i(txq.pio),
       .load_pkt_i(np_pkt_i),
-      .txq_pending_i(txq.valid && (txq.req.ptype != PKT_NONE)),
       .np_room_o(np_room_o),
-      .np_load_index_o(np_load_index),
+      .np_load_index_o(np_load_index_o),
       .np_loaded_o(np_loaded_o),
       .np_dst_o(np_dst_o),
       .np_behind_i(np_behind | first_blocked_i[NewPackets-1:0]),
@@ -381,7 +366,6 @@ module qtm_tx_sched
       .ho_pkt_o(ho_pkt_q),
       .ho_par_o(handoff_out.par),
       .ho_ready_i(handoff_out.ready),
-      .hold_o(handoff_out.hold),
       .peer_hold_i(handoff_in.hold),
       .fr_held_i(fr_held_i),
       .fr_dst_i(fr_pkt_i.hdr.dst),
@@ -435,7 +419,7 @@ module qtm_tx_sched
       .load_fail_i(rsp_fail_i),
       .load_fail_slot_i(txq.req.slot),
       .load_ready_o(rsp_load_ready_o),
-      .np_load_index_i(np_load_index),
+      .np_load_index_i(np_load_index_o),
       .np_valid_i(np_loaded_o),
       .np_dst_i(np_dst_o),
       .retry_head_i(retry_head),
@@ -447,7 +431,7 @@ module qtm_tx_sched
       .action_select_i(c1_select_o),
       .action_entry_i(c1_entry_o),
       .action_go_i(c1_go_o),
-      .action_replay_i(c1_replay),
+      .action_replay_i(c1_replay_o),
       .action_retry_i(c1_action_o == ActRetry),
       .action_free_i(c1_free_o),
       .action_handoff_i(c1_handoff),
