@@ -10,7 +10,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test verilator elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq gate gate-reset gate-check regs clean
+.PHONY: all lint test verilator soak elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq gate gate-reset gate-check regs clean
 
 all: lint test elab
 
@@ -25,14 +25,19 @@ lint:
 	@echo "lint: register header"
 	$(PYTHON) scripts/gen_regs.py --check
 
-# Every test in the simulator, then every test in the Verilator coverage build
+# Every test but the soak tests in the simulator, then in the Verilator coverage build
 test:
 	QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py
 	$(PYTHON) dv/run_tests.py --coverage
 
-# Every test in Verilator without coverage
+# Every test in Verilator without coverage, the soak tests included
 verilator:
-	$(PYTHON) dv/run_tests.py --verilator
+	$(PYTHON) dv/run_tests.py --verilator --all
+
+# The long random seeds of dv/soak.list in both simulators, outside CI
+soak:
+	QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py --list dv/soak.list
+	$(PYTHON) dv/run_tests.py --verilator --list dv/soak.list
 
 # Line, branch and functional coverage of the last make test, or of a new coverage run
 .PHONY: coverage

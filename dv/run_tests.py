@@ -19,6 +19,7 @@ VERILATOR_BUILD = os.path.join(ROOT, "build", "verilator")
 COVERAGE_BUILD = os.path.join(ROOT, "build", "coverage")
 COVERAGE_DATA = os.path.join(COVERAGE_BUILD, "data")
 COVERAGE_RESULTS = os.path.join(COVERAGE_BUILD, "results.txt")
+SOAK_LIST = os.path.join(ROOT, "dv", "soak.list")
 COVERAGE_CONTROL = os.path.join("dv", "cover", "coverage.vlt")
 DPI_SRC = os.path.join(ROOT, "dv", "common", "qtm_dpi.c")
 DPI_LIB = os.path.join(BUILD, "libqtm_dpi.so")
@@ -56,6 +57,16 @@ def load(path):
             tests.append({"name": line[0], "top": line[1], "seed": line[2], "dut": line[3],
                           "expect": line[4], "args": line[5:]})
     return tests
+
+
+def without_soak(tests):
+    """The tests of a plain run, which leaves the soak tests to make soak."""
+    soak = set(load_names(SOAK_LIST))
+    known = {test["name"] for test in tests}
+    missing = sorted(soak - known)
+    if missing:
+        sys.exit(f"dv/soak.list: not in dv/tests.list: {' '.join(missing)}")
+    return [test for test in tests if test["name"] not in soak]
 
 
 def load_names(path):
@@ -414,6 +425,10 @@ def main():
         tests = [test for test in tests if test["name"] in names]
         if not tests:
             sys.exit("no test matches " + " ".join(names))
+    elif "--all" not in args:
+        tests = without_soak(tests)
+        print(f"skipping the {len(load_names(SOAK_LIST))} tests of dv/soak.list, which make soak runs",
+              flush=True)
     jobs = int(os.environ.get("QTM_JOBS", os.cpu_count() or 2))
     results = {}
     start = time.time()
