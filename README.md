@@ -92,17 +92,18 @@ masks, and `qtm_selfcheck` collects every check and raises `halt_o`.
 ## Running
 
 The test command is `make lint test elab`, which `.ci/run` calls together
-with `make mutants`, `make model` and `make coverage`.
+with `make formal`, `make mutants`, `make model` and `make coverage`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design with and without its assertions, and the register header check |
-| `make test` | every unit and top-level test in `dv/tests.list` in the simulator with assertions on, then every test again in Verilator, in one coverage build of each testbench |
+| `make test` | every unit and top-level test in `dv/tests.list` but the soak tests of `dv/soak.list`, in the simulator with assertions on, then again in Verilator, in one coverage build of each testbench |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each against its test (`dv/mutants/run_mutants.py ID...` runs chosen rows) |
 | `make model` | the rumur models of the link protocol, the resend rounds and the acceptance pipeline, with variants that must fail |
-| `make formal` | the SymbiYosys proofs of `doc/formal.rst` and their planted faults (outside CI) |
+| `make formal` | the SymbiYosys proofs of `doc/formal.rst` and their planted faults |
 | `make verilator` | every test of `dv/tests.list` in Verilator without coverage (outside CI) |
+| `make soak` | the 20,000-op random seeds of `dv/soak.list`, some 840,000 cycles each, in both simulators (outside CI) |
 | `make coverage` | line and branch coverage per RTL folder against 90% and the functional cover points, from the Verilator run of `make test` (it starts that run if it is missing or older than a source) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, flat and with the hierarchy kept (outside CI) |
 | `make faultsim` | stuck-at fault simulation of the voter and its checkers in kyupy, described in `faultsim/README.rst` (outside CI, it takes hours) |
