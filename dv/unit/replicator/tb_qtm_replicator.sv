@@ -703,7 +703,7 @@ module tb_qtm_replicator;
       @(negedge clk);
       if (memw[1].aw_valid && memw[1].aw_ready && dut.u_proof_checker.address_count_q[1] >= 2) begin
         seen = memw[1].aw_addr ^ 40'h1000;
-        // Verilator cannot force a checker input, so there the test ends without the fault
+        // A checker input cannot be forced in the Verilator build, so there the fault is left out
 `ifndef VERILATOR
         force dut.u_proof_checker.aw_addr[1] = seen;
         @(negedge clk);
