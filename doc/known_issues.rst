@@ -24,9 +24,12 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - missed: 0.0517 mm² (51,725 µm², 394,504 cells) by ``make synth``,
-       with SRAM macros at 28,312 of 28,672 bytes and the clock met with 57
-       ps to spare by the layout estimate. The hand-over changes of the
+     - missed: 0.0517 mm² (51,725 µm², 394,504 cells) by ``make synth``
+       on the branch that made the transmitters' hand-over changes, with
+       SRAM macros at 28,312 of 28,672 bytes and the clock met with 57 ps to
+       spare by the layout estimate. The voter's added checks cost 187 µm²
+       more in the run that keeps the hierarchy on their own branch. The
+       merged design has not been synthesized. The hand-over changes of the
        transmitters added about 210 µm² to the 51,511 µm² of the run
        before them. Two rounds of storage reduction
        brought the design without the transmitter changes to 49,187 µm²
@@ -62,16 +65,14 @@ Targets
        routed netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
-     - coverage met: ``make coverage`` had every RTL folder at 92.6% of
-       lines and 96.4% of branches or more over 242 passing tests of the
-       Verilator run of the whole list, made in parts, with 69 of 76 cover
-       points hit. ``make formal``
+     - coverage met: ``make coverage`` in ``.ci/run`` had every RTL folder at
+       92.6% of lines and 96.4% of branches or more over the 259 tests that
+       passed in Verilator, with 76 of 76 cover points hit. ``make formal``
        proves the voter's majority rule, the replicator's op sequence,
        acceptance's sequence advance, the queue checkers and, at 8 entries,
        that the transmitters' outstanding table never loses or duplicates
        an entry (*Formal proofs*), several of them only to a small bound. It
-       took 142 s of wall time and 231 s of CPU time at two runs at a time,
-       and runs outside CI
+       runs in CI and passed its 17 runs in 56 s on four jobs (``.ci/run``)
 
 Area by unit
 ------------
@@ -449,6 +450,10 @@ Transmitters
 * While a port stalls and before the link stall limit marks it down, PIO
   packets on the other port can wait until it is marked down (see
   ``top_failover_pio_latency_stall`` under *Failing tests*).
+* In Verilator ``top_link_stall_pio_reads`` sees a ``READ_RSP`` sent
+  again after a link stall whose data matches no slice (see
+  *Verification*). The transmitters' relay of a committed response is
+  suspected and has not been traced.
 * While a read response relayed from a down port is fetched again, every
   queued packet of that port waits for it, not only those to its node. Once
   the port's queue register then holds a request, the destination table
@@ -709,11 +714,26 @@ Verification
 * ``top_rsp_rebind_port`` is marked ``vxfail``. In Verilator a
   ``READ_RSP`` to peer 0 starts on the old port 26 cycles after software
   rebinds the node to the other port, in each of the rounds (read 4 on port
-  1 at cycle 2,558 after the rebind to port 0, then reads 7, 10 and 13 the
-  same way). The test expects every response that starts after the rebind
-  on the new port. This may be a fault of the transmitters' rebind that
-  only Verilator's stimulus reaches, and it has not been traced. It passes
-  in the simulator.
+  1 at cycle 2,617 after the rebind to port 0, then reads 7, 10, 13, 16 and
+  19 the same way). The test expects every response that starts after the
+  rebind on the new port. It was seen before and after the change that
+  keeps a destination's packets in one transmitter across a rebind, so it
+  may be a fault of the transmitters' rebind that only Verilator's stimulus
+  reaches. It has not been traced. It passes in the simulator.
+* ``top_link_stall_pio_reads`` is marked ``vxfail``. In Verilator, on the
+  merged design, the read scoreboard saw a resent ``READ_RSP`` of peer 0's
+  read 58 whose data matched no slice, with no second fetch of the read
+  from any slice. It passes in the simulator, and passed in Verilator on
+  the branch that made the per-destination hold. The relay of a down
+  port's committed response with the slot it holds (*Design review*, row
+  57) is the suspect, because such a response is sent on the other port
+  without a second fetch, but this has not been traced. Until it is, it
+  stands as a possible case of wrong bytes leaving the hub.
+* ``top_read_open_writes`` and ``top_read_open_writes_short`` are marked
+  ``vxfail``. In Verilator 32 reads are still open after 300,000 cycles and
+  the cycle watchdog ends both tests, so with Verilator's stimulus the
+  mixed stream of reads and writes hangs. Both pass in the simulator. The
+  cause has not been found.
 * ``top_failover_pio_latency`` and ``top_ack_burst_pio_latency`` are marked
   ``vxfail``, because with Verilator's stimulus they never reach the case
   they measure: no PIO packet meets a busy port in the first, and no
@@ -726,30 +746,23 @@ Verification
   readers met unwritten words, is therefore caught only by the Verilator
   run, where no value is unknown. The monitors have not been changed to
   fail on an unknown flag.
-* ``top_join_stall_rate``, which fails in the simulator, passes in
-  Verilator, where slice 0 wrote 22.38 bytes a cycle after the drop against
-  23.36 before the stall.
-* ``make coverage`` was measured on the Verilator run of the whole list
-  made in parts (test plan, section *Running the tests*), not on one run of
-  ``make test``. It had every RTL folder at 92.6% of lines and 96.4% of
-  branches or more over 242 passing tests. Two line ranges are excluded,
-  each with its reason in ``dv/cover/exclusions.txt``: the CRC table
-  functions of ``qtm_crc32`` and ``qtm_tx_crc``, which run only at
-  elaboration.
-* Seven cover points were missed in that report, as in the earlier one:
-  ``c_probation_clear``, ``c_verdict_dmr_reference_left``,
-  ``c_verdict_simplex_refetch``, ``c_verdict_replay_refetch``,
-  ``c_verdict_replay_simplex``, ``c_join_write_stall`` and
-  ``c_join_dropped_on_write``. The two join points did not match the event
-  they name: the stall point counted only AW and W held low, while the write
-  timeout acts on a withheld B, and the drop point looked for the joining
-  bit in the cycle of the vote-out event, which the hub records one cycle
-  after clearing that bit. Both were changed, and the tests of
-  ``dv/top/tb_top_cover_tests.svh`` were written for the other five. A
-  coverage run of six of those tests and ``top_join_stall`` alone
-  (``python3 dv/run_tests.py --coverage --quick-build`` with the test names,
-  then ``python3 dv/coverage_report.py --partial``) hit all seven points.
-  The whole list has not been run with coverage since.
+* ``make coverage`` reports from the Verilator part of ``make test`` and
+  counts only the tests that passed there, so the tests expected to fail in
+  Verilator add nothing to it. Two line ranges are excluded, each with its
+  reason in ``dv/cover/exclusions.txt``: the CRC table functions of
+  ``qtm_crc32`` and ``qtm_tx_crc``, which run only at elaboration. The two
+  join cover points were changed to match the events they name: the stall
+  point counted only AW and W held low, while the write timeout also acts
+  on a withheld B, and the drop point looked for the joining bit in the
+  cycle of the vote-out event, which the hub records one cycle after
+  clearing that bit.
+* The soak tests of ``dv/soak.list`` (nine random seeds of 20,000 ops) are
+  left out of ``make test`` and of the coverage to keep CI within its
+  budget, and ``make soak`` runs them outside CI. In their last runs, made
+  on the merged design before the transmitters' hand-over changes were
+  merged in, all nine passed in the simulator and the six of them that
+  were run in Verilator passed there. ``make soak`` itself has not been run
+  on the design as committed.
 
 Other units
 ~~~~~~~~~~~

@@ -60,20 +60,19 @@ gets half the jobs, and the tests of a testbench start as soon as it is
 built, longest first by the CPU time of the last run
 (``build/coverage/times.txt``).
 
-The time of ``.ci/run`` is estimated from the CPU times of the run in
-parts described below (``make test``), taken on a machine loaded by other jobs, so it
-is likely high for an idle one. With eight jobs, ``tb_top`` (about 50 s of
-front end and 1,200 s of compiling on four jobs) is built in about six
-minutes, while the other 23 builds (1,521 s) share the other four jobs.
-The tests took 7,865 s, of which the eleven random tests of 20,000 ops
-took 202 to 548 s each and the unit tests 96 s, so the tests of ``tb_top``
-need about 16 minutes on eight jobs after it is built, the longest
-starting first, and the Verilator part about 23 minutes. With the
-simulator's 8 minutes, about 5 for lint, elaboration, the mutants and the
-models, and under a minute for ``make coverage``, ``.ci/run`` should take
-about 37 minutes. The random tests of
-20,000 ops (``top_random_seed1`` ran about 840,000 cycles) therefore stay
-in CI as they are, each well inside the runner's limit.
+The nine random tests of 20,000 ops (``top_random_seed1`` runs about 840,000
+cycles and takes about 500 s in the Verilator coverage build) are listed in
+``dv/soak.list``. ``make test`` and ``make coverage`` leave them out, and
+``make soak`` runs them in both simulators, outside CI. Two seeds of the same
+length, ``top_random_noreads_seed4`` and ``top_random_lossy_seed3``, stay in
+``make test``, and so do the fourteen seeds of 128,000 to 186,000 cycles
+(``top_random_long_seed11`` to ``_seed16`` and ``top_random_story_seed21`` to
+``_seed28``). ``make verilator`` runs the whole list, the soak tests
+included.
+
+A run of ``.ci/run`` on a clean clone, with an empty ``HOME`` and no other
+job on the machine, took 35 minutes. Its simulator part ran 279 tests in 565 s, and its Verilator
+part built ``tb_top`` in 362 s and ran the same 279 tests.
 
 Verilator models two states only. A test whose DUT column names a module
 starts from random values in every variable without an initial value, the

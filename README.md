@@ -219,9 +219,9 @@ pipelines) are not checked.
 | PIO write to first flit, idle port | at most 12 cycles | 12 cycles, worst and mean of 40 packets | `make test` (`top_pio_latency`) |
 | read throughput, 512-byte reads, both ports busy, 200-cycle slice memory | at least 14.4 `READ_RSP` payload bytes per cycle per port (90% of 7.2 GB/s) | 15.06 on each port with 12 reads per requester, and 15.06 with 16 per requester (32 open) | `make test` (`top_read_throughput`, `top_read_throughput_deep`) |
 | remote reads open at once | 32 | 32 open with 16 per requester, none refused | `make test` (`top_read_throughput_deep`, `top_read_slots_full`) |
-| standard-cell area | at most 0.05 mm² | 0.0515 mm² (51,511 µm², 392,761 cells) in the flat run, 51,402 µm² in the run that keeps the hierarchy, by unit in `doc/known_issues.rst`, missed | `make synth` |
+| standard-cell area | at most 0.05 mm² | 0.0517 mm² (51,725 µm², 394,504 cells) in the flat run on the transmitter hand-over branch, missed; the voter's checks added 187 µm² in the run that keeps the hierarchy on their own branch; by unit in `doc/known_issues.rst` | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
-| clock | 450 MHz (2,222 ps) at the slow corner | met with 69 ps to spare by the layout estimate of synthesis | `make synth` |
+| clock | 450 MHz (2,222 ps) at the slow corner | met with 57 ps to spare by the layout estimate of synthesis, in the same flat run | `make synth` |
 | setup after layout, slow and fast corner | no negative slack at 2,222 ps | met in the three units laid out: +325.5 ps and +700.6 ps (`qtm_read_cmp_desc`), +56.6 ps and +569.9 ps (`qtm_fabric_tx`), +87.8 ps and +562.0 ps (`qtm_pio_voter`); the hub went through placement only, -13.9 ps at the slow corner before the clock tree | `make pnr PNR_CORES=2` |
 | hold after layout, slow and fast corner | no negative slack | met in the same units: +55.9 ps and +21.0 ps (`qtm_read_cmp_desc`), +30.3 ps and +10.2 ps (`qtm_fabric_tx`), +54.3 ps and +13.2 ps (`qtm_pio_voter`) | `make pnr PNR_CORES=2` |
 | DRC violations after routing | none | 0 in all three units | `make pnr PNR_CORES=2` |
@@ -229,8 +229,8 @@ pipelines) are not checked.
 | synthesized hub netlist in a top-level test | passes from unknown values | `top_pio_out` passed (3,402 cycles) | `make gate` |
 | control outputs after reset from unknown values | every control output known | all known from the second reset cycle on, and 23,078 register bits with a reset known after reset (297 payload bits left out with reasons) | `make gate-reset` |
 | stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 92.2% (±0.6%) of an evenly spaced sample of 8,191 of the 206,265 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
-| line and branch coverage | at least 90% of lines and branches in every RTL folder | met: every folder at 92.6% of lines and 96.4% of branches or more over the 242 passing tests, from the Verilator part of `make test` run in parts | `make coverage` |
-| functional cover points | every cover point of the test plan | missed: 69 of 76 hit in the same report | `make coverage` |
+| line and branch coverage | at least 90% of lines and branches in every RTL folder | met: every RTL folder at 92.6% of lines and 96.4% of branches or more (98.6% and 98.9% over the whole design), over the 259 tests that passed in the Verilator part of `make test` | `make coverage` |
+| functional cover points | every cover point of the test plan | met: 76 of 76 hit in the same run | `make coverage` |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
@@ -262,17 +262,19 @@ reset check fails on each of its two deliberate test bugs.
 `doc/known_issues.rst` lists what the layout runs showed about hold, area
 and macro placement.
 
-All figures were measured on the design as committed. `make test` runs 258
-tests in the simulator, of which 7 are expected to fail and are listed in
-`doc/known_issues.rst`, and then the same 258 in Verilator, where those 7
-are expected to fail as well and the five fault-injection tests and six
-more are expected to fail there only, each listed there too. The Verilator part of `make test` was measured in parts on a
-machine loaded by other jobs, with `QTM_JOBS=3`. Its 24 builds took 2,771 s
-of CPU time, 1,250 s of it for `tb_top` and 510 s for `tb_fabric_tx`, and
-its tests 7,865 s, of which the eleven random tests of 20,000 ops took
-202 to 548 s each. From these figures `doc/test_plan.rst` estimates
-`.ci/run` at about 37 minutes on eight cores. `make mutants`
-runs 42 one-line faults (40 killed, 2 waived as
-equivalent with their reasons in the table). `make model` checks three
-models and their failing variants. `make formal` passed its 14 runs in 819
-s on four jobs of a loaded machine, which is why it is not in CI yet.
+The test, mutant, model, proof and coverage figures below were measured on
+the design as committed, by one run of `.ci/run` on a clean clone. The
+layout, gate-level, fault-simulation and synthesis figures above were
+measured on the branches that made those changes, before the transmitter,
+voter and read-path work of this release was merged, and have not been
+repeated on the merged design.
+
+`make test` runs the 279 tests of `dv/tests.list` that are not in
+`dv/soak.list` in the simulator, where 278 passed and `top_failover_pio_latency_stall` failed as expected (565 s of wall time, 4,315 s of CPU time), and then in Verilator,
+where 259 passed and the 20 tests expected to fail there failed (the fault-injection tests among them). Every test that is expected to fail, in both simulators or
+in Verilator only, has its reason in `doc/known_issues.rst`. `make mutants`
+runs 72 one-line faults, which are deliberate test bugs (70 killed, 2
+waived as equivalent with their reasons in the table). `make model` checks
+three models and their failing variants. `make formal` passes its 17 runs,
+in 56 s of wall time and 191 s of CPU time on four jobs. `.ci/run` took 35 minutes on this eight-core
+machine with no other job running.
