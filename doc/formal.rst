@@ -273,10 +273,10 @@ make). An earlier run of the same proofs, before the table proof's
 assumptions were narrowed and at a load average of 50 to 90, took 162 s of
 wall time and 241 s of CPU time. A run with four at a time, made before
 the table proof was added and on a machine loaded about as much, took
-819 s, when the replicator's bound was still 10 cycles. The target runs
-outside CI. At two runs at a time it needs under 3 minutes of two cores,
-which fits the half-hour budget of the later CI targets, but it has not been
-run on CI's own machine.
+819 s, when the replicator's bound was still 10 cycles. ``.ci/run`` runs
+the target with four at a time (``QTM_FORMAL_JOBS=4``), and on an idle
+machine all 17 runs passed there in 56 s of wall time and 191 s of CPU
+time.
 
 .. list-table::
    :header-rows: 1
