@@ -10,7 +10,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test verilator soak elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq gate gate-reset gate-check regs clean
+.PHONY: all lint test test-sim-long verilator soak elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq gate gate-reset gate-check regs clean
 
 all: lint test elab
 
@@ -25,10 +25,14 @@ lint:
 	@echo "lint: register header"
 	$(PYTHON) scripts/gen_regs.py --check
 
-# Every test but the soak tests in the simulator, then in the Verilator coverage build
+# Every test but the soak tests in the Verilator coverage build, and all but the long ones in the simulator
 test:
 	QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py
 	$(PYTHON) dv/run_tests.py --coverage
+
+# The simulator's run of the long top-level tests of dv/sim_long.list, outside CI
+test-sim-long:
+	QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py --list dv/sim_long.list
 
 # Every test in Verilator without coverage, the soak tests included
 verilator:

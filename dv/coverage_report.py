@@ -121,7 +121,7 @@ def cover_names():
 
 
 def main():
-    tests = run_tests.without_soak(run_tests.load(os.path.join(ROOT, "dv", "tests.list")))
+    tests = run_tests.without(run_tests.load(os.path.join(ROOT, "dv", "tests.list")), run_tests.SOAK_LIST)
     results, stale = load_results(tests)
     partial = "--partial" in sys.argv[1:]
     if partial:

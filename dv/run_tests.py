@@ -20,6 +20,7 @@ COVERAGE_BUILD = os.path.join(ROOT, "build", "coverage")
 COVERAGE_DATA = os.path.join(COVERAGE_BUILD, "data")
 COVERAGE_RESULTS = os.path.join(COVERAGE_BUILD, "results.txt")
 SOAK_LIST = os.path.join(ROOT, "dv", "soak.list")
+SIM_LONG_LIST = os.path.join(ROOT, "dv", "sim_long.list")
 COVERAGE_CONTROL = os.path.join("dv", "cover", "coverage.vlt")
 DPI_SRC = os.path.join(ROOT, "dv", "common", "qtm_dpi.c")
 DPI_LIB = os.path.join(BUILD, "libqtm_dpi.so")
@@ -59,14 +60,14 @@ def load(path):
     return tests
 
 
-def without_soak(tests):
-    """The tests of a plain run, which leaves the soak tests to make soak."""
-    soak = set(load_names(SOAK_LIST))
+def without(tests, path):
+    """The tests of a plain run, without those of one list."""
+    left_out = set(load_names(path))
     known = {test["name"] for test in tests}
-    missing = sorted(soak - known)
+    missing = sorted(left_out - known)
     if missing:
-        sys.exit(f"dv/soak.list: not in dv/tests.list: {' '.join(missing)}")
-    return [test for test in tests if test["name"] not in soak]
+        sys.exit(f"{os.path.relpath(path, ROOT)}: not in dv/tests.list: {' '.join(missing)}")
+    return [test for test in tests if test["name"] not in left_out]
 
 
 def load_names(path):
@@ -426,9 +427,14 @@ def main():
         if not tests:
             sys.exit("no test matches " + " ".join(names))
     elif "--all" not in args:
-        tests = without_soak(tests)
+        tests = without(tests, SOAK_LIST)
         print(f"skipping the {len(load_names(SOAK_LIST))} tests of dv/soak.list, which make soak runs",
               flush=True)
+        # The simulator's run of the long top-level tests is left to make test-sim-long
+        if not use_verilator:
+            tests = without(tests, SIM_LONG_LIST)
+            print(f"skipping the {len(load_names(SIM_LONG_LIST))} tests of dv/sim_long.list in the simulator, "
+                  "which make test-sim-long runs", flush=True)
     jobs = int(os.environ.get("QTM_JOBS", os.cpu_count() or 2))
     results = {}
     start = time.time()
@@ -467,7 +473,9 @@ def main():
         order = sorted(builds, key=lambda top: -len(sources(builds[top])))
         order = order[-1:] + order[:-1]
         share = {top: min(2, max(1, jobs // 4)) for top in order}
-        share[order[min(1, len(order) - 1)]] = max(1, jobs // 2) if len(order) > 1 else jobs
+        # On a small machine the largest build takes every job, because its tests are the critical path
+        largest = max(1, jobs // 2) if jobs > 4 else jobs
+        share[order[min(1, len(order) - 1)]] = largest if len(order) > 1 else jobs
         runtime = Runtime(os.path.join(folder, "runtime" + ("-quick" if quick else "")), order[0])
         print(f"verilator: building {len(builds)} testbenches" + (" with coverage" if coverage else "")
               + f", running {len(tests)} tests on {jobs} jobs", flush=True)
