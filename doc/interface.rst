@@ -667,8 +667,10 @@ bound to it (queued, first sent or retried) leaves on the other port, and
 destinations whose packets time out are rebound to the other port. Packets
 already sent on the stalled port are retried on the other port when their ACK
 timeout runs out. The stalled beat stays valid, as the stream protocol
-requires, and the rest of that packet is sent if the link resumes. A copy that
-then arrives twice is acknowledged as a duplicate. Packets scheduled behind
+requires, and the rest of that packet is sent if the link resumes. The rest of
+a read response carries the data of its own fetch, also when the response has
+been fetched again and sent on the other port meanwhile. A copy that then
+arrives twice is acknowledged as a duplicate. Packets scheduled behind
 the stalled beat whose first beat is not yet valid, and a read response whose
 slot read has begun, are taken off the stalled port in order and sent on the
 other port. Their copies are never started on the down port, also when its
