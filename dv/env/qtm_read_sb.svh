@@ -289,17 +289,23 @@ class qtm_read_sb;
     cov_resend = !first;
     cg_read.sample();
     if (req.known_window) check_payload(req, rsp, first);
-    req.last_copy_cycle = rsp.first_cycle;
+    if (rsp.first_cycle > req.last_copy_cycle) req.last_copy_cycle = rsp.first_cycle;
   endfunction
 
   // A released payload must be what a majority of the live slices returned for one fetch, and
-  // what their memories held; an error response is allowed only on a resend that found no majority
+  // what their memories held; an error response is allowed only on a resend that found no majority.
+  // The fetch must lie between the start of the copy before it and its own start. A copy stalled
+  // partway on a down port finishes after the resend that overtook it, so the copy before it is the
+  // latest one that started earlier, not the one that finished last.
   function void check_payload(qtm_read_req req, qtm_packet rsp, bit first);
-    longint from = first || req.last_copy_cycle < 0 ? req.sent_cycle : req.last_copy_cycle;
+    longint from = req.sent_cycle;
     int support = 0;
     int fetched = 0;
     qtm_read_copy latest[NumSlices];
     string text = "";
+    foreach (req.rsps[i])
+      if (req.rsps[i] != rsp && req.rsps[i].first_cycle < rsp.first_cycle && req.rsps[i].first_cycle > from)
+        from = req.rsps[i].first_cycle;
     for (int s = 0; s < NumSlices; s++) begin
       qtm_read_copy found[$];
       latest[s] = null;
