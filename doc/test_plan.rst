@@ -629,8 +629,10 @@ in every byte or in one byte of the first, the last or a middle beat.
        returned for one fetch of the request's range, and the bytes that
        their memories held at that time. One slice is enough when only one is
        live, and in the tests that expect the hub to fall to simplex. The
-       fetch must lie between the request and the first beat of the response,
-       or, for a resend, between the previous copy and this one.
+       fetch must lie between the request, or the first beat of the latest
+       copy that started before this one, and the first beat of this copy. A
+       copy held partway on a down port starts before the resend that
+       overtakes it, so it is checked against the fetch before its own start.
    * - error responses
      - An error ``READ_RSP`` (error flag, length 0, no payload) is allowed
        only on a resend, and only when no two slices returned the same bytes
@@ -1170,6 +1172,13 @@ presented nothing from the handshake until the packet could have started, and
        good past the link stall limit (1,500), so its responses and credits
        move to port 1. 80 PIO writes to peer 1 on port 1 are measured against
        the limits, and at least one must meet a busy port
+   * - ``top_link_stall_rsp_resume``, ``_seed2`` to ``_seed4``
+     - Peer 0 keeps eight 512-byte reads in flight, and port 0 is held after
+       the first beat of its next ``READ_RSP``, past the link stall limit, so
+       the response is fetched again and sent on port 1. Once every read has
+       been answered the link is let go, and the rest of the first copy must
+       arrive on port 0 as one duplicate. Each copy must carry the data of a
+       majority fetch that completed before its own first beat
    * - ``top_failover_pio_latency``, ``_stall``
      - Two of every three PIO writes go to peer 0 and one to peer 1. Peer 0's
        copies are lost for 1,300 cycles until the hub fails it over to port 1

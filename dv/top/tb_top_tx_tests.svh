@@ -298,6 +298,93 @@ task automatic test_link_stall_pio_reads(); /*verilator no_inline_task*/
   finish_test();
 endtask
 
+// Port 0 is held after the first beat of a READ_RSP to peer 0, past the link stall limit, so the
+// response is fetched again and sent on port 1. Once every read has been answered the link is let go
+// and the rest of the first copy leaves on port 0. Both copies must carry data of a majority fetch.
+task automatic test_link_stall_rsp_resume(); /*verilator no_inline_task*/
+  int unsigned skews[NumSlices] = '{0, 3, 9};
+  int ops = 40;
+  int held_after = 8;
+  longint held_at = -1;
+  bit loading = 1;
+  bit found = 0;
+  bit [SeqWidth-1:0] stuck_seq;
+  longint stuck_start = -1;
+  int copies[NumPorts];
+  int duplicates;
+  cfg.link_stall_limit = 1500;
+  cfg.ack_timeout = 3000;
+  cfg.peer_window = 32;
+  cfg.rx_gap_percent = 0;
+  set_latency(60, 60, 60);
+  foreach (env.fabric.sources[p]) env.fabric.sources[p].gap_percent = 0;
+  env.sb.reads.check_port = 0;
+  writes_only();
+  env.build_program(ops);
+  foreach (env.plan[i]) aim_op(i, 1);
+  env.deal(skews);
+  foreach (env.slices[s]) begin
+    env.slices[s].eager = 1;
+    foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 150 + $urandom_range(100);
+  end
+  env.fabric.peers[0].check_resend_order = 1;
+  bring_up();
+  fork
+    begin
+      env.run_slices();
+      loading = 0;
+    end
+    while (loading) begin
+      while (env.sb.reads.in_flight(0) + env.fabric.peers[0].pending.size() < 8)
+        queue_read(0, 32 * $urandom_range((cfg.in_span - MaxPayloadBytes) / 32, 0), MaxPayloadBytes);
+      @(posedge clk_i);
+    end
+    begin
+      // Hold port 0 behind the first beat of its next long packet, a READ_RSP; the requester sends
+      // on port 1 from then on, because its ACKs on port 0 would wait behind the held beat
+      while (env.sb.reads.closed_count[0] < held_after) @(posedge clk_i);
+      env.fabric.sinks[0].hold_after_first = 32'h3fff_ffff;
+      env.fabric.peers[0].home_port = 1;
+      held_at = cycle;
+      $display("[%0d] %s: port 0 to be held after the first beat of its next READ_RSP", cycle, test_name);
+    end
+  join
+
+  // Let the held beat go once every read has been answered, then settle
+  wait_reads();
+  duplicates = env.fabric.peers[0].duplicates;
+  env.fabric.sinks[0].stall_burst = 0;
+  env.fabric.sinks[0].hold_after_first = 0;
+  env.wait_quiet();
+
+  // Find the held response, the first READ_RSP started on port 0 after the hold was set
+  foreach (env.fabric.peers[0].starts[i]) begin
+    qtm_packet hdr = env.fabric.peers[0].starts[i];
+    if (!found && hdr.port == 0 && hdr.ptype == PKT_READ_RSP && hdr.first_cycle >= held_at) begin
+      found = 1;
+      stuck_seq = hdr.seq;
+      stuck_start = hdr.first_cycle;
+    end
+  end
+  copies = '{default: 0};
+  if (found)
+    foreach (env.fabric.peers[0].starts[i]) begin
+      qtm_packet hdr = env.fabric.peers[0].starts[i];
+      if (hdr.ptype == PKT_READ_RSP && hdr.seq == stuck_seq) copies[hdr.port]++;
+    end
+  $display("[%0d] %s: seq %0d held on port 0 from %0d, copies started %0d on port 0 and %0d on port 1", cycle,
+           test_name, stuck_seq, stuck_start, copies[0], copies[1]);
+  $display("[%0d] %s: %0d duplicates at %02h before the release, %0d after", cycle, test_name, duplicates,
+           cfg.peer_node[0], env.fabric.peers[0].duplicates);
+  if (!found) fail("no READ_RSP was held on port 0");
+  else if (copies[1] == 0) fail($sformatf("held seq %0d was never sent on port 1", stuck_seq));
+  if (env.fabric.peers[0].duplicates != duplicates + 1)
+    fail("the rest of the held copy did not arrive once as a duplicate");
+  expect_event(EVT_LINK_STALL, 1, 1);
+  expect_event(EVT_DEST_DOWN, 0, 0);
+  finish_test();
+endtask
+
 // Writes to peer 0 lose their copies until the hub fails over to port 1 (+stall: port 0 stalls past
 // the link stall limit instead). PIO writes to peer 1, bound to port 1, must meet the limits while
 // port 0's packets move to port 1.
@@ -804,6 +891,7 @@ task automatic run_tx_test(string name, output bit found);
   case (name)
     "top_resend_order": test_resend_order();
     "top_link_stall_pio_reads": test_link_stall_pio_reads();
+    "top_link_stall_rsp_resume": test_link_stall_rsp_resume();
     "top_failover_pio_latency": test_failover_pio_latency();
     "top_ack_burst_pio_latency": test_ack_burst_pio_latency();
     "top_late_ack_replay": test_late_ack_replay();
