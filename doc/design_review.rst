@@ -20,8 +20,9 @@ faultsim`` showed escaping, or that were found by reading the voter, and row
 these rows give are those of ``make faultsim FAULTSIM_ARGS="--limit 8191"``
 before and after the change. Row 56 is a fault in the slice memory port that
 a failing test found, and rows 57 and 58 are transmitter faults that
-failing tests found. The rules that the fixes introduced are stated in
-the interface specification.
+failing tests found. Row 59 is a fault of the read scoreboard, not of the
+design, that a failing test showed as a breach of the first invariant. The
+rules that the fixes introduced are stated in the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -654,6 +655,24 @@ issues*. The model runs are those reported in *Protocol models*.
        taken off the link and joins its resend round on the other port, and
        the later packets of its node wait for it on both ports.
      - ``top_stall_partial_order``
+   * - 59
+     - In Verilator, port 0 was held from cycle 3,240 with the second beat of
+       read 58's ``READ_RSP`` valid. Its 16 words had all been read from
+       slot 8 before the hold, and six were still in the drain's queue. When
+       the port went down, read 58 was fetched again into slot 8, which its
+       drain had freed, and sent on port 1 from cycle 4,857. At cycle 17,461
+       the link was let go and the rest of the first copy, which had started
+       at cycle 3,225, arrived as a duplicate with the data of the first
+       fetch. The read scoreboard looked for the fetch of that copy between
+       the start of the port 1 copy and its own start, an empty window, and
+       reported that its data matched no slice. The design sent no wrong
+       byte.
+     - none (testbench)
+     - The fetch of a copy is looked for between the start of the latest
+       copy that started before it, or the request, and its own start. The
+       specification says that the rest of a held packet carries the data of
+       its own fetch.
+     - ``top_link_stall_pio_reads``, ``top_link_stall_rsp_resume``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

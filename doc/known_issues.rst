@@ -450,10 +450,6 @@ Transmitters
 * While a port stalls and before the link stall limit marks it down, PIO
   packets on the other port can wait until it is marked down (see
   ``top_failover_pio_latency_stall`` under *Failing tests*).
-* In Verilator ``top_link_stall_pio_reads`` sees a ``READ_RSP`` sent
-  again after a link stall whose data matches no slice (see
-  *Verification*). The transmitters' relay of a committed response is
-  suspected and has not been traced.
 * While a read response relayed from a down port is fetched again, every
   queued packet of that port waits for it, not only those to its node. Once
   the port's queue register then holds a request, the destination table
@@ -720,15 +716,6 @@ Verification
   keeps a destination's packets in one transmitter across a rebind, so it
   may be a fault of the transmitters' rebind that only Verilator's stimulus
   reaches. It has not been traced. It passes in the simulator.
-* ``top_link_stall_pio_reads`` is marked ``vxfail``. In Verilator, on the
-  merged design, the read scoreboard saw a resent ``READ_RSP`` of peer 0's
-  read 58 whose data matched no slice, with no second fetch of the read
-  from any slice. It passes in the simulator, and passed in Verilator on
-  the branch that made the per-destination hold. The relay of a down
-  port's committed response with the slot it holds (*Design review*, row
-  57) is the suspect, because such a response is sent on the other port
-  without a second fetch, but this has not been traced. Until it is, it
-  stands as a possible case of wrong bytes leaving the hub.
 * ``top_read_open_writes`` and ``top_read_open_writes_short`` are marked
   ``vxfail``. In Verilator 32 reads are still open after 300,000 cycles and
   the cycle watchdog ends both tests, so with Verilator's stimulus the

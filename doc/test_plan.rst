@@ -1167,7 +1167,7 @@ presented nothing from the handshake until the packet could have started, and
        writes are dropped, corrupted, duplicated and delayed. The resend order
        check is on, every packet must arrive once and in order, and
        ``EVT_FAILOVER`` must reach two with no ``EVT_DEST_DOWN``
-   * - ``top_link_stall_pio_reads``
+   * - ``top_link_stall_pio_reads``, ``_seed2`` to ``_seed4``
      - Peer 0 keeps twelve 512-byte reads in flight when port 0 is held for
        good past the link stall limit (1,500), so its responses and credits
        move to port 1. 80 PIO writes to peer 1 on port 1 are measured against
