@@ -709,13 +709,18 @@ Verification
   passes in the simulator.
 * ``top_rsp_rebind_port`` is marked ``vxfail``. In Verilator a
   ``READ_RSP`` to peer 0 starts on the old port 26 cycles after software
-  rebinds the node to the other port, in each of the rounds (read 4 on port
-  1 at cycle 2,617 after the rebind to port 0, then reads 7, 10, 13, 16 and
-  19 the same way). The test expects every response that starts after the
-  rebind on the new port. It was seen before and after the change that
-  keeps a destination's packets in one transmitter across a rebind, so it
-  may be a fault of the transmitters' rebind that only Verilator's stimulus
-  reaches. It has not been traced. It passes in the simulator.
+  rebinds the node to the other port, in rounds 1 to 7 (read 4 on port 1 at
+  cycle 2,617 after the rebind to port 0, then reads 7, 10, 13, 16, 19 and
+  22 the same way). The test expects every response that starts after the
+  rebind on the new port. A run of the same stimulus with printouts in the
+  transmitters showed the cause in round 1. Read 4 had left the transmit
+  queue and sat in port 1's response register when the rebind was taken at
+  cycle 2,591, waiting while the drain still read the slot of read 3, which
+  had started. Its slot read began after the rebind, and it started on
+  port 1 behind read 3. In the RTL only a response still in the transmit
+  queue follows a rebind, and the specification does not say what becomes
+  of one in the response register or one whose slot read has begun. No rule
+  has been chosen and the design is unchanged. It passes in the simulator.
 * ``top_read_open_writes`` and ``top_read_open_writes_short`` are marked
   ``vxfail``. In Verilator 32 reads are still open after 300,000 cycles and
   the cycle watchdog ends both tests, so with Verilator's stimulus the
