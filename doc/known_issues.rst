@@ -450,10 +450,6 @@ Transmitters
 * While a port stalls and before the link stall limit marks it down, PIO
   packets on the other port can wait until it is marked down (see
   ``top_failover_pio_latency_stall`` under *Failing tests*).
-* In Verilator ``top_link_stall_pio_reads`` sees a ``READ_RSP`` sent
-  again after a link stall whose data matches no slice (see
-  *Verification*). The transmitters' relay of a committed response is
-  suspected and has not been traced.
 * While a read response relayed from a down port is fetched again, every
   queued packet of that port waits for it, not only those to its node. Once
   the port's queue register then holds a request, the destination table
@@ -713,22 +709,18 @@ Verification
   passes in the simulator.
 * ``top_rsp_rebind_port`` is marked ``vxfail``. In Verilator a
   ``READ_RSP`` to peer 0 starts on the old port 26 cycles after software
-  rebinds the node to the other port, in each of the rounds (read 4 on port
-  1 at cycle 2,617 after the rebind to port 0, then reads 7, 10, 13, 16 and
-  19 the same way). The test expects every response that starts after the
-  rebind on the new port. It was seen before and after the change that
-  keeps a destination's packets in one transmitter across a rebind, so it
-  may be a fault of the transmitters' rebind that only Verilator's stimulus
-  reaches. It has not been traced. It passes in the simulator.
-* ``top_link_stall_pio_reads`` is marked ``vxfail``. In Verilator, on the
-  merged design, the read scoreboard saw a resent ``READ_RSP`` of peer 0's
-  read 58 whose data matched no slice, with no second fetch of the read
-  from any slice. It passes in the simulator, and passed in Verilator on
-  the branch that made the per-destination hold. The relay of a down
-  port's committed response with the slot it holds (*Design review*, row
-  57) is the suspect, because such a response is sent on the other port
-  without a second fetch, but this has not been traced. Until it is, it
-  stands as a possible case of wrong bytes leaving the hub.
+  rebinds the node to the other port, in rounds 1 to 7 (read 4 on port 1 at
+  cycle 2,617 after the rebind to port 0, then reads 7, 10, 13, 16, 19 and
+  22 the same way). The test expects every response that starts after the
+  rebind on the new port. A run of the same stimulus with printouts in the
+  transmitters showed the cause in round 1. Read 4 had left the transmit
+  queue and sat in port 1's response register when the rebind was taken at
+  cycle 2,591, waiting while the drain still read the slot of read 3, which
+  had started. Its slot read began after the rebind, and it started on
+  port 1 behind read 3. In the RTL only a response still in the transmit
+  queue follows a rebind, and the specification does not say what becomes
+  of one in the response register or one whose slot read has begun. No rule
+  has been chosen and the design is unchanged. It passes in the simulator.
 * ``top_read_open_writes`` and ``top_read_open_writes_short`` are marked
   ``vxfail``. In Verilator 32 reads are still open after 300,000 cycles and
   the cycle watchdog ends both tests, so with Verilator's stimulus the
