@@ -641,16 +641,40 @@ Verification
   (``top_random_story_seed21`` to ``_seed28``) have all of them in one run,
   and they end in the halt, so their ring, reflection and joined-slice
   checks are made while the slices are held before the final miscompare,
-  not at the end. It turns the program's ring consumer writes into scratch
-  writes while the ring is in use, and with joins also the program's join
-  and ``HUB_ID`` accesses, because the reference model does not follow the
-  join register or the live mask that ``HUB_ID`` returns. The joined slice
-  is checked against the survivor's memory and its own responses, not by
-  the inbound order checks. Only the story seeds commit the bad access-table
+  not at the end. The joined slice is checked against the survivor's memory
+  and its own responses, not by the inbound order checks or the ring
+  comparison. Only the story seeds commit the bad access-table
   entry while a long write is on a receive channel. In the other seeds
   with ``+corners`` the error falls at a random point of the traffic, and
   whether a channel is then inside a packet is seen only by the cover point
   ``c_acc_parity_mid_burst``.
+* The reference model of ``top_random`` follows joins only where the test
+  starts them, while the live slices wait at an op boundary with every
+  earlier op executed. A join that starts while ops run, a commit that meets
+  the marker within the skew limit but not in the same place, and a
+  program ``JOIN`` write while a join waits for its marker are not
+  exercised. The join dropped by the write timeout is seen by no op. A write
+  to ``HUB_ID`` is still left out of the program, because the interface
+  specification and the register map disagree on its response.
+* The model does not predict the ring producer index, which depends on when
+  the peers' ``INTERRUPT`` packets arrive. It takes the value the hub
+  returned to a ``RING_PRODUCER`` read and checks it by bounds only (see
+  *Reference model of the random test* in the test plan). The joined
+  slice's producer reads after its commit are not checked against its
+  entries, because the entries placed while it was out reached it in the
+  memory that the test copied.
+* The program writes ``RING_CONSUMER`` only with a producer value it read
+  before, or with a value 0x4000 or more beyond it, whose outcome is known.
+  A write beyond the producer by less, a write behind the consumer index and
+  a write of one byte of the index are not generated. For a write behind the
+  index, the specification does not say whether the index, which counts
+  modulo 65536, has then moved beyond the producer index.
+* ``irq_o`` is checked during the run only against a lower bound of the
+  consumer index, which is known when a later read returns. A fall later
+  than two cycles after the consumer write is therefore caught only when it
+  lasts until that read. The specification gives no bound for the rise
+  after an entry's B, so a late rise is caught only when the traffic has
+  settled.
 * ``top_read_throughput``, with 24 reads in flight, saw one ``READ_REQ``
   copy refused in an earlier run and none in the latest. It checks refusals
   only when all 32 slots are in use, so it does not fail on it.

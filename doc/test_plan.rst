@@ -875,9 +875,8 @@ Inbound interrupts
    must appear exactly once, in its send order, with their payload, length and
    window. Every other entry must be a vote-out hub event or a rendezvous-done
    entry, the indices must count up from zero, and ``EVT_RING_OVERFLOW`` must
-   stay at zero. The program's ``RING_CONSUMER`` writes become scratch writes
-   while the ring is in use, because the reference model expects the consumer
-   index to read as zero and cannot tell when such a write would take effect.
+   stay at zero. The ring entries are taken from each slice's write log, so
+   an entry that the ring overwrote after the consumer moved is checked too.
 
 Rendezvous rounds
    Rounds of four full-word writes to ``RENDEZVOUS`` replace program ops at
@@ -960,10 +959,15 @@ Four more knobs add the membership changes and the corner cases of the
 requirements. None draws a random number while it is off.
 
 Joins (``+joins``)
-   Two join commits replace program ops between the two vote-outs, and the
-   program's own join and ``HUB_ID`` accesses become scratch accesses,
-   because a join changes both. The live slices wait before each commit
-   until the join is ready for it. Once the first slice has left, its link
+   Two join commits replace program ops between the two vote-outs, each
+   behind a ``SCRATCH`` read. The live slices wait before each commit, and
+   the testbench starts a join only once that read has returned to each of
+   them, so every earlier op has executed and no op runs while the join
+   starts. After the commit without a marker they also wait until the join
+   has failed. The reference model places each join between two ops, as
+   described in `Reference model of the random test`_, and the program's own ``JOIN`` and
+   ``HUB_ID`` accesses stay in it. At each join start the live mask in
+   ``STATUS`` must be the model's. Once the first slice has left, its link
    controller stops and its port is soft reset. It then joins three times.
    The first join stalls on a replicated write (the slice's memory holds its
    B) and must be dropped by the memory write timeout, which is 4,000
@@ -989,10 +993,13 @@ Corner cases (``+corners``)
    may leave on the other port after the failover.
 
 Ring filling (``+ring_size=N``)
-   The ring must end full, with the overflow entry in its last place and
-   ``EVT_RING_OVERFLOW`` counted. The ``INTERRUPT`` entries must be each
-   peer's first ones in send order, and the rendezvous-done entries are not
-   checked, because a full ring holds them back.
+   The program's consumer writes write values that the hub must ignore until
+   the testbench has seen the first overflow entry, which must therefore
+   take the last place of the ring. After that they consume entries, and the
+   ring can fill again. ``EVT_RING_OVERFLOW`` must count. The ``INTERRUPT``
+   entries must appear in each peer's send order, with the dropped ones
+   left out, and the rendezvous-done entries are checked only for their
+   order, because a full ring holds them back.
 
 Halt (``+dmr_halt``)
    The second slice to leave has no probation bit, so its miscompare or
@@ -1125,6 +1132,43 @@ delivered or failed, in order, and never sent after it was failed.
        least the ACK timeout (600 cycles) after the last beat of the copy
        before it. The test fails if no packet was resent or none was held
        past the ACK timeout
+
+Reference model of the random test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model walks the program once before the run. It keeps the
+live mask and the joining mask at every op. A join that the test starts
+takes effect before the op it is placed at, and the first voted write to
+``JOIN`` after it commits it. With the marker the slice is live from the
+next op on, and without it the join fails and the slice stays out. A
+join dropped by the write timeout changes no op. A ``HUB_ID`` read
+returns the live mask at its op, after any vote-out that the op itself
+causes.
+
+The program drives the ring as software does. Half of the program's
+``RING_CONSUMER`` reads read ``RING_PRODUCER`` instead, and each
+``RING_CONSUMER`` write writes the producer value of the last
+``RING_PRODUCER`` read ahead of it, or, one write in four, a value 0x4000
+to 0x7FFF beyond it. The first slice to present the write fixes its
+value, taken from the answer the hub gave to that read, and the other
+slices present the same. The producer index depends on when the peers'
+``INTERRUPT`` packets arrive, so the model does not predict it. It takes
+the value the hub returned and requires that every slice read the same
+value, that the values never decrease in op order and are never behind
+the consumer index, and that each slice got its value only after the B of
+its own ring entries below it. A consumer write up to a producer value
+read earlier must take effect and one 0x4000 or more beyond must be
+ignored. A ``RING_CONSUMER`` read must return the consumer index at its
+op.
+
+While the run goes on, ``irq_o[s]`` must be low once slice *s* has no
+entry with its B beyond the lowest consumer index the hub can have, which
+is known once a later read has returned to a slice. It may stay high for
+two cycles more. No ring entry may be placed more than *N* - 2 entries
+beyond the highest consumer index that a slice had presented by then
+(*N* - 1 for an overflow entry). Once the traffic has settled, at the end
+or at the hold of ``+halt_last``, ``irq_o`` must be high exactly for the
+live slices with entries beyond the consumer index.
 
 Transmitter tests
 -----------------

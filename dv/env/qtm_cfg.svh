@@ -66,6 +66,12 @@ class qtm_env_cfg;
   int diverge_op = -1;
   bit diverge_mem = 0;
 
+  // Ring software: producer values the hub returned by op, consumer values written by op, and whether
+  // consumer writes must still leave the index alone
+  bit [15:0] ring_producer_seen[int];
+  bit [15:0] ring_consumer_set[int];
+  bit ring_consume_held;
+
   // Run control
   longint unsigned watchdog_cycles = 400000;
   bit verbose = 0;

@@ -27,7 +27,8 @@ typedef enum int {
   LOC_JOIN,
   LOC_RING,
   LOC_RENDEZVOUS,
-  LOC_UNLISTED
+  LOC_UNLISTED,
+  LOC_RING_PRODUCER
 } loc_reg_e;
 
 class qtm_pio_op;
@@ -70,6 +71,12 @@ class qtm_pio_op;
   // Program position and the bus view
   int index = -1;
   bit extra;
+
+  // A consumer write of the ring software: it writes the value of an earlier producer read (ring_source,
+  // -1 for none), or with ring_ahead a value far beyond it, which the hub must ignore
+  bit ring_software;
+  bit ring_ahead;
+  int ring_source = -1;
   bit [NodeWidth-1:0] dst_node;
   bit [FabAddrWidth-1:0] remote_addr;
   int unsigned nbytes;
@@ -120,6 +127,7 @@ class qtm_pio_op;
         LOC_SCRATCH: remote_addr = qtm_reg_pkg::LocRegScratch;
         LOC_JOIN: remote_addr = qtm_reg_pkg::LocRegJoin;
         LOC_RING: remote_addr = qtm_reg_pkg::LocRegRingConsumer;
+        LOC_RING_PRODUCER: remote_addr = qtm_reg_pkg::LocRegRingProducer;
         LOC_RENDEZVOUS: remote_addr = qtm_reg_pkg::LocRegRendezvous + 8 * offset[4:0];
         default: remote_addr = 'h040 + 8 * offset[2:0];
       endcase
@@ -171,6 +179,19 @@ class qtm_pio_op;
     for (int i = 0; i < PioStrbWidth; i++) if (strb[i]) bytes.push_back(data[8*i+:8]);
   endfunction
 
+  // Consumer index this write carries. The first slice to present it fixes the value for all, from the
+  // producer read the hub answered; while consumption is held the value is one the hub must ignore.
+  function bit [15:0] consumer_value(qtm_env_cfg cfg);
+    bit [15:0] base;
+    if (cfg.ring_consumer_set.exists(index)) return cfg.ring_consumer_set[index];
+    // A voted-out slice can get here before any live slice has the producer value; its copy is discarded
+    if (ring_source >= 0 && !cfg.ring_producer_seen.exists(ring_source)) return '0;
+    base = ring_source >= 0 ? cfg.ring_producer_seen[ring_source] : '0;
+    if (ring_ahead || cfg.ring_consume_held) base += 16'h4000 + 16'(data[13:0]);
+    cfg.ring_consumer_set[index] = base;
+    return base;
+  endfunction
+
   // Vote identity: address, size, strobes, data and the error flag
   function bit same_vote(qtm_pio_op other);
     if (other == null) return 0;
@@ -193,6 +214,9 @@ class qtm_pio_op;
     other.bus_aligned = bus_aligned;
     other.bad = bad;
     other.loc_reg = loc_reg;
+    other.ring_software = ring_software;
+    other.ring_ahead = ring_ahead;
+    other.ring_source = ring_source;
     other.index = index;
     other.extra = extra;
     other.dst_node = dst_node;

@@ -13,11 +13,25 @@ class qtm_expect_op;
   bit exec;
   bit halt;
   bit [NumSlices-1:0] live;
+  bit [NumSlices-1:0] joining;
   bit [NumSlices-1:0] voted_out;
   vote_e outcome;
   qtm_packet pkt;
   bit [PioDataWidth-1:0] read_value;
   bit read_err;
+
+  // Ring consumer index after the op, and whether a consumer write took effect
+  bit [15:0] consumer;
+  bit consumer_moved;
+endclass
+
+// A join the test starts at an op boundary: no op executes while it starts, and a join that is dropped
+// (a write timeout) leaves before the next op. Without a marker the commit makes it fail.
+class qtm_join_plan;
+  int slice;
+  int start_before;
+  bit dropped;
+  bit marker;
 endclass
 
 class qtm_ref_model;
@@ -29,8 +43,11 @@ class qtm_ref_model;
   qtm_pio_op slice_ops[NumSlices][$];
   int absent_from[NumSlices] = '{-1, -1, -1};
 
-  // A slice that left and joins again becomes live after the commit op given here
+  // Joins in the order the test starts them; a slice that joins becomes live after its commit op
+  qtm_join_plan joins[$];
   int join_at[NumSlices] = '{-1, -1, -1};
+  int join_commits[$];
+  int join_failures[$];
 
   // Outputs
   qtm_expect_op outcomes[$];
@@ -43,6 +60,15 @@ class qtm_ref_model;
 
   byte unsigned image[NumPeers][bit [FabAddrWidth-1:0]];
   bit [PioDataWidth-1:0] scratch;
+
+  function void plan_join(int slice, int start_before, bit dropped, bit marker);
+    qtm_join_plan entry = new();
+    entry.slice = slice;
+    entry.start_before = start_before;
+    entry.dropped = dropped;
+    entry.marker = marker;
+    joins.push_back(entry);
+  endfunction
 
   function new(qtm_env_cfg cfg, qtm_coverage cov);
     this.cfg = cfg;
@@ -245,8 +271,14 @@ class qtm_ref_model;
   // Walk the program once; call after the slices' op lists are set
   function void predict();
     bit [NumSlices-1:0] live = cfg.live_mask;
+    bit [NumSlices-1:0] joining = '0;
     int out_at[NumSlices] = '{-1, -1, -1};
+    int next_join = 0;
+    qtm_join_plan active = null;
     outcomes.delete();
+    join_at = '{-1, -1, -1};
+    join_commits.delete();
+    join_failures.delete();
     foreach (packets[p]) begin
       packets[p].delete();
       packet_op[p].delete();
@@ -263,6 +295,17 @@ class qtm_ref_model;
     end
     for (int k = 0; k < plan.size() && !halt; k++) begin
       qtm_expect_op result = new();
+
+      // Start the joins due here; one that is refused or dropped leaves the masks as they were
+      while (next_join < joins.size() && joins[next_join].start_before == k) begin
+        qtm_join_plan entry = joins[next_join++];
+        if (!live[entry.slice] && joining == 0 && !entry.dropped) begin
+          joining[entry.slice] = 1;
+          active = entry;
+        end
+      end
+      result.joining = joining;
+
       for (int s = 0; s < NumSlices && !halt; s++) begin
         qtm_pio_op extra = copy_of(s, k, 1);
         bit [NumSlices-1:0] live_before = live;
@@ -286,7 +329,22 @@ class qtm_ref_model;
         halt = 1;
         halt_op = k;
       end
-      for (int s = 0; s < NumSlices; s++) if (join_at[s] == k && !live[s] && !halt) live[s] = 1;
+
+      // A voted write to JOIN commits the join in progress; it succeeds only with the marker
+      if (!halt && result.exec && joining != 0 && result.op.kind == OP_LOC_WRITE && result.op.loc_reg == LOC_JOIN)
+      begin
+        join_commits.push_back(k);
+        for (int s = 0; s < NumSlices; s++) begin
+          if (!joining[s]) continue;
+          if (active.marker) begin
+            live[s] = 1;
+            join_at[s] = k;
+          end else begin
+            join_failures.push_back(k);
+          end
+        end
+        joining = '0;
+      end
     end
     final_live = live;
 
@@ -305,6 +363,65 @@ class qtm_ref_model;
         slice_expect[s].push_back(value);
       end
     end
+  endfunction
+
+  // Ring indices in op order, once the run has fixed the producer values the hub returned and the values
+  // of the consumer writes. A consumer write up to a producer value read before it must take effect, one
+  // 0x4000 or more beyond the index must be ignored, and one in between cannot be predicted.
+  function void resolve_ring(ref string problems[$]);
+    bit [15:0] consumer = '0;
+    bit [15:0] producer = '0;
+    bit producer_read = 0;
+    foreach (outcomes[i]) begin
+      qtm_expect_op result = outcomes[i];
+      qtm_pio_op op = result.op;
+      result.consumer_moved = 0;
+      if (result.exec && op != null && !op.is_bad()) begin
+        if (op.kind == OP_LOC_READ && op.loc_reg == LOC_RING) result.read_value = PioDataWidth'(consumer);
+        if (op.kind == OP_LOC_READ && op.loc_reg == LOC_RING_PRODUCER && cfg.ring_producer_seen.exists(result.index))
+        begin
+          bit [15:0] value = cfg.ring_producer_seen[result.index];
+          if (producer_read && 16'(value - producer) >= 16'h8000)
+            problems.push_back($sformatf("RING_PRODUCER read %0d at op %0d after %0d", value, result.index, producer));
+          if (16'(consumer - value) != 0 && 16'(consumer - value) < 16'h8000)
+            problems.push_back($sformatf("RING_PRODUCER read %0d at op %0d behind the consumer index %0d", value,
+                                         result.index, consumer));
+          producer = value;
+          producer_read = 1;
+          result.read_value = PioDataWidth'(value);
+        end
+        if (op.kind == OP_LOC_WRITE && op.loc_reg == LOC_RING && op.ring_software) begin
+          bit [15:0] reached;
+          bit [15:0] value;
+          if (!cfg.ring_consumer_set.exists(result.index)) begin
+            problems.push_back($sformatf("consumer write at op %0d executed, but no slice presented a value",
+                                         result.index));
+          end else begin
+            value = cfg.ring_consumer_set[result.index];
+            reached = op.ring_source >= 0 && cfg.ring_producer_seen.exists(op.ring_source) ?
+                cfg.ring_producer_seen[op.ring_source] : '0;
+            if (16'(value - consumer) <= 16'(reached - consumer)) begin
+              result.consumer_moved = value != consumer;
+              consumer = value;
+            end else if (16'(value - consumer) < 16'h4000) begin
+              problems.push_back($sformatf("consumer write of %0d at op %0d cannot be predicted from index %0d",
+                                           value, result.index, consumer));
+            end
+          end
+        end
+      end
+      result.consumer = consumer;
+    end
+  endfunction
+
+  // Consumer index ahead of op index, after resolve_ring
+  function bit [15:0] consumer_before(int index);
+    bit [15:0] value = '0;
+    foreach (outcomes[i]) begin
+      if (outcomes[i].index >= index) break;
+      value = outcomes[i].consumer;
+    end
+    return value;
   endfunction
 
   function qtm_expect_op outcome_of(int index);

@@ -380,6 +380,9 @@ class qtm_scoreboard;
   endfunction
 
   function void check_responses();
+    string problems[$];
+    ref_model.resolve_ring(problems);
+    foreach (problems[i]) report(problems[i]);
     for (int s = 0; s < NumSlices; s++) begin
       bit saw_error = 0;
       foreach (slices[s].results[i]) begin

@@ -155,7 +155,7 @@ class qtm_slice_agent;
         repeat (w_delay) @(posedge vif.clk_i);
         for (int beat = 0; beat <= op.axlen; beat++) begin
           vif.wvalid <= 1;
-          vif.wdata <= op.wdata[beat];
+          vif.wdata <= op.ring_software ? PioDataWidth'(op.consumer_value(cfg)) : op.wdata[beat];
           vif.wstrb <= op.strb;
           vif.wlast <= beat == op.axlen;
           forever begin
@@ -228,6 +228,10 @@ class qtm_slice_agent;
     result.rsp_id = vif.rid;
     if (vif.rlast != (result.rsp_beats == result.op.axlen + 1)) result.rlast_ok = 0;
     if (vif.rlast) begin
+      // Note the first producer value the hub returns for each op
+      if (result.op.kind == OP_LOC_READ && result.op.loc_reg == LOC_RING_PRODUCER && !result.op.extra &&
+          vif.rresp == RSP_OKAY && !cfg.ring_producer_seen.exists(result.op.index))
+        cfg.ring_producer_seen[result.op.index] = vif.rdata[15:0];
       void'(r_wait.pop_front());
       result.rsp_cycle = cycle;
       result.done = 1;

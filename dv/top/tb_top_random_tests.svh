@@ -194,14 +194,24 @@ function automatic void plan_rounds(int unsigned per_thousand);
   end
 endfunction
 
-// With the ring in use, a consumer write that the program draws at random can take effect, and the reference
-// model expects the index to stay at zero; make those writes scratch writes
-function automatic void keep_consumer();
+// Let the program drive the ring as software does: a consumer read whose offset bit 3 is set reads
+// RING_PRODUCER instead, and each consumer write writes the value of the last producer read ahead of it.
+// One write in four writes a value 0x4000 or more beyond, which the hub must ignore.
+function automatic void plan_ring_software();
+  int source = -1;
   foreach (env.plan[i]) begin
-    if (env.plan[i].kind == OP_LOC_WRITE && env.plan[i].loc_reg == LOC_RING) begin
-      env.plan[i].loc_reg = LOC_SCRATCH;
-      env.plan[i].build(cfg);
+    qtm_pio_op op = env.plan[i];
+    if (op.kind == OP_LOC_READ && op.loc_reg == LOC_RING && op.offset[3]) begin
+      op.loc_reg = LOC_RING_PRODUCER;
+      op.build(cfg);
+    end else if (op.kind == OP_LOC_WRITE && op.loc_reg == LOC_RING) begin
+      op.size_log = 3;
+      op.build(cfg);
+      op.ring_software = 1;
+      op.ring_ahead = op.data[63:62] == 0;
+      op.ring_source = source;
     end
+    if (op.kind == OP_LOC_READ && op.loc_reg == LOC_RING_PRODUCER) source = i;
   end
 endfunction
 
@@ -220,38 +230,75 @@ function automatic void deal_rounds();
   end
 endfunction
 
-// Ring entries of one slice, in producer order, up to the first unwritten one
-function automatic void ring_of(int slice, int unsigned size, output logic [127:0] entries[$]);
-  logic [127:0] entry;
-  for (int i = 0; i < size; i++) begin
-    if (!read_bytes(slice, entry_addr(i, size), 16, entry)) break;
+// Ring entries of one slice in the order it was written them, with the cycle of each write and of its B
+function automatic void ring_log(int slice, int unsigned size, output logic [127:0] entries[$],
+                                 output longint written[$], output longint completed[$]);
+  foreach (env.mems[slice].log[w]) begin
+    qtm_mem_write write = env.mems[slice].log[w];
+    logic [127:0] entry;
+    if (write.addr.size() == 0 || write.addr[0] < RingBase || write.addr[0] >= RingBase + 16 * size) continue;
+    if (write.addr.size() != 16 || write.addr[0][3:0] != RingBase[3:0]) begin
+      fail($sformatf("slice %0d ring write %0d at %010h of %0d bytes is no whole entry", slice, write.order,
+                     write.addr[0], write.addr.size()));
+      continue;
+    end
+    foreach (write.data[b]) entry[8*b+:8] = write.data[b];
     entries.push_back(entry);
+    written.push_back(write.cycle);
+    completed.push_back(write.b_cycle);
+    if (write.addr[0] != entry_addr(int'(entry[8*14+:16]), size))
+      fail($sformatf("slice %0d ring entry %0d written at %010h", slice, entry[8*14+:16], write.addr[0]));
   end
 endfunction
 
-// Every slice that stayed live holds the same ring; one that left holds a prefix of it. Each peer's
-// INTERRUPTs appear once, in its send order, with their payload; the rendezvous-done entries count up.
+// Consumer writes that took effect, with the first cycle in which a slice presented each
+function automatic void consumer_moves(output longint first[$], output int value[$]);
+  longint seen[int];
+  foreach (env.ref_model.outcomes[i]) if (env.ref_model.outcomes[i].consumer_moved) seen[env.ref_model.outcomes[i].index] = -1;
+  foreach (env.slices[s])
+    foreach (env.slices[s].results[r]) begin
+      qtm_slice_result result = env.slices[s].results[r];
+      if (result.op.extra || !seen.exists(result.op.index) || result.aw_cycle < 0) continue;
+      if (seen[result.op.index] < 0 || result.aw_cycle < seen[result.op.index]) seen[result.op.index] = result.aw_cycle;
+    end
+  foreach (env.ref_model.outcomes[i]) begin
+    if (!env.ref_model.outcomes[i].consumer_moved || seen[env.ref_model.outcomes[i].index] < 0) continue;
+    first.push_back(seen[env.ref_model.outcomes[i].index]);
+    value.push_back(int'(env.ref_model.outcomes[i].consumer));
+  end
+endfunction
+
+// Every slice that stayed live was written the same ring entries, and one that left a prefix of them. The
+// producer indices count up from zero, no entry is placed over one beyond the consumer index, and each
+// peer's INTERRUPTs appear once, in its send order, with their payload. A ring that fills drops some of
+// them, and its first overflow entry takes the last place while the consumer index is still zero.
 function automatic void check_random_ring(int unsigned size, int unsigned rounds_done);
   logic [127:0] entries[NumSlices][$];
+  longint written[NumSlices][$];
+  longint completed[NumSlices][$];
+  string problems[$];
   int leader = -1;
   int next_irq[NumPorts] = '{0, 0};
   int kinds[5] = '{0, 0, 0, 0, 0};
   int last_round = 0;
+  int first_overflow = -1;
+  longint move_first[$];
+  int move_value[$];
+  env.ref_model.resolve_ring(problems);
+  consumer_moves(move_first, move_value);
   for (int s = 0; s < NumSlices; s++) begin
-    if (!cfg.live_mask[s]) continue;
-    ring_of(s, size, entries[s]);
+    if (!cfg.live_mask[s] || s == random_rejoined) continue;
+    ring_log(s, size, entries[s], written[s], completed[s]);
     if (env.ref_model.final_live[s] && leader < 0) leader = s;
   end
   if (leader < 0) return;
   if (!random_ring_fill && entries[leader].size() >= size - 1) fail($sformatf("ring of %0d entries filled up", size));
-  if (random_ring_fill && entries[leader].size() != size)
-    fail($sformatf("ring of %0d entries holds %0d, so it never filled", size, entries[leader].size()));
   for (int s = 0; s < NumSlices; s++) begin
     int n;
-    if (!cfg.live_mask[s] || s == leader) continue;
+    if (!cfg.live_mask[s] || s == leader || s == random_rejoined) continue;
     n = entries[s].size() < entries[leader].size() ? entries[s].size() : entries[leader].size();
     if (env.ref_model.final_live[s] && entries[s].size() != entries[leader].size())
-      fail($sformatf("slice %0d holds %0d ring entries, slice %0d holds %0d", s, entries[s].size(), leader,
+      fail($sformatf("slice %0d was written %0d ring entries, slice %0d %0d", s, entries[s].size(), leader,
                      entries[leader].size()));
     if (!env.ref_model.final_live[s] && entries[s].size() > entries[leader].size())
       fail($sformatf("slice %0d left with %0d ring entries, more than the %0d of slice %0d", s, entries[s].size(),
@@ -269,8 +316,15 @@ function automatic void check_random_ring(int unsigned size, int unsigned rounds
   for (int i = 0; i < entries[leader].size(); i++) begin
     logic [127:0] entry = entries[leader][i];
     int kind = int'(entry[8*8+:8]);
+    int room = kind == 3 ? size - 1 : size - 2;
+    int bound = 0;
+    // The consumer index can be no higher than the latest moving write presented before this entry
+    foreach (move_first[m]) if (move_first[m] < written[leader][i] && move_value[m] > bound) bound = move_value[m];
     if (entry[8*14+:16] != 16'(i) || entry[8*13+:8] != 0)
       fail($sformatf("ring entry %0d carries index %0d and byte 13 %02h", i, entry[8*14+:16], entry[8*13+:8]));
+    if (i - bound > room)
+      fail($sformatf("ring entry %0d of kind %0d written at cycle %0d with the consumer index at most %0d", i, kind,
+                     written[leader][i], bound));
     if (kind < 1 || kind > 4) begin
       fail($sformatf("ring entry %0d has kind %0d", i, kind));
       continue;
@@ -280,24 +334,29 @@ function automatic void check_random_ring(int unsigned size, int unsigned rounds
     case (kind)
       1: begin
         int peer = -1;
+        bit found = 0;
         foreach (cfg.peer_node[p]) if (entry[8*12+:8] == cfg.peer_node[p]) peer = p;
-        if (peer < 0 || next_irq[peer] >= random_irqs[peer].size()) begin
-          fail($sformatf("ring entry %0d is an INTERRUPT from %02h that no peer sent", i, entry[8*12+:8]));
-        end else begin
+        // Entries dropped by a full ring are skipped
+        while (peer >= 0 && next_irq[peer] < random_irqs[peer].size() && !found) begin
           qtm_packet pkt = random_irqs[peer][next_irq[peer]++];
           bit [63:0] want = '0;
           foreach (pkt.payload[b]) want[8*b+:8] = pkt.payload[b];
-          if (entry[63:0] != want || entry[8*9+:8] != 8'(pkt.len) || entry[8*10+:16] != 16'(cfg.in_window[peer]))
+          found = entry[63:0] == want && entry[8*9+:8] == 8'(pkt.len) && entry[8*10+:16] == 16'(cfg.in_window[peer]);
+          if (!found && !random_ring_fill) begin
             fail($sformatf("ring entry %0d is %032h for INTERRUPT seq %0d from %02h, payload %016h length %0d", i,
                            entry, pkt.seq, pkt.src, want, pkt.len));
+            found = 1;
+          end
         end
+        if (!found) fail($sformatf("ring entry %0d is an INTERRUPT from %02h that no peer sent", i, entry[8*12+:8]));
       end
       2:
       if (entry[8*10+:16] != 16'd15 && !(random_corners && entry[8*10+:16] == 16'd9))
         fail($sformatf("ring entry %0d is hub event %0d", i, entry[8*10+:16]));
-      3:
-      if (!random_ring_fill || i != size - 1 || entry[63:0] != 0)
-        fail($sformatf("ring entry %0d is an overflow entry %032h", i, entry));
+      3: begin
+        if (!random_ring_fill || entry[63:0] != 0) fail($sformatf("ring entry %0d is an overflow entry %032h", i, entry));
+        if (first_overflow < 0) first_overflow = i;
+      end
       4: begin
         if (entry[63:32] != 0 || entry[31:0] <= 32'(last_round))
           fail($sformatf("ring entry %0d is a rendezvous-done entry for round %0d after round %0d", i, entry[31:0],
@@ -307,14 +366,123 @@ function automatic void check_random_ring(int unsigned size, int unsigned rounds
       default: ;
     endcase
   end
-  // A full ring drops later INTERRUPTs and holds back the rendezvous-done entry
+
+  // Consumer writes wait for the first overflow entry, which therefore fills the last place
+  if (random_ring_fill && first_overflow != int'(size) - 1)
+    fail($sformatf("the first overflow entry of a ring of %0d is entry %0d", size, first_overflow));
   foreach (random_irqs[p])
     if (!random_ring_fill && next_irq[p] != random_irqs[p].size())
       fail($sformatf("%0d of %0d INTERRUPTs from peer %0d reached the ring", next_irq[p], random_irqs[p].size(), p));
   if (!random_ring_fill && last_round != int'(rounds_done))
     fail($sformatf("the last rendezvous-done entry is for round %0d, %0d rounds completed", last_round, rounds_done));
-  $display("%s: %0d ring entries on slice %0d: %0d INTERRUPTs, %0d hub events, %0d rendezvous done", test_name,
-           entries[leader].size(), leader, kinds[1], kinds[2], kinds[4]);
+  check_producer_reads(size);
+  $display("%s: %0d ring entries on slice %0d: %0d INTERRUPTs, %0d hub events, %0d overflow, %0d rendezvous done",
+           test_name, entries[leader].size(), leader, kinds[1], kinds[2], kinds[3], kinds[4]);
+endfunction
+
+// A RING_PRODUCER value reaches a slice only once that slice has the B of every entry below it. The
+// joined slice is left out after its commit, because the entries placed while it was out reached it
+// only in the memory that the test copied.
+function automatic void check_producer_reads(int unsigned size);
+  int checked = 0;
+  int moved = 0;
+  for (int s = 0; s < NumSlices; s++) begin
+    logic [127:0] entries[$];
+    longint written[$];
+    longint completed[$];
+    if (!cfg.live_mask[s]) continue;
+    ring_log(s, size, entries, written, completed);
+    foreach (env.slices[s].results[r]) begin
+      qtm_slice_result result = env.slices[s].results[r];
+      int value;
+      int done = 0;
+      if (result.op.kind != OP_LOC_READ || result.op.loc_reg != LOC_RING_PRODUCER || result.rresp != RSP_OKAY ||
+          (s == random_rejoined && result.op.index > random_commit_ok))
+        continue;
+      value = int'(result.rdata[15:0]);
+      foreach (entries[i])
+        if (completed[i] >= 0 && completed[i] <= result.rsp_cycle && int'(entries[i][8*14+:16]) + 1 > done)
+          done = int'(entries[i][8*14+:16]) + 1;
+      if (done < value)
+        fail($sformatf("slice %0d read RING_PRODUCER %0d at op %0d in cycle %0d with %0d entries completed", s,
+                       value, result.op.index, result.rsp_cycle, done));
+      checked++;
+    end
+  end
+  foreach (env.ref_model.outcomes[i]) if (env.ref_model.outcomes[i].consumer_moved) moved++;
+  $display("%s: %0d RING_PRODUCER reads checked against the slices' entries, %0d consumer writes took effect",
+           test_name, checked, moved);
+endfunction
+
+// irq_o of every slice while the run goes on: high only while the slice holds an entry, with its B, beyond
+// the consumer index. The index is known to be in effect once a later read has returned to some slice.
+// The first overflow entry also lets the consumer writes of a ring that fills take effect.
+task automatic watch_random_irq(int unsigned size);
+  int log_at[NumSlices] = '{0, 0, 0};
+  int result_at[NumSlices] = '{0, 0, 0};
+  int completed[NumSlices] = '{0, 0, 0};
+  int wrong_for[NumSlices] = '{0, 0, 0};
+  int executed = -1;
+  int write_at = 0;
+  int writes[$];
+  bit [15:0] consumer = '0;
+  foreach (env.plan[i]) if (env.plan[i].ring_software) writes.push_back(i);
+  while (!halt_o) begin
+    @(posedge clk_i);
+    foreach (env.slices[s]) begin
+      while (log_at[s] < env.mems[s].log.size() && env.mems[s].log[log_at[s]].b_cycle >= 0) begin
+        qtm_mem_write write = env.mems[s].log[log_at[s]++];
+        if (write.addr.size() != 16 || write.addr[0] < RingBase || write.addr[0] >= RingBase + 16 * size) continue;
+        completed[s] = int'({write.data[15], write.data[14]}) + 1;
+        if (write.data[8] == 8'd3) cfg.ring_consume_held = 0;
+      end
+      while (result_at[s] < env.slices[s].results.size() && env.slices[s].results[result_at[s]].done) begin
+        qtm_slice_result result = env.slices[s].results[result_at[s]++];
+        if (!result.op.is_write() && result.rresp == RSP_OKAY && !result.op.extra && result.op.index > executed)
+          executed = result.op.index;
+      end
+    end
+
+    // Apply the consumer writes known to have executed, by the reference model's rule
+    while (write_at < writes.size() && writes[write_at] < executed) begin
+      qtm_pio_op op = env.plan[writes[write_at++]];
+      bit [15:0] reached;
+      bit [15:0] value;
+      if (!cfg.ring_consumer_set.exists(op.index)) continue;
+      value = cfg.ring_consumer_set[op.index];
+      reached = op.ring_source >= 0 && cfg.ring_producer_seen.exists(op.ring_source) ?
+          cfg.ring_producer_seen[op.ring_source] : '0;
+      if (16'(value - consumer) <= 16'(reached - consumer)) consumer = value;
+    end
+
+    foreach (completed[s]) begin
+      bit beyond = 16'(completed[s] - consumer) != 0 && 16'(completed[s] - consumer) < 16'h8000;
+      wrong_for[s] = irq_o[s] && !beyond ? wrong_for[s] + 1 : 0;
+      if (wrong_for[s] == 3)
+        fail($sformatf("irq_o[%0d] high with %0d entries completed and the consumer index at %0d or more", s,
+                       completed[s], consumer));
+    end
+  end
+endtask
+
+// Once traffic has settled, irq_o is high exactly for the live slices with entries beyond the consumer index
+function automatic void check_random_irq(int unsigned size, bit [NumSlices-1:0] live, bit [15:0] consumer,
+                                         string when);
+  for (int s = 0; s < NumSlices; s++) begin
+    logic [127:0] entries[$];
+    longint written[$];
+    longint completed[$];
+    int done = 0;
+    bit want;
+    ring_log(s, size, entries, written, completed);
+    foreach (entries[i]) if (completed[i] >= 0) done = int'(entries[i][8*14+:16]) + 1;
+    want = live[s] && 16'(done) != consumer;
+    if (irq_o[s] != want)
+      fail($sformatf("%s: irq_o[%0d] %0d with %0d entries completed, consumer index %0d and live mask %03b", when, s,
+                     irq_o[s], done, consumer, live));
+    else $display("[%0d] %s: %s: irq_o[%0d] %0d, %0d entries completed, consumer index %0d", cycle, test_name, when,
+                  s, irq_o[s], done, consumer);
+  end
 endfunction
 
 // Every reflection a slice got: round numbers count up from 1 without a gap while the slice is live, the
@@ -382,32 +550,33 @@ endfunction
 // Joins, corner cases and ring filling --------------------------------------------
 
 
-// First op at or after index that is no vote-out op and no rendezvous write
+// First op at or after index that, with the op ahead of it, is no vote-out op and no rendezvous write
 function automatic int free_op(int index, int avoid_a, int avoid_b);
   forever begin
-    bit busy = index == avoid_a || index == avoid_b;
-    foreach (round_at[r]) if (index >= round_at[r] && index < round_at[r] + 4) busy = 1;
+    bit busy = 0;
+    for (int at = index - 1; at <= index; at++) begin
+      if (at == avoid_a || at == avoid_b) busy = 1;
+      foreach (round_at[r]) if (at >= round_at[r] && at < round_at[r] + 4) busy = 1;
+    end
     if (!busy) return index;
     index++;
   end
 endfunction
 
-// Two commits go between the vote-outs. The program's own join and HUB_ID accesses become scratch
-// accesses, because a join changes both registers and the reference model follows neither.
+// Two commits go between the vote-outs, each behind a scratch read. The test starts each join while the
+// live slices wait before a commit and that read has returned, so the reference model can place the join
+// between two ops, and the program's own join and HUB_ID accesses stay.
 function automatic void plan_joins(int first_out, int second_out);
   int commits[2];
-  foreach (env.plan[i]) begin
-    if (env.plan[i].kind inside {OP_LOC_WRITE, OP_LOC_READ} &&
-        (env.plan[i].loc_reg == LOC_JOIN || (env.plan[i].loc_reg == LOC_HUB_ID && i > first_out))) begin
-      env.plan[i].loc_reg = LOC_SCRATCH;
-      env.plan[i].build(cfg);
-    end
-  end
   random_commit_fail = free_op(first_out + (second_out - first_out) * 2 / 5, first_out, second_out);
   random_commit_ok = free_op(first_out + (second_out - first_out) * 4 / 5, first_out, second_out);
   commits = '{random_commit_fail, random_commit_ok};
   foreach (commits[c]) begin
+    qtm_pio_op fence = env.plan[commits[c]-1];
     qtm_pio_op op = env.plan[commits[c]];
+    fence.kind = OP_LOC_READ;
+    fence.loc_reg = LOC_SCRATCH;
+    fence.build(cfg);
     op.kind = OP_LOC_WRITE;
     op.loc_reg = LOC_JOIN;
     op.size_log = 3;
@@ -418,7 +587,38 @@ function automatic void plan_joins(int first_out, int second_out);
     op.data = '0;
     op.wdata[0] = '0;
   end
+  env.ref_model.plan_join(random_join_slice, random_commit_fail, 1, 0);
+  env.ref_model.plan_join(random_join_slice, random_commit_fail, 0, 0);
+  env.ref_model.plan_join(random_join_slice, random_commit_ok, 0, 1);
 endfunction
+
+// Wait until the live slices are held before op index and the read ahead of it has returned to each of
+// them, so every earlier op has executed; then compare the live mask with the reference model's
+task automatic random_hold_at(int index, string what);
+  bit [ApbDataWidth-1:0] status;
+  qtm_expect_op outcome = env.ref_model.outcome_of(index);
+  bit [NumSlices-1:0] live = outcome == null ? '0 : outcome.live;
+  foreach (env.slices[s]) begin
+    bit done = 0;
+    if (!live[s]) continue;
+    while (!done && !halt_o) begin
+      @(posedge clk_i);
+      for (int i = env.slices[s].results.size() - 1; i >= 0; i--) begin
+        if (env.slices[s].results[i].op.index < index - 1) break;
+        if (env.slices[s].results[i].op.index == index - 1 && !env.slices[s].results[i].op.extra) begin
+          done = env.slices[s].results[i].done;
+          break;
+        end
+      end
+    end
+  end
+  env.regs.read_status(status);
+  if (status[qtm_reg_pkg::StatusLiveLsb+:NumSlices] != live)
+    fail($sformatf("%s: live mask %03b before op %0d, the reference model has %03b", what,
+                   status[qtm_reg_pkg::StatusLiveLsb+:NumSlices], index, live));
+  else $display("[%0d] %s: %s: slices held before op %0d, live mask %03b as predicted", cycle, test_name, what,
+                index, live);
+endtask
 
 task automatic random_soft_reset(int slice);
   bit [ApbDataWidth-1:0] value;
@@ -577,6 +777,7 @@ task automatic random_membership(qtm_random_knobs knobs, int first_out);
   $display("[%0d] %s: slice %0d left after %0d ops and is reset", cycle, test_name, slice, resume);
 
   // Join that stalls on a replicated write: the write timeout drops it
+  random_hold_at(random_commit_fail, "first join");
   env.mems[slice].hold_b = 1;
   env.apb.write(qtm_reg_pkg::RegJoining, 1 << slice);
   random_wait_joining(slice, 1, 1, 40000, "first join started");
@@ -585,14 +786,18 @@ task automatic random_membership(qtm_random_knobs knobs, int first_out);
   env.mems[slice].hold_b = 0;
   random_soft_reset(slice);
 
-  // Join whose marker never comes: the live slices commit, and the join fails after the skew limit
+  // Join whose marker never comes: the live slices commit, and the join fails after the skew limit. No
+  // later op runs until then.
+  random_hold_at(random_commit_fail, "second join");
   env.apb.write(qtm_reg_pkg::RegJoining, 1 << slice);
   random_wait_joining(slice, 1, 1, 40000, "second join started");
-  foreach (env.slices[s]) if (s != slice) env.slices[s].hold_before = random_commit_ok;
+  foreach (env.slices[s]) if (s != slice) env.slices[s].hold_before = random_commit_fail + 1;
   random_wait_joining(slice, 0, 0, 4 * cfg.skew_limit + 40000, "join without a marker failed");
+  foreach (env.slices[s]) if (s != slice) env.slices[s].hold_before = random_commit_ok;
   random_soft_reset(slice);
 
   // Join that succeeds: copy memory once it has started, then marker and commit together
+  random_hold_at(random_commit_ok, "third join");
   env.apb.write(qtm_reg_pkg::RegJoining, 1 << slice);
   random_wait_joining(slice, 1, 1, 40000, "third join started");
   foreach (env.slices[s])
@@ -656,6 +861,8 @@ task automatic random_quiesce(qtm_random_knobs knobs, int slice);
   end
   if (knobs.interrupt_percent != 0) begin
     check_random_ring(random_ring_fill ? knobs.ring_size : RandomRingSize, rounds_done);
+    check_random_irq(random_ring_fill ? knobs.ring_size : RandomRingSize, env.ref_model.outcome_of(random_halt_op).live,
+                     env.ref_model.consumer_before(random_halt_op), "slices held");
     if (random_ring_fill) expect_event(EVT_RING_OVERFLOW, 1);
   end
   foreach (env.slices[s]) env.slices[s].hold_before = -1;
@@ -722,7 +929,6 @@ task automatic test_random(); /*verilator no_inline_task*/
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   draw_program(knobs.ops);
   if (knobs.rendezvous_per_thousand != 0) plan_rounds(knobs.rendezvous_per_thousand);
-  if (uses_ring) keep_consumer();
   order = seed % 2;
   if (knobs.halt_last) begin
     // The lag, then the divergence in DMR, then the joins, then the final miscompare, each at a random op
@@ -765,7 +971,6 @@ task automatic test_random(); /*verilator no_inline_task*/
     // With halt_last the commits follow both vote-outs and the joined slice votes again
     if (knobs.halt_last) begin
       plan_joins(diverge_op, random_halt_op);
-      env.ref_model.join_at[random_join_slice] = random_commit_ok;
       random_halt_slice = (seed / 4) % 2 == 0 ? random_survivor : random_join_slice;
     end else begin
       plan_joins(first_out, second_out);
@@ -773,6 +978,21 @@ task automatic test_random(); /*verilator no_inline_task*/
     cfg.mem_write_timeout = 4000;
     $display("%s: slice %0d joins again, commits at ops %0d and %0d", test_name, random_join_slice,
              random_commit_fail, random_commit_ok);
+  end
+  plan_ring_software();
+  cfg.ring_consume_held = random_ring_fill;
+  begin
+    int counts[5] = '{0, 0, 0, 0, 0};
+    foreach (env.plan[i]) begin
+      qtm_pio_op op = env.plan[i];
+      if (op.kind == OP_LOC_READ && op.loc_reg == LOC_HUB_ID) counts[0]++;
+      if (op.kind inside {OP_LOC_READ, OP_LOC_WRITE} && op.loc_reg == LOC_JOIN) counts[1]++;
+      if (op.kind == OP_LOC_READ && op.loc_reg == LOC_RING_PRODUCER) counts[2]++;
+      if (op.kind == OP_LOC_READ && op.loc_reg == LOC_RING) counts[3]++;
+      if (op.ring_software) counts[4]++;
+    end
+    $display("%s: program holds %0d HUB_ID reads, %0d JOIN accesses, %0d RING_PRODUCER reads, %0d RING_CONSUMER reads and %0d writes",
+             test_name, counts[0], counts[1], counts[2], counts[3], counts[4]);
   end
   if (knobs.corners) env.sb.reads.check_port = 0;
   env.draw_skews(skews);
@@ -839,6 +1059,10 @@ task automatic test_random(); /*verilator no_inline_task*/
         $display("[%0d] %s: the hub halted, the peers stop", cycle, test_name);
       end
     join_none
+  if (uses_ring)
+    fork
+      watch_random_irq(random_ring_fill ? knobs.ring_size : RandomRingSize);
+    join_none
   fork
     env.run_slices();
     feed_peer_writes(knobs.peer_writes, feeding_done, knobs.inbound_read_percent, knobs.interrupt_percent);
@@ -896,7 +1120,10 @@ task automatic test_random(); /*verilator no_inline_task*/
       fail($sformatf("%0d of %0d rendezvous rounds completed", rounds_done, random_rounds.size()));
   end
   if (uses_ring) begin
+    qtm_expect_op last = env.ref_model.outcomes[$];
     check_random_ring(random_ring_fill ? knobs.ring_size : RandomRingSize, rounds_done);
+    check_random_irq(random_ring_fill ? knobs.ring_size : RandomRingSize, env.ref_model.final_live, last.consumer,
+                     "end of run");
     if (random_ring_fill) expect_event(EVT_RING_OVERFLOW, 1);
     else expect_event(EVT_RING_OVERFLOW, 0, 0);
   end
