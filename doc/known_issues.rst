@@ -675,6 +675,14 @@ Verification
   lasts until that read. The specification gives no bound for the rise
   after an entry's B, so a late rise is caught only when the traffic has
   settled.
+* The specification does not say whether the ring entries placed while a
+  slice was out, which reach it only in the memory that software copies
+  before the commit, count as completed entries of that slice once it has
+  joined. The hub does not count them. In ``top_random_story_seed23``, with
+  the slices held at cycle 157,791, ``irq_o`` of the joined slice was low and
+  that of the survivor high, with the consumer index at 22, 26 entries
+  produced and 17 of them written to the joined slice. The test expects
+  ``irq_o`` from the entries the hub wrote to each slice.
 * ``top_read_throughput``, with 24 reads in flight, saw one ``READ_REQ``
   copy refused in an earlier run and none in the latest. It checks refusals
   only when all 32 slots are in use, so it does not fail on it.

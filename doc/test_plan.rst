@@ -1168,7 +1168,8 @@ two cycles more. No ring entry may be placed more than *N* - 2 entries
 beyond the highest consumer index that a slice had presented by then
 (*N* - 1 for an overflow entry). Once the traffic has settled, at the end
 or at the hold of ``+halt_last``, ``irq_o`` must be high exactly for the
-live slices with entries beyond the consumer index.
+live slices with entries beyond the consumer index, counting for each slice
+the entries that the hub wrote to it.
 
 Transmitter tests
 -----------------

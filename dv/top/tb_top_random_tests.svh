@@ -465,7 +465,8 @@ task automatic watch_random_irq(int unsigned size);
   end
 endtask
 
-// Once traffic has settled, irq_o is high exactly for the live slices with entries beyond the consumer index
+// Once traffic has settled, irq_o is high exactly for the live slices with entries beyond the consumer index.
+// A joined slice counts only the entries the hub wrote to it, not those the test copied while it was out.
 function automatic void check_random_irq(int unsigned size, bit [NumSlices-1:0] live, bit [15:0] consumer,
                                          string when);
   for (int s = 0; s < NumSlices; s++) begin
@@ -476,7 +477,7 @@ function automatic void check_random_irq(int unsigned size, bit [NumSlices-1:0] 
     bit want;
     ring_log(s, size, entries, written, completed);
     foreach (entries[i]) if (completed[i] >= 0) done = int'(entries[i][8*14+:16]) + 1;
-    want = live[s] && 16'(done) != consumer;
+    want = live[s] && 16'(done - consumer) != 0 && 16'(done - consumer) < 16'h8000;
     if (irq_o[s] != want)
       fail($sformatf("%s: irq_o[%0d] %0d with %0d entries completed, consumer index %0d and live mask %03b", when, s,
                      irq_o[s], done, consumer, live));
@@ -648,6 +649,16 @@ task automatic random_wait_joining(int slice, bit joining, bit started, longint 
   else $display("[%0d] %s: %s, JOINING %03h", cycle, test_name, what, value);
 endtask
 
+// The joining mask must be the one the reference model has ahead of the commit
+task automatic random_expect_joining(int index);
+  bit [ApbDataWidth-1:0] value;
+  bit [NumSlices-1:0] want = env.ref_model.outcome_of(index).joining;
+  read_joining(value);
+  if (value[qtm_reg_pkg::JoiningMaskLsb+:NumSlices] != want)
+    fail($sformatf("JOINING mask %03b ahead of op %0d, the reference model has %03b",
+                   value[qtm_reg_pkg::JoiningMaskLsb+:NumSlices], index, want));
+endtask
+
 // Receive channel and state of the long write that a mid-burst parity error waits for
 int burst_port = -1;
 bit burst_open;
@@ -791,6 +802,7 @@ task automatic random_membership(qtm_random_knobs knobs, int first_out);
   random_hold_at(random_commit_fail, "second join");
   env.apb.write(qtm_reg_pkg::RegJoining, 1 << slice);
   random_wait_joining(slice, 1, 1, 40000, "second join started");
+  random_expect_joining(random_commit_fail);
   foreach (env.slices[s]) if (s != slice) env.slices[s].hold_before = random_commit_fail + 1;
   random_wait_joining(slice, 0, 0, 4 * cfg.skew_limit + 40000, "join without a marker failed");
   foreach (env.slices[s]) if (s != slice) env.slices[s].hold_before = random_commit_ok;
@@ -800,6 +812,7 @@ task automatic random_membership(qtm_random_knobs knobs, int first_out);
   random_hold_at(random_commit_ok, "third join");
   env.apb.write(qtm_reg_pkg::RegJoining, 1 << slice);
   random_wait_joining(slice, 1, 1, 40000, "third join started");
+  random_expect_joining(random_commit_ok);
   foreach (env.slices[s])
     if (s != slice) while (env.slices[s].results.size() < random_commit_ok) @(posedge clk_i);
   env.mems[slice].mem = env.mems[random_survivor].mem;
@@ -1015,6 +1028,12 @@ task automatic test_random(); /*verilator no_inline_task*/
     random_rounds_due = 0;
     foreach (round_at[r]) if (round_at[r] + 4 <= random_halt_op) random_rounds_due++;
   end
+
+  // The model must commit the joins at the planned ops, the first without its marker
+  if (knobs.joins && (env.ref_model.join_commits.size() != 2 || env.ref_model.join_commits[0] != random_commit_fail ||
+                      env.ref_model.join_commits[1] != random_commit_ok || env.ref_model.join_failures.size() != 1))
+    $fatal(1, "%s: the reference model commits joins at ops %p and fails %p", test_name, env.ref_model.join_commits,
+           env.ref_model.join_failures);
 
   // Lags within the skew limit on any slice, away from the vote-outs
   for (int i = 0; i < knobs.lags_within; i++) begin
