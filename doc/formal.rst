@@ -71,16 +71,15 @@ Properties
        every cycle. Payloads carry one free bit.
      - bounded, 13 cycles after the sweep
    * - ``tx_entries``
-     - ``qtm_tx_alloc`` and ``qtm_tx_entries``: the free count equals the
-       number of free entries, the offered entry is free while the count is
-       not zero, and a chosen entry is held exactly from its load to its
-       free (see *Outstanding table*).
+     - ``qtm_tx_alloc`` and ``qtm_tx_entries`` with all 32 entries: the free
+       count equals the number of free entries, the offered entry is free
+       while the count is not zero, and every entry is held exactly from
+       its load to its free (see *Outstanding table*).
      - Reset in the first cycle, then free. The table's stages are free
-       inputs within the table's own gating. Runs on a copy of the package
-       with 8 entries instead of 32.
-     - complete (k-induction, depth 2). The cover task shows the chosen
-       entry loaded again after its free, and an ACK, a reap and a load in
-       one cycle.
+       inputs within the table's own gating.
+     - complete (k-induction, depth 1). The cover task shows an entry
+       loaded again after its free, and an ACK, a reap and a load in one
+       cycle.
    * - ``voter_decide``
      - The decision logic (``qtm_pio_vote_decide``) executes an op only when
        every slice that stays live after the decision's vote-outs presented
@@ -198,9 +197,8 @@ duplicates an entry:
 * the free count always equals the number of entries in the free state;
 * while the count is not zero, the entry offered for the next load is free,
   so a load never takes a held entry;
-* for one chosen entry (a free harness input that stays constant), a
-  shadow bit set at its load and cleared at its free always equals whether
-  the entry is held.
+* for every entry, a shadow bit set at its load and cleared at its free
+  always equals whether the entry is held.
 
 The stages around the two modules are free inputs, constrained as the
 table's own gating constrains them: each free names a held entry, no entry
@@ -220,13 +218,37 @@ destination resets and lossy links (those whose names contain ``ack``,
 ``retry``, ``stall``, ``backpressure`` or ``back_to_back``, and
 ``top_random_short``) pass with them.
 
+The proof runs on the package as it is, with 32 entries. The three
+properties are true at every size but are not inductive by themselves,
+because the free count is a sum over all entries and a solver that must
+add up 32 entries in two consecutive states to check one step does not
+finish. The harness therefore carries helper invariants that make the
+properties hold after one step from any state that satisfies them all:
+
+* the offered entry is free whenever any entry is free;
+* a count of the free entries below each index (33 harness registers, the
+  one below index 0 always zero) is moved at each step by the frees and
+  loads of the entries below that index, and two neighbouring counts
+  differ by exactly whether the entry between them is free;
+* the count below index 32 equals the allocator's free count.
+
+Each step of the second invariant involves one entry, so the solver checks
+the 32 entries one by one instead of as a sum. The proof is a complete
+k-induction of depth 1 with Bitwuzla. Without the helper invariants, the
+induction step with Yices had not finished after several minutes, and PDR
+timed out on a frame around frame 33. With them, Yices had not finished
+the induction step after 4 minutes and Boolector not after 400 s of wall
+time, on a machine loaded by other jobs. The cover task still runs with
+Yices.
+
 Planted faults
 --------------
 
 These are deliberate test bugs. Each is applied by ``make formal`` to a copy
 of one RTL file, never to the file itself, and the proof it names must fail
 on the copy. A proof by PDR is run on the fault as a bounded check of 20
-cycles with Yices; a bounded proof keeps its engine and depth.
+cycles with Yices, and the table proof is run as a bounded check of 20
+cycles with its own engine. A bounded proof keeps its engine and depth.
 
 .. list-table::
    :header-rows: 1
@@ -259,7 +281,11 @@ cycles with Yices; a bounded proof keeps its engine and depth.
    * - ``tx_alloc_offer_loaded``
      - ``tx_entries``
      - ``qtm_tx_alloc``: the next offer ignores the load, so the entry just
-       loaded is offered again. It runs as a bounded check of 20 cycles.
+       loaded is offered again.
+   * - ``tx_alloc_count_reset_short``
+     - ``tx_entries``
+     - ``qtm_tx_alloc``: the free count is reset to 8 instead of the number
+       of entries. The earlier proof at 8 entries could not see it.
 
 Results
 -------
@@ -376,15 +402,9 @@ time.
 What is not proved
 ------------------
 
-* The outstanding table is proved at 8 entries, on a copy of the package
-  made by ``formal/run_formal.py``. At 32 entries, k-induction with Yices
-  passed its base case but not its induction step within the 900 s limit,
-  and an earlier PDR run, on the model before it was flattened, had not
-  finished after 10 minutes. The solvers must count the free entries, which
-  they do poorly. The
-  allocation logic is the same code at both sizes. The proof covers the
-  two modules below ``qtm_tx_table``, not the stages that drive them. What
-  it assumes of those stages is checked only in simulation, by
+* The outstanding table proof covers the two modules below
+  ``qtm_tx_table``, not the stages that drive them. What it assumes of
+  those stages is checked only in simulation, by
   ``qtm_tx_entries_proof_checker``.
 * The voter and the replicator are proved on the whole unit only to a small
   bound from reset (7 and 9 cycles), with few free bits in each op and no

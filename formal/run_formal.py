@@ -40,6 +40,9 @@ FAULTS = [
     ("tx_alloc_offer_loaded", "tx_entries", "prove", "rtl/fabric_tx/qtm_tx_alloc.sv",
      "assign alloc_entry_next_o = load_i ? late_pick_kept.entry : late_pick.entry;",
      "assign alloc_entry_next_o = late_pick.entry;"),
+    ("tx_alloc_count_reset_short", "tx_entries", "prove", "rtl/fabric_tx/qtm_tx_alloc.sv",
+     "free_count_q  <= (TxEntryWidth + 1)'(TxEntries);",
+     "free_count_q  <= (TxEntryWidth + 1)'(8);"),
     ("accept_no_w_bypass", "rx_accept", None, "rtl/rx_accept/qtm_rx_accept.sv",
      "if (w_valid_q && same_w_q) begin", "if (1'b0) begin"),
     ("voter_single_copy", "voter_decide", None, "rtl/pio_voter/qtm_pio_vote_decide.sv",
@@ -51,14 +54,6 @@ FAULTS = [
 ]
 
 FAULT_DEPTH = 20
-
-# Proofs run at a smaller size than the design's: changes to copies of package files, as
-# proof, file, old text, new text. The table proof counts free entries, which the solvers
-# could not finish for 32 entries within the run limit.
-SIZED = {
-    "tx_entries": [("rtl/pkg/qtm_pkg.sv", "localparam int unsigned TxEntries = 32;",
-                    "localparam int unsigned TxEntries = 8;")],
-}
 
 # Proofs by k-induction whose faults show only past the base case's depth, so their faults
 # are run as bounded checks of FAULT_DEPTH steps too
@@ -173,12 +168,6 @@ def copied_sby(name, changes, copy_dir):
 def proof_job(name, task):
     label = f"{name}_{task}" if task else name
     sby_file = FORMAL / f"{name}.sby"
-    if name in SIZED:
-        sby_text = copied_sby(name, SIZED[name], BUILD / "sized" / name)
-        if sby_text is None:
-            return False, 0.0, f"FAIL {label}: a size change does not apply to the sources"
-        sby_file = BUILD / "sized" / name / f"{name}.sby"
-        sby_file.write_text(sby_text)
     engine, depth = describe(sby_file.read_text(), task)
     status, seconds, cpu, failed = run_sby(sby_file, task, BUILD / label)
     ok = status == "PASS"
@@ -191,7 +180,7 @@ def proof_job(name, task):
 def fault_job(fault, name, task, path, old, new):
     """Apply a fault to a copy and run the proof as a bounded check."""
     copy_dir = BUILD / "faults" / fault
-    sby_text = copied_sby(name, SIZED.get(name, []) + [(path, old, new)], copy_dir)
+    sby_text = copied_sby(name, [(path, old, new)], copy_dir)
     if sby_text is None:
         return False, 0.0, f"FAIL fault {fault}: its text or file is not found once for {name}.sby"
 

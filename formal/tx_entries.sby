@@ -4,12 +4,13 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 1
 cover: mode cover
 cover: depth 6
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang qtm_pkg.sv qtm_tx_pkg.sv qtm_tx_alloc.sv qtm_tx_entries.sv tx_entries_harness.sv --top qtm_tx_entries_harness

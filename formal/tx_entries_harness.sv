@@ -6,7 +6,6 @@ module qtm_tx_entries_harness
 (
     input logic                    clk_i,
     input logic                    rst_ni,
-    input logic [TxEntryWidth-1:0] track_i,
 
     input logic    [   TxEntries-1:0] own_sent_i,
     input logic    [   TxEntries-1:0] peer_sent_i,
@@ -163,27 +162,57 @@ module qtm_tx_entries_harness
     end
   end
 
-  // Follow one chosen entry from its load to its free
+  // Follow every entry from its load to its free
   logic started_q = 1'b0;
-  logic tracked_held_q;
-  logic [TxEntryWidth-1:0] track_q;
+  logic [TxEntries-1:0] shadow_held_q;
+  logic [TxEntries-1:0] loaded;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      loaded[i] = load_i && (alloc_entry == TxEntryWidth'(i));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
-    track_q   <= track_i;
     if (!rst_ni) begin
-      tracked_held_q <= 1'b0;
-    end else if (load_i && (alloc_entry == track_q)) begin
-      tracked_held_q <= 1'b1;
-    end else if (freed[track_q]) begin
-      tracked_held_q <= 1'b0;
+      shadow_held_q <= '0;
+    end else begin
+      shadow_held_q <= (shadow_held_q & ~freed) | loaded;
+    end
+  end
+
+  // Count the free entries below every index. Each count moves by the frees and loads of the
+  // entries below it, so the step from one index to the next involves one entry, and the solver
+  // never has to add up all the entries of two states to show that the free count is right.
+  logic [TxEntryWidth:0] free_below_q[TxEntries+1];
+  logic [TxEntryWidth:0] free_below_d[TxEntries+1];
+
+  always_comb begin
+    for (int unsigned k = 0; k <= TxEntries; k++) begin
+      free_below_d[k] = free_below_q[k] +
+          (TxEntryWidth + 1)'(ack_apply && ack_sent && (ack_entry_i < k)) +
+          (TxEntryWidth + 1)'(queued_fail_i && (queued_fail_entry_i < k)) +
+          (TxEntryWidth + 1)'(action_go_i && action_free_i && (action_entry_i < k)) +
+          (TxEntryWidth + 1)'(handoff_fail_i && (handoff_fail_entry_i < k)) +
+          (TxEntryWidth + 1)'(reap_i && (reap_entry_i < k)) -
+          (TxEntryWidth + 1)'(load_i && (alloc_entry < k));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k <= TxEntries; k++) begin
+      if (!rst_ni) begin
+        free_below_q[k] <= (TxEntryWidth + 1)'(k);
+      end else begin
+        free_below_q[k] <= free_below_d[k];
+      end
     end
   end
 
   // The stages of the table act as the table's own gating lets them
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    if (started_q) assume (track_i == track_q);
 
     // An event names a held entry, a free names it once, and a freed entry has no other event.
     // A failed handoff and the action stage share one free port of the allocator.
@@ -197,31 +226,43 @@ module qtm_tx_entries_harness
     if (load_i) assume (free_count != '0);
   end
 
-  // Show a reuse of the chosen entry, and an ACK, a reap and a load in one cycle
-  logic tracked_freed_q;
+  // Show a reuse of an entry, and an ACK, a reap and a load in one cycle
+  logic [TxEntries-1:0] reused_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      tracked_freed_q <= 1'b0;
-    end else if (tracked_held_q && freed[track_q]) begin
-      tracked_freed_q <= 1'b1;
+      reused_q <= '0;
+    end else begin
+      reused_q <= reused_q | (shadow_held_q & freed);
     end
   end
 
   always_comb begin
     if (started_q && rst_ni) begin
-      cover (tracked_freed_q && load_i && (alloc_entry == track_q));
+      cover (load_i && reused_q[alloc_entry]);
       cover (load_i && ack_apply && ack_sent && reap_i);
     end
   end
 
-  // Never load a held entry, keep the free count exact and know what the chosen entry holds
+  // Never load a held entry, keep the free count exact and know what every entry holds
   always_comb begin
     if (started_q && rst_ni) begin
       assert (free_count == free_entries);
       if (free_count != '0) assert (ent_state[alloc_entry] == EntFree);
       if (load_i) assert (ent_state[alloc_entry] == EntFree);
-      assert (tracked_held_q == held_now[track_q]);
+      assert (shadow_held_q == held_now);
+    end
+  end
+
+  // Keep the induction to one step
+  always_comb begin
+    if (started_q && rst_ni) begin
+      if (held_now != '1) assert (ent_state[alloc_entry] == EntFree);
+      assert (free_below_q[0] == '0);
+      for (int unsigned k = 0; k < TxEntries; k++) begin
+        assert (free_below_q[k+1] == free_below_q[k] + (TxEntryWidth + 1)'(!held_now[k]));
+      end
+      assert (free_count == free_below_q[TxEntries]);
     end
   end
 
