@@ -290,19 +290,18 @@ cycles with its own engine. A bounded proof keeps its engine and depth.
 Results
 -------
 
-The figures are from one run of ``make formal`` with the default of two
-runs at a time, on a machine whose eight threads carried a load average of
-22 to 38 from other jobs. All 17 runs passed, and every planted fault made
-its proof fail. The whole target took 142 s of wall time and 231 s of CPU
-time (225 s user and 7 s system, as ``/usr/bin/time`` reports for the
-make). An earlier run of the same proofs, before the table proof's
-assumptions were narrowed and at a load average of 50 to 90, took 162 s of
-wall time and 241 s of CPU time. A run with four at a time, made before
-the table proof was added and on a machine loaded about as much, took
-819 s, when the replicator's bound was still 10 cycles. ``.ci/run`` runs
-the target with four at a time (``QTM_FORMAL_JOBS=4``), and on an idle
-machine all 17 runs passed there in 56 s of wall time and 191 s of CPU
-time.
+The figures are from one run of ``formal/run_formal.py``, the script that
+``make formal`` calls, with the default of two runs at a time, on a machine
+shared with other jobs (a load average of 14 to 21 when read during the
+run).
+All 18 runs passed, and every planted fault made its proof fail. The whole
+run took 347 s of wall time and 398 s of CPU time (388 s user and 10 s
+system, as ``/usr/bin/time`` reports). The table proof at 32 entries
+takes about 88 s of CPU time, where the proof at 8 entries took 20 s.
+``.ci/run`` runs the target with four at a time (``QTM_FORMAL_JOBS=4``).
+It has not been run since the table proof moved to 32 entries. Before
+that, all 17 runs passed there in 56 s of wall time and 191 s of CPU time
+on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -316,88 +315,93 @@ time.
    * - ``replicator`` (bmc)
      - abc bmc3
      - bounded, 9
-     - 100.2 s
-     - 80.7 s
+     - 172.6 s
+     - 112.0 s
    * - ``replicator`` (cover)
      - smtbmc yices
      - cover, 9
+     - 10.2 s
      - 7.5 s
-     - 5.9 s
    * - ``tx_entries`` (prove)
-     - smtbmc yices
-     - k-induction, 2
-     - 23.4 s
-     - 20.0 s
+     - smtbmc bitwuzla
+     - k-induction, 1
+     - 127.1 s
+     - 87.9 s
    * - ``tx_entries`` (cover)
      - smtbmc yices
      - cover, 6
-     - 2.5 s
-     - 1.7 s
+     - 15.1 s
+     - 7.6 s
    * - ``voter`` (bmc)
      - abc bmc3
      - bounded, 7
-     - 30.7 s
-     - 24.9 s
+     - 84.2 s
+     - 40.0 s
    * - ``voter`` (cover)
      - smtbmc yices
      - cover, 7
-     - 9.9 s
-     - 8.0 s
+     - 20.8 s
+     - 11.6 s
    * - ``rx_accept``
      - smtbmc bitwuzla
      - bounded, 13
-     - 53.8 s
-     - 48.4 s
+     - 128.2 s
+     - 65.3 s
    * - ``voter_decide``
      - smtbmc yices
      - complete (no state)
-     - 2.0 s
-     - 1.2 s
+     - 2.8 s
+     - 1.3 s
    * - ``fifo_flip`` (depth 4)
      - abc pdr
      - unbounded
-     - 1.7 s
-     - 1.4 s
+     - 2.9 s
+     - 1.5 s
    * - ``fifo_flip`` (depth 3)
      - abc pdr
      - unbounded
-     - 1.6 s
-     - 1.1 s
+     - 3.3 s
+     - 1.3 s
    * - ``evq_flip``
      - abc pdr
      - unbounded
-     - 2.7 s
-     - 2.3 s
+     - 4.4 s
+     - 2.1 s
    * - fault ``replicator_value_passed_over``
      - smtbmc yices
      - bounded, 9
-     - 24.1 s, fails
-     - 21.8 s
+     - 50.8 s, fails
+     - 25.4 s
    * - fault ``tx_alloc_offer_loaded``
-     - smtbmc yices
+     - smtbmc bitwuzla
      - bounded, 20
-     - 2.3 s, fails
-     - 1.6 s
+     - 23.4 s, fails
+     - 10.4 s
+   * - fault ``tx_alloc_count_reset_short``
+     - smtbmc bitwuzla
+     - bounded, 20
+     - 18.4 s, fails
+     - 9.0 s
    * - fault ``accept_no_w_bypass``
      - smtbmc bitwuzla
      - bounded, 13
-     - 10.5 s, fails
-     - 9.2 s
+     - 21.2 s, fails
+     - 11.1 s
    * - fault ``voter_single_copy``
      - smtbmc yices
      - complete (no state)
-     - 1.8 s, fails
-     - 1.2 s
+     - 3.1 s, fails
+     - 1.4 s
    * - fault ``fifo_no_state_check``
      - smtbmc yices
      - bounded, 20
-     - 1.5 s, fails
+     - 1.8 s, fails
      - 0.9 s
    * - fault ``evq_no_state_parity``
      - smtbmc yices
      - bounded, 20
-     - 1.2 s, fails
-     - 0.8 s
+     - 2.1 s, fails
+     - 1.1 s
 
 What is not proved
 ------------------

@@ -71,8 +71,11 @@ Targets
        proves the voter's majority rule, the replicator's op sequence,
        acceptance's sequence advance, the queue checkers and, at all 32
        entries, that the transmitters' outstanding table never loses or
-       duplicates an entry (*Formal proofs*), several of them only to a small bound. It
-       runs in CI and passed its 17 runs in 56 s on four jobs (``.ci/run``)
+       duplicates an entry (*Formal proofs*), several of them only to a
+       small bound. It runs in CI. Its 18 runs passed in 347 s of wall time
+       and 398 s of CPU time on two jobs of a loaded machine (``make
+       formal``). ``.ci/run`` has not been run since the table proof moved
+       to 32 entries
 
 Area by unit
 ------------
