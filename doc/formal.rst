@@ -208,10 +208,11 @@ frees in a cycle in which the action stage frees (the two share one free
 input of the allocator), and a load comes only while the free count is not
 zero. The same constraints are concurrent
 assertions in ``qtm_tx_entries_proof_checker``, bound into
-``qtm_tx_entries``, and the three properties are checked in
-``qtm_tx_alloc_proof_checker`` and ``qtm_tx_entries_proof_checker``, so every
-transmitter and top-level test checks both what the proof assumes and what
-it proves. The 37 ``fabric_tx`` tests, the 17 top-level tests named above
+``qtm_tx_entries``. The first two properties, and that a load takes a free
+entry, are checked in ``qtm_tx_alloc_proof_checker`` and
+``qtm_tx_entries_proof_checker``, so every transmitter and top-level test
+checks both what the proof assumes and most of what it proves. The shadow
+bit of every entry is kept only in the proof harness, not in simulation. The 37 ``fabric_tx`` tests, the 17 top-level tests named above
 and 49 top-level tests of acknowledgment, retry, failover, link stalls,
 destination resets and lossy links (those whose names contain ``ack``,
 ``dest``, ``failover``, ``link_stall``, ``lossy``, ``rebind``, ``resend``,
