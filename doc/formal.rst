@@ -127,9 +127,10 @@ Properties
 Properties in simulation
 ------------------------
 
-Every proven property is also a concurrent assertion in a checker that is
-bound into the unit and listed in its ``*_sva.f``, so every unit and
-top-level test that contains the unit checks it:
+Every proven property, except the shadow bits of the table proof, is also
+a concurrent assertion in a checker that is bound into the unit and listed
+in its ``*_sva.f``, so every unit and top-level test that contains the unit
+checks it:
 
 .. list-table::
    :header-rows: 1
