@@ -287,7 +287,7 @@ cycles with its own engine. A bounded proof keeps its engine and depth.
    * - ``tx_alloc_count_reset_short``
      - ``tx_entries``
      - ``qtm_tx_alloc``: the free count is reset to 8 instead of the number
-       of entries. The earlier proof at 8 entries could not see it.
+       of entries. A proof at 8 entries would not see it.
 
 Results
 -------
@@ -299,7 +299,8 @@ run).
 All 18 runs passed, and every planted fault made its proof fail. The whole
 run took 347 s of wall time and 398 s of CPU time (388 s user and 10 s
 system, as ``/usr/bin/time`` reports). The table proof at 32 entries
-takes about 88 s of CPU time, where the proof at 8 entries took 20 s.
+takes about 88 s of CPU time, where the proof at 8 entries took 20 s in an
+earlier run.
 ``.ci/run`` runs the target with four at a time (``QTM_FORMAL_JOBS=4``).
 It has not been run since the table proof moved to 32 entries. Before
 that, all 17 runs passed there in 56 s of wall time and 191 s of CPU time
