@@ -71,16 +71,15 @@ Properties
        every cycle. Payloads carry one free bit.
      - bounded, 13 cycles after the sweep
    * - ``tx_entries``
-     - ``qtm_tx_alloc`` and ``qtm_tx_entries``: the free count equals the
-       number of free entries, the offered entry is free while the count is
-       not zero, and a chosen entry is held exactly from its load to its
-       free (see *Outstanding table*).
+     - ``qtm_tx_alloc`` and ``qtm_tx_entries`` with all 32 entries: the free
+       count equals the number of free entries, the offered entry is free
+       while the count is not zero, and every entry is held exactly from
+       its load to its free (see *Outstanding table*).
      - Reset in the first cycle, then free. The table's stages are free
-       inputs within the table's own gating. Runs on a copy of the package
-       with 8 entries instead of 32.
-     - complete (k-induction, depth 2). The cover task shows the chosen
-       entry loaded again after its free, and an ACK, a reap and a load in
-       one cycle.
+       inputs within the table's own gating.
+     - complete (k-induction, depth 1). The cover task shows an entry
+       loaded again after its free, and an ACK, a reap and a load in one
+       cycle.
    * - ``voter_decide``
      - The decision logic (``qtm_pio_vote_decide``) executes an op only when
        every slice that stays live after the decision's vote-outs presented
@@ -128,9 +127,10 @@ Properties
 Properties in simulation
 ------------------------
 
-Every proven property is also a concurrent assertion in a checker that is
-bound into the unit and listed in its ``*_sva.f``, so every unit and
-top-level test that contains the unit checks it:
+Every proven property, except the shadow bits of the table proof, is also
+a concurrent assertion in a checker that is bound into the unit and listed
+in its ``*_sva.f``, so every unit and top-level test that contains the unit
+checks it:
 
 .. list-table::
    :header-rows: 1
@@ -198,9 +198,8 @@ duplicates an entry:
 * the free count always equals the number of entries in the free state;
 * while the count is not zero, the entry offered for the next load is free,
   so a load never takes a held entry;
-* for one chosen entry (a free harness input that stays constant), a
-  shadow bit set at its load and cleared at its free always equals whether
-  the entry is held.
+* for every entry, a shadow bit set at its load and cleared at its free
+  always equals whether the entry is held.
 
 The stages around the two modules are free inputs, constrained as the
 table's own gating constrains them: each free names a held entry, no entry
@@ -210,15 +209,39 @@ frees in a cycle in which the action stage frees (the two share one free
 input of the allocator), and a load comes only while the free count is not
 zero. The same constraints are concurrent
 assertions in ``qtm_tx_entries_proof_checker``, bound into
-``qtm_tx_entries``, and the three properties are checked in
-``qtm_tx_alloc_proof_checker`` and ``qtm_tx_entries_proof_checker``, so every
-transmitter and top-level test checks both what the proof assumes and what
-it proves. The 37 ``fabric_tx`` tests, the 17 top-level tests named above
+``qtm_tx_entries``. The first two properties, and that a load takes a free
+entry, are checked in ``qtm_tx_alloc_proof_checker`` and
+``qtm_tx_entries_proof_checker``, so every transmitter and top-level test
+checks both what the proof assumes and most of what it proves. The shadow
+bit of every entry is kept only in the proof harness, not in simulation. The 37 ``fabric_tx`` tests, the 17 top-level tests named above
 and 49 top-level tests of acknowledgment, retry, failover, link stalls,
 destination resets and lossy links (those whose names contain ``ack``,
 ``dest``, ``failover``, ``link_stall``, ``lossy``, ``rebind``, ``resend``,
 ``retry``, ``stall``, ``backpressure`` or ``back_to_back``, and
 ``top_random_short``) pass with them.
+
+The proof runs on the package as it is, with 32 entries. The three
+properties are true at every size but are not inductive by themselves,
+because the free count is a sum over all entries and a solver that must
+add up 32 entries in two consecutive states to check one step does not
+finish. The harness therefore carries helper invariants that make the
+properties hold after one step from any state that satisfies them all:
+
+* the offered entry is free whenever any entry is free;
+* a count of the free entries below each index (33 harness registers, the
+  one below index 0 always zero) is moved at each step by the frees and
+  loads of the entries below that index, and two neighbouring counts
+  differ by exactly whether the entry between them is free;
+* the count below index 32 equals the allocator's free count.
+
+Each step of the second invariant involves one entry, so the solver checks
+the 32 entries one by one instead of as a sum. The proof is a complete
+k-induction of depth 1 with Bitwuzla. Without the helper invariants, the
+induction step with Yices had not finished after several minutes, and PDR
+timed out on a frame around frame 33. With them, Yices had not finished
+the induction step after 4 minutes and Boolector not after 400 s of wall
+time, on a machine loaded by other jobs. The cover task still runs with
+Yices.
 
 Planted faults
 --------------
@@ -226,7 +249,8 @@ Planted faults
 These are deliberate test bugs. Each is applied by ``make formal`` to a copy
 of one RTL file, never to the file itself, and the proof it names must fail
 on the copy. A proof by PDR is run on the fault as a bounded check of 20
-cycles with Yices; a bounded proof keeps its engine and depth.
+cycles with Yices, and the table proof is run as a bounded check of 20
+cycles with its own engine. A bounded proof keeps its engine and depth.
 
 .. list-table::
    :header-rows: 1
@@ -259,24 +283,28 @@ cycles with Yices; a bounded proof keeps its engine and depth.
    * - ``tx_alloc_offer_loaded``
      - ``tx_entries``
      - ``qtm_tx_alloc``: the next offer ignores the load, so the entry just
-       loaded is offered again. It runs as a bounded check of 20 cycles.
+       loaded is offered again.
+   * - ``tx_alloc_count_reset_short``
+     - ``tx_entries``
+     - ``qtm_tx_alloc``: the free count is reset to 8 instead of the number
+       of entries. A proof at 8 entries would not see it.
 
 Results
 -------
 
-The figures are from one run of ``make formal`` with the default of two
-runs at a time, on a machine whose eight threads carried a load average of
-22 to 38 from other jobs. All 17 runs passed, and every planted fault made
-its proof fail. The whole target took 142 s of wall time and 231 s of CPU
-time (225 s user and 7 s system, as ``/usr/bin/time`` reports for the
-make). An earlier run of the same proofs, before the table proof's
-assumptions were narrowed and at a load average of 50 to 90, took 162 s of
-wall time and 241 s of CPU time. A run with four at a time, made before
-the table proof was added and on a machine loaded about as much, took
-819 s, when the replicator's bound was still 10 cycles. ``.ci/run`` runs
-the target with four at a time (``QTM_FORMAL_JOBS=4``), and on an idle
-machine all 17 runs passed there in 56 s of wall time and 191 s of CPU
-time.
+The figures are from one run of ``formal/run_formal.py``, the script that
+``make formal`` calls, with the default of two runs at a time, on a machine
+shared with other jobs (a load average of 14 to 21 when read during the
+run).
+All 18 runs passed, and every planted fault made its proof fail. The whole
+run took 347 s of wall time and 398 s of CPU time (388 s user and 10 s
+system, as ``/usr/bin/time`` reports). The table proof at 32 entries
+takes about 88 s of CPU time, where the proof at 8 entries took 20 s in an
+earlier run.
+``.ci/run`` runs the target with four at a time (``QTM_FORMAL_JOBS=4``).
+It has not been run since the table proof moved to 32 entries. Before
+that, all 17 runs passed there in 56 s of wall time and 191 s of CPU time
+on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -290,101 +318,100 @@ time.
    * - ``replicator`` (bmc)
      - abc bmc3
      - bounded, 9
-     - 100.2 s
-     - 80.7 s
+     - 172.6 s
+     - 112.0 s
    * - ``replicator`` (cover)
      - smtbmc yices
      - cover, 9
+     - 10.2 s
      - 7.5 s
-     - 5.9 s
    * - ``tx_entries`` (prove)
-     - smtbmc yices
-     - k-induction, 2
-     - 23.4 s
-     - 20.0 s
+     - smtbmc bitwuzla
+     - k-induction, 1
+     - 127.1 s
+     - 87.9 s
    * - ``tx_entries`` (cover)
      - smtbmc yices
      - cover, 6
-     - 2.5 s
-     - 1.7 s
+     - 15.1 s
+     - 7.6 s
    * - ``voter`` (bmc)
      - abc bmc3
      - bounded, 7
-     - 30.7 s
-     - 24.9 s
+     - 84.2 s
+     - 40.0 s
    * - ``voter`` (cover)
      - smtbmc yices
      - cover, 7
-     - 9.9 s
-     - 8.0 s
+     - 20.8 s
+     - 11.6 s
    * - ``rx_accept``
      - smtbmc bitwuzla
      - bounded, 13
-     - 53.8 s
-     - 48.4 s
+     - 128.2 s
+     - 65.3 s
    * - ``voter_decide``
      - smtbmc yices
      - complete (no state)
-     - 2.0 s
-     - 1.2 s
+     - 2.8 s
+     - 1.3 s
    * - ``fifo_flip`` (depth 4)
      - abc pdr
      - unbounded
-     - 1.7 s
-     - 1.4 s
+     - 2.9 s
+     - 1.5 s
    * - ``fifo_flip`` (depth 3)
      - abc pdr
      - unbounded
-     - 1.6 s
-     - 1.1 s
+     - 3.3 s
+     - 1.3 s
    * - ``evq_flip``
      - abc pdr
      - unbounded
-     - 2.7 s
-     - 2.3 s
+     - 4.4 s
+     - 2.1 s
    * - fault ``replicator_value_passed_over``
      - smtbmc yices
      - bounded, 9
-     - 24.1 s, fails
-     - 21.8 s
+     - 50.8 s, fails
+     - 25.4 s
    * - fault ``tx_alloc_offer_loaded``
-     - smtbmc yices
+     - smtbmc bitwuzla
      - bounded, 20
-     - 2.3 s, fails
-     - 1.6 s
+     - 23.4 s, fails
+     - 10.4 s
+   * - fault ``tx_alloc_count_reset_short``
+     - smtbmc bitwuzla
+     - bounded, 20
+     - 18.4 s, fails
+     - 9.0 s
    * - fault ``accept_no_w_bypass``
      - smtbmc bitwuzla
      - bounded, 13
-     - 10.5 s, fails
-     - 9.2 s
+     - 21.2 s, fails
+     - 11.1 s
    * - fault ``voter_single_copy``
      - smtbmc yices
      - complete (no state)
-     - 1.8 s, fails
-     - 1.2 s
+     - 3.1 s, fails
+     - 1.4 s
    * - fault ``fifo_no_state_check``
      - smtbmc yices
      - bounded, 20
-     - 1.5 s, fails
+     - 1.8 s, fails
      - 0.9 s
    * - fault ``evq_no_state_parity``
      - smtbmc yices
      - bounded, 20
-     - 1.2 s, fails
-     - 0.8 s
+     - 2.1 s, fails
+     - 1.1 s
 
 What is not proved
 ------------------
 
-* The outstanding table is proved at 8 entries, on a copy of the package
-  made by ``formal/run_formal.py``. At 32 entries, k-induction with Yices
-  passed its base case but not its induction step within the 900 s limit,
-  and an earlier PDR run, on the model before it was flattened, had not
-  finished after 10 minutes. The solvers must count the free entries, which
-  they do poorly. The
-  allocation logic is the same code at both sizes. The proof covers the
-  two modules below ``qtm_tx_table``, not the stages that drive them. What
-  it assumes of those stages is checked only in simulation, by
+* The outstanding table proof covers the two modules below
+  ``qtm_tx_table``, not the stages that drive them. What it assumes of
+  those stages is checked only in simulation, by
   ``qtm_tx_entries_proof_checker``.
 * The voter and the replicator are proved on the whole unit only to a small
   bound from reset (7 and 9 cycles), with few free bits in each op and no
