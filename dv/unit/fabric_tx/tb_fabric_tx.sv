@@ -1114,6 +1114,37 @@ module tb_fabric_tx;
     drain();
   endtask
 
+  // While both new packet registers hold packets to one node, the older one is shown as not ready
+  // and the younger one may pass, with only the queue checker's pass check on. The checker must
+  // fire. The sequence order check is off, because the younger packet leaves first.
+  task automatic inject_pass_same(); /*verilator no_inline_task*/
+    $display("fault_pass_same: a younger packet passes an older one to its own node");
+    $assertoff(0);
+    $asserton(0, u_tx0.u_table.u_sched.u_queue.u_checker.a_np_pass_other);
+    sync_nodes(8'h50, 1);
+    strict_order = 1'b0;
+    ready_forced_low[0] = 1'b1;
+    force u_tx0.u_table.u_sched.u_queue.np_pass = u_tx0.u_table.u_sched.u_queue.np_valid_q == '1;
+    force u_tx0.u_table.u_sched.u_queue.np_head_ok =
+        u_tx0.u_table.u_sched.u_queue.np_ready[u_tx0.u_table.u_sched.u_queue.np_head] &&
+        u_tx0.u_table.u_sched.u_queue.np_valid_q != '1;
+    fork
+      for (int i = 0; i < 3; i++) issue(1'b1, PKT_WRITE, 8'h50, 4, 1'b0);
+      begin
+        bit both = 1'b0;
+        repeat (40) begin
+          @(posedge clk);
+          if (u_tx0.u_table.u_sched.u_queue.np_valid_q == '1) both = 1'b1;
+        end
+        if (!both) fail_check("the new packet registers were never both loaded");
+      end
+    join
+    ready_forced_low[0] = 1'b0;
+    repeat (100) @(posedge clk);
+    release u_tx0.u_table.u_sched.u_queue.np_pass;
+    release u_tx0.u_table.u_sched.u_queue.np_head_ok;
+  endtask
+
   task automatic test_stall(); /*verilator no_inline_task*/
     int stall_start;
     $display("stall: port 0 holds tready low, its packets leave on port 1");
@@ -1848,9 +1879,13 @@ module tb_fabric_tx;
         reset_hub(300, 0);
         inject_stream_change();
       end
+      "fault_pass_same": begin
+        reset_hub(400, 0);
+        inject_pass_same();
+      end
       default: fail_check({"unknown test ", test_name});
     endcase
-    if (test_name != "freeze" && test_name != "read_parity") check_delivery();
+    if (test_name != "freeze" && test_name != "read_parity" && test_name != "fault_pass_same") check_delivery();
     if (test_name == "random" || test_name == "latency" || test_name == "full" ||
         test_name == "stall" || test_name == "stall_queue" || test_name == "read" ||
         test_name == "read_rate" || test_name == "read_rate_short") begin
