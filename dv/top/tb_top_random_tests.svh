@@ -1063,8 +1063,11 @@ task automatic watch_old_incarnation(int port, bit [NodeWidth-1:0] node, bit [In
   end
 endtask
 
-// Both links stall with writes and a PIO remote read outstanding
+// Both links stall with writes and a PIO remote read outstanding (+lose_sync: the peers drop
+// everything once the first packet to peer 0 has started, so the sync packet to peer 1 is never
+// acknowledged, and the READ_REQ to peer 0 must still leave)
 task automatic test_both_links_stall(); /*verilator no_inline_task*/
+  bit lose_sync = $test$plusargs("lose_sync");
   int read_op = 15;
   int first_lost_op = 12;
   int read_packet = -1;
@@ -1093,9 +1096,20 @@ task automatic test_both_links_stall(); /*verilator no_inline_task*/
     env.run_slices();
     begin
       // Lose everything from the op before the read on, then stall both links once the READ_REQ is out
-      while (env.slices[0].results.size() <= first_lost_op) @(posedge clk_i);
+      if (lose_sync) while (env.sb.seen_pkts[0].num() == 0) @(posedge clk_i);
+      else while (env.slices[0].results.size() <= first_lost_op) @(posedge clk_i);
       foreach (env.fabric.peers[p]) env.fabric.peers[p].blackhole = 1;
-      while (!env.sb.seen_pkts[0].exists(read_packet)) @(posedge clk_i);
+      $display("[%0d] %s: the peers drop every packet from now on", cycle, test_name);
+
+      // The READ_REQ must leave before the read is answered
+      while (!env.sb.seen_pkts[0].exists(read_packet)) begin
+        if (env.slices[0].results.size() > read_op && env.slices[0].results[read_op].rsp_cycle >= 0) begin
+          fail($sformatf("the read of op %0d was answered at cycle %0d before its READ_REQ left", read_op,
+                         env.slices[0].results[read_op].rsp_cycle));
+          finish_test(0);
+        end
+        @(posedge clk_i);
+      end
       foreach (env.fabric.sinks[p]) env.fabric.sinks[p].stall_burst = 40000;
       started = cycle;
       $display("[%0d] %s: both links held for 40000 cycles with the READ_REQ and %0d writes unacknowledged", cycle,
