@@ -235,6 +235,7 @@ task automatic test_pio_latency_rsp_load(); /*verilator no_inline_task*/
   int queued_worst = 0;
   int queued_seen[MaxQueued+2] = '{default: 0};
   int passes = 0;
+  bit presenting[longint];
   loading = 1;
   cfg.weight_read = 0;
   cfg.weight_local = 0;
@@ -264,6 +265,15 @@ task automatic test_pio_latency_rsp_load(); /*verilator no_inline_task*/
   end
   env.sb.latency_from = 0;
   bring_up();
+
+  // Record the cycles in which port 0 presents a beat
+  fork
+    forever begin
+      @(posedge clk_i);
+      if (env.fabric.sinks[0].vif.tvalid) presenting[cycle] = 1;
+    end
+  join_none
+
   fork
     env.run_slices();
     while (loading) begin
@@ -276,19 +286,29 @@ task automatic test_pio_latency_rsp_load(); /*verilator no_inline_task*/
   wait_reads();
   env.wait_quiet();
 
-  // Count the older responses to the same node that started after the packet would have left an idle
-  // port. Each adds one 512-byte response and the ACK ahead of it to the busy-port limit.
+  // The limit follows Limits (Latency) of the interface specification. An idle port gives 12 cycles
+  // from the last W handshake, so the packet is ready to leave at some cycle of the 12 after it,
+  // which the port does not show. A packet in progress at that cycle adds at most 34 beats: 33 for
+  // the longest packet (12-byte header, 512 payload bytes and 4-byte CRC in 16-byte beats) and one
+  // ACK. Each response to the same node that starts after that cycle and ahead of the PIO packet
+  // is older than it, because packets to one node leave in sequence order, so it was queued and
+  // adds 33 beats and one ACK at its boundary. The limit is the largest over the possible ready
+  // cycles. The queued count that is reported and held to two is taken at the latest of them.
   foreach (env.sb.latency[i]) begin
     int peer = env.plan[env.sb.latency_op[i]].peer;
     int port = env.sb.latency_port[i];
     longint first = env.sb.latency_first[i];
-    longint idle_first = first - env.sb.latency[i] + IdleLimit;
+    longint from = first - env.sb.latency[i];
     int queued = 0;
-    int limit;
-    foreach (env.sb.read_rsps[peer][n])
-      if (env.sb.read_rsps[peer][n].first_cycle >= idle_first && env.sb.read_rsps[peer][n].first_cycle < first)
-        queued++;
-    limit = port == 1 ? IdleLimit : IdleLimit + BusyWait + RspWait * queued;
+    int limit = IdleLimit;
+    for (longint ready = from; ready < from + IdleLimit && ready < first; ready++) begin
+      int wait_beats = presenting.exists(ready) ? BusyWait : 0;
+      queued = 0;
+      foreach (env.sb.read_rsps[peer][n])
+        if (env.sb.read_rsps[peer][n].first_cycle > ready && env.sb.read_rsps[peer][n].first_cycle < first) queued++;
+      wait_beats += RspWait * queued;
+      if (port == 0 && IdleLimit + wait_beats > limit) limit = IdleLimit + wait_beats;
+    end
     count[peer]++;
     if (env.sb.latency[i] > worst[peer]) worst[peer] = env.sb.latency[i];
     if (queued > queued_worst) queued_worst = queued;
