@@ -7,6 +7,7 @@ localparam int PioBusyBeats = 34;
 // Cycles in which each transmit channel presented a beat, and the ACKs started since the previous
 // other packet, by the cycle of the next other packet's first beat
 bit port_busy[NumPorts][longint];
+longint rsp_started[NumPorts] = '{default: -1};
 int acks_in_row[NumPorts];
 int acks_before[NumPorts][longint];
 longint ack_starts[NumPorts][$];
@@ -32,6 +33,7 @@ task automatic watch_port_use(int port);
         acks_before[port][cycle] = acks_in_row[port];
         acks_in_row[port] = 0;
       end
+      if (vif.tdata[18:16] == PKT_READ_RSP) rsp_started[port] = cycle;
     end
     if (vif.tvalid && vif.tready && vif.tlast) presenting = 0;
   end
@@ -317,9 +319,14 @@ task automatic test_failover_pio_latency(); /*verilator no_inline_task*/
   env.build_program(ops);
   foreach (env.plan[i]) aim_op(i, i % 3 == 2 ? 1 : 0);
   env.deal(skews);
+
+  // Issue each write to peer 1 right behind one to peer 0. Its last W handshake then follows that of
+  // the write to peer 0 by a few cycles, so once peer 0 is on port 1 the older packet is on port 1
+  // within 12 cycles of it.
   foreach (env.slices[s]) begin
     env.slices[s].eager = 1;
-    foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 30 + $urandom_range(50);
+    foreach (env.slices[s].pause[i])
+      if (i != 0) env.slices[s].pause[i] = env.plan[i].peer == 1 ? 0 : 30 + $urandom_range(50);
   end
   env.sb.latency_from = 0;
   env.fabric.peers[0].check_resend_order = 1;
@@ -355,9 +362,10 @@ task automatic test_failover_pio_latency(); /*verilator no_inline_task*/
   finish_test();
 endtask
 
-// Peer 1 sends three one-byte writes every 36 cycles on port 1 and keeps six 512-byte reads in
-// flight, so that ACKs pile up behind every response. PIO writes to the spare node, rebound to
-// port 1, must meet the limits, and once a PIO packet waits, at most one ACK may go ahead of it.
+// Peer 1 keeps six 512-byte reads in flight. Each PIO write to the spare node, rebound to port 1,
+// is held in the slices until a response starts on port 1, then issued together with three
+// one-byte writes from peer 1, so that the PIO packet and three ACKs wait behind that response.
+// The writes must meet the limits, and once a PIO packet waits, at most one ACK may go ahead of it.
 task automatic test_ack_burst_pio_latency(); /*verilator no_inline_task*/
   localparam int Third = NumPorts;
   int unsigned skews[NumSlices] = '{0, 3, 9};
@@ -389,7 +397,8 @@ task automatic test_ack_burst_pio_latency(); /*verilator no_inline_task*/
   env.deal(skews);
   foreach (env.slices[s]) begin
     env.slices[s].eager = 1;
-    foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 60 + $urandom_range(80);
+    env.slices[s].hold_before = 1;
+    foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = 0;
   end
   env.sb.latency_from = 0;
   bring_up();
@@ -402,12 +411,22 @@ task automatic test_ack_burst_pio_latency(); /*verilator no_inline_task*/
       loading = 0;
     end
     while (loading) begin
-      env.queue_peer_writes(1, 3, 0);
       if (reads - env.sb.rsp_delivered[1] < 6) begin
         queue_read(1, 32 * $urandom_range((cfg.in_span - MaxPayloadBytes) / 32, 0), MaxPayloadBytes);
         reads++;
       end
       repeat (36) @(posedge clk_i);
+    end
+
+    // Release each write as a response starts, once every slice has issued the one before
+    for (int op = 1; op < ops; op++) begin
+      longint seen;
+      foreach (env.slices[s]) while (env.slices[s].results.size() < op || env.slices[s].results[op-1].w_cycle < 0)
+        @(posedge clk_i);
+      seen = rsp_started[1];
+      while (rsp_started[1] == seen) @(posedge clk_i);
+      env.queue_peer_writes(1, 3, 0);
+      foreach (env.slices[s]) env.slices[s].hold_before = op + 1;
     end
   join
   wait_reads();
