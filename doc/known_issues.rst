@@ -190,6 +190,30 @@ Failing tests
        12 cycles, but then no write met a busy port 1, which the test also
        requires, and ``fabric_tx_parity``, which holds the new packet
        registers loaded behind a stalled link, failed. It was not kept
+   * - ``top_both_links_stall_lose_sync``
+     - The ``READ_REQ`` to peer 0 never leaves, and the read is answered
+       ``SLVERR`` when both destinations go down. Peer 1's sync packet
+       (cycle 1,154 in the simulator at seed 1) is never acknowledged, so the
+       destination table puts the next write to peer 1 into its hold queue
+       at cycle 1,159. While that queue holds a request the table accepts no
+       new one (``qtm_tx_node``, ``accept_req``), so every later PIO request
+       waits, the writes to peer 0 and the ``READ_REQ`` included, until peer
+       1 goes down at cycle 5,422 and its held write is failed. By then peer
+       0 has gone down as well. *Limits* lets packets held for their own
+       node hold no PIO packet to another node. It fails in Verilator too,
+       and so does the plain test there (see *Verification*)
+   * - ``top_failover_pio_latency`` and ``_seed2`` to ``_seed4``
+     - Writes to peer 1 on port 1 wait at worst 641 to 750 cycles at seeds
+       1 to 4 in the simulator and 649 to 740 in Verilator (``python3
+       dv/run_tests.py`` with and without ``--verilator``). The cause was
+       traced at seed 1 in the simulator. After peer 0 fails over to port
+       1, a write to peer 0 waits in the destination table's hold queue
+       while transmitter 0 still holds older packets to peer 0
+       (``order_wait``, from about cycle 3,100 to 3,725), and while it
+       waits the table accepts no request, so the writes to peer 1 behind it
+       wait too, as in ``top_both_links_stall_lose_sync``. The test reached
+       this case only once each write to peer 1 was issued right behind one
+       to peer 0
 
 Weaknesses
 ----------
@@ -450,6 +474,14 @@ Transmitters
 * While a port stalls and before the link stall limit marks it down, PIO
   packets on the other port can wait until it is marked down (see
   ``top_failover_pio_latency_stall`` under *Failing tests*).
+* While the destination table's hold queue holds a request, for a sync
+  packet not yet acknowledged or for older packets of its node in the other
+  transmitter, the table accepts no new request. PIO packets to every other
+  node then wait, for thousands of cycles if the held node's packets are
+  lost (see ``top_both_links_stall_lose_sync`` and
+  ``top_failover_pio_latency`` under *Failing tests*). A fix must keep each
+  node's packets in order while others pass, which the two-entry hold queue
+  cannot, and it belongs in ``qtm_tx_node``. It has not been made.
 * In Verilator ``top_link_stall_pio_reads`` sees a ``READ_RSP`` sent
   again after a link stall whose data matches no slice (see
   *Verification*). The transmitters' relay of a committed response is
@@ -691,20 +723,16 @@ Verification
   draws other values there, a test at one seed is another stimulus in each
   simulator, so a test can fail in one only because its stimulus reached a
   case that the other did not.
-* ``top_pio_latency_rsp_load`` is marked ``vxfail``. With Verilator's
-  stimulus a PIO write to node 20 (op 13) waited 81 cycles behind one
-  queued 512-byte response, one cycle over the test's bound of 80 (12 idle,
-  34 busy and 34 per queued response). Whether the bound or the transmitter
-  is at fault has not been decided. The test passes in the simulator, and
-  ``top_pio_latency_rsp_load_seed2`` passes in both. Before the testbench's
-  load loop was fixed (test plan, section *Running the tests*), both seeds
-  hung in Verilator instead.
-* ``top_both_links_stall`` is marked ``vxfail``. In Verilator the slices
-  finish all 24 ops, but the test never reaches the point where it holds
-  both links, and the cycle watchdog ends it after 400,000 cycles. It waits
-  there for the ``READ_REQ`` of op 15 to be seen at peer 0, after it has
-  made both peers drop everything. The cause has not been found. It passes
-  in the simulator.
+* ``top_both_links_stall`` is marked ``vxfail``. With Verilator's stimulus
+  slice 0 reaches op 12 early, and the peers start to lose packets when
+  only two writes to peer 0 (cycles 1,135 and 1,168) and the sync packet to
+  peer 1 (cycle 1,163) have started. No other new packet leaves, as in
+  ``top_both_links_stall_lose_sync`` (*Failing tests*), so the ``READ_REQ``
+  of op 15 is held behind peer 1's unacknowledged sync packet until both
+  destinations go down, and the test fails when the read is answered
+  (``SLVERR`` at cycle 5,492). The destination table's hold was traced in
+  the simulator only. It passes in the simulator, and
+  ``top_both_links_stall_seed2`` to ``_seed4`` pass in both.
 * ``read_cmp_rails`` is marked ``vxfail``. In Verilator the forced compare
   copy (``u_compare_b.match_o`` held at zero for three cycles) never shows
   on the two-rail checker, also from a zero start, while the forced verdict
@@ -734,12 +762,6 @@ Verification
   the cycle watchdog ends both tests, so with Verilator's stimulus the
   mixed stream of reads and writes hangs. Both pass in the simulator. The
   cause has not been found.
-* ``top_failover_pio_latency`` and ``top_ack_burst_pio_latency`` are marked
-  ``vxfail``, because with Verilator's stimulus they never reach the case
-  they measure: no PIO packet meets a busy port in the first, and no
-  waiting PIO packet passes two or more queued ACKs in the second. Both
-  check that the case was reached and fail otherwise. They pass in the
-  simulator.
 * The testbenches' monitors test flags such as the buffer's fatal flag
   with ``if``, which takes an unknown value as false in the simulator. A
   flag that is unknown there, as the buffer's was when its contending
@@ -781,7 +803,7 @@ Other units
   under five minutes, so it has no out-of-window packets. The message model
   and the acceptance unit test send them, but not cycle by cycle through the
   pipeline's bypasses.
-* The mutant table holds 72 faults, which are deliberate test bugs that
+* The mutant table holds 75 faults, which are deliberate test bugs that
   ``make mutants`` applies to copies of the tree. Two are waived as
   equivalent: M10 by reasoning, and M28, whose line only drives a sink for
   unused fields, by the open synthesis tool's equivalence commands
@@ -789,9 +811,8 @@ Other units
   this, eqy, split the module into more than 3,000 partitions and was
   stopped. Rows M43 to M50 (the transmitters' resend rounds and five of
   their checkers), M51 to M68 (the other units' checkers) and M69 to M72
-  (self-check and the voter's checkers) were first run with
-  ``run_mutants.py`` on the branches that drew them, and seven of them were
+  (self-check and the voter's checkers) and M73 to M75 (the transmitters'
+  queue, response and replay arbiter checkers) were first run with
+  ``run_mutants.py`` on the branches that drew them, and eight of them were
   killed only by tests added for them. No waiver is left, so a later
   survivor needs a test.
-* The transmitters' queue, response and replay arbiter checkers have no
-  mutant row yet.

@@ -186,12 +186,9 @@ were run again after a testbench fix: ``python3 dv/run_tests.py
 --coverage`` with the names of each part. The failures that came from the
 testbenches are the differences in the table above and are fixed. The
 tests marked ``vxfail`` are listed with what was seen in *Known issues*:
-the fault-injection tests, ``read_cmp_rails``, ``top_both_links_stall``,
-``top_pio_latency_rsp_load``, ``top_rsp_rebind_port``,
-``top_failover_pio_latency`` and ``top_ack_burst_pio_latency``. All but
-the fault-injection tests pass in the simulator, and the last two fail in
-Verilator only because its stimulus never reaches the case that they
-measure.
+the fault-injection tests, ``read_cmp_rails``, ``top_both_links_stall``
+and ``top_rsp_rebind_port``. All but the fault-injection tests pass in the
+simulator.
 
 Coverage
 ~~~~~~~~
@@ -681,10 +678,17 @@ in every byte or in one byte of the first, the last or a middle beat.
        and 128-byte reads (``+len=N``), for which no rate is specified, so
        they print the rate and check completion, order and the slots
    * - ``top_pio_latency_rsp_load``
-     - 40 PIO writes and interrupts to both peers while peer 0 keeps 12
-       reads of 512 bytes in flight, so port 0 is busy with responses and
-       port 1 is idle. It fails above 12 cycles on port 1 and above 12 plus
-       34 on port 0, measured as in ``top_pio_latency``
+     - 60 PIO writes and interrupts to both peers and the spare node while
+       peer 0 keeps 12 reads of 512 bytes in flight, so port 0 is busy with
+       responses and port 1 is idle. It fails above 12 cycles on port 1. On
+       port 0 the limit follows *Limits* of the interface specification.
+       The port does not show in which of the 12 cycles after the last W
+       handshake the packet became ready, so the test takes the largest
+       limit over those cycles: 12 cycles, 34 more if the port presented a
+       beat in that cycle, and 34 for each response to the same node that
+       started after it and before the packet. It also fails if more than
+       two responses to the node started 12 cycles or more after the W
+       handshake and before the packet, or if no packet waited behind one
    * - ``top_read_diverge`` and three variants
      - Slice 2 returns wrong data for one read of 200 bytes, as the reference
        (the fastest memory) or as another slice (the slowest), in every
@@ -1079,10 +1083,14 @@ delivered or failed, in order, and never sent after it was failed.
 
    * - Test
      - What it does
-   * - ``top_both_links_stall``
+   * - ``top_both_links_stall``, ``_lose_sync``
      - Writes to both peers and a PIO remote read are in flight when both
        transmit channels are held for 40,000 cycles, with the peers losing
-       everything from then on. The read must return ``SLVERR`` to every
+       everything from then on. The peers start to lose packets when slice 0
+       reaches op 12 (``_lose_sync``: once the first packet to peer 0 has
+       started, so that peer 1 never acknowledges its sync packet). The
+       links are held once the ``READ_REQ`` has left, and the test fails if
+       the read is answered first. The read must return ``SLVERR`` to every
        slice within the PIO read timeout of its last AR (plus 64 cycles).
        Once the links resume, every voted packet must be either delivered
        once or failed, counted by ``EVT_DEST_DOWN``, with one
@@ -1175,11 +1183,16 @@ presented nothing from the handshake until the packet could have started, and
        copies are lost for 1,300 cycles until the hub fails it over to port 1
        (``_stall``: port 0 is held for 5,000 cycles past the link stall
        limit). The writes to peer 1 are measured while port 1 also carries
-       peer 0's packets
+       peer 0's packets. Each write to peer 1 is issued with no pause right
+       behind one to peer 0, so that once peer 0 is on port 1 the older
+       packet is on port 1 within 12 cycles of the write's W handshake. The
+       test fails if no write to peer 1 met a busy port
    * - ``top_ack_burst_pio_latency``
-     - Peer 1 sends one-byte writes on port 1 and keeps six 512-byte reads
-       in flight, so that ACKs queue behind every response. 200 PIO
-       writes go to the spare node, rebound to port 1, and are measured.
+     - Peer 1 keeps six 512-byte reads in flight on port 1. 200 PIO writes go
+       to the spare node, rebound to port 1, and are measured. The slices
+       hold each write until a response starts on port 1, then issue it, and
+       peer 1 sends three one-byte writes at the same time, so that the PIO
+       packet and three ACKs wait behind that response.
        From 12 cycles after its W handshake a PIO packet is waiting, and at
        most one ACK may start ahead of it from then on. The test prints how
        many ACKs started between each PIO packet and the packet before it,
@@ -1555,6 +1568,10 @@ named. The fault-injection tests are:
    * - ``fabric_tx_fault_stream``
      - ``qtm_fabric_tx_checker``
      - one data bit of a beat held by ``tready`` low is flipped for a cycle
+   * - ``fabric_tx_fault_pass_same``
+     - ``qtm_tx_queue_checker``
+     - while both new packet registers hold writes to one node, the older
+       one is shown as not ready and may be passed
    * - ``buf_fault_moved_request``
      - ``qtm_buf_checker``
      - three writes meet in one bank, and one that waits is moved to another
@@ -1642,8 +1659,14 @@ voter's, the join logic's and self-check's checker modules. M71 is run
 against ``top_join_fail_commit_first``, because the voter's unit testbench
 does not contain the join logic.
 
-Rows are still to be drawn for the transmitters' queue, response and replay
-arbiter checkers.
+Rows M73 to M75 put one row in each of the transmitters' queue, response
+and replay arbiter checkers. They were drawn with ``draw_mutants.py
+--checker`` and committed before they were run with ``run_mutants.py M73
+M74 M75``. M74 and M75 were killed by the tests named in their rows. M73
+turns the queue checker's pass check into one whose condition never holds,
+and it survived ``fabric_tx_latency``, because the design never lets a
+packet pass an older one to its own node. ``fabric_tx_fault_pass_same`` was
+added for it, and a second run killed all three.
 
 What is not tested
 ------------------

@@ -2,6 +2,10 @@
 
 // Helpers -------------------------------------------------------------------
 
+// Cycles in which port 0 presented a beat. Kept at module level, because Verilator cannot write a
+// task's associative array from a process that the task forks.
+bit port0_presenting[longint];
+
 // Queue one READ_REQ from a peer into its own window
 function automatic void queue_read(int peer, int unsigned offset, int unsigned len);
   env.fabric.peers[peer].queue_other(PKT_READ_REQ, cfg.in_window[peer], offset, len);
@@ -235,7 +239,6 @@ task automatic test_pio_latency_rsp_load(); /*verilator no_inline_task*/
   int queued_worst = 0;
   int queued_seen[MaxQueued+2] = '{default: 0};
   int passes = 0;
-  bit presenting[longint];
   loading = 1;
   cfg.weight_read = 0;
   cfg.weight_local = 0;
@@ -270,7 +273,7 @@ task automatic test_pio_latency_rsp_load(); /*verilator no_inline_task*/
   fork
     forever begin
       @(posedge clk_i);
-      if (env.fabric.sinks[0].vif.tvalid) presenting[cycle] = 1;
+      if (env.fabric.sinks[0].vif.tvalid) port0_presenting[cycle] = 1;
     end
   join_none
 
@@ -302,7 +305,7 @@ task automatic test_pio_latency_rsp_load(); /*verilator no_inline_task*/
     int queued = 0;
     int limit = IdleLimit;
     for (longint ready = from; ready < from + IdleLimit && ready < first; ready++) begin
-      int wait_beats = presenting.exists(ready) ? BusyWait : 0;
+      int wait_beats = port0_presenting.exists(ready) ? BusyWait : 0;
       queued = 0;
       foreach (env.sb.read_rsps[peer][n])
         if (env.sb.read_rsps[peer][n].first_cycle > ready && env.sb.read_rsps[peer][n].first_cycle < first) queued++;
