@@ -167,7 +167,11 @@ both.
        waited for its reads until the runner stopped it.
        ``top_read_deep_lossy``, the ``top_read_voteout_busy`` tests and
        ``top_join_stall_rate`` have the same pattern. The flag of those loops
-       is now the testbench variable ``loading``
+       is now the testbench variable ``loading``. ``top_read_open_writes``
+       and ``_short`` were written later with a flag of their own, so their
+       peers kept 16 reads in flight and a write every 200 cycles after the
+       measurement, and the cycle watchdog ended both. They use ``loading``
+       as well
    * - A RAM word that was never written is unknown in the simulator, but
        random or zero in Verilator, and the buffer's SECDED code, which
        folds in the address, finds no zero word valid

@@ -728,7 +728,6 @@ task automatic test_read_open_writes(); /*verilator no_inline_task*/
   int unsigned drops_after;
   int open_max = 0;
   int open_min = 1000;
-  bit loading = 1;
   longint start;
   real read_rate[NumPorts];
   real write_rate;
@@ -738,6 +737,7 @@ task automatic test_read_open_writes(); /*verilator no_inline_task*/
   void'($value$plusargs("wlen_max=%d", wlen_max));
   void'($value$plusargs("slow_b=%d", slow_b));
   void'($value$plusargs("write_gap=%d", write_gap));
+  loading = 1;
   cfg.weight_read = 0;
   cfg.rx_gap_percent = 0;
   cfg.peer_window = 32;
