@@ -729,11 +729,16 @@ Verification
   57) is the suspect, because such a response is sent on the other port
   without a second fetch, but this has not been traced. Until it is, it
   stands as a possible case of wrong bytes leaving the hub.
-* ``top_read_open_writes`` and ``top_read_open_writes_short`` are marked
-  ``vxfail``. In Verilator 32 reads are still open after 300,000 cycles and
-  the cycle watchdog ends both tests, so with Verilator's stimulus the
-  mixed stream of reads and writes hangs. Both pass in the simulator. The
-  cause has not been found.
+* Nothing keeps a test task from giving its forked load loops a run flag
+  of its own, whose clearing the loops never see in Verilator (test plan,
+  section *Differences between the simulators*). ``top_read_open_writes``
+  and ``_short`` did so and hung in Verilator only. The hub was not waiting
+  on any resource there. In a probe of the hung ``top_read_open_writes`` at
+  cycle 25,000, between two retry rounds of the peers, the inbound queue was
+  empty, no read was open in the comparator and 29 of the 32 slots were
+  free, while the peers went on sending reads and writes long after the
+  measurement had ended. A mistake of this kind shows only as a watchdog failure in
+  Verilator.
 * ``top_failover_pio_latency`` and ``top_ack_burst_pio_latency`` are marked
   ``vxfail``, because with Verilator's stimulus they never reach the case
   they measure: no PIO packet meets a busy port in the first, and no
