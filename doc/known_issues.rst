@@ -784,11 +784,16 @@ Verification
   queue follows a rebind, and the specification does not say what becomes
   of one in the response register or one whose slot read has begun. No rule
   has been chosen and the design is unchanged. It passes in the simulator.
-* ``top_read_open_writes`` and ``top_read_open_writes_short`` are marked
-  ``vxfail``. In Verilator 32 reads are still open after 300,000 cycles and
-  the cycle watchdog ends both tests, so with Verilator's stimulus the
-  mixed stream of reads and writes hangs. Both pass in the simulator. The
-  cause has not been found.
+* Nothing keeps a test task from giving its forked load loops a run flag
+  of its own, whose clearing the loops never see in Verilator (test plan,
+  section *Differences between the simulators*). ``top_read_open_writes``
+  and ``_short`` did so and hung in Verilator only. The hub was not waiting
+  on any resource there. In a probe of the hung ``top_read_open_writes`` at
+  cycle 25,000, between two retry rounds of the peers, the inbound queue was
+  empty, no read was open in the comparator and 29 of the 32 slots were
+  free, while the peers went on sending reads and writes long after the
+  measurement had ended. A mistake of this kind shows only as a watchdog failure in
+  Verilator.
 * The testbenches' monitors test flags such as the buffer's fatal flag
   with ``if``, which takes an unknown value as false in the simulator. A
   flag that is unknown there, as the buffer's was when its contending
