@@ -615,11 +615,21 @@ other port's transmitter still holds a packet to its destination. A read
 response that leaves through the other port, because its entry was reserved
 in the table of the port that the requester was bound to at acceptance, also
 waits while its own transmitter holds a packet to the destination, because
-that packet may still be on the other link. While a packet waits, the
-destination table takes no other request. A transmitter whose port is down is
+that packet may still be on the other link. A transmitter whose port is down is
 not waited for, because it hands its packets over ahead of the other port's
 new packets (see `Link stall`_). A read response that waits at its
 transmitter's input when its destination is rebound leaves on the new port.
+
+A request that waits in the destination table holds only the later requests
+to its own destination. The table goes on deciding requests to other
+destinations, and it decides the requests of each port apart from those of
+the other port: a request waits while the queue register of its own port is
+full, never for the other port's register. Requests that wait, for their
+destination or for a full queue register, are kept in order in a hold queue
+(size in `Limits`_). Only when the hold queue is full does the table stop
+taking requests. A PIO remote read also waits until every older PIO request
+has been taken by its transmitter or failed, because the voter matches the
+read to its outstanding-table entry by the order of these completions.
 
 A retried ``WRITE`` or ``INTERRUPT`` carries the same payload. A retried
 ``READ_RSP`` is fetched from slice memory again and voted again, see
@@ -673,7 +683,8 @@ the stalled beat whose first beat is not yet valid, and a read response whose
 slot read has begun, are taken off the stalled port in order and sent on the
 other port. Their copies are never started on the down port, also when its
 link resumes. A read response that was scheduled is fetched again for the
-other port. One whose slot read had begun but that was not yet scheduled keeps
+other port, and while it is fetched only the queued packets of the down port
+to its node wait for it. One whose slot read had begun but that was not yet scheduled keeps
 its buffer slot and is not fetched again. If both ports are down, each sends
 its own packets. A packet that cannot leave on a dead link still counts its
 retries, so its destination goes down once its limits run out and every packet
@@ -688,6 +699,13 @@ destination, ahead of every later packet to that destination.
 While packets of a destination still wait to move from one port to the other,
 only the later packets to that destination wait for them. Packets to other
 destinations leave within the PIO latency of `Limits`_.
+
+While a port stalls and before the link stall limit marks it down, requests
+to destinations bound to it wait in the destination table once its queue
+register is full. Requests to destinations bound to the other port are
+decided as before and leave within the PIO latency of `Limits`_, as long as
+the hold queue has room. When the port is marked down, the waiting requests
+are decided in order and their packets leave on the other port.
 
 A port returned to service carries only the destinations still bound to it.
 Destinations that were rebound during the stall stay on the other port until
@@ -1614,6 +1632,7 @@ remote reads in flight (buffer slots)          32
 inbound queue                                  32 ops, 16 with a short payload
 reads outstanding per slice memory port        32
 unacknowledged packets per transmitter         32, of which 4 kept for PIO
+requests waiting in the destination table      16
 nodes                                          256
 access windows                                 512
 ============================================== ================================
@@ -1629,9 +1648,11 @@ a PIO packet to a node whose older read responses are queued also waits for
 each of them (33 beats for a 512-byte response) and one ACK at each packet
 boundary. At most two such responses can wait besides the one in progress.
 A packet to a node with older packets waiting to be sent again waits for
-them in the same way. Packets held for their own node do not hold a PIO
-packet to another node, which waits only for the packet in progress and one
-ACK.
+them in the same way. Packets held for their own node, after a rebind or in
+the destination table of a stalled port, do not hold a PIO packet to another
+node, which waits only for the packet in progress and one ACK. This bound
+holds while fewer than 16 requests wait in the destination table (see `Port
+binding, retry and failover`_).
 
 Throughput. With 512-byte remote reads, requesters bound to both ports, both
 ports busy and a slice memory latency of 200 cycles, each transmit port must
