@@ -610,8 +610,10 @@ the other-port limit from then on. A packet is therefore sent at most
 
 The unacknowledged and queued packets of a destination are held by one
 transmitter at a time, so that its resend rounds keep all of them in sequence
-order. After a rebind, a new packet waits in the destination table while the
-other port's transmitter still holds a packet to its destination. A read
+order. A new packet therefore waits in the destination table while the
+transmitter of the other port still holds a packet to its destination, or
+while the other port's queue register holds a request to it, whatever split
+them (a rebind, or a port marked down or returned to service). A read
 response that leaves through the other port, because its entry was reserved
 in the table of the port that the requester was bound to at acceptance, also
 waits while its own transmitter holds a packet to the destination, because
@@ -624,12 +626,23 @@ A request that waits in the destination table holds only the later requests
 to its own destination. The table goes on deciding requests to other
 destinations, and it decides the requests of each port apart from those of
 the other port: a request waits while the queue register of its own port is
-full, never for the other port's register. Requests that wait, for their
-destination or for a full queue register, are kept in order in a hold queue
-(size in `Limits`_). Only when the hold queue is full does the table stop
-taking requests. A PIO remote read also waits until every older PIO request
-has been taken by its transmitter or failed, because the voter matches the
-read to its outstanding-table entry by the order of these completions.
+full, and for the other port's register only while that register holds a
+request to the same destination. Requests that wait, for their destination
+or for a full queue register, are kept in order in a hold queue of 16 places.
+Read responses take at most 12 of them, so that 4 are always left for PIO
+requests, and a read response waits in the comparator while a request to its
+destination waits in the table, so that each destination holds at most one
+response there. When the places of a source are taken, the table stops taking
+requests from that source. A PIO remote read also waits until every older PIO
+request has been taken by its transmitter or failed, because the voter
+matches the read to its outstanding-table entry by the order of these
+completions.
+
+A request takes its sequence number, incarnation and sync flag when it is
+decided. Until then it counts as a queued packet of its destination: if the
+destination goes down or is reset by software while the request waits, the
+request is failed and counted like the other queued packets, also when the
+destination is up again before the request is decided.
 
 A retried ``WRITE`` or ``INTERRUPT`` carries the same payload. A retried
 ``READ_RSP`` is fetched from slice memory again and voted again, see
@@ -704,8 +717,10 @@ While a port stalls and before the link stall limit marks it down, requests
 to destinations bound to it wait in the destination table once its queue
 register is full. Requests to destinations bound to the other port are
 decided as before and leave within the PIO latency of `Limits`_, as long as
-the hold queue has room. When the port is marked down, the waiting requests
-are decided in order and their packets leave on the other port.
+the hold queue has places for their source. When the port is marked down,
+the waiting requests are decided in order for the down port's transmitter,
+which holds them and hands them to the other port like its other queued
+packets.
 
 A port returned to service carries only the destinations still bound to it.
 Destinations that were rebound during the stall stay on the other port until
@@ -1539,9 +1554,9 @@ Where requests meet
    * - ACK of an entry already freed or reused
      - stale, counted and dropped
    * - software reset of a destination with packets outstanding
-     - its unacknowledged and queued packets are failed as at a destination
-       down, then the new incarnation starts. ACKs for the failed packets
-       are stale
+     - its unacknowledged and queued packets, and its requests waiting in the
+       destination table, are failed as at a destination down, then the new
+       incarnation starts. ACKs for the failed packets are stale
    * - software rebind of a destination with packets outstanding
      - packets first sent after the rebind use the new port. Sent packets
        follow their own retry rule
@@ -1646,13 +1661,20 @@ wait at most 34 beats more (the packet in progress and one ACK), with
 waiting to be sent. Packets to one destination leave in sequence order, so
 a PIO packet to a node whose older read responses are queued also waits for
 each of them (33 beats for a 512-byte response) and one ACK at each packet
-boundary. At most two such responses can wait besides the one in progress.
-A packet to a node with older packets waiting to be sent again waits for
-them in the same way. Packets held for their own node, after a rebind or in
-the destination table of a stalled port, do not hold a PIO packet to another
-node, which waits only for the packet in progress and one ACK. This bound
-holds while fewer than 16 requests wait in the destination table (see `Port
-binding, retry and failover`_).
+boundary. At most two such responses can wait besides the one in progress,
+and one more in the destination table. A packet to a node with older packets
+waiting to be sent again waits for them in the same way. Packets held for
+their own node, after a rebind or in the destination table of a stalled
+port, do not hold a PIO ``WRITE`` or ``INTERRUPT`` to another node, which
+waits only for the packet in progress and one ACK. This holds while the
+hold queue of the destination table has a place for PIO requests (see `Port
+binding, retry and failover`_). Once PIO requests to held destinations take
+all 16 places, for example when more than 15 PIO writes go to a stalled
+port before the link stall limit marks it down, a PIO packet to another node
+waits until a place frees. A PIO ``READ_REQ`` waits in addition for every
+older PIO request, so behind a write to a stalled port it waits until the
+link stall limit marks that port down, and behind a write to a rebound
+destination until the old port's transmitter holds no packet to it.
 
 Throughput. With 512-byte remote reads, requesters bound to both ports, both
 ports busy and a slice memory latency of 200 cycles, each transmit port must
