@@ -80,15 +80,32 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .c1_other_now(ent_other_q[c1_entry_q])
 );
 
-bind qtm_tx_node qtm_tx_node_checker u_checker (
+bind qtm_tx_node qtm_tx_node_checker #(
+    .HoldDepth(HoldDepth),
+    .RspHoldPlaces(RspHoldPlaces)
+) u_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .hold_count_q(hold_count_q),
+    .hold_node(hold_node),
+    .hold_pio(hold_pio),
+    .hold_doom(hold_doom_q),
+    .rsp_fire(rsp_req.valid && rsp_req.ready),
+    .rsp_dst(rsp_req.req.dst),
+    .b_new_req(b_new_req),
+    .b_req(b_req),
+    .b_replay(b_op_q.replay),
+    .b_index(b_index_q),
+    .b_pio_read(b_pio_read),
+    .b_target(b_target),
+    .b_fail(b_fail),
+    .b_dispatch(b_dispatch),
+    .b_own_wait(b_own_wait),
+    .txq_reg_pio(txq_reg_pio),
     .b_push(b_push),
     .b_pop(b_pop),
     .done_overflow(done_overflow),
     .txq_reg_valid_q(txq_reg_valid_q),
-    .done_push(done_push),
     .txq0_valid(txq0.valid),
     .txq0_ready(txq0.ready),
     .txq0_seq(txq0.seq),

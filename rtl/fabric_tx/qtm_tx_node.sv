@@ -27,7 +27,10 @@ module qtm_tx_node
   localparam int unsigned WordWidth = 2 * NodeStateWidth;
   localparam int unsigned NumWords = NumNodes / 2;
   localparam int unsigned WordAddrWidth = $clog2(NumWords);
-  localparam int unsigned HoldDepth = 2;
+  localparam int unsigned HoldDepth = 16;
+  localparam int unsigned HoldCountWidth = $clog2(HoldDepth + 1);
+  localparam int unsigned HoldIndexWidth = $clog2(HoldDepth);
+  localparam int unsigned RspHoldPlaces = 12;
 
   typedef struct packed {
     logic is_req;
@@ -62,8 +65,13 @@ module qtm_tx_node
   logic enabled;
   logic accept_req;
   logic replay_candidate;
-  logic [1:0] hold_count_q;
+  logic b_new_req;
+  logic [HoldCountWidth-1:0] hold_count_q;
+  logic [HoldIndexWidth-1:0] replay_ptr_q;
+  logic [HoldIndexWidth-1:0] replay_index;
+  logic [HoldIndexWidth-1:0] b_index_q;
   node_op_t hold_q[HoldDepth];
+  logic [HoldDepth-1:0] hold_doom_q;
   logic b_valid_q;
   node_op_t b_op_q;
   node_op_t a_op;
@@ -74,12 +82,34 @@ module qtm_tx_node
   // A response with its payload in the request is sent like a PIO packet.
   logic rsp_inflight_q;
   logic rsp_ok;
+  logic rsp_places;
+  logic rsp_node_held;
 
-  assign rsp_ok = !rsp_req.req.has_slot || (!rsp_inflight_q && rsp_room_i[rsp_req.port]);
+  // Keep four places of the hold queue for the voter, and keep a response in the comparator
+  // while a request to its node waits, so that one destination holds at most one response here
+  always_comb begin
+    rsp_node_held = b_new_req && (b_op_q.node == rsp_req.req.dst);
+    for (int unsigned i = 0; i < HoldDepth; i++) begin
+      if ((HoldCountWidth'(i) < hold_count_q) && (hold_q[i].node == rsp_req.req.dst)) begin
+        rsp_node_held = 1'b1;
+      end
+    end
+  end
+
+  assign rsp_places = (hold_count_q + HoldCountWidth'(b_new_req)) < HoldCountWidth'(RspHoldPlaces);
+  assign rsp_ok = rsp_places && !rsp_node_held &&
+      (!rsp_req.req.has_slot || (!rsp_inflight_q && rsp_room_i[rsp_req.port]));
   assign enabled = rst_ni && cfg_i.enable;
-  assign accept_req = enabled && !halt_i && (hold_count_q == '0);
+
+  // Take a request while the hold queue has room for it and for the one being decided
+  assign b_new_req = b_valid_q && b_op_q.is_req && !b_op_q.replay;
+  assign accept_req = enabled && !halt_i &&
+      ((hold_count_q + HoldCountWidth'(b_new_req)) < HoldCountWidth'(HoldDepth));
   assign replay_candidate = rst_ni && !halt_i && (hold_count_q != '0) &&
       !(b_valid_q && b_op_q.replay);
+
+  // Try the held requests in turn, so that one that waits for its own node holds no other
+  assign replay_index = (HoldCountWidth'(replay_ptr_q) < hold_count_q) ? replay_ptr_q : '0;
 
   always_comb begin
     pio_req.ready = 1'b0;
@@ -118,7 +148,7 @@ module qtm_tx_node
       a_op.node = sw_upd.node;
     end else if (replay_candidate) begin
       a_valid = 1'b1;
-      a_op = hold_q[0];
+      a_op = hold_q[replay_index];
       a_op.replay = 1'b1;
     end else if (accept_req && rsp_req.valid && rsp_ok) begin
       rsp_req.ready = 1'b1;
@@ -135,10 +165,14 @@ module qtm_tx_node
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       b_op_q <= '0;
+      b_index_q <= '0;
     end else begin
       b_valid_q <= a_valid;
       if (a_valid) begin
         b_op_q <= a_op;
+      end
+      if (replay_candidate) begin
+        b_index_q <= replay_index;
       end
     end
   end
@@ -221,6 +255,10 @@ module qtm_tx_node
   logic b_update;
   logic b_rsp;
   logic b_target;
+  logic b_pio_read;
+  logic b_doomed;
+  logic node_held;
+  logic pio_older;
   node_state_t next_state;
   txq_entry_t b_entry;
 
@@ -240,20 +278,61 @@ module qtm_tx_node
   assign b_rsp = b_req && !b_op_q.from_pio && (b_op_q.req.ptype == PKT_READ_RSP) &&
       b_op_q.req.has_slot;
   assign b_target = b_rsp ? b_op_q.rsp_port : cur_state.port;
-  assign order_wait = live_here[!b_target] || ((b_target != cur_state.port) && live_here[b_target]);
+  // A request in the other port's register has not reached its transmitter yet, so the look-up
+  // misses it
+  assign order_wait = live_here[!b_target] || ((b_target != cur_state.port) && live_here[b_target]) ||
+      (txq_reg_valid_q[!b_target] && (txq_reg_q[!b_target].req.dst == b_op_q.node));
+
+  // A held request holds the later requests to its own node only. The hold queue keeps
+  // acceptance order, so the entries below a tried one are older than it, and all of them are
+  // older than a new request.
+  logic [NodeWidth-1:0] hold_node[HoldDepth];
+  logic [HoldDepth-1:0] hold_pio;
+  logic [HoldDepth-1:0] hold_older;
+  logic [NumPorts-1:0] txq_reg_pio;
+
+  always_comb begin
+    node_held = 1'b0;
+    for (int unsigned i = 0; i < HoldDepth; i++) begin
+      hold_node[i] = hold_q[i].node;
+      hold_older[i] = (HoldCountWidth'(i) < hold_count_q) &&
+          (!b_op_q.replay || (HoldIndexWidth'(i) < b_index_q));
+      hold_pio[i] = (HoldCountWidth'(i) < hold_count_q) && hold_q[i].from_pio;
+      if (hold_older[i] && (hold_node[i] == b_op_q.node)) begin
+        node_held = 1'b1;
+      end
+    end
+  end
+
+  // The voter finds a remote read's entry by counting PIO completions, so a PIO read waits
+  // until every older PIO request has been taken or failed
+  assign b_pio_read = b_op_q.from_pio && (b_op_q.req.ptype == PKT_READ_REQ);
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      txq_reg_pio[p] = txq_reg_valid_q[p] && txq_reg_q[p].from_pio;
+    end
+  end
+
+  assign pio_older = (txq_reg_pio != '0) || ((hold_pio & hold_older) != '0);
+
+  // A held request whose destination went down or was reset since it was taken fails like a
+  // queued packet, also when the destination is up again when it is tried
+  assign b_doomed  = b_op_q.replay && hold_doom_q[b_index_q];
 
   always_comb begin
     b_fail = 1'b0;
     b_dispatch = 1'b0;
     b_wait = 1'b0;
     if (b_req) begin
-      if (!b_op_q.replay && (hold_count_q != '0)) begin
+      if (node_held) begin
         b_wait = 1'b1;
-      end else if ((txq_reg_valid_q != '0) || (b_rsp && flush_q[b_target])) begin
-        // Wait while either port register holds a request, also for the other port, because
-        // completions must reach the voter and the comparator in acceptance order
+      end else if (txq_reg_valid_q[b_target] || (b_rsp && flush_q[b_target])) begin
+        // Wait for the register of the own port only
         b_wait = 1'b1;
-      end else if (cur_state.down) begin
+      end else if (b_pio_read && pio_older) begin
+        b_wait = 1'b1;
+      end else if (cur_state.down || b_doomed) begin
         b_fail = 1'b1;
       end else if (cur_state.sync_wait || flush_q[b_target] || order_wait) begin
         b_wait = 1'b1;
@@ -264,6 +343,13 @@ module qtm_tx_node
   end
 
   assign b_push = b_wait && !b_op_q.replay;
+
+  // Waits of the request's own node, for the checker
+  logic b_own_wait;
+
+  assign b_own_wait = (b_rsp && flush_q[b_target]) ||
+      (!cur_state.down && (cur_state.sync_wait || flush_q[b_target] || order_wait));
+
   assign b_pop = b_op_q.replay && (b_fail || b_dispatch);
   assign b_update = b_valid_q && !b_op_q.is_req;
 
@@ -348,7 +434,7 @@ module qtm_tx_node
     end
   end
 
-  // Hold queue for requests that wait on sync or a full port
+  // Hold queue for requests that wait on sync, order or a full port
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hold_count_q <= '0;
@@ -356,11 +442,49 @@ module qtm_tx_node
         hold_q[i] <= '0;
       end
     end else if (b_push) begin
-      hold_q[hold_count_q[0]] <= b_op_q;
+      hold_q[hold_count_q[HoldIndexWidth-1:0]] <= b_op_q;
       hold_count_q <= hold_count_q + 1'b1;
     end else if (b_pop) begin
-      hold_q[0] <= hold_q[1];
+      for (int unsigned i = 0; i + 1 < HoldDepth; i++) begin
+        if (HoldIndexWidth'(i) >= b_index_q) begin
+          hold_q[i] <= hold_q[i+1];
+        end
+      end
       hold_count_q <= hold_count_q - 1'b1;
+    end
+  end
+
+  // Mark the held requests of a destination that goes down or is reset
+  logic b_doom_node;
+
+  assign b_doom_node = b_update && ((b_op_q.upd_op == NodeDown) || (b_op_q.upd_op == NodeReset));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_doom_q <= '0;
+    end else if (b_push) begin
+      hold_doom_q[hold_count_q[HoldIndexWidth-1:0]] <= 1'b0;
+    end else if (b_pop) begin
+      for (int unsigned i = 0; i + 1 < HoldDepth; i++) begin
+        if (HoldIndexWidth'(i) >= b_index_q) begin
+          hold_doom_q[i] <= hold_doom_q[i+1];
+        end
+      end
+    end else if (b_doom_node) begin
+      for (int unsigned i = 0; i < HoldDepth; i++) begin
+        if ((HoldCountWidth'(i) < hold_count_q) && (hold_node[i] == b_op_q.node)) begin
+          hold_doom_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Move to the next held request after each try. A dispatched one leaves its place to the next.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      replay_ptr_q <= '0;
+    end else if (b_valid_q && b_op_q.replay && !b_pop) begin
+      replay_ptr_q <= b_index_q + 1'b1;
     end
   end
 
@@ -644,6 +768,6 @@ module qtm_tx_node
   assign check.rails = 2'b01;
 
   logic unused;
-  assign unused = ^{cfg_i, done_count, pio_req.port};
+  assign unused = ^{cfg_i, done_count, pio_req.port, b_own_wait};
 
 endmodule

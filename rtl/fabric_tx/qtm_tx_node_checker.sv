@@ -2,15 +2,32 @@
 
 module qtm_tx_node_checker
   import qtm_pkg::*;
-(
+#(
+    parameter int unsigned HoldDepth = 4,
+    parameter int unsigned RspHoldPlaces = 3
+) (
     input logic clk_i,
     input logic rst_ni,
-    input logic [1:0] hold_count_q,
+    input logic [$clog2(HoldDepth+1)-1:0] hold_count_q,
+    input logic [NodeWidth-1:0] hold_node[HoldDepth],
+    input logic [HoldDepth-1:0] hold_pio,
+    input logic [HoldDepth-1:0] hold_doom,
+    input logic rsp_fire,
+    input logic [NodeWidth-1:0] rsp_dst,
+    input logic b_new_req,
+    input logic b_req,
+    input logic b_replay,
+    input logic [$clog2(HoldDepth)-1:0] b_index,
+    input logic b_pio_read,
+    input logic b_target,
+    input logic b_fail,
+    input logic b_dispatch,
+    input logic b_own_wait,
+    input logic [1:0] txq_reg_pio,
     input logic b_push,
     input logic b_pop,
     input logic done_overflow,
     input logic [1:0] txq_reg_valid_q,
-    input logic [2:0] done_push,
     input logic txq0_valid,
     input logic txq0_ready,
     input logic [SeqWidth-1:0] txq0_seq,
@@ -28,8 +45,64 @@ module qtm_tx_node_checker
 
   a_hold_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (hold_count_q <= 2'd2) && !(b_push && (hold_count_q == 2'd2)) &&
-      !(b_pop && (hold_count_q == 2'd0)));
+      (32'(hold_count_q) <= HoldDepth) && !(b_push && (32'(hold_count_q) == HoldDepth)) &&
+      !(b_pop && (hold_count_q == '0)));
+
+  // Find older held requests to the node being decided, and older PIO requests not yet taken
+  logic node_in_hold;
+  logic pio_pending;
+
+  always_comb begin
+    node_in_hold = 1'b0;
+    pio_pending  = txq_reg_pio != '0;
+    for (int unsigned i = 0; i < HoldDepth; i++) begin
+      if ((i < 32'(hold_count_q)) && (!b_replay || (i < 32'(b_index)))) begin
+        node_in_hold = node_in_hold || (hold_node[i] == b_node);
+        pio_pending  = pio_pending || hold_pio[i];
+      end
+    end
+  end
+
+  // A request waits for the register of its own port, an older held request of its own node or a
+  // reason of its own node, never for the other port's register or a held request to another node
+  a_other_port_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (b_req && !txq_reg_valid_q[b_target] && !(b_pio_read && pio_pending) && !node_in_hold &&
+      !b_own_wait) |-> (b_fail || b_dispatch));
+
+  // A request pushed to the hold queue behind others names a node that is already held there,
+  // or waits for a reason of its own
+  a_hold_own_node :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (b_push && !txq_reg_valid_q[b_target] && !b_own_wait && !b_pio_read) |-> node_in_hold);
+
+  // A held request of a destination that went down or was reset is never sent
+  a_doomed_fails :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (b_req && b_replay && hold_doom[b_index]) |-> !b_dispatch);
+
+  // Read responses leave places for the voter and wait in the comparator behind a held request
+  // to their node
+  logic rsp_in_hold;
+
+  always_comb begin
+    rsp_in_hold = b_new_req && (b_node == rsp_dst);
+    for (int unsigned i = 0; i < HoldDepth; i++) begin
+      if ((i < 32'(hold_count_q)) && (hold_node[i] == rsp_dst)) begin
+        rsp_in_hold = 1'b1;
+      end
+    end
+  end
+
+  a_rsp_places :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_fire |-> ((32'(hold_count_q) + 32'(b_new_req)) < RspHoldPlaces) && !rsp_in_hold);
+
+  // A PIO read leaves the table after every older PIO request, so that its completion is the
+  // one the voter counts to
+  a_pio_read_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (b_req && b_pio_read && (b_fail || b_dispatch)) |-> !pio_pending);
 
   // The registered bypass hits match the write register and the one before it
   a_bypass_hit :
@@ -45,13 +118,6 @@ module qtm_tx_node_checker
 
   a_done_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !done_overflow);
-
-  // Completions keep acceptance order: one port register at most, one completion a cycle
-  a_one_port_reg :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(txq_reg_valid_q));
-
-  a_done_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(done_push));
 
   // Port queues hold their request until taken
   a_txq0_stable :
