@@ -47,6 +47,7 @@ module qtm_tx_link
     output logic relay_go_o,
     output logic [TxEntryWidth-1:0] relay_entry_o,
     output logic relay_busy_o,
+    output logic [TxEntries-1:0] relay_fetch_o,
     output logic [TxEntries-1:0] onlink_o,
     output logic moved_onlink_o,
     output logic [TxEntries-1:0] stuck_due_o,
@@ -157,8 +158,8 @@ module qtm_tx_link
   assign relay_go_o = pipe_relay_go || cp_relay_go;
   assign relay_entry_o = cp_relay_go ? cp_relay_entry_q : pipe_head;
 
-  // A relayed response whose slot was drained is fetched again before the peer gets it, and the
-  // queued packets wait for it as for the other relays
+  // A relayed response whose slot was drained is fetched again before the peer gets it. Only the
+  // queued packets to its node wait for it.
   logic [TxEntries-1:0] relay_fetch_q;
 
   always_ff @(posedge clk_i) begin
@@ -173,7 +174,8 @@ module qtm_tx_link
     end
   end
 
-  assign relay_busy_o = pipe_valid || (ent_relay_i != '0) || cp_relay_q || (relay_fetch_q != '0);
+  assign relay_busy_o  = pipe_valid || (ent_relay_i != '0) || cp_relay_q;
+  assign relay_fetch_o = relay_fetch_q;
 
   // Mark the entries scheduled here until their copy leaves the pipe
   logic [TxEntries-1:0] onlink_q;

@@ -10,6 +10,8 @@ module qtm_tx_queue
     input logic dead_both_i,
     input logic relay_busy_i,
     input logic relay_pending_i,
+    input logic fetch_rt_i,
+    input logic [NewPackets-1:0] fetch_np_i,
     input logic moved_onlink_i,
     input logic room_i,
     input logic ent_fail_i[TxEntries],
@@ -157,9 +159,19 @@ module qtm_tx_queue
   logic rd_par;
 
   // A resend in the retry register is older than the relays of its destination, so it goes
-  // first. New packets wait for the relays.
-  assign rd_down_go = own_down_i && ((rt_valid_q && !rt_first_q) ||
-      ((rt_valid_q || (np_valid_q != '0)) && !relay_busy_i));
+  // first. New packets wait for the relays, and for a relayed response of their node that is
+  // fetched again. One that waits for its node only lets packets to other nodes pass.
+  logic rt_down_ok;
+  logic np_head_down_ok;
+  logic np_tail_down_ok;
+
+  assign rt_down_ok = rt_valid_q && (!rt_first_q || (!relay_busy_i && !fetch_rt_i));
+  assign np_head_down_ok = np_valid_q[np_head] && !relay_busy_i && !fetch_np_i[np_head] &&
+      !(rt_valid_q && (rt_pkt_q.hdr.dst == np_pkt_q[np_head].hdr.dst));
+  assign np_tail_down_ok = np_valid_q[np_tail] && !relay_busy_i && !fetch_np_i[np_tail] &&
+      !(rt_valid_q && (rt_pkt_q.hdr.dst == np_pkt_q[np_tail].hdr.dst)) &&
+      !(np_valid_q[np_head] && (np_pkt_q[np_head].hdr.dst == np_pkt_q[np_tail].hdr.dst));
+  assign rd_down_go = own_down_i && (rt_down_ok || np_head_down_ok || np_tail_down_ok);
 
   // Hand a queued packet whose destination moved to the peer port before it is sent here. Only
   // relays still to be handed over go first, because packets on the link have already started.
@@ -180,9 +192,15 @@ module qtm_tx_queue
   assign rd_move_go = !own_down_i && (rt_moved || np_moved) && !relay_pending_i &&
       !moved_onlink_i && (rt_moved || !np_behind_i[rd_np_index]);
 
-  // Hand over the older new packet when down, else the older moved one
-  assign rd_np_index = (own_down_i || np_moved_each[np_head]) ? np_head : np_tail;
-  assign rd_from_rt = own_down_i ? rt_valid_q : rt_moved;
+  // Hand over the oldest packet that may go when down, else the older moved one
+  always_comb begin
+    if (own_down_i) begin
+      rd_np_index = np_head_down_ok ? np_head : np_tail;
+    end else begin
+      rd_np_index = np_moved_each[np_head] ? np_head : np_tail;
+    end
+  end
+  assign rd_from_rt = own_down_i ? rt_down_ok : rt_moved;
   assign rd_go = (rd_down_go || rd_move_go) && !rt_doomed && (np_doomed == '0) && room_i &&
       !ho_valid_q && !action_handoff_i;
   assign rd_pkt = rd_from_rt ? rt_pkt_q : np_pkt_q[rd_np_index];

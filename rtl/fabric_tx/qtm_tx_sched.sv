@@ -20,6 +20,7 @@ module qtm_tx_sched
     input logic moved_onlink_i,
     input logic dead_both_i,
     input logic relay_busy_i,
+    input logic [TxEntries-1:0] relay_fetch_i,
     input logic room_i,
 
     // Entry fields
@@ -306,6 +307,26 @@ module qtm_tx_sched
 
   assign c1_pkt_par = pkt_parity(c1_pkt);
 
+  // Find the queued packets whose node has a relayed response being fetched again
+  logic fetch_rt;
+  logic [NewPackets-1:0] fetch_np;
+  logic fetch_nr;
+
+  always_comb begin
+    fetch_rt = 1'b0;
+    fetch_np = '0;
+    fetch_nr = 1'b0;
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      if (relay_fetch_i[i]) begin
+        fetch_rt = fetch_rt || (ent_dst_i[i] == rt_pkt_o.hdr.dst);
+        fetch_nr = fetch_nr || (ent_dst_i[i] == nr_pkt_o.hdr.dst);
+        for (int unsigned n = 0; n < NewPackets; n++) begin
+          fetch_np[n] = fetch_np[n] || (ent_dst_i[i] == np_dst_o[n]);
+        end
+      end
+    end
+  end
+
   // New packet, retry and handoff registers
   logic np_valid_q;
   logic [NewPackets-1:0] np_behind;
@@ -324,6 +345,8 @@ module qtm_tx_sched
       .dead_both_i(dead_both_i),
       .relay_busy_i(relay_busy_i),
       .relay_pending_i(ent_relay_i != '0),
+      .fetch_rt_i(fetch_rt),
+      .fetch_np_i(fetch_np),
       .moved_onlink_i(moved_onlink_i),
       .room_i(room_i),
       .ent_fail_i(ent_fail_i),
@@ -457,7 +480,7 @@ module qtm_tx_sched
       .fr_drop_i(fr_drop_i),
       .ho_busy_i(ho_valid_q),
       .rd_go_i(rd_go_o),
-      .relay_busy_i(relay_busy_i),
+      .relay_busy_i(relay_busy_i || fetch_nr),
       .redirect_o(redirect_o),
       .redirect_pkt_o(redirect_pkt),
       .redirect_par_o(redirect_par),

@@ -140,6 +140,7 @@ module qtm_tx_table
   logic pipe_overflow;
   logic pipe_parity_err;
   logic relay_busy;
+  logic [TxEntries-1:0] relay_fetch;
   logic relay_go;
   logic [TxEntryWidth-1:0] relay_entry;
   logic [TxEntries-1:0] ent_onlink;
@@ -189,6 +190,7 @@ module qtm_tx_table
       .relay_go_o(relay_go),
       .relay_entry_o(relay_entry),
       .relay_busy_o(relay_busy),
+      .relay_fetch_o(relay_fetch),
       .onlink_o(ent_onlink),
       .moved_onlink_o(moved_onlink),
       .stuck_due_o(stuck_due),
@@ -587,6 +589,7 @@ module qtm_tx_table
       .np_req_i(np_req_in),
       .dead_both_i(dead_both),
       .relay_busy_i(relay_busy),
+      .relay_fetch_i(relay_fetch),
       .txq_rsp_i(txq_rsp),
       .load_move_i(load_move),
       .np_pkt_i(np_pkt_in),
