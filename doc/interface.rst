@@ -1668,10 +1668,11 @@ their own node, after a rebind or in the destination table of a stalled
 port, do not hold a PIO ``WRITE`` or ``INTERRUPT`` to another node, which
 waits only for the packet in progress and one ACK. This holds while the
 hold queue of the destination table has a place for PIO requests (see `Port
-binding, retry and failover`_). Once PIO requests to held destinations take
-all 16 places, for example when more than 15 PIO writes go to a stalled
-port before the link stall limit marks it down, a PIO packet to another node
-waits until a place frees. A PIO ``READ_REQ`` waits in addition for every
+binding, retry and failover`_). Once the hold queue is full, which takes at
+least 4 PIO requests to held destinations because read responses take at
+most 12 places, for example when PIO writes to a stalled port fill it
+before the link stall limit marks the port down, a PIO packet to another
+node waits until a place frees. A PIO ``READ_REQ`` waits in addition for every
 older PIO request, so behind a write to a stalled port it waits until the
 link stall limit marks that port down, and behind a write to a rebound
 destination until the old port's transmitter holds no packet to it.
