@@ -7,6 +7,7 @@ rtl/fabric_tx/qtm_tx_drain_checker.sv
 rtl/fabric_tx/qtm_tx_credit_checker.sv
 rtl/fabric_tx/qtm_tx_rsp_checker.sv
 rtl/fabric_tx/qtm_tx_replay_arb_checker.sv
+rtl/fabric_tx/qtm_tx_fetch_checker.sv
 rtl/fabric_tx/qtm_tx_read_bind.sv
 rtl/fabric_tx/qtm_tx_alloc_proof_checker.sv
 rtl/fabric_tx/qtm_tx_entries_proof_checker.sv
