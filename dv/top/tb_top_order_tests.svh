@@ -3,16 +3,16 @@
 // Writes go to peers 0 and 1, each on its own port. Peer 0 holds the copies that reach it on
 // port 0 for 400 cycles, and while they are held software rebinds peer 0 to port 1. Peer 0 must
 // drop nothing as out of window, no packet may be sent again, and every write must arrive once
-// and in order. The test prints how long writes to peer 1 waited while the destination table
-// held the next write to peer 0 for the old port's ACKs.
+// and in order. Writes to peer 1 that leave after the rebind must meet the PIO latency limits
+// while the destination table holds the writes to peer 0 for the old port's ACKs.
 task automatic test_rebind_wait(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 3, 6};
   int ops = 80;
   longint taken = -1;
   int outstanding = 0;
-  int measured = 0;
-  int worst = 0;
-  int worst_op = -1;
+  int measured;
+  int busy;
+  int worst;
   cfg.ack_timeout = 3000;
   writes_only();
   env.build_program(ops);
@@ -25,6 +25,7 @@ task automatic test_rebind_wait(); /*verilator no_inline_task*/
   env.sb.latency_from = 0;
   env.fabric.peers[0].check_resend_order = 1;
   bring_up();
+  watch_ports();
   fork
     env.run_slices();
     begin
@@ -42,19 +43,10 @@ task automatic test_rebind_wait(); /*verilator no_inline_task*/
   env.wait_quiet();
   env.fabric.peers[0].hold_port = -1;
 
-  // Report the writes to peer 1 that left after the rebind
-  foreach (env.sb.latency[i]) begin
-    int op = env.sb.latency_op[i];
-    longint from = env.sb.latency_first[i] - env.sb.latency[i];
-    if (env.plan[op].peer != 1 || from < taken) continue;
-    measured++;
-    if (env.sb.latency[i] > worst) begin
-      worst = env.sb.latency[i];
-      worst_op = op;
-    end
-  end
-  $display("[%0d] %s: %0d writes to %02h after the rebind, worst %0d cycles from W to first beat (op %0d)",
-           cycle, test_name, measured, cfg.peer_node[1], worst, worst_op);
+  // Check the writes to peer 1 that left after the rebind against the limits
+  check_pio_latency(1, taken, measured, busy, worst);
+  $display("[%0d] %s: %0d writes to %02h after the rebind, %0d on a busy port, worst %0d cycles from W to first beat (limits %0d, %0d)",
+           cycle, test_name, measured, cfg.peer_node[1], busy, worst, PioIdleLimit, PioIdleLimit + PioBusyBeats);
   if (outstanding == 0) fail("nothing was outstanding on port 0 at the rebind");
   if (measured == 0) fail("no write to peer 1 after the rebind");
   if (env.fabric.peers[0].out_of_window != 0)

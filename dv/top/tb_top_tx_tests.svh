@@ -305,6 +305,7 @@ task automatic test_failover_pio_latency(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 3, 9};
   bit by_stall = $test$plusargs("stall");
   int ops = 150;
+  bit loading = 1;
   longint trigger_at = -1;
   int measured;
   int busy;
@@ -326,13 +327,22 @@ task automatic test_failover_pio_latency(); /*verilator no_inline_task*/
   bring_up();
   watch_ports();
   fork
-    env.run_slices();
+    begin
+      env.run_slices();
+      loading = 0;
+    end
     begin
       while (env.sb.delivered[0] < 10) @(posedge clk_i);
       trigger_at = cycle;
       if (by_stall) begin
         env.fabric.sinks[0].stall_burst = 5000;
         $display("[%0d] %s: port 0 held for 5000 cycles", cycle, test_name);
+        // Keep ACKs going out on port 1, so that writes to peer 1 meet a busy port while the
+        // writes to peer 0 wait behind the stall
+        while (loading) begin
+          env.queue_peer_writes(1, 1, 0);
+          repeat (8) @(posedge clk_i);
+        end
       end else begin
         env.fabric.peers[0].blackhole = 1;
         repeat (1300) @(posedge clk_i);

@@ -219,6 +219,8 @@ module tb_fabric_tx;
   bit sync_acked[longint];
   int copies_seen[2];
   int packets_seen[2];
+  int new_seen_cycle[int];
+  int new_seen_port[int];
   int acks_seen[2];
   pkt_type_e wire_order[2][$];
 
@@ -358,6 +360,8 @@ module tb_fabric_tx;
       first_copy[key] = copy;
       copy_end[key]   = cycle;
       packets_seen[port]++;
+      new_seen_cycle[int'(node)] = cycle;
+      new_seen_port[int'(node)] = port;
       if (!next_new_seq.exists(stream)) begin
         if (!hdr.sync || hdr.seq != 0) begin
           fail_check(
@@ -1527,6 +1531,63 @@ module tb_fabric_tx;
     drain();
   endtask
 
+  // A write to 2a waits in port 0's queue register of the destination table behind writes to 2e
+  // on a stalled link, and 2a is rebound to port 1. The next write to 2a must not overtake it.
+  task automatic test_rebind_register(); /*verilator no_inline_task*/
+    int waited;
+    $display("rebind_register: a write in the other port's register keeps its place");
+    issue(1'b1, PKT_WRITE, 8'h2a, 4);
+    issue(1'b1, PKT_WRITE, 8'h2e, 4);
+    drain();
+    strict_order = 1'b1;
+    ready_forced_low[0] = 1'b1;
+    waited = 0;
+    while (txq0.ready && waited < 8) begin
+      issue(1'b1, PKT_WRITE, 8'h2e, 8);
+      repeat (4) @(posedge clk);
+      waited++;
+    end
+    if (txq0.ready) fail_check("port 0 still takes packets behind the stall");
+    issue(1'b1, PKT_WRITE, 8'h2a, 8);
+    repeat (2) @(posedge clk);
+    if (!u_node.txq_reg_valid_q[0] || u_node.txq_reg_q[0].req.dst != 8'h2a)
+      fail_check("write to 2a not waiting in port 0's register");
+    node_command(NodeRebind, 8'h2a, 1'b1);
+    issue(1'b1, PKT_WRITE, 8'h2a, 8);
+    $display("rebind_register: 2a rebound with a write in port 0's register");
+    repeat (200) @(posedge clk);
+    ready_forced_low[0] = 1'b0;
+    drain();
+  endtask
+
+  // A write to 2a waits in the destination table behind the old port's packets after a rebind,
+  // and software resets 2a. The waiting write must fail, not leave in the new incarnation.
+  task automatic test_hold_reset(); /*verilator no_inline_task*/
+    int down;
+    int reset_at;
+    $display("hold_reset: a write waiting in the destination table fails at a reset");
+    issue(1'b1, PKT_WRITE, 8'h2a, 4);
+    drain();
+    hold_acks = 1'b1;
+    issue(1'b1, PKT_WRITE, 8'h2a, 8);
+    repeat (40) @(posedge clk);
+    node_command(NodeRebind, 8'h2a, 1'b1);
+    issue(1'b1, PKT_WRITE, 8'h2a, 8, 1'b0);
+    repeat (20) @(posedge clk);
+    if (u_node.hold_count_q == '0) fail_check("write to 2a not waiting after the rebind");
+    down = events(EVT_DEST_DOWN);
+    node_command(NodeReset, 8'h2a, 1'b1);
+    reset_at = cycle;
+    repeat (200) @(posedge clk);
+    if (new_seen_cycle.exists(8'h2a) && new_seen_cycle[8'h2a] > reset_at)
+      fail_check("write waiting at the reset left in the new incarnation");
+    $display("hold_reset: %0d packets failed at the reset", events(EVT_DEST_DOWN) - down);
+    if (events(EVT_DEST_DOWN) - down < 2) fail_check("waiting write not failed at the reset");
+    hold_acks = 1'b0;
+    issue(1'b1, PKT_WRITE, 8'h2a, 4);
+    drain();
+  endtask
+
   // Flip a parity bit, expect the fatal check of that transmitter, then restore it
   task automatic flip_expect(input string name, input int port);
     int seen;
@@ -1702,6 +1763,16 @@ module tb_fabric_tx;
         ack_delay_max = 10;
         test_stall_queue();
       end
+      "rebind_register": begin
+        reset_hub(600, 60);
+        ack_delay_max = 10;
+        test_rebind_register();
+      end
+      "hold_reset": begin
+        reset_hub(2000, 0);
+        ack_delay_max = 10;
+        test_hold_reset();
+      end
       "control": begin
         reset_hub(300, 0);
         test_control();
@@ -1831,6 +1902,11 @@ module tb_fabric_tx;
         reset_hub(600, 60);
         ack_delay_max = 10;
         test_read_stall_drain();
+      end
+      "read_stall_fetch": begin
+        reset_hub(600, 60);
+        ack_delay_max = 10;
+        test_read_stall_fetch();
       end
       "read_parity": begin
         reset_hub(300, 0);

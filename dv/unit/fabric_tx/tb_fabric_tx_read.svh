@@ -885,6 +885,75 @@ task automatic test_read_stall_drain(); /*verilator no_inline_task*/
   check_read_idle("read_stall_drain");
 endtask
 
+// A response taken off a stalled link is fetched again for port 1. While it is fetched, a write
+// to another node queued on the down port leaves on port 1 (+own: a write to the response's node
+// queued first waits for the fetch).
+task automatic test_read_stall_fetch(); /*verilator no_inline_task*/
+  localparam int Fetch = 400;
+  localparam int OtherLimit = 100;
+  bit own = $test$plusargs("own");
+  int waited;
+  int asked;
+  int fetch_at;
+  int issued_at;
+  int other_at;
+  int own_at;
+  $display("read_stall_fetch: a response fetched again for port 1 holds only its own node");
+  sync_nodes(8'h2c, 3);
+  replay_delay = Fetch;
+  ready_forced_low[0] = 1'b1;
+
+  // Schedule a response to 2c on the stalled link, so that it is fetched again when the port
+  // goes down
+  asked = replays_asked;
+  issue_rsp(8'h2c, 64, 0);
+
+  // Wait for the port to go down and the response to be fetched again
+  waited = 0;
+  while (replays_asked == asked && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (events(EVT_LINK_STALL) != 1) fail_check("no link stall event");
+  if (replays_asked == asked) fail_check("response not fetched again");
+  fetch_at = cycle;
+
+  // Queue a write to another node on the down port, behind one to the response's node
+  if (own) issue(1'b1, PKT_WRITE, 8'h2c, 8);
+  issue(1'b1, PKT_WRITE, 8'h2e, 8);
+  issued_at = cycle;
+  waited = 0;
+  while (!(new_seen_cycle.exists(8'h2e) && new_seen_cycle[8'h2e] >= issued_at) && waited < 2 * Fetch) begin
+    @(posedge clk);
+    waited++;
+  end
+  other_at = new_seen_cycle.exists(8'h2e) ? new_seen_cycle[8'h2e] : -1;
+  waited = 0;
+  while (own && !(new_seen_cycle.exists(8'h2c) && new_seen_cycle[8'h2c] >= issued_at) && waited < 2 * Fetch) begin
+    @(posedge clk);
+    waited++;
+  end
+  own_at = new_seen_cycle.exists(8'h2c) ? new_seen_cycle[8'h2c] : -1;
+  $display("read_stall_fetch: fetch from cycle %0d, write to 2e on port %0d after %0d cycles",
+           fetch_at, new_seen_port[8'h2e], other_at - issued_at);
+  if (own) $display("read_stall_fetch: write to 2c after %0d cycles", own_at - issued_at);
+  if (other_at < issued_at || new_seen_port[8'h2e] != 1)
+    fail_check("write to another node not sent on port 1");
+  else if (other_at - issued_at > OtherLimit)
+    fail_check($sformatf("write to another node waited %0d cycles for the fetch", other_at - issued_at));
+  if (own && own_at < fetch_at + Fetch)
+    fail_check("write to the response's node left before the fetch was answered");
+
+  // Resume port 0 only once the fetched copy has left on port 1, so that the stalled first copy
+  // arrives as a duplicate
+  while (cycle < fetch_at + Fetch + 300) @(posedge clk);
+  $display("read_stall_fetch: port 0 resumes");
+  ready_forced_low[0] = 1'b0;
+  replay_delay = 40;
+  drain();
+  check_read_idle("read_stall_fetch");
+endtask
+
 // Responses whose reservation is in the table of the port their requester is not bound to
 // leave on the bound port through the peer transmitter. A later packet can overtake them there,
 // which the receiver drops and the sender retries, so this test does not check arrival order.
