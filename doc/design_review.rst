@@ -20,8 +20,12 @@ faultsim`` showed escaping, or that were found by reading the voter, and row
 these rows give are those of ``make faultsim FAULTSIM_ARGS="--limit 8191"``
 before and after the change. Row 56 is a fault in the slice memory port that
 a failing test found, and rows 57 and 58 are transmitter faults that
-failing tests found. The rules that the fixes introduced are stated in
-the interface specification.
+failing tests found. Rows 59 to 61 are transmitter faults that failing tests
+and a reading of the transmitters found, where one waiting packet held
+packets of other destinations or of the other port. Rows 62 to 68 come from
+a review of the specification change that fixed them, made from the
+specification without the RTL and before the RTL was committed. The rules
+that the fixes introduced are stated in the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -654,6 +658,96 @@ issues*. The model runs are those reported in *Protocol models*.
        taken off the link and joins its resend round on the other port, and
        the later packets of its node wait for it on both ports.
      - ``top_stall_partial_order``
+   * - 59
+     - Port 0 stalled and its queue register in the destination table held a
+       write to peer 0. The table then decided no request for either port,
+       so PIO writes to peer 1 on idle port 1 waited up to 1,232 cycles,
+       until the link stall limit marked port 0 down.
+     - major
+     - Each port's requests are decided apart from the other's. A request
+       waits for its own port's register, and a request that must wait goes
+       into a hold queue of 16 places, where it holds only later requests to
+       its own destination. The held requests are tried in turn.
+     - ``top_failover_pio_latency_stall`` and its seeds 2 to 4
+   * - 60
+     - After a rebind of peer 0 with packets unacknowledged on the old
+       port, the next write to peer 0 waited for their ACKs in the
+       destination table, and every other request waited behind it. Writes
+       to peer 1 waited up to 301 cycles.
+     - major
+     - The write to the rebound destination waits in the hold queue, and
+       requests to other destinations are decided past it.
+     - ``top_rebind_wait`` and its seeds 2 to 4, which now check the
+       writes to peer 1 against the PIO latency of *Limits*
+   * - 61
+     - While a response relayed from a down port was fetched again, every
+       queued packet of that port waited for it, also those to other nodes.
+     - minor
+     - The fetch holds only the queued packets of the down port to the
+       response's node, and a younger packet to another node may pass a
+       held one. The committed response of the down port waits for a fetch
+       of its own node only.
+     - ``fabric_tx_read_stall_fetch`` and its seeds 2 to 4
+   * - 62
+     - A write sat in port 0's queue register when its destination was
+       rebound to port 1. The next write to it saw no packet in either
+       transmitter and was decided for port 1 ahead of the first.
+     - critical
+     - A request also waits while the other port's register holds a request
+       to its destination.
+     - ``fabric_tx_rebind_register``
+   * - 63
+     - Read responses to a stalled port, or to one rebound requester, fill
+       the hold queue, and the table then takes no PIO request, so a write
+       to an idle port misses the 12 cycles of *Limits*.
+     - major
+     - Read responses take at most 12 of the 16 places. PIO requests to held
+       destinations can still take all 16, and *Limits* and *Known issues*
+       state that case. Stopping only the requests that would themselves
+       have to wait was not done.
+     - not yet written
+   * - 64
+     - Up to 16 responses to one rebound node could wait in the table ahead
+       of a PIO write to that node, past the two queued responses that
+       *Limits* allows.
+     - major
+     - A read response waits in the comparator while a request to its
+       destination waits in the table, so one response per destination at
+       most waits there, which *Limits* now counts.
+     - not yet written
+   * - 65
+     - Whether a request waiting in the table is failed when its destination
+       goes down or is reset was not stated, and a reset could let it leave
+       as the first packet of the new incarnation.
+     - major
+     - Waiting requests count as queued packets. A down or reset of their
+       destination marks them, and a marked request is failed when it is
+       tried. Sequence, incarnation and sync are taken at the decision.
+     - ``fabric_tx_hold_reset``
+   * - 66
+     - After a down port returned to service, the text allowed packets of one
+       destination in both transmitters with no wait between them.
+     - major
+     - The wait for the other transmitter applies to every new packet, not
+       only after a rebind, as the table already did. Requests decided while
+       their port is down go to that port's transmitter, which hands them
+       over and keeps them.
+     - not yet written
+   * - 67
+     - *Limits* said that held packets never hold a PIO packet to another
+       node, while a PIO read waits for every older PIO request.
+     - minor
+     - *Limits* names the read's wait and bounds it by the link stall limit
+       or by the rebind hold of the older request.
+     - not applicable (text)
+   * - 68
+     - The hold queue keeps its requests in flops, on a hub over its area
+       target.
+     - minor
+     - Kept: with 8 places ``top_rebind_wait`` waited 67 cycles and
+       ``top_failover_pio_latency_stall`` 628, over *Limits*. The area is
+       in *Known issues*.
+     - ``make synth`` (not run for this change)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -176,20 +176,13 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_failover_pio_latency_stall``
-     - PIO writes to peer 1 wait up to 1,232 cycles with port 1 idle
-       (``make test``). They
-       wait while port 0 stalls and before it is marked down, not during
-       the handover. Port 0's table takes writes to peer 0 until its two new
-       packet registers are full, and the destination table then decides no
-       request for either port, because it waits while either port's queue
-       register holds one. The writes to peer 1 are decided once the link
-       stall limit has marked port 0 down and its packets move to port 1.
-       A trial that parked the stalled port's new packets in their table
-       entries after 64 cycles of stall brought every write to peer 1 within
-       12 cycles, but then no write met a busy port 1, which the test also
-       requires, and ``fabric_tx_parity``, which holds the new packet
-       registers loaded behind a stalled link, failed. It was not kept
+   * - ``fabric_tx_read_stall_fetch_own``
+     - A write queued on the down port behind a response that is fetched
+       again waits for the fetch, as it should, but once the fetch is
+       answered it reaches port 1 ahead of the response (``node 2c new seq
+       2, expected 1``), so the receiver drops it and it is sent again. The
+       unchanged design behaves the same. The hand-over of the fetched
+       response through the peer port is suspected and has not been traced
 
 Weaknesses
 ----------
@@ -218,7 +211,9 @@ Remote reads
   bound to at acceptance, and released after a rebind, waits in the
   destination table until no transmitter holds a packet to its node. It
   therefore waits for the ACKs of the packets ahead of it, and responses
-  released back to back after a rebind leave one ACK round trip apart.
+  released back to back after a rebind leave one ACK round trip apart. The
+  next response waits in the comparator meanwhile, and the responses behind
+  it wait too, also those to other nodes.
 * While one destination's response waits for its replay, retries to other
   destinations on the same transmitter wait too. This only happens under
   packet loss.
@@ -447,20 +442,34 @@ hub instead of executing. This needs two faults.
 Transmitters
 ~~~~~~~~~~~~
 
-* While a port stalls and before the link stall limit marks it down, PIO
-  packets on the other port can wait until it is marked down (see
-  ``top_failover_pio_latency_stall`` under *Failing tests*).
+* The destination table keeps its waiting requests in a hold queue of 16
+  places, of which read responses take at most 12. Once it is full, for
+  example when PIO writes to a stalled port fill it before the link stall
+  limit marks the port down, the table takes no PIO request, and a PIO
+  write to a node on the live port waits until a place frees. In ``top_failover_pio_latency_stall`` the writes to
+  peer 1 met the 12 cycles of *Limits* (``make test``). A table that stops only
+  the requests that would themselves wait was not built.
+* A PIO ``READ_REQ`` waits in the destination table until every older PIO
+  request has been taken by its transmitter, because the voter finds the
+  read's entry by the order of the allocation results. Behind a write to a
+  stalled port it therefore waits until the link stall limit marks the port
+  down.
+* The hold queue holds 16 requests of about 135 bits in flops, with a
+  destination comparator for each place, compared with the decided request
+  and with the comparator's next response, whose ready now depends on them.
+  Neither the area nor the timing of these has been measured by ``make
+  synth``, and the hub is already over its area target.
 * In Verilator ``top_link_stall_pio_reads`` sees a ``READ_RSP`` sent
   again after a link stall whose data matches no slice (see
   *Verification*). The transmitters' relay of a committed response is
   suspected and has not been traced.
-* While a read response relayed from a down port is fetched again, every
-  queued packet of that port waits for it, not only those to its node. Once
-  the port's queue register then holds a request, the destination table
-  decides nothing for either port, so a PIO packet on the live port can wait
-  for the fetch. This was found by reading the design. In
-  ``top_link_stall_pio_reads`` the worst PIO packet on port 1 took 44 cycles
-  against the 46 of a busy port (``make test``).
+* A write queued on a down port behind a read response that is fetched
+  again can overtake the response on the other port once the fetch is
+  answered (see ``fabric_tx_read_stall_fetch_own`` under *Failing tests*).
+* A queued packet of a down port that waits behind the port's committed read
+  response to its node is handed to the other port ahead of it when both
+  may go, because the hand-over of queued packets goes before the
+  response's. This was found by reading the design, and no test shows it.
 * Queued packets of a rebound destination wait to move to the other port
   while any packet of a rebound destination is still on the link, or has
   been taken off a stuck link and waits for its resend round, also when
@@ -473,13 +482,11 @@ Transmitters
   and counts one ``EVT_RETRY``.
 * After a rebind, by software or by a failover while both ports are up, a
   new packet to the rebound destination waits in the destination table until
-  the old port's transmitter has no unacknowledged or queued packet to it,
-  and every other request waits behind it, PIO packets to other destinations
-  included. The wait lasts an ACK round trip, or longer under loss, and PIO
-  packets miss the latency of *Limits* in it. In ``top_rebind_wait`` (run by
-  ``make test``) the rebound node held the old port's copies for 400 cycles,
-  and writes to another node waited up to 301 cycles from their W handshake
-  to their first beat.
+  the old port's transmitter has no unacknowledged or queued packet to it.
+  The wait lasts an ACK round trip, or longer under loss. In
+  ``top_rebind_wait`` (``make test``) the rebound node held the old port's
+  copies for 400 cycles, and the writes to another node met the 12 cycles
+  of *Limits*, while the hold queue had places left (see the first item).
 * Each transmitter answers the destination table's look-up by comparing the
   node with the destination of each of its 32 entries, and the answer is
   registered for the decision a cycle later. The area and timing of these
@@ -520,10 +527,6 @@ Transmitters
   flat synthesis of ``make synth`` was run on the design before the
   hand-over changes, whose worst path (-660.8 ps) ran in the read
   comparator.
-* A request for one port waits while the other port's register in the
-  destination table is full. That happens while that transmitter's table is
-  full, and while its new packet registers are full behind a stalled link
-  (see the first item).
 * A read response's buffer slot is freed once its last word has been read
   and its packet has started, so that a response taken back from a down port
   still owns it. A short response whose words are all read before it starts

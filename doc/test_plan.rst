@@ -1175,7 +1175,9 @@ presented nothing from the handshake until the packet could have started, and
        copies are lost for 1,300 cycles until the hub fails it over to port 1
        (``_stall``: port 0 is held for 5,000 cycles past the link stall
        limit). The writes to peer 1 are measured while port 1 also carries
-       peer 0's packets
+       peer 0's packets. In ``_stall`` peer 1 also sends a short write every
+       8 cycles from the stall on, so that the hub's ACKs keep port 1 busy
+       and writes to peer 1 meet a busy port
    * - ``top_ack_burst_pio_latency``
      - Peer 1 sends one-byte writes on port 1 and keeps six 512-byte reads
        in flight, so that ACKs queue behind every response. 200 PIO
@@ -1202,8 +1204,8 @@ presented nothing from the handshake until the packet could have started, and
      - Writes alternate between peers 0 and 1 on their own ports. Peer 0
        holds the copies that reach it on port 0 for 400 cycles, and while
        they are held software rebinds it to port 1. Peer 0 must drop nothing
-       as out of window, with no ``EVT_RETRY``. The test prints the longest
-       wait of a write to peer 1 after the rebind. It is in
+       as out of window, with no ``EVT_RETRY``. Every write to peer 1 after
+       the rebind must meet the PIO latency of *Limits*. It is in
        ``dv/top/tb_top_order_tests.svh``
    * - ``top_stall_partial_order``, ``_down``
      - Peer 0 loses the first two copies of one write, then port 0 stalls
@@ -1239,7 +1241,20 @@ rebind that the top level cannot time. In ``fabric_tx_read_rebind_wait`` a
 write to a node bound to port 0 loses three copies, and a response to the
 same node is held at port 0's table input until the write's next timeout has
 failed the node over to port 1. The response must then be sent on port 1
-only. ``fabric_tx_read_rate_short`` releases 40 responses of 64 bytes to each
+only. In ``fabric_tx_read_stall_fetch`` port 0 stalls with a response to one
+node scheduled, so that the response is fetched again for port 1 once the
+link stall limit marks port 0 down, and the fetch is answered after 400
+cycles. A write to another node queued on port 0 during the fetch must leave
+on port 1 within 100 cycles. With ``+own`` a write to the response's node is
+queued first and must not leave before the fetch is answered. In
+``fabric_tx_rebind_register`` writes to another node fill port 0's new packet
+registers behind a stalled link, a write to node 2a waits in port 0's queue
+register of the destination table, and 2a is rebound to port 1. The next
+write to 2a must not arrive ahead of it. In ``fabric_tx_hold_reset`` a write
+to 2a waits in the destination table after a rebind while the old port's
+ACKs are held, and software resets 2a. The waiting write must be failed and
+counted, and must not leave in the new incarnation.
+``fabric_tx_read_rate_short`` releases 40 responses of 64 bytes to each
 port back to back and prints the payload rate on each port. It checks every
 beat and payload, but sets no bound on the rate, because *Limits* gives the
 throughput target for 512-byte reads only, which ``fabric_tx_read_rate``
