@@ -237,7 +237,9 @@ Remote reads
   (``top_read_open_writes``) and 1.79 and 1.73 with writes of 1 to 16 bytes
   and slice 2 answering B in 400 cycles (``top_read_open_writes_short``),
   against 15.06 with reads alone (``top_read_throughput_deep``), all by
-  ``make test``. Only a check of each write against the address ranges of
+  ``make test`` in the simulator. In Verilator the two tests gave the same
+  read rates, and the writes of ``top_read_open_writes`` reached slice 0 at
+  1.08 bytes a cycle with 56 copies dropped at staging. Only a check of each write against the address ranges of
   the open reads would let the two overlap.
 * A ``READ_REQ`` can be refused for queue space although fewer than 32 reads
   are open, while short writes, interrupts, read values and ring entries
