@@ -230,7 +230,7 @@ function automatic void deal_rounds();
   end
 endfunction
 
-// Ring entries of one slice in the order it was written them, with the cycle of each write and of its B
+// Ring entries of one slice in the order they were written to it, with the cycle of each write and its B
 function automatic void ring_log(int slice, int unsigned size, output logic [127:0] entries[$],
                                  output longint written[$], output longint completed[$]);
   foreach (env.mems[slice].log[w]) begin
