@@ -40,6 +40,11 @@ class qtm_apb_agent;
         errors++;
         break;
       end
+      if ($isunknown({vif.pready, vif.pslverr})) begin
+        $error("APB: unknown pready %b or pslverr %b for %04h", vif.pready, vif.pslverr, addr);
+        errors++;
+        break;
+      end
     end while (!vif.pready);
     rdata = vif.prdata;
     slverr = vif.pslverr;

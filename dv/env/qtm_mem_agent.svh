@@ -172,6 +172,11 @@ class qtm_mem_agent;
   endfunction
 
   function void sample_handshakes();
+    // Fail on an unknown handshake, which the checks below would take as low
+    if ($isunknown({vif.awvalid, vif.wvalid, vif.arvalid, vif.bready, vif.rready})) begin
+      report($sformatf("unknown awvalid %b, wvalid %b, arvalid %b, bready %b or rready %b",
+                       vif.awvalid, vif.wvalid, vif.arvalid, vif.bready, vif.rready));
+    end
     watch_reads();
 
     // Address channels

@@ -190,6 +190,11 @@ class qtm_slice_agent;
   task automatic collect();
     forever begin
       @(posedge vif.clk_i);
+      if (rst_n && $isunknown({vif.awready, vif.wready, vif.arready, vif.bvalid, vif.rvalid})) begin
+        $error("slice %0d PIO: unknown awready %b, wready %b, arready %b, bvalid %b or rvalid %b",
+               slice, vif.awready, vif.wready, vif.arready, vif.bvalid, vif.rvalid);
+        errors++;
+      end
       if (vif.bvalid && vif.bready) take_b();
       if (vif.rvalid && vif.rready) take_r();
       vif.bready <= $urandom_range(99) < bready_percent;

@@ -86,6 +86,10 @@ class qtm_stream_sink;
   function void check_and_take();
     bit frozen = halt;
 
+    // Fail on an unknown handshake or halt, which the checks below would take as low
+    if ($isunknown({vif.tvalid, vif.tready, halt})) begin
+      report($sformatf("unknown tvalid %b, tready %b or halt %b", vif.tvalid, vif.tready, halt));
+    end
     if (frozen) pending_text = "";
     else if (pending_text != "" && cycle - pending_cycle > 3) begin
       report(pending_text);
@@ -197,6 +201,10 @@ class qtm_stream_source;
         vif.tlast <= i == item.data.size() - 1;
         forever begin
           @(posedge vif.clk_i);
+          if (rst_n && $isunknown(vif.tready)) begin
+            $error("port %0d receive: unknown tready", port);
+            fabric.errors++;
+          end
           if (cov != null) cov.sample_stall(port, "fab_rx", 1, vif.tready);
           if (vif.tready) break;
         end

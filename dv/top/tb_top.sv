@@ -260,6 +260,27 @@ module tb_top;
   assert property (@(posedge clk_i) (!rst_ni && rst_held) |-> !(halt_o || irq_o != 0 || apb.pready))
   else $error("halt, interrupt or APB active in reset");
 
+  // Control outputs are known once the hub is out of reset
+  for (genvar s = 0; s < NumSlices; s++) begin : g_known_slice
+    a_pio_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !$isunknown({pio[s].awready, pio[s].wready, pio[s].arready, pio[s].bvalid, pio[s].rvalid}))
+    else $error("slice %0d PIO ready or valid unknown", s);
+    a_mem_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !$isunknown({mem[s].awvalid, mem[s].wvalid, mem[s].arvalid, mem[s].bready, mem[s].rready}))
+    else $error("slice %0d memory valid or ready unknown", s);
+  end
+  for (genvar f = 0; f < NumPorts; f++) begin : g_known_port
+    a_fabric_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({tx[f].tvalid, rx[f].tready}))
+    else $error("fabric port %0d tvalid or tready unknown", f);
+  end
+  a_status_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown({halt_o, irq_o, apb.pready, apb.pslverr}))
+  else $error("halt, interrupt, pready or pslverr unknown");
+
   // An interrupt output is high only for a live or joining slice, and only after that slice has
   // completed a ring entry since reset
   for (genvar s = 0; s < NumSlices; s++) begin : g_irq

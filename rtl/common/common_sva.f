@@ -7,3 +7,4 @@ rtl/common/qtm_reg_slice_bind.sv
 rtl/common/qtm_crc32_checker.sv
 rtl/common/qtm_crc32_bind.sv
 rtl/common/qtm_fifo_proof_checker.sv
+rtl/common/qtm_known_checker.sv

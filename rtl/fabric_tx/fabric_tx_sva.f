@@ -10,3 +10,4 @@ rtl/fabric_tx/qtm_tx_replay_arb_checker.sv
 rtl/fabric_tx/qtm_tx_read_bind.sv
 rtl/fabric_tx/qtm_tx_alloc_proof_checker.sv
 rtl/fabric_tx/qtm_tx_entries_proof_checker.sv
+rtl/fabric_tx/qtm_fabric_tx_known_bind.sv

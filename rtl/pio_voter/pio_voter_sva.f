@@ -4,3 +4,4 @@ rtl/pio_voter/qtm_pio_join_checker.sv
 rtl/pio_voter/qtm_pio_join_bind.sv
 rtl/pio_voter/qtm_pio_majority_checker.sv
 rtl/pio_voter/qtm_pio_majority_bind.sv
+rtl/pio_voter/qtm_pio_voter_known_bind.sv

@@ -1,3 +1,4 @@
 rtl/replicator/qtm_replicator_checker.sv
 rtl/replicator/qtm_replicator_bind.sv
 rtl/replicator/qtm_replicator_proof_checker.sv
+rtl/replicator/qtm_replicator_known_bind.sv

@@ -2,5 +2,6 @@
 -f rtl/common/common.f
 -f rtl/common/macro_models.f
 -f rtl/access_table/access_table.f
+rtl/common/qtm_known_checker.sv
 -f rtl/access_table/access_table_sva.f
 dv/unit/access_table/tb_access_table.sv

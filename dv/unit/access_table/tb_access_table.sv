@@ -336,4 +336,21 @@ module tb_access_table;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [5:0] control_bits;
+
+  assign control_bits = {
+      prog.rd_valid,
+      lookup.req_valid,
+      lookup.ready,
+      lookup.rsp_valid,
+      evt.evt.valid,
+      check.fatal
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

@@ -861,4 +861,58 @@ module tb_qtm_buf;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [41:0] control_bits;
+
+  assign control_bits = {
+      bus[0].req_valid,
+      bus[0].req_ready,
+      bus[0].rsp_valid,
+      bus[1].req_valid,
+      bus[1].req_ready,
+      bus[1].rsp_valid,
+      bus[2].req_valid,
+      bus[2].req_ready,
+      bus[2].rsp_valid,
+      bus[3].req_valid,
+      bus[3].req_ready,
+      bus[3].rsp_valid,
+      bus[4].req_valid,
+      bus[4].req_ready,
+      bus[4].rsp_valid,
+      bus[5].req_valid,
+      bus[5].req_ready,
+      bus[5].rsp_valid,
+      bus[6].req_valid,
+      bus[6].req_ready,
+      bus[6].rsp_valid,
+      slot[0].alloc_valid,
+      slot[0].alloc_ready,
+      slot[0].free_valid,
+      slot[1].alloc_valid,
+      slot[1].alloc_ready,
+      slot[1].free_valid,
+      slot[2].alloc_valid,
+      slot[2].alloc_ready,
+      slot[2].free_valid,
+      slot[3].alloc_valid,
+      slot[3].alloc_ready,
+      slot[3].free_valid,
+      slot[4].alloc_valid,
+      slot[4].alloc_ready,
+      slot[4].free_valid,
+      slot[5].alloc_valid,
+      slot[5].alloc_ready,
+      slot[5].free_valid,
+      evt.evt.valid,
+      check.fatal,
+      halt
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      $error("unknown valid, ready, flag or halt: %b", control_bits);
+      errors++;
+    end
+  end
 endmodule

@@ -217,4 +217,21 @@ module tb_qtm_fifo_ram;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [4:0] control_bits;
+
+  assign control_bits = {
+      in_valid,
+      in_ready,
+      out_valid,
+      out_ready,
+      parity_err
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      $error("unknown valid, ready, flag or halt: %b", control_bits);
+      errors++;
+    end
+  end
 endmodule

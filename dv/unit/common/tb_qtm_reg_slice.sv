@@ -116,4 +116,20 @@ module tb_qtm_reg_slice;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [3:0] control_bits;
+
+  assign control_bits = {
+      in_valid,
+      in_ready,
+      out_valid,
+      out_ready
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      $error("unknown valid, ready, flag or halt: %b", control_bits);
+      errors++;
+    end
+  end
 endmodule

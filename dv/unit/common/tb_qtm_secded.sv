@@ -196,4 +196,18 @@ module tb_qtm_secded;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [1:0] control_bits;
+
+  assign control_bits = {
+      dec_valid,
+      out_valid
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      $error("unknown valid, ready, flag or halt: %b", control_bits);
+      errors++;
+    end
+  end
 endmodule

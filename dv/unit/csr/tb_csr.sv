@@ -1592,4 +1592,27 @@ module tb_csr;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [11:0] control_bits;
+
+  assign control_bits = {
+      sw_voteout.halt,
+      acc_prog.rd_valid,
+      node_upd.valid,
+      node_upd.ready,
+      local_regs.req_valid,
+      local_regs.req_ready,
+      local_regs.rsp_valid,
+      csr_evt.evt.valid,
+      check.fatal,
+      pready,
+      pslverr,
+      halt
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

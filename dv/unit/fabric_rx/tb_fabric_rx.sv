@@ -665,4 +665,44 @@ module tb_fabric_rx;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [30:0] control_bits;
+
+  assign control_bits = {
+      hdr0.valid,
+      hdr0.ready,
+      hdr1.valid,
+      hdr1.ready,
+      ack_rx0.valid,
+      ack_rx1.valid,
+      stage0.hw_valid,
+      stage0.hw_ready,
+      stage0.slot_valid,
+      stage0.free_valid,
+      stage0.free_ready,
+      stage1.hw_valid,
+      stage1.hw_ready,
+      stage1.slot_valid,
+      stage1.free_valid,
+      stage1.free_ready,
+      evt0.evt.valid,
+      evt1.evt.valid,
+      check0.fatal,
+      check1.fatal,
+      buffer.req_valid,
+      buffer.req_ready,
+      buffer.rsp_valid,
+      slot.alloc_valid,
+      slot.alloc_ready,
+      slot.free_valid,
+      tvalid,
+      tready,
+      halt
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

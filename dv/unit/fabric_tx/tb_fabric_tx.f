@@ -2,6 +2,7 @@
 -f rtl/common/common.f
 -f rtl/common/macro_models.f
 -f rtl/fabric_tx/fabric_tx.f
+rtl/common/qtm_known_checker.sv
 -f rtl/fabric_tx/fabric_tx_sva.f
 dv/unit/fabric_tx/tb_fabric_tx.sv
 +incdir+dv/unit/fabric_tx

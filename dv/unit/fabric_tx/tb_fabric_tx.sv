@@ -1868,4 +1868,78 @@ module tb_fabric_tx;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [65:0] control_bits;
+
+  assign control_bits = {
+      pio_req.valid,
+      pio_req.ready,
+      pio_req.done_valid,
+      rsp_req.valid,
+      rsp_req.ready,
+      rsp_req.done_valid,
+      txq0.valid,
+      txq0.ready,
+      txq1.valid,
+      txq1.ready,
+      upd0.valid,
+      upd0.ready,
+      upd1.valid,
+      upd1.ready,
+      sw_upd.valid,
+      sw_upd.ready,
+      node_fail.valid,
+      pio_fail0.valid,
+      pio_fail1.valid,
+      node_evt.evt.valid,
+      evt0.evt.valid,
+      evt1.evt.valid,
+      node_check.fatal,
+      check0.fatal,
+      check1.fatal,
+      ack_req0.valid,
+      ack_req0.ready,
+      ack_req1.valid,
+      ack_req1.ready,
+      ack_in0.valid,
+      ack_in1.valid,
+      drain0.req_valid,
+      drain0.req_ready,
+      drain0.rsp_valid,
+      drain1.req_valid,
+      drain1.req_ready,
+      drain1.rsp_valid,
+      slot0.alloc_valid,
+      slot0.alloc_ready,
+      slot0.free_valid,
+      slot1.alloc_valid,
+      slot1.alloc_ready,
+      slot1.free_valid,
+      hand01.valid,
+      hand01.ready,
+      hand01.sent_valid,
+      hand01.done_valid,
+      hand01.upd_valid,
+      hand10.valid,
+      hand10.ready,
+      hand10.sent_valid,
+      hand10.done_valid,
+      hand10.upd_valid,
+      replay0.req_valid,
+      replay0.req_ready,
+      replay0.done_valid,
+      replay1.req_valid,
+      replay1.req_ready,
+      replay1.done_valid,
+      tvalid,
+      tready,
+      freeze,
+      halt
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail_check($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

@@ -147,4 +147,18 @@ module tb_tx_crc;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [1:0] control_bits;
+
+  assign control_bits = {
+      in_valid,
+      out_valid
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      $error("unknown valid, ready, flag or halt: %b", control_bits);
+      errors++;
+    end
+  end
 endmodule

@@ -184,4 +184,24 @@ module tb_tx_replay_arb;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [8:0] control_bits;
+
+  assign control_bits = {
+      tx0.req_valid,
+      tx0.req_ready,
+      tx0.done_valid,
+      tx1.req_valid,
+      tx1.req_ready,
+      tx1.done_valid,
+      cmp.req_valid,
+      cmp.req_ready,
+      cmp.done_valid
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

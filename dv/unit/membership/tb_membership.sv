@@ -391,4 +391,18 @@ module tb_membership;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [2:0] control_bits;
+
+  assign control_bits = {
+      ctl.halt_req,
+      evt.evt.valid,
+      check.fatal
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

@@ -2,6 +2,7 @@
 -f rtl/common/common.f
 rtl/csr/qtm_reg_pkg.sv
 -f rtl/pio_voter/pio_voter.f
+rtl/common/qtm_known_checker.sv
 -f rtl/pio_voter/pio_voter_sva.f
 -f rtl/selfcheck/selfcheck.f
 -f rtl/selfcheck/selfcheck_sva.f

@@ -2013,4 +2013,40 @@ module tb_pio_voter;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [24:0] control_bits;
+
+  assign control_bits = {
+      slice_if[0].valid,
+      slice_if[0].ready,
+      slice_if[1].valid,
+      slice_if[1].ready,
+      slice_if[2].valid,
+      slice_if[2].ready,
+      tx.valid,
+      tx.ready,
+      tx.done_valid,
+      local_if.req_valid,
+      local_if.req_ready,
+      local_if.rsp_valid,
+      rdval.valid,
+      rdval.ready,
+      fabric_rsp.valid,
+      fail0.valid,
+      fail1.valid,
+      fail2.valid,
+      voteout.halt,
+      evt.evt.valid,
+      check.fatal,
+      selfcheck_evt.evt.valid,
+      freeze,
+      selfcheck_halt,
+      halt_in
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

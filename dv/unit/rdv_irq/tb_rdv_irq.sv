@@ -1038,4 +1038,30 @@ module tb_rdv_irq;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [NumSlices + 13:0] control_bits;
+
+  assign control_bits = {
+      from_voter.valid,
+      from_voter.ready,
+      from_accept.valid,
+      from_accept.ready,
+      to_repl.valid,
+      to_repl.ready,
+      upd0.valid,
+      upd0.ready,
+      upd1.valid,
+      upd1.ready,
+      upd_sw.valid,
+      upd_sw.ready,
+      unit_evt.evt.valid,
+      check.fatal,
+      irq
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

@@ -43,6 +43,10 @@ module tb_read_cmp;
   logic lend;
   logic [SlotWidth-1:0] lend_slot;
   logic lend_back;
+
+  // The comparator takes no response completions
+  assign rsp.done_valid = 1'b0;
+
   // The testbench hands replay slots out itself, so it also returns a borrowed slot
   logic tb_lend_back = 1'b0;
 
@@ -1558,4 +1562,89 @@ module tb_read_cmp;
     end
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [73:0] control_bits;
+
+  assign control_bits = {
+      open.valid,
+      fetch[0].valid,
+      fetch[0].ready,
+      fetch[1].valid,
+      fetch[1].ready,
+      fetch[2].valid,
+      fetch[2].ready,
+      memr[0].ar_valid,
+      memr[0].ar_ready,
+      memr[0].r_valid,
+      memr[0].r_ready,
+      memr[1].ar_valid,
+      memr[1].ar_ready,
+      memr[1].r_valid,
+      memr[1].r_ready,
+      memr[2].ar_valid,
+      memr[2].ar_ready,
+      memr[2].r_valid,
+      memr[2].r_ready,
+      buf_cmp[0].req_valid,
+      buf_cmp[0].req_ready,
+      buf_cmp[0].rsp_valid,
+      buf_cmp[1].req_valid,
+      buf_cmp[1].req_ready,
+      buf_cmp[1].rsp_valid,
+      buf_cmp[2].req_valid,
+      buf_cmp[2].req_ready,
+      buf_cmp[2].rsp_valid,
+      buf_tx[0].req_valid,
+      buf_tx[0].req_ready,
+      buf_tx[0].rsp_valid,
+      buf_tx[1].req_valid,
+      buf_tx[1].req_ready,
+      buf_tx[1].rsp_valid,
+      buf_rx.req_valid,
+      buf_rx.req_ready,
+      buf_rx.rsp_valid,
+      buf_repl.req_valid,
+      buf_repl.req_ready,
+      buf_repl.rsp_valid,
+      slot_cmp.alloc_valid,
+      slot_cmp.alloc_ready,
+      slot_cmp.free_valid,
+      slot_rx.alloc_valid,
+      slot_rx.alloc_ready,
+      slot_rx.free_valid,
+      slot_acc.alloc_valid,
+      slot_acc.alloc_ready,
+      slot_acc.free_valid,
+      slot_repl.alloc_valid,
+      slot_repl.alloc_ready,
+      slot_repl.free_valid,
+      slot_tx0.alloc_valid,
+      slot_tx0.alloc_ready,
+      slot_tx0.free_valid,
+      slot_tx1.alloc_valid,
+      slot_tx1.alloc_ready,
+      slot_tx1.free_valid,
+      slot_buf_cmp.alloc_valid,
+      slot_buf_cmp.alloc_ready,
+      slot_buf_cmp.free_valid,
+      refetch.valid,
+      refetch.ready,
+      rsp.valid,
+      rsp.ready,
+      rsp.done_valid,
+      replay.req_valid,
+      replay.req_ready,
+      replay.done_valid,
+      voteout.halt,
+      evt.evt.valid,
+      buf_evt.evt.valid,
+      check.fatal,
+      buf_check.fatal
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

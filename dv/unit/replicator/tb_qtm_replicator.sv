@@ -1142,4 +1142,58 @@ module tb_qtm_replicator;
     end
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [42:0] control_bits;
+
+  assign control_bits = {
+      refetch_op.valid,
+      refetch_op.ready,
+      acc_op.valid,
+      acc_op.ready,
+      buf_port.req_valid,
+      buf_port.req_ready,
+      buf_port.rsp_valid,
+      slot.alloc_valid,
+      slot.alloc_ready,
+      slot.free_valid,
+      memw[0].aw_valid,
+      memw[0].aw_ready,
+      memw[0].w_valid,
+      memw[0].w_ready,
+      memw[0].b_valid,
+      memw[0].b_ready,
+      memw[1].aw_valid,
+      memw[1].aw_ready,
+      memw[1].w_valid,
+      memw[1].w_ready,
+      memw[1].b_valid,
+      memw[1].b_ready,
+      memw[2].aw_valid,
+      memw[2].aw_ready,
+      memw[2].w_valid,
+      memw[2].w_ready,
+      memw[2].b_valid,
+      memw[2].b_ready,
+      rdval[0].valid,
+      rdval[0].ready,
+      rdval[1].valid,
+      rdval[1].ready,
+      rdval[2].valid,
+      rdval[2].ready,
+      fetch[0].valid,
+      fetch[0].ready,
+      fetch[1].valid,
+      fetch[1].ready,
+      fetch[2].valid,
+      fetch[2].ready,
+      voteout.halt,
+      evt.evt.valid,
+      check.fatal
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

@@ -966,4 +966,38 @@ module tb_rx_accept;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [22:0] control_bits;
+
+  assign control_bits = {
+      hdr0.valid,
+      hdr0.ready,
+      hdr1.valid,
+      hdr1.ready,
+      lookup.req_valid,
+      lookup.ready,
+      lookup.rsp_valid,
+      ack0.valid,
+      ack0.ready,
+      ack1.valid,
+      ack1.ready,
+      op.valid,
+      op.ready,
+      rsp.valid,
+      slot.alloc_valid,
+      slot.alloc_ready,
+      slot.free_valid,
+      rd_open.valid,
+      acc_evt.evt.valid,
+      tbl_evt.evt.valid,
+      acc_check.fatal,
+      tbl_check.fatal,
+      prog.rd_valid
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

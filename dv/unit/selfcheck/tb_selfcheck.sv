@@ -171,4 +171,20 @@ module tb_selfcheck;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [NumFatal + 3:0] control_bits;
+
+  assign control_bits = {
+      evt.evt.valid,
+      fatal,
+      halt_req,
+      freeze,
+      halted
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

@@ -1459,4 +1459,53 @@ module tb_qtm_slice_port;
     end
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [37:0] control_bits;
+
+  assign control_bits = {
+      op.valid,
+      op.ready,
+      rdval.valid,
+      rdval.ready,
+      memw.aw_valid,
+      memw.aw_ready,
+      memw.w_valid,
+      memw.w_ready,
+      memw.b_valid,
+      memw.b_ready,
+      memr.ar_valid,
+      memr.ar_ready,
+      memr.r_valid,
+      memr.r_ready,
+      voteout.halt,
+      evt.evt.valid,
+      check.fatal,
+      pio_awvalid,
+      pio_awready,
+      pio_wvalid,
+      pio_wready,
+      pio_bvalid,
+      pio_bready,
+      pio_arvalid,
+      pio_arready,
+      pio_rvalid,
+      pio_rready,
+      mem_awvalid,
+      mem_awready,
+      mem_wvalid,
+      mem_wready,
+      mem_bvalid,
+      mem_bready,
+      mem_arvalid,
+      mem_arready,
+      mem_rvalid,
+      mem_rready,
+      halt
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

@@ -1,0 +1,53 @@
+// Bind the buffer handshake check
+
+bind qtm_buf qtm_known_checker #(
+    .Width(43)
+) u_known_checker (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .signals({
+        port_cmp0.req_valid,
+        port_cmp0.req_ready,
+        port_cmp0.rsp_valid,
+        port_cmp1.req_valid,
+        port_cmp1.req_ready,
+        port_cmp1.rsp_valid,
+        port_cmp2.req_valid,
+        port_cmp2.req_ready,
+        port_cmp2.rsp_valid,
+        port_tx0.req_valid,
+        port_tx0.req_ready,
+        port_tx0.rsp_valid,
+        port_tx1.req_valid,
+        port_tx1.req_ready,
+        port_tx1.rsp_valid,
+        port_rx.req_valid,
+        port_rx.req_ready,
+        port_rx.rsp_valid,
+        port_repl.req_valid,
+        port_repl.req_ready,
+        port_repl.rsp_valid,
+        slot_rx.alloc_valid,
+        slot_rx.alloc_ready,
+        slot_rx.free_valid,
+        slot_acc.alloc_valid,
+        slot_acc.alloc_ready,
+        slot_acc.free_valid,
+        slot_repl.alloc_valid,
+        slot_repl.alloc_ready,
+        slot_repl.free_valid,
+        slot_tx0.alloc_valid,
+        slot_tx0.alloc_ready,
+        slot_tx0.free_valid,
+        slot_tx1.alloc_valid,
+        slot_tx1.alloc_ready,
+        slot_tx1.free_valid,
+        slot_cmp.alloc_valid,
+        slot_cmp.alloc_ready,
+        slot_cmp.free_valid,
+        evt.evt.valid,
+        check.fatal,
+        lend_i,
+        lend_back_o
+    })
+);

@@ -1,0 +1,53 @@
+// Bind the read comparator handshake check
+
+bind qtm_read_cmp qtm_known_checker #(
+    .Width(43)
+) u_known_checker (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .signals({
+        open.valid,
+        fetch0.valid,
+        fetch0.ready,
+        fetch1.valid,
+        fetch1.ready,
+        fetch2.valid,
+        fetch2.ready,
+        memr0.ar_valid,
+        memr0.ar_ready,
+        memr0.r_valid,
+        memr0.r_ready,
+        memr1.ar_valid,
+        memr1.ar_ready,
+        memr1.r_valid,
+        memr1.r_ready,
+        memr2.ar_valid,
+        memr2.ar_ready,
+        memr2.r_valid,
+        memr2.r_ready,
+        buf0.req_valid,
+        buf0.req_ready,
+        buf0.rsp_valid,
+        buf1.req_valid,
+        buf1.req_ready,
+        buf1.rsp_valid,
+        buf2.req_valid,
+        buf2.req_ready,
+        buf2.rsp_valid,
+        slot.alloc_valid,
+        slot.alloc_ready,
+        slot.free_valid,
+        refetch.valid,
+        refetch.ready,
+        rsp.valid,
+        rsp.ready,
+        rsp.done_valid,
+        replay.req_valid,
+        replay.req_ready,
+        replay.done_valid,
+        evt.evt.valid,
+        check.fatal,
+        lend_o,
+        lend_back_i
+    })
+);

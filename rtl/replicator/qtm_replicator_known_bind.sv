@@ -1,0 +1,52 @@
+// Bind the replicator handshake check
+
+bind qtm_replicator qtm_known_checker #(
+    .Width(42)
+) u_known_checker (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .signals({
+        refetch_op.valid,
+        refetch_op.ready,
+        acc_op.valid,
+        acc_op.ready,
+        buf_port.req_valid,
+        buf_port.req_ready,
+        buf_port.rsp_valid,
+        slot.alloc_valid,
+        slot.alloc_ready,
+        slot.free_valid,
+        memw0.aw_valid,
+        memw0.aw_ready,
+        memw0.w_valid,
+        memw0.w_ready,
+        memw0.b_valid,
+        memw0.b_ready,
+        memw1.aw_valid,
+        memw1.aw_ready,
+        memw1.w_valid,
+        memw1.w_ready,
+        memw1.b_valid,
+        memw1.b_ready,
+        memw2.aw_valid,
+        memw2.aw_ready,
+        memw2.w_valid,
+        memw2.w_ready,
+        memw2.b_valid,
+        memw2.b_ready,
+        rdval0.valid,
+        rdval0.ready,
+        rdval1.valid,
+        rdval1.ready,
+        rdval2.valid,
+        rdval2.ready,
+        fetch0.valid,
+        fetch0.ready,
+        fetch1.valid,
+        fetch1.ready,
+        fetch2.valid,
+        fetch2.ready,
+        evt.evt.valid,
+        check.fatal
+    })
+);
