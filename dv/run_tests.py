@@ -39,7 +39,7 @@ OPT_LEVELS = {"fast": "-O2", "testbench": "-O0", "slow": "-O0"}
 DESIGN_FUNCTION = re.compile(r"___(act|nba|ico|stl)_")
 
 # Expected results: pass, xfail (fails in both simulators), vxfail (fails in Verilator only),
-# fires (a bound checker must catch the injected fault)
+# fires (a bound checker must catch the injected fault, in both simulators)
 EXPECTS = ("pass", "xfail", "vxfail", "fires")
 
 
@@ -359,7 +359,7 @@ def verdict(test, ok, use_verilator):
     """Word printed for a result, and whether it counts as a failure."""
     expect = test["expect"]
     if expect == "fires":
-        expect = "vxfail" if use_verilator else "pass"
+        expect = "pass"
     if expect == "vxfail" and not use_verilator:
         expect = "pass"
     if expect == "pass":
@@ -369,26 +369,35 @@ def verdict(test, ok, use_verilator):
     return ("XPASS", False) if ok else ("XFAIL", False)
 
 
-def judge(test, code, output):
+# A failed assertion or $error as each simulator prints it, with the file that holds it
+ERROR_LINE = re.compile(r"^(?:\[\d+\] )?(?:%Error|ERROR): (\S+?\.s\w*):\d+:", re.MULTILINE)
+
+
+def judge(test, code, output, use_verilator):
     """Whether a finished run meets the test's expectation."""
     # Verilator goes on past a failed assertion under the raised error limit and exits 0
     own_pass = (f"TEST PASSED {test['top']}" in output and "TEST FAILED" not in output
                 and "%Error" not in output)
     if test["expect"] != "fires":
         return code == 0 and own_pass
-    checkers = [word.split("=", 1)[1] for word in test["args"] if word.startswith("+fires=")]
+    # A fault-injection test passes by its own checks, and every failure it prints comes from
+    # the named checkers, at least one from each; the simulator also exits 1 on them
+    checkers = {word.split("=", 1)[1] + ".sv" for word in test["args"] if word.startswith("+fires=")}
     own_pass = f"TEST PASSED {test['top']}" in output and "TEST FAILED" not in output
-    return code not in (0, -1) and own_pass and all(f"{name}.sv" in output for name in checkers)
+    failed_in = {os.path.basename(name) for name in ERROR_LINE.findall(output)}
+    if code == -1 or not own_pass or failed_in != checkers:
+        return False
+    return use_verilator or code != 0
 
 
-def run(test, command, folder, timeout):
+def run(test, command, folder, timeout, use_verilator):
     log = os.path.join(folder, test["name"] + ".log")
     with open(log, "w"):
         pass
     code, wall, cpu = measured(command, log, timeout)
     with open(log, errors="replace") as handle:
         output = handle.read()
-    return test, judge(test, code, output), wall, cpu, log
+    return test, judge(test, code, output, use_verilator), wall, cpu, log
 
 
 def main():
@@ -483,7 +492,7 @@ def main():
         def test_run(test):
             slots.take_test(expected_seconds(test, last))
             try:
-                return run(test, verilator_command(test, quick, coverage), folder, timeout)
+                return run(test, verilator_command(test, quick, coverage), folder, timeout, True)
             finally:
                 slots.give(1)
 
@@ -521,7 +530,7 @@ def main():
                     for test in tests]
         print(f"running {len(commands)} tests on {jobs} jobs", flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-            futures = [pool.submit(run, test, command, folder, timeout) for test, command in commands]
+            futures = [pool.submit(run, test, command, folder, timeout, False) for test, command in commands]
             for future in concurrent.futures.as_completed(futures):
                 report(*future.result())
         print(f"tests took {cpu_total[1]:.0f} s CPU, {time.time() - start:.0f} s in all", flush=True)

@@ -101,7 +101,7 @@ task automatic test_voter_fault(string path); /*verilator no_inline_task*/
   bring_up();
 
   // The voter's own assertions see the faulty copy and stay off to the end
-  $assertoff(0, dut.u_pio_voter.u_checker);
+  force dut.u_pio_voter.u_checker.check_enable = 1'b0;
   fork
     env.run_slices();
     voter_inject(path);

@@ -3,6 +3,7 @@
 bind qtm_pio_voter qtm_pio_majority_checker u_majority_checker (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .check_enable (1'b1),
     .enable_i    (cfg_i.enable),
     .halt_i      (halt_i),
     .port_valid  ({slice2_op.valid, slice1_op.valid, slice0_op.valid}),

@@ -5,6 +5,7 @@ module qtm_pio_majority_checker
 (
     input logic                    clk_i,
     input logic                    rst_ni,
+    input logic                    check_enable,
     input logic                    enable_i,
     input logic                    halt_i,
     input logic    [NumSlices-1:0] port_valid,
@@ -144,7 +145,7 @@ module qtm_pio_majority_checker
 
   // Every tracked slice that stays live presented the op and agrees with it
   a_survivors_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || halt_i || voteout_halt)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable || halt_i || voteout_halt)
                    exec_q |-> (survivors != '0) && ((survivors & tracked_exec_q & ~agreed_q) == '0))
   else
     $error(
@@ -157,7 +158,7 @@ module qtm_pio_majority_checker
   // The survivors are a strict majority of the counted slices, or the one slice left by the
   // two-live rule, which voted out a slice with a probation bit
   a_majority :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || halt_i || voteout_halt)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable || halt_i || voteout_halt)
                    exec_q |-> (2 * ones(
       survivors
   ) > ones(

@@ -3,6 +3,7 @@
 bind qtm_pio_voter qtm_pio_voter_checker u_checker (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .check_enable  (1'b1),
     .head_q        (head_q),
     .tail_q        (tail_q),
     .done_q        (done_q),

@@ -6,6 +6,7 @@ module qtm_pio_voter_checker
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic check_enable,
     input op_num_t head_q,
     input op_num_t tail_q,
     input op_num_t [NumSlices-1:0] done_q,
@@ -71,82 +72,82 @@ module qtm_pio_voter_checker
 
   // FIFO bounds
   a_held_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held <= Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) held <= Depth);
 
   a_lead_space :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (lead != '0) |-> held < Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) (lead != '0) |-> held < Depth);
 
   a_one_leader :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lead));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) $onehot0(lead));
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     a_live_within :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) live[s] && $stable(
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) live[s] && $stable(
         live
     ) && $past(
         $stable(live)
     ) |-> (done_q[s] - head_q) <= held);
 
     a_bad_stalls :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bad_q[s] |-> !record[s]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) bad_q[s] |-> !record[s]);
 
     a_present_or_timed :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
         decision_a.execute && live[s] |-> present[s] || expired_q[s]);
   end
 
   a_flush_on_change :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |-> live_changed_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) flush |-> live_changed_q);
 
   // One execution per op
   a_exec_advances :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) decision_a.execute |=> head_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) decision_a.execute |=> head_q == $past(
       head_q
   ) + op_num_t'(1));
 
   a_exec_needs_go :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
       (decision_a.execute || decision_a.discard || decision_a.halt) |-> go);
 
   a_exec_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) decision_a.execute |-> held != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) decision_a.execute |-> held != '0);
 
   // Every decided op reaches execution once, at most two wait between
   a_exec_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
       executed >= consumed && executed - consumed <= 2 &&
           ((executed == consumed) == !op_valid_q));
 
   a_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) $onehot0(
       {decision_a.execute, decision_a.discard, decision_a.halt}
   ));
 
   a_voteout_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) voteout_q != '0 |-> (voteout_q & ~$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) voteout_q != '0 |-> (voteout_q & ~$past(
       live
   )) == '0);
 
   // Handshakes hold until taken
   a_tx_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
       tx_valid && !tx_ready |=> tx_valid && $stable(
       tx_req
   ));
 
   a_rdval_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
       rdval_valid && !rdval_ready |=> rdval_valid && $stable(
       rdval
   ));
 
   // No discarded response goes uncounted
   a_drop_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
       drop_new && !drop_taken |-> drop_count != '1);
 
   a_local_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
       local_valid && !local_ready |=> local_valid && $stable(
       {local_write, local_addr}
   ));

@@ -85,6 +85,7 @@ module tb_qtm_buf;
   int unsigned cycle = 0;
   int unsigned errors = 0;
   logic [MemDataWidth-1:0] model[NumWords];
+  bit written[NumWords];
   rsp_kind_e ecc_state[NumWords];
   rsp_t expected[NumClients][$];
   op_t directed[NumClients][$];
@@ -197,6 +198,7 @@ module tb_qtm_buf;
         handshakes++;
         if (vbus[c].req_write) begin
           model[vbus[c].req_addr] = vbus[c].req_wdata;
+          written[vbus[c].req_addr] = 1'b1;
           ecc_state[vbus[c].req_addr] = RSP_CLEAN;
         end else begin
           rsp_t item;
@@ -761,14 +763,12 @@ module tb_qtm_buf;
     fatal_allowed = 1'b0;
   endtask
 
-  // Change a request before its grant, with every assertion off but the port checker's
+  // Change a request before its grant, which the port checker must catch
   task automatic inject_moved_request();
     $display("tb_qtm_buf: fault injection, a waiting write changes its address");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
-    $assertoff(0, u_dut);
-    $asserton(0, u_dut.u_buf_checker);
     fault_move = 1'b1;
 
     // Three writes to bank 0 at once, so that two of them wait
@@ -779,7 +779,8 @@ module tb_qtm_buf;
 
     // Read the words back from where they were written
     for (int a = 8; a <= 80; a += 8) begin
-      if (ecc_state[a] == RSP_CLEAN && model[a] !== 'x) begin
+      // Track written words apart from the model, which a two-state build never leaves unknown
+      if (ecc_state[a] == RSP_CLEAN && written[a]) begin
         access(3, 1'b0, BufAddrWidth'(a), '0, 1'b0);
       end
     end

@@ -1534,7 +1534,7 @@ module tb_csr;
     test_reset_values();
   endtask
 
-  // Force-clear of a live slice with the fence check broken, and only its checker on
+  // Force-clear of a live slice with the fence check broken
   task automatic inject_force_clear();
     int clears_before;
     $display("[%0d] fault injection, force-clear of a live slice", cycle);
@@ -1542,8 +1542,6 @@ module tb_csr;
     joining_q = 3'b000;
     idle(2);
     clears_before = force_clears[0];
-    $assertoff(0, dut);
-    $asserton(0, dut.checker_i.gen_slice[0]);
     fault_expected = 1'b1;
     force dut.cmd_i.slice_fenced = 3'b111;
     wr(SLICE_CTL, 32'h0000_0002);

@@ -1091,15 +1091,13 @@ module tb_fabric_tx;
     end
   endtask
 
-  // A beat held by tready low changes one data bit for a cycle, with only the output checker's
-  // stream check on. The checker must fire.
+  // A beat held by tready low changes one data bit for a cycle, which the output checker's stream
+  // check must catch
   // Keep the forced beat outside the task, because Verilator cannot force from a task's variable
   logic [FabDataWidth-1:0] held_beat;
 
   task automatic inject_stream_change(); /*verilator no_inline_task*/
     $display("fault_stream: a held beat changes its data");
-    $assertoff(0);
-    $asserton(0, u_tx0.u_checker.a_stream_stable);
     ready_forced_low[0] = 1'b1;
     issue(1'b1, PKT_WRITE, 8'h24, 8);
     wait (tvalid[0]);

@@ -149,11 +149,10 @@ module tb_membership;
     end
   endtask
 
-  // A vote-out below the policy from both update copies, with only the policy check on
+  // A vote-out below the policy from both update copies. The live-fall check fires as well,
+  // because no slice asked to leave.
   task automatic inject_policy();
     start("fault_policy", 3'b011, 1'b0);
-    $assertoff(0, u_dut);
-    $asserton(0, u_dut.u_checker.a_policy);
     force u_dut.live_a = 3'b001;
     force u_dut.live_b = 3'b001;
     step();

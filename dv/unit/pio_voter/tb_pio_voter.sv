@@ -651,8 +651,8 @@ module tb_pio_voter;
 
     // The voter's own assertions see the faulty copy and are switched off, and so is the
     // majority check, because a faulty copy can execute a wrong op before the freeze
-    $assertoff(0, u_dut.u_checker);
-    if (!keep_majority) $assertoff(0, u_dut.u_majority_checker);
+    force u_dut.u_checker.check_enable = 1'b0;
+    if (!keep_majority) force u_dut.u_majority_checker.check_enable = 1'b0;
     ops[0] = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
     ops[1] = remote_write(8'h05, 32'h2000, DataB, 8'hFF);
     ops[2] = remote_write(8'h05, 32'h3000, DataC, 8'hFF);
@@ -749,8 +749,8 @@ module tb_pio_voter;
       end
     end
 
-    $asserton(0, u_dut.u_checker);
-    $asserton(0, u_dut.u_majority_checker);
+    release u_dut.u_checker.check_enable;
+    release u_dut.u_majority_checker.check_enable;
 
     // Report and judge
     $display("  %s: disagreement at %0d, freeze at +%0d, halt at +%0d, %0d requests", path,
@@ -786,7 +786,7 @@ module tb_pio_voter;
     start_case({"late_", path}, 3'b111, 3'b000, 1'b1, 40);
     fault_expected = 1'b1;
     fatal_expected = 1'b1;
-    $assertoff(0, u_dut.u_checker);
+    force u_dut.u_checker.check_enable = 1'b0;
     case (path)
       "head_parity": begin
         // A read that gets no answer keeps execution busy behind the third op
@@ -907,7 +907,7 @@ module tb_pio_voter;
       end
     end
     release u_dut.rdv_data_q;
-    $asserton(0, u_dut.u_checker);
+    release u_dut.u_checker.check_enable;
 
     $display("  %s: wrong value at %0d, freeze at +%0d, %0d requests", path, wrong_at,
              freeze_at - wrong_at, tx_log.size());

@@ -971,14 +971,12 @@ module tb_rdv_irq;
     end
   end
 
-  // Faults that a bound checker must catch, with every other assertion of the unit off
+  // Faults that a bound checker must catch
   task automatic inject_fault(input string fault);
     $display("[%0d] fault injection: %s", cycle, fault);
     parity_phase = 1'b1;
-    $assertoff(0, dut);
     if (fault == "consumer_past") begin
       // Write a consumer index half the index space past the producer
-      $asserton(0, dut.u_checker.a_ring_bound);
       @(negedge clk);
       cons_we = 1'b1;
       cons_wdata = dut.prod_q + 16'h8000;
@@ -988,7 +986,6 @@ module tb_rdv_irq;
       expect_eq("consumer index in place", dut.cons_q, 16'(dut.prod_q + 16'h8000));
     end else if (fault == "queue_upset") begin
       // Flip a write pointer bit of the event queue and hide its parity error
-      $asserton(0, dut.u_queue.u_evq_proof_checker);
       @(negedge clk);
       flipped_ptr = dut.u_queue.write_ptr_q ^ 2'b01;
       force dut.u_queue.write_ptr_q = flipped_ptr;

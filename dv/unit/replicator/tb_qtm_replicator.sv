@@ -690,25 +690,23 @@ module tb_qtm_replicator;
 
   // Show the op sequence checker one wrong write address on slice 1. Only the checker's own
   // input is forced, so the slices and the testbench's scoreboard see correct traffic.
+  // Verilator forces an input port only as a whole and only from a variable outside a task, so
+  // the whole address port is forced from this one.
+  logic [MemAddrWidth-1:0] seen_address;
+
   task automatic inject_address_seen();
-    logic [MemAddrWidth-1:0] seen;
     bit forced;
     $display("tb_qtm_replicator: fault injection, the op sequence checker sees a wrong address");
-    $assertoff(0, dut);
-    $asserton(0, dut.u_proof_checker);
     forced = 1'b0;
     acc_gap = 0;
     for (int n = 0; n < 6; n++) send_write(INB_WRITE, 64, 40'h12_3456_7000 + 40'(n * 64));
     while (!forced && cycle < 20000) begin
       @(negedge clk);
       if (memw[1].aw_valid && memw[1].aw_ready && dut.u_proof_checker.address_count_q[1] >= 2) begin
-        seen = memw[1].aw_addr ^ 40'h1000;
-        // A checker input cannot be forced in the Verilator build, so there the fault is left out
-`ifndef VERILATOR
-        force dut.u_proof_checker.aw_addr[1] = seen;
+        seen_address = memw[1].aw_addr ^ 40'h1000;
+        force dut.u_proof_checker.aw_addr = {memw[2].aw_addr, seen_address, memw[0].aw_addr};
         @(negedge clk);
-        release dut.u_proof_checker.aw_addr[1];
-`endif
+        release dut.u_proof_checker.aw_addr;
         forced = 1'b1;
       end
     end

@@ -1051,20 +1051,17 @@ module tb_qtm_slice_port;
     ctl.soft_reset_req <= 1'b0;
   endtask
 
-  // Accept while blocked, with every assertion off but the one under test
+  // Accept while blocked
   task automatic inject_blocked(string side);
     $display("tb_qtm_slice_port: fault injection, %s side accepts while blocked", side);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     wait_cycles(20);
     @(negedge clk);
-    $assertoff(0, dut);
     if (side == "pio") begin
-      $asserton(0, dut.u_pio.u_checker.a_no_accept_blocked);
       force dut.pio_block = 1'b1;
       force dut.u_pio.pio_arready = 1'b1;
     end else if (side == "mem") begin
-      $asserton(0, dut.u_mem.u_checker.a_quiet_blocked);
       force dut.mem_block = 1'b1;
       force dut.u_mem.memw_aw_ready_o = 1'b1;
     end else begin
