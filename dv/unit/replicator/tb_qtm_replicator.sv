@@ -690,8 +690,8 @@ module tb_qtm_replicator;
 
   // Show the op sequence checker one wrong write address on slice 1. Only the checker's own
   // input is forced, so the slices and the testbench's scoreboard see correct traffic.
-  // Verilator forces an input port only as a whole and only from a variable outside a task, so
-  // the whole address port is forced from this one.
+  // The whole address port is forced from this module variable, because a Verilator build
+  // forces an input port only as a whole and not from a task's variable.
   logic [MemAddrWidth-1:0] seen_address;
 
   task automatic inject_address_seen();
