@@ -1441,7 +1441,12 @@ module tb_read_cmp;
     force dut.u_compare_b.match_o = 3'b000;
     forced_at = cycle;
     repeat (3) @(posedge clk);
+
+    // Release and judge at falling edges. The rails turn bad two cycles after the force, at the
+    // edge where the monitor counts them, and the order of the two at one edge is not defined.
+    @(negedge clk);
     release dut.u_compare_b.match_o;
+    repeat (2) @(negedge clk);
     if (rails_bad_cycles == 0) fail("rails: forced compare copy not seen");
     else if (rails_first_bad - forced_at > 2)
       fail($sformatf("rails: compare disagreement seen %0d cycles late", rails_first_bad - forced_at
