@@ -185,8 +185,8 @@ during its control-copy fault cases, like the voter's own checker, because a
 faulty control copy executes a wrong op before self-check freezes the
 outputs. The fault-injection test ``pio_voter_fault_majority``
 forces a wrong leader FIFO read, so that the voter executes an op that no
-slice presented, with only this checker on, and the checker fires before
-self-check halts the hub.
+slice presented, with the voter's own checker silenced by its enable input,
+and the checker fires before self-check halts the hub.
 
 Outstanding table
 -----------------

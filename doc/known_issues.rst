@@ -682,9 +682,17 @@ Verification
   took the seventh send was not traced. That test now allows twelve sends.
 * In Verilator a failed assertion does not end a run. The runner raises
   the error limit, and the run exits 0 with the failures only printed, so
-  the runner now also fails a Verilator run that printed ``%Error``. The
-  fault-injection tests (expectation ``fires``), which need ``$assertoff``
-  with a scope that Verilator ignores, are expected to fail there.
+  the runner also fails a Verilator run that printed ``%Error``.
+* Verilator takes ``$assertoff`` and ``$asserton`` with a scope as if they
+  had none, so they switch every assertion of the run. The fault-injection
+  tests therefore run with every checker on, and each passes in both
+  simulators with only its named checker firing. ``membership_fault_policy``
+  also fires ``a_live_fall`` of the same checker, because no slice asked to
+  leave. Where a test must silence a checker, it forces the checker's
+  enable input low (the voter's checker and majority checker only). The
+  FIFO unit test still switches the FIFO checker off by scope while it
+  flips a pointer bit, so in Verilator every assertion is off for those
+  few cycles.
 * ``make test`` runs every test in Verilator as well, and the tests marked
   ``vxfail`` below are expected to fail there only. The Verilator run prints
   them as ``XFAIL-V``, or ``XPASS-V`` when they pass. Because ``$urandom``
@@ -705,12 +713,6 @@ Verification
   there for the ``READ_REQ`` of op 15 to be seen at peer 0, after it has
   made both peers drop everything. The cause has not been found. It passes
   in the simulator.
-* ``read_cmp_rails`` is marked ``vxfail``. In Verilator the forced compare
-  copy (``u_compare_b.match_o`` held at zero for three cycles) never shows
-  on the two-rail checker, also from a zero start, while the forced verdict
-  copy does. A force on a submodule's output in a small example works in
-  Verilator 5.052, so the force itself is not known to be the cause. It
-  passes in the simulator.
 * ``top_rsp_rebind_port`` is marked ``vxfail``. In Verilator a
   ``READ_RSP`` to peer 0 starts on the old port 26 cycles after software
   rebinds the node to the other port, in each of the rounds (read 4 on port
@@ -740,12 +742,24 @@ Verification
   waiting PIO packet passes two or more queued ACKs in the second. Both
   check that the case was reached and fail otherwise. They pass in the
   simulator.
-* The testbenches' monitors test flags such as the buffer's fatal flag
-  with ``if``, which takes an unknown value as false in the simulator. A
-  flag that is unknown there, as the buffer's was when its contending
-  readers met unwritten words, is therefore caught only by the Verilator
-  run, where no value is unknown. The monitors have not been changed to
-  fail on an unknown flag.
+* The unknown-value checks (test plan, section *Unknown values*) see an
+  unknown only where the simulator keeps four states. It runs the module
+  of a test's DUT column, and everything under it, in two states from a
+  random start, so an unknown made inside that module never reaches its
+  ports. In those tests the checks catch what the testbench drives. Only
+  the tests whose DUT column is ``-`` (``replicator_four_state``,
+  ``common_ram`` and ``common_tworail``) run the design in four states, and
+  no top-level test does.
+* ``top_pio_out`` was run once by hand with the hub in four states (DUT
+  column ``-``). Its own checks passed and no control output of the hub was
+  unknown, but the bound checks of the buffer and the read comparator fired
+  in every cycle after reset: ``req_ready`` of the buffer's three comparator
+  ports and its receive port was unknown while those clients had no
+  request. The buffer selects a client's ready from the bank grants by the
+  client's request address, which is unknown while the client is idle. An
+  idle client has no grant in any bank, so the value is zero in the
+  hardware, and only the simulator's four-state select makes it unknown.
+  The buffer has not been changed.
 * ``make coverage`` reports from the Verilator part of ``make test`` and
   counts only the tests that passed there, so the tests expected to fail in
   Verilator add nothing to it. Two line ranges are excluded, each with its

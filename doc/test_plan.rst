@@ -98,15 +98,36 @@ The expected result in ``dv/tests.list`` is one of the following:
        Verilator only. The Verilator run prints ``XFAIL-V``, or ``XPASS-V``
        if it passed, and lists the test at the end as expected to fail in
        Verilator only
+   * - ``fires``
+     - a fault-injection test (section *Mutation tests*), judged the
+       same way in both simulators and printed ``PASS`` or ``FAIL``
 
 Every ``xfail`` and ``vxfail`` test has its reason in *Known issues*.
+
+Unknown values
+~~~~~~~~~~~~~~
+
+An unknown valid, ready, flag or halt fails a test in both simulators.
+Every unit has a bound ``qtm_known_checker`` (``rtl/UNIT/*_known_bind.sv``)
+that asserts, outside reset, that the valids and readies of its interfaces,
+its event valid and its fatal flag are known. ``tb_top`` asserts the same
+of the hub's control outputs once ``rst_ni`` is high: ``halt_o``,
+``irq_o``, every ``tvalid`` and ``tready`` that the hub drives, the memory
+ports' ``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and ``rready``, the
+PIO subordinate's readies and valids, and ``pready`` and ``pslverr``. The
+agents of ``dv/env`` and every unit testbench report such a signal as an
+error when it is unknown, before their monitors test it with ``if``, which
+would take it as false. The simulator runs the DUT in two states, so these
+checks see an unknown inside the design only in the tests whose DUT column
+is ``-`` (*Known issues*).
 
 Differences between the simulators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These differences between Verilator and the simulator were found by running
-the full list in both. The testbenches were changed so that they hold in
-both.
+the full list in both, and the last three by running the fault-injection
+tests and ``read_cmp_rails``. The testbenches were changed so that they hold
+in both.
 
 .. list-table::
    :header-rows: 1
@@ -175,6 +196,21 @@ both.
        had written, and Verilator raised the buffer's fatal flag, which the
        simulator left unknown and the testbench's ``if`` took as false. The
        test now writes every buffer word first
+   * - Two processes woken by the same clock edge run in another order. At
+       a rising edge the simulator ran the rail monitor before the test
+       task, and Verilator ran the task first
+     - ``read_cmp_rails``: the forced compare copy turns the rails bad two
+       cycles after the force (forced at cycle 45, bad from 47), and the
+       task judged at the rising edge of cycle 47, before Verilator's
+       monitor had counted them. The force itself reached the copy's
+       register in both. The task now releases and judges at falling edges
+   * - Verilator forces an input port only as a whole, and a force from an
+       automatic variable of a task is refused
+     - ``replicator_fault_address_seen`` forces the sequence checker's whole
+       address input from a module variable
+   * - Verilator reads a comment that begins with the word Verilator as a
+       directive and stops on an unknown one
+     - comments are worded so that they do not begin with it
 
 ``replicator_four_state`` runs in Verilator, but it checks nothing more than
 ``replicator`` there, because Verilator has no unknown values.
@@ -186,12 +222,13 @@ were run again after a testbench fix: ``python3 dv/run_tests.py
 --coverage`` with the names of each part. The failures that came from the
 testbenches are the differences in the table above and are fixed. The
 tests marked ``vxfail`` are listed with what was seen in *Known issues*:
-the fault-injection tests, ``read_cmp_rails``, ``top_both_links_stall``,
-``top_pio_latency_rsp_load``, ``top_rsp_rebind_port``,
-``top_failover_pio_latency`` and ``top_ack_burst_pio_latency``. All but
-the fault-injection tests pass in the simulator, and the last two fail in
-Verilator only because its stimulus never reaches the case that they
-measure.
+``top_both_links_stall``, ``top_pio_latency_rsp_load``,
+``top_rsp_rebind_port``, ``top_failover_pio_latency`` and
+``top_ack_burst_pio_latency``. All of them pass in the simulator, and the
+last two fail in Verilator only because its stimulus never reaches the case
+that they measure. The fault-injection tests and ``read_cmp_rails``, which
+then failed in Verilator, now run there (section *Mutation tests* and the
+table above).
 
 Coverage
 ~~~~~~~~
@@ -1527,10 +1564,11 @@ ends in one of these results:
 A fault that makes a checker stricter is killed by any test in which the
 assertion then fires. A fault that weakens a check is killed only by a test
 that makes the checked fault happen. Such a fault-injection test forces the
-fault into the design with every other assertion switched off, and is
-listed with the expectation ``fires`` and ``+fires=MODULE``. It passes when
-the testbench's own checks pass and the run fails with that checker module
-named. The fault-injection tests are:
+fault into the design with every checker on, and is listed with the
+expectation ``fires`` and ``+fires=MODULE``. It passes, in either simulator,
+when the testbench's own checks pass, the named checker module fires, and
+every failure that the run prints comes from that module. In the simulator
+the run must also exit 1. The fault-injection tests are:
 
 .. list-table::
    :header-rows: 1
@@ -1576,11 +1614,12 @@ named. The fault-injection tests are:
      - a wrong leader FIFO read in the first control copy makes the voter
        execute an op that no slice presented, before self-check halts it
 
-The fault-injection tests pass in the simulator only. In Verilator the
-scope given to ``$assertoff`` is ignored, and a run whose assertions fail
-still exits 0 once the runner has raised the error limit, so these tests
-fail there (``membership_fault_policy`` was run in Verilator, the others
-were not).
+No test switches assertions off by scope, because Verilator takes a
+scoped ``$assertoff`` as one without scope. A checker that a test must
+silence has an enable input, which its bind ties high and the testbench
+forces low. Two have one, ``qtm_pio_voter_checker`` and
+``qtm_pio_majority_checker``, which the voter's control-copy fault tests
+silence. Every fault-injection test was run in both simulators and passed.
 
 One more test was added for a checker fault. ``common_crc32_reset_mid_packet``
 resets the CRC engine after the first one or two beats of a packet while the

@@ -97,7 +97,7 @@ with `make formal`, `make mutants`, `make model` and `make coverage`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design with and without its assertions, and the register header check |
-| `make test` | every unit and top-level test in `dv/tests.list` but the soak tests of `dv/soak.list`, in the simulator with assertions on, then again in Verilator, in one coverage build of each testbench |
+| `make test` | every unit and top-level test in `dv/tests.list` but the soak tests of `dv/soak.list`, in the simulator with assertions on, then again in Verilator, in one coverage build of each testbench. A fault-injection test passes in both when its own checks pass and only its named checker fires, and an unknown valid, ready, flag or halt fails any test |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each against its test (`dv/mutants/run_mutants.py ID...` runs chosen rows) |
 | `make model` | the rumur models of the link protocol, the resend rounds and the acceptance pipeline, with variants that must fail |
@@ -271,7 +271,7 @@ repeated on the merged design.
 
 `make test` runs the 279 tests of `dv/tests.list` that are not in
 `dv/soak.list` in the simulator, where 278 passed and `top_failover_pio_latency_stall` failed as expected (565 s of wall time, 4,315 s of CPU time), and then in Verilator,
-where 259 passed and the 20 tests expected to fail there failed (the fault-injection tests among them). Every test that is expected to fail, in both simulators or
+where 259 passed and the 20 tests expected to fail there failed (the fault-injection tests among them, which were then expected to fail in Verilator and are now expected to pass there; that run has not been repeated). Every test that is expected to fail, in both simulators or
 in Verilator only, has its reason in `doc/known_issues.rst`. `make mutants`
 runs 72 one-line faults, which are deliberate test bugs (70 killed, 2
 waived as equivalent with their reasons in the table). `make model` checks
