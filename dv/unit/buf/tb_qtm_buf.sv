@@ -85,6 +85,7 @@ module tb_qtm_buf;
   int unsigned cycle = 0;
   int unsigned errors = 0;
   logic [MemDataWidth-1:0] model[NumWords];
+  bit written[NumWords];
   rsp_kind_e ecc_state[NumWords];
   rsp_t expected[NumClients][$];
   op_t directed[NumClients][$];
@@ -197,6 +198,7 @@ module tb_qtm_buf;
         handshakes++;
         if (vbus[c].req_write) begin
           model[vbus[c].req_addr] = vbus[c].req_wdata;
+          written[vbus[c].req_addr] = 1'b1;
           ecc_state[vbus[c].req_addr] = RSP_CLEAN;
         end else begin
           rsp_t item;
@@ -761,14 +763,12 @@ module tb_qtm_buf;
     fatal_allowed = 1'b0;
   endtask
 
-  // Change a request before its grant, with every assertion off but the port checker's
+  // Change a request before its grant, which the port checker must catch
   task automatic inject_moved_request();
     $display("tb_qtm_buf: fault injection, a waiting write changes its address");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
-    $assertoff(0, u_dut);
-    $asserton(0, u_dut.u_buf_checker);
     fault_move = 1'b1;
 
     // Three writes to bank 0 at once, so that two of them wait
@@ -779,7 +779,8 @@ module tb_qtm_buf;
 
     // Read the words back from where they were written
     for (int a = 8; a <= 80; a += 8) begin
-      if (ecc_state[a] == RSP_CLEAN && model[a] !== 'x) begin
+      // Track written words apart from the model, which a two-state build never leaves unknown
+      if (ecc_state[a] == RSP_CLEAN && written[a]) begin
         access(3, 1'b0, BufAddrWidth'(a), '0, 1'b0);
       end
     end
@@ -861,4 +862,58 @@ module tb_qtm_buf;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [41:0] control_bits;
+
+  assign control_bits = {
+      bus[0].req_valid,
+      bus[0].req_ready,
+      bus[0].rsp_valid,
+      bus[1].req_valid,
+      bus[1].req_ready,
+      bus[1].rsp_valid,
+      bus[2].req_valid,
+      bus[2].req_ready,
+      bus[2].rsp_valid,
+      bus[3].req_valid,
+      bus[3].req_ready,
+      bus[3].rsp_valid,
+      bus[4].req_valid,
+      bus[4].req_ready,
+      bus[4].rsp_valid,
+      bus[5].req_valid,
+      bus[5].req_ready,
+      bus[5].rsp_valid,
+      bus[6].req_valid,
+      bus[6].req_ready,
+      bus[6].rsp_valid,
+      slot[0].alloc_valid,
+      slot[0].alloc_ready,
+      slot[0].free_valid,
+      slot[1].alloc_valid,
+      slot[1].alloc_ready,
+      slot[1].free_valid,
+      slot[2].alloc_valid,
+      slot[2].alloc_ready,
+      slot[2].free_valid,
+      slot[3].alloc_valid,
+      slot[3].alloc_ready,
+      slot[3].free_valid,
+      slot[4].alloc_valid,
+      slot[4].alloc_ready,
+      slot[4].free_valid,
+      slot[5].alloc_valid,
+      slot[5].alloc_ready,
+      slot[5].free_valid,
+      evt.evt.valid,
+      check.fatal,
+      halt
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      $error("unknown valid, ready, flag or halt: %b", control_bits);
+      errors++;
+    end
+  end
 endmodule

@@ -1534,7 +1534,7 @@ module tb_csr;
     test_reset_values();
   endtask
 
-  // Force-clear of a live slice with the fence check broken, and only its checker on
+  // Force-clear of a live slice with the fence check broken
   task automatic inject_force_clear();
     int clears_before;
     $display("[%0d] fault injection, force-clear of a live slice", cycle);
@@ -1542,8 +1542,6 @@ module tb_csr;
     joining_q = 3'b000;
     idle(2);
     clears_before = force_clears[0];
-    $assertoff(0, dut);
-    $asserton(0, dut.checker_i.gen_slice[0]);
     fault_expected = 1'b1;
     force dut.cmd_i.slice_fenced = 3'b111;
     wr(SLICE_CTL, 32'h0000_0002);
@@ -1592,4 +1590,27 @@ module tb_csr;
     $finish;
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [11:0] control_bits;
+
+  assign control_bits = {
+      sw_voteout.halt,
+      acc_prog.rd_valid,
+      node_upd.valid,
+      node_upd.ready,
+      local_regs.req_valid,
+      local_regs.req_ready,
+      local_regs.rsp_valid,
+      csr_evt.evt.valid,
+      check.fatal,
+      pready,
+      pslverr,
+      halt
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

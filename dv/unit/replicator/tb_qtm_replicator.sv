@@ -690,25 +690,23 @@ module tb_qtm_replicator;
 
   // Show the op sequence checker one wrong write address on slice 1. Only the checker's own
   // input is forced, so the slices and the testbench's scoreboard see correct traffic.
+  // The whole address port is forced from this module variable, because a Verilator build
+  // forces an input port only as a whole and not from a task's variable.
+  logic [MemAddrWidth-1:0] seen_address;
+
   task automatic inject_address_seen();
-    logic [MemAddrWidth-1:0] seen;
     bit forced;
     $display("tb_qtm_replicator: fault injection, the op sequence checker sees a wrong address");
-    $assertoff(0, dut);
-    $asserton(0, dut.u_proof_checker);
     forced = 1'b0;
     acc_gap = 0;
     for (int n = 0; n < 6; n++) send_write(INB_WRITE, 64, 40'h12_3456_7000 + 40'(n * 64));
     while (!forced && cycle < 20000) begin
       @(negedge clk);
       if (memw[1].aw_valid && memw[1].aw_ready && dut.u_proof_checker.address_count_q[1] >= 2) begin
-        seen = memw[1].aw_addr ^ 40'h1000;
-        // A checker input cannot be forced in the Verilator build, so there the fault is left out
-`ifndef VERILATOR
-        force dut.u_proof_checker.aw_addr[1] = seen;
+        seen_address = memw[1].aw_addr ^ 40'h1000;
+        force dut.u_proof_checker.aw_addr = {memw[2].aw_addr, seen_address, memw[0].aw_addr};
         @(negedge clk);
-        release dut.u_proof_checker.aw_addr[1];
-`endif
+        release dut.u_proof_checker.aw_addr;
         forced = 1'b1;
       end
     end
@@ -1142,4 +1140,58 @@ module tb_qtm_replicator;
     end
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [42:0] control_bits;
+
+  assign control_bits = {
+      refetch_op.valid,
+      refetch_op.ready,
+      acc_op.valid,
+      acc_op.ready,
+      buf_port.req_valid,
+      buf_port.req_ready,
+      buf_port.rsp_valid,
+      slot.alloc_valid,
+      slot.alloc_ready,
+      slot.free_valid,
+      memw[0].aw_valid,
+      memw[0].aw_ready,
+      memw[0].w_valid,
+      memw[0].w_ready,
+      memw[0].b_valid,
+      memw[0].b_ready,
+      memw[1].aw_valid,
+      memw[1].aw_ready,
+      memw[1].w_valid,
+      memw[1].w_ready,
+      memw[1].b_valid,
+      memw[1].b_ready,
+      memw[2].aw_valid,
+      memw[2].aw_ready,
+      memw[2].w_valid,
+      memw[2].w_ready,
+      memw[2].b_valid,
+      memw[2].b_ready,
+      rdval[0].valid,
+      rdval[0].ready,
+      rdval[1].valid,
+      rdval[1].ready,
+      rdval[2].valid,
+      rdval[2].ready,
+      fetch[0].valid,
+      fetch[0].ready,
+      fetch[1].valid,
+      fetch[1].ready,
+      fetch[2].valid,
+      fetch[2].ready,
+      voteout.halt,
+      evt.evt.valid,
+      check.fatal
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule

@@ -1051,20 +1051,17 @@ module tb_qtm_slice_port;
     ctl.soft_reset_req <= 1'b0;
   endtask
 
-  // Accept while blocked, with every assertion off but the one under test
+  // Accept while blocked
   task automatic inject_blocked(string side);
     $display("tb_qtm_slice_port: fault injection, %s side accepts while blocked", side);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     wait_cycles(20);
     @(negedge clk);
-    $assertoff(0, dut);
     if (side == "pio") begin
-      $asserton(0, dut.u_pio.u_checker.a_no_accept_blocked);
       force dut.pio_block = 1'b1;
       force dut.u_pio.pio_arready = 1'b1;
     end else if (side == "mem") begin
-      $asserton(0, dut.u_mem.u_checker.a_quiet_blocked);
       force dut.mem_block = 1'b1;
       force dut.u_mem.memw_aw_ready_o = 1'b1;
     end else begin
@@ -1459,4 +1456,53 @@ module tb_qtm_slice_port;
     end
   end
 
+  // Fail on an unknown valid, ready, flag or halt, which the monitors would take as low
+  logic [37:0] control_bits;
+
+  assign control_bits = {
+      op.valid,
+      op.ready,
+      rdval.valid,
+      rdval.ready,
+      memw.aw_valid,
+      memw.aw_ready,
+      memw.w_valid,
+      memw.w_ready,
+      memw.b_valid,
+      memw.b_ready,
+      memr.ar_valid,
+      memr.ar_ready,
+      memr.r_valid,
+      memr.r_ready,
+      voteout.halt,
+      evt.evt.valid,
+      check.fatal,
+      pio_awvalid,
+      pio_awready,
+      pio_wvalid,
+      pio_wready,
+      pio_bvalid,
+      pio_bready,
+      pio_arvalid,
+      pio_arready,
+      pio_rvalid,
+      pio_rready,
+      mem_awvalid,
+      mem_awready,
+      mem_wvalid,
+      mem_wready,
+      mem_bvalid,
+      mem_bready,
+      mem_arvalid,
+      mem_arready,
+      mem_rvalid,
+      mem_rready,
+      halt
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(control_bits)) begin
+      fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
 endmodule
