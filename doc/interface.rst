@@ -975,11 +975,26 @@ replicator, slice port, APB.
 Voter self-checks
 ~~~~~~~~~~~~~~~~~
 
-The voter halts the hub rather than let a wrong op leave when one of its own
-gates or registers is stuck. Each part is either built twice and compared on
-two-rail pairs, or carries parity that is checked where its value is used.
-Every check feeds the self-check, which freezes the fabric outputs as
-described in `Halt`_.
+The voter halts the hub rather than let a wrong op, packet request, register
+access, read value, vote-out or event leave when one of its own gates or
+registers is stuck. Every register and gate of the voter belongs to one of
+three kinds:
+
+* a part built twice, whose copies are compared on two-rail pairs
+* a data path that carries a code (parity or a second copy), which is checked
+  downstream of the last point where the path can be corrupted, at the latest
+  by the unit that uses the value
+* a checker, which sees both code words on each of its inputs during normal
+  traffic.
+
+Every check feeds the self-check, which freezes the fabric outputs within two
+cycles as described in `Halt`_. A unit that finds a bad code on a voter output
+discards the value instead of acting on it, and raises the self-check in the
+same cycle. No check adds a cycle to the op path, so the latency of
+`Limits`_ stands.
+
+Parts and their checks
+^^^^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -987,37 +1002,157 @@ described in `Halt`_.
 
    * - Part
      - Check
-   * - control state, leader choice, FIFO read select, op number
-     - second control core, compared on two-rail pairs
-   * - leader FIFO entries, dissent copy, buffer of decided ops
-     - the op's parity from the slice port, checked at the comparison, at the
-       decision (before the join logic sees the op) and at execution
+   * - control core (state, leader choice, FIFO read select, op numbers,
+       dissent and rendezvous bookkeeping, decision)
+     - second core, compared on two-rail pairs
+   * - comparison of each waiting copy
+     - two comparators, compared on the compare rail registers
+   * - op stage of each slice (valid and the two entries)
+     - two valid bits, one per core, from the two valid lines of the slice
+       port and compared on a pair. Each entry's parity is folded with the
+       slice's op number when the entry is written, and checked against the
+       op number of the core where the op is read
+   * - leader FIFO entries, deadline entries
+     - parity folded with the entry's op number, checked at the comparison,
+       at the decision and at the execution (see `Leader FIFO code`_)
+   * - dissent copy
+     - parity folded with its op number, checked at the comparison and at
+       the decision
+   * - timers (``now`` and the deadline base)
+     - two copies, one per core. Each core's deadline comparison reads its
+       own copy
+   * - decided op at the join port
+     - the folded parity travels with the op, and the join logic checks it
+       where it compares the op. The decided flag goes on a pair from both
+       cores
+   * - buffer of decided ops
+     - the folded parity, checked at execution. Its ready reaches each core
+       from its own copy of the buffer's control
    * - rendezvous data
      - parity per slice from its capture to the register write. The choice
        of each slice's data is made by both cores and compared
-   * - register access
-     - parity over the write flag, offset, data and strobes, checked while
-       the access is offered
-   * - read value
-     - parity predicted from the response bytes, checked while the value is
-       offered, and parity of the access size
-   * - packet request
-     - two request builders, compared while the request is offered
-   * - request, register access and read value valids
-     - compared with flags of their own decoded from the next state
-   * - vote-out, reason, halt request, event, decided flag, slice readies
-     - second copy built from the second core, compared with the port
+   * - execution stage (state, request register, allocation counters, read
+       sequence and tag, response matching, response timer, dropped response
+       count and source, read value, register access, event slot)
+     - second copy, which takes the same inputs through its own input
+       registers. Every register of both copies is compared on two-rail pairs
+   * - output registers (vote-out, reason, halt request, event)
+     - second copy from the second core, sent with the output (see
+       `Checked outputs`_)
    * - fatal flag
      - held twice, the second copy inverted and shown on a two-rail pair
-   * - compare and decision rail registers
-     - a phase that toggles every cycle, so a stuck register shows as a
-       non-code word
    * - self-check halt
      - two registers of opposite sense, either of which freezes the hub
 
-The inputs that both cores share (the stage valid bits, the live and
-probation masks, the configuration, the execution ready and the deadline
-comparison) are not checked inside the voter.
+Leader FIFO code
+^^^^^^^^^^^^^^^^
+
+An op number has four index bits and a generation bit, which changes each
+time the index wraps. When the leader's copy is written to entry *i* with op
+number *n*, the stored parity is the op's parity XOR the parity of *n*. A read
+for op number *m* checks the entry's op and stored parity XOR the parity of
+*m*, where *m* is the op number of the core that asks for it (the slice's
+done count for a comparison, the head for the decision). A write to the wrong
+entry, a write that never happens (the entry still holds the op of the last
+generation) and a read of the wrong entry therefore all fail the check,
+because *n* and *m* then differ in one bit. The deadline entries and the
+dissent copy fold their op number the same way.
+
+Checked inputs
+^^^^^^^^^^^^^^
+
+The voter checks every input that both cores use. A fault in the source or
+on the line shows as a bad code at the voter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Input
+     - Source
+     - Code
+   * - op valid of each slice
+     - slice port
+     - two valid lines from two registers. Each core reads its own, and the
+       pair is compared
+   * - op and its parity
+     - slice port
+     - parity, checked at the op stage output and after each storage
+   * - live and probation masks
+     - membership
+     - the masks and their complements from two registers, on two-rail pairs.
+       The first core reads the masks, the second the complements
+   * - enable, allow-simplex, skew limit, PIO read timeout
+     - register block
+     - parity per field, checked every cycle
+   * - hub halt, join hold
+     - self-check, join logic
+     - on a pair. Each core reads its own line
+   * - execution ready (request, register access and read value readies)
+     - transmit side, register block, replicator
+     - two ready lines from the consumer. Each copy of the execution stage
+       reads its own
+   * - read responses and failures, allocation results
+     - receive side, transmit side
+     - parity from the source, checked in each copy of the execution stage
+
+Checked outputs
+^^^^^^^^^^^^^^^
+
+Every output carries its code to the unit that takes it, and that unit checks
+it where it uses the value. The valid of each output goes on a pair from both
+copies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Output
+     - Code
+     - Checked in
+   * - packet request
+     - parity over the request, valid on a pair
+     - destination table, as the request is written, and the transmitter
+       before the first beat
+   * - register access
+     - parity over the write flag, offset, data and strobes, parity of each
+       slice's data, valid on a pair
+     - register block, before the access is applied
+   * - read value
+     - parity over the value, the error flag and the length, valid on a pair
+     - slice port, before the R response is driven
+   * - vote-out, reason, halt request
+     - second copy from the second core, on two-rail pairs
+     - membership, before the masks change
+   * - event
+     - second copy from the second core, on two-rail pairs
+     - register block, before the event is logged or queued
+   * - decided op and flag
+     - folded parity, flag on a pair
+     - join logic
+   * - op ready of each slice
+     - second copy from the second core, on a pair
+     - slice port, before the op is popped
+
+The fault simulation counts a flag raised by one of these consumer checks
+only when its own model of that exact check, placed at the voter's outputs,
+raises it.
+
+Checker trees
+^^^^^^^^^^^^^
+
+A checker whose output is stuck at a good code would hide the next fault, so
+every two-rail tree and every parity tree is exercised during normal traffic.
+A phase register toggles every cycle, and every pair is inverted on both
+rails in odd cycles before it enters a tree, so each input of each tree sees
+both code words. Each tree also takes one pair driven by the phase and an
+inverted copy of the phase from its own register, so its output alternates
+between 01 and 10. The self-check compares each tree output with the code
+word that the phase gives for that cycle, and a tree output that is stuck at
+either code word halts the hub within two cycles. A parity check folds the
+phase into the stored parity and into the check in the same way. A checker
+that cannot follow the phase is built twice and its two outputs are
+compared on a pair.
 
 
 Outbound operations
