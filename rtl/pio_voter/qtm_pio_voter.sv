@@ -62,6 +62,7 @@ module qtm_pio_voter
   op_num_t entry_num_q[VoterDepth];
   time_t entry_deadline_q[VoterDepth];
   logic [VoterDepth-1:0] entry_deadline_parity_q;
+  index_t [NumSlices-1:0] entry_index;
 
   // Dissent copy
   pio_op_t dissent_op_q;
@@ -140,6 +141,11 @@ module qtm_pio_voter
   logic [CompareBits-1:0][1:0] compare_pairs_d;
   logic [CompareBits-1:0][1:0] compare_pairs_q;
   logic [1:0] compare_z;
+
+  // Op numbers of the second core, folded into the FIFO parity checks
+  logic [NumSlices-1:0] done_fold_b;
+  logic head_fold_b;
+  logic dissent_fold_b;
 
   // Checks
   decision_t decision_a_q;
@@ -227,6 +233,7 @@ module qtm_pio_voter
     assign stage_op[s] = pio_op_t'(stage_data[s][OpWidth-1:0]);
     assign stage_parity[s] = stage_data[s][OpWidth];
     assign stage_ready[s] = !live_prev_q[s] || record[s];
+    assign entry_index[s] = index_t'(done_q[s]);
     assign reference_op[s] = follow_stage[s] ? leader_op : entry_op_q[index_t'(done_q[s])];
     assign reference_parity[s] = follow_stage[s] ? leader_parity :
         entry_parity_q[index_t'(done_q[s])];
@@ -358,16 +365,18 @@ module qtm_pio_voter
     end
   end
 
-  // Write the leader's copy
+  // Write the leader's copy, its parity folded with the op number. A write
+  // to the wrong entry, a lost write or a read of the wrong entry then fails
+  // the parity check, because the op numbers differ in one bit.
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
       // Write even when held back, because the entry lies beyond the tail
       if (lead[s]) begin
-        entry_op_q[index_t'(done_q[s])]              <= stage_op[s];
-        entry_parity_q[index_t'(done_q[s])]          <= stage_parity[s];
-        entry_num_q[index_t'(done_q[s])]             <= done_q[s];
-        entry_deadline_q[index_t'(done_q[s])]        <= deadline_base_q;
-        entry_deadline_parity_q[index_t'(done_q[s])] <= ^deadline_base_q;
+        entry_op_q[entry_index[s]]              <= stage_op[s];
+        entry_parity_q[entry_index[s]]          <= stage_parity[s] ^ (^done_q[s]);
+        entry_num_q[index_t'(done_q[s])]        <= done_q[s];
+        entry_deadline_q[entry_index[s]]        <= deadline_base_q;
+        entry_deadline_parity_q[entry_index[s]] <= (^deadline_base_q) ^ (^done_q[s]);
       end
     end
   end
@@ -377,7 +386,7 @@ module qtm_pio_voter
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (allocate_early[s]) begin
         dissent_op_q     <= stage_op[s];
-        dissent_parity_q <= stage_parity[s];
+        dissent_parity_q <= stage_parity[s] ^ (^done_q[s]);
         dissent_tag_q    <= done_q[s];
       end
     end
@@ -419,6 +428,16 @@ module qtm_pio_voter
     end
   end
 
+  // Fold the second core's op numbers into the checks of FIFO reads
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      done_fold_b[s] = ^state_b.done[s];
+    end
+  end
+
+  assign head_fold_b = ^state_b.head;
+  assign dissent_fold_b = ^state_b.dissent_num;
+
   // Read the head op with its tag
   assign head_index = index_t'(head_q);
   assign head_op = decision_a.use_dissent ? dissent_op_q : entry_op_q[head_index];
@@ -438,7 +457,7 @@ module qtm_pio_voter
   end
 
   always_comb begin
-    exec_in.parity = head_parity;
+    exec_in.parity = head_parity ^ head_fold_b;
     exec_in.op = head_op;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       exec_in.slice_data[s]   = head_op.data;
@@ -582,20 +601,23 @@ module qtm_pio_voter
       if (stage_valid[s] && live[s] && (^{stage_op[s], stage_parity[s]})) begin
         fatal_d = 1'b1;
       end
-      if (compare_valid[s] && (^{reference_op[s], reference_parity[s]})) begin
+      // A follower compared with the leader's stage copy reads no entry
+      if (compare_valid[s] &&
+          (^{reference_op[s], reference_parity[s], !follow_stage_b[s] && done_fold_b[s]})) begin
         fatal_d = 1'b1;
       end
-      if (compare_valid[s] && dissent_here[s] && (^{dissent_op_q, dissent_parity_q})) begin
+      if (compare_valid[s] && dissent_here[s] &&
+          (^{dissent_op_q, dissent_parity_q, dissent_fold_b})) begin
         fatal_d = 1'b1;
       end
       if (live[s] && (distance[s] < held) &&
           (^{entry_deadline_q[index_t'(done_q[s])],
-             entry_deadline_parity_q[index_t'(done_q[s])]})) begin
+             entry_deadline_parity_q[index_t'(done_q[s])], done_fold_b[s]})) begin
         fatal_d = 1'b1;
       end
     end
     // Check the head again at the decision, because the join logic sees it then
-    if (decision_a.execute && (^{head_op, head_parity})) begin
+    if (decision_a.execute && (^{head_op, head_parity, head_fold_b})) begin
       fatal_d = 1'b1;
     end
     if (op_valid_q && (^{exec_out.op, exec_out.parity})) begin

@@ -878,7 +878,7 @@ module tb_pio_voter;
       if (wrong_at < 0) begin
         case (path)
           "head_parity":
-          if (u_dut.decision_a.execute && (^{u_dut.head_op, u_dut.head_parity})) begin
+          if (u_dut.decision_a.execute && (^{u_dut.head_op, u_dut.head_parity, u_dut.head_fold_b})) begin
             wrong_at = cycle;
           end
           "rendezvous_data":
@@ -923,6 +923,73 @@ module tb_pio_voter;
     end
   endtask
 
+  // Let one leader write land in the wrong FIFO entry, so that the head read
+  // later finds the op of the last generation under a good tag, and check
+  // that the folded parity freezes the hub within three cycles of the decision
+  localparam int unsigned EntryFaultOps = VoterDepth + 4;
+  localparam int unsigned EntryFaultAt = VoterDepth + 1;
+
+  logic [NumSlices-1:0][IndexWidth-1:0] fault_entry;
+
+  task automatic entry_fault();
+    pio_op_t ops[EntryFaultOps];
+    longint wrong_at;
+    longint freeze_at;
+    bit injected;
+
+    start_case("fault_entry_write", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    for (int i = 0; i < EntryFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h1000 + 32'(8 * i), {8{8'(i + 1)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + 2 * i);
+    end
+
+    // Inject at a negative edge, on the write of the second generation's op
+    wrong_at = -1;
+    freeze_at = -1;
+    injected = 1'b0;
+    for (int i = 0; i < 8 * EntryFaultOps; i++) begin
+      @(negedge clk);
+      if (!injected && u_dut.lead != '0 &&
+          u_dut.done_q[0] == op_num_t'(EntryFaultAt)) begin
+        fault_entry = u_dut.entry_index;
+        for (int s = 0; s < NumSlices; s++) begin
+          fault_entry[s][0] = !fault_entry[s][0];
+        end
+        force u_dut.entry_index = fault_entry;
+        injected = 1'b1;
+      end else if (injected) begin
+        release u_dut.entry_index;
+      end
+      @(posedge clk);
+      if (wrong_at < 0 && u_dut.decided_o &&
+          u_dut.decided_op_o !== ops[int'(u_dut.head_q)]) begin
+        wrong_at = cycle;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.entry_index;
+
+    // Report and judge
+    $display("  entry_write: wrong decision at %0d, freeze at +%0d, %0d requests", wrong_at,
+             freeze_at - wrong_at, tx_log.size());
+    if (!injected || wrong_at < 0) begin
+      fail("entry_write: the fault was not injected or decided no wrong op");
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail("entry_write: no freeze within three cycles of the wrong decision");
+    end
+    foreach (tx_log[i]) begin
+      // The first flit can leave no earlier than 1 + 5 cycles after the request
+      if (tx_log[i].req.data != ops[i].data &&
+          (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("entry_write: wrong request %0d could leave before the freeze", i));
+      end
+    end
+  endtask
+
   initial begin
     longint  start;
     longint  latency;
@@ -960,6 +1027,17 @@ module tb_pio_voter;
     if ($test$plusargs("fault=majority")) begin
       keep_majority = 1'b1;
       voter_fault("read_select");
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A leader write that lands in the wrong entry, which the majority checker
+    // must see executed before self-check halts the hub
+    if ($test$plusargs("fault=entry_write")) begin
+      entry_fault();
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");
