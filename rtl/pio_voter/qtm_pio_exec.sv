@@ -1,5 +1,6 @@
 // PIO voter execution stage
 
+(* keep_hierarchy = "yes" *)
 module qtm_pio_exec
   import qtm_pkg::*;
   import qtm_pio_voter_pkg::*;
@@ -28,7 +29,8 @@ module qtm_pio_exec
     input logic evt_ack_i,
     output logic fatal_o,
     output logic parity_error_o,
-    output logic [1:0] request_z_o
+    output logic [1:0] request_z_o,
+    output exec_control_t control_o
 );
 
   typedef enum logic [2:0] {
@@ -41,7 +43,6 @@ module qtm_pio_exec
     XPush     = 3'd6
   } exec_state_e;
 
-  localparam int unsigned PendingWidth = 4;
   localparam int unsigned LaneWidth = $clog2(PioStrbWidth);
   localparam logic [1:0] RailGood = 2'b01;
   localparam int unsigned RequestPairs = $bits(tx_req_t) + 3;
@@ -420,6 +421,34 @@ module qtm_pio_exec
       ((state_q == XPush) && read_error);
 
   // Drive the outputs, all valids low in reset
+  // Show the registers that the other copy must match
+  always_comb begin
+    control_o              = '0;
+    control_o.state        = state_q;
+    control_o.send         = send_q;
+    control_o.local_req    = local_req_q;
+    control_o.push         = push_q;
+    control_o.value_err    = value_err_q;
+    control_o.timer        = timer_q;
+    control_o.read_sent    = read_sent_q;
+    control_o.pending      = pending_q;
+    control_o.skip         = skip_q;
+    control_o.evt_valid    = evt_valid_q;
+    control_o.evt_info     = evt_info_q;
+    control_o.drop_count   = drop_count_q;
+    control_o.rsp_valid    = rsp_valid_q;
+    control_o.fail_valid   = fail_valid_q;
+    control_o.fatal        = fatal_o;
+    control_o.parity_error = parity_error_o;
+    if (state_q == XResponse) begin
+      control_o.seq = seq_q;
+      control_o.tag = tag_q;
+    end
+    if (drop_count_q != '0) begin
+      control_o.drop_node = drop_node_q;
+    end
+  end
+
   assign tx_req.valid = rst_ni && state_q == XSend;
   assign tx_req.req = req_q;
   assign tx_req.pio = 1'b1;

@@ -34,8 +34,17 @@ module qtm_pio_voter
   localparam int unsigned CompareBits = 6 * NumSlices;
   localparam int unsigned ReasonWidth = $bits(vo_reason_e);
   localparam int unsigned EventWidth = $bits(evt_t);
+  localparam int unsigned ExecEventWidth = $bits(evt_code_e) + 24;
   localparam int unsigned OutputPairs = 3 * NumSlices + ReasonWidth + EventWidth + 3;
-  localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs;
+  localparam int unsigned ExecControlWidth = $bits(exec_control_t);
+  localparam int unsigned TxReqWidth = $bits(tx_req_t);
+  localparam int unsigned LocalWidth = 1 + PioLocalWidth + (NumSlices + 1) * PioDataWidth +
+      PioStrbWidth;
+  localparam int unsigned InbOpWidth = $bits(inb_op_t);
+  localparam int unsigned ExecPairs = ExecControlWidth + TxReqWidth + LocalWidth + InbOpWidth +
+      ExecEventWidth + 6;
+  localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs +
+      ExecPairs;
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
 
@@ -181,6 +190,26 @@ module qtm_pio_voter
   logic [1:0] request_z;
   index_t head_index;
   pio_op_t head_op;
+
+  // Second copy of the execution stage, which drives only the checks
+  qtm_tx_req_if tx_req_b ();
+  qtm_local_if local_b ();
+  qtm_inb_op_if rdval_b ();
+  exec_control_t exec_control_a;
+  exec_control_t exec_control_b;
+  logic exec_ready_b;
+  logic exec_evt_valid_b;
+  evt_code_e exec_evt_code_b;
+  logic [23:0] exec_evt_info_b;
+  logic exec_evt_ack_b;
+  logic exec_fatal_b;
+  logic exec_parity_error_b;
+  logic [1:0] request_z_b;
+  logic [LocalWidth-1:0] local_fields_a;
+  logic [LocalWidth-1:0] local_fields_b;
+  logic [ExecEventWidth-1:0] exec_evt_fields_a;
+  logic [ExecEventWidth-1:0] exec_evt_fields_b;
+  logic [ExecPairs-1:0][1:0] exec_pairs;
   logic head_parity;
   tag_t head_tag;
 
@@ -514,8 +543,88 @@ module qtm_pio_voter
       .evt_ack_i     (exec_evt_ack),
       .fatal_o       (exec_fatal),
       .parity_error_o(exec_parity_error),
-      .request_z_o   (request_z)
+      .request_z_o   (request_z),
+      .control_o     (exec_control_a)
   );
+
+  // Run the execution stage again on the same op and consumer inputs
+  assign tx_req_b.ready      = tx_req.ready;
+  assign tx_req_b.done_valid = tx_req.done_valid;
+  assign tx_req_b.done_seq   = tx_req.done_seq;
+  assign tx_req_b.done_tag   = tx_req.done_tag;
+  assign local_b.req_ready   = local_reg.req_ready;
+  assign local_b.rsp_valid   = local_reg.rsp_valid;
+  assign local_b.rsp_rdata   = local_reg.rsp_rdata;
+  assign local_b.rsp_err     = local_reg.rsp_err;
+  assign rdval_b.ready       = rdval_op.ready;
+
+  qtm_pio_exec u_exec_b (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_timeout_i(cfg_i.pio_read_timeout),
+      .op_valid_i    (op_valid_q),
+      .op_i          (exec_out.op),
+      .slice_data_i  (exec_out.slice_data),
+      .slice_parity_i(exec_out.slice_parity),
+      .op_ready_o    (exec_ready_b),
+      .tx_req        (tx_req_b),
+      .local_reg     (local_b),
+      .rdval_op      (rdval_b),
+      .fabric_rsp    (fabric_rsp),
+      .fail0         (fail0),
+      .fail1         (fail1),
+      .fail2         (fail2),
+      .evt_valid_o   (exec_evt_valid_b),
+      .evt_code_o    (exec_evt_code_b),
+      .evt_info_o    (exec_evt_info_b),
+      .evt_ack_i     (exec_evt_ack_b),
+      .fatal_o       (exec_fatal_b),
+      .parity_error_o(exec_parity_error_b),
+      .request_z_o   (request_z_b),
+      .control_o     (exec_control_b)
+  );
+
+  // Pair both execution copies, their registers always and each output
+  // while it is offered. The outputs are read back from the ports.
+  assign local_fields_a = {
+    local_reg.req_write,
+    local_reg.req_addr,
+    local_reg.req_wdata,
+    local_reg.req_slice_wdata,
+    local_reg.req_strb
+  };
+  assign local_fields_b = {
+    local_b.req_write, local_b.req_addr, local_b.req_wdata, local_b.req_slice_wdata, local_b.req_strb
+  };
+  assign exec_evt_fields_a = {exec_evt_code, exec_evt_info};
+  assign exec_evt_fields_b = {exec_evt_code_b, exec_evt_info_b};
+
+  always_comb begin
+    for (int unsigned i = 0; i < ExecControlWidth; i++) begin
+      exec_pairs[i] = {exec_control_a[i], !exec_control_b[i]};
+    end
+    for (int unsigned i = 0; i < TxReqWidth; i++) begin
+      exec_pairs[ExecControlWidth+i] = tx_req.valid ? {tx_req.req[i], !tx_req_b.req[i]} : RailGood;
+    end
+    for (int unsigned i = 0; i < LocalWidth; i++) begin
+      exec_pairs[ExecControlWidth+TxReqWidth+i] = local_reg.req_valid ?
+          {local_fields_a[i], !local_fields_b[i]} : RailGood;
+    end
+    for (int unsigned i = 0; i < InbOpWidth; i++) begin
+      exec_pairs[ExecControlWidth+TxReqWidth+LocalWidth+i] = rdval_op.valid ?
+          {rdval_op.op[i], !rdval_b.op[i]} : RailGood;
+    end
+    for (int unsigned i = 0; i < ExecEventWidth; i++) begin
+      exec_pairs[ExecControlWidth+TxReqWidth+LocalWidth+InbOpWidth+i] = exec_evt_valid ?
+          {exec_evt_fields_a[i], !exec_evt_fields_b[i]} : RailGood;
+    end
+    exec_pairs[ExecPairs-6] = {tx_req.valid, !tx_req_b.valid};
+    exec_pairs[ExecPairs-5] = {local_reg.req_valid, !local_b.req_valid};
+    exec_pairs[ExecPairs-4] = {rdval_op.valid, !rdval_b.valid};
+    exec_pairs[ExecPairs-3] = {op_ready, !exec_ready_b};
+    exec_pairs[ExecPairs-2] = {exec_evt_valid, !exec_evt_valid_b};
+    exec_pairs[ExecPairs-1] = request_z_b;
+  end
 
   // Request vote-outs and halt
   always_ff @(posedge clk_i) begin
@@ -567,7 +676,8 @@ module qtm_pio_voter
 
   // Build the event again from the second core's decision
   always_comb begin
-    evt_b_d = '0;
+    evt_b_d        = '0;
+    exec_evt_ack_b = 1'b0;
     if (decision_b.voteout != '0 || decision_b.halt) begin
       evt_b_d.valid = 1'b1;
       evt_b_d.code = decision_b.skew ? EVT_SKEW_TIMEOUT : EVT_MISCOMPARE;
@@ -575,10 +685,11 @@ module qtm_pio_voter
       evt_b_d.info[4+:OpNumWidth] = state_b.head;
       evt_b_d.info[12] = decision_b.discard;
       evt_b_d.info[13] = decision_b.halt;
-    end else if (exec_evt_valid) begin
-      evt_b_d.valid = 1'b1;
-      evt_b_d.code  = exec_evt_code;
-      evt_b_d.info  = exec_evt_info;
+    end else if (exec_evt_valid_b) begin
+      evt_b_d.valid  = 1'b1;
+      evt_b_d.code   = exec_evt_code_b;
+      evt_b_d.info   = exec_evt_info_b;
+      exec_evt_ack_b = 1'b1;
     end
   end
 
@@ -596,7 +707,7 @@ module qtm_pio_voter
 
   // Check parity of every copy read and of the deadlines
   always_comb begin
-    fatal_d = exec_fatal || exec_parity_error;
+    fatal_d = exec_fatal || exec_parity_error || exec_fatal_b || exec_parity_error_b;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (stage_valid[s] && live[s] && (^{stage_op[s], stage_parity[s]})) begin
         fatal_d = 1'b1;
@@ -685,6 +796,9 @@ module qtm_pio_voter
     state_pairs[StateWidth+DriveWidth+NumSlices+1] = request_z;
     for (int unsigned i = 0; i < OutputPairs; i++) begin
       state_pairs[StateWidth+DriveWidth+2*NumSlices+2+i] = output_pairs[i];
+    end
+    for (int unsigned i = 0; i < ExecPairs; i++) begin
+      state_pairs[StateWidth+DriveWidth+2*NumSlices+2+OutputPairs+i] = exec_pairs[i];
     end
   end
 

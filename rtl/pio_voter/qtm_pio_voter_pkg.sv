@@ -24,6 +24,34 @@ package qtm_pio_voter_pkg;
   // Discarded read responses waiting for the event slot
   localparam int unsigned DropWidth = 4;
 
+  // Allocation results still owed to the execution stage
+  localparam int unsigned PendingWidth = 4;
+
+  // Execution registers compared between the two copies. The read sequence
+  // and tag are shown only while the response is awaited, and the source of
+  // dropped responses only while one waits, because they are not reset.
+  typedef struct packed {
+    logic [2:0] state;
+    logic send;
+    logic local_req;
+    logic push;
+    logic value_err;
+    logic [TimerWidth-1:0] timer;
+    logic read_sent;
+    logic [PendingWidth-1:0] pending;
+    logic [PendingWidth-1:0] skip;
+    logic [SeqWidth-1:0] seq;
+    logic [TagWidth-1:0] tag;
+    logic evt_valid;
+    logic [23:0] evt_info;
+    logic [DropWidth-1:0] drop_count;
+    logic [NodeWidth-1:0] drop_node;
+    logic rsp_valid;
+    logic [NumSlices-1:0] fail_valid;
+    logic fatal;
+    logic parity_error;
+  } exec_control_t;
+
   // Head decision
   typedef struct packed {
     logic execute;

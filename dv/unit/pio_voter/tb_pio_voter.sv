@@ -990,6 +990,65 @@ module tb_pio_voter;
     end
   endtask
 
+  // Make the first execution copy load the next op while its request waits
+  // for the transmit side, so that both of its request registers change
+  // together, and check that the comparison with the second copy freezes the
+  // hub within three cycles
+  localparam int unsigned ExecFaultOps = 8;
+
+  task automatic exec_fault();
+    pio_op_t ops[ExecFaultOps];
+    longint wrong_at;
+    longint freeze_at;
+    bit injected;
+
+    start_case("fault_exec_load", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected  = 1'b1;
+    fatal_expected  = 1'b1;
+    tx_ready_random = 1'b1;
+    for (int i = 0; i < ExecFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h2000 + 32'(8 * i), {8{8'(i + 16)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + i);
+    end
+
+    // Inject at a negative edge, while a request waits and the next op is decided
+    wrong_at = -1;
+    freeze_at = -1;
+    injected = 1'b0;
+    for (int i = 0; i < 20 * ExecFaultOps; i++) begin
+      @(negedge clk);
+      if (!injected && tx.valid && !tx.ready && u_dut.op_valid_q) begin
+        force u_dut.u_exec.load = 1'b1;
+        injected = 1'b1;
+      end else if (injected) begin
+        release u_dut.u_exec.load;
+      end
+      @(posedge clk);
+      if (wrong_at < 0 && tx.valid && tx.req !== u_dut.tx_req_b.req) begin
+        wrong_at = cycle;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.u_exec.load;
+
+    // Report and judge
+    $display("  exec_load: wrong request at %0d, freeze at +%0d, %0d requests", wrong_at,
+             freeze_at - wrong_at, tx_log.size());
+    if (!injected || wrong_at < 0) begin
+      fail("exec_load: the fault was not injected or changed no request");
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail("exec_load: no freeze within three cycles of the wrong request");
+    end
+    foreach (tx_log[i]) begin
+      if (tx_log[i].req.data != ops[i].data &&
+          (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("exec_load: wrong request %0d could leave before the freeze", i));
+      end
+    end
+  endtask
+
   initial begin
     longint  start;
     longint  latency;
@@ -1038,6 +1097,17 @@ module tb_pio_voter;
     // must see executed before self-check halts the hub
     if ($test$plusargs("fault=entry_write")) begin
       entry_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A request of the first execution copy replaced while it is offered,
+    // which the voter's hold check must see before self-check halts the hub
+    if ($test$plusargs("fault=exec_load")) begin
+      exec_fault();
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");
