@@ -1008,10 +1008,10 @@ Parts and their checks
    * - comparison of each waiting copy
      - two comparators, compared on the compare rail registers
    * - op stage of each slice (valid and the two entries)
-     - two valid bits, one per core, from the two valid lines of the slice
-       port and compared on a pair. Each entry's parity is folded with the
-       slice's op number when the entry is written, and checked against the
-       op number of the core where the op is read
+     - a second stage for the second core, which holds only the op's parity
+       and a bit that toggles with every op taken. Both stages' valid and
+       ready, and the toggle and parity of the op shown, are compared on
+       pairs, so a stage that shows an old op again fails the check
    * - leader FIFO entries, deadline entries
      - parity folded with the entry's op number, checked at the comparison,
        at the decision and at the execution (see `Leader FIFO code`_)
