@@ -43,8 +43,9 @@ module qtm_pio_voter
   localparam int unsigned InbOpWidth = $bits(inb_op_t);
   localparam int unsigned ExecPairs = ExecControlWidth + TxReqWidth + LocalWidth + InbOpWidth +
       ExecEventWidth + 6;
+  localparam int unsigned StagePairs = 4 * NumSlices + 2 * TimerWidth;
   localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs +
-      ExecPairs;
+      ExecPairs + StagePairs;
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
 
@@ -61,9 +62,19 @@ module qtm_pio_voter
   logic [NumSlices-1:0] stage_in_ready;
   logic [NumSlices-1:0] stage_valid;
   logic [NumSlices-1:0] stage_ready;
-  logic [NumSlices-1:0][OpWidth:0] stage_data;
+  logic [NumSlices-1:0][OpWidth+1:0] stage_data;
   pio_op_t [NumSlices-1:0] stage_op;
   logic [NumSlices-1:0] stage_parity;
+  logic [NumSlices-1:0] stage_toggle;
+  logic [NumSlices-1:0] stage_toggle_q;
+
+  // Second input stage, holding only the toggle and the parity of each op
+  logic [NumSlices-1:0] stage_in_valid_b;
+  logic [NumSlices-1:0] stage_in_ready_b;
+  logic [NumSlices-1:0] stage_valid_b;
+  logic [NumSlices-1:0] stage_ready_b;
+  logic [NumSlices-1:0][1:0] stage_check_b;
+  logic [StagePairs-1:0][1:0] stage_pairs;
 
   // Leader FIFO, each entry tagged with its op number
   pio_op_t entry_op_q[VoterDepth];
@@ -130,9 +141,13 @@ module qtm_pio_voter
   /* verilator lint_on UNUSEDSIGNAL */
   logic control_parity_q;
 
-  // Timers
+  // Timers, one copy for each core
   time_t now_q;
   time_t deadline_base_q;
+  time_t now_b_q;
+  time_t deadline_base_b_q;
+  logic [2*TimerWidth-1:0] timers_a;
+  logic [2*TimerWidth-1:0] timers_b;
   logic [NumSlices-1:0] passed;
   logic [NumSlices-1:0] passed_b;
 
@@ -246,14 +261,24 @@ module qtm_pio_voter
     assign stage_in_valid[s] = port_valid[s] && accept;
     assign port_ready[s] = rst_ni && (live[s] ? (accept && stage_in_ready[s]) : 1'b1);
 
+    // Toggle a bit with every op taken, so that a stage that shows the wrong
+    // entry differs from the second stage
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        stage_toggle_q[s] <= 1'b0;
+      end else if (stage_in_valid[s] && stage_in_ready[s]) begin
+        stage_toggle_q[s] <= !stage_toggle_q[s];
+      end
+    end
+
     qtm_reg_slice #(
-        .Width(OpWidth + 1)
+        .Width(OpWidth + 2)
     ) u_stage (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (stage_in_valid[s]),
         .in_ready_o (stage_in_ready[s]),
-        .in_data_i  (port_data[s]),
+        .in_data_i  ({stage_toggle_q[s], port_data[s]}),
         .out_valid_o(stage_valid[s]),
         .out_ready_i(stage_ready[s]),
         .out_data_o (stage_data[s])
@@ -261,7 +286,25 @@ module qtm_pio_voter
 
     assign stage_op[s] = pio_op_t'(stage_data[s][OpWidth-1:0]);
     assign stage_parity[s] = stage_data[s][OpWidth];
+    assign stage_toggle[s] = stage_data[s][OpWidth+1];
     assign stage_ready[s] = !live_prev_q[s] || record[s];
+
+    // Run the stage's control again for the second core
+    assign stage_in_valid_b[s] = port_valid[s] && accept_b;
+    assign stage_ready_b[s] = !state_b.live_prev[s] || record_b[s];
+
+    qtm_reg_slice #(
+        .Width(2)
+    ) u_stage_b (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (stage_in_valid_b[s]),
+        .in_ready_o (stage_in_ready_b[s]),
+        .in_data_i  ({stage_toggle_q[s], port_data[s][OpWidth]}),
+        .out_valid_o(stage_valid_b[s]),
+        .out_ready_i(stage_ready_b[s]),
+        .out_data_o (stage_check_b[s])
+    );
     assign entry_index[s] = index_t'(done_q[s]);
     assign reference_op[s] = follow_stage[s] ? leader_op : entry_op_q[index_t'(done_q[s])];
     assign reference_parity[s] = follow_stage[s] ? leader_parity :
@@ -314,7 +357,7 @@ module qtm_pio_voter
       .member_live_i   (member.live),
       .probation_i     (member.probation),
       .exec_ready_i    (vote_ready),
-      .stage_valid_i   (stage_valid),
+      .stage_valid_i   (stage_valid_b),
       .stage_op_i      (stage_op),
       .agree_entry_i   (agree_entry_b),
       .agree_dissent_i (agree_dissent_b),
@@ -441,7 +484,7 @@ module qtm_pio_voter
 
   // The second core reads the deadlines through its own comparison
   qtm_pio_vote_deadline u_deadline_b (
-      .now_i     (now_q),
+      .now_i     (now_b_q),
       .deadline_i(entry_deadline_q),
       .done_i    (state_b.done),
       .passed_o  (passed_b)
@@ -454,6 +497,34 @@ module qtm_pio_voter
     end else begin
       now_q           <= now_q + time_t'(1);
       deadline_base_q <= now_q + time_t'(1) + cfg_i.skew_limit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      now_b_q           <= '0;
+      deadline_base_b_q <= '0;
+    end else begin
+      now_b_q           <= now_b_q + time_t'(1);
+      deadline_base_b_q <= now_b_q + time_t'(1) + cfg_i.skew_limit;
+    end
+  end
+
+  // Pair both input stages and both timers
+  assign timers_a = {now_q, deadline_base_q};
+  assign timers_b = {now_b_q, deadline_base_b_q};
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      stage_pairs[s] = {stage_valid[s], !stage_valid_b[s]};
+      stage_pairs[NumSlices+s] = {stage_in_ready[s], !stage_in_ready_b[s]};
+      stage_pairs[2*NumSlices+s] = stage_valid[s] ?
+          {stage_toggle[s], !stage_check_b[s][1]} : RailGood;
+      stage_pairs[3*NumSlices+s] = stage_valid[s] ?
+          {stage_parity[s], !stage_check_b[s][0]} : RailGood;
+    end
+    for (int unsigned i = 0; i < 2 * TimerWidth; i++) begin
+      stage_pairs[4*NumSlices+i] = {timers_a[i], !timers_b[i]};
     end
   end
 
@@ -800,6 +871,9 @@ module qtm_pio_voter
     for (int unsigned i = 0; i < ExecPairs; i++) begin
       state_pairs[StateWidth+DriveWidth+2*NumSlices+2+OutputPairs+i] = exec_pairs[i];
     end
+    for (int unsigned i = 0; i < StagePairs; i++) begin
+      state_pairs[StateWidth+DriveWidth+2*NumSlices+2+OutputPairs+ExecPairs+i] = stage_pairs[i];
+    end
   end
 
   // Pair every single-copy output with its second copy, read back from the port
@@ -820,7 +894,7 @@ module qtm_pio_voter
     output_pairs[OutputPairs-2*NumSlices-1] = {decided_o, !decision_b.execute};
     for (int unsigned s = 0; s < NumSlices; s++) begin
       output_pairs[OutputPairs-2*NumSlices+s] = {
-        port_ready[s], !(rst_ni && (live_b[s] ? (accept_b && stage_in_ready[s]) : 1'b1))
+        port_ready[s], !(rst_ni && (live_b[s] ? (accept_b && stage_in_ready_b[s]) : 1'b1))
       };
       output_pairs[OutputPairs-NumSlices+s] = {
         stage_ready[s], state_b.live_prev[s] && !record_b[s]

@@ -1049,6 +1049,133 @@ module tb_pio_voter;
     end
   endtask
 
+  // Keep the old op in slice 0's input stage while it loads the next one, in
+  // simplex, so that the stale op is shown again with a good parity, and check
+  // that the toggle of the second stage freezes the hub within three cycles.
+  // The ops share one parity, so that the parity pair cannot tell them apart.
+  localparam int unsigned StageFaultOps = 8;
+
+  logic [$bits(pio_op_t)+1:0] fault_stage;
+
+  task automatic stage_fault();
+    pio_op_t ops[StageFaultOps];
+    longint wrong_at;
+    longint freeze_at;
+    int executed;
+    bit injected;
+
+    start_case("fault_stage_hold", 3'b001, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    for (int i = 0; i < StageFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h3000 + 32'(8 * i), {8{8'(i + 32)}}, 8'hFF);
+      // Give every op the same parity, so that only the toggle tells them apart
+      ops[i].data[63] = ops[i].data[63] ^ (^ops[i]);
+      present(0, ops[i], 1 + i);
+    end
+
+    // Inject at a negative edge, when the stage pops one op and takes the next
+    wrong_at = -1;
+    freeze_at = -1;
+    executed = 0;
+    injected = 1'b0;
+    for (int i = 0; i < 20 * StageFaultOps; i++) begin
+      @(negedge clk);
+      if (!injected && u_dut.stage_valid[0] && u_dut.stage_ready[0] &&
+          u_dut.stage_in_valid[0] && u_dut.stage_in_ready[0] && executed >= 2) begin
+        fault_stage = u_dut.g_slice[0].u_stage.out_data_q;
+        force u_dut.g_slice[0].u_stage.out_data_q = fault_stage;
+        injected = 1'b1;
+      end else if (injected) begin
+        release u_dut.g_slice[0].u_stage.out_data_q;
+      end
+      @(posedge clk);
+      if (u_dut.decided_o && !freeze) begin
+        if (wrong_at < 0 && (executed >= StageFaultOps || u_dut.decided_op_o !== ops[executed])) begin
+          wrong_at = cycle;
+        end
+        executed++;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.g_slice[0].u_stage.out_data_q;
+
+    // Report and judge
+    $display("  stage_hold: wrong decision at %0d, freeze at +%0d, %0d requests", wrong_at,
+             freeze_at - wrong_at, tx_log.size());
+    if (!injected || wrong_at < 0) begin
+      fail("stage_hold: the fault was not injected or decided no wrong op");
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail("stage_hold: no freeze within three cycles of the wrong decision");
+    end
+    foreach (tx_log[i]) begin
+      if (tx_log[i].req.data != ops[i].data &&
+          (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("stage_hold: wrong request %0d could leave before the freeze", i));
+      end
+    end
+  endtask
+
+  // Move the first core's timer ahead while slice 2 lags within the skew
+  // limit, so that its deadline would pass early, and check that the pair
+  // with the second timer freezes the hub before any vote-out
+  localparam int unsigned TimerFaultOps = 4;
+  localparam int unsigned TimerFaultLag = 10;
+
+  time_t fault_time;
+
+  task automatic timer_fault();
+    pio_op_t ops[TimerFaultOps];
+    longint forced_at;
+    longint freeze_at;
+    longint voteout_at;
+
+    start_case("fault_timer", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    for (int i = 0; i < TimerFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h4000 + 32'(8 * i), {8{8'(i + 48)}}, 8'hFF);
+      present_all(3'b011, ops[i], 1 + 4 * i);
+      present(2, ops[i], 1 + 4 * i + TimerFaultLag);
+    end
+
+    // Inject at a negative edge, once the first leader waits for slice 2
+    forced_at = -1;
+    freeze_at = -1;
+    voteout_at = -1;
+    for (int i = 0; i < 30 * TimerFaultOps; i++) begin
+      @(negedge clk);
+      if (forced_at < 0 && u_dut.tail_q != '0 && u_dut.done_q[2] == '0) begin
+        fault_time = u_dut.now_q + time_t'(35);
+        force u_dut.now_q = fault_time;
+        forced_at = cycle;
+      end else if (forced_at >= 0) begin
+        release u_dut.now_q;
+      end
+      @(posedge clk);
+      if (voteout.req != '0 && voteout_at < 0) begin
+        voteout_at = cycle;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.now_q;
+
+    // Report and judge
+    $display("  timer: forced at %0d, freeze at +%0d, vote-out at +%0d", forced_at,
+             freeze_at - forced_at, voteout_at - forced_at);
+    if (forced_at < 0) begin
+      fail("timer: the fault was not injected");
+    end else if (freeze_at < 0 || freeze_at - forced_at > 3) begin
+      fail("timer: no freeze within three cycles of the fault");
+    end else if (voteout_at >= 0 && voteout_at < freeze_at) begin
+      fail("timer: a vote-out left before the freeze");
+    end
+  endtask
+
   initial begin
     longint  start;
     longint  latency;
@@ -1108,6 +1235,27 @@ module tb_pio_voter;
     // which the voter's hold check must see before self-check halts the hub
     if ($test$plusargs("fault=exec_load")) begin
       exec_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A stale op shown again by an input stage in simplex, which the majority
+    // check must see executed before self-check halts the hub
+    if ($test$plusargs("fault=stage_hold")) begin
+      stage_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // The first core's timer moved ahead
+    if ($test$plusargs("fault=timer")) begin
+      timer_fault();
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");
