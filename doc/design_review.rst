@@ -20,8 +20,10 @@ faultsim`` showed escaping, or that were found by reading the voter, and row
 these rows give are those of ``make faultsim FAULTSIM_ARGS="--limit 8191"``
 before and after the change. Row 56 is a fault in the slice memory port that
 a failing test found, and rows 57 and 58 are transmitter faults that
-failing tests found. The rules that the fixes introduced are stated in
-the interface specification.
+failing tests found. Rows 59 to 66 come from a review of the specification
+of the voter's self-check redesign, worked by hand from the requirements, the
+plan and the specification, without the RTL or any simulation. The rules that
+the fixes introduced are stated in the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -654,6 +656,87 @@ issues*. The model runs are those reported in *Protocol models*.
        taken off the link and joins its resend round on the other port, and
        the later packets of its node wait for it on both ports.
      - ``top_stall_partial_order``
+   * - 59
+     - The folded op-number parity of a leader FIFO entry sees only an odd
+       number of differing bits. In simplex, a write select of entry 8 stuck
+       at 1 puts op 11 into entry 8 while the head waits at op 8, and the
+       read for op 8 passes the fold, so op 11 leaves in place of op 8.
+       A read select stuck past its check likewise returns op 16 for op 8.
+     - critical
+     - The op number stored in each entry, written through the same select
+       as the op, is compared with the second core's op number on two-rail
+       pairs at every read, which catches a whole entry written or read in
+       the wrong place. The fold is kept for a single wrong bit and a lost
+       write. A select buffer that drives only part of an entry remains an
+       escape class, listed in the known issues.
+     - ``pio_voter_fault_entry_write`` (the op part of a write sent to the
+       wrong entry, caught by the fold), ``pio_voter`` (a wrong read select
+       and a wrong op number, caught on the pairs)
+   * - 60
+     - The output word of a two-rail tree is the XOR of its input pairs'
+       values. Comparing it with a word that the phase alone gives halts a
+       fault-free hub as soon as one input changes, or in the first odd
+       cycle for a tree with an even number of inverted pairs.
+     - critical
+     - Each tree takes an odd number of inverted pairs, adding a pair from
+       two phase registers where needed, and the self-check flags non-code
+       words only, without predicting the word.
+     - Not yet written
+   * - 61
+     - Folding the phase into a stored parity either halts when the word is
+       checked an odd number of cycles after its write, or cancels out and
+       exercises nothing.
+     - major
+     - The phase of the write is stored beside the parity, and the check's
+       output goes into a tree as a pair with that stored phase.
+     - Not yet written
+   * - 62
+     - The read value was checked only at the slice port, behind the
+       replicator's queue. A valid line stuck at 0 into the replicator loses
+       the value and every slice waits for its R, and a data line stuck at
+       the replicator's input is stored with a parity that the queue makes
+       itself.
+     - critical
+     - The replicator checks the valid pair and the parity as it appends the
+       entry, and its queue carries the voter's parity unchanged to the slice
+       port, which checks it again.
+     - Not yet written
+   * - 63
+     - The op stage fold used the op number of a joining slice, which is not
+       defined, and which jumps at the commit, so an op staged before the
+       commit could fail the check on a fault-free join.
+     - major
+     - The fold of the op stage was replaced by a bit that toggles with
+       every op taken and travels in both copies of the stage. It does not
+       depend on op numbers, so a join does not change it.
+     - ``pio_voter_fault_stage_hold``
+   * - 64
+     - The buffer of decided ops had no op number to check its parity
+       against, and its two control copies were not said to be compared. A
+       read pointer stuck at 0 in the copy that drives the data sends op 4
+       twice and never op 5.
+     - major
+     - The second control copy holds a toggle bit with every decided op.
+       Both copies' valid, ready and the toggle of the op shown are compared
+       on pairs.
+     - Not yet written
+   * - 65
+     - The consumer checks were counted through models at the voter's
+       outputs, so faults in the real checks were not in the fault list.
+     - major
+     - Each consumer check is a small check module at the consumer's input,
+       and the fault simulation boundary holds the same modules with the
+       phase, so their gates are in the fault list.
+     - Not yet written
+   * - 66
+     - The new checks had no event code, and after an injected configuration
+       parity error either the register block or the voter could fill
+       ``HALT_CAUSE``.
+     - minor
+     - The new checks report ``EVT_TWORAIL`` or ``EVT_PARITY_FATAL`` as the
+       present ones do, and the voter's check of the configuration is one
+       cycle later than the register block's, whose report is captured.
+     - Not yet written
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

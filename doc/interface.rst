@@ -1013,21 +1013,26 @@ Parts and their checks
        ready, and the toggle and parity of the op shown, are compared on
        pairs, so a stage that shows an old op again fails the check
    * - leader FIFO entries, deadline entries
-     - parity folded with the entry's op number, checked at the comparison,
-       at the decision and at the execution (see `Leader FIFO code`_)
+     - the entry's op number stored with the op and compared with the
+       reading core's op number, and parity folded with the op number,
+       checked at the comparison, at the decision and at the execution (see
+       `Leader FIFO code`_)
    * - dissent copy
-     - parity folded with its op number, checked at the comparison and at
-       the decision
+     - its op number, compared at the decision, and parity folded with the
+       op number, checked at the comparison and at the decision
    * - timers (``now`` and the deadline base)
      - two copies, one per core. Each core's deadline comparison reads its
        own copy
    * - decided op at the join port
-     - the folded parity travels with the op, and the join logic checks it
-       where it compares the op. The decided flag goes on a pair from both
-       cores
+     - the op's parity, unfolded at the decision with the second core's
+       head number, travels with the op, and the join logic checks it where
+       it compares the op. The decided flag goes on a pair from both cores
    * - buffer of decided ops
-     - the folded parity, checked at execution. Its ready reaches each core
-       from its own copy of the buffer's control
+     - the op's parity, checked at execution. A second copy of the buffer's
+       control holds a bit that toggles with every decided op. Both copies'
+       valid and ready, and the toggle of the op shown, are compared on
+       pairs. The first copy drives the op, the second copy's valid goes to
+       the second execution copy and its ready to the second core
    * - rendezvous data
      - parity per slice from its capture to the register write. The choice
        of each slice's data is made by both cores and compared
@@ -1049,20 +1054,35 @@ Leader FIFO code
 
 An op number has four index bits and a generation bit, which changes each
 time the index wraps. When the leader's copy is written to entry *i* with op
-number *n*, the stored parity is the op's parity XOR the parity of *n*. A read
-for op number *m* checks the entry's op and stored parity XOR the parity of
-*m*, where *m* is the op number of the core that asks for it (the slice's
-done count for a comparison, the head for the decision). A write to the wrong
-entry, a write that never happens (the entry still holds the op of the last
-generation) and a read of the wrong entry therefore all fail the check,
-because *n* and *m* then differ in one bit. The deadline entries and the
-dissent copy fold their op number the same way.
+number *n*, the entry stores the op, its deadline, the op number *n* itself,
+and the op's parity and the deadline's parity, each XOR the parity of *n*.
+All of them are written through the same entry select. A read for op number
+*m*, the op number of the second core (the slice's done count for a
+comparison, the head for the decision), checks:
+
+* the stored op number against *m*, on two-rail pairs. A whole entry written
+  to the wrong place, or read from the wrong place, fails here whatever the
+  number of bits in which *n* and *m* differ.
+* the op and its stored parity XOR the parity of *m*. A single wrong bit of
+  the op fails here, and so does a write that never happens, because the
+  entry then holds the op of the last generation, whose number differs from
+  *m* in the generation bit alone.
+
+A fault in a buffer of the entry select that drives only part of an entry
+misdirects that part alone. The parity shows it when the misdirected bits
+change the op's parity, and the fold when *n* and *m* differ in an odd number
+of bits. The other cases escape, and are counted in the known issues. The
+dissent copy stores and checks its op number the same way.
 
 Checked inputs
 ^^^^^^^^^^^^^^
 
 The voter checks every input that both cores use. A fault in the source or
-on the line shows as a bad code at the voter.
+on the line shows as a bad code at the voter. The voter's check of the
+configuration fields is registered, so it reaches the self-check one cycle
+after the register block's own check of the same stored parity. After an
+injected parity error, ``HALT_CAUSE`` and ``HALT_INFO`` therefore hold the
+register block's report.
 
 .. list-table::
    :header-rows: 1
@@ -1100,8 +1120,10 @@ Checked outputs
 ^^^^^^^^^^^^^^^
 
 Every output carries its code to the unit that takes it, and that unit checks
-it where it uses the value. The valid of each output goes on a pair from both
-copies.
+it at its input port, before any register of its own, so no line lies
+between the voter's output and the check. The valid of each output goes on a
+pair from both copies. A consumer that finds a bad code raises a fatal input
+of the self-check of its own.
 
 .. list-table::
    :header-rows: 1
@@ -1120,7 +1142,9 @@ copies.
      - register block, before the access is applied
    * - read value
      - parity over the value, the error flag and the length, valid on a pair
-     - slice port, before the R response is driven
+     - replicator, as the entry is appended. The queue carries the voter's
+       parity unchanged, and the slice port checks it again before the R
+       response is driven
    * - vote-out, reason, halt request
      - second copy from the second core, on two-rail pairs
      - membership, before the masks change
@@ -1134,25 +1158,39 @@ copies.
      - second copy from the second core, on a pair
      - slice port, before the op is popped
 
-The fault simulation counts a flag raised by one of these consumer checks
-only when its own model of that exact check, placed at the voter's outputs,
-raises it.
+Each consumer check is a small check module, which the consumer
+instantiates at its input. The fault simulation boundary holds the same
+modules, fed from the voter's outputs and given the phase, so their gates are
+in the fault list, and a flag counts only where one of them raises it.
 
 Checker trees
 ^^^^^^^^^^^^^
 
-A checker whose output is stuck at a good code would hide the next fault, so
-every two-rail tree and every parity tree is exercised during normal traffic.
-A phase register toggles every cycle, and every pair is inverted on both
-rails in odd cycles before it enters a tree, so each input of each tree sees
-both code words. Each tree also takes one pair driven by the phase and an
-inverted copy of the phase from its own register, so its output alternates
-between 01 and 10. The self-check compares each tree output with the code
-word that the phase gives for that cycle, and a tree output that is stuck at
-either code word halts the hub within two cycles. A parity check folds the
-phase into the stored parity and into the check in the same way. A checker
-that cannot follow the phase is built twice and its two outputs are
-compared on a pair.
+A checker whose output is stuck would hide the next fault, so every two-rail
+tree and every parity check is exercised during normal traffic. A phase
+register toggles every cycle, and every pair is inverted on both rails in odd
+cycles before it enters a tree, so each input of each tree sees both code
+words while its data is steady. The output word of a two-rail tree is the XOR
+of its input pairs' values, plus a constant. Each tree therefore takes an odd
+number of inverted pairs, with one more pair from the phase register and a
+second, inverted phase register where the count is even. Its output word then
+changes with the phase in every cycle in which the XOR of its input values is
+steady, and takes both code words during normal traffic whatever the data.
+The self-check flags non-code words only, as before, and does not predict the
+output word. A single stuck rail in a tree, its output included, therefore
+gives a non-code word.
+
+A stored parity is written folded with the phase of its write, and that
+phase is stored beside it in one more bit. The check's output equals the
+stored phase for a good word, and the two go into a tree as a pair, inverted
+in odd cycles like every other pair, so the output of the parity tree takes
+both values during normal traffic. A parity that arrives from another unit
+without a phase is checked by two trees, whose outputs are compared on a
+pair.
+
+The new checks report as the present ones do. A non-code pair gives
+``EVT_TWORAIL`` and the voter's fatal flag gives ``EVT_PARITY_FATAL``, both
+with the self-check's information word.
 
 
 Outbound operations
