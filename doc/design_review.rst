@@ -719,7 +719,7 @@ issues*. The model runs are those reported in *Protocol models*.
      - The second control copy holds a toggle bit with every decided op.
        Both copies' valid, ready and the toggle of the op shown are compared
        on pairs.
-     - Not yet written
+     - ``pio_voter_fault_decided_hold``
    * - 65
      - The consumer checks were counted through models at the voter's
        outputs, so faults in the real checks were not in the fault list.

@@ -44,8 +44,9 @@ module qtm_pio_voter
   localparam int unsigned ExecPairs = ExecControlWidth + TxReqWidth + LocalWidth + InbOpWidth +
       ExecEventWidth + 6;
   localparam int unsigned StagePairs = 4 * NumSlices + 2 * TimerWidth;
+  localparam int unsigned DecidedPairs = 3;
   localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs +
-      ExecPairs + StagePairs;
+      ExecPairs + StagePairs + DecidedPairs;
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
 
@@ -193,6 +194,13 @@ module qtm_pio_voter
   logic exec_in_ready;
   logic vote_ready;
   logic op_valid_q;
+  logic decided_toggle_q;
+  logic exec_out_toggle;
+  logic exec_in_ready_b;
+  logic vote_ready_b;
+  logic op_valid_b;
+  logic exec_toggle_b;
+  logic [DecidedPairs-1:0][1:0] decided_pairs;
   logic op_ready;
   logic exec_evt_valid;
   logic [23:0] exec_evt_info;
@@ -356,7 +364,7 @@ module qtm_pio_voter
       .allow_simplex_i (cfg_i.allow_simplex),
       .member_live_i   (member.live),
       .probation_i     (member.probation),
-      .exec_ready_i    (vote_ready),
+      .exec_ready_i    (vote_ready_b),
       .stage_valid_i   (stage_valid_b),
       .stage_op_i      (stage_op),
       .agree_entry_i   (agree_entry_b),
@@ -571,24 +579,55 @@ module qtm_pio_voter
 
   // Hold every decision while a committed join waits for its marker
   assign vote_ready = exec_in_ready && !join_hold_i;
+  assign vote_ready_b = exec_in_ready_b && !join_hold_i;
 
   // Show executed ops to the join logic
   assign decided_o = decision_a.execute;
   assign decided_op_o = head_op;
 
+  // Toggle a bit with every decided op, so that a buffer that shows the
+  // wrong entry differs from the second copy of its control
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      decided_toggle_q <= 1'b0;
+    end else if (decision_a.execute && exec_in_ready) begin
+      decided_toggle_q <= !decided_toggle_q;
+    end
+  end
+
   // Buffer two decided ops so that the decision never waits on a ready
   qtm_reg_slice #(
-      .Width($bits(exec_entry_t))
+      .Width($bits(exec_entry_t) + 1)
   ) u_decided (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (decision_a.execute),
       .in_ready_o (exec_in_ready),
-      .in_data_i  (exec_in),
+      .in_data_i  ({decided_toggle_q, exec_in}),
       .out_valid_o(op_valid_q),
       .out_ready_i(op_ready),
-      .out_data_o (exec_out)
+      .out_data_o ({exec_out_toggle, exec_out})
   );
+
+  // Run the buffer's control again for the second core and execution copy
+  qtm_reg_slice #(
+      .Width(1)
+  ) u_decided_b (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (decision_b.execute),
+      .in_ready_o (exec_in_ready_b),
+      .in_data_i  (decided_toggle_q),
+      .out_valid_o(op_valid_b),
+      .out_ready_i(exec_ready_b),
+      .out_data_o (exec_toggle_b)
+  );
+
+  always_comb begin
+    decided_pairs[0] = {op_valid_q, !op_valid_b};
+    decided_pairs[1] = {exec_in_ready, !exec_in_ready_b};
+    decided_pairs[2] = op_valid_q ? {exec_out_toggle, !exec_toggle_b} : RailGood;
+  end
 
   evt_code_e exec_evt_code;
 
@@ -633,7 +672,7 @@ module qtm_pio_voter
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .read_timeout_i(cfg_i.pio_read_timeout),
-      .op_valid_i    (op_valid_q),
+      .op_valid_i    (op_valid_b),
       .op_i          (exec_out.op),
       .slice_data_i  (exec_out.slice_data),
       .slice_parity_i(exec_out.slice_parity),
@@ -873,6 +912,9 @@ module qtm_pio_voter
     end
     for (int unsigned i = 0; i < StagePairs; i++) begin
       state_pairs[StateWidth+DriveWidth+2*NumSlices+2+OutputPairs+ExecPairs+i] = stage_pairs[i];
+    end
+    for (int unsigned i = 0; i < DecidedPairs; i++) begin
+      state_pairs[StatePairs-DecidedPairs+i] = decided_pairs[i];
     end
   end
 

@@ -1176,6 +1176,69 @@ module tb_pio_voter;
     end
   endtask
 
+  // Keep the old op in the buffer of decided ops while it loads the next
+  // one, so that execution takes the stale op again with a good parity, and
+  // check that the toggle of the second buffer control freezes the hub within
+  // three cycles of the wrong request
+  localparam int unsigned DecidedFaultOps = 8;
+
+  logic [$bits(pio_op_t)+NumSlices*(PioDataWidth+1)+1:0] fault_decided;
+
+  task automatic decided_fault();
+    pio_op_t ops[DecidedFaultOps];
+    longint wrong_at;
+    longint freeze_at;
+    bit injected;
+
+    start_case("fault_decided_hold", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    for (int i = 0; i < DecidedFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h5000 + 32'(8 * i), {8{8'(i + 64)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + i);
+    end
+
+    // Inject at a negative edge, when the buffer passes one op on and takes the next
+    wrong_at = -1;
+    freeze_at = -1;
+    injected = 1'b0;
+    for (int i = 0; i < 20 * DecidedFaultOps; i++) begin
+      @(negedge clk);
+      if (!injected && u_dut.op_valid_q && u_dut.op_ready && u_dut.decision_a.execute &&
+          u_dut.exec_in_ready && tx_log.size() >= 1) begin
+        fault_decided = u_dut.u_decided.out_data_q;
+        force u_dut.u_decided.out_data_q = fault_decided;
+        injected = 1'b1;
+      end else if (injected) begin
+        release u_dut.u_decided.out_data_q;
+      end
+      @(posedge clk);
+      if (wrong_at < 0 && tx.valid && tx_log.size() < DecidedFaultOps &&
+          tx.req.data != ops[tx_log.size()].data) begin
+        wrong_at = cycle;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.u_decided.out_data_q;
+
+    // Report and judge
+    $display("  decided_hold: wrong request at %0d, freeze at +%0d, %0d requests", wrong_at,
+             freeze_at - wrong_at, tx_log.size());
+    if (!injected || wrong_at < 0) begin
+      fail("decided_hold: the fault was not injected or offered no wrong request");
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail("decided_hold: no freeze within three cycles of the wrong request");
+    end
+    foreach (tx_log[i]) begin
+      if (tx_log[i].req.data != ops[i].data &&
+          (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("decided_hold: wrong request %0d could leave before the freeze", i));
+      end
+    end
+  endtask
+
   initial begin
     longint  start;
     longint  latency;
@@ -1256,6 +1319,16 @@ module tb_pio_voter;
     // The first core's timer moved ahead
     if ($test$plusargs("fault=timer")) begin
       timer_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A stale op shown again by the buffer of decided ops
+    if ($test$plusargs("fault=decided_hold")) begin
+      decided_fault();
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");
