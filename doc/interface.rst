@@ -1172,8 +1172,10 @@ register toggles every cycle, and every pair is inverted on both rails in odd
 cycles before it enters a tree, so each input of each tree sees both code
 words while its data is steady. The output word of a two-rail tree is the XOR
 of its input pairs' values, plus a constant. Each tree therefore takes an odd
-number of inverted pairs, with one more pair from the phase register and a
-second, inverted phase register where the count is even. Its output word then
+number of inverted pairs. A pair from the phase register and a second,
+inverted phase register is added where the count is even, and two such pairs
+of opposite value where it is odd, so that both phase registers are checked
+in every tree. Its output word then
 changes with the phase in every cycle in which the XOR of its input values is
 steady, and takes both code words during normal traffic whatever the data.
 The self-check flags non-code words only, as before, and does not predict the
