@@ -1170,7 +1170,10 @@ A checker whose output is stuck would hide the next fault, so every two-rail
 tree and every parity check is exercised during normal traffic. A phase
 register toggles every cycle, and every pair is inverted on both rails in odd
 cycles before it enters a tree, so each input of each tree sees both code
-words while its data is steady. The output word of a two-rail tree is the XOR
+words while its data is steady. The state tree and the request trees of the
+execution stage, which take thousands of pairs, follow a slow phase instead,
+which toggles every 64 cycles, to keep their switching down. Each of its two
+registers is toggled by a counter of its own. The output word of a two-rail tree is the XOR
 of its input pairs' values, plus a constant. Each tree therefore takes an odd
 number of inverted pairs. A pair from the phase register and a second,
 inverted phase register is added where the count is even, and two such pairs
