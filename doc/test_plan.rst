@@ -1575,6 +1575,23 @@ named. The fault-injection tests are:
      - ``qtm_pio_majority_checker``
      - a wrong leader FIFO read in the first control copy makes the voter
        execute an op that no slice presented, before self-check halts it
+   * - ``pio_voter_fault_entry_write``
+     - ``qtm_pio_majority_checker``
+     - the op of a leader write in the second generation goes to the wrong
+       FIFO entry, so the head read finds the op of the last generation
+       under a good op number. The folded parity must freeze the hub within
+       three cycles of the decision
+   * - ``pio_voter_fault_exec_load``
+     - ``qtm_pio_voter_checker``
+     - the first execution copy loads the next op while its request waits
+       for the transmit side, so both of its request registers change
+       together. The comparison with the second copy must freeze the hub
+       within three cycles
+   * - ``pio_voter_fault_stage_hold``
+     - ``qtm_pio_majority_checker``
+     - in simplex, slice 0's input stage keeps its old op while it loads the
+       next one, and all ops share one parity. The toggle of the second
+       stage must freeze the hub within three cycles of the decision
 
 The fault-injection tests pass in the simulator only. In Verilator the
 scope given to ``$assertoff`` is ignored, and a run whose assertions fail
@@ -1641,6 +1658,27 @@ Rows M69 to M72 give self-check its second row and put one row in each of the
 voter's, the join logic's and self-check's checker modules. M71 is run
 against ``top_join_fail_commit_first``, because the voter's unit testbench
 does not contain the join logic.
+
+Rows M73 to M79 weaken one check each of the voter's self-check redesign,
+and each is killed by its fault test: the head's folded parity check (M73,
+``pio_voter_fault_entry_write``), the pair of the two execution copies'
+requests (M74, ``pio_voter_fault_exec_load``), the toggle pair of the op
+stage (M75, ``pio_voter_fault_stage_hold``), the timer pairs (M76,
+``pio_voter_fault_timer``), the toggle pair of the buffer of decided ops
+(M77, ``pio_voter_fault_decided_hold``), and the phase inversion of the state
+tree and the phase pair of the compare tree (M78 and M79,
+``pio_voter_fault_tree_stuck``). These three tests are not of the ``fires``
+kind, because no bound checker sees a wrong deadline, a stale decided op or
+a stuck tree rail. Each judges its own case. ``pio_voter_fault_timer`` moves
+the first core's timer ahead while slice 2 lags within the skew limit and
+requires a freeze within three cycles and before any vote-out.
+``pio_voter_fault_decided_hold`` keeps the old op in the buffer of decided
+ops while it loads the next and requires a freeze within three cycles of the
+wrong request. ``pio_voter_fault_tree_stuck`` holds one output rail of each
+of the voter's three trees, and one input rail of the state tree, at its
+present value during fault-free traffic, and requires a freeze within three
+cycles, or within one period of the slow phase plus three for the state
+tree. Each row was run alone with ``run_mutants.py``.
 
 Rows are still to be drawn for the transmitters' queue, response and replay
 arbiter checkers.

@@ -7,6 +7,8 @@ module qtm_pio_exec
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic phase_i,
+    input logic phase_n_i,
     input logic [TimerWidth-1:0] read_timeout_i,
     input logic op_valid_i,
     // The ID is answered by the slice port
@@ -46,6 +48,7 @@ module qtm_pio_exec
   localparam int unsigned LaneWidth = $clog2(PioStrbWidth);
   localparam logic [1:0] RailGood = 2'b01;
   localparam int unsigned RequestPairs = $bits(tx_req_t) + 3;
+  localparam int unsigned RequestTreePairs = RequestPairs + 1 + (RequestPairs % 2);
 
   exec_state_e state_q;
   exec_state_e state_d;
@@ -55,6 +58,7 @@ module qtm_pio_exec
   tx_req_t req_check_q;
   tx_req_t req_check_d;
   logic [RequestPairs-1:0][1:0] request_pairs;
+  logic [RequestTreePairs-1:0][1:0] request_rails;
   logic request_held;
   logic send_q;
   logic local_req_q;
@@ -398,10 +402,22 @@ module qtm_pio_exec
     request_pairs[$bits(tx_req_t)+2] = {rdval_op.valid, !(rst_ni && push_q)};
   end
 
+  // Invert the pairs in odd cycles and add one or two phase pairs, so that
+  // the tree's output changes with the phase while its data is steady
+  always_comb begin
+    for (int unsigned i = 0; i < RequestPairs; i++) begin
+      request_rails[i] = request_pairs[i] ^ {2{phase_i}};
+    end
+    request_rails[RequestPairs] = {phase_i, phase_n_i};
+    if (RequestTreePairs > RequestPairs + 1) begin
+      request_rails[RequestTreePairs-1] = {phase_n_i, phase_i};
+    end
+  end
+
   qtm_tworail_tree #(
-      .Num(RequestPairs)
+      .Num(RequestTreePairs)
   ) u_request_tree (
-      .rails_i(request_pairs),
+      .rails_i(request_rails),
       .z_o    (request_z_o)
   );
 

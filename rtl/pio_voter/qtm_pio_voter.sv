@@ -47,8 +47,21 @@ module qtm_pio_voter
   localparam int unsigned DecidedPairs = 3;
   localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs +
       ExecPairs + StagePairs + DecidedPairs;
+  localparam int unsigned StateTreePairs = StatePairs + 1 + (StatePairs % 2);
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
+
+  // Each tree takes an odd number of pairs that follow the phase, adding one
+  // or two pairs from the phase registers, so that its output changes with
+  // the phase while its data is steady
+  localparam int unsigned PhasePairs = 2;
+
+  // The state and request trees follow a slow phase, which toggles every
+  // 2^SlowPhaseWidth cycles, to keep their thousands of pairs from switching
+  // in every cycle
+  localparam int unsigned SlowPhaseWidth = 6;
+  localparam int unsigned CompareTreePairs = CompareBits + 1 + (CompareBits % 2);
+  localparam int unsigned DecisionTreePairs = DecisionWidth + 1 + (DecisionWidth % 2);
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [ReadTagWidth-1:0] tag_t;
@@ -252,6 +265,16 @@ module qtm_pio_voter
   logic fatal_q;
   logic fatal_clear_q;
   logic phase_q;
+  logic phase_n_q;
+  logic [PhasePairs-1:0][1:0] phase_pairs;
+  logic [SlowPhaseWidth-1:0] slow_count_q;
+  logic [SlowPhaseWidth-1:0] slow_count_n_q;
+  logic slow_phase_q;
+  logic slow_phase_n_q;
+  logic [PhasePairs-1:0][1:0] slow_phase_pairs;
+  logic [CompareTreePairs-1:0][1:0] compare_rails;
+  logic [DecisionTreePairs-1:0][1:0] decision_rails;
+  logic [StateTreePairs-1:0][1:0] state_rails;
 
   // Gather the slice ports
   assign port_valid[0] = slice0_op.valid;
@@ -634,6 +657,8 @@ module qtm_pio_voter
   qtm_pio_exec u_exec (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .phase_i       (slow_phase_q),
+      .phase_n_i     (slow_phase_n_q),
       .read_timeout_i(cfg_i.pio_read_timeout),
       .op_valid_i    (op_valid_q),
       .op_i          (exec_out.op),
@@ -671,6 +696,8 @@ module qtm_pio_voter
   qtm_pio_exec u_exec_b (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .phase_i       (slow_phase_q),
+      .phase_n_i     (slow_phase_n_q),
       .read_timeout_i(cfg_i.pio_read_timeout),
       .op_valid_i    (op_valid_b),
       .op_i          (exec_out.op),
@@ -704,7 +731,11 @@ module qtm_pio_voter
     local_reg.req_strb
   };
   assign local_fields_b = {
-    local_b.req_write, local_b.req_addr, local_b.req_wdata, local_b.req_slice_wdata, local_b.req_strb
+    local_b.req_write,
+    local_b.req_addr,
+    local_b.req_wdata,
+    local_b.req_slice_wdata,
+    local_b.req_strb
   };
   assign exec_evt_fields_a = {exec_evt_code, exec_evt_info};
   assign exec_evt_fields_b = {exec_evt_code_b, exec_evt_info_b};
@@ -864,6 +895,7 @@ module qtm_pio_voter
       fatal_q          <= 1'b0;
       fatal_clear_q    <= 1'b1;
       phase_q          <= 1'b0;
+      phase_n_q        <= 1'b1;
       control_parity_q <= 1'b1;
     end else begin
       compare_pairs_q  <= compare_pairs_d ^ {CompareBits{{2{phase_q}}}};
@@ -872,6 +904,7 @@ module qtm_pio_voter
       fatal_q          <= fatal_d;
       fatal_clear_q    <= !fatal_d;
       phase_q          <= !phase_q;
+      phase_n_q        <= !phase_n_q;
       control_parity_q <= ^state_d_a;
     end
   end
@@ -944,24 +977,70 @@ module qtm_pio_voter
     end
   end
 
+  // Add the phase pairs to every tree. The compare and decision pairs follow
+  // the phase from their registers, and the state pairs are inverted here
+  // while the slow phase is high.
+  assign phase_pairs[0] = {phase_q, phase_n_q};
+  assign phase_pairs[1] = {phase_n_q, phase_q};
+  assign slow_phase_pairs[0] = {slow_phase_q, slow_phase_n_q};
+  assign slow_phase_pairs[1] = {slow_phase_n_q, slow_phase_q};
+
+  // Count the slow phase twice, so that a stuck counter shows on its pair
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slow_count_q   <= '0;
+      slow_count_n_q <= '0;
+      slow_phase_q   <= 1'b0;
+      slow_phase_n_q <= 1'b1;
+    end else begin
+      slow_count_q   <= slow_count_q + SlowPhaseWidth'(1);
+      slow_count_n_q <= slow_count_n_q + SlowPhaseWidth'(1);
+      if (slow_count_q == '1) begin
+        slow_phase_q <= !slow_phase_q;
+      end
+      if (slow_count_n_q == '1) begin
+        slow_phase_n_q <= !slow_phase_n_q;
+      end
+    end
+  end
+
+  always_comb begin
+    compare_rails = '0;
+    compare_rails[CompareBits-1:0] = compare_pairs_q;
+    for (int unsigned i = CompareBits; i < CompareTreePairs; i++) begin
+      compare_rails[i] = phase_pairs[i-CompareBits];
+    end
+    decision_rails = '0;
+    decision_rails[DecisionWidth-1:0] = decision_pairs;
+    for (int unsigned i = DecisionWidth; i < DecisionTreePairs; i++) begin
+      decision_rails[i] = phase_pairs[i-DecisionWidth];
+    end
+    for (int unsigned i = 0; i < StatePairs; i++) begin
+      state_rails[i] = state_pairs[i] ^ {2{slow_phase_q}};
+    end
+    for (int unsigned i = StatePairs; i < StateTreePairs; i++) begin
+      state_rails[i] = slow_phase_pairs[i-StatePairs];
+    end
+  end
+
   qtm_tworail_tree #(
-      .Num(CompareBits)
+      .Num(CompareTreePairs)
   ) u_compare_tree (
-      .rails_i(compare_pairs_q),
+      .rails_i(compare_rails),
       .z_o    (compare_z)
   );
 
   qtm_tworail_tree #(
-      .Num(DecisionWidth)
+      .Num(DecisionTreePairs)
   ) u_decision_tree (
-      .rails_i(decision_pairs),
+      .rails_i(decision_rails),
       .z_o    (decision_z)
   );
 
   qtm_tworail_tree #(
-      .Num(StatePairs)
+      .Num(StateTreePairs)
   ) u_state_tree (
-      .rails_i(state_pairs),
+      .rails_i(state_rails),
       .z_o    (state_z)
   );
 

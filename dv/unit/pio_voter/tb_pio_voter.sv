@@ -1239,6 +1239,80 @@ module tb_pio_voter;
     end
   endtask
 
+  // Hold one rail of a two-rail tree's output, or of an input, at its
+  // present value during fault-free traffic, and check that the tree, whose
+  // pairs follow the phase, shows a non-code word that freezes the hub within
+  // three cycles, or within one period of the slow phase for the state tree
+  localparam int unsigned TreeFaultOps = 4;
+  localparam int unsigned SlowPhaseCycles = 64;
+
+  // The pair of the halted bit, which stays low in fault-free traffic
+  localparam int unsigned StateHaltedPair = OpNumWidth + 1 + 2 * NumSlices;
+
+  logic fault_rail;
+
+  task automatic tree_fault(input int tree);
+    pio_op_t ops[TreeFaultOps];
+    longint forced_at;
+    longint freeze_at;
+    int limit;
+
+    // The state tree follows the slow phase
+    limit = (tree >= 2) ? SlowPhaseCycles + 3 : 3;
+    start_case($sformatf("fault_tree_stuck_%0d", tree), 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    for (int i = 0; i < TreeFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h6000 + 32'(8 * i), {8{8'(i + 80)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + 4 * i);
+    end
+
+    // Inject at a negative edge, once the first op has been decided
+    forced_at = -1;
+    freeze_at = -1;
+    for (int i = 0; i < 40 * TreeFaultOps; i++) begin
+      @(negedge clk);
+      if (forced_at < 0 && tx_log.size() >= 1) begin
+        case (tree)
+          0: begin
+            fault_rail = u_dut.compare_z[0];
+            force u_dut.compare_z[0] = fault_rail;
+          end
+          1: begin
+            fault_rail = u_dut.decision_z[0];
+            force u_dut.decision_z[0] = fault_rail;
+          end
+          2: begin
+            fault_rail = u_dut.state_z[0];
+            force u_dut.state_z[0] = fault_rail;
+          end
+          default: begin
+            // An input rail of the state tree whose pair holds a steady value
+            fault_rail = u_dut.state_rails[StateHaltedPair][0];
+            force u_dut.state_rails[StateHaltedPair][0] = fault_rail;
+          end
+        endcase
+        forced_at = cycle;
+      end
+      @(posedge clk);
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.compare_z[0];
+    release u_dut.decision_z[0];
+    release u_dut.state_z[0];
+    release u_dut.state_rails[StateHaltedPair][0];
+
+    // Report and judge
+    $display("  tree %0d: rail held at %0d, freeze at +%0d", tree, forced_at,
+             freeze_at - forced_at);
+    if (forced_at < 0) begin
+      fail($sformatf("tree %0d: the fault was not injected", tree));
+    end else if (freeze_at < 0 || freeze_at - forced_at > limit) begin
+      fail($sformatf("tree %0d: no freeze within %0d cycles of the stuck rail", tree, limit));
+    end
+  endtask
+
   initial begin
     longint  start;
     longint  latency;
@@ -1329,6 +1403,18 @@ module tb_pio_voter;
     // A stale op shown again by the buffer of decided ops
     if ($test$plusargs("fault=decided_hold")) begin
       decided_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // One rail of each voter tree's output stuck during fault-free traffic
+    if ($test$plusargs("fault=tree_stuck")) begin
+      for (int tree = 0; tree <= VoterRails; tree++) begin
+        tree_fault(tree);
+      end
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");
