@@ -41,12 +41,11 @@ Targets
        synth`` does not, and gave 60,943 µm² for the hub before placement
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
-     - missed: 92.2% masked or flagged (±0.6% at 95% confidence) in an
-       evenly spaced sample of 8,191 of the 206,265 collapsed faults, by
-       ``make faultsim FAULTSIM_ARGS="--limit 8191"``, after two rounds of
-       checks added to the voter (88.5% after the first, 74.3% before). The
-       run of every collapsed fault has not been made. See *Voter and
-       self-check*
+     - missed: 93.8% masked or flagged (±0.5% at 95% confidence) in an
+       evenly spaced sample of 8,191 of the 246,321 collapsed faults, by
+       ``make faultsim FAULTSIM_ARGS="--limit 8191"``, after the first two
+       parts of the voter's self-check redesign (92.2% before it). The run of
+       every collapsed fault has not been made. See *Voter and self-check*
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
      - partly run. The hub is laid out unit by unit. ``make pnr`` took
@@ -336,8 +335,10 @@ on an evenly spaced sample of 8,191 collapsed stuck-at faults of the
 synthesized voter and its self-check, counted with their share of the faults
 on logic that reaches no output. It was run on the design before any fault
 was closed, after the first round of changes (the head entry's parity checked
-at the decision, parity on the rendezvous data and on the register access)
-and after the second (every other check of the table):
+at the decision, parity on the rendezvous data and on the register access),
+after the second (the checks added part by part), and after the first two
+parts of the redesign (the op number folded into the leader FIFO's parity,
+and the execution stage in two copies):
 
 .. list-table::
    :header-rows: 1
@@ -371,57 +372,83 @@ and after the second (every other check of the table):
      - 236
      - 50
      - 92.2% of 8,241 (±0.6%)
+   * - redesign, two parts
+     - 1,280
+     - 6,447
+     - 237
+     - 227
+     - 50
+     - 93.8% of 8,241 (±0.5%)
 
 "Untested" counts faults that the stimulus never drove to their faulty
 value, and both it and "no output" count as escaped. The target of 99% is
-missed. The three samples are not the same faults, because the netlist grew
-from 189,529 collapsed faults to 193,256 and then 206,265, and the second
-round's stimulus holds one more unit case (``invalid_write_data``). The
-fault simulation of the two rounds' samples took 15 and 17 minutes on two
-processes of a loaded machine, after synthesis and the recording, and the
-run of every collapsed fault has not been made.
+missed. The samples are not the same faults, because the netlist grew from
+189,529 collapsed faults to 193,256, 206,265 and then 246,321, and the second
+round's stimulus holds one more unit case (``invalid_write_data``). The fault
+simulation of the last sample took 16 minutes on two processes of a loaded
+machine, after synthesis and the recording, and the run of every collapsed
+fault has not been made.
 
-Each escaped fault of the second round is charged to every group of outputs
-that it changed without a freeze within the margin, so one fault can count in
+The later parts of the redesign are in the RTL but have not been measured:
+the second op stage control with its toggle bit, the second timers, the
+second control of the buffer of decided ops, and the phase pairs of the
+voter's two-rail trees. These parts of *Voter self-checks* are not built:
+
+* the checked inputs (two op valid lines from each slice port, the live and
+  probation masks on two-rail pairs from membership, parity on the
+  configuration fields, and two ready lines from each consumer of the
+  execution stage)
+* the checked outputs, with their check modules in the consumers (the
+  destination table, the register block, the replicator and the slice port,
+  membership and the join logic) and in the fault simulation boundary
+* the stored phase bit beside every stored parity, so that the parity
+  checks are exercised, and the second tree of parities that arrive
+  without a phase.
+
+Each escaped fault of the last run is charged to every group of outputs that
+it changed without a freeze within the margin, so one fault can count in
 several:
 
 ============================================  ======
 Outputs changed                               Faults
 ============================================  ======
-decided ops shown to the join logic           179
-requests to the transmitters                  152
-events                                        127
-read values to the slices                     106
-vote-outs and halt requests                   67
-hub register accesses                         57
-slice op handshakes                           31
-a freeze that the fault-free voter raised     25
+decided ops shown to the join logic           147
+requests to the transmitters                  97
+events                                        57
+vote-outs and halt requests                   48
+hub register accesses                         42
+slice op handshakes                           37
+read values to the slices                     33
+a freeze that the fault-free voter raised     28
 ============================================  ======
 
 By the register or output that the faulty line reaches first
-(``build/faultsim/escaped_classes.txt``), most escaped faults of the second
-round lie in:
+(``build/faultsim/escaped_classes.txt``), most escaped faults of the last run
+lie in:
 
-* the leader FIFO entries and their write path (90 escaped, 33 untested)
-  and the decided op at the port to the join logic (28 escaped, 13
-  untested). Checking the head entry's parity at the decision brought the
-  first group down from 681 escaped faults before the changes to 103 in the
-  first round. The remaining ones have not been traced one by one.
-* the execution stage's read path: the read value (21), the request register
-  (15 and 4 in its copy), the response timer (11), the source of dropped
-  responses (11), the sequence and tag of the read (9) and the allocation
-  counters (8). These have one copy, except the request register.
-* the slice op stage registers (22 escaped, 8 untested) and the voter's
-  timers (``now_q`` 10, the deadline base 6).
-* the output lines past their last check: the per-slice register data (13),
-  the request (10), the read value (9) and the register data (5).
-* latent faults in the checkers: the compare rail registers (47 untested and
-  9 escaped), both cores' state (44 untested), the logic ahead of the
-  inverted fatal register (18 untested) and the self-check's rail registers
-  (9 untested). The compare and decision rail registers were given a phase
-  that toggles every cycle in the second round, and the compare group only
-  went from 61 untested and 10 escaped to 47 and 9, so most of it lies in
-  the logic ahead of those registers. It has not been traced further.
+* the leader FIFO entries and their write path (99 escaped, 16 untested),
+  the deadline entries (7 escaped, 10 untested) and the decided op at the
+  port to the join logic (17 escaped, 12 untested). The fold of the op
+  number did not lower the first group, so most of it is not a wrong entry.
+  It has not been traced one by one. A buffer of the entry select that
+  drives only part of an entry, with op numbers that differ in an even
+  number of bits, also escapes by reasoning.
+* the slice op stage registers (18 escaped in the output register, 4 and 4
+  in the skid register and its valid). The second stage control and its
+  toggle were added after this run.
+* the voter's timers (``now_q`` 6, the deadline base 5), before their second
+  copies were added.
+* the output lines past their last check: the per-slice register data (8),
+  the request (7) and the register data (4), which wait for the checks at
+  the consumers.
+* latent faults in the checkers: the compare rail registers (43 untested),
+  both cores' state (42 untested), the logic ahead of the inverted fatal
+  register (16 untested and 8 escaped) and the self-check's rail registers
+  (26 untested). The phase pairs of the trees were added after this run.
+
+The single-copy parts of the execution stage (response timer, source of
+dropped responses, sequence and tag of the read, allocation counters) no
+longer appear among the escaped groups.
 
 The margin of the transmit path (6 cycles from a request handshake to the
 first beat) is applied to every output, also to the join, the vote-out, the
@@ -431,14 +458,10 @@ stopped in time.
 
 These weaknesses, found by reading the design, are still open:
 
-* faults in inputs that both cores share (the stage valid bits, the live and
-  probation masks, the configuration and the execution ready). Most give a
-  wrong vote-out. In simplex a stuck valid bit can run an op twice.
-* faults in the execution state machine other than those on the offering
-  states, and in its response matching (sequence, tag, timer), which have a
-  single copy. They can fail a read or answer it with the wrong response.
-* latent faults inside the two-rail trees and the parity trees, such as a
-  tree output stuck at a good code, which show nothing alone.
+* faults in inputs that both cores share (the live and probation masks, the
+  configuration and the join hold). Most give a wrong vote-out.
+* latent faults inside the parity checks, whose output stays at "no error"
+  during normal traffic.
 
 When the dissent register is busy with one op, a second disagreeing copy of
 another op is recorded without its data, so a later majority on it halts the
