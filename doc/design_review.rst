@@ -681,7 +681,8 @@ issues*. The model runs are those reported in *Protocol models*.
      - Each tree takes an odd number of inverted pairs, adding a pair from
        two phase registers where needed, and the self-check flags non-code
        words only, without predicting the word.
-     - Not yet written
+     - ``pio_voter_fault_tree_stuck``, and the voter, self-check and top
+       tests, which fail on any non-code word without a fault
    * - 61
      - Folding the phase into a stored parity either halts when the word is
        checked an odd number of cycles after its write, or cancels out and
