@@ -1010,11 +1010,26 @@ replicator, slice port, APB.
 Voter self-checks
 ~~~~~~~~~~~~~~~~~
 
-The voter halts the hub rather than let a wrong op leave when one of its own
-gates or registers is stuck. Each part is either built twice and compared on
-two-rail pairs, or carries parity that is checked where its value is used.
-Every check feeds the self-check, which freezes the fabric outputs as
-described in `Halt`_.
+The voter halts the hub rather than let a wrong op, packet request, register
+access, read value, vote-out or event leave when one of its own gates or
+registers is stuck. Every register and gate of the voter belongs to one of
+three kinds:
+
+* a part built twice, whose copies are compared on two-rail pairs
+* a data path that carries a code (parity or a second copy), which is checked
+  downstream of the last point where the path can be corrupted, at the latest
+  by the unit that uses the value
+* a checker, which sees both code words on each of its inputs during normal
+  traffic.
+
+Every check feeds the self-check, which freezes the fabric outputs within two
+cycles as described in `Halt`_. A unit that finds a bad code on a voter output
+discards the value instead of acting on it, and raises the self-check in the
+same cycle. No check adds a cycle to the op path, so the latency of
+`Limits`_ stands.
+
+Parts and their checks
+^^^^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -1022,37 +1037,200 @@ described in `Halt`_.
 
    * - Part
      - Check
-   * - control state, leader choice, FIFO read select, op number
-     - second control core, compared on two-rail pairs
-   * - leader FIFO entries, dissent copy, buffer of decided ops
-     - the op's parity from the slice port, checked at the comparison, at the
-       decision (before the join logic sees the op) and at execution
+   * - control core (state, leader choice, FIFO read select, op numbers,
+       dissent and rendezvous bookkeeping, decision)
+     - second core, compared on two-rail pairs
+   * - comparison of each waiting copy
+     - two comparators, compared on the compare rail registers
+   * - op stage of each slice (valid and the two entries)
+     - a second stage for the second core, which holds only the op's parity
+       and a bit that toggles with every op taken. Both stages' valid and
+       ready, and the toggle and parity of the op shown, are compared on
+       pairs, so a stage that shows an old op again fails the check
+   * - leader FIFO entries, deadline entries
+     - the entry's op number stored with the op and compared with the
+       reading core's op number, and parity folded with the op number,
+       checked at the comparison, at the decision and at the execution (see
+       `Leader FIFO code`_)
+   * - dissent copy
+     - its op number, compared at the decision, and parity folded with the
+       op number, checked at the comparison and at the decision
+   * - timers (``now`` and the deadline base)
+     - two copies, one per core. Each core's deadline comparison reads its
+       own copy
+   * - decided op at the join port
+     - the op's parity, unfolded at the decision with the second core's
+       head number, travels with the op, and the join logic checks it where
+       it compares the op. The decided flag goes on a pair from both cores
+   * - buffer of decided ops
+     - the op's parity, checked at execution. A second copy of the buffer's
+       control holds a bit that toggles with every decided op. Both copies'
+       valid and ready, and the toggle of the op shown, are compared on
+       pairs. The first copy drives the op, the second copy's valid goes to
+       the second execution copy and its ready to the second core
    * - rendezvous data
      - parity per slice from its capture to the register write. The choice
        of each slice's data is made by both cores and compared
-   * - register access
-     - parity over the write flag, offset, data and strobes, checked while
-       the access is offered
-   * - read value
-     - parity predicted from the response bytes, checked while the value is
-       offered, and parity of the access size
-   * - packet request
-     - two request builders, compared while the request is offered
-   * - request, register access and read value valids
-     - compared with flags of their own decoded from the next state
-   * - vote-out, reason, halt request, event, decided flag, slice readies
-     - second copy built from the second core, compared with the port
+   * - execution stage (state, request register, allocation counters, read
+       sequence and tag, response matching, response timer, dropped response
+       count and source, read value, register access, event slot)
+     - second copy, which takes the same inputs through its own input
+       registers. Every register of both copies is compared on two-rail pairs
+   * - output registers (vote-out, reason, halt request, event)
+     - second copy from the second core, sent with the output (see
+       `Checked outputs`_)
    * - fatal flag
      - held twice, the second copy inverted and shown on a two-rail pair
-   * - compare and decision rail registers
-     - a phase that toggles every cycle, so a stuck register shows as a
-       non-code word
    * - self-check halt
      - two registers of opposite sense, either of which freezes the hub
 
-The inputs that both cores share (the stage valid bits, the live and
-probation masks, the configuration, the execution ready and the deadline
-comparison) are not checked inside the voter.
+Leader FIFO code
+^^^^^^^^^^^^^^^^
+
+An op number has four index bits and a generation bit, which changes each
+time the index wraps. When the leader's copy is written to entry *i* with op
+number *n*, the entry stores the op, its deadline, the op number *n* itself,
+and the op's parity and the deadline's parity, each XOR the parity of *n*.
+All of them are written through the same entry select. A read for op number
+*m*, the op number of the second core (the slice's done count for a
+comparison, the head for the decision), checks:
+
+* the stored op number against *m*, on two-rail pairs. A whole entry written
+  to the wrong place, or read from the wrong place, fails here whatever the
+  number of bits in which *n* and *m* differ.
+* the op and its stored parity XOR the parity of *m*. A single wrong bit of
+  the op fails here, and so does a write that never happens, because the
+  entry then holds the op of the last generation, whose number differs from
+  *m* in the generation bit alone.
+
+A fault in a buffer of the entry select that drives only part of an entry
+misdirects that part alone. The parity shows it when the misdirected bits
+change the op's parity, and the fold when *n* and *m* differ in an odd number
+of bits. The other cases escape, and are counted in the known issues. The
+dissent copy stores and checks its op number the same way.
+
+Checked inputs
+^^^^^^^^^^^^^^
+
+The voter checks every input that both cores use. A fault in the source or
+on the line shows as a bad code at the voter. The voter's check of the
+configuration fields is registered, so it reaches the self-check one cycle
+after the register block's own check of the same stored parity. After an
+injected parity error, ``HALT_CAUSE`` and ``HALT_INFO`` therefore hold the
+register block's report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Input
+     - Source
+     - Code
+   * - op valid of each slice
+     - slice port
+     - two valid lines from two registers. Each core reads its own, and the
+       pair is compared
+   * - op and its parity
+     - slice port
+     - parity, checked at the op stage output and after each storage
+   * - live and probation masks
+     - membership
+     - the masks and their complements from two registers, on two-rail pairs.
+       The first core reads the masks, the second the complements
+   * - enable, allow-simplex, skew limit, PIO read timeout
+     - register block
+     - parity per field, checked every cycle
+   * - hub halt, join hold
+     - self-check, join logic
+     - on a pair. Each core reads its own line
+   * - execution ready (request, register access and read value readies)
+     - transmit side, register block, replicator
+     - two ready lines from the consumer. Each copy of the execution stage
+       reads its own
+   * - read responses and failures, allocation results
+     - receive side, transmit side
+     - parity from the source, checked in each copy of the execution stage
+
+Checked outputs
+^^^^^^^^^^^^^^^
+
+Every output carries its code to the unit that takes it, and that unit checks
+it at its input port, before any register of its own, so no line lies
+between the voter's output and the check. The valid of each output goes on a
+pair from both copies. A consumer that finds a bad code raises a fatal input
+of the self-check of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Output
+     - Code
+     - Checked in
+   * - packet request
+     - parity over the request, valid on a pair
+     - destination table, as the request is written, and the transmitter
+       before the first beat
+   * - register access
+     - parity over the write flag, offset, data and strobes, parity of each
+       slice's data, valid on a pair
+     - register block, before the access is applied
+   * - read value
+     - parity over the value, the error flag and the length, valid on a pair
+     - replicator, as the entry is appended. The queue carries the voter's
+       parity unchanged, and the slice port checks it again before the R
+       response is driven
+   * - vote-out, reason, halt request
+     - second copy from the second core, on two-rail pairs
+     - membership, before the masks change
+   * - event
+     - second copy from the second core, on two-rail pairs
+     - register block, before the event is logged or queued
+   * - decided op and flag
+     - folded parity, flag on a pair
+     - join logic
+   * - op ready of each slice
+     - second copy from the second core, on a pair
+     - slice port, before the op is popped
+
+Each consumer check is a small check module, which the consumer
+instantiates at its input. The fault simulation boundary holds the same
+modules, fed from the voter's outputs and given the phase, so their gates are
+in the fault list, and a flag counts only where one of them raises it.
+
+Checker trees
+^^^^^^^^^^^^^
+
+A checker whose output is stuck would hide the next fault, so every two-rail
+tree and every parity check is exercised during normal traffic. A phase
+register toggles every cycle, and every pair is inverted on both rails in odd
+cycles before it enters a tree, so each input of each tree sees both code
+words while its data is steady. The state tree and the request trees of the
+execution stage, which take thousands of pairs, follow a slow phase instead,
+which toggles every 64 cycles, to keep their switching down. Each of its two
+registers is toggled by a counter of its own. The output word of a two-rail tree is the XOR
+of its input pairs' values, plus a constant. Each tree therefore takes an odd
+number of inverted pairs. A pair from the phase register and a second,
+inverted phase register is added where the count is even, and two such pairs
+of opposite value where it is odd, so that both phase registers are checked
+in every tree. Its output word then
+changes with the phase in every cycle in which the XOR of its input values is
+steady, and takes both code words during normal traffic whatever the data.
+The self-check flags non-code words only, as before, and does not predict the
+output word. A single stuck rail in a tree, its output included, therefore
+gives a non-code word.
+
+A stored parity is written folded with the phase of its write, and that
+phase is stored beside it in one more bit. The check's output equals the
+stored phase for a good word, and the two go into a tree as a pair, inverted
+in odd cycles like every other pair, so the output of the parity tree takes
+both values during normal traffic. A parity that arrives from another unit
+without a phase is checked by two trees, whose outputs are compared on a
+pair.
+
+The new checks report as the present ones do. A non-code pair gives
+``EVT_TWORAIL`` and the voter's fatal flag gives ``EVT_PARITY_FATAL``, both
+with the self-check's information word.
 
 
 Outbound operations

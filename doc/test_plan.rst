@@ -1704,6 +1704,23 @@ the run must also exit 1. The fault-injection tests are:
      - ``qtm_pio_majority_checker``
      - a wrong leader FIFO read in the first control copy makes the voter
        execute an op that no slice presented, before self-check halts it
+   * - ``pio_voter_fault_entry_write``
+     - ``qtm_pio_majority_checker``
+     - the op of a leader write in the second generation goes to the wrong
+       FIFO entry, so the head read finds the op of the last generation
+       under a good op number. The folded parity must freeze the hub within
+       three cycles of the decision
+   * - ``pio_voter_fault_exec_load``
+     - ``qtm_pio_voter_checker``
+     - the first execution copy loads the next op while its request waits
+       for the transmit side, so both of its request registers change
+       together. The comparison with the second copy must freeze the hub
+       within three cycles
+   * - ``pio_voter_fault_stage_hold``
+     - ``qtm_pio_majority_checker``
+     - in simplex, slice 0's input stage keeps its old op while it loads the
+       next one, and all ops share one parity. The toggle of the second
+       stage must freeze the hub within three cycles of the decision
 
 No test switches assertions off by scope, because Verilator takes a
 scoped ``$assertoff`` as one without scope. A checker that a test must
@@ -1780,6 +1797,28 @@ turns the queue checker's pass check into one whose condition never holds,
 and it survived ``fabric_tx_latency``, because the design never lets a
 packet pass an older one to its own node. ``fabric_tx_fault_pass_same`` was
 added for it, and a second run killed all three.
+
+Rows M76 to M82 weaken one check each of the voter's self-check redesign,
+and each is killed by its fault test: the head's folded parity check (M76,
+``pio_voter_fault_entry_write``), the pair of the two execution copies'
+requests (M77, ``pio_voter_fault_exec_load``), the toggle pair of the op
+stage (M78, ``pio_voter_fault_stage_hold``), the timer pairs (M79,
+``pio_voter_fault_timer``), the toggle pair of the buffer of decided ops
+(M80, ``pio_voter_fault_decided_hold``), and the phase inversion of the state
+tree and the phase pair of the compare tree (M81 and M82,
+``pio_voter_fault_tree_stuck``). These three tests are not of the ``fires``
+kind, because no bound checker sees a wrong deadline, a stale decided op or
+a stuck tree rail. Each judges its own case. ``pio_voter_fault_timer`` moves
+the first core's timer ahead while slice 2 lags within the skew limit and
+requires a freeze within three cycles and before any vote-out.
+``pio_voter_fault_decided_hold`` keeps the old op in the buffer of decided
+ops while it loads the next and requires a freeze within three cycles of the
+wrong request. ``pio_voter_fault_tree_stuck`` holds one output rail of each
+of the voter's three trees, and one input rail of the state tree, at its
+present value during fault-free traffic, and requires a freeze within three
+cycles, or within one period of the slow phase plus three for the state
+tree. Each row was run alone with ``run_mutants.py``.
+
 
 What is not tested
 ------------------

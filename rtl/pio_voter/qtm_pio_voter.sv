@@ -34,10 +34,34 @@ module qtm_pio_voter
   localparam int unsigned CompareBits = 6 * NumSlices;
   localparam int unsigned ReasonWidth = $bits(vo_reason_e);
   localparam int unsigned EventWidth = $bits(evt_t);
+  localparam int unsigned ExecEventWidth = $bits(evt_code_e) + 24;
   localparam int unsigned OutputPairs = 3 * NumSlices + ReasonWidth + EventWidth + 3;
-  localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs;
+  localparam int unsigned ExecControlWidth = $bits(exec_control_t);
+  localparam int unsigned TxReqWidth = $bits(tx_req_t);
+  localparam int unsigned LocalWidth = 1 + PioLocalWidth + (NumSlices + 1) * PioDataWidth +
+      PioStrbWidth;
+  localparam int unsigned InbOpWidth = $bits(inb_op_t);
+  localparam int unsigned ExecPairs = ExecControlWidth + TxReqWidth + LocalWidth + InbOpWidth +
+      ExecEventWidth + 6;
+  localparam int unsigned StagePairs = 4 * NumSlices + 2 * TimerWidth;
+  localparam int unsigned DecidedPairs = 3;
+  localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs +
+      ExecPairs + StagePairs + DecidedPairs;
+  localparam int unsigned StateTreePairs = StatePairs + 1 + (StatePairs % 2);
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
+
+  // Each tree takes an odd number of pairs that follow the phase, adding one
+  // or two pairs from the phase registers, so that its output changes with
+  // the phase while its data is steady
+  localparam int unsigned PhasePairs = 2;
+
+  // The state and request trees follow a slow phase, which toggles every
+  // 2^SlowPhaseWidth cycles, to keep their thousands of pairs from switching
+  // in every cycle
+  localparam int unsigned SlowPhaseWidth = 6;
+  localparam int unsigned CompareTreePairs = CompareBits + 1 + (CompareBits % 2);
+  localparam int unsigned DecisionTreePairs = DecisionWidth + 1 + (DecisionWidth % 2);
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [ReadTagWidth-1:0] tag_t;
@@ -52,9 +76,19 @@ module qtm_pio_voter
   logic [NumSlices-1:0] stage_in_ready;
   logic [NumSlices-1:0] stage_valid;
   logic [NumSlices-1:0] stage_ready;
-  logic [NumSlices-1:0][OpWidth:0] stage_data;
+  logic [NumSlices-1:0][OpWidth+1:0] stage_data;
   pio_op_t [NumSlices-1:0] stage_op;
   logic [NumSlices-1:0] stage_parity;
+  logic [NumSlices-1:0] stage_toggle;
+  logic [NumSlices-1:0] stage_toggle_q;
+
+  // Second input stage, holding only the toggle and the parity of each op
+  logic [NumSlices-1:0] stage_in_valid_b;
+  logic [NumSlices-1:0] stage_in_ready_b;
+  logic [NumSlices-1:0] stage_valid_b;
+  logic [NumSlices-1:0] stage_ready_b;
+  logic [NumSlices-1:0][1:0] stage_check_b;
+  logic [StagePairs-1:0][1:0] stage_pairs;
 
   // Leader FIFO, each entry tagged with its op number
   pio_op_t entry_op_q[VoterDepth];
@@ -62,6 +96,7 @@ module qtm_pio_voter
   op_num_t entry_num_q[VoterDepth];
   time_t entry_deadline_q[VoterDepth];
   logic [VoterDepth-1:0] entry_deadline_parity_q;
+  index_t [NumSlices-1:0] entry_index;
 
   // Dissent copy
   pio_op_t dissent_op_q;
@@ -120,9 +155,13 @@ module qtm_pio_voter
   /* verilator lint_on UNUSEDSIGNAL */
   logic control_parity_q;
 
-  // Timers
+  // Timers, one copy for each core
   time_t now_q;
   time_t deadline_base_q;
+  time_t now_b_q;
+  time_t deadline_base_b_q;
+  logic [2*TimerWidth-1:0] timers_a;
+  logic [2*TimerWidth-1:0] timers_b;
   logic [NumSlices-1:0] passed;
   logic [NumSlices-1:0] passed_b;
 
@@ -140,6 +179,11 @@ module qtm_pio_voter
   logic [CompareBits-1:0][1:0] compare_pairs_d;
   logic [CompareBits-1:0][1:0] compare_pairs_q;
   logic [1:0] compare_z;
+
+  // Op numbers of the second core, folded into the FIFO parity checks
+  logic [NumSlices-1:0] done_fold_b;
+  logic head_fold_b;
+  logic dissent_fold_b;
 
   // Checks
   decision_t decision_a_q;
@@ -163,6 +207,13 @@ module qtm_pio_voter
   logic exec_in_ready;
   logic vote_ready;
   logic op_valid_q;
+  logic decided_toggle_q;
+  logic exec_out_toggle;
+  logic exec_in_ready_b;
+  logic vote_ready_b;
+  logic op_valid_b;
+  logic exec_toggle_b;
+  logic [DecidedPairs-1:0][1:0] decided_pairs;
   logic op_ready;
   logic exec_evt_valid;
   logic [23:0] exec_evt_info;
@@ -175,6 +226,26 @@ module qtm_pio_voter
   logic [1:0] request_z;
   index_t head_index;
   pio_op_t head_op;
+
+  // Second copy of the execution stage, which drives only the checks
+  qtm_tx_req_if tx_req_b ();
+  qtm_local_if local_b ();
+  qtm_inb_op_if rdval_b ();
+  exec_control_t exec_control_a;
+  exec_control_t exec_control_b;
+  logic exec_ready_b;
+  logic exec_evt_valid_b;
+  evt_code_e exec_evt_code_b;
+  logic [23:0] exec_evt_info_b;
+  logic exec_evt_ack_b;
+  logic exec_fatal_b;
+  logic exec_parity_error_b;
+  logic [1:0] request_z_b;
+  logic [LocalWidth-1:0] local_fields_a;
+  logic [LocalWidth-1:0] local_fields_b;
+  logic [ExecEventWidth-1:0] exec_evt_fields_a;
+  logic [ExecEventWidth-1:0] exec_evt_fields_b;
+  logic [ExecPairs-1:0][1:0] exec_pairs;
   logic head_parity;
   tag_t head_tag;
 
@@ -194,6 +265,16 @@ module qtm_pio_voter
   logic fatal_q;
   logic fatal_clear_q;
   logic phase_q;
+  logic phase_n_q;
+  logic [PhasePairs-1:0][1:0] phase_pairs;
+  logic [SlowPhaseWidth-1:0] slow_count_q;
+  logic [SlowPhaseWidth-1:0] slow_count_n_q;
+  logic slow_phase_q;
+  logic slow_phase_n_q;
+  logic [PhasePairs-1:0][1:0] slow_phase_pairs;
+  logic [CompareTreePairs-1:0][1:0] compare_rails;
+  logic [DecisionTreePairs-1:0][1:0] decision_rails;
+  logic [StateTreePairs-1:0][1:0] state_rails;
 
   // Gather the slice ports
   assign port_valid[0] = slice0_op.valid;
@@ -211,14 +292,24 @@ module qtm_pio_voter
     assign stage_in_valid[s] = port_valid[s] && accept;
     assign port_ready[s] = rst_ni && (live[s] ? (accept && stage_in_ready[s]) : 1'b1);
 
+    // Toggle a bit with every op taken, so that a stage that shows the wrong
+    // entry differs from the second stage
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        stage_toggle_q[s] <= 1'b0;
+      end else if (stage_in_valid[s] && stage_in_ready[s]) begin
+        stage_toggle_q[s] <= !stage_toggle_q[s];
+      end
+    end
+
     qtm_reg_slice #(
-        .Width(OpWidth + 1)
+        .Width(OpWidth + 2)
     ) u_stage (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (stage_in_valid[s]),
         .in_ready_o (stage_in_ready[s]),
-        .in_data_i  (port_data[s]),
+        .in_data_i  ({stage_toggle_q[s], port_data[s]}),
         .out_valid_o(stage_valid[s]),
         .out_ready_i(stage_ready[s]),
         .out_data_o (stage_data[s])
@@ -226,7 +317,26 @@ module qtm_pio_voter
 
     assign stage_op[s] = pio_op_t'(stage_data[s][OpWidth-1:0]);
     assign stage_parity[s] = stage_data[s][OpWidth];
+    assign stage_toggle[s] = stage_data[s][OpWidth+1];
     assign stage_ready[s] = !live_prev_q[s] || record[s];
+
+    // Run the stage's control again for the second core
+    assign stage_in_valid_b[s] = port_valid[s] && accept_b;
+    assign stage_ready_b[s] = !state_b.live_prev[s] || record_b[s];
+
+    qtm_reg_slice #(
+        .Width(2)
+    ) u_stage_b (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (stage_in_valid_b[s]),
+        .in_ready_o (stage_in_ready_b[s]),
+        .in_data_i  ({stage_toggle_q[s], port_data[s][OpWidth]}),
+        .out_valid_o(stage_valid_b[s]),
+        .out_ready_i(stage_ready_b[s]),
+        .out_data_o (stage_check_b[s])
+    );
+    assign entry_index[s] = index_t'(done_q[s]);
     assign reference_op[s] = follow_stage[s] ? leader_op : entry_op_q[index_t'(done_q[s])];
     assign reference_parity[s] = follow_stage[s] ? leader_parity :
         entry_parity_q[index_t'(done_q[s])];
@@ -277,8 +387,8 @@ module qtm_pio_voter
       .allow_simplex_i (cfg_i.allow_simplex),
       .member_live_i   (member.live),
       .probation_i     (member.probation),
-      .exec_ready_i    (vote_ready),
-      .stage_valid_i   (stage_valid),
+      .exec_ready_i    (vote_ready_b),
+      .stage_valid_i   (stage_valid_b),
       .stage_op_i      (stage_op),
       .agree_entry_i   (agree_entry_b),
       .agree_dissent_i (agree_dissent_b),
@@ -358,16 +468,18 @@ module qtm_pio_voter
     end
   end
 
-  // Write the leader's copy
+  // Write the leader's copy, its parity folded with the op number. A write
+  // to the wrong entry, a lost write or a read of the wrong entry then fails
+  // the parity check, because the op numbers differ in one bit.
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
       // Write even when held back, because the entry lies beyond the tail
       if (lead[s]) begin
-        entry_op_q[index_t'(done_q[s])]              <= stage_op[s];
-        entry_parity_q[index_t'(done_q[s])]          <= stage_parity[s];
-        entry_num_q[index_t'(done_q[s])]             <= done_q[s];
-        entry_deadline_q[index_t'(done_q[s])]        <= deadline_base_q;
-        entry_deadline_parity_q[index_t'(done_q[s])] <= ^deadline_base_q;
+        entry_op_q[entry_index[s]]              <= stage_op[s];
+        entry_parity_q[entry_index[s]]          <= stage_parity[s] ^ (^done_q[s]);
+        entry_num_q[index_t'(done_q[s])]        <= done_q[s];
+        entry_deadline_q[entry_index[s]]        <= deadline_base_q;
+        entry_deadline_parity_q[entry_index[s]] <= (^deadline_base_q) ^ (^done_q[s]);
       end
     end
   end
@@ -377,7 +489,7 @@ module qtm_pio_voter
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (allocate_early[s]) begin
         dissent_op_q     <= stage_op[s];
-        dissent_parity_q <= stage_parity[s];
+        dissent_parity_q <= stage_parity[s] ^ (^done_q[s]);
         dissent_tag_q    <= done_q[s];
       end
     end
@@ -403,7 +515,7 @@ module qtm_pio_voter
 
   // The second core reads the deadlines through its own comparison
   qtm_pio_vote_deadline u_deadline_b (
-      .now_i     (now_q),
+      .now_i     (now_b_q),
       .deadline_i(entry_deadline_q),
       .done_i    (state_b.done),
       .passed_o  (passed_b)
@@ -418,6 +530,44 @@ module qtm_pio_voter
       deadline_base_q <= now_q + time_t'(1) + cfg_i.skew_limit;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      now_b_q           <= '0;
+      deadline_base_b_q <= '0;
+    end else begin
+      now_b_q           <= now_b_q + time_t'(1);
+      deadline_base_b_q <= now_b_q + time_t'(1) + cfg_i.skew_limit;
+    end
+  end
+
+  // Pair both input stages and both timers
+  assign timers_a = {now_q, deadline_base_q};
+  assign timers_b = {now_b_q, deadline_base_b_q};
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      stage_pairs[s] = {stage_valid[s], !stage_valid_b[s]};
+      stage_pairs[NumSlices+s] = {stage_in_ready[s], !stage_in_ready_b[s]};
+      stage_pairs[2*NumSlices+s] = stage_valid[s] ?
+          {stage_toggle[s], !stage_check_b[s][1]} : RailGood;
+      stage_pairs[3*NumSlices+s] = stage_valid[s] ?
+          {stage_parity[s], !stage_check_b[s][0]} : RailGood;
+    end
+    for (int unsigned i = 0; i < 2 * TimerWidth; i++) begin
+      stage_pairs[4*NumSlices+i] = {timers_a[i], !timers_b[i]};
+    end
+  end
+
+  // Fold the second core's op numbers into the checks of FIFO reads
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      done_fold_b[s] = ^state_b.done[s];
+    end
+  end
+
+  assign head_fold_b = ^state_b.head;
+  assign dissent_fold_b = ^state_b.dissent_num;
 
   // Read the head op with its tag
   assign head_index = index_t'(head_q);
@@ -438,7 +588,7 @@ module qtm_pio_voter
   end
 
   always_comb begin
-    exec_in.parity = head_parity;
+    exec_in.parity = head_parity ^ head_fold_b;
     exec_in.op = head_op;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       exec_in.slice_data[s]   = head_op.data;
@@ -452,30 +602,63 @@ module qtm_pio_voter
 
   // Hold every decision while a committed join waits for its marker
   assign vote_ready = exec_in_ready && !join_hold_i;
+  assign vote_ready_b = exec_in_ready_b && !join_hold_i;
 
   // Show executed ops to the join logic
   assign decided_o = decision_a.execute;
   assign decided_op_o = head_op;
 
+  // Toggle a bit with every decided op, so that a buffer that shows the
+  // wrong entry differs from the second copy of its control
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      decided_toggle_q <= 1'b0;
+    end else if (decision_a.execute && exec_in_ready) begin
+      decided_toggle_q <= !decided_toggle_q;
+    end
+  end
+
   // Buffer two decided ops so that the decision never waits on a ready
   qtm_reg_slice #(
-      .Width($bits(exec_entry_t))
+      .Width($bits(exec_entry_t) + 1)
   ) u_decided (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (decision_a.execute),
       .in_ready_o (exec_in_ready),
-      .in_data_i  (exec_in),
+      .in_data_i  ({decided_toggle_q, exec_in}),
       .out_valid_o(op_valid_q),
       .out_ready_i(op_ready),
-      .out_data_o (exec_out)
+      .out_data_o ({exec_out_toggle, exec_out})
   );
+
+  // Run the buffer's control again for the second core and execution copy
+  qtm_reg_slice #(
+      .Width(1)
+  ) u_decided_b (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (decision_b.execute),
+      .in_ready_o (exec_in_ready_b),
+      .in_data_i  (decided_toggle_q),
+      .out_valid_o(op_valid_b),
+      .out_ready_i(exec_ready_b),
+      .out_data_o (exec_toggle_b)
+  );
+
+  always_comb begin
+    decided_pairs[0] = {op_valid_q, !op_valid_b};
+    decided_pairs[1] = {exec_in_ready, !exec_in_ready_b};
+    decided_pairs[2] = op_valid_q ? {exec_out_toggle, !exec_toggle_b} : RailGood;
+  end
 
   evt_code_e exec_evt_code;
 
   qtm_pio_exec u_exec (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .phase_i       (slow_phase_q),
+      .phase_n_i     (slow_phase_n_q),
       .read_timeout_i(cfg_i.pio_read_timeout),
       .op_valid_i    (op_valid_q),
       .op_i          (exec_out.op),
@@ -495,8 +678,94 @@ module qtm_pio_voter
       .evt_ack_i     (exec_evt_ack),
       .fatal_o       (exec_fatal),
       .parity_error_o(exec_parity_error),
-      .request_z_o   (request_z)
+      .request_z_o   (request_z),
+      .control_o     (exec_control_a)
   );
+
+  // Run the execution stage again on the same op and consumer inputs
+  assign tx_req_b.ready      = tx_req.ready;
+  assign tx_req_b.done_valid = tx_req.done_valid;
+  assign tx_req_b.done_seq   = tx_req.done_seq;
+  assign tx_req_b.done_tag   = tx_req.done_tag;
+  assign local_b.req_ready   = local_reg.req_ready;
+  assign local_b.rsp_valid   = local_reg.rsp_valid;
+  assign local_b.rsp_rdata   = local_reg.rsp_rdata;
+  assign local_b.rsp_err     = local_reg.rsp_err;
+  assign rdval_b.ready       = rdval_op.ready;
+
+  qtm_pio_exec u_exec_b (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (slow_phase_q),
+      .phase_n_i     (slow_phase_n_q),
+      .read_timeout_i(cfg_i.pio_read_timeout),
+      .op_valid_i    (op_valid_b),
+      .op_i          (exec_out.op),
+      .slice_data_i  (exec_out.slice_data),
+      .slice_parity_i(exec_out.slice_parity),
+      .op_ready_o    (exec_ready_b),
+      .tx_req        (tx_req_b),
+      .local_reg     (local_b),
+      .rdval_op      (rdval_b),
+      .fabric_rsp    (fabric_rsp),
+      .fail0         (fail0),
+      .fail1         (fail1),
+      .fail2         (fail2),
+      .evt_valid_o   (exec_evt_valid_b),
+      .evt_code_o    (exec_evt_code_b),
+      .evt_info_o    (exec_evt_info_b),
+      .evt_ack_i     (exec_evt_ack_b),
+      .fatal_o       (exec_fatal_b),
+      .parity_error_o(exec_parity_error_b),
+      .request_z_o   (request_z_b),
+      .control_o     (exec_control_b)
+  );
+
+  // Pair both execution copies, their registers always and each output
+  // while it is offered. The outputs are read back from the ports.
+  assign local_fields_a = {
+    local_reg.req_write,
+    local_reg.req_addr,
+    local_reg.req_wdata,
+    local_reg.req_slice_wdata,
+    local_reg.req_strb
+  };
+  assign local_fields_b = {
+    local_b.req_write,
+    local_b.req_addr,
+    local_b.req_wdata,
+    local_b.req_slice_wdata,
+    local_b.req_strb
+  };
+  assign exec_evt_fields_a = {exec_evt_code, exec_evt_info};
+  assign exec_evt_fields_b = {exec_evt_code_b, exec_evt_info_b};
+
+  always_comb begin
+    for (int unsigned i = 0; i < ExecControlWidth; i++) begin
+      exec_pairs[i] = {exec_control_a[i], !exec_control_b[i]};
+    end
+    for (int unsigned i = 0; i < TxReqWidth; i++) begin
+      exec_pairs[ExecControlWidth+i] = tx_req.valid ? {tx_req.req[i], !tx_req_b.req[i]} : RailGood;
+    end
+    for (int unsigned i = 0; i < LocalWidth; i++) begin
+      exec_pairs[ExecControlWidth+TxReqWidth+i] = local_reg.req_valid ?
+          {local_fields_a[i], !local_fields_b[i]} : RailGood;
+    end
+    for (int unsigned i = 0; i < InbOpWidth; i++) begin
+      exec_pairs[ExecControlWidth+TxReqWidth+LocalWidth+i] = rdval_op.valid ?
+          {rdval_op.op[i], !rdval_b.op[i]} : RailGood;
+    end
+    for (int unsigned i = 0; i < ExecEventWidth; i++) begin
+      exec_pairs[ExecControlWidth+TxReqWidth+LocalWidth+InbOpWidth+i] = exec_evt_valid ?
+          {exec_evt_fields_a[i], !exec_evt_fields_b[i]} : RailGood;
+    end
+    exec_pairs[ExecPairs-6] = {tx_req.valid, !tx_req_b.valid};
+    exec_pairs[ExecPairs-5] = {local_reg.req_valid, !local_b.req_valid};
+    exec_pairs[ExecPairs-4] = {rdval_op.valid, !rdval_b.valid};
+    exec_pairs[ExecPairs-3] = {op_ready, !exec_ready_b};
+    exec_pairs[ExecPairs-2] = {exec_evt_valid, !exec_evt_valid_b};
+    exec_pairs[ExecPairs-1] = request_z_b;
+  end
 
   // Request vote-outs and halt
   always_ff @(posedge clk_i) begin
@@ -548,7 +817,8 @@ module qtm_pio_voter
 
   // Build the event again from the second core's decision
   always_comb begin
-    evt_b_d = '0;
+    evt_b_d        = '0;
+    exec_evt_ack_b = 1'b0;
     if (decision_b.voteout != '0 || decision_b.halt) begin
       evt_b_d.valid = 1'b1;
       evt_b_d.code = decision_b.skew ? EVT_SKEW_TIMEOUT : EVT_MISCOMPARE;
@@ -556,10 +826,11 @@ module qtm_pio_voter
       evt_b_d.info[4+:OpNumWidth] = state_b.head;
       evt_b_d.info[12] = decision_b.discard;
       evt_b_d.info[13] = decision_b.halt;
-    end else if (exec_evt_valid) begin
-      evt_b_d.valid = 1'b1;
-      evt_b_d.code  = exec_evt_code;
-      evt_b_d.info  = exec_evt_info;
+    end else if (exec_evt_valid_b) begin
+      evt_b_d.valid  = 1'b1;
+      evt_b_d.code   = exec_evt_code_b;
+      evt_b_d.info   = exec_evt_info_b;
+      exec_evt_ack_b = 1'b1;
     end
   end
 
@@ -577,25 +848,28 @@ module qtm_pio_voter
 
   // Check parity of every copy read and of the deadlines
   always_comb begin
-    fatal_d = exec_fatal || exec_parity_error;
+    fatal_d = exec_fatal || exec_parity_error || exec_fatal_b || exec_parity_error_b;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (stage_valid[s] && live[s] && (^{stage_op[s], stage_parity[s]})) begin
         fatal_d = 1'b1;
       end
-      if (compare_valid[s] && (^{reference_op[s], reference_parity[s]})) begin
+      // A follower compared with the leader's stage copy reads no entry
+      if (compare_valid[s] &&
+          (^{reference_op[s], reference_parity[s], !follow_stage_b[s] && done_fold_b[s]})) begin
         fatal_d = 1'b1;
       end
-      if (compare_valid[s] && dissent_here[s] && (^{dissent_op_q, dissent_parity_q})) begin
+      if (compare_valid[s] && dissent_here[s] &&
+          (^{dissent_op_q, dissent_parity_q, dissent_fold_b})) begin
         fatal_d = 1'b1;
       end
       if (live[s] && (distance[s] < held) &&
           (^{entry_deadline_q[index_t'(done_q[s])],
-             entry_deadline_parity_q[index_t'(done_q[s])]})) begin
+             entry_deadline_parity_q[index_t'(done_q[s])], done_fold_b[s]})) begin
         fatal_d = 1'b1;
       end
     end
     // Check the head again at the decision, because the join logic sees it then
-    if (decision_a.execute && (^{head_op, head_parity})) begin
+    if (decision_a.execute && (^{head_op, head_parity, head_fold_b})) begin
       fatal_d = 1'b1;
     end
     if (op_valid_q && (^{exec_out.op, exec_out.parity})) begin
@@ -621,6 +895,7 @@ module qtm_pio_voter
       fatal_q          <= 1'b0;
       fatal_clear_q    <= 1'b1;
       phase_q          <= 1'b0;
+      phase_n_q        <= 1'b1;
       control_parity_q <= 1'b1;
     end else begin
       compare_pairs_q  <= compare_pairs_d ^ {CompareBits{{2{phase_q}}}};
@@ -629,6 +904,7 @@ module qtm_pio_voter
       fatal_q          <= fatal_d;
       fatal_clear_q    <= !fatal_d;
       phase_q          <= !phase_q;
+      phase_n_q        <= !phase_n_q;
       control_parity_q <= ^state_d_a;
     end
   end
@@ -664,6 +940,15 @@ module qtm_pio_voter
     for (int unsigned i = 0; i < OutputPairs; i++) begin
       state_pairs[StateWidth+DriveWidth+2*NumSlices+2+i] = output_pairs[i];
     end
+    for (int unsigned i = 0; i < ExecPairs; i++) begin
+      state_pairs[StateWidth+DriveWidth+2*NumSlices+2+OutputPairs+i] = exec_pairs[i];
+    end
+    for (int unsigned i = 0; i < StagePairs; i++) begin
+      state_pairs[StateWidth+DriveWidth+2*NumSlices+2+OutputPairs+ExecPairs+i] = stage_pairs[i];
+    end
+    for (int unsigned i = 0; i < DecidedPairs; i++) begin
+      state_pairs[StatePairs-DecidedPairs+i] = decided_pairs[i];
+    end
   end
 
   // Pair every single-copy output with its second copy, read back from the port
@@ -684,7 +969,7 @@ module qtm_pio_voter
     output_pairs[OutputPairs-2*NumSlices-1] = {decided_o, !decision_b.execute};
     for (int unsigned s = 0; s < NumSlices; s++) begin
       output_pairs[OutputPairs-2*NumSlices+s] = {
-        port_ready[s], !(rst_ni && (live_b[s] ? (accept_b && stage_in_ready[s]) : 1'b1))
+        port_ready[s], !(rst_ni && (live_b[s] ? (accept_b && stage_in_ready_b[s]) : 1'b1))
       };
       output_pairs[OutputPairs-NumSlices+s] = {
         stage_ready[s], state_b.live_prev[s] && !record_b[s]
@@ -692,24 +977,70 @@ module qtm_pio_voter
     end
   end
 
+  // Add the phase pairs to every tree. The compare and decision pairs follow
+  // the phase from their registers, and the state pairs are inverted here
+  // while the slow phase is high.
+  assign phase_pairs[0] = {phase_q, phase_n_q};
+  assign phase_pairs[1] = {phase_n_q, phase_q};
+  assign slow_phase_pairs[0] = {slow_phase_q, slow_phase_n_q};
+  assign slow_phase_pairs[1] = {slow_phase_n_q, slow_phase_q};
+
+  // Count the slow phase twice, so that a stuck counter shows on its pair
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slow_count_q   <= '0;
+      slow_count_n_q <= '0;
+      slow_phase_q   <= 1'b0;
+      slow_phase_n_q <= 1'b1;
+    end else begin
+      slow_count_q   <= slow_count_q + SlowPhaseWidth'(1);
+      slow_count_n_q <= slow_count_n_q + SlowPhaseWidth'(1);
+      if (slow_count_q == '1) begin
+        slow_phase_q <= !slow_phase_q;
+      end
+      if (slow_count_n_q == '1) begin
+        slow_phase_n_q <= !slow_phase_n_q;
+      end
+    end
+  end
+
+  always_comb begin
+    compare_rails = '0;
+    compare_rails[CompareBits-1:0] = compare_pairs_q;
+    for (int unsigned i = CompareBits; i < CompareTreePairs; i++) begin
+      compare_rails[i] = phase_pairs[i-CompareBits];
+    end
+    decision_rails = '0;
+    decision_rails[DecisionWidth-1:0] = decision_pairs;
+    for (int unsigned i = DecisionWidth; i < DecisionTreePairs; i++) begin
+      decision_rails[i] = phase_pairs[i-DecisionWidth];
+    end
+    for (int unsigned i = 0; i < StatePairs; i++) begin
+      state_rails[i] = state_pairs[i] ^ {2{slow_phase_q}};
+    end
+    for (int unsigned i = StatePairs; i < StateTreePairs; i++) begin
+      state_rails[i] = slow_phase_pairs[i-StatePairs];
+    end
+  end
+
   qtm_tworail_tree #(
-      .Num(CompareBits)
+      .Num(CompareTreePairs)
   ) u_compare_tree (
-      .rails_i(compare_pairs_q),
+      .rails_i(compare_rails),
       .z_o    (compare_z)
   );
 
   qtm_tworail_tree #(
-      .Num(DecisionWidth)
+      .Num(DecisionTreePairs)
   ) u_decision_tree (
-      .rails_i(decision_pairs),
+      .rails_i(decision_rails),
       .z_o    (decision_z)
   );
 
   qtm_tworail_tree #(
-      .Num(StatePairs)
+      .Num(StateTreePairs)
   ) u_state_tree (
-      .rails_i(state_pairs),
+      .rails_i(state_rails),
       .z_o    (state_z)
   );
 

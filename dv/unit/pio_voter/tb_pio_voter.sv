@@ -878,7 +878,7 @@ module tb_pio_voter;
       if (wrong_at < 0) begin
         case (path)
           "head_parity":
-          if (u_dut.decision_a.execute && (^{u_dut.head_op, u_dut.head_parity})) begin
+          if (u_dut.decision_a.execute && (^{u_dut.head_op, u_dut.head_parity, u_dut.head_fold_b})) begin
             wrong_at = cycle;
           end
           "rendezvous_data":
@@ -923,6 +923,396 @@ module tb_pio_voter;
     end
   endtask
 
+  // Let one leader write land in the wrong FIFO entry, so that the head read
+  // later finds the op of the last generation under a good tag, and check
+  // that the folded parity freezes the hub within three cycles of the decision
+  localparam int unsigned EntryFaultOps = VoterDepth + 4;
+  localparam int unsigned EntryFaultAt = VoterDepth + 1;
+
+  logic [NumSlices-1:0][IndexWidth-1:0] fault_entry;
+
+  task automatic entry_fault();
+    pio_op_t ops[EntryFaultOps];
+    longint wrong_at;
+    longint freeze_at;
+    bit injected;
+
+    start_case("fault_entry_write", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    for (int i = 0; i < EntryFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h1000 + 32'(8 * i), {8{8'(i + 1)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + 2 * i);
+    end
+
+    // Inject at a negative edge, on the write of the second generation's op
+    wrong_at = -1;
+    freeze_at = -1;
+    injected = 1'b0;
+    for (int i = 0; i < 8 * EntryFaultOps; i++) begin
+      @(negedge clk);
+      if (!injected && u_dut.lead != '0 &&
+          u_dut.done_q[0] == op_num_t'(EntryFaultAt)) begin
+        fault_entry = u_dut.entry_index;
+        for (int s = 0; s < NumSlices; s++) begin
+          fault_entry[s][0] = !fault_entry[s][0];
+        end
+        force u_dut.entry_index = fault_entry;
+        injected = 1'b1;
+      end else if (injected) begin
+        release u_dut.entry_index;
+      end
+      @(posedge clk);
+      if (wrong_at < 0 && u_dut.decided_o &&
+          u_dut.decided_op_o !== ops[int'(u_dut.head_q)]) begin
+        wrong_at = cycle;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.entry_index;
+
+    // Report and judge
+    $display("  entry_write: wrong decision at %0d, freeze at +%0d, %0d requests", wrong_at,
+             freeze_at - wrong_at, tx_log.size());
+    if (!injected || wrong_at < 0) begin
+      fail("entry_write: the fault was not injected or decided no wrong op");
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail("entry_write: no freeze within three cycles of the wrong decision");
+    end
+    foreach (tx_log[i]) begin
+      // The first flit can leave no earlier than 1 + 5 cycles after the request
+      if (tx_log[i].req.data != ops[i].data &&
+          (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("entry_write: wrong request %0d could leave before the freeze", i));
+      end
+    end
+  endtask
+
+  // Make the first execution copy load the next op while its request waits
+  // for the transmit side, so that both of its request registers change
+  // together, and check that the comparison with the second copy freezes the
+  // hub within three cycles
+  localparam int unsigned ExecFaultOps = 8;
+
+  task automatic exec_fault();
+    pio_op_t ops[ExecFaultOps];
+    longint wrong_at;
+    longint freeze_at;
+    bit injected;
+
+    start_case("fault_exec_load", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected  = 1'b1;
+    fatal_expected  = 1'b1;
+    tx_ready_random = 1'b1;
+    for (int i = 0; i < ExecFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h2000 + 32'(8 * i), {8{8'(i + 16)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + i);
+    end
+
+    // Inject at a negative edge, while a request waits and the next op is decided
+    wrong_at = -1;
+    freeze_at = -1;
+    injected = 1'b0;
+    for (int i = 0; i < 20 * ExecFaultOps; i++) begin
+      @(negedge clk);
+      if (!injected && tx.valid && !tx.ready && u_dut.op_valid_q) begin
+        force u_dut.u_exec.load = 1'b1;
+        injected = 1'b1;
+      end else if (injected) begin
+        release u_dut.u_exec.load;
+      end
+      @(posedge clk);
+      if (wrong_at < 0 && tx.valid && tx.req !== u_dut.tx_req_b.req) begin
+        wrong_at = cycle;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.u_exec.load;
+
+    // Report and judge
+    $display("  exec_load: wrong request at %0d, freeze at +%0d, %0d requests", wrong_at,
+             freeze_at - wrong_at, tx_log.size());
+    if (!injected || wrong_at < 0) begin
+      fail("exec_load: the fault was not injected or changed no request");
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail("exec_load: no freeze within three cycles of the wrong request");
+    end
+    foreach (tx_log[i]) begin
+      if (tx_log[i].req.data != ops[i].data &&
+          (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("exec_load: wrong request %0d could leave before the freeze", i));
+      end
+    end
+  endtask
+
+  // Keep the old op in slice 0's input stage while it loads the next one, in
+  // simplex, so that the stale op is shown again with a good parity, and check
+  // that the toggle of the second stage freezes the hub within three cycles.
+  // The ops share one parity, so that the parity pair cannot tell them apart.
+  localparam int unsigned StageFaultOps = 8;
+
+  logic [$bits(pio_op_t)+1:0] fault_stage;
+
+  task automatic stage_fault();
+    pio_op_t ops[StageFaultOps];
+    longint wrong_at;
+    longint freeze_at;
+    int executed;
+    bit injected;
+
+    start_case("fault_stage_hold", 3'b001, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    for (int i = 0; i < StageFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h3000 + 32'(8 * i), {8{8'(i + 32)}}, 8'hFF);
+      // Give every op the same parity, so that only the toggle tells them apart
+      ops[i].data[63] = ops[i].data[63] ^ (^ops[i]);
+      present(0, ops[i], 1 + i);
+    end
+
+    // Inject at a negative edge, when the stage pops one op and takes the next
+    wrong_at = -1;
+    freeze_at = -1;
+    executed = 0;
+    injected = 1'b0;
+    for (int i = 0; i < 20 * StageFaultOps; i++) begin
+      @(negedge clk);
+      if (!injected && u_dut.stage_valid[0] && u_dut.stage_ready[0] &&
+          u_dut.stage_in_valid[0] && u_dut.stage_in_ready[0] && executed >= 2) begin
+        fault_stage = u_dut.g_slice[0].u_stage.out_data_q;
+        force u_dut.g_slice[0].u_stage.out_data_q = fault_stage;
+        injected = 1'b1;
+      end else if (injected) begin
+        release u_dut.g_slice[0].u_stage.out_data_q;
+      end
+      @(posedge clk);
+      if (u_dut.decided_o && !freeze) begin
+        if (wrong_at < 0 && (executed >= StageFaultOps || u_dut.decided_op_o !== ops[executed])) begin
+          wrong_at = cycle;
+        end
+        executed++;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.g_slice[0].u_stage.out_data_q;
+
+    // Report and judge
+    $display("  stage_hold: wrong decision at %0d, freeze at +%0d, %0d requests", wrong_at,
+             freeze_at - wrong_at, tx_log.size());
+    if (!injected || wrong_at < 0) begin
+      fail("stage_hold: the fault was not injected or decided no wrong op");
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail("stage_hold: no freeze within three cycles of the wrong decision");
+    end
+    foreach (tx_log[i]) begin
+      if (tx_log[i].req.data != ops[i].data &&
+          (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("stage_hold: wrong request %0d could leave before the freeze", i));
+      end
+    end
+  endtask
+
+  // Move the first core's timer ahead while slice 2 lags within the skew
+  // limit, so that its deadline would pass early, and check that the pair
+  // with the second timer freezes the hub before any vote-out
+  localparam int unsigned TimerFaultOps = 4;
+  localparam int unsigned TimerFaultLag = 10;
+
+  time_t fault_time;
+
+  task automatic timer_fault();
+    pio_op_t ops[TimerFaultOps];
+    longint forced_at;
+    longint freeze_at;
+    longint voteout_at;
+
+    start_case("fault_timer", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    for (int i = 0; i < TimerFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h4000 + 32'(8 * i), {8{8'(i + 48)}}, 8'hFF);
+      present_all(3'b011, ops[i], 1 + 4 * i);
+      present(2, ops[i], 1 + 4 * i + TimerFaultLag);
+    end
+
+    // Inject at a negative edge, once the first leader waits for slice 2
+    forced_at = -1;
+    freeze_at = -1;
+    voteout_at = -1;
+    for (int i = 0; i < 30 * TimerFaultOps; i++) begin
+      @(negedge clk);
+      if (forced_at < 0 && u_dut.tail_q != '0 && u_dut.done_q[2] == '0) begin
+        fault_time = u_dut.now_q + time_t'(35);
+        force u_dut.now_q = fault_time;
+        forced_at = cycle;
+      end else if (forced_at >= 0) begin
+        release u_dut.now_q;
+      end
+      @(posedge clk);
+      if (voteout.req != '0 && voteout_at < 0) begin
+        voteout_at = cycle;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.now_q;
+
+    // Report and judge
+    $display("  timer: forced at %0d, freeze at +%0d, vote-out at +%0d", forced_at,
+             freeze_at - forced_at, voteout_at - forced_at);
+    if (forced_at < 0) begin
+      fail("timer: the fault was not injected");
+    end else if (freeze_at < 0 || freeze_at - forced_at > 3) begin
+      fail("timer: no freeze within three cycles of the fault");
+    end else if (voteout_at >= 0 && voteout_at < freeze_at) begin
+      fail("timer: a vote-out left before the freeze");
+    end
+  endtask
+
+  // Keep the old op in the buffer of decided ops while it loads the next
+  // one, so that execution takes the stale op again with a good parity, and
+  // check that the toggle of the second buffer control freezes the hub within
+  // three cycles of the wrong request
+  localparam int unsigned DecidedFaultOps = 8;
+
+  logic [$bits(pio_op_t)+NumSlices*(PioDataWidth+1)+1:0] fault_decided;
+
+  task automatic decided_fault();
+    pio_op_t ops[DecidedFaultOps];
+    longint wrong_at;
+    longint freeze_at;
+    bit injected;
+
+    start_case("fault_decided_hold", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    for (int i = 0; i < DecidedFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h5000 + 32'(8 * i), {8{8'(i + 64)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + i);
+    end
+
+    // Inject at a negative edge, when the buffer passes one op on and takes the next
+    wrong_at = -1;
+    freeze_at = -1;
+    injected = 1'b0;
+    for (int i = 0; i < 20 * DecidedFaultOps; i++) begin
+      @(negedge clk);
+      if (!injected && u_dut.op_valid_q && u_dut.op_ready && u_dut.decision_a.execute &&
+          u_dut.exec_in_ready && tx_log.size() >= 1) begin
+        fault_decided = u_dut.u_decided.out_data_q;
+        force u_dut.u_decided.out_data_q = fault_decided;
+        injected = 1'b1;
+      end else if (injected) begin
+        release u_dut.u_decided.out_data_q;
+      end
+      @(posedge clk);
+      if (wrong_at < 0 && tx.valid && tx_log.size() < DecidedFaultOps &&
+          tx.req.data != ops[tx_log.size()].data) begin
+        wrong_at = cycle;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.u_decided.out_data_q;
+
+    // Report and judge
+    $display("  decided_hold: wrong request at %0d, freeze at +%0d, %0d requests", wrong_at,
+             freeze_at - wrong_at, tx_log.size());
+    if (!injected || wrong_at < 0) begin
+      fail("decided_hold: the fault was not injected or offered no wrong request");
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail("decided_hold: no freeze within three cycles of the wrong request");
+    end
+    foreach (tx_log[i]) begin
+      if (tx_log[i].req.data != ops[i].data &&
+          (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("decided_hold: wrong request %0d could leave before the freeze", i));
+      end
+    end
+  endtask
+
+  // Hold one rail of a two-rail tree's output, or of an input, at its
+  // present value during fault-free traffic, and check that the tree, whose
+  // pairs follow the phase, shows a non-code word that freezes the hub within
+  // three cycles, or within one period of the slow phase for the state tree
+  localparam int unsigned TreeFaultOps = 4;
+  localparam int unsigned SlowPhaseCycles = 64;
+
+  // The pair of the halted bit, which stays low in fault-free traffic
+  localparam int unsigned StateHaltedPair = OpNumWidth + 1 + 2 * NumSlices;
+
+  logic fault_rail;
+
+  task automatic tree_fault(input int tree);
+    pio_op_t ops[TreeFaultOps];
+    longint forced_at;
+    longint freeze_at;
+    int limit;
+
+    // The state tree follows the slow phase
+    limit = (tree >= 2) ? SlowPhaseCycles + 3 : 3;
+    start_case($sformatf("fault_tree_stuck_%0d", tree), 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    for (int i = 0; i < TreeFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h6000 + 32'(8 * i), {8{8'(i + 80)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + 4 * i);
+    end
+
+    // Inject at a negative edge, once the first op has been decided
+    forced_at = -1;
+    freeze_at = -1;
+    for (int i = 0; i < 40 * TreeFaultOps; i++) begin
+      @(negedge clk);
+      if (forced_at < 0 && tx_log.size() >= 1) begin
+        case (tree)
+          0: begin
+            fault_rail = u_dut.compare_z[0];
+            force u_dut.compare_z[0] = fault_rail;
+          end
+          1: begin
+            fault_rail = u_dut.decision_z[0];
+            force u_dut.decision_z[0] = fault_rail;
+          end
+          2: begin
+            fault_rail = u_dut.state_z[0];
+            force u_dut.state_z[0] = fault_rail;
+          end
+          default: begin
+            // An input rail of the state tree whose pair holds a steady value
+            fault_rail = u_dut.state_rails[StateHaltedPair][0];
+            force u_dut.state_rails[StateHaltedPair][0] = fault_rail;
+          end
+        endcase
+        forced_at = cycle;
+      end
+      @(posedge clk);
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.compare_z[0];
+    release u_dut.decision_z[0];
+    release u_dut.state_z[0];
+    release u_dut.state_rails[StateHaltedPair][0];
+
+    // Report and judge
+    $display("  tree %0d: rail held at %0d, freeze at +%0d", tree, forced_at,
+             freeze_at - forced_at);
+    if (forced_at < 0) begin
+      fail($sformatf("tree %0d: the fault was not injected", tree));
+    end else if (freeze_at < 0 || freeze_at - forced_at > limit) begin
+      fail($sformatf("tree %0d: no freeze within %0d cycles of the stuck rail", tree, limit));
+    end
+  endtask
+
   initial begin
     longint  start;
     longint  latency;
@@ -960,6 +1350,71 @@ module tb_pio_voter;
     if ($test$plusargs("fault=majority")) begin
       keep_majority = 1'b1;
       voter_fault("read_select");
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A leader write that lands in the wrong entry, which the majority checker
+    // must see executed before self-check halts the hub
+    if ($test$plusargs("fault=entry_write")) begin
+      entry_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A request of the first execution copy replaced while it is offered,
+    // which the voter's hold check must see before self-check halts the hub
+    if ($test$plusargs("fault=exec_load")) begin
+      exec_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A stale op shown again by an input stage in simplex, which the majority
+    // check must see executed before self-check halts the hub
+    if ($test$plusargs("fault=stage_hold")) begin
+      stage_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // The first core's timer moved ahead
+    if ($test$plusargs("fault=timer")) begin
+      timer_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A stale op shown again by the buffer of decided ops
+    if ($test$plusargs("fault=decided_hold")) begin
+      decided_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // One rail of each voter tree's output stuck during fault-free traffic
+    if ($test$plusargs("fault=tree_stuck")) begin
+      for (int tree = 0; tree <= VoterRails; tree++) begin
+        tree_fault(tree);
+      end
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");
