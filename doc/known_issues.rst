@@ -638,13 +638,15 @@ Layout
 Verification
 ~~~~~~~~~~~~
 
-* The top-level tests of the destination table's hold queue
-  (``top_failover_pio_latency_stall``, ``top_rebind_wait`` and their seeds)
-  and the other top-level stall, rebind, failover, hand-over, loss and
-  latency tests were run on it in the simulator only. The Verilator build of
-  ``tb_top`` for this design had not finished when the change was
-  committed, so they have not been run in Verilator on it. The transmitter
-  unit tests were run in both.
+* On the destination table's hold queue, ``top_failover_pio_latency_stall``
+  and ``top_rebind_wait`` with their seeds, ``top_link_stall``,
+  ``top_link_stall_queued``, ``top_stall_partial_order`` and ``_down``,
+  ``top_rebind_stall_order``, ``top_handoff_dest_reset`` and ``_down`` and
+  ``top_failover_late`` were run in Verilator, from a build without C++
+  optimization (``--quick-build``). The other top-level stall, rebind,
+  failover, loss and latency tests were run in the simulator only, and
+  ``top_random_lossy_seed6`` to ``_seed10`` in neither. The transmitter unit
+  tests were run in both.
 * ``top_random`` joins the first slice to leave, fills the ring, raises an
   access-table parity error and a late failover, and halts in DMR only in
   the long seeds that set those knobs. Only the eight story seeds
