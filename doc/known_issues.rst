@@ -180,28 +180,18 @@ Failing tests
      - Reason
    * - ``top_both_links_stall_lose_sync``
      - The ``READ_REQ`` to peer 0 never leaves, and the read is answered
-       ``SLVERR`` when both destinations go down. Peer 1's sync packet
-       (cycle 1,154 in the simulator at seed 1) is never acknowledged, so the
-       destination table puts the next write to peer 1 into its hold queue
-       at cycle 1,159. While that queue holds a request the table accepts no
-       new one (``qtm_tx_node``, ``accept_req``), so every later PIO request
-       waits, the writes to peer 0 and the ``READ_REQ`` included, until peer
-       1 goes down at cycle 5,422 and its held write is failed. By then peer
-       0 has gone down as well. *Limits* lets packets held for their own
-       node hold no PIO packet to another node. It fails in Verilator too,
-       and so does the plain test there (see *Verification*)
-   * - ``top_failover_pio_latency`` and ``_seed2`` to ``_seed4``
-     - Writes to peer 1 on port 1 wait at worst 641 to 750 cycles at seeds
-       1 to 4 in the simulator and 649 to 740 in Verilator (``python3
-       dv/run_tests.py`` with and without ``--verilator``). The cause was
-       traced at seed 1 in the simulator. After peer 0 fails over to port
-       1, a write to peer 0 waits in the destination table's hold queue
-       while transmitter 0 still holds older packets to peer 0
-       (``order_wait``, from about cycle 3,100 to 3,725), and while it
-       waits the table accepts no request, so the writes to peer 1 behind it
-       wait too, as in ``top_both_links_stall_lose_sync``. The test reached
-       this case only once each write to peer 1 was issued right behind one
-       to peer 0
+       ``SLVERR`` when both destinations go down (cycle 5,485 in the
+       simulator at seed 1). Peer 1's sync packet is never acknowledged, so
+       the destination table holds the next write to peer 1 in its hold
+       queue. The writes to peer 0 pass it, as *Port binding, retry and
+       failover* requires, but a PIO ``READ_REQ`` waits until every older
+       PIO request has been taken by its transmitter (*Limits*), so the
+       read waits for the held write until peer 1 goes down, and by then
+       peer 0 has gone down as well. The test expects the ``READ_REQ`` to
+       leave while peer 1's write is held. Either the voter must match a
+       read to its entry without the order of the allocation results, or
+       the test must accept the wait that *Limits* states. Neither has been
+       done
    * - ``fabric_tx_read_stall_fetch_own``
      - A write queued on the down port behind a response that is fetched
        again waits for the fetch, as it should, but once the fetch is
