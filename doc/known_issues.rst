@@ -38,7 +38,15 @@ Targets
        and the parking paths). *Area by unit* below shows where the area lies
        and which units would have to change. Note also that synthesis inside
        ``make pnr`` avoids the platform's don't-use cells, which ``make
-       synth`` does not, and gave 60,943 µm² for the hub before placement
+       synth`` does not, and gave 60,943 µm² for the hub before placement.
+       Two changes since then add area and have not been through ``make
+       synth``: the destination table's hold queue of 16 places (a synthesis
+       of ``qtm_tx_node`` alone, outside the make targets, went from 1,118 to
+       2,161 µm², with its worst slack by the pre-repair estimate from -96 to
+       -283 ps, on a path into the ready of the comparator's response port),
+       and the voter's second execution stage, op stage control, timers and
+       decided-op control (the voter's collapsed fault list grew from 206,265
+       to 246,321 faults, about a fifth more logic)
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
      - missed: 93.8% masked or flagged (±0.5% at 95% confidence) in an

@@ -97,7 +97,8 @@ with `make formal`, `make mutants`, `make model` and `make coverage`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design with and without its assertions, and the register header check |
-| `make test` | every unit and top-level test in `dv/tests.list` but the soak tests of `dv/soak.list`, in the simulator with assertions on, then again in Verilator, in one coverage build of each testbench. A fault-injection test passes in both when its own checks pass and only its named checker fires, and an unknown valid, ready, flag or halt fails any test |
+| `make test` | every test of `dv/tests.list` but the soak tests of `dv/soak.list` in Verilator, in one coverage build of each testbench, and before that every one of them but the long tests of `dv/sim_long.list` in the simulator, all with assertions on. A fault-injection test passes in both when its own checks pass and only its named checker fires, and an unknown valid, ready, flag or halt fails any test |
+| `make test-sim-long` | the simulator's run of the tests of `dv/sim_long.list` (later seeds, the long random seeds and the long read and ring streams), which `make test` runs in Verilator only (outside CI) |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each against its test (`dv/mutants/run_mutants.py ID...` runs chosen rows) |
 | `make model` | the rumur models of the link protocol, the resend rounds and the acceptance pipeline, with variants that must fail |
@@ -219,7 +220,7 @@ pipelines) are not checked.
 | PIO write to first flit, idle port | at most 12 cycles | 12 cycles, worst and mean of 40 packets | `make test` (`top_pio_latency`) |
 | read throughput, 512-byte reads, both ports busy, 200-cycle slice memory | at least 14.4 `READ_RSP` payload bytes per cycle per port (90% of 7.2 GB/s) | 15.06 on each port with 12 reads per requester, and 15.06 with 16 per requester (32 open) | `make test` (`top_read_throughput`, `top_read_throughput_deep`) |
 | remote reads open at once | 32 | 32 open with 16 per requester, none refused | `make test` (`top_read_throughput_deep`, `top_read_slots_full`) |
-| standard-cell area | at most 0.05 mm² | 0.0517 mm² (51,725 µm², 394,504 cells) in the flat run on the transmitter hand-over branch, missed; the voter's checks added 187 µm² in the run that keeps the hierarchy on their own branch; by unit in `doc/known_issues.rst` | `make synth` |
+| standard-cell area | at most 0.05 mm² | 0.0517 mm² (51,725 µm², 394,504 cells) in the flat run on the transmitter hand-over branch, missed; the voter's checks added 187 µm² in the run that keeps the hierarchy on their own branch; by unit in `doc/known_issues.rst`; the destination table's hold queue and the voter's second execution stage added since then, and the present design has not been synthesized | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
 | clock | 450 MHz (2,222 ps) at the slow corner | met with 57 ps to spare by the layout estimate of synthesis, in the same flat run | `make synth` |
 | setup after layout, slow and fast corner | no negative slack at 2,222 ps | met in the three units laid out: +325.5 ps and +700.6 ps (`qtm_read_cmp_desc`), +56.6 ps and +569.9 ps (`qtm_fabric_tx`), +87.8 ps and +562.0 ps (`qtm_pio_voter`); the hub went through placement only, -13.9 ps at the slow corner before the clock tree | `make pnr PNR_CORES=2` |
