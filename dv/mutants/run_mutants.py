@@ -72,7 +72,7 @@ def run(row, tests, simulator, builder, dpi, timeout):
     output = result.stdout + result.stderr
     with open(os.path.join(WORK, ident + ".log"), "w") as handle:
         handle.write(output)
-    passed = judge({"top": top, "expect": test[4], "args": lists}, result.returncode, output)
+    passed = judge({"top": top, "expect": test[4], "args": lists}, result.returncode, output, False)
     silent = test[4] == "fires" and result.returncode == 0 and f"TEST PASSED {top}" in output
     detail = "(the checker did not fire)" if silent else ""
     return row, ("SURVIVED" if passed else "KILLED"), detail
