@@ -24,29 +24,21 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - missed: 0.0517 mm² (51,725 µm², 394,504 cells) by ``make synth``
-       on the branch that made the transmitters' hand-over changes, with
-       SRAM macros at 28,312 of 28,672 bytes and the clock met with 57 ps to
-       spare by the layout estimate. The voter's added checks cost 187 µm²
-       more in the run that keeps the hierarchy on their own branch. The
-       merged design has not been synthesized. The hand-over changes of the
-       transmitters added about 210 µm² to the 51,511 µm² of the run
-       before them. Two rounds of storage reduction
-       brought the design without the transmitter changes to 49,187 µm²
-       (the best figure), and the ordered resend rounds then added about
-       700 µm² to each transmitter's table (the order matrix of 32 x 32 bits
-       and the parking paths). *Area by unit* below shows where the area lies
-       and which units would have to change. Note also that synthesis inside
-       ``make pnr`` avoids the platform's don't-use cells, which ``make
-       synth`` does not, and gave 60,943 µm² for the hub before placement.
-       Two changes since then add area and have not been through ``make
-       synth``: the destination table's hold queue of 16 places (a synthesis
-       of ``qtm_tx_node`` alone, outside the make targets, went from 1,118 to
-       2,161 µm², with its worst slack by the pre-repair estimate from -96 to
-       -283 ps, on a path into the ready of the comparator's response port),
-       and the voter's second execution stage, op stage control, timers and
-       decided-op control (the voter's collapsed fault list grew from 206,265
-       to 246,321 faults, about a fifth more logic)
+     - missed: 0.0545 mm² (54,463 µm², 418,296 cells, 86,253 of them
+       registers) by ``make synth`` on the design as committed, with SRAM
+       macros at 28,312 of 28,672 bytes and the clock met with 33 ps to
+       spare by the layout estimate (-623 ps at worst with ideal clocks and
+       before repair). The run before this release's changes gave 51,725
+       µm². The voter's second execution stage, op stage control, timers and
+       decided-op control added about 900 µm² (``u_pio_voter`` from 3,578 to
+       4,476 µm²), and the destination table's hold queue of 16 places about
+       1,000 µm² (``u_tx_node`` from 756 to 1,767 µm²). Two rounds of storage
+       reduction had brought the design without the ordered resend rounds to
+       49,187 µm² (the best figure). *Area by unit* below shows where the
+       area lies and which units would have to change. Note also that
+       synthesis inside ``make pnr`` avoids the platform's don't-use cells,
+       which ``make synth`` does not, and gave 60,943 µm² for the hub before
+       placement, before this release's changes
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
      - missed: 93.8% masked or flagged (±0.5% at 95% confidence) in an
@@ -89,10 +81,8 @@ Area by unit
 
 ``make synth`` also synthesizes the design with every module kept and logic
 optimised across the borders, and prints the standard-cell area of each unit
-and of its larger parts. That run gives 51,402 µm², of which registers take
-24,215 µm². The table below is from the run before the hand-over changes of
-the transmitters. The last ``make synth`` run was stopped after its flat
-synthesis, so the kept-hierarchy run and its table were not repeated.
+and of its larger parts. On the design as committed that run gives
+54,347 µm², of which registers take 25,180 µm².
 
 .. list-table::
    :header-rows: 1
@@ -101,55 +91,51 @@ synthesis, so the kept-hierarchy run and its table were not repeated.
    * - Unit
      - Standard cells (µm²)
      - Registers (µm²)
-   * - replicator (``u_replicator``), three writers of about 1,083 each
-     - 7,363
-     - 3,543
-   * - transmitter 1 (``u_fabric_tx1``), table 4,375
-     - 6,692
-     - 3,038
-   * - transmitter 0 (``u_fabric_tx0``), table 4,352
-     - 6,662
-     - 3,018
-   * - read comparator (``u_read_cmp``), three fetches of about 670 each
-     - 5,195
+   * - replicator (``u_replicator``), three writers of about 1,081 each
+     - 7,358
+     - 3,547
+   * - transmitter 1 (``u_fabric_tx1``), table 4,553
+     - 6,888
+     - 3,091
+   * - transmitter 0 (``u_fabric_tx0``), table 4,523
+     - 6,844
+     - 3,076
+   * - read comparator (``u_read_cmp``), three fetches of about 671 each
+     - 5,151
      - 2,366
+   * - PIO voter (``u_pio_voter``), two execution copies of 554 and 553
+     - 4,476
+     - 1,821
    * - shared buffer (``u_buf``), eight banks of about 488 each
-     - 4,448
+     - 4,440
      - 2,082
-   * - PIO voter (``u_pio_voter``)
-     - 3,578
-     - 1,552
    * - receivers (``u_fabric_rx0``, ``u_fabric_rx1``)
-     - 3,915
+     - 3,899
      - 2,151
    * - slice ports (``u_slice_port0`` to ``u_slice_port2``)
-     - 5,624
-     - 3,843
+     - 5,622
+     - 3,840
+   * - destination table (``u_tx_node``) with its hold queue
+     - 1,767
+     - 1,025
    * - rendezvous and interrupts (``u_rdv_irq``)
-     - 1,557
+     - 1,551
      - 672
    * - receive staging (``u_rx_stage``)
-     - 1,113
+     - 1,129
      - 618
-   * - destination table (``u_tx_node``)
-     - 756
-     - 444
    * - register block (``u_csr``)
-     - 744
-     - 365
-   * - acceptance, access table, self-check, membership, joins, replay
-       arbiter
-     - 967
-     - 524
+     - 749
+     - 366
+   * - self-check (``u_selfcheck``), with the voter's tree phase checks
+     - 435
+     - 15
+   * - acceptance, access table, membership, joins, replay arbiter
+     - 871
+     - 509
    * - top-level logic
-     - 2,789
+     - 3,167
      - 0
-
-The table was measured before the voter's self-checks (*Voter and self-check*
-below) were added. With them, the same run of ``make synth`` gives 3,765 µm²
-for ``u_pio_voter`` (1,564 µm² of registers) instead of 3,578, 105 µm² for
-the self-check instead of 97, and 51,709 µm² for the hub. The flat run, which
-gives the area figure of the targets, was not repeated.
 
 The reductions so far hold payload words in the shared buffer until a
 replicator writer needs them (five words per writer, down from eight), keep

@@ -220,9 +220,9 @@ pipelines) are not checked.
 | PIO write to first flit, idle port | at most 12 cycles | 12 cycles, worst and mean of 40 packets | `make test` (`top_pio_latency`) |
 | read throughput, 512-byte reads, both ports busy, 200-cycle slice memory | at least 14.4 `READ_RSP` payload bytes per cycle per port (90% of 7.2 GB/s) | 15.06 on each port with 12 reads per requester, and 15.06 with 16 per requester (32 open) | `make test` (`top_read_throughput`, `top_read_throughput_deep`) |
 | remote reads open at once | 32 | 32 open with 16 per requester, none refused | `make test` (`top_read_throughput_deep`, `top_read_slots_full`) |
-| standard-cell area | at most 0.05 mm² | 0.0517 mm² (51,725 µm², 394,504 cells) in the flat run on the transmitter hand-over branch, missed; the voter's checks added 187 µm² in the run that keeps the hierarchy on their own branch; by unit in `doc/known_issues.rst`; the destination table's hold queue and the voter's second execution stage added since then, and the present design has not been synthesized | `make synth` |
+| standard-cell area | at most 0.05 mm² | 0.0545 mm² (54,463 µm², 418,296 cells), missed; by unit in `doc/known_issues.rst` | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
-| clock | 450 MHz (2,222 ps) at the slow corner | met with 57 ps to spare by the layout estimate of synthesis, in the same flat run | `make synth` |
+| clock | 450 MHz (2,222 ps) at the slow corner | met with 33 ps to spare by the layout estimate of synthesis, in the same flat run (-623 ps at worst with ideal clocks, before repair) | `make synth` |
 | setup after layout, slow and fast corner | no negative slack at 2,222 ps | met in the three units laid out: +325.5 ps and +700.6 ps (`qtm_read_cmp_desc`), +56.6 ps and +569.9 ps (`qtm_fabric_tx`), +87.8 ps and +562.0 ps (`qtm_pio_voter`); the hub went through placement only, -13.9 ps at the slow corner before the clock tree | `make pnr PNR_CORES=2` |
 | hold after layout, slow and fast corner | no negative slack | met in the same units: +55.9 ps and +21.0 ps (`qtm_read_cmp_desc`), +30.3 ps and +10.2 ps (`qtm_fabric_tx`), +54.3 ps and +13.2 ps (`qtm_pio_voter`) | `make pnr PNR_CORES=2` |
 | DRC violations after routing | none | 0 in all three units | `make pnr PNR_CORES=2` |
@@ -235,12 +235,11 @@ pipelines) are not checked.
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
-(`build/syn/paths.txt`) shows -661 ps at worst, inside a transmitter's
-table. The destination table's write mask, which was the worst path before,
-now has a register per macro pin. Two rounds of reduction brought the area
-to 49,187 µm² before the ordered resend rounds were added to the
-transmitters, and `doc/known_issues.rst` gives the area of each unit and the
-units that would have to change.
+(`build/syn/paths.txt`) shows -623 ps at worst, from a flush register of a
+comparator fetch with a fanout of 56 to the comparator's state parity. The
+area and clock figures are from `make synth` on the design as committed.
+`doc/known_issues.rst` gives the area of each unit and the units that would
+have to change.
 
 The layout figures are those of three units, each taken to GDS by `make
 pnr` on two threads of a shared machine: `qtm_read_cmp_desc` (1,175 cells,
