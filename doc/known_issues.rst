@@ -762,9 +762,12 @@ Verification
 * Verilator takes ``$assertoff`` and ``$asserton`` with a scope as if they
   had none, so they switch every assertion of the run. The fault-injection
   tests therefore run with every checker on, and each passes in both
-  simulators with only its named checker firing. ``membership_fault_policy``
-  also fires ``a_live_fall`` of the same checker, because no slice asked to
-  leave. Where a test must silence a checker, it forces the checker's
+  simulators with only its named checker firing. The runner judges a
+  checker by its file, not by the assertion, so a test whose fault fires two
+  assertions of one checker does not show that the one it is meant for
+  fired. ``membership_fault_policy`` therefore requests the vote-out that
+  its forced update copies apply, so that only the policy assertion fires.
+  Where a test must silence a checker, it forces the checker's
   enable input low (the voter's checker and majority checker only). The
   FIFO unit test still switches the FIFO checker off by scope while it
   flips a pointer bit, so in Verilator every assertion is off for those

@@ -1666,8 +1666,8 @@ the run must also exit 1. The fault-injection tests are:
      - Injected fault
    * - ``membership_fault_policy``
      - ``qtm_membership_checker``
-     - both update copies vote one of two live slices out with the simplex
-       policy off
+     - both update copies apply a requested vote-out of one of two live
+       slices, with the simplex policy off and no halt
    * - ``csr_fault_force_clear_live``
      - ``qtm_csr_checker``
      - the fence check is forced open and live slice 0 is force-cleared

@@ -149,15 +149,20 @@ module tb_membership;
     end
   endtask
 
-  // A vote-out below the policy from both update copies. The live-fall check fires as well,
-  // because no slice asked to leave.
+  // A requested vote-out below the policy applied by both update copies without a halt. The
+  // request keeps the live-fall check quiet, so only the policy check may fire.
   task automatic inject_policy();
     start("fault_policy", 3'b011, 1'b0);
+    request(0, 3'b010, VO_MISCOMPARE);
     force u_dut.live_a = 3'b001;
     force u_dut.live_b = 3'b001;
-    step();
+    force u_dut.halt_a = 1'b0;
+    force u_dut.halt_b = 1'b0;
+    apply();
     release u_dut.live_a;
     release u_dut.live_b;
+    release u_dut.halt_a;
+    release u_dut.halt_b;
     expect_state(3'b001, 1'b0);
 
     // Restore by a software write, so the mask does not stay below the policy
