@@ -691,8 +691,9 @@ issues*. The model runs are those reported in *Protocol models*.
        waits for its own port's register, and a request that must wait goes
        into a hold queue of 16 places, where it holds only later requests to
        its own destination. The held requests are tried in turn.
-     - ``top_failover_pio_latency_stall`` and ``top_failover_pio_latency``,
-       each with its seeds 2 to 4
+     - ``top_failover_pio_latency`` and its seeds 2 to 4.
+       ``top_failover_pio_latency_stall`` passed on the branch that made the
+       fix and fails with the stimulus it has now (see *Known issues*)
    * - 61
      - After a rebind of peer 0 with packets unacknowledged on the old
        port, the next write to peer 0 waited for their ACKs in the

@@ -186,6 +186,18 @@ Failing tests
        read to its entry without the order of the allocation results, or
        the test must accept the wait that *Limits* states. Neither has been
        done
+   * - ``top_failover_pio_latency_stall`` and ``_seed2`` to ``_seed4``
+     - PIO writes to peer 1 on the live port 1 wait up to 433 cycles (seed
+       1) and 389 cycles (seed 2) in the simulator, against the 46 cycles
+       of a busy port in *Limits* (``python3 dv/run_tests.py``). The test
+       passed at all four seeds before its stimulus was changed to issue
+       each write to peer 1 right behind one to peer 0, which makes the
+       writes to peer 0 on the stalled port 0 come back to back. These wait
+       in the destination table's hold queue, and once they fill it the
+       table takes no PIO request, which *Limits* states as the case in
+       which the bound does not hold. That this is the cause was inferred
+       from the rule and the traffic, and has not been traced cycle by
+       cycle. The seeds were not run in Verilator on the merged design
    * - ``fabric_tx_read_stall_fetch_own``
      - A write queued on the down port behind a response that is fetched
        again waits for the fetch, as it should, but once the fetch is
