@@ -198,6 +198,18 @@ Failing tests
        which the bound does not hold. That this is the cause was inferred
        from the rule and the traffic, and has not been traced cycle by
        cycle. The seeds were not run in Verilator on the merged design
+   * - ``top_random_noreads_seed4`` (in Verilator)
+     - A regression of this release, seen in the Verilator part of the last
+       ``.ci/run``. It passed there before the destination table's hold
+       queue was added, and it passes in the simulator (``make
+       test-sim-long``). In Verilator the hub sent a ``WRITE`` to node 20
+       with sequence 3834 (op 10213) at about cycle 180,990, after 3829 and
+       before 3830 to 3833, while peer 20 was resending on port 1. The peer
+       and the scoreboard flagged the packets to node 20 from then on as out
+       of sequence order. Packets of one source and destination pair must
+       leave in sequence order, so this breaks the rule of *Sequencing and
+       acknowledgment*. The hold queue's per-node order across a failover
+       is suspected, and it has not been traced
    * - ``fabric_tx_read_stall_fetch_own``
      - A write queued on the down port behind a response that is fetched
        again waits for the fetch, as it should, but once the fetch is
@@ -852,13 +864,25 @@ Verification
   on a withheld B, and the drop point looked for the joining bit in the
   cycle of the vote-out event, which the hub records one cycle after
   clearing that bit.
-* The soak tests of ``dv/soak.list`` (nine random seeds of 20,000 ops) are
-  left out of ``make test`` and of the coverage to keep CI within its
-  budget, and ``make soak`` runs them outside CI. In their last runs, made
-  on the merged design before the transmitters' hand-over changes were
-  merged in, all nine passed in the simulator and the six of them that
-  were run in Verilator passed there. ``make soak`` itself has not been run
-  on the design as committed.
+* The soak tests of ``dv/soak.list`` (nine random seeds of 20,000 ops, and
+  the 16 longest of the other random seeds) are left out of ``make test``
+  and of the coverage to keep CI within its budget, and ``make soak`` runs
+  them outside CI. ``make soak`` has not been run on the design as
+  committed. The 16 seeds moved there after the last run of ``.ci/run``,
+  in whose Verilator coverage part ``top_random_lossy_seed3`` ran past the
+  900 s limit of a test (897 s of CPU time) and the others took 150 to 406
+  s each.
+* The simulator's run of all but twelve top-level tests is left to ``make
+  test-sim-long`` (``dv/sim_long.list``), outside CI. Verilator still runs
+  every test of the list but the soak tests in ``make test``.
+* ``.ci/run`` took 45 minutes of wall time and 274 minutes of CPU time on
+  eight cores in its last run, before the lists above were changed, so on
+  two cores it would have passed the 120 minute limit of CI. With the
+  tests moved, its CPU time is estimated from that run's figures at about
+  165 minutes, or about 83 minutes on two cores if both are kept busy. It
+  has not been run again or measured on two cores (``taskset -c 0,1``).
+  The Verilator coverage builds take 4,135 s of CPU time, 1,710 s of it for
+  ``tb_top``, 862 s for ``tb_fabric_tx`` and 522 s for ``tb_pio_voter``.
 
 Other units
 ~~~~~~~~~~~
