@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-Three Murphi models check the fabric protocol before and alongside its RTL. The first follows the messages of the acknowledgment, retry and resynchronization protocol between two nodes. The second follows the link, where go-back-N, resend rounds and failover meet. The third follows the acceptance pipeline (``qtm_rx_accept``) cycle by cycle, because that pipeline reads a source's sequence state and writes it back several cycles later. All three are checked with rumur at the smallest sizes at which requests collide. You run them with ``make model``, which calls ``model/run_models.sh``. The script fails when rumur or the C compiler is missing, when a model reports an error or runs past its time limit of five minutes, and when a variant does not fail with its named error. ``make model`` is meant to run in CI and needs the Debian package ``rumur``. Set ``QTM_MODEL_THREADS`` to limit the threads of each verifier (0, the default, takes every hardware thread).
+Three Murphi models check the fabric protocol before and alongside its RTL. The first follows the messages of the acknowledgment, retry and resynchronization protocol between two nodes. The second follows the link, where go-back-N, resend rounds and failover meet. The third follows the acceptance pipeline (``qtm_rx_accept``) cycle by cycle, because that pipeline reads a source's sequence state and writes it back several cycles later. All three are checked with rumur at the smallest sizes at which requests collide. You run them with ``make model``, which calls ``model/run_models.sh``. The script fails when rumur or the C compiler is missing, when a model reports an error or runs past its time limit of five minutes, and when a variant does not fail with its named error. ``make model`` runs outside CI, as the requirements ask, and needs the Debian package ``rumur``. Set ``QTM_MODEL_THREADS`` to limit the threads of each verifier (0, the default, takes every hardware thread).
 
 The script also checks a variant of each model with one rule of the design taken out. Each variant is a copy made by the script and must fail with a named error. This shows that the property that catches the missing rule can fail at all.
 
@@ -245,7 +245,7 @@ The two sources are a scalarset, and the verifier uses exhaustive symmetry reduc
 Results
 -------
 
-The figures are from one run of ``make model`` with ``QTM_MODEL_THREADS=2``, on a machine whose eight threads were shared with many other jobs, so the run times are longer than on an idle machine. The whole target took 7 minutes 42 seconds, of which about 2 minutes went to generating and compiling the verifiers. Earlier runs of the message and pipeline models on eight threads took 49 s each. A variant stops at the first error it reaches, so its state count differs between runs. ``link_younger_waits`` was added after that run, and its figure is from a second run of the target, made while the machine carried a load average of about 75. That run took 17 minutes and stopped the message and pipeline models at the five-minute limit, so the target failed, while every link run passed. CI must give ``make model`` two threads of its own. The pipeline model was run against the pipeline of the current ``qtm_rx_accept`` RTL, with five stages and the commit, W, W2 and W3 bypasses.
+The figures are from one run of ``make model`` with ``QTM_MODEL_THREADS=2``, on a machine whose eight threads were shared with many other jobs, so the run times are longer than on an idle machine. The whole target took 7 minutes 42 seconds, of which about 2 minutes went to generating and compiling the verifiers. Earlier runs of the message and pipeline models on eight threads took 49 s each. A variant stops at the first error it reaches, so its state count differs between runs. ``link_younger_waits`` was added after that run, and its figure is from a second run of the target, made while the machine carried a load average of about 75. That run took 17 minutes and stopped the message and pipeline models at the five-minute limit, so the target failed, while every link run passed. A run of ``.ci/run`` on two cores of a loaded machine, when the target was still part of it, also stopped both models at the limit. ``make model`` therefore needs two threads of its own, and it is no longer part of CI. The pipeline model was run against the pipeline of the current ``qtm_rx_accept`` RTL, with five stages and the commit, W, W2 and W3 bypasses.
 
 .. list-table::
    :header-rows: 1

@@ -444,7 +444,7 @@ def main():
             tests = without(tests, SIM_LONG_LIST)
             print(f"skipping the {len(load_names(SIM_LONG_LIST))} tests of dv/sim_long.list in the simulator, "
                   "which make test-sim-long runs", flush=True)
-    jobs = int(os.environ.get("QTM_JOBS", os.cpu_count() or 2))
+    jobs = int(os.environ.get("QTM_JOBS", len(os.sched_getaffinity(0)) or 2))
     results = {}
     start = time.time()
     cpu_total = [0.0, 0.0]

@@ -15,7 +15,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 FORMAL = ROOT / "formal"
 BUILD = Path(os.environ.get("QTM_FORMAL_BUILD", ROOT / "build" / "formal"))
-JOBS = int(os.environ.get("QTM_FORMAL_JOBS", min(2, os.cpu_count() or 2)))
+JOBS = int(os.environ.get("QTM_FORMAL_JOBS", min(2, len(os.sched_getaffinity(0)) or 2)))
 LIMIT = int(os.environ.get("QTM_FORMAL_TIMEOUT", "900"))
 
 # Proofs and their tasks, the longest first; every one must pass

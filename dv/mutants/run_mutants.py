@@ -105,7 +105,7 @@ def main():
     subprocess.run([sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--dpi-only"],
                    check=True)
     tests = load_tests()
-    jobs = int(os.environ.get("QTM_JOBS", os.cpu_count() or 2))
+    jobs = int(os.environ.get("QTM_JOBS", len(os.sched_getaffinity(0)) or 2))
     counts = {}
     waived = 0
     bad = []

@@ -92,7 +92,9 @@ masks, and `qtm_selfcheck` collects every check and raises `halt_o`.
 ## Running
 
 The test command is `make lint test elab`, which `.ci/run` calls together
-with `make formal`, `make mutants`, `make model` and `make coverage`.
+with `make formal`, `make mutants` and `make coverage`. The protocol models
+(`make model`), the soak tests and the simulator's run of the long tests
+run outside CI.
 
 | Target | What it runs |
 |---|---|
