@@ -619,8 +619,30 @@ in the table of the port that the requester was bound to at acceptance, also
 waits while its own transmitter holds a packet to the destination, because
 that packet may still be on the other link. A transmitter whose port is down is
 not waited for, because it hands its packets over ahead of the other port's
-new packets (see `Link stall`_). A read response that waits at its
-transmitter's input when its destination is rebound leaves on the new port.
+new packets (see `Link stall`_).
+
+A transmitter takes a rebind in the cycle in which it decides a failover
+itself, learns of the other port's failover, or takes the destination
+table's notice of a software rebind. The notice reaches each transmitter
+behind the request, if any, that waits in its queue register of the
+destination table. Once the old port's transmitter has taken the rebind, it
+schedules no packet to the node that it had not scheduled before. Every read
+response to the node that it has not scheduled follows the rebind, wherever
+it waits: at the transmitter's input, in its response register, parked in
+its table entry, or with its slot read begun. The response is sent on the
+new port behind every packet to the node that the old port has scheduled,
+once their last beats have left, so the packets of the pair stay in sequence
+order. A response whose slot read has begun keeps its buffer slot and is not
+fetched again. A response that was scheduled before the rebind was taken
+leaves on the old port.
+
+Seen from the ports, with ``tready`` high on the old port and while no
+other read response is sent again or handed between the ports, no ``READ_RSP``
+to the node has its first beat valid on the old port more than 12 cycles
+after ``BUSY`` of ``DEST_CMD`` clears, except at most one. That one is the
+first ``READ_RSP`` that the old port starts after ``BUSY`` clears, and its
+slot read began before. It can start late only when it waited behind the
+packet in progress while a request waited in the old port's queue register.
 
 A request that waits in the destination table holds only the later requests
 to its own destination. The table goes on deciding requests to other
