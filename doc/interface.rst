@@ -621,28 +621,41 @@ that packet may still be on the other link. A transmitter whose port is down is
 not waited for, because it hands its packets over ahead of the other port's
 new packets (see `Link stall`_).
 
-A transmitter takes a rebind in the cycle in which it decides a failover
+A transmitter schedules a packet when it builds the packet's first beat,
+which is valid on the transmit channel 4 cycles later while ``tready`` is
+high. It builds the first beat as the packet ahead ends, so a packet that is
+scheduled is never more than that ahead of its first beat.
+
+A transmitter takes a rebind in the cycle after it decides a failover
 itself, learns of the other port's failover, or takes the destination
 table's notice of a software rebind. The notice reaches each transmitter
-behind the request, if any, that waits in its queue register of the
-destination table. Once the old port's transmitter has taken the rebind, it
-schedules no packet to the node that it had not scheduled before. Every read
-response to the node that it has not scheduled follows the rebind, wherever
-it waits: at the transmitter's input, in its response register, parked in
-its table entry, or with its slot read begun. The response is sent on the
-new port behind every packet to the node that the old port has scheduled,
-once their last beats have left, so the packets of the pair stay in sequence
-order. A response whose slot read has begun keeps its buffer slot and is not
-fetched again. A response that was scheduled before the rebind was taken
-leaves on the old port.
+behind the request, if any, that the transmitter has not yet taken from its
+queue register of the destination table. After the cycle in which the old
+port's transmitter takes the rebind, it schedules no packet to the node.
+Every packet to the node that it has not scheduled by then moves to the new
+port, read responses included, wherever it waits: at the transmitter's
+input, in a packet or response register, parked in its table entry, or with
+its slot read begun. The moved packets are sent in sequence order, each
+behind every older packet to the node. That holds for the packets that the
+old port has scheduled, which go first once their last beats have left, and
+for the older packets that wait to be sent again, such as the round that a
+failover starts. A packet that is stuck partway out on the old link counts
+as left once its copy has been sent again on the new port (see `Link
+stall`_). A moved read response keeps its entry and tag in the table of the
+old port, whose transmitter keeps its timer and resend rounds, so later
+packets to the node wait in the destination table for its ACK as before. One
+whose slot read has begun keeps its buffer slot and is not fetched again. A
+packet that was scheduled by the cycle in which the rebind was taken leaves
+on the old port, unless the old port is marked down before the packet has
+started (see `Link stall`_).
 
-Seen from the ports, with ``tready`` high on the old port and while no
-other read response is sent again or handed between the ports, no ``READ_RSP``
-to the node has its first beat valid on the old port more than 12 cycles
-after ``BUSY`` of ``DEST_CMD`` clears, except at most one. That one is the
-first ``READ_RSP`` that the old port starts after ``BUSY`` clears, and its
-slot read began before. It can start late only when it waited behind the
-packet in progress while a request waited in the old port's queue register.
+Seen from the ports, when the notice of a software rebind waits for no
+request in the old port's queue register and ``tready`` is high on the old
+port, no ``READ_RSP`` to the node has its first beat valid on the old port
+more than 12 cycles after ``BUSY`` of ``DEST_CMD`` clears. While the notice
+waits for a request, the old port goes on scheduling the packets to the node
+that it holds, so responses to the node can still start there until the
+request has been taken.
 
 A request that waits in the destination table holds only the later requests
 to its own destination. The table goes on deciding requests to other
@@ -1430,7 +1443,9 @@ differ from the stored words, no slice is voted out and the hub does not
 halt. The slot is fetched again.
 
 A released slot is sent as a ``READ_RSP`` of *L* bytes. Released slots of one
-transmitter leave in acceptance order. The slot is freed when its last word
+transmitter leave in acceptance order, except that a response that moves to
+the other port with a rebind of its destination (see `Port binding, retry
+and failover`_) can leave after later responses to other nodes. The slot is freed when its last word
 has been sent.
 
 Repeated fetches
