@@ -29,7 +29,11 @@ specification change that fixed them, made from the specification without
 the RTL and before the RTL was committed. Rows 70 to 77 come from a review of the
 specification of the voter's self-check redesign, worked by hand from the
 requirements, the plan and the specification, without the RTL or any
-simulation. The rules that the fixes introduced are stated in the interface
+simulation. Rows 84 to 86 are transmitter faults in the hand-over of read
+responses between the ports, found by failing tests and by reading the
+transmitters. Rows 87 to 89 and 89a to 89d come from a review of the
+specification of row 84, made from the specification without the RTL and
+before the RTL was committed. The rules that the fixes introduced are stated in the interface
 specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -855,6 +859,95 @@ issues*. The model runs are those reported in *Protocol models*.
        present ones do, and the voter's check of the configuration is one
        cycle later than the register block's, whose report is captured.
      - Not yet written
+   * - 84
+     - A rebind moved only the read responses still at the transmitter's
+       input. In Verilator a response that waited in the old port's response
+       register when software rebound its node had its slot read begun after
+       the rebind and started on the old port 26 cycles later, and the
+       specification did not say which stage is the point of no return.
+     - major
+     - The point of no return is the scheduling of the packet on the old
+       port. The response register parks a response of a rebound
+       destination, and a response whose slot read has begun is taken back
+       with its slot and relayed. The action stage sends both to the new
+       port behind the node's packets still on the old link.
+     - ``fabric_tx_read_rebind_live``, ``top_rsp_rebind_port``
+   * - 85
+     - A write queued on a down port behind a response that was fetched
+       again reached the other port ahead of it. The response was handed
+       over first, but the other port scheduled the write from its peer
+       register while the response still waited there for its slot read.
+     - major
+     - A peer packet without payload waits while an older peer response to
+       its node is in the response register or has its slot read begun.
+     - ``fabric_tx_read_stall_fetch_own``
+   * - 86
+     - On a down port, a new packet queued behind a response to its node in
+       the response register was handed to the other port first, because the
+       hand-over of queued packets goes before the response's redirect.
+     - major
+     - A queued packet of a down port waits while an older response to its
+       node is in the response registers.
+     - ``fabric_tx_read_stall_behind``
+   * - 87
+     - The bound at the old port allowed one late response and named a cause
+       that did not fit every case. Two responses to the rebound node could
+       start late while the notice waited behind a request in the old
+       port's queue register, and a response counted as scheduled behind the
+       packet in progress seemed to start late with no request waiting.
+     - major
+     - A packet counts as scheduled when its first beat is built, 4 cycles
+       before the beat is valid, so none is scheduled behind the packet in
+       progress. The 12-cycle bound is stated only for a notice that waits
+       for no request. Taking the rebind at the command, ahead of the queue
+       register, was not adopted, because it needs a path from the
+       destination table that bypasses its queue register, and is listed in
+       *Known issues*.
+     - ``fabric_tx_read_rebind_live``, ``top_rsp_rebind_port``
+   * - 88
+     - The order of a moved response against the old port's unscheduled
+       packets of other types was not stated, so a response could pass an
+       older write to its node, or the write could stay behind.
+     - major
+     - Every unscheduled packet to the node moves to the new port, and the
+       moved packets are sent in sequence order behind every older packet
+       to the node.
+     - ``fabric_tx_rebind_register``, ``top_rsp_rebind_order``
+   * - 89
+     - A moved response was not held behind an older packet that waits to be
+       sent again, in particular the round that a failover starts.
+     - major
+     - The specification holds it there. A response whose slot read has
+       begun is still relayed ahead of such a round, as listed in *Known
+       issues*.
+     - Not yet written
+   * - 89a
+     - A moved response waited for the last beat of an older packet stuck
+       on a dead link, which never leaves.
+     - critical
+     - A packet stuck partway out counts as left once its copy has been sent
+       again on the new port, as *Link stall* already resends it.
+     - ``top_stall_partial_order``
+   * - 89b
+     - A response scheduled before the rebind was said to leave on the old
+       port, which *Link stall* contradicts when that port is marked down
+       before the response starts.
+     - major
+     - The rule gives way to *Link stall* in that case.
+     - ``fabric_tx_read_stall_fetch``
+   * - 89c
+     - A moved response can leave after later responses of its transmitter
+       to other nodes, against the acceptance order of *Remote reads*.
+     - major
+     - *Remote reads* excepts a response that moves with a rebind.
+     - Not yet written
+   * - 89d
+     - The entry and tag of a moved response were not stated.
+     - minor
+     - It keeps its entry and tag in the old port's table, whose transmitter
+       keeps its timer and rounds, and later packets to the node wait for
+       its ACK.
+     - ``fabric_tx_read_rebind_live``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

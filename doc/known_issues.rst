@@ -210,13 +210,6 @@ Failing tests
        leave in sequence order, so this breaks the rule of *Sequencing and
        acknowledgment*. The hold queue's per-node order across a failover
        is suspected, and it has not been traced
-   * - ``fabric_tx_read_stall_fetch_own``
-     - A write queued on the down port behind a response that is fetched
-       again waits for the fetch, as it should, but once the fetch is
-       answered it reaches port 1 ahead of the response (``node 2c new seq
-       2, expected 1``), so the receiver drops it and it is sent again. The
-       unchanged design behaves the same. The hand-over of the fetched
-       response through the peer port is suspected and has not been traced
 
 Weaknesses
 ----------
@@ -519,13 +512,29 @@ Transmitters
   and with the comparator's next response, whose ready now depends on them.
   Neither the area nor the timing of these has been measured by ``make
   synth``, and the hub is already over its area target.
-* A write queued on a down port behind a read response that is fetched
-  again can overtake the response on the other port once the fetch is
-  answered (see ``fabric_tx_read_stall_fetch_own`` under *Failing tests*).
-* A queued packet of a down port that waits behind the port's committed read
-  response to its node is handed to the other port ahead of it when both
-  may go, because the hand-over of queued packets goes before the
-  response's. This was found by reading the design, and no test shows it.
+* A transmitter marks each of its packets whose destination has been
+  rebound to the other port, and the mark is never cleared. A read response
+  in the response register, or with its slot read begun, whose destination
+  is rebound away and back before it is scheduled therefore still goes to
+  the other port, as queued packets already did. Neither case has a test.
+* Only a first send of a read response follows a rebind from the response
+  register. A resend of a response that sits there when its destination is
+  rebound leaves on the old port, and is sent again on the new port by its
+  next round if its copy is lost. This was found by reading the design.
+* A software rebind is taken by the old port only when its notice has
+  passed the request, if any, in that port's queue register of the
+  destination table, so until then the old port can still start responses
+  to the node, as *Port binding, retry and failover* states. Taking the
+  rebind when the command is taken would need a path from the destination
+  table to the transmitters around the queue register, which was not built.
+  No test makes the notice wait.
+* A read response whose slot read has begun when its destination is rebound
+  is relayed to the new port at once. It can therefore leave ahead of an
+  older packet to its node that waits to be sent again, such as the round
+  that a failover starts, which *Port binding, retry and failover* forbids.
+  The receiver then drops it as out of window, and it is sent again in the
+  next round. This was found by a review of the specification and has no
+  test.
 * Queued packets of a rebound destination wait to move to the other port
   while any packet of a rebound destination is still on the link, or has
   been taken off a stuck link and waits for its resend round, also when

@@ -1307,8 +1307,10 @@ presented nothing from the handshake until the packet could have started, and
        When the first response starts, software rebinds peer 0 to the other
        port. In ``_order`` a PIO write to peer 0 is voted just after, and
        peer 0 must drop nothing as out of window, with no ``EVT_RETRY``. In
-       ``_port`` every response that starts more than 12 cycles after the
-       command has been taken must leave on the new port
+       ``_port`` (seeds 1 to 4) every response that starts more than 12
+       cycles after ``BUSY`` of ``DEST_CMD`` clears must leave on the new
+       port, unless the old port's notice waited for a request in its queue
+       register, which the test reads from the destination table and prints
    * - ``top_rebind_wait``
      - Writes alternate between peers 0 and 1 on their own ports. Peer 0
        holds the copies that reach it on port 0 for 400 cycles, and while
@@ -1345,8 +1347,8 @@ otherwise. When every send of a packet was lost outright, the peer must have
 given up on it. ``top_random``, ``top_resend_order`` and
 ``top_ack_burst_pio_latency`` apply this rule.
 
-The transmitter unit testbench (``dv/unit/fabric_tx``) has one test for a
-rebind that the top level cannot time. In ``fabric_tx_read_rebind_wait`` a
+The transmitter unit testbench (``dv/unit/fabric_tx``) has tests for
+rebinds and stalls that the top level cannot time. In ``fabric_tx_read_rebind_wait`` a
 write to a node bound to port 0 loses three copies, and a response to the
 same node is held at port 0's table input until the write's next timeout has
 failed the node over to port 1. The response must then be sent on port 1
@@ -1355,7 +1357,17 @@ node scheduled, so that the response is fetched again for port 1 once the
 link stall limit marks port 0 down, and the fetch is answered after 400
 cycles. A write to another node queued on port 0 during the fetch must leave
 on port 1 within 100 cycles. With ``+own`` a write to the response's node is
-queued first and must not leave before the fetch is answered. In
+queued first and must not leave before the fetch is answered, and must not
+reach port 1 ahead of the response. In ``fabric_tx_read_stall_behind`` a
+second response and then a write to the same node are queued on port 0
+while the first response is fetched again, and all three must arrive on
+port 1 in sequence order. In ``fabric_tx_read_rebind_live`` three 512-byte
+responses to one node go to port 0, and software rebinds the node to port 1
+when the first one starts. The second has its slot read begun and the third
+waits in the response register. No response to the node may start on port
+0 more than 12 cycles after the command is taken, the other two must leave
+on port 1 in order, and no packet may be sent again. The last two tests and
+the ``+own`` test run at four seeds each. In
 ``fabric_tx_rebind_register`` writes to another node fill port 0's new packet
 registers behind a stalled link, a write to node 2a waits in port 0's queue
 register of the destination table, and 2a is rebound to port 1. The next

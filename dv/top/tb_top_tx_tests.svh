@@ -12,6 +12,34 @@ int acks_in_row[NumPorts];
 int acks_before[NumPorts][longint];
 longint ack_starts[NumPorts][$];
 
+// Cycle in which BUSY of DEST_CMD last cleared, the cycle in which each transmitter then took the
+// destination notice, and whether a request waited in its queue register before the notice
+bit dest_busy_seen;
+longint dest_busy_cleared = -1;
+longint notice_taken[NumPorts] = '{default: -1};
+bit notice_waited[NumPorts];
+
+always @(posedge clk_i) begin
+  if (dest_busy_seen && !dut.u_csr.cmd_i.dest_busy_q) begin
+    dest_busy_cleared = cycle;
+    foreach (notice_taken[p]) begin
+      notice_taken[p]  = -1;
+      notice_waited[p] = 0;
+    end
+  end
+  dest_busy_seen = dut.u_csr.cmd_i.dest_busy_q;
+  if (dest_busy_cleared >= 0) begin
+    if (notice_taken[0] < 0) begin
+      if (dut.txq0.valid && dut.txq0.ready && dut.txq0.req.ptype == PKT_NONE) notice_taken[0] = cycle;
+      else if (dut.u_tx_node.txq_reg_valid_q[0]) notice_waited[0] = 1;
+    end
+    if (notice_taken[1] < 0) begin
+      if (dut.txq1.valid && dut.txq1.ready && dut.txq1.req.ptype == PKT_NONE) notice_taken[1] = cycle;
+      else if (dut.u_tx_node.txq_reg_valid_q[1]) notice_waited[1] = 1;
+    end
+  end
+end
+
 // Helpers -------------------------------------------------------------------
 
 task automatic watch_port_use(int port);
@@ -667,8 +695,8 @@ endtask
 
 // Peer 0 asks for three 512-byte reads at a time. When the first response starts, software rebinds
 // peer 0 to the other port, so that the other two were already meant for the old port. Without
-// +order they must start on the new port. With +order, a PIO write to peer 0 is voted while they
-// wait, and it must not overtake them.
+// +order they must start on the new port once the old port has taken the rebind.
+// With +order, a PIO write to peer 0 is voted while they wait, and it must not overtake them.
 task automatic test_rsp_rebind(); /*verilator no_inline_task*/
   localparam int Rounds = 8;
   localparam int PerRound = 3;
@@ -676,8 +704,10 @@ task automatic test_rsp_rebind(); /*verilator no_inline_task*/
   int unsigned skews[NumSlices] = '{0, 3, 6};
   bit order = $test$plusargs("order");
   int bound = 0;
+  localparam int RebindLimit = 12;
   int checked = 0;
   int late = 0;
+  int waited_rounds = 0;
   cfg.ack_timeout = 5000;
   cfg.peer_window = 16;
   env.sb.reads.check_port = 0;
@@ -735,24 +765,37 @@ task automatic test_rsp_rebind(); /*verilator no_inline_task*/
       end
       if (order) continue;
 
-      // A copy may start on the old port until the command is taken, and within the idle PIO latency after
-      foreach (reqs[i]) begin
-        if (reqs[i] == null) continue;
-        foreach (reqs[i].rsps[c]) begin
-          qtm_packet rsp = reqs[i].rsps[c];
-          checked++;
-          if (rsp.first_cycle > taken + PioIdleLimit) late++;
-          if (rsp.first_cycle > taken + PioIdleLimit && rsp.port != bound)
-            fail($sformatf("round %0d: %s started on port %0d at cycle %0d, %0d cycles after the rebind to port %0d",
-                           r, reqs[i].describe(), rsp.port, rsp.first_cycle, rsp.first_cycle - taken, bound));
+      // With tready high, no copy may start on the old port more than 12 cycles after BUSY cleared,
+      // unless the notice waited for a request in the old port's queue register
+      begin
+        int old_port = 1 - bound;
+        int on_old = 0;
+        foreach (reqs[i]) begin
+          if (reqs[i] == null) continue;
+          foreach (reqs[i].rsps[c]) begin
+            qtm_packet rsp = reqs[i].rsps[c];
+            checked++;
+            if (rsp.first_cycle > dest_busy_cleared + RebindLimit) late++;
+            if (rsp.first_cycle > dest_busy_cleared + RebindLimit && rsp.port != bound) begin
+              on_old++;
+              if (!notice_waited[old_port])
+                fail($sformatf("round %0d: %s started on port %0d at cycle %0d, %0d cycles after BUSY cleared for the rebind to port %0d",
+                               r, reqs[i].describe(), rsp.port, rsp.first_cycle, rsp.first_cycle - dest_busy_cleared,
+                               bound));
+            end
+          end
         end
+        $display("[%0d] %s: round %0d: BUSY cleared at %0d, notice taken by port %0d at %0d%s, %0d late on the old port",
+                 cycle, test_name, r, dest_busy_cleared, old_port, notice_taken[old_port],
+                 notice_waited[old_port] ? " after a request" : "", on_old);
+        if (notice_waited[old_port]) waited_rounds++;
       end
     end
   join
   wait_reads(60000);
   env.wait_quiet(600, 60000);
-  $display("[%0d] %s: %0d copies out of window at %02h, %0d responses checked for their port, %0d after the rebind",
-           cycle, test_name, env.fabric.peers[0].out_of_window, cfg.peer_node[0], checked, late);
+  $display("[%0d] %s: %0d copies out of window at %02h, %0d responses checked for their port, %0d after the rebind, %0d rounds whose notice waited",
+           cycle, test_name, env.fabric.peers[0].out_of_window, cfg.peer_node[0], checked, late, waited_rounds);
   if (!order && late == 0) fail("no response started after a rebind");
   if (env.fabric.peers[0].out_of_window != 0)
     fail($sformatf("%02h dropped %0d copies as out of window", cfg.peer_node[0], env.fabric.peers[0].out_of_window));

@@ -134,5 +134,8 @@ bind qtm_tx_queue qtm_tx_queue_checker u_checker (
     .np_dst_1(np_pkt_q[1].hdr.dst),
     .np_select(np_select),
     .np_tail(np_tail),
-    .peer_hold(peer_hold_i)
+    .peer_hold(peer_hold_i),
+    .hand_np(rd_go && !rd_from_rt && own_down_i),
+    .hand_index(rd_np_index),
+    .rsp_behind(np_rsp_behind_i)
 );

@@ -131,16 +131,23 @@ module qtm_tx_link
   logic cp_relay_q;
   logic [TxEntryWidth-1:0] cp_relay_entry_q;
   logic cp_relay_go;
+  logic cp_move;
+  logic cp_move_go;
 
-  assign cp_cancel_o = ((own_down && cp_own_i) || cp_orphan_i) && !cp_take_i;
+  // Take back one whose destination was rebound to the peer port as well. The pipe of a live
+  // port is not relayed, so it goes to the action stage at once, which holds it while a moved
+  // packet is still on this link.
+  assign cp_move = cp_own_i && ent_move_i[cp_entry_i] && !own_down && !cp_relay_q;
+  assign cp_cancel_o = ((own_down && cp_own_i) || cp_move || cp_orphan_i) && !cp_take_i;
   assign cp_cancel_free_o = !cp_own_i;
   assign cp_relay_go = cp_relay_q && !pipe_valid;
+  assign cp_move_go = cp_move && !cp_take_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cp_relay_q <= 1'b0;
       cp_relay_entry_q <= '0;
-    end else if (cp_cancel_o && cp_own_i) begin
+    end else if (cp_cancel_o && cp_own_i && own_down) begin
       cp_relay_q <= 1'b1;
       cp_relay_entry_q <= cp_entry_i;
     end else if (cp_relay_go) begin
@@ -155,8 +162,16 @@ module qtm_tx_link
 
   assign pipe_relay_go = own_down && down_pop && pipe_live && !ent_fail_i[pipe_head] &&
       !expire_hits_i[pipe_head] && !(ack_apply_i && (ack_entry_i == pipe_head));
-  assign relay_go_o = pipe_relay_go || cp_relay_go;
-  assign relay_entry_o = cp_relay_go ? cp_relay_entry_q : pipe_head;
+  assign relay_go_o = pipe_relay_go || cp_relay_go || cp_move_go;
+  always_comb begin
+    if (cp_relay_go) begin
+      relay_entry_o = cp_relay_entry_q;
+    end else if (cp_move_go) begin
+      relay_entry_o = cp_entry_i;
+    end else begin
+      relay_entry_o = pipe_head;
+    end
+  end
 
   // A relayed response whose slot was drained is fetched again before the peer gets it. Only the
   // queued packets to its node wait for it.

@@ -11,6 +11,7 @@ module qtm_tx_peer
     input logic link_dead_i,
     input logic offered_fails_i,
     input logic held_fails_i,
+    input logic fr_behind_i,
     output logic fr_valid_o,
     output link_pkt_t fr_pkt_o,
     input logic fr_take_i,
@@ -63,7 +64,8 @@ module qtm_tx_peer
   end
 
   // A response with a payload leaves through the response register
-  assign fr_valid_o = fr_valid_q && !own_down_i && !link_dead_i && !fr_doom_q && !fr_pkt_q.has_slot;
+  assign fr_valid_o = fr_valid_q && !own_down_i && !link_dead_i && !fr_doom_q &&
+      !fr_pkt_q.has_slot && !fr_behind_i;
   assign fr_ok_o = !link_dead_i && !fr_doom_q;
   assign fr_par_o = fr_par_q;
   assign fr_drop_o = fr_drop;

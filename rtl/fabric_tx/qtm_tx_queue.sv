@@ -43,6 +43,7 @@ module qtm_tx_queue
     output logic [NewPackets-1:0] np_loaded_o,
     output logic [NodeWidth-1:0] np_dst_o[NewPackets],
     input logic [NewPackets-1:0] np_behind_i,
+    input logic [NewPackets-1:0] np_rsp_behind_i,
     input logic [NewPackets-1:0] np_park_i,
     output logic [NewPackets-1:0] np_park_o,
     output logic [TxEntryWidth-1:0] np_entry_o[NewPackets],
@@ -159,16 +160,20 @@ module qtm_tx_queue
   logic rd_par;
 
   // A resend in the retry register is older than the relays of its destination, so it goes
-  // first. New packets wait for the relays, and for a relayed response of their node that is
-  // fetched again. One that waits for its node only lets packets to other nodes pass.
+  // first. New packets wait for the relays, for a relayed response of their node that is
+  // fetched again, and for an older response of their node in the response registers, which is
+  // handed over after them otherwise. One that waits for its node only lets packets to other
+  // nodes pass.
   logic rt_down_ok;
   logic np_head_down_ok;
   logic np_tail_down_ok;
 
   assign rt_down_ok = rt_valid_q && (!rt_first_q || (!relay_busy_i && !fetch_rt_i));
   assign np_head_down_ok = np_valid_q[np_head] && !relay_busy_i && !fetch_np_i[np_head] &&
+      !np_rsp_behind_i[np_head] &&
       !(rt_valid_q && (rt_pkt_q.hdr.dst == np_pkt_q[np_head].hdr.dst));
   assign np_tail_down_ok = np_valid_q[np_tail] && !relay_busy_i && !fetch_np_i[np_tail] &&
+      !np_rsp_behind_i[np_tail] &&
       !(rt_valid_q && (rt_pkt_q.hdr.dst == np_pkt_q[np_tail].hdr.dst)) &&
       !(np_valid_q[np_head] && (np_pkt_q[np_head].hdr.dst == np_pkt_q[np_tail].hdr.dst));
   assign rd_down_go = own_down_i && (rt_down_ok || np_head_down_ok || np_tail_down_ok);

@@ -16,7 +16,10 @@ module qtm_tx_queue_checker
     input logic [NodeWidth-1:0] np_dst_1,
     input logic np_select,
     input logic np_tail,
-    input logic [NewPackets-1:0] peer_hold
+    input logic [NewPackets-1:0] peer_hold,
+    input logic hand_np,
+    input logic hand_index,
+    input logic [NewPackets-1:0] rsp_behind
 );
 
   // Load only into a free register
@@ -36,5 +39,9 @@ module qtm_tx_queue_checker
   a_np_pass_other :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (np_take_i && (np_valid_q == '1) && (np_select == np_tail)) |-> (np_dst_0 != np_dst_1));
+
+  // A new packet is never handed to the peer port ahead of an older response to its node
+  a_np_hand_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hand_np |-> !rsp_behind[hand_index]);
 
 endmodule

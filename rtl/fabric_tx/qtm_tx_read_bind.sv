@@ -46,7 +46,9 @@ bind qtm_tx_rsp qtm_tx_rsp_checker u_rsp_checker (
     .nr_take(nr_take_i),
     .nr_valid(nr_valid_o),
     .job_take(job_take_i),
-    .job_valid(job_valid_o)
+    .job_valid(job_valid_o),
+    .nr_moved(nr_valid_q && nr_own_q && ent_move_i[nr_pkt_q.entry] && !own_down_i),
+    .cp_moved(cp_valid_q && cp_own_q && !cp_orphan_q && ent_move_i[cp_pkt_q.entry] && !own_down_i)
 );
 
 bind qtm_tx_replay_arb qtm_tx_replay_arb_checker u_checker (

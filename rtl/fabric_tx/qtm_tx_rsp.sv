@@ -17,6 +17,7 @@ module qtm_tx_rsp
     input logic [NodeWidth-1:0] ent_dst_i[TxEntries],
     input logic ent_fail_i[TxEntries],
     input logic ent_acked_i[TxEntries],
+    input logic ent_move_i[TxEntries],
     input logic [TxEntries-1:0] own_sent_i,
     input logic [TxEntries-1:0] peer_sent_i,
 
@@ -69,6 +70,7 @@ module qtm_tx_rsp
     input link_pkt_t fr_pkt_i,
     input logic fr_par_i,
     output logic fr_to_nr_o,
+    output logic fr_behind_o,
     input logic fr_drop_i,
     input logic ho_busy_i,
     input logic rd_go_i,
@@ -355,9 +357,17 @@ module qtm_tx_rsp
         (np_after_cp_q[i] && cp_valid_q && (cp_pkt_q.hdr.dst == np_dst_i[i])));
   end
 
+  // Keep a peer packet behind an older peer response to its node that waits here for its slot
+  // read, because the peer handed the response over first
+  assign fr_behind_o = !fr_pkt_i.has_slot &&
+      ((nr_valid_q && !nr_own_q && (nr_pkt_q.hdr.dst == fr_pkt_i.hdr.dst)) ||
+      (cp_valid_q && !cp_own_q && !cp_orphan_q && (cp_pkt_q.hdr.dst == fr_pkt_i.hdr.dst)));
+
   // Park a new response that must wait behind older packets of its destination in its table
   // entry, so that the register stays free for resends. That is the case while an older packet
-  // to its node waits to be sent again, or while an older new packet to its node is queued.
+  // to its node waits to be sent again, or while an older new packet to its node is queued. One
+  // whose destination was rebound to the peer port is parked too, so that the action stage
+  // relays it behind the packets of its node still on this link.
   logic [NewPackets-1:0] nr_after_np_q;
 
   for (genvar i = 0; i < NewPackets; i++) begin : g_nr_after
@@ -373,7 +383,8 @@ module qtm_tx_rsp
   end
 
   assign nr_park = nr_valid_q && nr_own_q && nr_first_q && !ent_fail_i[nr_pkt_q.entry] &&
-      !own_down_i && (nr_blocked_i || ((nr_after_np_q & np_valid_i) != '0));
+      !own_down_i && (nr_blocked_i || ((nr_after_np_q & np_valid_i) != '0) ||
+      ent_move_i[nr_pkt_q.entry]);
   assign nr_park_o = nr_park;
 
   always_comb begin

@@ -16,7 +16,9 @@ module qtm_tx_rsp_checker
     input logic nr_take,
     input logic nr_valid,
     input logic job_take,
-    input logic job_valid
+    input logic job_valid,
+    input logic nr_moved,
+    input logic cp_moved
 );
 
   // Hold a replay request until it is taken
@@ -43,5 +45,13 @@ module qtm_tx_rsp_checker
 
   a_job_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_take |-> job_valid);
+
+  // An own response of a rebound destination never starts its slot read here
+  a_moved_not_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_take |-> !nr_moved);
+
+  // One whose slot read has begun is taken back in the cycle its rebind is seen
+  a_moved_taken_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cp_moved |=> !cp_moved);
 
 endmodule

@@ -136,6 +136,7 @@ module qtm_tx_sched
 
     // Packets returned to the peer
     output logic fr_to_nr_o,
+    output logic fr_behind_o,
     output logic back_valid_o,
     output logic back_drop_o,
     output logic back_push_o,
@@ -372,6 +373,7 @@ module qtm_tx_sched
       .np_loaded_o(np_loaded_o),
       .np_dst_o(np_dst_o),
       .np_behind_i(np_behind | first_blocked_i[NewPackets-1:0]),
+      .np_rsp_behind_i(np_behind),
       .np_park_i(np_behind | first_blocked_i[NewPackets-1:0]),
       .np_park_o(np_park_o),
       .np_entry_o(np_entry_o),
@@ -431,6 +433,7 @@ module qtm_tx_sched
       .ent_dst_i(ent_dst_i),
       .ent_fail_i(ent_fail_i),
       .ent_acked_i(ent_acked_i),
+      .ent_move_i(ent_move_i),
       .own_sent_i(own_sent_i),
       .peer_sent_i(peer_sent_i),
       .load_i(np_load_i),
@@ -477,6 +480,7 @@ module qtm_tx_sched
       .fr_pkt_i(fr_pkt_i),
       .fr_par_i(fr_par_i),
       .fr_to_nr_o(fr_to_nr_o),
+      .fr_behind_o(fr_behind_o),
       .fr_drop_i(fr_drop_i),
       .ho_busy_i(ho_valid_q),
       .rd_go_i(rd_go_o),

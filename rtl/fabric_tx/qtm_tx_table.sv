@@ -204,6 +204,7 @@ module qtm_tx_table
   logic retry_parity_err;
   logic c1_parity_err;
   logic fr_to_nr;
+  logic fr_behind;
   logic fr_ok;
   logic fr_par;
   logic fr_drop;
@@ -294,6 +295,7 @@ module qtm_tx_table
       .link_dead_i(link_dead_i),
       .offered_fails_i(offered_fails),
       .held_fails_i(held_fails),
+      .fr_behind_i(fr_behind),
       .fr_valid_o(fr_valid_o),
       .fr_pkt_o(fr_pkt_o),
       .fr_take_i(fr_take_i),
@@ -661,6 +663,7 @@ module qtm_tx_table
       .c1_failover_o(c1_failover),
       .rsp_load_ready_o(rsp_load_ready),
       .fr_to_nr_o(fr_to_nr),
+      .fr_behind_o(fr_behind),
       .rsp_drop_o(rsp_drop),
       .back_valid_o(back_valid),
       .back_drop_o(back_drop),

@@ -1932,6 +1932,18 @@ module tb_fabric_tx;
         ack_delay_max = 10;
         test_read_stall_drain();
       end
+      "read_rebind_live": begin
+        reset_hub(600, 0);
+        ack_delay_max = 10;
+        strict_order = 1'b1;
+        test_read_rebind_live();
+      end
+      "read_stall_behind": begin
+        reset_hub(600, 60);
+        ack_delay_max = 10;
+        strict_order = 1'b1;
+        test_read_stall_behind();
+      end
       "read_stall_fetch": begin
         reset_hub(600, 60);
         ack_delay_max = 10;

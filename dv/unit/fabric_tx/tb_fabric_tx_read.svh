@@ -954,6 +954,123 @@ task automatic test_read_stall_fetch(); /*verilator no_inline_task*/
   check_read_idle("read_stall_fetch");
 endtask
 
+// Three 512-byte responses to 2c go to port 0. When the first one starts, software rebinds 2c to
+// port 1, while the second has its slot read begun and the third waits in the response register.
+// The port 0 queue of the destination table is idle, so no response to 2c may start on port 0
+// more than 12 cycles after the command is taken. The other two must leave on port 1, in order
+// and without a resend.
+task automatic test_read_rebind_live(); /*verilator no_inline_task*/
+  localparam int Limit = 12;
+  int waited;
+  int taken;
+  int notice_at;
+  int on_old;
+  int on_new;
+  int starts[$];
+  int ports[$];
+  bit in_packet[2];
+  bit watch;
+  $display("read_rebind_live: responses not yet scheduled follow a rebind");
+  sync_nodes(8'h2c, 1);
+
+  // Note the first beat of every response to 2c on either port
+  watch = 1'b1;
+  in_packet = '{0, 0};
+  notice_at = -1;
+  fork
+    while (watch) begin
+      @(posedge clk);
+      for (int p = 0; p < 2; p++) begin
+        pkt_hdr_t hdr;
+        hdr = pkt_hdr_t'(tdata[p][8*HeaderBytes-1:0]);
+        if (tvalid[p] && !in_packet[p] && (hdr.ptype == PKT_READ_RSP) && (hdr.dst == 8'h2c)) begin
+          starts.push_back(cycle);
+          ports.push_back(p);
+        end
+        if (tvalid[p]) in_packet[p] = !(tready[p] && tlast[p]);
+      end
+      if (txq0.valid && txq0.ready && (txq0.req.ptype == PKT_NONE) && notice_at < 0)
+        notice_at = cycle;
+    end
+  join_none
+  for (int i = 0; i < 3; i++) issue_rsp(8'h2c, 512, 0);
+
+  // Rebind once the first response starts
+  waited = 0;
+  while (starts.size() == 0 && waited < 3000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (starts.size() == 0) fail_check("no response started");
+  node_command(NodeRebind, 8'h2c, 1'b1);
+  taken = cycle;
+  drain();
+  watch = 1'b0;
+
+  on_old = 0;
+  on_new = 0;
+  foreach (starts[i]) begin
+    $display("read_rebind_live: response to 2c starts on port %0d at cycle %0d, rebind at %0d",
+             ports[i], starts[i], taken);
+    if (ports[i] == 1) on_new++;
+    else if (starts[i] > taken + Limit) begin
+      on_old++;
+      fail_check($sformatf("response to 2c started on port 0 %0d cycles after the rebind",
+                           starts[i] - taken));
+    end
+  end
+  $display("read_rebind_live: notice taken %0d cycles after the command, %0d responses on port 1, %0d late on port 0",
+           notice_at - taken, on_new, on_old);
+  if (notice_at < 0 || notice_at - taken > 4) fail_check("notice not taken at once");
+  if (on_new != 2) fail_check($sformatf("%0d responses on port 1, expected 2", on_new));
+  if (events(EVT_RETRY) != 0) fail_check("a packet was sent again");
+  check_read_idle("read_rebind_live");
+endtask
+
+// A response to 2c is taken off the stalled port 0 and fetched again for port 1. While it is
+// fetched, a second response to 2c and then a write to 2c are queued on the down port. Once the
+// fetch is answered all three go to port 1, and none may arrive ahead of an older one.
+task automatic test_read_stall_behind(); /*verilator no_inline_task*/
+  localparam int Fetch = 300;
+  int start1;
+  int asked;
+  int waited;
+  $display("read_stall_behind: a write queued behind a response on a down port keeps its place");
+  sync_nodes(8'h2c, 1);
+  replay_delay = Fetch;
+  ready_forced_low[0] = 1'b1;
+
+  // Schedule a response on the stalled link and wait for its fetch for port 1
+  asked = replays_asked;
+  issue_rsp(8'h2c, 64, 0);
+  waited = 0;
+  while (replays_asked == asked && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (events(EVT_LINK_STALL) != 1) fail_check("no link stall event");
+  if (replays_asked == asked) fail_check("response not fetched again");
+
+  // Queue a second response and a write to the same node behind it
+  start1 = packets_seen[1];
+  issue_rsp(8'h2c, 64, 0);
+  issue(1'b1, PKT_WRITE, 8'h2c, 8);
+  waited = 0;
+  while (packets_seen[1] - start1 < 3 && waited < 3 * Fetch) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("read_stall_behind: %0d packets on port 1 after %0d cycles", packets_seen[1] - start1,
+           waited);
+  if (packets_seen[1] - start1 != 3) fail_check("responses and write not sent on port 1");
+
+  $display("read_stall_behind: port 0 resumes");
+  ready_forced_low[0] = 1'b0;
+  replay_delay = 40;
+  drain();
+  check_read_idle("read_stall_behind");
+endtask
+
 // Responses whose reservation is in the table of the port their requester is not bound to
 // leave on the bound port through the peer transmitter. A later packet can overtake them there,
 // which the receiver drops and the sender retries, so this test does not check arrival order.
