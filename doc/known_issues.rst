@@ -821,20 +821,17 @@ Verification
   (``SLVERR`` at cycle 5,492). The destination table's hold was traced in
   the simulator only. It passes in the simulator, and
   ``top_both_links_stall_seed2`` to ``_seed4`` pass in both.
-* ``top_rsp_rebind_port`` is marked ``vxfail``. In Verilator a
-  ``READ_RSP`` to peer 0 starts on the old port 26 cycles after software
-  rebinds the node to the other port, in rounds 1 to 7 (read 4 on port 1 at
-  cycle 2,617 after the rebind to port 0, then reads 7, 10, 13, 16, 19 and
-  22 the same way). The test expects every response that starts after the
-  rebind on the new port. A run of the same stimulus with printouts in the
-  transmitters showed the cause in round 1. Read 4 had left the transmit
-  queue and sat in port 1's response register when the rebind was taken at
-  cycle 2,591, waiting while the drain still read the slot of read 3, which
-  had started. Its slot read began after the rebind, and it started on
-  port 1 behind read 3. In the RTL only a response still in the transmit
-  queue follows a rebind, and the specification does not say what becomes
-  of one in the response register or one whose slot read has begun. No rule
-  has been chosen and the design is unchanged. It passes in the simulator.
+* ``top_rsp_rebind_port`` and its seeds 2 to 4 have not been run in
+  Verilator on the design that moves unscheduled responses with a rebind,
+  because its Verilator build did not finish on the shared machine. Before
+  that change the test failed there: a ``READ_RSP`` to peer 0 that waited
+  in the old port's response register when the rebind was taken had its
+  slot read begun after it and started on the old port 26 cycles later.
+  The transmitter test ``fabric_tx_read_rebind_live``, which builds that
+  case with a response in the response register and one whose slot read
+  has begun, fails on the earlier design and passes in both simulators at
+  four seeds. ``top_rsp_rebind_port`` passes in the simulator at seeds 1
+  to 4.
 * Nothing keeps a test task from giving its forked load loops a run flag
   of its own, whose clearing the loops never see in Verilator (test plan,
   section *Differences between the simulators*). ``top_read_open_writes``

@@ -226,10 +226,9 @@ were run again after a testbench fix: ``python3 dv/run_tests.py
 --coverage`` with the names of each part. The failures that came from the
 testbenches are the differences in the table above and are fixed. The
 tests marked ``vxfail`` are listed with what was seen in *Known issues*:
-``top_both_links_stall`` and ``top_rsp_rebind_port``. Both pass in the
-simulator. The fault-injection tests and ``read_cmp_rails``, which then
-failed in Verilator, now run there (section *Mutation tests* and the
-table above).
+``top_both_links_stall``, which passes in the simulator. The
+fault-injection tests and ``read_cmp_rails``, which then failed in
+Verilator, now run there (section *Mutation tests* and the table above).
 
 Coverage
 ~~~~~~~~
