@@ -2,6 +2,7 @@
 
 module qtm_tx_node_checker
   import qtm_pkg::*;
+  import qtm_tx_pkg::*;
 #(
     parameter int unsigned HoldDepth = 4,
     parameter int unsigned RspHoldPlaces = 3
@@ -36,6 +37,9 @@ module qtm_tx_node_checker
     input logic txq1_ready,
     input logic [SeqWidth-1:0] txq1_seq,
     input tx_req_t txq1_req,
+    input logic [IncWidth-1:0] txq0_inc,
+    input logic [IncWidth-1:0] txq1_inc,
+    input logic enable_i,
     input logic wr_valid_q,
     input logic [NodeWidth-1:0] wr_node_q,
     input logic [NodeWidth-1:0] b_node,
@@ -135,5 +139,59 @@ module qtm_tx_node_checker
   ) && $stable(
       txq1_req
   ));
+
+  // Requests of one node leave the table in sequence order, over both port queues. A read
+  // response failed in the table carries a number that it does not use.
+  logic [NumPorts-1:0] seq_taken;
+  logic [SeqWidth-1:0] taken_seq[NumPorts];
+  logic [IncWidth-1:0] taken_inc[NumPorts];
+  tx_req_t taken_req[NumPorts];
+  logic [NumNodes-1:0] node_seen_q;
+  logic [SeqWidth-1:0] node_seq_q[NumNodes];
+  logic [IncWidth-1:0] node_inc_q[NumNodes];
+
+  assign taken_req[0] = txq0_req;
+  assign taken_req[1] = txq1_req;
+  assign taken_seq[0] = txq0_seq;
+  assign taken_seq[1] = txq1_seq;
+  assign taken_inc[0] = txq0_inc;
+  assign taken_inc[1] = txq1_inc;
+
+  always_comb begin
+    seq_taken[0] = txq0_valid && txq0_ready;
+    seq_taken[1] = txq1_valid && txq1_ready;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if ((taken_req[p].ptype == PKT_NONE) || ((taken_req[p].ptype == PKT_READ_RSP) &&
+          taken_req[p].has_slot && taken_req[p].data[RspFailBit])) begin
+        seq_taken[p] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !enable_i) begin
+      node_seen_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (seq_taken[p]) begin
+          node_seen_q[taken_req[p].dst] <= 1'b1;
+          node_seq_q[taken_req[p].dst]  <= taken_seq[p];
+          node_inc_q[taken_req[p].dst]  <= taken_inc[p];
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_node_order
+    a_node_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (seq_taken[p] && node_seen_q[taken_req[p].dst] &&
+        (node_inc_q[taken_req[p].dst] == taken_inc[p])) |->
+        (taken_seq[p] == node_seq_q[taken_req[p].dst] + 1'b1));
+  end
+
+  a_node_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (seq_taken == 2'b11) |-> (taken_req[0].dst != taken_req[1].dst));
 
 endmodule
