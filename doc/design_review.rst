@@ -29,7 +29,8 @@ specification change that fixed them, made from the specification without
 the RTL and before the RTL was committed. Rows 70 to 77 come from a review of the
 specification of the voter's self-check redesign, worked by hand from the
 requirements, the plan and the specification, without the RTL or any
-simulation. The rules that the fixes introduced are stated in the interface
+simulation. Row 78 is a transmitter fault that a failing test found and a
+directed test then reproduced. The rules that the fixes introduced are stated in the interface
 specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -855,6 +856,24 @@ issues*. The model runs are those reported in *Protocol models*.
        present ones do, and the voter's check of the configuration is one
        cycle later than the register block's, whose report is captured.
      - Not yet written
+   * - 78
+     - In Verilator, ``top_random_noreads_seed4`` sent a ``WRITE`` to node 20
+       with sequence 3834 at cycle 181,010, after 3829 and before 3830 to
+       3833. Packets 3830 to 3833 were held in port 0's table without a
+       first send, behind resends of older packets, and the table was full,
+       so 3834 waited at port 0's input. The failover of node 20 to port 1
+       made 3834 a relay. It was loaded into the entry that the first ACK on
+       port 1 freed and went to the action stage at once, while the held
+       packets followed one at a time through the round. The destination
+       table had decided the five packets in order.
+     - major
+     - A packet relayed to the other port at the input of its transmitter
+       also waits while that transmitter holds an older packet of its node
+       that waits for a first send or a resend, not only one in a packet
+       register. The destination table's checker asserts that the requests
+       of each node leave the table in sequence order.
+     - ``fabric_tx_relay_order`` and its seeds 2 to 4 (the relay started
+       ahead of 29 held writes before the fix), ``top_random_noreads_seed4``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

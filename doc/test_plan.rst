@@ -1362,7 +1362,15 @@ register of the destination table, and 2a is rebound to port 1. The next
 write to 2a must not arrive ahead of it. In ``fabric_tx_hold_reset`` a write
 to 2a waits in the destination table after a rebind while the old port's
 ACKs are held, and software resets 2a. The waiting write must be failed and
-counted, and must not leave in the new incarnation.
+counted, and must not leave in the new incarnation. In
+``fabric_tx_relay_order`` (four seeds) every copy to 2a is lost and the
+same-port retry limit is 1. A second write, sent half an ACK timeout after
+the first, then waits for the first one's next round, and 32 more writes are
+issued in that time. Thirty of them are held in port 0's table without a
+first send, and the rest wait in the destination table because the table is
+full. The next round fails 2a over to port 1, and the copies are let through
+from then on. The first write waiting at port 0's input becomes a relay to
+port 1, and it must not start before any of the held writes.
 ``fabric_tx_read_rate_short`` releases 40 responses of 64 bytes to each
 port back to back and prints the payload rate on each port. It checks every
 beat and payload, but sets no bound on the rate, because *Limits* gives the

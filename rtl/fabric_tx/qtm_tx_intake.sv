@@ -166,14 +166,23 @@ module qtm_tx_intake
   end
 
   // A packet that goes to the peer port through the action stage waits while an older packet
-  // to its destination still sits in a register here, because that one reaches the peer by
-  // another path and must arrive first
+  // to its destination still sits in a register here, or waits in its entry for a first send or
+  // a resend. Those reach the peer later, through the round, and must arrive first.
   logic txq_relay;
   logic txq_older_here;
+  logic [TxEntries-1:0] queued_here;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      queued_here[i] = ((ent_state_i[i] == EntQueued) || (ent_state_i[i] == EntRetry)) &&
+          !ent_fail_i[i] && (ent_dst_i[i] == txq.req.dst);
+    end
+  end
 
   assign txq_relay = txq_rsp ? !rsp_own : (load_move_q || queued_moves);
   assign txq_older_here = (np_loaded_i[0] && (np_dst_i[0] == txq.req.dst)) ||
-      (np_loaded_i[1] && (np_dst_i[1] == txq.req.dst)) || (rt_valid_i && (rt_dst_i == txq.req.dst));
+      (np_loaded_i[1] && (np_dst_i[1] == txq.req.dst)) ||
+      (rt_valid_i && (rt_dst_i == txq.req.dst)) || (queued_here != '0);
 
   // Take the request
   always_comb begin

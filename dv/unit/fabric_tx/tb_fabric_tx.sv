@@ -1589,6 +1589,53 @@ module tb_fabric_tx;
     drain();
   endtask
 
+  // Writes to 2a park in port 0's table behind a packet that waits to be sent again, and the
+  // table fills, so the last write waits at port 0's input. The failover of 2a turns it into a
+  // relay to port 1, which must not start before the parked writes.
+  task automatic test_relay_order(); /*verilator no_inline_task*/
+    int start;
+    int failovers;
+    int waited;
+    $display("relay_order: a write relayed after a failover keeps its place behind parked writes");
+    cfg.same_port_retries <= 4'd1;
+    issue(1'b1, PKT_WRITE, 8'h2a, 4);
+    drain();
+    strict_order = 1'b1;
+    drop_packets[8'h2a] = -1;
+    failovers = events(EVT_FAILOVER);
+
+    // Lose two writes half a timeout apart, so the younger waits for the older one's next round,
+    // which is the failover
+    start = cycle;
+    issue(1'b1, PKT_WRITE, 8'h2a, 8);
+    repeat (int'(cfg.ack_timeout) / 2) @(posedge clk);
+    issue(1'b1, PKT_WRITE, 8'h2a, 8);
+    while (cycle - start < int'(cfg.ack_timeout) * 8 / 5) @(posedge clk);
+
+    // Fill the table with parked writes and leave one more at the port's input
+    fork
+      for (int i = 0; i < TxEntries; i++) issue(1'b1, PKT_WRITE, 8'h2a, 1 + i % 8);
+    join_none
+    waited = 0;
+    while (!(u_node.txq_reg_valid_q[0] && !txq0.ready) && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!u_node.txq_reg_valid_q[0]) fail_check("no write waiting at port 0's input");
+    $display("relay_order: %0d writes issued, the last waits at port 0's input", accepted_reqs);
+
+    // Let copies through once 2a fails over to port 1
+    waited = 0;
+    while (events(EVT_FAILOVER) == failovers && waited < 8 * int'(cfg.ack_timeout)) begin
+      @(posedge clk);
+      waited++;
+    end
+    drop_packets[8'h2a] = 0;
+    if (events(EVT_FAILOVER) == failovers) fail_check("2a did not fail over");
+    else $display("relay_order: 2a failed over at cycle %0d", cycle);
+    drain();
+  endtask
+
   // A write to 2a waits in the destination table behind the old port's packets after a rebind,
   // and software resets 2a. The waiting write must fail, not leave in the new incarnation.
   task automatic test_hold_reset(); /*verilator no_inline_task*/
@@ -1796,6 +1843,11 @@ module tb_fabric_tx;
         reset_hub(600, 60);
         ack_delay_max = 10;
         test_rebind_register();
+      end
+      "relay_order": begin
+        reset_hub(600, 0);
+        ack_delay_max = 10;
+        test_relay_order();
       end
       "hold_reset": begin
         reset_hub(2000, 0);
