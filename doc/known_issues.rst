@@ -192,12 +192,21 @@ Failing tests
        of a busy port in *Limits* (``python3 dv/run_tests.py``). The test
        passed at all four seeds before its stimulus was changed to issue
        each write to peer 1 right behind one to peer 0, which makes the
-       writes to peer 0 on the stalled port 0 come back to back. These wait
-       in the destination table's hold queue, and once they fill it the
-       table takes no PIO request, which *Limits* states as the case in
-       which the bound does not hold. That this is the cause was inferred
-       from the rule and the traffic, and has not been traced cycle by
-       cycle. The seeds were not run in Verilator on the merged design
+       writes to peer 0 on the stalled port 0 come back to back. A trace of
+       seed 1 in the simulator showed the cause. Once the hold queue of the
+       destination table held 16 PIO writes to peer 0 and port 0's queue
+       register a 17th, the table refused the
+       next PIO request, a write to peer 1, although port 1 was taking
+       packets. The refusal lasted 421 cycles, until the link stall limit
+       marked port 0 down and its register emptied. *Limits* states this as
+       the case in which the bound does not hold. The table cannot avoid it
+       alone, because the voter presents PIO requests in one ordered stream,
+       so a request that must wait also stops every later one, and requests
+       to a stalled port can arrive faster than any fixed number of places
+       frees. Only storage outside the table, such as the stalled
+       transmitter taking new packets into free entries of its outstanding
+       table while its link holds ``tready`` low, or a voter that presents
+       the requests of each port apart, would remove it
    * - ``top_random_noreads_seed4`` (in Verilator)
      - A regression of this release, seen in the Verilator part of the last
        ``.ci/run``. It passed there before the destination table's hold
@@ -506,9 +515,19 @@ Transmitters
   places, of which read responses take at most 12. Once it is full, for
   example when PIO writes to a stalled port fill it before the link stall
   limit marks the port down, the table takes no PIO request, and a PIO
-  write to a node on the live port waits until a place frees. In ``top_failover_pio_latency_stall`` the writes to
-  peer 1 met the 12 cycles of *Limits* (``make test``). A table that stops only
-  the requests that would themselves wait was not built.
+  write to a node on the live port waits until a place frees
+  (``top_failover_pio_latency_stall`` under *Failing tests*). A table that
+  stops only the requests that would themselves wait was not built, because
+  the voter's single ordered stream of PIO requests does not allow it.
+* A packet that waits at its transmitter's input when its node is rebound
+  to the other port is relayed there only once the transmitter holds no
+  older packet of that node waiting for a first send or a resend. The
+  transmitter takes no other request meanwhile, so packets of the old port
+  to other nodes wait as well. After a failover the wait lasts while the
+  resend round is handed over (about six cycles a packet in
+  ``fabric_tx_relay_order``), but after a software rebind it can last until
+  the next resend round of the node, up to the ACK timeout. This was found
+  by reading the design, and no test measures it.
 * A PIO ``READ_REQ`` waits in the destination table until every older PIO
   request has been taken by its transmitter, because the voter finds the
   read's entry by the order of the allocation results. Behind a write to a
