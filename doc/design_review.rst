@@ -859,13 +859,16 @@ issues*. The model runs are those reported in *Protocol models*.
    * - 78
      - In Verilator, ``top_random_noreads_seed4`` sent a ``WRITE`` to node 20
        with sequence 3834 at cycle 181,010, after 3829 and before 3830 to
-       3833. Packets 3830 to 3833 were held in port 0's table without a
-       first send, behind resends of older packets, and the table was full,
-       so 3834 waited at port 0's input. The failover of node 20 to port 1
-       made 3834 a relay. It was loaded into the entry that the first ACK on
-       port 1 freed and went to the action stage at once, while the held
-       packets followed one at a time through the round. The destination
-       table had decided the five packets in order.
+       3833, none of which had started. Its tag named entry 11 of
+       transmitter 0, the entry of packet 3798, which port 1 had resent 23
+       cycles earlier after the failover of node 20. A directed test traced
+       the same case cycle by cycle. Packets were held in port 0's table
+       without a first send, behind the resend of an older packet, the table
+       was full, and the next packet waited at port 0's input. The failover
+       made that packet a relay. It was loaded into the entry that the first
+       ACK on port 1 freed and went to the action stage at once, while the
+       held packets followed one at a time through the round. The
+       destination table had decided every packet in order.
      - major
      - A packet relayed to the other port at the input of its transmitter
        also waits while that transmitter holds an older packet of its node
