@@ -209,16 +209,17 @@ Failing tests
        the requests of each port apart, would remove it
    * - ``top_random_noreads_seed4`` (in Verilator)
      - A regression of this release, seen in the Verilator part of the last
-       ``.ci/run``. It passed there before the destination table's hold
-       queue was added, and it passes in the simulator (``make
-       test-sim-long``). In Verilator the hub sent a ``WRITE`` to node 20
-       with sequence 3834 (op 10213) at about cycle 180,990, after 3829 and
-       before 3830 to 3833, while peer 20 was resending on port 1. The peer
-       and the scoreboard flagged the packets to node 20 from then on as out
-       of sequence order. Packets of one source and destination pair must
-       leave in sequence order, so this breaks the rule of *Sequencing and
-       acknowledgment*. The hold queue's per-node order across a failover
-       is suspected, and it has not been traced
+       ``.ci/run``. It passes in the simulator (``make test-sim-long``). In
+       Verilator the hub sent a ``WRITE`` to node 20 with sequence 3834 (op
+       10213) at cycle 181,010, after 3829 and before 3830 to 3833, just
+       after node 20 failed over to port 1. Packets of one source and
+       destination pair must leave in sequence order, so this breaks the
+       rule of *Sequencing and acknowledgment*. The cause, a packet relayed
+       at its transmitter's input ahead of older packets of its node held in
+       that transmitter, is given in *Design review*. It is fixed, and
+       ``fabric_tx_relay_order`` reproduces it at four seeds. The test stays
+       marked as failing in Verilator because it has not been run there
+       since the fix
    * - ``fabric_tx_read_stall_fetch_own``
      - A write queued on the down port behind a response that is fetched
        again waits for the fetch, as it should, but once the fetch is
@@ -298,12 +299,11 @@ Remote reads
   long write whatever the threshold, so only a limit on reads below 32
   while writes wait would change this, and the specification allows 32.
 * With 32 reads open and loss on both ports, ``READ_RSP`` resends leave in the
-  order of their entries' ACK timers, not in sequence order (see
-  ``top_random_noreads_seed4`` above). The requester drops all but the oldest
-  missing one as out of window, so a destination can run out of retries and
-  go down, and its open reads are then failed. A lossy variant of the deep
-  throughput test, with 16 reads per requester, hit this at two of three
-  seeds. It is not yet in the test list.
+  order of their entries' ACK timers, not in sequence order. The requester
+  drops all but the oldest missing one as out of window, so a destination
+  can run out of retries and go down, and its open reads are then failed. A
+  lossy variant of the deep throughput test, with 16 reads per requester,
+  hit this at two of three seeds. It is not yet in the test list.
 * A replay that borrows the slot of a decided response makes that response
   wait for the replay and a fetch of its own, so under loss with every slot
   held a response can be delayed by two memory reads. Only one slot is
