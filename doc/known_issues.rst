@@ -206,7 +206,8 @@ Failing tests
        frees. Only storage outside the table, such as the stalled
        transmitter taking new packets into free entries of its outstanding
        table while its link holds ``tready`` low, or a voter that presents
-       the requests of each port apart, would remove it
+       the requests of each port apart, would remove it. The four seeds
+       have not been run in Verilator
    * - ``top_random_noreads_seed4`` (in Verilator)
      - A regression of this release, seen in the Verilator part of the last
        ``.ci/run``. It passes in the simulator (``make test-sim-long``). In
@@ -217,7 +218,8 @@ Failing tests
        rule of *Sequencing and acknowledgment*. The cause, a packet relayed
        at its transmitter's input ahead of older packets of its node held in
        that transmitter, is given in *Design review*. It is fixed, and
-       ``fabric_tx_relay_order`` reproduces it at four seeds. The test stays
+       ``fabric_tx_relay_order``, which reproduces it, passes at four seeds
+       in both simulators. The test stays
        marked as failing in Verilator because it has not been run there
        since the fix
    * - ``fabric_tx_read_stall_fetch_own``
