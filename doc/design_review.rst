@@ -877,6 +877,8 @@ issues*. The model runs are those reported in *Protocol models*.
        of each node leave the table in sequence order.
      - ``fabric_tx_relay_order`` and its seeds 2 to 4 (the relay started
        ahead of 29 held writes before the fix), ``top_random_noreads_seed4``
+       (passes in the simulator and has not been run in Verilator since the
+       fix, see *Known issues*)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
