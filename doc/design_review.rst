@@ -29,7 +29,8 @@ specification change that fixed them, made from the specification without
 the RTL and before the RTL was committed. Rows 70 to 77 come from a review of the
 specification of the voter's self-check redesign, worked by hand from the
 requirements, the plan and the specification, without the RTL or any
-simulation. Rows 84 to 86 are transmitter faults in the hand-over of read
+simulation. Row 78 is a transmitter fault that a failing test found and a
+directed test then reproduced. Rows 84 to 86 are transmitter faults in the hand-over of read
 responses between the ports, found by failing tests and by reading the
 transmitters. Rows 87 to 89 and 89a to 89d come from a review of the
 specification of row 84, made from the specification without the RTL and
@@ -859,6 +860,29 @@ issues*. The model runs are those reported in *Protocol models*.
        present ones do, and the voter's check of the configuration is one
        cycle later than the register block's, whose report is captured.
      - Not yet written
+   * - 78
+     - In Verilator, ``top_random_noreads_seed4`` sent a ``WRITE`` to node 20
+       with sequence 3834 at cycle 181,010, after 3829 and before 3830 to
+       3833, none of which had started. Its tag named entry 11 of
+       transmitter 0, the entry of packet 3798, which port 1 had resent 23
+       cycles earlier after the failover of node 20. A directed test traced
+       the same case cycle by cycle. Packets were held in port 0's table
+       without a first send, behind the resend of an older packet, the table
+       was full, and the next packet waited at port 0's input. The failover
+       made that packet a relay. It was loaded into the entry that the first
+       ACK on port 1 freed and went to the action stage at once, while the
+       held packets followed one at a time through the round. The
+       destination table had decided every packet in order.
+     - major
+     - A packet relayed to the other port at the input of its transmitter
+       also waits while that transmitter holds an older packet of its node
+       that waits for a first send or a resend, not only one in a packet
+       register. The destination table's checker asserts that the requests
+       of each node leave the table in sequence order.
+     - ``fabric_tx_relay_order`` and its seeds 2 to 4 (the relay started
+       ahead of 29 held writes before the fix), ``top_random_noreads_seed4``
+       (passes in the simulator and has not been run in Verilator since the
+       fix, see *Known issues*)
    * - 84
      - A rebind moved only the read responses still at the transmitter's
        input. In Verilator a response that waited in the old port's response
