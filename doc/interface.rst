@@ -582,6 +582,15 @@ destination is held while an older packet to it waits to be sent again. Every re
 timeout at its last beat, so no copy is sent again earlier than the ACK
 timeout after the previous copy.
 
+A transmitter counts the ACK timeout of all its packets in shared ticks of
+``ACK_TIMEOUT`` / 8 + 1 cycles, the quotient rounded down. A packet's timeout
+runs out at the ninth tick after its last beat, that is no earlier than
+``ACK_TIMEOUT`` + 2 cycles and no later than 9 × (``ACK_TIMEOUT`` / 8 + 1)
+cycles after that beat. With the reset value of 4,096 cycles, the timeout
+runs out between 4,098 and 4,617 cycles after the last beat. A new value of
+``ACK_TIMEOUT`` sets the length of the ticks from the next tick on, so these
+bounds hold for every packet whose last beat comes after that tick.
+
 For example, packets 10 to 29 go to one node and packet 12 is lost. Packets 13
 to 29 arrive out of window and are dropped. Packets 10 and 11 are acknowledged.
 When the timeout of packet 12 runs out, the round sends 12, then 13 to 29 in
