@@ -584,12 +584,21 @@ timeout after the previous copy.
 
 A transmitter counts the ACK timeout of all its packets in shared ticks of
 ``ACK_TIMEOUT`` / 8 + 1 cycles, the quotient rounded down. A packet's timeout
-runs out at the ninth tick after its last beat, that is no earlier than
-``ACK_TIMEOUT`` + 2 cycles and no later than 9 × (``ACK_TIMEOUT`` / 8 + 1)
-cycles after that beat. With the reset value of 4,096 cycles, the timeout
-runs out between 4,098 and 4,617 cycles after the last beat. A new value of
-``ACK_TIMEOUT`` sets the length of the ticks from the next tick on, so these
-bounds hold for every packet whose last beat comes after that tick.
+runs out at the ninth tick after its last beat (a tick in the cycle of that
+beat is not counted), that is no earlier than ``ACK_TIMEOUT`` + 2 cycles and
+no later than 9 × (``ACK_TIMEOUT`` / 8 + 1) cycles after that beat. With the
+reset value of 4,096 cycles, the timeout runs out between 4,105 and 4,617
+cycles after the last beat. A copy that cannot leave because its port is
+down starts its count in the cycle it is dropped, as if that were its last
+beat. The wait of a beat held on a stalled link (see `Link stall`_) is not
+counted in ticks but in cycles, from the first cycle the beat is held.
+
+A new value of ``ACK_TIMEOUT`` sets the length of the ticks from the next
+tick on, and the tick in progress keeps its old length. A packet whose count
+spans the change runs out no earlier than 8 times the shorter tick plus one
+cycle and no later than 9 times the longer tick after its last beat. The
+rule that no copy is sent again earlier than the ACK timeout after the
+previous copy holds where ``ACK_TIMEOUT`` did not change during the count.
 
 For example, packets 10 to 29 go to one node and packet 12 is lost. Packets 13
 to 29 arrive out of window and are dropped. Packets 10 and 11 are acknowledged.

@@ -17,7 +17,7 @@ Setting up the hub
 
 After reset the hub is disabled and no slice is live. To start it, you write ``NODE_ID``, ``INC_BASE`` and ``LIVE``, place the interrupt ring and the rendezvous block, adjust the limits if the reset values do not suit the system, program the access table, and then set ``CTRL.ENABLE``. ``NODE_ID``, ``INC_BASE``, ``LIVE`` and the five ring and block registers can only be written while ``CTRL.ENABLE`` is clear, and a write to them while the hub is enabled is ignored. ``INC_BASE`` must be newer than every incarnation this node has used since the other nodes last reset, because the other nodes compare it modulo 256 over half the space.
 
-After a reset, keep ``CTRL.ENABLE`` clear for longer than the longest time any peer can spend retrying one packet (the longest run of its ACK timeout times one plus both of its retry limits, plus the time a packet can spend in the fabric). A peer may still be retrying the sync packet of a stream whose first copy this hub delivered before the reset. Because the reset hub has lost the stream, it would accept that copy as the start of a new stream and deliver it a second time. A timeout runs for up to 9 × (``ACK_TIMEOUT`` / 8 + 1) cycles (see *Port binding, retry and failover*), so with the reset values on every node the wait is 4,617 × 7 = 32,319 cycles (72 µs) plus the fabric's packet lifetime.
+After a reset, keep ``CTRL.ENABLE`` clear for longer than the longest time any peer can spend retrying one packet (the longest run of its ACK timeout times one plus both of its retry limits, plus the time a packet can spend in the fabric). A peer may still be retrying the sync packet of a stream whose first copy this hub delivered before the reset. Because the reset hub has lost the stream, it would accept that copy as the start of a new stream and deliver it a second time. A timeout runs for up to 9 × (``ACK_TIMEOUT`` / 8 + 1) cycles (see *Port binding, retry and failover*), so with the reset values on every node the wait is 4,617 × 7 = 32,319 cycles (72 µs) plus the fabric's packet lifetime. A resend can also wait behind other packets of its transmitter, for example behind a read response to another node that is fetched again from slice memory, so add the longest such wait (up to ``MEM_READ_TIMEOUT`` per fetch) for each of the seven copies when the peers carry remote reads.
 
 The limit registers count clock cycles (2.222 ns at 450 MHz). A write that would leave a limit at zero is ignored, so every limit stays nonzero.
 
