@@ -31,7 +31,7 @@ def macro_figures(cells):
     return area, size
 
 
-def module_areas(cells):
+def module_areas(cells, top="qtm_top"):
     """Own standard-cell and register area of each module of a hierarchical cell report."""
     modules = {}
     blocks = re.split(r"^=== (.+) ===$", cells, flags=re.M)
@@ -44,8 +44,8 @@ def module_areas(cells):
             sys.exit(f"synth: the area lines of module {name} were not found")
         macro_area, _ = macro_figures(body)
         modules[name] = (float(total.group(2)) - macro_area, float(seq.group(1)))
-    if "qtm_top" not in modules:
-        sys.exit("synth: the hierarchical cell report has no qtm_top")
+    if top not in modules:
+        sys.exit(f"synth: the hierarchical cell report has no {top}")
     return modules
 
 

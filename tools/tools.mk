@@ -17,3 +17,6 @@ SIM_BUILD_CHECK := $(CURDIR)/tools/sim_build.sh
 
 # Synthesis of the voter and its checkers for fault simulation
 SYNTH_VOTER_CMD = mkdir -p build/faultsim/syn && { gatesyn tools/synth_voter.tcl > build/faultsim/syn/synth.log 2>&1; status=$$?; grep -E 'FLOW-040|ERROR' build/faultsim/syn/synth.log; test $$status -eq 0; }
+
+# Synthesis of one unit alone with its modules kept, and the area of its parts
+SYNTH_UNIT_CMD = mkdir -p build/syn/unit/$(UNIT) && { gatesyn tools/synth_unit.tcl $(UNIT) build/syn/unit/$(UNIT) > build/syn/unit/$(UNIT)/synth.log 2>&1; status=$$?; tail -n 5 build/syn/unit/$(UNIT)/synth.log; test $$status -eq 0; } && python3 tools/synth_unit_summary.py $(UNIT) build/syn/unit/$(UNIT)
