@@ -10,7 +10,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test test-sim-long verilator soak elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq gate gate-reset gate-check regs clean
+.PHONY: all lint test test-sim-long verilator soak elab model formal mutants synth synth-unit faultsim faultsim-check macros pnr pnr-report pnr-eq gate gate-reset gate-check regs clean
 
 all: lint test elab
 
@@ -68,6 +68,11 @@ mutants:
 # Full-size synthesis at the slow corner
 synth:
 	$(SYNTH_CMD)
+
+# Synthesis of one unit alone, the transmitter unless UNIT names another
+UNIT ?= qtm_fabric_tx
+synth-unit:
+	$(SYNTH_UNIT_CMD)
 
 # Stuck-at fault simulation of the voter and its checkers, outside CI
 FAULTSIM_VENV := $(BUILD)/faultsim-venv

@@ -107,6 +107,7 @@ with `make formal`, `make mutants`, `make model` and `make coverage`.
 | `make soak` | the random seeds of `dv/soak.list` (the 20,000-op seeds and the longest of the other random seeds) in both simulators (outside CI) |
 | `make coverage` | line and branch coverage per RTL folder against 90% and the functional cover points, from the Verilator run of `make test` (it starts that run if it is missing or older than a source) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, flat and with the hierarchy kept (outside CI) |
+| `make synth-unit` | synthesis of one unit alone (`UNIT=`, the transmitter by default) with its parts' area and its worst paths between registers (outside CI) |
 | `make faultsim` | stuck-at fault simulation of the voter and its checkers in kyupy, described in `faultsim/README.rst` (outside CI, it takes hours) |
 | `make faultsim-check` | the fault simulation flow against its deliberate test bugs (outside CI) |
 | `make macros` | the macro models and RAM tiles against the macros' LEF and Liberty views |
