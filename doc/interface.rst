@@ -584,9 +584,10 @@ timeout after the previous copy.
 
 A transmitter counts the ACK timeout of all its packets in shared ticks of
 ``ACK_TIMEOUT`` / 8 + 1 cycles, the quotient rounded down. A packet's timeout
-runs out at the ninth tick after its last beat (a tick in the cycle of that
-beat is not counted), that is no earlier than ``ACK_TIMEOUT`` + 2 cycles and
-no later than 9 × (``ACK_TIMEOUT`` / 8 + 1) cycles after that beat. With the
+runs out at the ninth tick after the cycle of its last beat, so a tick in
+that cycle is not counted. The timeout therefore runs out no earlier than
+``ACK_TIMEOUT`` + 2 cycles and no later than 9 × (``ACK_TIMEOUT`` / 8 + 1)
+cycles after the last beat. With the
 reset value of 4,096 cycles, the timeout runs out between 4,105 and 4,617
 cycles after the last beat. A copy that cannot leave because its port is
 down starts its count in the cycle it is dropped, as if that were its last
