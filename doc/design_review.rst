@@ -29,8 +29,11 @@ specification change that fixed them, made from the specification without
 the RTL and before the RTL was committed. Rows 70 to 77 come from a review of the
 specification of the voter's self-check redesign, worked by hand from the
 requirements, the plan and the specification, without the RTL or any
-simulation. The rules that the fixes introduced are stated in the interface
-specification.
+simulation. Row 98 is the area of the transmitters' ACK timers, which a
+synthesis of the transmitter alone measured, and rows 99 to 101 come from a
+review of the specification change that fixed it, worked from the
+requirements, the plan and the specification without the RTL. The rules
+that the fixes introduced are stated in the interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -855,6 +858,61 @@ issues*. The model runs are those reported in *Protocol models*.
        present ones do, and the voter's check of the configuration is one
        cycle later than the register block's, whose report is captured.
      - Not yet written
+   * - 98
+     - The hub misses the standard-cell area target, and each outstanding
+       entry of a transmitter held a 20-bit timestamp of its last beat with a
+       20-bit comparator against a shared counter, 32 of each per table.
+     - major
+     - The ACK timeout is counted in ticks of ``ACK_TIMEOUT`` / 8 + 1 cycles
+       that all entries of a transmitter share, and each entry holds a 4-bit
+       count of the ticks left. A packet runs out at the ninth tick after its
+       last beat, between ``ACK_TIMEOUT`` + 2 and 9 × (``ACK_TIMEOUT`` / 8 +
+       1) cycles after it (*Port binding, retry and failover*). The order
+       matrix of the resend rounds is kept, because every cycle the rounds
+       ask, for each of the 32 entries, whether an older entry of its
+       destination is in one of five sets, which a per-destination list can
+       answer only by walking it.
+     - ``fabric_tx_retry`` and ``fabric_tx_ack_timer`` (the first resend
+       starts within the bounds, with 16 cycles of pipeline),
+       ``qtm_tx_timer_checker`` (every timer against its bounds, and the
+       tick period), ``top_join_replay`` (aimed at the ninth tick)
+   * - 99
+     - A hub that delivered a peer's sync packet and lost the ACK is reset
+       and waits the stated time before it is enabled. The peer's resends
+       of that packet each wait behind a read response to another node that
+       is fetched again, about 1,000 cycles each, so the seventh copy
+       arrives after the wait and is delivered a second time. The figure
+       counted only the ACK timeouts, before this change as well.
+     - major
+     - *Setting up the hub* now tells you to add, for each of the seven
+       copies, the longest wait of a resend behind other packets of its
+       transmitter (up to ``MEM_READ_TIMEOUT`` per fetch) when the peers
+       carry remote reads.
+     - Not yet written
+   * - 100
+     - The timeout of a packet whose first beat is held on a stalled link,
+       and of a copy that cannot leave on a down port, has no last beat, so
+       the text did not say from which cycle it counts or whether it counts
+       in ticks.
+     - minor
+     - The wait of a held beat is counted in cycles from the first cycle it
+       is held, and a copy dropped at a down port starts its tick count in
+       the cycle it is dropped (*Port binding, retry and failover*).
+     - ``fabric_tx_dead_links`` (copies dropped on two dead links fail
+       within the bound of nine ticks a copy), ``qtm_tx_timer_checker``
+   * - 101
+     - ``ACK_TIMEOUT`` is lowered from 1,048,575 to 8 while a packet counts.
+       The packet is sent again about 262,157 cycles after its previous
+       copy, earlier than the timeout in force at that copy, and the text
+       gave no bound for it.
+     - minor
+     - A packet whose count spans a change runs out no earlier than 8 times
+       the shorter tick plus one cycle and no later than 9 times the longer
+       tick, and the rule on the earliest resend holds only where the value
+       did not change during the count.
+     - ``qtm_tx_timer_checker`` (each timer against the shortest and
+       longest tick of its own count). No test changes the value under
+       traffic
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

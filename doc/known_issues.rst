@@ -137,6 +137,17 @@ and of its larger parts. On the design as committed that run gives
      - 3,167
      - 0
 
+The transmitters' ACK timers now count shared ticks (see *Port binding,
+retry and failover* in the interface specification) instead of holding a
+20-bit timestamp with its comparator per entry. ``make synth-unit`` on the
+transmitter alone gave 7,538 µm² for ``qtm_fabric_tx`` and 4,705 µm² for its
+table before that change, and 7,209 µm² and 4,376 µm² after it. The timers
+and resend rounds (``u_order``) went from 1,007 to 691 µm², so the hub should
+lose about 660 µm² over both transmitters. The table above is from ``make
+synth`` before the change and has not been run again. A unit synthesized
+alone is optimised without its neighbours, so its figures are higher than
+those of the hub's run.
+
 The reductions so far hold payload words in the shared buffer until a
 replicator writer needs them (five words per writer, down from eight), keep
 the comparator's slot order in register-file macros, size the comparator's
@@ -146,9 +157,11 @@ without hold multiplexers. The buffer, the comparator's fetches and the
 replicator writers are now close to what their function needs. More room
 would have to come from these units:
 
-* the transmitters' tables and drains (about 5,500 µm² each), where the
-  order matrix of the resend rounds could be kept as a per-destination
-  list in the table's register file instead of 1,024 flops a table;
+* the transmitters' tables and drains (about 5,500 µm² each). The order
+  matrix of the resend rounds (1,024 flops a table) was kept, because every
+  cycle the rounds ask, for each entry, whether an older entry of its
+  destination is in one of five sets, and a per-destination list in a
+  register file or in flops can answer that only by walking the list;
 * the replicator's op queue outside the writers (about 4,100 µm²), whose
   control, address and short-data arrays are read by six walkers at once and
   so cannot move into a one-read macro;
@@ -582,7 +595,12 @@ Transmitters
   a waiting first send. Its write was not among the ten worst paths when the
   flat synthesis of ``make synth`` was run on the design before the
   hand-over changes, whose worst path (-660.8 ps) ran in the read
-  comparator.
+  comparator. On the transmitter alone, ``make synth-unit`` gave -171.3 ps
+  between registers before the ACK timers moved to ticks (into the free
+  queue of the response register) and -280.9 ps after it (from the retry
+  queue's read pointer through the table and its scheduler to a write of the
+  retry queue). Neither path runs through the timers or the resend rounds,
+  and neither has been changed.
 * A read response's buffer slot is freed once its last word has been read
   and its packet has started, so that a response taken back from a down port
   still owns it. A short response whose words are all read before it starts
@@ -591,8 +609,10 @@ Transmitters
   has not started on a port that is down, is dropped at the output
   register. None of the paths to that decision, nor those of the per-node
   hold, is among the ten worst that ``make synth`` reports.
-* ``ACK_TIMEOUT`` should be changed only while the hub is disabled, or a
-  running timer can be delayed by up to 2^20 cycles.
+* ``ACK_TIMEOUT`` should be changed only while the hub is disabled. A
+  packet whose timeout runs while the value changes keeps only the wider
+  bounds that *Port binding, retry and failover* gives for that case, and
+  can be sent again earlier than the old timeout after its previous copy.
 * ``EVT_DEST_DOWN`` is counted once per failed packet, so one destination
   going down can count several times. The ring gets one entry per
   destination down.

@@ -1819,6 +1819,21 @@ present value during fault-free traffic, and requires a freeze within three
 cycles, or within one period of the slow phase plus three for the state
 tree. Each row was run alone with ``run_mutants.py``.
 
+Rows M99 to M102 are in the transmitters' ACK timers after they moved to
+shared ticks. M99 starts a timer two ticks short, M100 makes every tick
+about twice as long, M101 lets a timer run out in any cycle of its eighth
+tick instead of at the ninth tick, and M102 keeps a timer due after its
+entry leaves the sent state. M99 is killed by the lower bound of
+``fabric_tx_retry`` and by ``a_timer_not_early`` of
+``qtm_tx_timer_checker``, M100 by ``a_tick_period`` and the upper bound of
+``fabric_tx_ack_timer``, M101 by ``a_timer_not_early`` in
+``fabric_tx_resend_round`` and M102 by ``a_timer_due_sent`` in
+``fabric_tx_dead_links``. M102 survived ``fabric_tx_lossy`` and
+``fabric_tx_resend_round``, in which no due timer outlives its sent state,
+and was moved to ``fabric_tx_dead_links``, where failed entries are freed
+while due. The four rows were run with ``run_mutants.py M99 M100 M101
+M102``.
+
 
 What is not tested
 ------------------

@@ -555,6 +555,9 @@ task automatic test_join_replay(); /*verilator no_inline_task*/
     longint target;
     longint join_cycle;
     longint refetch_ar;
+    longint tick_left;
+    longint tick_cycles;
+    longint runout;
     int reads_before;
     bit [ApbDataWidth-1:0] value;
     int polls = 0;
@@ -565,8 +568,12 @@ task automatic test_join_replay(); /*verilator no_inline_task*/
     wait_rsp(0, number, 1);
     last_beat = cycle;
 
-    // The APB write takes effect two cycles after it starts
-    target = last_beat + longint'(cfg.ack_timeout) + longint'(offset_cycles) - 2;
+    // Aim at the ninth ACK timeout tick after the last beat. Both transmitters tick together.
+    // The APB write takes effect two cycles after it starts.
+    tick_left = longint'(dut.u_fabric_tx0.u_table.u_order.u_timer.tick_left_q);
+    tick_cycles = longint'(cfg.ack_timeout >> qtm_tx_pkg::TickShift) + 1;
+    runout = (tick_left == 0 ? tick_cycles : tick_left) + (qtm_tx_pkg::TimerTicks - 1) * tick_cycles;
+    target = last_beat + runout + longint'(offset_cycles) - 2;
     while (cycle < target) @(posedge clk_i);
     reads_before = env.mems[JoinSlice].reads.size();
     env.apb.write(qtm_reg_pkg::RegJoining, 1 << JoinSlice);
@@ -578,7 +585,7 @@ task automatic test_join_replay(); /*verilator no_inline_task*/
     foreach (env.mems[0].reads[i])
       if (env.mems[0].reads[i].ar_cycle > last_beat && refetch_ar < 0) refetch_ar = env.mems[0].reads[i].ar_cycle;
     $display("[%0d] %s: round %0d, joining bit set %0d cycles after the ACK timeout of read %0d, %0d cycles before the repeated fetch's AR",
-             cycle, test_name, r, int'(join_cycle - last_beat - longint'(cfg.ack_timeout)), number,
+             cycle, test_name, r, int'(join_cycle - last_beat - runout), number,
              int'(refetch_ar - join_cycle));
     do begin
       read_joining(value);

@@ -81,6 +81,12 @@ package qtm_tx_pkg;
   // and retry registers
   localparam int unsigned FirstSends = NewPackets + 2;
 
+  // ACK timeout ticks: a tick is an eighth of the timeout plus one cycle, and a timer runs out at
+  // the ninth tick after its start
+  localparam int unsigned TickShift = 3;
+  localparam int unsigned TimerTicks = (1 << TickShift) + 1;
+  localparam int unsigned TickCountWidth = $clog2(TimerTicks + 1);
+
   // Packets between scheduling and their last beat on one link
   localparam int unsigned LinkPipeDepth = 8;
   localparam int unsigned LinkPipeCountWidth = $clog2(LinkPipeDepth + 1);

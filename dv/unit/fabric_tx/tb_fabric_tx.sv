@@ -266,6 +266,11 @@ module tb_fabric_tx;
   int last_txq_fire;
   int first_tvalid_after_txq[2];
 
+  // Latest run-out of an ACK timeout after the last beat: nine ticks of an eighth plus one
+  function automatic int timeout_longest();
+    return TimerTicks * (int'(cfg.ack_timeout >> TickShift) + 1);
+  endfunction
+
   function automatic int events(input evt_code_e code);
     return evt_count.exists(code) ? evt_count[code] : 0;
   endfunction
@@ -923,9 +928,9 @@ module tb_fabric_tx;
     retry_gaps.delete();
     issue(1'b1, PKT_WRITE, 8'h60, 8);
     drain();
-    $display("retry: first retry starts %0d cycles after the last beat (ACK timeout %0d)",
-             retry_gaps[0], cfg.ack_timeout);
-    if (retry_gaps[0] < int'(cfg.ack_timeout) || retry_gaps[0] > int'(cfg.ack_timeout) + 16) begin
+    $display("retry: first retry starts %0d cycles after the last beat (ACK timeout %0d, at most %0d)",
+             retry_gaps[0], cfg.ack_timeout, timeout_longest());
+    if (retry_gaps[0] < int'(cfg.ack_timeout) || retry_gaps[0] > timeout_longest() + 16) begin
       fail_check("retry not one ACK timeout after the last beat");
     end
     issue(1'b1, PKT_WRITE, 8'h60, 2);
@@ -1375,7 +1380,7 @@ module tb_fabric_tx;
     end else begin
       $display("ack_timer: link held %0d cycles, retry starts %0d cycles after the last beat",
                stall_cycles, retry_gaps[0]);
-      if (retry_gaps[0] < int'(cfg.ack_timeout) || retry_gaps[0] > int'(cfg.ack_timeout) + 16) begin
+      if (retry_gaps[0] < int'(cfg.ack_timeout) || retry_gaps[0] > timeout_longest() + 16) begin
         fail_check("retry not one ACK timeout after the last beat");
       end
     end
@@ -1418,7 +1423,7 @@ module tb_fabric_tx;
     // Stall limit, then per send one ACK timeout and a full retry queue at three cycles an entry,
     // then one cycle an entry to fail the rest
     bound = int'(cfg.link_stall_limit) + (1 + int'(cfg.same_port_retries) +
-        int'(cfg.other_port_retries)) * (int'(cfg.ack_timeout) + 3 * TxEntries + 8) + TxEntries + 40;
+        int'(cfg.other_port_retries)) * (timeout_longest() + 3 * TxEntries + 8) + TxEntries + 40;
     wait_tables_free(bound, waited);
     $display("dead_links: %0d packets failed after %0d cycles (bound %0d)", events(EVT_DEST_DOWN
              ) - before_down, waited, bound);

@@ -142,7 +142,7 @@ task automatic test_round_other();
   for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'h44, 8);
 
   // Wait until the later packets have timed out behind the lost one, then queue more
-  repeat (int'(cfg.ack_timeout) + 60) @(posedge clk);
+  repeat (timeout_longest() + 60) @(posedge clk);
   for (int i = 0; i < 4; i++) issue(1'b1, PKT_WRITE, 8'h44, 8);
   repeat (4) @(posedge clk);
   if (u_tx0.u_table.ent_parked == '0) fail_check("no packet parked behind the round");
