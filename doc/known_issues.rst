@@ -142,8 +142,9 @@ retry and failover* in the interface specification) instead of holding a
 20-bit timestamp with its comparator per entry. ``make synth-unit`` on the
 transmitter alone gave 7,538 µm² for ``qtm_fabric_tx`` and 4,705 µm² for its
 table before that change, and 7,209 µm² and 4,376 µm² after it. The timers
-and resend rounds (``u_order``) went from 1,007 to 691 µm², so the hub should
-lose about 660 µm² over both transmitters. The table above is from ``make
+alone went from 415 to 125 µm², and with the resend rounds (``u_order``) from
+1,007 to 691 µm², so the hub should lose about 660 µm² over both
+transmitters. The table above is from ``make
 synth`` before the change and has not been run again. A unit synthesized
 alone is optimised without its neighbours, so its figures are higher than
 those of the hub's run.
