@@ -875,7 +875,8 @@ issues*. The model runs are those reported in *Protocol models*.
      - ``fabric_tx_retry`` and ``fabric_tx_ack_timer`` (the first resend
        starts within the bounds, with 16 cycles of pipeline),
        ``qtm_tx_timer_checker`` (every timer against its bounds, and the
-       tick period), ``top_join_replay`` (aimed at the ninth tick)
+       tick period), ``top_join_replay`` (aimed at the ninth tick, and so
+       far run at four seeds in the simulator only, not in Verilator)
    * - 99
      - A hub that delivered a peer's sync packet and lost the ACK is reset
        and waits the stated time before it is enabled. The peer's resends
