@@ -38,10 +38,14 @@ test-sim-long:
 verilator:
 	$(PYTHON) dv/run_tests.py --verilator --all
 
-# The long random seeds of dv/soak.list in both simulators, outside CI
+# The long random seeds of dv/soak.list in both simulators, outside CI. A 20,000-op seed took
+# 880 s of wall time in Verilator on a loaded machine, close to the runner's default limit of
+# 900 s, so the soak run gets a longer limit.
+SOAK_TIMEOUT ?= 3600
+
 soak:
-	QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py --list dv/soak.list
-	$(PYTHON) dv/run_tests.py --verilator --list dv/soak.list
+	QTM_TEST_TIMEOUT=$(SOAK_TIMEOUT) QTM_SIM=$(SIM_HOOK) $(PYTHON) dv/run_tests.py --list dv/soak.list
+	QTM_TEST_TIMEOUT=$(SOAK_TIMEOUT) $(PYTHON) dv/run_tests.py --verilator --list dv/soak.list
 
 # Line, branch and functional coverage of the last make test, or of a new coverage run
 .PHONY: coverage
