@@ -864,14 +864,16 @@ Verification
   on a withheld B, and the drop point looked for the joining bit in the
   cycle of the vote-out event, which the hub records one cycle after
   clearing that bit.
-* The soak tests of ``dv/soak.list`` (nine random seeds of 20,000 ops, and
-  the 16 longest of the other random seeds) are left out of ``make test``
-  and of the coverage to keep CI within its budget, and ``make soak`` runs
-  them outside CI. ``make soak`` has not been run on the design as
-  committed. The 16 seeds moved there after the last run of ``.ci/run``,
-  in whose Verilator coverage part ``top_random_lossy_seed3`` ran past the
-  900 s limit of a test (897 s of CPU time) and the others took 150 to 406
-  s each.
+* The soak tests of ``dv/soak.list`` (eleven random seeds of 20,000 ops,
+  and the fourteen longest of the other random seeds) are left out of
+  ``make test`` and of the coverage to keep CI within its budget, and ``make
+  soak`` runs them outside CI. Its run on the design as committed was cut
+  short at its time budget. The simulator ran 23 of the 25 tests and
+  Verilator 5, and every test that ran passed but
+  ``top_random_noreads_seed4`` in Verilator (see *Failing tests*). The
+  README lists the tests that were not run. ``top_random_lossy_seed3`` took
+  920 s of CPU time in the optimized Verilator build, past the runner's
+  default limit of 900 s, so ``make soak`` sets a limit of 3,600 s a test.
 * The simulator's run of all but twelve top-level tests is left to ``make
   test-sim-long`` (``dv/sim_long.list``), outside CI. Verilator still runs
   every test of the list but the soak tests in ``make test``.

@@ -60,15 +60,14 @@ gets half the jobs, and the tests of a testbench start as soon as it is
 built, longest first by the CPU time of the last run
 (``build/coverage/times.txt``).
 
-The nine random tests of 20,000 ops (``top_random_seed1`` runs about 840,000
-cycles and takes about 500 s in the Verilator coverage build) are listed in
-``dv/soak.list``. ``make test`` and ``make coverage`` leave them out, and
-``make soak`` runs them in both simulators, outside CI. Two seeds of the same
-length, ``top_random_noreads_seed4`` and ``top_random_lossy_seed3``, stay in
-``make test``, and so do the fourteen seeds of 128,000 to 186,000 cycles
-(``top_random_long_seed11`` to ``_seed16`` and ``top_random_story_seed21`` to
-``_seed28``). ``make verilator`` runs the whole list, the soak tests
-included.
+The long random seeds are listed in ``dv/soak.list``: the eleven seeds of
+20,000 ops (``top_random_seed1`` runs about 840,000 cycles and takes about
+500 s in the Verilator coverage build) and the fourteen seeds of 3,000 ops,
+which run 128,000 to 186,000 cycles each (``top_random_long_seed11`` to
+``_seed16`` and ``top_random_story_seed21`` to ``_seed28``). ``make test`` and
+``make coverage`` leave them out, and ``make soak`` runs them in both
+simulators, outside CI, with a limit of 3,600 s a test. ``make verilator``
+runs the whole list, the soak tests included.
 
 A run of ``.ci/run`` on a clean clone, with an empty ``HOME`` and no other
 job on the machine, took 35 minutes. Its simulator part ran 279 tests in 565 s, and its Verilator

@@ -104,7 +104,7 @@ with `make formal`, `make mutants`, `make model` and `make coverage`.
 | `make model` | the rumur models of the link protocol, the resend rounds and the acceptance pipeline, with variants that must fail |
 | `make formal` | the SymbiYosys proofs of `doc/formal.rst` and their planted faults |
 | `make verilator` | every test of `dv/tests.list` in Verilator without coverage (outside CI) |
-| `make soak` | the random seeds of `dv/soak.list` (the 20,000-op seeds and the longest of the other random seeds) in both simulators (outside CI) |
+| `make soak` | the random seeds of `dv/soak.list` (the 20,000-op seeds and the longest of the other random seeds) in both simulators, with a limit of 3,600 s a test (outside CI) |
 | `make coverage` | line and branch coverage per RTL folder against 90% and the functional cover points, from the Verilator run of `make test` (it starts that run if it is missing or older than a source) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, flat and with the hierarchy kept (outside CI) |
 | `make faultsim` | stuck-at fault simulation of the voter and its checkers in kyupy, described in `faultsim/README.rst` (outside CI, it takes hours) |
@@ -294,9 +294,53 @@ about 83 minutes on two cores if the jobs kept both busy.
 `make test-sim-long` passed 74 of its tests and failed the three later seeds
 of `top_failover_pio_latency_stall` (now expected to fail), in 4,062 s of CPU
 time, when the list held 77 tests. The other top-level tests that the list
-now holds passed in the simulator in the run of `.ci/run` above. `make soak`
-has not been run on the design as committed. Of its new seeds,
-`top_random_lossy_seed3` passed in the simulator and ran past 900 s in the
-Verilator coverage build, the long and story seeds passed in both simulators,
-and `top_random_noreads_seed4` fails in Verilator (above).
+now holds passed in the simulator in the run of `.ci/run` above. The soak
+run is given below.
 Every test that is expected to fail has its reason in `doc/known_issues.rst`.
+
+### Soak run
+
+`make soak` ran on commit `fa467e7` (the design as committed). Its two
+commands were run in parts, by test name, under `taskset -c 2-7` with two
+jobs in all and a limit of 2,400 s or 3,600 s a test, on a shared
+machine whose load average was 15 to 39, so the wall times are two to three
+times the CPU times. Verilator used the optimized build of `tb_top`, not the
+coverage build. The run was cut short at its time budget, so the table marks
+the tests that were not run in each simulator. Every test that ran passed,
+except `top_random_noreads_seed4` in Verilator, which fails as listed in
+`doc/known_issues.rst`. Its Verilator figures come from a separate run of
+the same build on the same commit. The simulator's figures for
+`top_random_lossy_seed6` were read from its log and its process, because the
+runner was stopped while it ran. A seed draws a different stimulus in each
+simulator, so the cycle counts of one seed differ between the two.
+`top_random_lossy_seed3` took 920 s of CPU time in Verilator, past the
+runner's default limit of 900 s a test, so `make soak` now sets a limit of
+3,600 s.
+
+| Test | Simulator | Cycles | Wall s | CPU s | Verilator | Cycles | Wall s | CPU s |
+|---|---|---:|---:|---:|---|---:|---:|---:|
+| `top_random_seed1` | pass | 885,693 | 322 | 244 | not run | | | |
+| `top_random_seed2` | pass | 809,331 | 258 | 219 | not run | | | |
+| `top_random_lossy_seed4` | pass | 858,883 | 533 | 226 | not run | | | |
+| `top_random_lossy_seed5` | pass | 867,303 | 735 | 302 | not run | | | |
+| `top_random_lossy_seed6` | pass | 824,412 | 660 | 262 | not run | | | |
+| `top_random_lossy_seed7` | pass | 882,066 | 698 | 352 | not run | | | |
+| `top_random_lossy_seed8` | pass | 858,755 | 535 | 242 | not run | | | |
+| `top_random_lossy_seed9` | not run | | | | not run | | | |
+| `top_random_lossy_seed10` | not run | | | | not run | | | |
+| `top_random_lossy_seed3` | pass | 860,362 | 505 | 217 | pass | 843,228 | 2,245 | 920 |
+| `top_random_noreads_seed4` | pass | 344,812 | 326 | 155 | fails (expected) | 371,138 | 880 | 368 |
+| `top_random_long_seed11` | pass | 170,059 | 184 | 91 | pass | 172,077 | 417 | 201 |
+| `top_random_long_seed12` | pass | 164,316 | 228 | 109 | pass | 173,359 | 474 | 194 |
+| `top_random_long_seed13` | pass | 186,517 | 297 | 125 | pass | 179,973 | 431 | 204 |
+| `top_random_long_seed14` | pass | 159,578 | 221 | 82 | not run | | | |
+| `top_random_long_seed15` | pass | 146,638 | 220 | 95 | not run | | | |
+| `top_random_long_seed16` | pass | 173,719 | 233 | 103 | not run | | | |
+| `top_random_story_seed21` | pass | 171,076 | 294 | 118 | not run | | | |
+| `top_random_story_seed22` | pass | 160,727 | 262 | 112 | not run | | | |
+| `top_random_story_seed23` | pass | 160,739 | 339 | 137 | not run | | | |
+| `top_random_story_seed24` | pass | 148,832 | 267 | 109 | not run | | | |
+| `top_random_story_seed25` | pass | 169,175 | 253 | 107 | not run | | | |
+| `top_random_story_seed26` | pass | 160,714 | 187 | 78 | not run | | | |
+| `top_random_story_seed27` | pass | 164,569 | 196 | 97 | not run | | | |
+| `top_random_story_seed28` | pass | 167,864 | 226 | 112 | not run | | | |
