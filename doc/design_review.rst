@@ -30,7 +30,9 @@ the RTL and before the RTL was committed. Rows 70 to 77 come from a review of th
 specification of the voter's self-check redesign, worked by hand from the
 requirements, the plan and the specification, without the RTL or any
 simulation. The rules that the fixes introduced are stated in the interface
-specification.
+specification. Rows 94 and 95 were found while the first check modules of
+the voter's outputs were built, by reasoning about the fault list and from
+the synthesis report of ``make faultsim``.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -855,6 +857,29 @@ issues*. The model runs are those reported in *Protocol models*.
        present ones do, and the voter's check of the configuration is one
        cycle later than the register block's, whose report is captured.
      - Not yet written
+   * - 94
+     - A consumer check that raises a fatal line leaves that line low in all
+       fault-free traffic, so its own stuck-at-0 fault is never excited. The
+       fault simulation counts it as untested, that is as escaped, and in
+       the hub it would hide the next fault on that output.
+     - major
+     - The check module shows its verdict on a two-rail pair built from
+       pairs that follow the voter's phase, so the pair takes both code
+       words in every two cycles and a stuck output gives a non-code word.
+     - ``pio_voter_fault_decided_code``, ``pio_voter_fault_voteout_copy``
+       (mutants M96, M97 and M98a leave a pair that never fails and are
+       killed)
+   * - 95
+     - The check of the decided op puts a parity tree over the whole op
+       between the leader FIFO read and the join commit. Synthesis of the
+       fault simulation boundary estimates the clock missed by 2 ps on the
+       path from ``member_live_i`` to the checked decided flag, where it had
+       22 ps to spare before.
+     - major
+     - Not fixed. The path into the join commit in the hub has not been
+       timed (``make synth`` was not run for this change). It is listed in
+       the known issues.
+     - ``make faultsim`` (synthesis step, an estimate before layout)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

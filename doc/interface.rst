@@ -1157,8 +1157,8 @@ Checked outputs
 Every output carries its code to the unit that takes it, and that unit checks
 it at its input port, before any register of its own, so no line lies
 between the voter's output and the check. The valid of each output goes on a
-pair from both copies. A consumer that finds a bad code raises a fatal input
-of the self-check of its own.
+pair from both copies. A consumer that finds a bad code raises a two-rail
+input of the self-check of its own.
 
 .. list-table::
    :header-rows: 1
@@ -1193,10 +1193,21 @@ of the self-check of its own.
      - second copy from the second core, on a pair
      - slice port, before the op is popped
 
-Each consumer check is a small check module, which the consumer
-instantiates at its input. The fault simulation boundary holds the same
-modules, fed from the voter's outputs and given the phase, so their gates are
-in the fault list, and a flag counts only where one of them raises it.
+Each consumer check is a small check module (``qtm_code_check``), which the
+consumer instantiates at its input. It passes the valid on only while both
+valid lines are high and the parity over the value and its parity bit is
+even. Its verdict goes to the self-check on a two-rail pair built from three
+pairs: the computed and the received parity, the two valid lines, and the
+voter's phase (``phase_o`` and ``phase_n_o``), each inverted on both rails in
+odd cycles. A bad code or a split valid gives a non-code word at once, and
+the hub freezes two cycles later. The pair is used instead of a fatal line
+because a fatal line is never raised in fault-free traffic, so it would hide
+its own stuck-at-0 fault, while the pair takes both code words in every two
+cycles.
+
+The fault simulation boundary holds the same modules, fed from the voter's
+outputs and given the phase, so their gates are in the fault list, and a flag
+counts only where one of them raises it.
 
 Checker trees
 ^^^^^^^^^^^^^

@@ -29,6 +29,7 @@ module qtm_pio_voter_harness
   qtm_rdrsp_if fail2 ();
   qtm_member_if member ();
   qtm_voteout_if voteout ();
+  qtm_voteout_if voteout_b ();
   qtm_evt_if evt ();
   qtm_check_if #(.Rails(qtm_pio_voter_pkg::VoterRails)) check ();
 
@@ -126,6 +127,7 @@ module qtm_pio_voter_harness
       .fail2       (fail2),
       .member      (member),
       .voteout     (voteout),
+      .voteout_b   (voteout_b),
       .evt         (evt),
       .check       (check)
   );

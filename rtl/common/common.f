@@ -11,3 +11,5 @@ rtl/common/qtm_secded_dec.sv
 rtl/common/qtm_crc32.sv
 rtl/common/qtm_tworail_cell.sv
 rtl/common/qtm_tworail_tree.sv
+rtl/common/qtm_code_check.sv
+rtl/common/qtm_copy_check.sv

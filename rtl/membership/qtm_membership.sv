@@ -11,6 +11,10 @@ module qtm_membership
     /* verilator lint_on UNUSEDSIGNAL */
     qtm_member_ctl_if.mbr ctl,
     qtm_voteout_if.dst from_voter,
+    qtm_voteout_if.dst from_voter_b,
+    input logic phase_i,
+    input logic phase_n_i,
+    output logic [1:0] voter_rail_o,
     qtm_voteout_if.dst from_cmp,
     qtm_voteout_if.dst from_slice0,
     qtm_voteout_if.dst from_slice1,
@@ -68,6 +72,7 @@ module qtm_membership
   logic [NumSlices-1:0] probation_d;
   logic halt_d;
 
+  logic voter_agree;
   logic [NumCheckBits-1:0][1:0] check_pairs;
   logic [1:0] check_z;
   logic [1:0] rail_q;
@@ -79,8 +84,22 @@ module qtm_membership
   evt_t evt_q;
   evt_t evt_d;
 
+  // Check the voter's request against its second copy, and drop it on a difference
+  qtm_copy_check #(
+      .Width(NumSlices + $bits(vo_reason_e) + 1)
+  ) u_voter_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase_i),
+      .phase_n_i(phase_n_i),
+      .a_i      ({from_voter.req, from_voter.reason, from_voter.halt}),
+      .b_i      ({from_voter_b.req, from_voter_b.reason, from_voter_b.halt}),
+      .agree_o  (voter_agree),
+      .rail_o   (voter_rail_o)
+  );
+
   // Gather the requesters
-  assign source_req[SrcVoter]     = from_voter.req;
+  assign source_req[SrcVoter]     = voter_agree ? from_voter.req : '0;
   assign source_req[SrcCmp]       = from_cmp.req;
   assign source_req[SrcRepl]      = from_repl.req;
   assign source_req[SrcSlice0]    = from_slice0.req;
@@ -96,7 +115,7 @@ module qtm_membership
   assign source_reason[SrcSlice2] = from_slice2.reason;
   assign source_reason[SrcCsr]    = from_csr.reason;
   assign source_reason[SrcJoin]   = from_join.reason;
-  assign source_halt[SrcVoter]    = from_voter.halt;
+  assign source_halt[SrcVoter]    = voter_agree && from_voter.halt;
   assign source_halt[SrcCmp]      = from_cmp.halt;
   assign source_halt[SrcRepl]     = from_repl.halt;
   assign source_halt[SrcSlice0]   = from_slice0.halt;

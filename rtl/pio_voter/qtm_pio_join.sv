@@ -8,9 +8,14 @@ module qtm_pio_join
     input logic [TimerWidth-1:0] skew_limit_i,
     input logic halt_i,
 
-    // Ops the voter executes
+    // Ops the voter executes, with their code and the voter's phase
     input logic    decided_i,
     input pio_op_t decided_op_i,
+    input logic    decided_b_i,
+    input logic    decided_parity_i,
+    input logic    phase_i,
+    input logic    phase_n_i,
+    output logic [1:0] decided_rail_o,
 
     // Markers from the slice ports
     input logic [NumSlices-1:0] marker_i,
@@ -25,6 +30,7 @@ module qtm_pio_join
 
   typedef logic [TimerWidth-1:0] time_t;
 
+  logic decided;
   logic joining;
   logic commit;
   logic marker;
@@ -49,8 +55,24 @@ module qtm_pio_join
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Check the decided op before it can commit
+  qtm_code_check #(
+      .Width($bits(pio_op_t))
+  ) u_decided_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase_i),
+      .phase_n_i(phase_n_i),
+      .valid_i  (decided_i),
+      .valid_b_i(decided_b_i),
+      .data_i   (decided_op_i),
+      .parity_i (decided_parity_i),
+      .valid_o  (decided),
+      .rail_o   (decided_rail_o)
+  );
+
   assign joining = member.joining != '0;
-  assign commit = joining && decided_i && is_join_write(decided_op_i);
+  assign commit = joining && decided && is_join_write(decided_op_i);
   assign marker = joining && ((marker_i & member.joining) != '0);
 
   assign commit_d = commit_q || commit;

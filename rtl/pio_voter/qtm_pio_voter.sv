@@ -14,6 +14,10 @@ module qtm_pio_voter
     input logic join_hold_i,
     output logic decided_o,
     output pio_op_t decided_op_o,
+    output logic decided_b_o,
+    output logic decided_parity_o,
+    output logic phase_o,
+    output logic phase_n_o,
     qtm_pio_op_if.dst slice0_op,
     qtm_pio_op_if.dst slice1_op,
     qtm_pio_op_if.dst slice2_op,
@@ -26,6 +30,7 @@ module qtm_pio_voter
     qtm_rdrsp_if.dst fail2,
     qtm_member_if.view member,
     qtm_voteout_if.src voteout,
+    qtm_voteout_if.src voteout_b,
     qtm_evt_if.src evt,
     qtm_check_if.src check
 );
@@ -608,6 +613,11 @@ module qtm_pio_voter
   assign decided_o = decision_a.execute;
   assign decided_op_o = head_op;
 
+  // Send the decided op with its parity, unfolded with the second core's
+  // head number, and the second core's flag, for the join logic to check
+  assign decided_b_o = decision_b.execute;
+  assign decided_parity_o = head_parity ^ head_fold_b;
+
   // Toggle a bit with every decided op, so that a buffer that shows the
   // wrong entry differs from the second copy of its control
   always_ff @(posedge clk_i) begin
@@ -795,6 +805,11 @@ module qtm_pio_voter
   assign voteout.req = rst_ni ? voteout_q : '0;
   assign voteout.reason = reason_q;
   assign voteout.halt = rst_ni && voteout_halt_q;
+
+  // Send the second core's copy with them, for membership to compare
+  assign voteout_b.req = rst_ni ? voteout_b_q : '0;
+  assign voteout_b.reason = reason_b_q;
+  assign voteout_b.halt = rst_ni && voteout_halt_b_q;
 
   // Report outcomes, then read failures and discarded responses when the slot is free
   always_comb begin
@@ -1051,6 +1066,10 @@ module qtm_pio_voter
   end
 
   assign check.rails = check_rails;
+
+  // Lend the phase to the checks of the voter's outputs
+  assign phase_o = phase_q;
+  assign phase_n_o = phase_n_q;
   assign check.fatal = fatal_q;
 
 endmodule

@@ -217,7 +217,7 @@ module qtm_top
 
   localparam int unsigned NumEvents = 17;
   localparam int unsigned NumFatal = 17;
-  localparam int unsigned NumRails = VoterRails + 2 + ReadCmpRails;
+  localparam int unsigned NumRails = VoterRails + 4 + ReadCmpRails;
 
   // Configuration and hub state
   cfg_t cfg;
@@ -250,6 +250,8 @@ module qtm_top
   qtm_voteout_if voteout_slice1 ();
   qtm_voteout_if voteout_slice2 ();
   qtm_voteout_if voteout_voter ();
+  qtm_voteout_if voteout_voter_b ();
+  logic [1:0] member_voter_rail;
   qtm_voteout_if voteout_cmp ();
   qtm_voteout_if voteout_repl ();
   qtm_voteout_if voteout_csr ();
@@ -265,6 +267,11 @@ module qtm_top
   logic join_hold;
   logic voter_decided;
   pio_op_t voter_decided_op;
+  logic voter_decided_b;
+  logic voter_decided_parity;
+  logic voter_phase;
+  logic voter_phase_n;
+  logic [1:0] join_rail;
 
   // Outbound path
   qtm_tx_req_if pio_req ();
@@ -460,6 +467,10 @@ module qtm_top
       .cfg_i(cfg),
       .ctl(member_ctl),
       .from_voter(voteout_voter),
+      .from_voter_b(voteout_voter_b),
+      .phase_i(voter_phase),
+      .phase_n_i(voter_phase_n),
+      .voter_rail_o(member_voter_rail),
       .from_cmp(voteout_cmp),
       .from_slice0(voteout_slice0),
       .from_slice1(voteout_slice1),
@@ -720,6 +731,10 @@ module qtm_top
       .join_hold_i(join_hold),
       .decided_o(voter_decided),
       .decided_op_o(voter_decided_op),
+      .decided_b_o(voter_decided_b),
+      .decided_parity_o(voter_decided_parity),
+      .phase_o(voter_phase),
+      .phase_n_o(voter_phase_n),
       .slice0_op(slice0_op),
       .slice1_op(slice1_op),
       .slice2_op(slice2_op),
@@ -732,6 +747,7 @@ module qtm_top
       .fail2(fail_node),
       .member(member),
       .voteout(voteout_voter),
+      .voteout_b(voteout_voter_b),
       .evt(evt_voter),
       .check(check_voter)
   );
@@ -744,6 +760,11 @@ module qtm_top
       .halt_i(halt),
       .decided_i(voter_decided),
       .decided_op_i(voter_decided_op),
+      .decided_b_i(voter_decided_b),
+      .decided_parity_i(voter_decided_parity),
+      .phase_i(voter_phase),
+      .phase_n_i(voter_phase_n),
+      .decided_rail_o(join_rail),
       .marker_i(join_marker),
       .member(member),
       .hold_o(join_hold),
@@ -1041,7 +1062,14 @@ module qtm_top
   };
 
   // Gather two-rail pairs of the duplicated logic
-  assign rails = {check_cmp.rails, check_buf.rails, check_member.rails, check_voter.rails};
+  assign rails = {
+    member_voter_rail,
+    join_rail,
+    check_cmp.rails,
+    check_buf.rails,
+    check_member.rails,
+    check_voter.rails
+  };
 
   // Self-check
   qtm_selfcheck #(

@@ -26,6 +26,15 @@ module tb_membership;
   evt_t evt_log[$];
   logic fault_expected;
 
+  // Second copy of the voter's request, and the phase
+  qtm_voteout_if voter_b ();
+  logic phase;
+  logic [1:0] voter_rail;
+
+  assign voter_b.req    = req[0];
+  assign voter_b.reason = reason[0];
+  assign voter_b.halt   = halt[0];
+
   for (genvar i = 0; i < NumSources; i++) begin : g_source
     assign source[i].req    = req[i];
     assign source[i].reason = reason[i];
@@ -40,6 +49,10 @@ module tb_membership;
       .cfg_i      (cfg),
       .ctl        (ctl),
       .from_voter (source[0]),
+      .from_voter_b(voter_b),
+      .phase_i    (phase),
+      .phase_n_i  (!phase),
+      .voter_rail_o(voter_rail),
       .from_cmp   (source[6]),
       .from_slice0(source[1]),
       .from_slice1(source[2]),
@@ -57,6 +70,18 @@ module tb_membership;
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
+  end
+
+  // Toggle the phase, and check the voter's pair in every cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= 1'b0;
+    end else begin
+      phase <= !phase;
+      if (voter_rail == 2'b00 || voter_rail == 2'b11) begin
+        fail("voter request pair flagged without a fault");
+      end
+    end
   end
 
   always @(posedge clk) begin

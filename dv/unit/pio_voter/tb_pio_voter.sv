@@ -55,11 +55,26 @@ module tb_pio_voter;
   qtm_rdrsp_if fail2 ();
   qtm_member_if member ();
   qtm_voteout_if voteout ();
+  qtm_voteout_if voteout_b ();
   qtm_evt_if evt ();
   qtm_check_if #(.Rails(VoterRails)) check ();
 
   logic halt_in;
   logic halt_in_force;
+
+  // Decided op with its code, as the join logic takes it
+  logic decided;
+  pio_op_t decided_op;
+  logic decided_b;
+  logic decided_parity;
+  logic voter_phase;
+  logic voter_phase_n;
+  logic decided_taken;
+  logic decided_dropped;
+  logic voteout_dropped;
+  logic [1:0] decided_rail;
+  logic voteout_agree;
+  logic [1:0] voteout_rail;
 
   qtm_pio_voter u_dut (
       .clk_i     (clk),
@@ -67,8 +82,12 @@ module tb_pio_voter;
       .cfg_i     (cfg),
       .halt_i    (halt_in),
       .join_hold_i(1'b0),
-      .decided_o(),
-      .decided_op_o(),
+      .decided_o(decided),
+      .decided_op_o(decided_op),
+      .decided_b_o(decided_b),
+      .decided_parity_o(decided_parity),
+      .phase_o(voter_phase),
+      .phase_n_o(voter_phase_n),
       .slice0_op (slice_if[0]),
       .slice1_op (slice_if[1]),
       .slice2_op (slice_if[2]),
@@ -81,8 +100,39 @@ module tb_pio_voter;
       .fail2     (fail2),
       .member    (member),
       .voteout   (voteout),
+      .voteout_b (voteout_b),
       .evt       (evt),
       .check     (check)
+  );
+
+  // Check the decided op as the join logic does
+  qtm_code_check #(
+      .Width($bits(pio_op_t))
+  ) u_decided_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .phase_i  (voter_phase),
+      .phase_n_i(voter_phase_n),
+      .valid_i  (decided),
+      .valid_b_i(decided_b),
+      .data_i   (decided_op),
+      .parity_i (decided_parity),
+      .valid_o  (decided_taken),
+      .rail_o   (decided_rail)
+  );
+
+  // Compare the vote-out with its second copy as membership does
+  qtm_copy_check #(
+      .Width(NumSlices + $bits(vo_reason_e) + 1)
+  ) u_voteout_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .phase_i  (voter_phase),
+      .phase_n_i(voter_phase_n),
+      .a_i      ({voteout.req, voteout.reason, voteout.halt}),
+      .b_i      ({voteout_b.req, voteout_b.reason, voteout_b.halt}),
+      .agree_o  (voteout_agree),
+      .rail_o   (voteout_rail)
   );
 
   initial begin
@@ -394,12 +444,12 @@ module tb_pio_voter;
 
   qtm_selfcheck #(
       .NumFatal(1),
-      .NumRails(VoterRails)
+      .NumRails(VoterRails + 2)
   ) u_selfcheck (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .fatal_i   (check.fatal),
-      .rails_i   (check.rails),
+      .rails_i   ({voteout_rail, decided_rail, check.rails}),
       .halt_req_i(1'b0),
       .freeze_o  (freeze),
       .halt_o    (selfcheck_halt),
@@ -416,6 +466,8 @@ module tb_pio_voter;
     if (!rst_n) begin
       rail_flagged <= '0;
       fatal_seen   <= 1'b0;
+      decided_dropped <= 1'b0;
+      voteout_dropped <= 1'b0;
     end else begin
       for (int r = 0; r < VoterRails; r++) begin
         if (check.rails[r] == 2'b00 || check.rails[r] == 2'b11) begin
@@ -425,6 +477,22 @@ module tb_pio_voter;
             fail($sformatf("rail %0d flagged without a fault", r));
           end
         end
+      end
+      if ((decided_rail == 2'b00 || decided_rail == 2'b11) && !fault_expected &&
+          !fatal_expected) begin
+        fail("decided op check flagged without a fault");
+      end
+      if ((voteout_rail == 2'b00 || voteout_rail == 2'b11) && !fault_expected &&
+          !fatal_expected) begin
+        fail("vote-out check flagged without a fault");
+      end
+      if (!voteout_agree) begin
+        voteout_dropped <= 1'b1;
+        if (!fault_expected && !fatal_expected) fail("vote-out dropped without a fault");
+      end
+      if (decided && !decided_taken) begin
+        decided_dropped <= 1'b1;
+        if (!fault_expected && !fatal_expected) fail("decided op dropped without a fault");
       end
       if (check.fatal) begin
         fatal_seen <= 1'b1;
@@ -1239,6 +1307,132 @@ module tb_pio_voter;
     end
   endtask
 
+  // Invert the parity or the second flag of one decided op on its way to the
+  // join logic, and check that the op is dropped and the hub frozen within
+  // two cycles. The voter's own checks see nothing.
+  localparam int unsigned CodeFaultOps = 4;
+
+  logic code_fault_bit;
+  logic [NumSlices-1:0] code_fault_mask;
+  logic code_fault_case = 1'b0;
+
+  // Switch the output code assertions off while a fault inside the voter
+  // reaches the decided op, and on for the faults injected at its output
+  always @(fault_expected or fatal_expected or code_fault_case) begin
+    if ((fault_expected || fatal_expected) && !code_fault_case) begin
+      force u_decided_check.u_code_check_checker.check_enable = 1'b0;
+      force u_voteout_check.u_copy_check_checker.check_enable = 1'b0;
+    end else begin
+      release u_decided_check.u_code_check_checker.check_enable;
+      release u_voteout_check.u_copy_check_checker.check_enable;
+    end
+  end
+
+  task automatic code_fault(input bit flag);
+    pio_op_t ops[CodeFaultOps];
+    longint forced_at;
+    longint freeze_at;
+    string name;
+
+    name = flag ? "decided_flag" : "decided_code";
+    code_fault_case = 1'b1;
+    start_case({"fault_", name}, 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    for (int i = 0; i < CodeFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h7000 + 32'(8 * i), {8{8'(i + 96)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + 4 * i);
+    end
+
+    // Inject at a negative edge, while the second op is decided
+    forced_at = -1;
+    freeze_at = -1;
+    for (int i = 0; i < 40 * CodeFaultOps; i++) begin
+      @(negedge clk);
+      if (forced_at < 0 && decided && tx_log.size() >= 1) begin
+        code_fault_bit = !decided_parity;
+        if (flag) force decided_b = 1'b0;
+        else force decided_parity = code_fault_bit;
+        forced_at = cycle;
+      end else begin
+        release decided_b;
+        release decided_parity;
+      end
+      @(posedge clk);
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release decided_b;
+    release decided_parity;
+
+    // Report and judge
+    $display("  %s: forced at %0d, freeze at +%0d, dropped %0d", name, forced_at,
+             freeze_at - forced_at, decided_dropped);
+    if (forced_at < 0) begin
+      fail({name, ": the fault was not injected"});
+    end else if (!decided_dropped) begin
+      fail({name, ": the check passed the op with a bad code"});
+    end else if (freeze_at < 0 || freeze_at - forced_at > 3) begin
+      fail({name, ": no freeze within three cycles of the bad code"});
+    end
+  endtask
+
+  // Flip one bit of the vote-out's second copy on its way to membership, with
+  // no vote-out in either copy and then during one, and check that the
+  // request is dropped and the hub frozen within two cycles
+  task automatic copy_fault(input bit during_voteout);
+    pio_op_t ops[CodeFaultOps];
+    longint forced_at;
+    longint freeze_at;
+    string name;
+
+    name = during_voteout ? "voteout_copy_request" : "voteout_copy_idle";
+    code_fault_case = 1'b1;
+    start_case({"fault_", name}, 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    for (int i = 0; i < CodeFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h7800 + 32'(8 * i), {8{8'(i + 112)}}, 8'hFF);
+      if (during_voteout && i == 1) begin
+        present(0, ops[i], 1 + 4 * i);
+        present(1, ops[i], 1 + 4 * i);
+        ops[i].data[0] = !ops[i].data[0];
+        present(2, ops[i], 1 + 4 * i);
+      end else begin
+        present_all(3'b111, ops[i], 1 + 4 * i);
+      end
+    end
+
+    // Inject at a negative edge, in the vote-out's cycle or after the first packet
+    forced_at = -1;
+    freeze_at = -1;
+    for (int i = 0; i < 40 * CodeFaultOps; i++) begin
+      @(negedge clk);
+      if (forced_at < 0 && (during_voteout ? voteout.req != '0 : tx_log.size() >= 1)) begin
+        code_fault_mask = voteout_b.req ^ 3'b100;
+        force voteout_b.req = code_fault_mask;
+        forced_at = cycle;
+      end else begin
+        release voteout_b.req;
+      end
+      @(posedge clk);
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release voteout_b.req;
+
+    // Report and judge
+    $display("  %s: forced at %0d, freeze at +%0d, dropped %0d", name, forced_at,
+             freeze_at - forced_at, voteout_dropped);
+    if (forced_at < 0) begin
+      fail({name, ": the fault was not injected"});
+    end else if (!voteout_dropped) begin
+      fail({name, ": the check passed a vote-out that differs from its copy"});
+    end else if (freeze_at < 0 || freeze_at - forced_at > 3) begin
+      fail({name, ": no freeze within three cycles of the difference"});
+    end
+  endtask
+
   // Hold one rail of a two-rail tree's output, or of an input, at its
   // present value during fault-free traffic, and check that the tree, whose
   // pairs follow the phase, shows a non-code word that freezes the hub within
@@ -1403,6 +1597,28 @@ module tb_pio_voter;
     // A stale op shown again by the buffer of decided ops
     if ($test$plusargs("fault=decided_hold")) begin
       decided_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A bad parity and a bad second flag on the decided op at the join logic
+    if ($test$plusargs("fault=decided_code")) begin
+      code_fault(1'b0);
+      code_fault(1'b1);
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // The vote-out's second copy differs at membership
+    if ($test$plusargs("fault=voteout_copy")) begin
+      copy_fault(1'b0);
+      copy_fault(1'b1);
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");
