@@ -78,6 +78,15 @@ module qtm_voter_fs
 );
 
   cfg_t cfg;
+  logic decided;
+  pio_op_t decided_op;
+  logic decided_b;
+  logic decided_parity;
+  logic phase;
+  logic phase_n;
+  logic [1:0] decided_rail;
+  logic voteout_agree;
+  logic [1:0] voteout_rail;
 
   qtm_pio_op_if slice_op[NumSlices] ();
   qtm_tx_req_if tx_req ();
@@ -86,6 +95,7 @@ module qtm_voter_fs
   qtm_rdrsp_if rsp[4] ();
   qtm_member_if member ();
   qtm_voteout_if voteout ();
+  qtm_voteout_if voteout_b ();
   qtm_evt_if evt ();
   qtm_evt_if selfcheck_evt ();
   qtm_check_if #(.Rails(VoterRails)) check ();
@@ -145,9 +155,9 @@ module qtm_voter_fs
   assign rdval_op_o     = rdval_op.op;
   assign rdval_op.ready = rdval_ready_i;
 
-  assign voteout_req_o    = voteout.req;
+  assign voteout_req_o    = voteout_agree ? voteout.req : '0;
   assign voteout_reason_o = voteout.reason;
-  assign voteout_halt_o   = voteout.halt;
+  assign voteout_halt_o   = voteout_agree && voteout.halt;
   assign evt_o            = evt.evt;
 
   qtm_pio_voter u_pio_voter (
@@ -156,8 +166,12 @@ module qtm_voter_fs
       .cfg_i       (cfg),
       .halt_i      (halt_i),
       .join_hold_i (join_hold_i),
-      .decided_o   (decided_o),
-      .decided_op_o(decided_op_o),
+      .decided_o   (decided),
+      .decided_op_o(decided_op),
+      .decided_b_o (decided_b),
+      .decided_parity_o(decided_parity),
+      .phase_o     (phase),
+      .phase_n_o   (phase_n),
       .slice0_op   (slice_op[0]),
       .slice1_op   (slice_op[1]),
       .slice2_op   (slice_op[2]),
@@ -170,19 +184,52 @@ module qtm_voter_fs
       .fail2       (rsp[3]),
       .member      (member),
       .voteout     (voteout),
+      .voteout_b   (voteout_b),
       .evt         (evt),
       .check       (check)
   );
 
-  // Reduce the voter's own checks
+  // Check the decided op as the join logic does, which acts on the checked valid
+  qtm_code_check #(
+      .Width($bits(pio_op_t))
+  ) u_decided_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase),
+      .phase_n_i(phase_n),
+      .valid_i  (decided),
+      .valid_b_i(decided_b),
+      .data_i   (decided_op),
+      .parity_i (decided_parity),
+      .valid_o  (decided_o),
+      .rail_o   (decided_rail)
+  );
+
+  assign decided_op_o = decided_op;
+
+  // Compare the vote-out with its second copy as membership does
+  qtm_copy_check #(
+      .Width(NumSlices + $bits(vo_reason_e) + 1)
+  ) u_voteout_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase),
+      .phase_n_i(phase_n),
+      .a_i      ({voteout.req, voteout.reason, voteout.halt}),
+      .b_i      ({voteout_b.req, voteout_b.reason, voteout_b.halt}),
+      .agree_o  (voteout_agree),
+      .rail_o   (voteout_rail)
+  );
+
+  // Reduce the voter's own checks and those of its outputs
   qtm_selfcheck #(
       .NumFatal(1),
-      .NumRails(VoterRails)
+      .NumRails(VoterRails + 2)
   ) u_selfcheck (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .fatal_i   (check.fatal),
-      .rails_i   (check.rails),
+      .rails_i   ({voteout_rail, decided_rail, check.rails}),
       .halt_req_i(1'b0),
       .freeze_o  (freeze_o),
       .halt_o    (halt_o),

@@ -521,7 +521,9 @@ def main():
     parser.add_argument("--margin", type=int, default=0)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--halt-latency", type=int, default=3)
-    parser.add_argument("--batch", type=int, default=8191)
+    # A batch costs a fixed pass over every op in every recorded cycle, so
+    # one large batch per process is the fastest split that fits in memory
+    parser.add_argument("--batch", type=int, default=65535)
     parser.add_argument("--limit", type=int, default=0)
     parser.add_argument("--min-percent", type=float, default=99.0)
     args = parser.parse_args()
@@ -549,8 +551,15 @@ def main():
     data = stimulus(boundary, args.records)
     progress(f"{len(data[2])} cycles in {len(data[4])} segments, margin {args.margin} cycles")
 
+    # Split the faults into batches of equal size, a whole number of them for
+    # each process, so that no process idles through a short last round
+    if not faults:
+        sys.exit("faultsim: no faults to simulate")
     verdict = {}
-    batches = [(first, faults[first:first + args.batch]) for first in range(0, len(faults), args.batch)]
+    rounds = -(-len(faults) // (args.jobs * args.batch))
+    size = -(-len(faults) // (args.jobs * rounds))
+    batches = [(first, faults[first:first + size]) for first in range(0, len(faults), size)]
+    progress(f"{len(batches)} batches of up to {size} faults on {args.jobs} processes")
     global SHARED
     SHARED = (boundary, data, args)
     if args.jobs > 1:

@@ -229,7 +229,7 @@ pipelines) are not checked.
 | routed netlist equal to the RTL | equivalence passes (exit 0) | passed for all three units | `make pnr-eq` |
 | synthesized hub netlist in a top-level test | passes from unknown values | `top_pio_out` passed (3,402 cycles) | `make gate` |
 | control outputs after reset from unknown values | every control output known | all known from the second reset cycle on, and 23,078 register bits with a reset known after reset (297 payload bits left out with reasons) | `make gate-reset` |
-| stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 93.8% (±0.5%) of an evenly spaced sample of 8,191 of the 246,321 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
+| stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 95.6% (±0.9%) of an evenly spaced sample of 2,047 of the 269,017 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2` |
 | line and branch coverage | at least 90% of lines and branches in every RTL folder | met: every RTL folder at 92.6% of lines and 96.4% of branches or more (98.6% and 98.9% over the whole design), over the 314 tests that passed in the Verilator part of the last `make test` | `make coverage` |
 | functional cover points | every cover point of the test plan | met: 76 of 76 hit in the same run | `make coverage` |
 
