@@ -477,9 +477,8 @@ boundary had 22 ps to spare. The same path into the join commit of the hub
 has not been timed, because ``make synth`` was not run for this change.
 
 Each escaped fault of the 2,047-fault run with two checked outputs is charged
-to every group of outputs that
-it changed without a freeze within the margin, so one fault can count in
-several:
+to every group of outputs that it changed without a freeze within the margin,
+so one fault can count in several:
 
 ============================================  ======
 Outputs changed                               Faults
