@@ -39,6 +39,9 @@ synthesis of the transmitter alone measured, and rows 99 to 101 come from a
 review of the specification change that fixed it, worked from the
 requirements, the plan and the specification without the RTL. The rules
 that the fixes introduced are stated in the interface specification.
+Rows 94 and 95 were found while the first check modules of
+the voter's outputs were built, by reasoning about the fault list and from
+the synthesis report of ``make faultsim``.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -975,6 +978,29 @@ issues*. The model runs are those reported in *Protocol models*.
        keeps its timer and rounds, and later packets to the node wait for
        its ACK.
      - ``fabric_tx_read_rebind_live``
+   * - 94
+     - A consumer check that raises a fatal line leaves that line low in all
+       fault-free traffic, so its own stuck-at-0 fault is never excited. The
+       fault simulation counts it as untested, that is as escaped, and in
+       the hub it would hide the next fault on that output.
+     - major
+     - The check module shows its verdict on a two-rail pair built from
+       pairs that follow the voter's phase, so the pair takes both code
+       words in every two cycles and a stuck output gives a non-code word.
+     - ``pio_voter_fault_decided_code``, ``pio_voter_fault_voteout_copy``
+       (mutants M96, M97 and M98a leave a pair that never fails and are
+       killed)
+   * - 95
+     - The check of the decided op puts a parity tree over the whole op
+       between the leader FIFO read and the join commit. Synthesis of the
+       fault simulation boundary estimates the clock missed by 2 ps on the
+       path from ``member_live_i`` to the checked decided flag, where it had
+       22 ps to spare before.
+     - major
+     - Not fixed. The path into the join commit in the hub has not been
+       timed (``make synth`` was not run for this change). It is listed in
+       the known issues.
+     - ``make faultsim`` (synthesis step, an estimate before layout)
    * - 98
      - The hub misses the standard-cell area target, and each outstanding
        entry of a transmitter held a 20-bit timestamp of its last beat with a
