@@ -29,8 +29,9 @@ specification change that fixed them, made from the specification without
 the RTL and before the RTL was committed. Rows 70 to 77 come from a review of the
 specification of the voter's self-check redesign, worked by hand from the
 requirements, the plan and the specification, without the RTL or any
-simulation. The rules that the fixes introduced are stated in the interface
-specification.
+simulation. Row 104 is a timing fault that the ideal-clock report of ``make
+synth`` showed. The rules that the fixes introduced are stated in the
+interface specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -855,6 +856,16 @@ issues*. The model runs are those reported in *Protocol models*.
        present ones do, and the voter's check of the configuration is one
        cycle later than the register block's, whose report is captured.
      - Not yet written
+   * - 104
+     - The fetch's flush flag of each slice selects all 512 bits of the
+       rotator and also gates R ready, so R ready, the claim of a reference
+       and the slot state parity behind it waited for that load. ``make
+       synth`` gave -623 ps with ideal clocks from ``u_fetch0.flush_q`` to
+       ``state_parity_q``.
+     - major
+     - R ready reads a second flush flag that synthesis keeps apart. The
+       two flags must agree, and a mismatch is fatal.
+     - ``read_cmp_shapes`` (row M103 drives the copy wrong)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

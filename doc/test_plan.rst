@@ -1819,6 +1819,12 @@ present value during fault-free traffic, and requires a freeze within three
 cycles, or within one period of the slow phase plus three for the state
 tree. Each row was run alone with ``run_mutants.py``.
 
+Row M103 loads the read comparator's second flush flag (the one that R
+ready reads) with 0 in place of the flush. It is killed by
+``read_cmp_shapes``, whose unaligned reads flush, through the checker's
+``a_flush_copy`` and the fetch's fatal check. It was run alone with
+``run_mutants.py``.
+
 
 What is not tested
 ------------------

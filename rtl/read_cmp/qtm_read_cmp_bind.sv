@@ -35,5 +35,7 @@ bind qtm_read_cmp qtm_read_cmp_checker u_checker (
     .ar_addr       ({memr2.ar_addr, memr1.ar_addr, memr0.ar_addr}),
     .ar_len        ({memr2.ar_len, memr1.ar_len, memr0.ar_len}),
     .fetch_ready   ({fetch2.ready, fetch1.ready, fetch0.ready}),
-    .fetch_busy    ({fetch2.busy, fetch1.busy, fetch0.busy})
+    .fetch_busy    ({fetch2.busy, fetch1.busy, fetch0.busy}),
+    .flush         ({u_fetch2.flush_q, u_fetch1.flush_q, u_fetch0.flush_q}),
+    .r_flush       ({u_fetch2.r_flush_q, u_fetch1.r_flush_q, u_fetch0.r_flush_q})
 );

@@ -41,7 +41,9 @@ module qtm_read_cmp_checker
     input logic [NumSlices-1:0][MemAddrWidth-1:0] ar_addr,
     input logic [NumSlices-1:0][7:0] ar_len,
     input logic [NumSlices-1:0] fetch_ready,
-    input logic [NumSlices-1:0] fetch_busy
+    input logic [NumSlices-1:0] fetch_busy,
+    input logic [NumSlices-1:0] flush,
+    input logic [NumSlices-1:0] r_flush
 );
 
   // Hold each request until it is taken
@@ -99,6 +101,10 @@ module qtm_read_cmp_checker
 
     a_gone_request_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !live[s] && !held[s] |=> !held[s]);
+
+    // R ready follows its own copy of the flush flag
+    a_flush_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) r_flush[s] == flush[s]);
 
     c_promote :
     cover property (@(posedge clk_i) disable iff (!rst_ni) promote[s] && buf_fire[s]);

@@ -150,11 +150,15 @@ module qtm_read_cmp_fetch
 
   assign fetch.busy = live_i && (order_count != '0);
 
+  // Hold a second flush flag for R ready. The flush flag also selects every bit of the rotator,
+  // and behind that load R ready, the claim and the slot state parity missed the clock.
+  (* keep *) logic r_flush_q;
+
   // Take R beats while the word queue has room. The flush word of an unaligned slot is pushed
   // from registers, so the next slot's first beat can come in the same cycle unless it pushes a
   // word of its own.
   assign flush_overlap = order_valid && (order_head.offset != '0) && (beat_q == '0);
-  assign memr.r_ready = rst_ni && (clear || (word_in_ready && (!flush_q || flush_overlap)));
+  assign memr.r_ready = rst_ni && (clear || (word_in_ready && (!r_flush_q || flush_overlap)));
   assign r_take = memr.r_valid && memr.r_ready && !clear;
   assign r_good = r_take && order_valid && !memr.r_err;
   assign r_error_o = r_take && memr.r_err;
@@ -202,16 +206,19 @@ module qtm_read_cmp_fetch
   // A flush always completes in its cycle, since R waits for word queue room during one
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
-      beat_q  <= '0;
-      flush_q <= 1'b0;
+      beat_q    <= '0;
+      flush_q   <= 1'b0;
+      r_flush_q <= 1'b0;
     end else begin
       if (flush_q && word_in_ready) begin
-        flush_q <= 1'b0;
+        flush_q   <= 1'b0;
+        r_flush_q <= 1'b0;
       end
       if (r_good) begin
         if (last_beat) begin
-          beat_q  <= '0;
-          flush_q <= needs_flush;
+          beat_q    <= '0;
+          flush_q   <= needs_flush;
+          r_flush_q <= needs_flush;
         end else begin
           beat_q <= beat_q + 1'b1;
         end
@@ -256,8 +263,9 @@ module qtm_read_cmp_fetch
       .parity_err_o(word_parity_err)
   );
 
-  // A beat with no fetch to belong to, or a slot that ends inside a burst, is an illegal state
+  // A beat with no fetch to belong to, a slot that ends inside a burst, or flush flags that
+  // disagree, is an illegal state
   assign fatal_o = order_parity_err || word_parity_err || (r_take && !order_valid) ||
-      (r_good && last_beat && !memr.r_last);
+      (r_good && last_beat && !memr.r_last) || (r_flush_q != flush_q);
 
 endmodule
