@@ -24,11 +24,13 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - missed: 0.0545 mm² (54,463 µm², 418,296 cells, 86,253 of them
+     - missed: 0.0540 mm² (53,988 µm², 411,448 cells, 86,233 of them
        registers) by ``make synth`` on the design as committed, with SRAM
-       macros at 28,312 of 28,672 bytes and the clock met with 33 ps to
-       spare by the layout estimate (-623 ps at worst with ideal clocks and
-       before repair). The run before this release's changes gave 51,725
+       macros at 28,312 of 28,672 bytes. The layout estimate of that run
+       misses the clock by 281 ps, and its worst path with ideal clocks and
+       before repair is -837 ps (see *Clock* below). The run before the read
+       comparator's second flush flag gave 54,463 µm² with the clock met by
+       33 ps. The run before this release's changes gave 51,725
        µm². The voter's second execution stage, op stage control, timers and
        decided-op control added about 900 µm² (``u_pio_voter`` from 3,578 to
        4,476 µm²), and the destination table's hold queue of 16 places about
@@ -137,6 +139,68 @@ and of its larger parts. On the design as committed that run gives
      - 3,167
      - 0
 
+The top level has no logic of its own in the RTL. It connects the units
+and gathers their events, fatal flags and rail pairs. The top-level logic
+of the table is logic of the units that synthesis, optimising across the
+borders, placed in the top because two units read it. Almost all of it is
+the read multiplexer of a queue or array whose output is read both by the
+unit that owns it (for its parity check, its event register or its own
+use) and by the next unit. It was traced in the netlist of the run of
+``make synth`` that kept the hierarchy, on the design before the fetch's
+second flush flag (3,167 µm², 41,101 cells), from each top-level cell back
+to the unit outputs that feed it and forward to the registers that it
+loads. The script that traced it is not part of the repository. The table
+gives the unit that feeds each part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - Fed by
+     - µm²
+     - Logic and its readers
+   * - replicator
+     - 711
+     - reads of the op queue's address, data, control and ring order
+       arrays, toward the three writers, the comparator's fetch ports and
+       the slice write ports
+   * - transmitter 1
+     - 583
+     - reads of the resend-round order matrix (``prior_q``) and of the
+       entries' destinations, toward both transmitters' tables and the
+       destination table
+   * - transmitter 0
+     - 577
+     - the same, for transmitter 0
+   * - slice ports
+     - 452
+     - the read multiplexer of each 16-entry PIO queue, toward the voter's
+       input stage and the port's own parity check and event register
+       (157, 148 and 146)
+   * - read comparator
+     - 306
+     - the head of each fetch's two-word queue, toward the buffer banks'
+       write data and check bits, and the comparator's copy pipeline and
+       event register
+   * - receivers
+     - 102
+     - the head of each input FIFO, toward the receive staging and the
+       receiver's own checks
+   * - destination table
+     - 95
+     - reads of its state toward both transmitters
+   * - voter
+     - 80
+     - its outputs toward the join logic and self-check
+   * - several units, inputs and constants
+     - 261
+     - signals read by several units, such as membership and the
+       configuration
+
+The same logic is in the flat run, so moving it into one unit would
+change this table and not the area. It shrinks only with the queues and
+arrays that it reads, and none of it is a check. It has not been changed.
+
 The reductions so far hold payload words in the shared buffer until a
 replicator writer needs them (five words per writer, down from eight), keep
 the comparator's slot order in register-file macros, size the comparator's
@@ -237,6 +301,59 @@ queue is told apart from a word that arrives from the buffer with bad parity.
 The constant bits of the arbiters, of the comparator's AR address, of the
 writers' AW address and previous word and of the buffer banks' addresses were
 removed.
+
+Clock
+~~~~~
+
+``make synth`` gives two timing figures for the flat run: the layout
+estimate, and the worst slack with ideal clocks and wires by fan-out before
+any repair. The second counts a net that synthesis leaves to layout at its
+full load, so it shows the paths to fix in the RTL.
+
+On the design before this change, the ten worst paths with ideal clocks ran
+from the flush flag of the comparator's slice 0 fetch (``u_fetch0.flush_q``)
+to the slot state parity (``state_parity_q``), at -623 ps. The flag also
+selected all 512 bits of the rotator. Its inverter drove 78 loads with a
+slew of 869 ps, so R ready, the claim of a reference and the state update
+behind it started about 760 ps after the clock edge. R ready now reads a
+second flag (*Design review*, row 104). Three flat runs of ``make synth``
+were made:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 16 12 30
+
+   * - Design
+     - Standard cells (µm²)
+     - Layout estimate
+     - Worst, ideal clocks (ps)
+     - Worst path with ideal clocks
+   * - before the second flag
+     - 54,463
+     - met by 33 ps
+     - -623
+     - comparator flush flag to slot state parity
+   * - second flag, without the compare of the two flags
+     - 54,450
+     - met by 32 ps
+     - -887
+     - transmitter 1, ACK stage to the retry queue's write pointer
+   * - as committed
+     - 53,988
+     - missed by 281 ps
+     - -837
+     - transmitter 0, entry allocation
+
+The last two designs differ by one comparison, yet synthesis built them
+with 418,344 and 411,448 cells, and the figures moved by hundreds of
+picoseconds in units that did not change. No path from the flush flag is
+among the ten worst of either later run. The last run has one comparator
+path among them, the add of slice 2's AR address (-819 ps). In both later
+runs the latest path of the layout estimate ends at the comparator's slot
+state parity, coming from the head of the fetch's slot order (the macro's
+read data or its bypass select) through the claim of a reference and the
+state update. That chain has to be shortened next, and this has not been
+done.
 
 Remote reads
 ~~~~~~~~~~~~
