@@ -84,7 +84,7 @@ Area by unit
 ``make synth`` also synthesizes the design with every module kept and logic
 optimised across the borders, and prints the standard-cell area of each unit
 and of its larger parts. On the design as committed that run gives
-54,347 µm², of which registers take 25,180 µm².
+54,035 µm², of which registers take 25,182 µm².
 
 .. list-table::
    :header-rows: 1
@@ -93,50 +93,50 @@ and of its larger parts. On the design as committed that run gives
    * - Unit
      - Standard cells (µm²)
      - Registers (µm²)
-   * - replicator (``u_replicator``), three writers of about 1,081 each
-     - 7,358
+   * - replicator (``u_replicator``), three writers of about 1,077 each
+     - 7,340
      - 3,547
-   * - transmitter 1 (``u_fabric_tx1``), table 4,553
-     - 6,888
-     - 3,091
-   * - transmitter 0 (``u_fabric_tx0``), table 4,523
-     - 6,844
-     - 3,076
-   * - read comparator (``u_read_cmp``), three fetches of about 671 each
-     - 5,151
-     - 2,366
-   * - PIO voter (``u_pio_voter``), two execution copies of 554 and 553
-     - 4,476
+   * - transmitter 1 (``u_fabric_tx1``), table 4,502
+     - 6,831
+     - 3,092
+   * - transmitter 0 (``u_fabric_tx0``), table 4,473
+     - 6,794
+     - 3,075
+   * - read comparator (``u_read_cmp``), three fetches of about 667 each
+     - 5,149
+     - 2,367
+   * - PIO voter (``u_pio_voter``), two execution copies of 553 and 555
+     - 4,470
      - 1,821
-   * - shared buffer (``u_buf``), eight banks of about 488 each
-     - 4,440
+   * - shared buffer (``u_buf``), eight banks of about 487 each
+     - 4,431
      - 2,082
    * - receivers (``u_fabric_rx0``, ``u_fabric_rx1``)
-     - 3,899
+     - 3,882
      - 2,151
    * - slice ports (``u_slice_port0`` to ``u_slice_port2``)
-     - 5,622
+     - 5,612
      - 3,840
    * - destination table (``u_tx_node``) with its hold queue
-     - 1,767
+     - 1,761
      - 1,025
    * - rendezvous and interrupts (``u_rdv_irq``)
-     - 1,551
+     - 1,543
      - 672
    * - receive staging (``u_rx_stage``)
-     - 1,129
+     - 1,112
      - 618
    * - register block (``u_csr``)
-     - 749
-     - 366
+     - 748
+     - 365
    * - self-check (``u_selfcheck``), with the voter's tree phase checks
-     - 435
+     - 438
      - 15
    * - acceptance, access table, membership, joins, replay arbiter
-     - 871
+     - 870
      - 509
    * - top-level logic
-     - 3,167
+     - 3,054
      - 0
 
 The top level has no logic of its own in the RTL. It connects the units
