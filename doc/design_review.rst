@@ -42,6 +42,8 @@ that the fixes introduced are stated in the interface specification.
 Rows 94 and 95 were found while the first check modules of
 the voter's outputs were built, by reasoning about the fault list and from
 the synthesis report of ``make faultsim``.
+Row 104 is a timing fault that the ideal-clock report of ``make
+synth`` showed.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1057,6 +1059,16 @@ issues*. The model runs are those reported in *Protocol models*.
      - ``qtm_tx_timer_checker`` (each timer against the shortest and
        longest tick of its own count). No test changes the value under
        traffic
+   * - 104
+     - The fetch's flush flag of each slice selects all 512 bits of the
+       rotator and also gates R ready, so R ready, the claim of a reference
+       and the slot state parity behind it waited for that load. ``make
+       synth`` gave -623 ps with ideal clocks from ``u_fetch0.flush_q`` to
+       ``state_parity_q``.
+     - major
+     - R ready reads a second flush flag that synthesis keeps apart. The
+       two flags must agree, and a mismatch is fatal.
+     - ``read_cmp_shapes`` (row M103 drives the copy wrong)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -1851,6 +1851,11 @@ entry leaves the sent state. M99 is killed by the lower bound of
 and was moved to ``fabric_tx_dead_links``, where failed entries are freed
 while due. The four rows were run with ``run_mutants.py M99 M100 M101
 M102``.
+Row M103 loads the read comparator's second flush flag (the one that R
+ready reads) with 0 in place of the flush. It is killed by
+``read_cmp_shapes``, whose unaligned reads flush, through the checker's
+``a_flush_copy`` and the fetch's fatal check. It was run alone with
+``run_mutants.py``.
 
 
 What is not tested
