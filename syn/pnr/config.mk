@@ -35,3 +35,6 @@ export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
 
 # Report the worst slack at each corner after the final extraction
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)corner_slack.tcl
+
+# Count unrouted nets right after detailed routing
+export POST_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)route_check.tcl

@@ -100,6 +100,23 @@ def main():
     if count != 0:
         missed.append("DRC")
 
+    # Routed nets, from the check written right after detailed routing
+    nets_report = f"{reports}/5_route_nets.rpt"
+    text = read(nets_report)
+    nets = re.search(r"^signal_nets (\d+)$", text, re.M)
+    unrouted = re.search(r"^unrouted_nets (\d+)$", text, re.M)
+    routed = re.search(r"^design_is_routed ([01])$", text, re.M)
+    if not (nets and unrouted and routed):
+        fail(f"report {nets_report} lacks the net count, the unrouted count or the routed flag")
+    if int(nets.group(1)) == 0:
+        fail(f"report {nets_report} counts no signal net")
+    all_routed = int(unrouted.group(1)) == 0 and routed.group(1) == "1"
+    print(f"pnr: signal nets {nets.group(1)}, without a wire {unrouted.group(1)}, "
+          f"every pin joined by the router's check: {'yes' if routed.group(1) == '1' else 'no'}, "
+          f"{verdict(all_routed)}")
+    if not all_routed:
+        missed.append("routed nets")
+
     # Area
     keys = ["finish__design__instance__utilization", "finish__design__core__area",
             "finish__design__die__area", "finish__design__instance__area__stdcell",
