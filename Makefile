@@ -10,7 +10,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test test-sim-long verilator soak elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq gate gate-reset gate-check regs clean
+.PHONY: all lint test test-sim-long verilator soak elab model formal mutants synth faultsim faultsim-check macros pnr pnr-report pnr-eq pnr-all gate-unit gate gate-reset gate-check regs clean
 
 all: lint test elab
 
@@ -116,6 +116,33 @@ pnr-report:
 # Equivalence of the last routed netlist against the RTL
 pnr-eq:
 	$(PNR_EQ_CMD)
+
+# Layout and equivalence of every unit of the hub in turn, or of PNR_UNITS
+PNR_UNITS ?= $(shell $(PYTHON) syn/pnr/pnr_units.py)
+PNR_ALL_DIR = $(BUILD)/pnr-all
+
+pnr-all: macros
+	@test -n "$(strip $(PNR_UNITS))" || { echo "pnr-all: FAIL: no unit to lay out"; exit 1; }
+	@mkdir -p $(PNR_ALL_DIR)
+	@for unit in $(PNR_UNITS); do \
+	  rm -f $(PNR_ALL_DIR)/$$unit.status $(BUILD)/eq/$$unit/report.json; \
+	  echo "pnr-all: $$unit: layout, log in $(PNR_ALL_DIR)/$$unit.log"; \
+	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit > $(PNR_ALL_DIR)/$$unit.log 2>&1; \
+	  echo "layout $$?" > $(PNR_ALL_DIR)/$$unit.status; \
+	  grep '^pnr:' $(PNR_ALL_DIR)/$$unit.log | tail -n 4; \
+	  echo "pnr-all: $$unit: equivalence of the routed netlist"; \
+	  $(MAKE) --no-print-directory pnr-eq PNR_TOP=$$unit >> $(PNR_ALL_DIR)/$$unit.log 2>&1; \
+	  echo "equivalence $$?" >> $(PNR_ALL_DIR)/$$unit.status; \
+	  grep '^pnr-eq: exit' $(PNR_ALL_DIR)/$$unit.log | tail -n 1; \
+	done
+	$(PYTHON) syn/pnr/pnr_table.py $(BUILD) $(PNR_UNITS)
+
+# A unit test on the routed netlist of PNR_TOP, from unknown values
+GATE_UNIT_TEST ?= access_table
+
+gate-unit:
+	QTM_GATE_SIM=$(GATE_SIM_HOOK) $(PYTHON) dv/gate/run_gate_unit.py \
+	  $(PNR_WORK)/results/asap7/$(PNR_TOP)/base/6_final.v $(PNR_TOP) $(GATE_UNIT_TEST)
 
 # A top-level test and the reset check on the synthesized hub netlist, from unknown values
 GATE_NETLIST ?= $(BUILD)/syn/qtm_top.v

@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""One table of layout figures, a row per design unit."""
+
+import json
+import os
+import re
+import sys
+
+STAGES = [
+    ("1_synth", "netlist"),
+    ("2_4_floorplan_pdn", "floorplan"),
+    ("3_5_place_dp", "place"),
+    ("4_1_cts", "cts"),
+    ("5_1_grt", "grt"),
+    ("5_2_route", "route"),
+    ("6_report", "final"),
+]
+COLUMNS = ["unit", "stage", "WC setup", "WC hold", "BC setup", "BC hold", "DRC",
+           "unrouted", "cells um2", "macros um2", "equivalence"]
+
+
+class Missing(Exception):
+    pass
+
+
+def read(path):
+    try:
+        with open(path) as handle:
+            return handle.read()
+    except OSError:
+        raise Missing(f"{path} is missing")
+
+
+def metric(path, key):
+    try:
+        data = json.loads(read(path))
+    except json.JSONDecodeError:
+        raise Missing(f"{path} is not valid JSON")
+    if not isinstance(data.get(key), (int, float)):
+        raise Missing(f"{path} has no {key}")
+    return float(data[key])
+
+
+def corner_slacks(path):
+    """Worst slack per corner and delay, as {(corner, delay): ps}."""
+    text = read(path)
+    slacks = {}
+    sections = re.split(r"^corner (\w+) path_delay (max|min)\s*$", text, flags=re.M)
+    for corner, delay, body in zip(sections[1::3], sections[2::3], sections[3::3]):
+        rows = re.findall(r"^(\S+)\s+(-?[0-9.]+)\s*$", body, re.M)
+        if rows:
+            slacks[(corner, delay)] = min(float(slack) for _, slack in rows)
+    return slacks
+
+
+def route_check(path):
+    """Unrouted net count and the router's own verdict from the hook's report."""
+    text = read(path)
+    count = re.search(r"^unrouted_nets (\d+)$", text, re.M)
+    routed = re.search(r"^design_is_routed ([01])$", text, re.M)
+    nets = re.search(r"^signal_nets (\d+)$", text, re.M)
+    if not (count and routed and nets):
+        raise Missing(f"{path} lacks the net count, the unrouted count or the routed flag")
+    if int(nets.group(1)) == 0:
+        raise Missing(f"{path} counts no signal net")
+    return int(count.group(1)), routed.group(1) == "1"
+
+
+def equivalence(path):
+    """Verdict of the equivalence report."""
+    try:
+        data = json.loads(read(path))
+    except json.JSONDecodeError:
+        raise Missing(f"{path} is not valid JSON")
+    if not isinstance(data.get("verdict"), str):
+        raise Missing(f"{path} has no verdict")
+    return data["verdict"]
+
+
+def statuses(path):
+    """Exit codes of the layout and equivalence runs, as {step: code}."""
+    return {step: int(code) for step, code in re.findall(r"^(\w+) (-?\d+)$", read(path), re.M)}
+
+
+def unit_row(build, unit):
+    """Figures of one unit, and the reasons it fails."""
+    work = f"{build}/pnr/{unit}"
+    logs = f"{work}/logs/asap7/{unit}/base"
+    reports = f"{work}/reports/asap7/{unit}/base"
+    row = {"unit": unit}
+    problems = []
+
+    def take(column, function, *args):
+        try:
+            value = function(*args)
+        except Missing as error:
+            row[column] = "missing"
+            problems.append(str(error))
+            return None
+        return value
+
+    # Exit codes written by the make loop
+    codes = take("stage", statuses, f"{build}/pnr-all/{unit}.status") or {}
+    for step in ("layout", "equivalence"):
+        if step not in codes:
+            problems.append(f"no exit code of the {step} run")
+        elif codes[step] != 0:
+            problems.append(f"the {step} run exited {codes[step]}")
+
+    # Last stage that finished
+    reached = [label for stage, label in STAGES if os.path.exists(f"{logs}/{stage}.json")]
+    row["stage"] = reached[-1] if reached else "none"
+    if row["stage"] != STAGES[-1][1]:
+        problems.append(f"the flow stopped after {row['stage']}")
+
+    # Timing at both corners
+    slacks = take("WC setup", corner_slacks, f"{reports}/6_corner_slack.rpt") or {}
+    for corner in ("WC", "BC"):
+        for delay, check in (("max", "setup"), ("min", "hold")):
+            column = f"{corner} {check}"
+            if (corner, delay) not in slacks:
+                row[column] = "missing"
+                problems.append(f"no {check} slack at corner {corner}")
+            else:
+                row[column] = f"{slacks[(corner, delay)]:.1f}"
+                if slacks[(corner, delay)] < 0:
+                    problems.append(f"{check} missed at corner {corner}")
+
+    # Design rules and routed nets after detailed routing
+    drc = take("DRC", metric, f"{logs}/5_2_route.json", "detailedroute__route__drc_errors")
+    if drc is not None:
+        row["DRC"] = f"{int(drc)}"
+        if drc != 0:
+            problems.append(f"{int(drc)} DRC violations after routing")
+    nets = take("unrouted", route_check, f"{reports}/5_route_nets.rpt")
+    if nets is not None:
+        count, routed = nets
+        row["unrouted"] = f"{count}" if routed else f"{count}, open"
+        if count != 0 or not routed:
+            problems.append(f"{count} nets without a wire, router verdict {'routed' if routed else 'not routed'}")
+
+    # Area after the final report
+    for column, key in (("cells um2", "finish__design__instance__area__stdcell"),
+                        ("macros um2", "finish__design__instance__area__macros")):
+        area = take(column, metric, f"{logs}/6_report.json", key)
+        if area is not None:
+            row[column] = f"{area:.1f}"
+
+    # Equivalence of the routed netlist, from the exit code and the checker's report
+    verdict = take("equivalence", equivalence, f"{build}/eq/{unit}/report.json")
+    if verdict is not None and "equivalence" in codes:
+        equal = codes["equivalence"] == 0 and verdict == "EQUIVALENT"
+        row["equivalence"] = "equal" if equal else f"{verdict.lower()}, exit {codes['equivalence']}"
+        if not equal:
+            problems.append(f"equivalence verdict {verdict}")
+
+    for column in COLUMNS:
+        row.setdefault(column, "missing")
+    return row, problems
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_table.py BUILD_DIR UNIT...")
+    build, units = sys.argv[1], sys.argv[2:]
+    rows = []
+    failures = 0
+    for unit in units:
+        row, problems = unit_row(build, unit)
+        rows.append(row)
+        for problem in problems:
+            print(f"pnr-all: {unit}: {problem}")
+        failures += bool(problems)
+
+    # Print the table, slack in ps at the 2222 ps clock
+    widths = [max(len(column), *(len(row[column]) for row in rows)) for column in COLUMNS]
+    print()
+    print("  ".join(column.ljust(width) for column, width in zip(COLUMNS, widths)))
+    print("  ".join("-" * width for width in widths))
+    for row in rows:
+        print("  ".join(row[column].ljust(width) for column, width in zip(COLUMNS, widths)))
+    print()
+    if failures:
+        sys.exit(f"pnr-all: FAIL: {failures} of {len(units)} units failed or lack a figure")
+    print(f"pnr-all: PASS: {len(units)} of {len(units)} units")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
