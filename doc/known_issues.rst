@@ -52,16 +52,23 @@ Targets
        ``qtm_read_cmp_desc`` (1,175 cells, four register-file macros),
        ``qtm_fabric_tx`` (60,566 cells, three macros) and ``qtm_pio_voter``
        (28,920 cells) to GDS with no DRC violation after routing and setup
-       and hold met at both corners (see *Layout* below). That every net is
-       routed has not been checked apart from the router's own report.
-       ``make pnr-eq`` proved all three routed netlists equal to their RTL
-       (exit 0, registers matched freely, macros compared at their pins).
-       The hub itself went through placement only (``make pnr
-       PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with setup short by
-       13.9 ps at the slow corner before the clock tree and no routing, so
-       there is no routed hub figure. ``make gate`` and ``make gate-reset``
-       pass on the synthesized hub netlist from unknown values, but no
-       routed netlist has been simulated
+       and hold met at both corners (see *Layout* below). ``make pnr-eq``
+       proved all three routed netlists equal to their RTL (exit 0,
+       registers matched freely, macros compared at their pins). ``make
+       pnr-all``, which lays out and proves every unit of the top in turn,
+       has been run on two small units only, ``qtm_read_cmp_desc`` and
+       ``qtm_access_table``. Both reached the final report with no DRC
+       violation, no unrouted net, setup and hold met at both corners and
+       the routed netlist equal to the RTL. Of the 17 units that
+       ``qtm_top`` instantiates, only ``qtm_access_table`` has been laid
+       out by ``make pnr-all``. The hub itself went through placement only
+       (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with
+       setup short by 13.9 ps at the slow corner before the clock tree and
+       no routing, so there is no routed hub figure. ``make gate`` and
+       ``make gate-reset`` pass on the synthesized hub netlist from unknown
+       values. ``make gate-unit`` passed the ``access_table`` unit test on
+       the routed netlist of ``qtm_access_table``. No other routed netlist
+       has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
      - coverage met: ``make coverage`` in ``.ci/run`` had every RTL folder at
@@ -632,6 +639,79 @@ Transmitters
 Layout
 ~~~~~~
 
+* ``make pnr-all PNR_CORES=2 PNR_UNITS="qtm_read_cmp_desc
+  qtm_access_table"`` took both units to GDS and proved both routed
+  netlists, in 21 minutes in all on a heavily loaded machine (the flow alone
+  took 651 s and 517 s). Slack is in ps at the 2,222 ps clock, and area in
+  µm² of standard cells without fill and of macros.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Unit
+       - Setup WC, BC
+       - Hold WC, BC
+       - DRC
+       - Unrouted nets
+       - Cells
+       - Macros
+       - Equivalence
+     * - ``qtm_read_cmp_desc``
+       - 325.5, 700.6
+       - 55.9, 21.0
+       - 0
+       - 0 of 2,790
+       - 271.2
+       - 408.6
+       - equal
+     * - ``qtm_access_table``
+       - 725.0, 1,342.6
+       - 56.5, 15.1
+       - 0
+       - 0 of 3,791
+       - 426.2
+       - 2,106.7
+       - equal
+
+* ``qtm_read_cmp_desc`` is a unit of ``qtm_read_cmp``, not of the top, and
+  was laid out because it is small and stable. These units of the top have
+  not been laid out by ``make pnr-all``: ``qtm_read_cmp``,
+  ``qtm_tx_replay_arb``, ``qtm_csr``, ``qtm_membership``,
+  ``qtm_slice_port``, ``qtm_pio_voter``, ``qtm_pio_join``, ``qtm_tx_node``,
+  ``qtm_fabric_tx``, ``qtm_fabric_rx``, ``qtm_rx_stage``, ``qtm_rx_accept``,
+  ``qtm_buf``, ``qtm_rdv_irq``, ``qtm_replicator`` and ``qtm_selfcheck``.
+  Of these, only ``qtm_fabric_tx`` and ``qtm_pio_voter`` were laid out
+  before, by ``make pnr`` on an earlier design.
+* A unit is laid out with the default values of its parameters. The top
+  sets other values for ``qtm_csr`` (17 events against a default of 8),
+  ``qtm_selfcheck`` (17 fatal inputs against 1, and more than one rail),
+  the second and third ``qtm_slice_port`` and the second ``qtm_fabric_tx``
+  and ``qtm_fabric_rx``, so the figures of those units would not be the
+  hub's. Synthesis is not yet given the top's values.
+* The routed-net check counts the signal nets of two or more pins that have
+  no wire after detailed routing, and records the router's own check that
+  every pin is joined. On a copy of the routed database of
+  ``qtm_read_cmp_desc`` with the wire of one net removed, it reported one
+  unrouted net and the router's check failed.
+* ``make gate-unit`` leaves out the assertion files of the test, because
+  they bind to signals inside the unit. A test that reaches inside the unit
+  cannot run on a netlist. Every test of ``tb_read_cmp`` flips bits inside
+  ``qtm_read_cmp_desc`` and fails to compile against it, so the routed
+  netlist of ``qtm_read_cmp_desc`` has not been simulated. On a copy of the
+  routed netlist of ``qtm_access_table`` with one AND cell changed to an
+  OR, the ``access_table`` test failed with 6,176 errors. That copy was a
+  probe run once, not a kept check.
+* The macros of one memory lie apart in both units laid out. In
+  ``qtm_access_table`` the low and high words of each bank (a 256x64 and a
+  256x32 macro) stand on the bottom edge of an 81 µm die with the other
+  bank between them, 41.4 µm apart for bank 0 and 32.8 µm for bank 1,
+  because the placer grouped the macros by type. In ``qtm_read_cmp_desc``
+  the two columns of the release memory and of the refetch memory
+  alternate in one row, so each memory's columns are about 17 µm apart
+  with a column of the other memory between them. The netlist handed to the
+  flow is flat, so the macro placer cannot group by hierarchy. A fixed
+  placement through the flow's ``MACRO_PLACEMENT_TCL`` would keep each
+  memory's macros side by side. It has not been tried.
 * Hold is met in the three units laid out, at a cost in buffers. With the
   hold uncertainty at 20 ps and the port minimum delays of a neighbouring
   register, the flow's own repair after the clock tree still stopped at its

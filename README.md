@@ -115,6 +115,8 @@ run outside CI.
 | `make pnr` | synthesis of one unit and layout by the stock OpenROAD flow, then the layout summary (outside CI) |
 | `make pnr-report` | the layout summary of the last `make pnr` run |
 | `make pnr-eq` | equivalence of the last routed netlist against its RTL (outside CI) |
+| `make pnr-all` | `make pnr` and `make pnr-eq` for every unit of the hub in turn, and one table of their figures (outside CI) |
+| `make gate-unit` | a unit test on the routed netlist of the last `make pnr` of its unit, from unknown values (outside CI) |
 | `make gate` | `top_pio_out` on the synthesized hub netlist from unknown values (outside CI) |
 | `make gate-reset` | the reset check on the synthesized hub netlist from unknown values (outside CI) |
 | `make gate-check` | the reset check against its deliberate test bugs in `dv/gate/planted.tsv` (outside CI) |
@@ -151,6 +153,41 @@ violation, after the whole summary has been printed.
 `make pnr-eq` writes a reference from the unit's RTL and proves the routed
 netlist of the last run equal to it, with the macros compared at their
 pins. Only exit 0 of the equivalence checker passes.
+
+Right after detailed routing, `syn/pnr/route_check.tcl` counts the signal
+nets of two or more pins that carry no wire, and asks the router whether
+every pin is joined, which also finds an open inside a wire. It writes both
+to `reports/.../5_route_nets.rpt`, and `make pnr` fails when a net is
+unrouted, when the router says the design is not routed, or when the report
+or one of its lines is missing.
+
+`make pnr-all` runs `make pnr` and then `make pnr-eq` for each unit that
+`qtm_top` instantiates, one unit after the other. The units are read from the
+instances of the top file (`syn/pnr/pnr_units.py`), so a new unit is taken
+without a change to the Makefile. `PNR_UNITS` runs a subset, and may also
+name a unit further down, such as `qtm_read_cmp_desc`. Each unit's output
+goes to `build/pnr-all/UNIT.log`, and at the end one table gives a row per
+unit.
+
+```
+make pnr-all PNR_CORES=2
+make pnr-all PNR_CORES=2 PNR_UNITS="qtm_read_cmp_desc qtm_access_table"
+```
+
+| Column | Source |
+|---|---|
+| stage | last flow stage whose log was written (`final` when the final report ran) |
+| WC setup, WC hold, BC setup, BC hold | worst slack in ps at each corner, from `6_corner_slack.rpt` |
+| DRC | violations after detailed routing, from the flow's metrics |
+| unrouted | nets without a wire, from `5_route_nets.rpt` (`open` is added when the router's check fails) |
+| cells um2, macros um2 | standard-cell area without fill and macro area, from the final report |
+| equivalence | `equal` for exit 0 of `make pnr-eq`, otherwise its exit code |
+
+`make pnr-all` fails when the layout or equivalence run of any unit fails,
+when a slack is negative, a DRC violation or an unrouted net remains, or
+when any figure of the table is missing. A unit with parameters is laid out
+with its default values, which for some units differ from the hub's (see
+*Layout* in *Known issues*).
 
 The configuration and the constraints hold these settings.
 
@@ -215,6 +252,23 @@ unknown. These fields are listed with their reasons in
 other bit. Registers without a reset (the data of queues, tables and
 pipelines) are not checked.
 
+`make gate-unit` runs one test of `dv/tests.list` on the routed netlist of
+the last `make pnr` of a unit (`6_final.v`), from unknown values, with the
+same cell and macro models. The unit's RTL file and every assertion file
+list of the test are left out, because the assertions bind to signals inside
+the unit that the netlist no longer has. The routed module is renamed and
+wrapped in the RTL module's own header, which joins a flattened interface
+port such as `prog.commit` to its interface member, so the testbench runs
+unchanged. A test that reaches inside the unit cannot run this way, and a
+unit with parameters is refused, because its netlist has the default values.
+The target fails when the netlist, the test or the test's `TEST PASSED` line
+is missing.
+
+```
+make pnr PNR_TOP=qtm_access_table PNR_CORES=2
+make gate-unit PNR_TOP=qtm_access_table GATE_UNIT_TEST=access_table
+```
+
 ## Measured results
 
 | Target | Requirement | Measured | Make target |
@@ -227,8 +281,10 @@ pipelines) are not checked.
 | clock | 450 MHz (2,222 ps) at the slow corner | met with 33 ps to spare by the layout estimate of synthesis, in the same flat run (-623 ps at worst with ideal clocks, before repair) | `make synth` |
 | setup after layout, slow and fast corner | no negative slack at 2,222 ps | met in the three units laid out: +325.5 ps and +700.6 ps (`qtm_read_cmp_desc`), +56.6 ps and +569.9 ps (`qtm_fabric_tx`), +87.8 ps and +562.0 ps (`qtm_pio_voter`); the hub went through placement only, -13.9 ps at the slow corner before the clock tree | `make pnr PNR_CORES=2` |
 | hold after layout, slow and fast corner | no negative slack | met in the same units: +55.9 ps and +21.0 ps (`qtm_read_cmp_desc`), +30.3 ps and +10.2 ps (`qtm_fabric_tx`), +54.3 ps and +13.2 ps (`qtm_pio_voter`) | `make pnr PNR_CORES=2` |
-| DRC violations after routing | none | 0 in all three units | `make pnr PNR_CORES=2` |
-| routed netlist equal to the RTL | equivalence passes (exit 0) | passed for all three units | `make pnr-eq` |
+| DRC violations after routing | none | 0 in all three units, and 0 in `qtm_read_cmp_desc` and `qtm_access_table` on the design as committed | `make pnr PNR_CORES=2`, `make pnr-all PNR_CORES=2` |
+| every net routed | no signal net without a wire, and the router's check passes | 0 of 2,790 nets (`qtm_read_cmp_desc`) and 0 of 3,791 (`qtm_access_table`), router's check passed in both; not measured in other units | `make pnr-all PNR_CORES=2` |
+| routed netlist equal to the RTL | equivalence passes (exit 0) | passed for all three units, and for `qtm_read_cmp_desc` and `qtm_access_table` on the design as committed | `make pnr-eq`, `make pnr-all PNR_CORES=2` |
+| routed unit netlist in its unit test | passes from unknown values | `access_table` passed on the routed `qtm_access_table` (7,272 lookups) | `make gate-unit PNR_TOP=qtm_access_table` |
 | synthesized hub netlist in a top-level test | passes from unknown values | `top_pio_out` passed (3,402 cycles) | `make gate` |
 | control outputs after reset from unknown values | every control output known | all known from the second reset cycle on, and 23,078 register bits with a reset known after reset (297 payload bits left out with reasons) | `make gate-reset` |
 | stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 93.8% (±0.5%) of an evenly spaced sample of 8,191 of the 246,321 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 8191"` |
@@ -258,7 +314,10 @@ fails for want of the later reports. After placement it has 459,633
 instances and 62,534 µm² of standard cells on a 0.194 mm² die, and misses
 setup by 13.9 ps at the slow corner before the clock tree
 (`tools/logs/pnr_qtm_top.txt`). `make gate` and `make gate-reset` ran on the
-flat netlist of `make synth` (392,761 cells) in 2 minutes and 1 minute. No
+flat netlist of `make synth` (392,761 cells) in 2 minutes and 1 minute.
+`make pnr-all` ran on `qtm_read_cmp_desc` and `qtm_access_table` only, on
+the design as committed, in 21 minutes for both, and `make gate-unit` ran the
+`access_table` test on the routed netlist of `qtm_access_table`. No other
 routed netlist has been simulated. `make gate-check` confirmed that the
 reset check fails on each of its two deliberate test bugs.
 `doc/known_issues.rst` lists what the layout runs showed about hold, area
@@ -267,8 +326,8 @@ and macro placement.
 The test, mutant, model, proof and coverage figures below were measured on
 the design as committed, by one run of `.ci/run` on a clean clone, and the
 area and clock figures above by `make synth` on the same design. The layout,
-gate-level and fault-simulation figures above were measured on earlier
-designs (the fault figure after the first two parts of the voter's
+gate-level and fault-simulation figures above, but for those of `make
+pnr-all` and `make gate-unit`, were measured on earlier designs (the fault figure after the first two parts of the voter's
 self-check redesign) and have not been repeated.
 
 The last full run of `.ci/run` on a clean clone, on this eight-core machine
