@@ -1128,21 +1128,26 @@ register block's report.
      - Code
    * - op valid of each slice
      - slice port
-     - two valid lines from two registers. Each core reads its own, and the
-       pair is compared
+     - two valid lines, the second from a second count of the slice's op
+       queue. Each core reads its own, and the pair is compared
    * - op and its parity
      - slice port
      - parity, checked at the op stage output and after each storage
    * - live and probation masks
      - membership
      - the masks and their complements from two registers, on two-rail pairs.
-       The first core reads the masks, the second the complements
+       The complement of the live mask is written from the second copy of
+       the membership update. The first core reads the masks, the second the
+       complements
    * - enable, allow-simplex, skew limit, PIO read timeout
      - register block
-     - parity per field, checked every cycle
+     - the stored parity of each register (one bit over enable and
+       allow-simplex, one over each limit), checked every cycle
    * - hub halt, join hold
      - self-check, join logic
-     - on a pair. Each core reads its own line
+     - on a pair. Each core reads its own line. The second halt line comes
+       from the self-check's inverted halt register alone, and the second
+       join hold from a second register in the join logic
    * - execution ready (request, register access and read value readies)
      - transmit side, register block, replicator
      - two ready lines from the consumer. Each copy of the execution stage
@@ -1226,7 +1231,8 @@ stored phase for a good word, and the two go into a tree as a pair, inverted
 in odd cycles like every other pair, so the output of the parity tree takes
 both values during normal traffic. A parity that arrives from another unit
 without a phase is checked by two trees, whose outputs are compared on a
-pair.
+pair. For the configuration both outputs are registered, the first raises
+the fatal flag, and the pair shows a tree that is stuck.
 
 The new checks report as the present ones do. A non-code pair gives
 ``EVT_TWORAIL`` and the voter's fatal flag gives ``EVT_PARITY_FATAL``, both
