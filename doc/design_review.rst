@@ -29,7 +29,8 @@ specification change that fixed them, made from the specification without
 the RTL and before the RTL was committed. Rows 70 to 77 come from a review of the
 specification of the voter's self-check redesign, worked by hand from the
 requirements, the plan and the specification, without the RTL or any
-simulation. The rules that the fixes introduced are stated in the interface
+simulation. Rows 90 to 93 were found while the voter's checked inputs were
+built and the escaped faults of the leader FIFO were traced. The rules that the fixes introduced are stated in the interface
 specification.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -854,7 +855,30 @@ issues*. The model runs are those reported in *Protocol models*.
      - The new checks report ``EVT_TWORAIL`` or ``EVT_PARITY_FATAL`` as the
        present ones do, and the voter's check of the configuration is one
        cycle later than the register block's, whose report is captured.
-     - Not yet written
+     - ``top_cfg_parity`` (the stored parity of the skew limit inverted,
+       ``HALT_CAUSE`` checked), ``pio_voter_fault_inputs``
+
+   * - 90
+     - The stored parity of the configuration was planned per field, but the
+       register block keeps one bit per register, and enable and
+       allow-simplex share the control register's bit. Both lines stuck at
+       the opposite value together keep that parity.
+     - minor
+     - The voter checks the stored bit of each register. A single wrong
+       line of enable, allow-simplex, the skew limit or the PIO read timeout
+       is caught. Two wrong lines of one register are not, which needs two
+       faults.
+     - ``pio_voter_fault_inputs`` (a parity line of the skew limit),
+       ``top_cfg_parity``
+   * - 91
+     - The fault simulation boundary takes each voter input from one
+       recorded port. A second line built there from the same port is the
+       same net after synthesis, so each input pair folds into a constant
+       and its check leaves the fault list.
+     - major
+     - The second lines are built in a module of the boundary that keeps
+       its hierarchy, so that each pair reaches the voter on two nets.
+     - ``make faultsim``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -1721,6 +1721,15 @@ the run must also exit 1. The fault-injection tests are:
      - in simplex, slice 0's input stage keeps its old op while it loads the
        next one, and all ops share one parity. The toggle of the second
        stage must freeze the hub within three cycles of the decision
+   * - ``pio_voter_fault_inputs``
+     - ``qtm_pio_voter_input_checker``
+     - one line of a checked input is broken while three slices agree: the
+       second op valid of slice 1, the complement of one live bit or one
+       probation bit, the second halt line, the second join hold, the stored
+       parity of the skew limit, and the output of the second configuration
+       check. The hub must freeze within two cycles, within three for the
+       configuration check's output and within four for the parity line,
+       which raises no assertion
 
 No test switches assertions off by scope, because Verilator takes a
 scoped ``$assertoff`` as one without scope. A checker that a test must
@@ -1818,6 +1827,17 @@ of the voter's three trees, and one input rail of the state tree, at its
 present value during fault-free traffic, and requires a freeze within three
 cycles, or within one period of the slow phase plus three for the state
 tree. Each row was run alone with ``run_mutants.py``.
+
+Rows M91 to M94 remove one check each of the voter's checked inputs: the
+pair of the two op valid lines (M91), the pair of a probation bit and its
+complement (M92), the fatal flag of the configuration's parity (M93) and the
+pair of the two join hold lines (M94). Each is killed by
+``pio_voter_fault_inputs``, the first and the last because the second core's
+own pairs flag the fault a cycle later than the input pair does. The pairs
+of the live mask and of the halt have no row. The second core's live mask
+and accept are compared with the first core's in the same cycle, so by
+reading the design, removing either input pair would not change the freeze
+time in this test. No mutant of them was run.
 
 
 What is not tested

@@ -26,6 +26,7 @@ module qtm_csr
 
     // Configuration and membership
     output cfg_t cfg_o,
+    output cfg_parity_t cfg_parity_o,
     qtm_member_ctl_if.ctl member_ctl,
     qtm_member_if.view member,
     qtm_voteout_if.src sw_voteout,
@@ -90,6 +91,7 @@ module qtm_csr
       .rst_ni(rst_ni),
       .bus(cfg_bus),
       .cfg_o(cfg_o),
+      .cfg_parity_o(cfg_parity_o),
       .first_err_mask_o(first_err_mask),
       .rdv_regs(rdv_regs),
       .evt(evt),

@@ -11,6 +11,7 @@ module qtm_csr_cfg
 
     // Configuration
     output cfg_t cfg_o,
+    output cfg_parity_t cfg_parity_o,
     output logic [ApbDataWidth-1:0] first_err_mask_o,
     qtm_rdv_regs_if.csr rdv_regs,
 
@@ -371,6 +372,11 @@ module qtm_csr_cfg
     cfg_o.other_port_retries = other_retries_q;
     cfg_o.link_stall_limit = link_stall_limit_q;
   end
+
+  // Hand the voter the stored parity of the fields it reads
+  assign cfg_parity_o.ctrl             = parity_q[CFG_CTRL];
+  assign cfg_parity_o.skew_limit       = parity_q[CFG_SKEW_LIMIT];
+  assign cfg_parity_o.pio_read_timeout = parity_q[CFG_PIO_READ_TIMEOUT];
 
   // Ring and rendezvous block placement
   assign rdv_regs.ring_base = {ring_base_hi_q, ring_base_lo_q, RingBaseLoBaseLsb'(0)};

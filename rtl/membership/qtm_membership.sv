@@ -48,6 +48,8 @@ module qtm_membership
   logic [NumSlices-1:0] join_committed;
   logic join_start;
   logic [NumSlices-1:0] probation_q;
+  logic [NumSlices-1:0] live_n_q;
+  logic [NumSlices-1:0] probation_n_q;
   logic halt_q;
   logic state_parity_q;
   logic fatal_q;
@@ -203,6 +205,22 @@ module qtm_membership
   assign member.live      = rst_ni ? live_q : '0;
   assign member.joining   = rst_ni ? joining_q : '0;
   assign member.probation = rst_ni ? probation_q : '0;
+
+  // Keep the masks' complements in registers of their own, the live mask's
+  // from the second update copy, so that the voter's second core has its own
+  // lines
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_n_q      <= '1;
+      probation_n_q <= '1;
+    end else begin
+      live_n_q      <= ~(live_b | join_committed);
+      probation_n_q <= ~probation_d;
+    end
+  end
+
+  assign member.live_n      = rst_ni ? live_n_q : '1;
+  assign member.probation_n = rst_ni ? probation_n_q : '1;
   assign ctl.halt_req     = rst_ni && halt_q;
   assign check.rails      = rail_q;
   assign check.fatal      = fatal_q;

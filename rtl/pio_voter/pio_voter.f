@@ -1,6 +1,7 @@
 rtl/pio_voter/qtm_pio_voter_pkg.sv
 rtl/pio_voter/qtm_pio_vote_compare.sv
 rtl/pio_voter/qtm_pio_vote_deadline.sv
+rtl/pio_voter/qtm_pio_cfg_check.sv
 rtl/pio_voter/qtm_pio_vote_classify.sv
 rtl/pio_voter/qtm_pio_vote_decide.sv
 rtl/pio_voter/qtm_pio_vote_core.sv

@@ -17,6 +17,7 @@ module qtm_pio_join
 
     qtm_member_if.view member,
     output logic hold_o,
+    output logic hold_b_o,
     output logic [NumSlices-1:0] join_live_o,
     qtm_voteout_if.src voteout
 );
@@ -102,6 +103,19 @@ module qtm_pio_join
   end
 
   assign hold_o = pending_q && joining;
+
+  // Hold the voter's second core from a second register
+  logic pending_b_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !joining) begin
+      pending_b_q <= 1'b0;
+    end else if (commit) begin
+      pending_b_q <= 1'b1;
+    end
+  end
+
+  assign hold_b_o = pending_b_q && joining;
 
   assign voteout.req = fail_q ? fail_mask_q : '0;
   assign voteout.reason = VO_JOIN_FAIL;

@@ -10,8 +10,11 @@ module qtm_pio_voter
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input cfg_parity_t cfg_parity_i,
     input logic halt_i,
+    input logic halt_b_i,
     input logic join_hold_i,
+    input logic join_hold_b_i,
     output logic decided_o,
     output pio_op_t decided_op_o,
     qtm_pio_op_if.dst slice0_op,
@@ -45,8 +48,10 @@ module qtm_pio_voter
       ExecEventWidth + 6;
   localparam int unsigned StagePairs = 4 * NumSlices + 2 * TimerWidth;
   localparam int unsigned DecidedPairs = 3;
+  localparam int unsigned CfgChecks = $bits(cfg_parity_t);
+  localparam int unsigned InputPairs = 3 * NumSlices + 2 + CfgChecks;
   localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs +
-      ExecPairs + StagePairs + DecidedPairs;
+      ExecPairs + StagePairs + DecidedPairs + InputPairs;
   localparam int unsigned StateTreePairs = StatePairs + 1 + (StatePairs % 2);
   localparam int unsigned ReadTagWidth = OpNumWidth + 1;
   localparam logic [1:0] RailGood = 2'b01;
@@ -68,6 +73,7 @@ module qtm_pio_voter
 
   // Slice ports
   logic [NumSlices-1:0] port_valid;
+  logic [NumSlices-1:0] port_valid_b;
   logic [NumSlices-1:0] port_ready;
   logic [NumSlices-1:0][OpWidth:0] port_data;
 
@@ -276,10 +282,20 @@ module qtm_pio_voter
   logic [DecisionTreePairs-1:0][1:0] decision_rails;
   logic [StateTreePairs-1:0][1:0] state_rails;
 
+  // Checked inputs
+  cfg_parity_t cfg_error_a;
+  cfg_parity_t cfg_error_b;
+  cfg_parity_t cfg_error_a_q;
+  cfg_parity_t cfg_error_b_q;
+  logic [InputPairs-1:0][1:0] input_pairs;
+
   // Gather the slice ports
   assign port_valid[0] = slice0_op.valid;
   assign port_valid[1] = slice1_op.valid;
   assign port_valid[2] = slice2_op.valid;
+  assign port_valid_b[0] = slice0_op.valid_b;
+  assign port_valid_b[1] = slice1_op.valid_b;
+  assign port_valid_b[2] = slice2_op.valid_b;
   assign port_data[0] = {slice0_op.parity, slice0_op.op};
   assign port_data[1] = {slice1_op.parity, slice1_op.op};
   assign port_data[2] = {slice2_op.parity, slice2_op.op};
@@ -321,7 +337,7 @@ module qtm_pio_voter
     assign stage_ready[s] = !live_prev_q[s] || record[s];
 
     // Run the stage's control again for the second core
-    assign stage_in_valid_b[s] = port_valid[s] && accept_b;
+    assign stage_in_valid_b[s] = port_valid_b[s] && accept_b;
     assign stage_ready_b[s] = !state_b.live_prev[s] || record_b[s];
 
     qtm_reg_slice #(
@@ -383,10 +399,10 @@ module qtm_pio_voter
   qtm_pio_vote_core u_core_b (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .enable_i        (cfg_i.enable && !halt_i),
+      .enable_i        (cfg_i.enable && !halt_b_i),
       .allow_simplex_i (cfg_i.allow_simplex),
-      .member_live_i   (member.live),
-      .probation_i     (member.probation),
+      .member_live_i   (~member.live_n),
+      .probation_i     (~member.probation_n),
       .exec_ready_i    (vote_ready_b),
       .stage_valid_i   (stage_valid_b),
       .stage_op_i      (stage_op),
@@ -602,7 +618,7 @@ module qtm_pio_voter
 
   // Hold every decision while a committed join waits for its marker
   assign vote_ready = exec_in_ready && !join_hold_i;
-  assign vote_ready_b = exec_in_ready_b && !join_hold_i;
+  assign vote_ready_b = exec_in_ready_b && !join_hold_b_i;
 
   // Show executed ops to the join logic
   assign decided_o = decision_a.execute;
@@ -878,6 +894,54 @@ module qtm_pio_voter
     if ((^state_a) != control_parity_q) begin
       fatal_d = 1'b1;
     end
+    if (cfg_error_a_q != '0) begin
+      fatal_d = 1'b1;
+    end
+  end
+
+  // Check the configuration's parity twice and register both results. The
+  // first copy raises the fatal flag, and the pair of both shows a copy that
+  // is stuck.
+  qtm_pio_cfg_check u_cfg_check_a (
+      .enable_i          (cfg_i.enable),
+      .allow_simplex_i   (cfg_i.allow_simplex),
+      .skew_limit_i      (cfg_i.skew_limit),
+      .pio_read_timeout_i(cfg_i.pio_read_timeout),
+      .parity_i          (cfg_parity_i),
+      .error_o           (cfg_error_a)
+  );
+
+  qtm_pio_cfg_check u_cfg_check_b (
+      .enable_i          (cfg_i.enable),
+      .allow_simplex_i   (cfg_i.allow_simplex),
+      .skew_limit_i      (cfg_i.skew_limit),
+      .pio_read_timeout_i(cfg_i.pio_read_timeout),
+      .parity_i          (cfg_parity_i),
+      .error_o           (cfg_error_b)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cfg_error_a_q <= '0;
+      cfg_error_b_q <= '0;
+    end else begin
+      cfg_error_a_q <= cfg_error_a;
+      cfg_error_b_q <= cfg_error_b;
+    end
+  end
+
+  // Pair the inputs that each core reads on its own line
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      input_pairs[s] = {port_valid[s], !port_valid_b[s]};
+      input_pairs[NumSlices+s] = {member.live[s], member.live_n[s]};
+      input_pairs[2*NumSlices+s] = {member.probation[s], member.probation_n[s]};
+    end
+    input_pairs[3*NumSlices] = {halt_i, !halt_b_i};
+    input_pairs[3*NumSlices+1] = {join_hold_i, !join_hold_b_i};
+    for (int unsigned i = 0; i < CfgChecks; i++) begin
+      input_pairs[3*NumSlices+2+i] = {cfg_error_a_q[i], !cfg_error_b_q[i]};
+    end
   end
 
   // Register the rail pairs of both decisions
@@ -947,7 +1011,10 @@ module qtm_pio_voter
       state_pairs[StateWidth+DriveWidth+2*NumSlices+2+OutputPairs+ExecPairs+i] = stage_pairs[i];
     end
     for (int unsigned i = 0; i < DecidedPairs; i++) begin
-      state_pairs[StatePairs-DecidedPairs+i] = decided_pairs[i];
+      state_pairs[StatePairs-InputPairs-DecidedPairs+i] = decided_pairs[i];
+    end
+    for (int unsigned i = 0; i < InputPairs; i++) begin
+      state_pairs[StatePairs-InputPairs+i] = input_pairs[i];
     end
   end
 

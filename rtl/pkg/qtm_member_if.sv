@@ -6,7 +6,9 @@ interface qtm_member_if;
   logic [NumSlices-1:0] live;
   logic [NumSlices-1:0] joining;
   logic [NumSlices-1:0] probation;
+  logic [NumSlices-1:0] live_n;  // complement of live, from a register of its own
+  logic [NumSlices-1:0] probation_n;  // complement of probation, likewise
 
-  modport owner(output live, joining, probation);
-  modport view(input live, joining, probation);
+  modport owner(output live, joining, probation, live_n, probation_n);
+  modport view(input live, joining, probation, live_n, probation_n);
 endinterface

@@ -191,6 +191,13 @@ package qtm_pkg;
     logic [TimerWidth-1:0] link_stall_limit;
   } cfg_t;
 
+  // Stored parity of the configuration that the voter reads
+  typedef struct packed {
+    logic ctrl;  // over enable and allow-simplex
+    logic skew_limit;
+    logic pio_read_timeout;
+  } cfg_parity_t;
+
   // Error and status events, counted and logged by the register block
   typedef enum logic [4:0] {
     EVT_NONE           = 5'd0,

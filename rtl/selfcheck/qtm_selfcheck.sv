@@ -13,6 +13,7 @@ module qtm_selfcheck
     input logic halt_req_i,
     output logic freeze_o,
     output logic halt_o,
+    output logic halt_b_o,
     qtm_evt_if.src evt
 );
 
@@ -70,6 +71,9 @@ module qtm_selfcheck
 
   assign freeze_o = rst_ni && (halt_q || !run_q);
   assign halt_o   = rst_ni && (halt_q || !run_q);
+
+  // Give the voter's second core a halt line from the second register alone
+  assign halt_b_o = rst_ni && !run_q;
 
   // Report the first cause once
   always_comb begin

@@ -41,6 +41,7 @@ module qtm_slice_pio
     output logic                    pio_rlast,
 
     output logic    op_valid_o,
+    output logic    op_valid_b_o,
     input  logic    op_ready_i,
     output pio_op_t op_o,
     output logic    op_parity_o,
@@ -156,6 +157,7 @@ module qtm_slice_pio
 
   logic queue_in_ready;
   logic [QueueCountWidth-1:0] queue_count;
+  logic [QueueCountWidth-1:0] queue_count_b_q;
   logic queue_room;
   /* verilator lint_off UNUSEDSIGNAL */
   // The fill level is not needed, readiness says enough
@@ -378,6 +380,21 @@ module qtm_slice_pio
   assign head_can_go = queue_out_valid && !block_i && (queue_head.op.write || track_in_ready) &&
       !(joining_i && marker_out_q);
   assign op_valid_o = head_can_go && usable_i;
+
+  // Count the queue again for the voter's second valid line, so that a fault
+  // in one count or on one line shows as two different valids
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      queue_count_b_q <= '0;
+    end else if (op_push && !queue_pop) begin
+      queue_count_b_q <= queue_count_b_q + 1'b1;
+    end else if (queue_pop && !op_push) begin
+      queue_count_b_q <= queue_count_b_q - 1'b1;
+    end
+  end
+
+  assign op_valid_b_o = (queue_count_b_q != '0) && !block_i &&
+      (queue_head.op.write || track_in_ready) && !(joining_i && marker_out_q) && usable_i;
   assign op_o = queue_head.op;
   assign op_parity_o = queue_head.parity;
   assign queue_pop = head_can_go && (op_ready_i || !usable_i);

@@ -198,6 +198,7 @@ module qtm_slice_port
       .pio_rresp    (pio_rresp),
       .pio_rlast    (pio_rlast),
       .op_valid_o   (op.valid),
+      .op_valid_b_o (op.valid_b),
       .op_ready_i   (op.ready),
       .op_o         (op.op),
       .op_parity_o  (op.parity),

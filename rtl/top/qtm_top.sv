@@ -221,7 +221,9 @@ module qtm_top
 
   // Configuration and hub state
   cfg_t cfg;
+  cfg_parity_t cfg_parity;
   logic halt;
+  logic halt_b;
   logic freeze;
   logic [NumSlices-1:0] force_clear;
 
@@ -263,6 +265,7 @@ module qtm_top
   logic [NumSlices-1:0] join_started;
   logic [RingIndexWidth-1:0] join_ring_skip;
   logic join_hold;
+  logic join_hold_b;
   logic voter_decided;
   pio_op_t voter_decided_op;
 
@@ -432,6 +435,7 @@ module qtm_top
       .apb_prdata(apb_prdata),
       .apb_pslverr(apb_pslverr),
       .cfg_o(cfg),
+      .cfg_parity_o(cfg_parity),
       .member_ctl(member_ctl),
       .member(member),
       .sw_voteout(voteout_csr),
@@ -716,8 +720,11 @@ module qtm_top
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .cfg_i(cfg),
+      .cfg_parity_i(cfg_parity),
       .halt_i(halt),
+      .halt_b_i(halt_b),
       .join_hold_i(join_hold),
+      .join_hold_b_i(join_hold_b),
       .decided_o(voter_decided),
       .decided_op_o(voter_decided_op),
       .slice0_op(slice0_op),
@@ -747,6 +754,7 @@ module qtm_top
       .marker_i(join_marker),
       .member(member),
       .hold_o(join_hold),
+      .hold_b_o(join_hold_b),
       .join_live_o(join_live),
       .voteout(voteout_join)
   );
@@ -1055,6 +1063,7 @@ module qtm_top
       .halt_req_i(member_ctl.halt_req),
       .freeze_o(freeze),
       .halt_o(halt),
+      .halt_b_o(halt_b),
       .evt(evt_selfcheck)
   );
 

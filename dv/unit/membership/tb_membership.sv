@@ -89,6 +89,14 @@ module tb_membership;
     @(negedge clk);
   endtask
 
+  // Check the complements that the voter's second core reads
+  always @(posedge clk) begin
+    if (!fault_expected &&
+        (member.live_n !== ~member.live || member.probation_n !== ~member.probation)) begin
+      fail("a mask complement differs from its mask");
+    end
+  end
+
   task automatic start(input string name, input logic [NumSlices-1:0] live,
                        input logic allow_simplex);
     $display("[%0d] case %s", cycle, name);
@@ -382,6 +390,9 @@ module tb_membership;
     step();
     if (check.rails[0] != 2'b00 && check.rails[0] != 2'b11) begin
       fail("rail did not flag the forced copy");
+    end
+    if (member.live_n != 3'b111) begin
+      fail("the live complement does not follow the second update copy");
     end
     release u_dut.live_b;
 

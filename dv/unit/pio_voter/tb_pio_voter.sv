@@ -60,13 +60,32 @@ module tb_pio_voter;
 
   logic halt_in;
   logic halt_in_force;
+  cfg_parity_t cfg_parity;
+  cfg_parity_t cfg_parity_flip;
+
+  // Give the stored parity of the fields, inverted where a fault case asks
+  assign cfg_parity.ctrl = ^{cfg.enable, cfg.allow_simplex} ^ cfg_parity_flip.ctrl;
+  assign cfg_parity.skew_limit = ^cfg.skew_limit ^ cfg_parity_flip.skew_limit;
+  assign cfg_parity.pio_read_timeout = ^cfg.pio_read_timeout ^ cfg_parity_flip.pio_read_timeout;
+
+  // Second lines of the halt and the join hold, which the fault cases force
+  logic halt_in_b;
+  logic join_hold_a;
+  logic join_hold_b;
+
+  assign halt_in_b   = halt_in;
+  assign join_hold_a = 1'b0;
+  assign join_hold_b = 1'b0;
 
   qtm_pio_voter u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .cfg_i     (cfg),
+      .cfg_parity_i(cfg_parity),
       .halt_i    (halt_in),
-      .join_hold_i(1'b0),
+      .halt_b_i  (halt_in_b),
+      .join_hold_i(join_hold_a),
+      .join_hold_b_i(join_hold_b),
       .decided_o(),
       .decided_op_o(),
       .slice0_op (slice_if[0]),
@@ -114,6 +133,7 @@ module tb_pio_voter;
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     assign slice_if[s].valid  = drive_valid[s];
+    assign slice_if[s].valid_b = drive_valid[s];
     assign slice_if[s].op     = drive_op[s];
     assign slice_if[s].parity = (^drive_op[s]) ^ drive_bad_parity[s];
     assign slice_ready[s]     = slice_if[s].ready;
@@ -363,6 +383,8 @@ module tb_pio_voter;
   assign member.live      = live_q;
   assign member.joining   = '0;
   assign member.probation = probation_q;
+  assign member.live_n    = ~live_q;
+  assign member.probation_n = ~probation_q;
   assign halt_in          = (halt_follow && halt_seen) || halt_in_force;
 
   always @(posedge clk) begin
@@ -403,6 +425,7 @@ module tb_pio_voter;
       .halt_req_i(1'b0),
       .freeze_o  (freeze),
       .halt_o    (selfcheck_halt),
+      .halt_b_o  (),
       .evt       (selfcheck_evt)
   );
 
@@ -1313,6 +1336,95 @@ module tb_pio_voter;
     end
   endtask
 
+  // Break one checked input on one of its two lines while ops are voted, and
+  // check that the freeze comes within the cycles of its check. A pair goes
+  // to self-check unregistered, so it freezes two cycles after the fault.
+  // Both parity checks of the configuration are registered, which adds a
+  // cycle to their pair, and the first one goes through the fatal register,
+  // which adds another.
+  localparam int unsigned InputFaultOps = 6;
+  localparam int unsigned PairFreezeCycles = 2;
+  localparam int unsigned ParityFreezeCycles = 4;
+
+  logic [NumSlices-1:0] fault_line;
+  cfg_parity_t fault_check;
+
+  task automatic input_fault(input string kind);
+    pio_op_t ops[InputFaultOps];
+    int forced_at;
+    int freeze_at;
+    int limit;
+    int step;
+
+    start_case({"fault_input_", kind}, 3'b111, 3'b000, 1'b1, 40);
+    // Once the second core has gone its own way, the op-number folds of the
+    // parity checks can raise the fatal flag as well
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    limit = PairFreezeCycles;
+    if (kind == "cfg_tree") begin
+      limit = PairFreezeCycles + 1;
+    end else if (kind == "cfg_line") begin
+      limit = ParityFreezeCycles;
+    end
+    for (int i = 0; i < InputFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h7000 + 32'(8 * i), {8{8'(i + 96)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + 4 * i);
+    end
+
+    // Inject at a negative edge once the first op has left, the valid line
+    // while slice 1 offers an op
+    forced_at = -1;
+    freeze_at = -1;
+    step = 0;
+    for (int i = 0; i < 30 * InputFaultOps && step < 12; i++) begin
+      @(negedge clk);
+      if (forced_at >= 0) begin
+        step++;
+        if (freeze && freeze_at < 0) begin
+          freeze_at = step;
+        end
+        if (step == limit + 2) begin
+          release slice_if[1].valid_b;
+          release member.live_n;
+          release member.probation_n;
+          release halt_in_b;
+          release join_hold_b;
+          release u_dut.cfg_error_b;
+          cfg_parity_flip = '0;
+        end
+      end else if (tx_log.size() >= 1 && (kind != "valid" || drive_valid[1])) begin
+        if (kind == "valid") begin
+          force slice_if[1].valid_b = 1'b0;
+        end else if (kind == "live") begin
+          fault_line = ~live_q ^ 3'b100;
+          force member.live_n = fault_line;
+        end else if (kind == "probation") begin
+          fault_line = ~probation_q ^ 3'b001;
+          force member.probation_n = fault_line;
+        end else if (kind == "halt") begin
+          force halt_in_b = 1'b1;
+        end else if (kind == "join_hold") begin
+          force join_hold_b = 1'b1;
+        end else if (kind == "cfg_line") begin
+          cfg_parity_flip.skew_limit = 1'b1;
+        end else begin
+          fault_check = u_dut.cfg_error_b ^ 3'b010;
+          force u_dut.cfg_error_b = fault_check;
+        end
+        forced_at = int'(cycle);
+      end
+    end
+
+    // Report and judge
+    $display("  input %s: broken at %0d, freeze after %0d cycles", kind, forced_at, freeze_at);
+    if (forced_at < 0) begin
+      fail($sformatf("input %s: the fault was not injected", kind));
+    end else if (freeze_at < 0 || freeze_at > limit) begin
+      fail($sformatf("input %s: no freeze within %0d cycles of the fault", kind, limit));
+    end
+  endtask
+
   initial begin
     longint  start;
     longint  latency;
@@ -1340,6 +1452,7 @@ module tb_pio_voter;
     fail2.err = 1'b1;
     drive_bad_parity = '0;
     halt_in_force = 1'b0;
+    cfg_parity_flip = '0;
     auto_respond = 1'b0;
     done_suppress = 1'b0;
     local_if.rsp_err = 1'b0;
@@ -1403,6 +1516,22 @@ module tb_pio_voter;
     // A stale op shown again by the buffer of decided ops
     if ($test$plusargs("fault=decided_hold")) begin
       decided_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // One line of each checked input broken
+    if ($test$plusargs("fault=inputs")) begin
+      input_fault("valid");
+      input_fault("live");
+      input_fault("probation");
+      input_fault("halt");
+      input_fault("join_hold");
+      input_fault("cfg_line");
+      input_fault("cfg_tree");
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");

@@ -14,6 +14,8 @@ module tb_selfcheck;
   logic halt_req;
   logic freeze;
   logic halted;
+  logic halted_b;
+  bit register_forced = 1'b0;
   longint cycle;
   int errors;
   evt_t evt_log[$];
@@ -31,6 +33,7 @@ module tb_selfcheck;
       .halt_req_i(halt_req),
       .freeze_o  (freeze),
       .halt_o    (halted),
+      .halt_b_o  (halted_b),
       .evt       (evt)
   );
 
@@ -48,6 +51,9 @@ module tb_selfcheck;
     end
     if (rst_n && evt.evt.valid) begin
       evt_log.push_back(evt.evt);
+    end
+    if (!register_forced && halted_b !== halted) begin
+      fail("the second halt line differs from the halt");
     end
   end
 
@@ -145,6 +151,7 @@ module tb_selfcheck;
 
     // Either halt register alone must still freeze the hub
     restart("halt_register_stuck");
+    register_forced = 1'b1;
     force u_dut.halt_q = 1'b0;
     fatal[0] = 1'b1;
     pulse_and_check(EVT_PARITY_FATAL);
@@ -155,6 +162,7 @@ module tb_selfcheck;
     rails[1] = 2'b11;
     pulse_and_check(EVT_TWORAIL);
     release u_dut.run_q;
+    register_forced = 1'b0;
 
     restart("reset_clears");
     if (freeze || halted) begin

@@ -298,6 +298,13 @@ module tb_qtm_slice_port;
     $display("TEST FAILED tb_qtm_slice_port");
   endtask
 
+  // Check the second valid line that the voter's second core reads
+  always @(posedge clk) begin
+    if (op.valid_b !== op.valid) begin
+      fail("the second op valid differs from the valid");
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // PIO monitor
   // ---------------------------------------------------------------------------
