@@ -78,6 +78,12 @@ module qtm_voter_fs
 );
 
   cfg_t cfg;
+  cfg_parity_t cfg_parity;
+  logic halt_b;
+  logic join_hold_b;
+  logic [NumSlices-1:0] slice_valid_b;
+  logic [NumSlices-1:0] member_live_n;
+  logic [NumSlices-1:0] member_probation_n;
 
   qtm_pio_op_if slice_op[NumSlices] ();
   qtm_tx_req_if tx_req ();
@@ -99,9 +105,29 @@ module qtm_voter_fs
     cfg.pio_read_timeout = cfg_pio_read_timeout_i;
   end
 
+  // Build the second lines of the checked inputs from the recorded ones
+  qtm_voter_fs_lines u_lines (
+      .cfg_enable_i          (cfg_enable_i),
+      .cfg_allow_simplex_i   (cfg_allow_simplex_i),
+      .cfg_skew_limit_i      (cfg_skew_limit_i),
+      .cfg_pio_read_timeout_i(cfg_pio_read_timeout_i),
+      .halt_i                (halt_i),
+      .join_hold_i           (join_hold_i),
+      .slice_valid_i         (slice_valid_i),
+      .member_live_i         (member_live_i),
+      .member_probation_i    (member_probation_i),
+      .cfg_parity_o          (cfg_parity),
+      .halt_b_o              (halt_b),
+      .join_hold_b_o         (join_hold_b),
+      .slice_valid_b_o       (slice_valid_b),
+      .member_live_n_o       (member_live_n),
+      .member_probation_n_o  (member_probation_n)
+  );
+
   // Connect the ports
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     assign slice_op[s].valid  = slice_valid_i[s];
+    assign slice_op[s].valid_b = slice_valid_b[s];
     assign slice_op[s].op     = slice_op_i[s];
     assign slice_op[s].parity = slice_parity_i[s];
     assign slice_ready_o[s]   = slice_op[s].ready;
@@ -120,6 +146,8 @@ module qtm_voter_fs
   assign member.live          = member_live_i;
   assign member.joining       = member_joining_i;
   assign member.probation     = member_probation_i;
+  assign member.live_n        = member_live_n;
+  assign member.probation_n   = member_probation_n;
 
   assign tx_valid_o           = tx_req.valid;
   assign tx_req_o             = tx_req.req;
@@ -154,8 +182,11 @@ module qtm_voter_fs
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cfg_i       (cfg),
+      .cfg_parity_i(cfg_parity),
       .halt_i      (halt_i),
+      .halt_b_i    (halt_b),
       .join_hold_i (join_hold_i),
+      .join_hold_b_i(join_hold_b),
       .decided_o   (decided_o),
       .decided_op_o(decided_op_o),
       .slice0_op   (slice_op[0]),
@@ -186,6 +217,7 @@ module qtm_voter_fs
       .halt_req_i(1'b0),
       .freeze_o  (freeze_o),
       .halt_o    (halt_o),
+      .halt_b_o  (),
       .evt       (selfcheck_evt)
   );
 
