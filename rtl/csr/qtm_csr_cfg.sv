@@ -379,10 +379,10 @@ module qtm_csr_cfg
   assign cfg_parity_o.pio_read_timeout = parity_q[CFG_PIO_READ_TIMEOUT];
 
   // Ring and rendezvous block placement
-  assign rdv_regs.ring_base = {ring_base_hi_q, ring_base_lo_q, RingBaseLoBaseLsb'(0)};
-  assign rdv_regs.ring_mask = ring_size_q - 1'b1;
-  assign rdv_regs.block_base = {rdv_base_hi_q, rdv_base_lo_q, RdvBaseLoBaseLsb'(0)};
+  assign rdv_regs.ring_base            = {ring_base_hi_q, ring_base_lo_q, RingBaseLoBaseLsb'(0)};
+  assign rdv_regs.ring_mask            = ring_size_q - 1'b1;
+  assign rdv_regs.block_base           = {rdv_base_hi_q, rdv_base_lo_q, RdvBaseLoBaseLsb'(0)};
 
-  assign first_err_mask_o = first_err_mask_q;
+  assign first_err_mask_o              = first_err_mask_q;
 
 endmodule

@@ -221,9 +221,9 @@ module qtm_membership
 
   assign member.live_n      = rst_ni ? live_n_q : '1;
   assign member.probation_n = rst_ni ? probation_n_q : '1;
-  assign ctl.halt_req     = rst_ni && halt_q;
-  assign check.rails      = rail_q;
-  assign check.fatal      = fatal_q;
+  assign ctl.halt_req       = rst_ni && halt_q;
+  assign check.rails        = rail_q;
+  assign check.fatal        = fatal_q;
 
   // Report vote-outs one per cycle, lowest slice first
   always_comb begin

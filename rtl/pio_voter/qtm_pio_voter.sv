@@ -937,7 +937,7 @@ module qtm_pio_voter
       input_pairs[NumSlices+s] = {member.live[s], member.live_n[s]};
       input_pairs[2*NumSlices+s] = {member.probation[s], member.probation_n[s]};
     end
-    input_pairs[3*NumSlices] = {halt_i, !halt_b_i};
+    input_pairs[3*NumSlices]   = {halt_i, !halt_b_i};
     input_pairs[3*NumSlices+1] = {join_hold_i, !join_hold_b_i};
     for (int unsigned i = 0; i < CfgChecks; i++) begin
       input_pairs[3*NumSlices+2+i] = {cfg_error_a_q[i], !cfg_error_b_q[i]};
