@@ -421,15 +421,55 @@ simulation of the last sample took 16 minutes on two processes of a loaded
 machine, after synthesis and the recording, and the run of every collapsed
 fault has not been made.
 
-The later parts of the redesign are in the RTL but have not been measured:
-the second op stage control with its toggle bit, the second timers, the
-second control of the buffer of decided ops, and the phase pairs of the
-voter's two-rail trees. These parts of *Voter self-checks* are not built:
+A smaller sample, ``make faultsim FAULTSIM_ARGS="--limit 2047"`` with
+``FAULTSIM_JOBS=2``, was run on the design with every part of the redesign
+up to the phase pairs of the trees, and again after the first part of the
+checked inputs was added (two op valid lines from each slice port, the
+complements of the live and probation masks from membership, a second halt
+and join hold line, and the stored parity of the configuration checked
+twice in the voter). In the second run the fault simulation of the sample
+was started by hand from the netlist and the recording that the make target
+had left, after its first attempt stopped on a cell that the flow's cell
+table lacked (``NAND3x1``), which was then added.
 
-* the checked inputs (two op valid lines from each slice port, the live and
-  probation masks on two-rail pairs from membership, parity on the
-  configuration fields, and two ready lines from each consumer of the
-  execution stage)
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 24
+
+   * - Design
+     - Masked
+     - Flagged
+     - Escaped
+     - Untested
+     - No output
+     - Masked or flagged
+   * - redesign, all parts but the checked inputs
+     - 299
+     - 1,660
+     - 47
+     - 41
+     - 11
+     - 95.2% of 2,058 (±0.9%)
+   * - with the first checked inputs
+     - 266
+     - 1,670
+     - 53
+     - 58
+     - 12
+     - 94.0% of 2,059 (±1.0%)
+
+The difference of 1.2 points lies within the range of two such samples
+(about ±1.4 points at 95% confidence), so the first checked inputs have not
+been shown to change the figure. The new checks add
+logic whose error outputs stay at "no error" during the recorded traffic,
+and those faults count as untested. The samples are again different faults
+of different netlists.
+
+These parts of *Voter self-checks* are not built:
+
+* the rest of the checked inputs: two ready lines from each consumer of the
+  execution stage, and parity on the read responses, the failures and the
+  allocation results
 * the checked outputs, with their check modules in the consumers (the
   destination table, the register block, the replicator and the slice port,
   membership and the join logic) and in the fault simulation boundary
@@ -488,10 +528,24 @@ register access and the read value, whose paths to a hub output are longer
 and have not been measured. Some faults counted as escaped may therefore be
 stopped in time.
 
+The leader FIFO's escapes were traced in the first of the two small
+samples. A stuck stored bit of an entry, for example the inverted output of
+entry 7's data bit 1 stuck at 1, is flagged at its first use: in the
+``full_rate`` case a wrong decided op at recorded cycle 2,725 is followed by
+the freeze at 2,728. The same fault is counted as escaped because in a later
+case of the recording (``random_fault_1``, a DMR program with one absent
+slice) a wrong decided op at cycle 5,129 and a wrong request at 5,131 leave
+with no freeze. Entry 6's strobe bit 1 and entry 8's bit 109 behave alike.
+Why the head's folded parity check at the decision does not fire in that
+case has not been found, and a run in the simulator with the bit held did
+not line up with the recording's cycles.
+
 These weaknesses, found by reading the design, are still open:
 
-* faults in inputs that both cores share (the live and probation masks, the
-  configuration and the join hold). Most give a wrong vote-out.
+* faults in the inputs that both cores still share: the ready lines of the
+  execution stage's consumers, the read responses, failures and allocation
+  results. The live and probation masks, the configuration fields, the halt,
+  the join hold and the op valid now reach the voter on two lines.
 * latent faults inside the parity checks, whose output stays at "no error"
   during normal traffic.
 
