@@ -460,10 +460,12 @@ table lacked (``NAND3x1``), which was then added.
 
 The difference of 1.2 points lies within the range of two such samples
 (about ±1.4 points at 95% confidence), so the first checked inputs have not
-been shown to change the figure. The new checks add
-logic whose error outputs stay at "no error" during the recorded traffic,
-and those faults count as untested. The samples are again different faults
-of different netlists.
+been shown to change the figure. No group of escaped faults
+lies in the new checks (``build/faultsim/escaped_classes.txt``). Both runs
+have most of their escapes in the leader FIFO entries (22 escaped and 4
+untested in the first, 26 and 10 in the second) and at the decided op shown
+to the join logic, and the samples are different faults of different
+netlists.
 
 These parts of *Voter self-checks* are not built:
 
