@@ -44,6 +44,8 @@ the voter's outputs were built, by reasoning about the fault list and from
 the synthesis report of ``make faultsim``.
 Row 104 is a timing fault that the ideal-clock report of ``make
 synth`` showed.
+Rows 90 and 91 were found while the voter's checked inputs were
+built and the escaped faults of the leader FIFO were traced.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -980,6 +982,27 @@ issues*. The model runs are those reported in *Protocol models*.
        keeps its timer and rounds, and later packets to the node wait for
        its ACK.
      - ``fabric_tx_read_rebind_live``
+   * - 90
+     - The stored parity of the configuration was planned per field, but the
+       register block keeps one bit per register, and enable and
+       allow-simplex share the control register's bit. Both lines stuck at
+       the opposite value together keep that parity.
+     - minor
+     - The voter checks the stored bit of each register. A single wrong
+       line of enable, allow-simplex, the skew limit or the PIO read timeout
+       is caught. Two wrong lines of one register are not, which needs two
+       faults.
+     - ``pio_voter_fault_inputs`` (a parity line of the skew limit),
+       ``top_cfg_parity``
+   * - 91
+     - The fault simulation boundary takes each voter input from one
+       recorded port. A second line built there from the same port is the
+       same net after synthesis, so each input pair folds into a constant
+       and its check leaves the fault list.
+     - major
+     - The second lines are built in a module of the boundary that keeps
+       its hierarchy, so that each pair reaches the voter on two nets.
+     - ``make faultsim``
    * - 94
      - A consumer check that raises a fatal line leaves that line low in all
        fault-free traffic, so its own stuck-at-0 fault is never excited. The
@@ -1069,6 +1092,8 @@ issues*. The model runs are those reported in *Protocol models*.
      - R ready reads a second flush flag that synthesis keeps apart. The
        two flags must agree, and a mismatch is fatal.
      - ``read_cmp_shapes`` (row M103 drives the copy wrong)
+     - ``top_cfg_parity`` (the stored parity of the skew limit inverted,
+       ``HALT_CAUSE`` checked), ``pio_voter_fault_inputs``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -11,6 +11,7 @@ module qtm_csr_cfg
 
     // Configuration
     output cfg_t cfg_o,
+    output cfg_parity_t cfg_parity_o,
     output logic [ApbDataWidth-1:0] first_err_mask_o,
     qtm_rdv_regs_if.csr rdv_regs,
 
@@ -372,11 +373,16 @@ module qtm_csr_cfg
     cfg_o.link_stall_limit = link_stall_limit_q;
   end
 
-  // Ring and rendezvous block placement
-  assign rdv_regs.ring_base = {ring_base_hi_q, ring_base_lo_q, RingBaseLoBaseLsb'(0)};
-  assign rdv_regs.ring_mask = ring_size_q - 1'b1;
-  assign rdv_regs.block_base = {rdv_base_hi_q, rdv_base_lo_q, RdvBaseLoBaseLsb'(0)};
+  // Hand the voter the stored parity of the fields it reads
+  assign cfg_parity_o.ctrl             = parity_q[CFG_CTRL];
+  assign cfg_parity_o.skew_limit       = parity_q[CFG_SKEW_LIMIT];
+  assign cfg_parity_o.pio_read_timeout = parity_q[CFG_PIO_READ_TIMEOUT];
 
-  assign first_err_mask_o = first_err_mask_q;
+  // Ring and rendezvous block placement
+  assign rdv_regs.ring_base            = {ring_base_hi_q, ring_base_lo_q, RingBaseLoBaseLsb'(0)};
+  assign rdv_regs.ring_mask            = ring_size_q - 1'b1;
+  assign rdv_regs.block_base           = {rdv_base_hi_q, rdv_base_lo_q, RdvBaseLoBaseLsb'(0)};
+
+  assign first_err_mask_o              = first_err_mask_q;
 
 endmodule
