@@ -593,19 +593,8 @@ with its toggle bit, the second timers, the second control of the buffer of
 decided ops and the phase pairs of the voter's two-rail trees. The row "two
 checked outputs" adds the check of the decided op in the join logic and the
 check of the vote-out against its second copy in membership, with the same
-check modules in the fault simulation boundary. These parts of *Voter
-self-checks* are not built:
+check modules in the fault simulation boundary.
 
-* the checked inputs (two op valid lines from each slice port, the live and
-  probation masks on two-rail pairs from membership, parity on the
-  configuration fields, and two ready lines from each consumer of the
-  execution stage)
-* the checked outputs other than the decided op and the vote-out, that is
-  the packet request (destination table and transmitter), the register
-  access and the event (register block), the read value (replicator and
-  slice port) and the op ready of each slice (slice port). The voter sends
-  no code with them yet, and the fault simulation boundary holds no check
-  for them
 A smaller sample, ``make faultsim FAULTSIM_ARGS="--limit 2047"`` with
 ``FAULTSIM_JOBS=2``, was run on the design with every part of the redesign
 up to the phase pairs of the trees, and again after the first part of the
@@ -643,6 +632,10 @@ table lacked (``NAND3x1``), which was then added.
      - 12
      - 94.0% of 2,059 (±1.0%)
 
+The checked inputs and the two checked outputs were built and sampled
+apart, each on the design without the other. The design with both, as
+committed, has not been sampled.
+
 The difference of 1.2 points lies within the range of two such samples
 (about ±1.4 points at 95% confidence), so the first checked inputs have not
 been shown to change the figure. No group of escaped faults
@@ -657,9 +650,12 @@ These parts of *Voter self-checks* are not built:
 * the rest of the checked inputs: two ready lines from each consumer of the
   execution stage, and parity on the read responses, the failures and the
   allocation results
-* the checked outputs, with their check modules in the consumers (the
-  destination table, the register block, the replicator and the slice port,
-  membership and the join logic) and in the fault simulation boundary
+* the checked outputs other than the decided op and the vote-out, that is
+  the packet request (destination table and transmitter), the register
+  access and the event (register block), the read value (replicator and
+  slice port) and the op ready of each slice (slice port). The voter sends
+  no code with them yet, and the fault simulation boundary holds no check
+  for them
 * the stored phase bit beside every stored parity, so that the parity
   checks are exercised, and the second tree of parities that arrive
   without a phase.
