@@ -106,7 +106,7 @@ run outside CI.
 | `make model` | the rumur models of the link protocol, the resend rounds and the acceptance pipeline, with variants that must fail |
 | `make formal` | the SymbiYosys proofs of `doc/formal.rst` and their planted faults |
 | `make verilator` | every test of `dv/tests.list` in Verilator without coverage (outside CI) |
-| `make soak` | the random seeds of `dv/soak.list` (the 20,000-op seeds and the longest of the other random seeds) in both simulators, with a limit of 3,600 s a test (outside CI) |
+| `make soak` | the seeds of `dv/soak.list` (the 20,000-op seeds, the longest of the other random seeds and the nine longest seeds of other tests) in both simulators, with a limit of 3,600 s a test (outside CI) |
 | `make coverage` | line and branch coverage per RTL folder against 90% and the functional cover points, from the Verilator run of `make test` (it starts that run if it is missing or older than a source) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, flat and with the hierarchy kept (outside CI) |
 | `make synth-unit` | synthesis of one unit alone (`UNIT=`, the transmitter by default) with its parts' area and its worst paths between registers (outside CI) |
