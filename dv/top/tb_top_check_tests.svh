@@ -100,8 +100,11 @@ task automatic test_voter_fault(string path); /*verilator no_inline_task*/
   voter_injected_at = -1;
   bring_up();
 
-  // The voter's own assertions see the faulty copy and stay off to the end
+  // The voter's own assertions and those of the checks on its outputs see
+  // the faulty copy and stay off to the end
   force dut.u_pio_voter.u_checker.check_enable = 1'b0;
+  force dut.u_pio_join.u_decided_check.u_code_check_checker.check_enable = 1'b0;
+  force dut.u_membership.u_voter_check.u_copy_check_checker.check_enable = 1'b0;
   fork
     env.run_slices();
     voter_inject(path);
