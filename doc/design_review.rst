@@ -42,7 +42,7 @@ that the fixes introduced are stated in the interface specification.
 Rows 94 and 95 were found while the first check modules of
 the voter's outputs were built, by reasoning about the fault list and from
 the synthesis report of ``make faultsim``.
-Row 104 is a timing fault that the ideal-clock report of ``make
+Rows 104 and 105 are timing faults that the ideal-clock report of ``make
 synth`` showed.
 
 "Not yet written" means that no test or run covers the case yet. The named
@@ -1069,6 +1069,19 @@ issues*. The model runs are those reported in *Protocol models*.
      - R ready reads a second flush flag that synthesis keeps apart. The
        two flags must agree, and a mismatch is fatal.
      - ``read_cmp_shapes`` (row M103 drives the copy wrong)
+   * - 105
+     - The ACK stage frees an entry after a 32-way select of the entry state
+       on the registered binary index, and the entry allocation then picked
+       the lowest free entry in two cascaded stages, the second comparing
+       against the result of the first. ``make synth`` gave -549 ps with
+       ideal clocks from transmitter 1's ``u_ack.ack_q`` to
+       ``u_alloc.alloc_entry_q``.
+     - major
+     - The ACK stage keeps a one-hot copy of the entry and reads the entry
+       state through it. The allocation compares all five candidates in one
+       flat pick, so only the late go signals stand between the compares and
+       the result. The copy must match the index.
+     - ``fabric_tx_full`` (row M104 loads the copy wrong)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

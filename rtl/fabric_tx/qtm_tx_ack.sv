@@ -105,31 +105,45 @@ module qtm_tx_ack
   logic valid_q;
   logic match_q;
   ack_rec_t ack_q;
+  logic [TxEntries-1:0] entry_hot_q;
   logic parity_err_q;
 
+  // Keep a one-hot copy of the entry. Apply and sent free an entry late in the cycle, and a
+  // 32-way select on the binary index missed the clock into the entry allocation.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
       match_q <= 1'b0;
       ack_q <= '0;
+      entry_hot_q <= TxEntries'(1);
       parity_err_q <= 1'b0;
     end else begin
       valid_q <= ack_pop;
       parity_err_q <= match_parity_err || queue_parity_err;
       if (ack_pop) begin
         match_q <= match;
-        ack_q   <= ack_head;
+        ack_q <= ack_head;
+        entry_hot_q <= TxEntries'(1) << ack_head.entry;
       end
     end
   end
 
   // Apply the ACK; the entry may have moved on since the match
   logic stale;
+  logic [TxEntries-1:0] entry_live;
+  logic [TxEntries-1:0] entry_sent;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      entry_live[i] = !ent_fail_i[i] && (ent_state_i[i] != EntFree);
+      entry_sent[i] = (ent_state_i[i] == EntSent);
+    end
+  end
 
   assign entry_o = ack_q.entry;
-  assign apply_o = valid_q && match_q && !ent_fail_i[entry_o] && (ent_state_i[entry_o] != EntFree);
+  assign apply_o = valid_q && match_q && |(entry_hot_q & entry_live);
   assign ok_o = (ack_q.status == ACK_OK);
-  assign sent_o = (ent_state_i[entry_o] == EntSent);
+  assign sent_o = |(entry_hot_q & entry_sent);
   assign stale = valid_q && !match_q;
   assign fail_report_o = apply_o && !ok_o && sent_o && ent_pio_i[entry_o] && ent_read_i[entry_o];
 

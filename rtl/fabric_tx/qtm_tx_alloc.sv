@@ -25,32 +25,36 @@ module qtm_tx_alloc
 );
 
   // Allocate the lowest entry free in the next cycle. It is either the lowest one free now or
-  // one of the four freed now, so the search runs on registers and the go signals only pick among
-  // indices. The action stage and the reaper decide last, so their frees are taken last, and
-  // the load, which comes last of all, picks between two finished results. Nothing but the load
+  // one of the four freed now, so the search runs on registers. All five candidates go into one
+  // flat pick, so the index compares start early and the late go signals only gate the winners.
+  // The load, which comes last of all, picks between two finished results. Nothing but the load
   // takes a free entry. A failed handoff frees only in a cycle in which the action stage does not.
+  localparam int unsigned Picks = 5;
+
   typedef struct packed {
     logic found;
     logic [TxEntryWidth-1:0] entry;
   } free_pick_t;
 
-  function automatic free_pick_t lowest_of_three(input free_pick_t [2:0] picks);
-    free_pick_t lowest;
-    logic wins;
+  function automatic logic [TxEntryWidth-1:0] lowest_of(input free_pick_t [Picks-1:0] picks);
+    logic [Picks-1:0] wins;
+    logic [TxEntryWidth-1:0] lowest;
     lowest = '0;
-    for (int unsigned j = 0; j < 3; j++) begin
-      wins = picks[j].found;
-      for (int unsigned k = 0; k < 3; k++) begin
+    for (int unsigned j = 0; j < Picks; j++) begin
+      wins[j] = picks[j].found;
+      for (int unsigned k = 0; k < Picks; k++) begin
         if ((k < j) && picks[k].found && (picks[k].entry <= picks[j].entry)) begin
-          wins = 1'b0;
+          wins[j] = 1'b0;
         end
         if ((k > j) && picks[k].found && (picks[k].entry < picks[j].entry)) begin
-          wins = 1'b0;
+          wins[j] = 1'b0;
         end
       end
-      if (wins) begin
-        lowest = picks[j];
-      end
+    end
+
+    // Select the single winner
+    for (int unsigned j = 0; j < Picks; j++) begin
+      lowest = lowest | ({TxEntryWidth{wins[j]}} & picks[j].entry);
     end
     return lowest;
   endfunction
@@ -61,10 +65,8 @@ module qtm_tx_alloc
   logic [TxEntries-1:0] free_now;
   free_pick_t free_first;
   free_pick_t free_first_kept;
-  free_pick_t early_pick;
-  free_pick_t early_pick_kept;
-  free_pick_t late_pick;
-  free_pick_t late_pick_kept;
+  logic [TxEntryWidth-1:0] next_entry;
+  logic [TxEntryWidth-1:0] next_entry_kept;
   free_pick_t k2_freed;
   free_pick_t dp_freed;
   free_pick_t c1_freed;
@@ -89,11 +91,9 @@ module qtm_tx_alloc
   assign c1_freed = '{found: action_free_i, entry: action_entry_i};
   assign reap_freed = '{found: reap_free_i, entry: reap_entry_i};
 
-  assign early_pick = lowest_of_three({k2_freed, dp_freed, free_first});
-  assign early_pick_kept = lowest_of_three({k2_freed, dp_freed, free_first_kept});
-  assign late_pick = lowest_of_three({reap_freed, c1_freed, early_pick});
-  assign late_pick_kept = lowest_of_three({reap_freed, c1_freed, early_pick_kept});
-  assign alloc_entry_next_o = load_i ? late_pick_kept.entry : late_pick.entry;
+  assign next_entry = lowest_of({reap_freed, c1_freed, k2_freed, dp_freed, free_first});
+  assign next_entry_kept = lowest_of({reap_freed, c1_freed, k2_freed, dp_freed, free_first_kept});
+  assign alloc_entry_next_o = load_i ? next_entry_kept : next_entry;
 
   // Count frees and allocations; the ways to free act on distinct entries
   assign free_count_d = free_count_q + (TxEntryWidth + 1)'(ack_free_i) +
@@ -112,8 +112,5 @@ module qtm_tx_alloc
 
   assign alloc_entry_o = alloc_entry_q;
   assign free_count_o  = free_count_q;
-
-  logic unused;
-  assign unused = ^{late_pick.found, late_pick_kept.found};
 
 endmodule
