@@ -24,11 +24,11 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - missed: 0.0540 mm² (53,988 µm², 411,448 cells, 86,233 of them
+     - missed: 0.0539 mm² (53,876 µm², 414,117 cells, 85,231 of them
        registers) by ``make synth`` on the design as committed, with SRAM
        macros at 28,312 of 28,672 bytes. The layout estimate of that run
-       misses the clock by 281 ps, and its worst path with ideal clocks and
-       before repair is -837 ps (see *Clock* below). The run before the read
+       meets the clock by 43 ps, and its worst path with ideal clocks and
+       before repair is -544 ps (see *Clock* below). The run before the read
        comparator's second flush flag gave 54,463 µm² with the clock met by
        33 ps. The run before this release's changes gave 51,725
        µm². The voter's second execution stage, op stage control, timers and
@@ -342,7 +342,7 @@ to the slot state parity (``state_parity_q``), at -623 ps. The flag also
 selected all 512 bits of the rotator. Its inverter drove 78 loads with a
 slew of 869 ps, so R ready, the claim of a reference and the state update
 behind it started about 760 ps after the clock edge. R ready now reads a
-second flag (*Design review*, row 104). Three flat runs of ``make synth``
+second flag (*Design review*, row 104). Five flat runs of ``make synth``
 were made:
 
 .. list-table::
@@ -364,22 +364,47 @@ were made:
      - met by 32 ps
      - -887
      - transmitter 1, ACK stage to the retry queue's write pointer
-   * - as committed
+   * - with the second flag and its compare
      - 53,988
      - missed by 281 ps
      - -837
      - transmitter 0, entry allocation
+   * - before the one-hot entry, with later changes in other units
+     - 53,860
+     - met by 24 ps
+     - -549
+     - transmitter 1, ACK stage to the entry allocation
+   * - as committed, with the ACK stage's one-hot entry and the flat
+       allocation pick
+     - 53,876
+     - met by 43 ps
+     - -544
+     - transmitter 1, new packet register to the free queue of read
+       response slots
 
-The last two designs differ by one comparison, yet synthesis built them
-with 418,344 and 411,448 cells, and the figures moved by hundreds of
-picoseconds in units that did not change. No path from the flush flag is
-among the ten worst of either later run. The last run has one comparator
-path among them, the add of slice 2's AR address (-819 ps). In both later
-runs the latest path of the layout estimate ends at the comparator's slot
-state parity, coming from the head of the fetch's slot order (the macro's
-read data or its bypass select) through the claim of a reference and the
-state update. That chain has to be shortened next, and this has not been
-done.
+The second and third designs differ by one comparison, yet synthesis built
+them with 418,344 and 411,448 cells, and the figures moved by hundreds of
+picoseconds in units that did not change. The fourth design, which adds
+changes in other units to the third, gave -549 ps. Its ten worst paths ran
+from transmitter 1's ACK stage (``u_ack.ack_q``) to the allocated entry
+(``u_alloc.alloc_entry_q``), at -545 to -549 ps, and from the APB address
+(``apb_paddr[0]``) to the skew limit register of the CSR block, at -488 to
+-496 ps. The ACK stage now reads
+the entry state through a one-hot copy of the entry, and the allocation
+compares all five candidates in one pick (*Design review*, row 105).
+
+In the run of the committed design, no path to the entry allocation is among
+the ten worst. The APB paths to the CSR block fall below them in that run,
+and they have not been changed. All ten run from transmitter 1's new
+packet register (``u_queue.np_pkt_q``) to the free queue of read response
+slots (``u_rsp.u_free_queue.mem_q``), at -519 to -544 ps. That queue takes
+eight writes a cycle. This path has not been fixed. The layout estimate's
+latest path runs from the replicator's AW state
+(``g_writer[0].u_writer.aw_second_q``) to the parity of the interrupt ring
+state (``u_rdv_irq.state_parity_q``). No comparator path is among the ten
+worst of the last two runs, and neither the comparator's slot state chain
+(the head of the fetch's slot order through the claim of a reference to
+``state_parity_q``) nor its AR address add has been changed.
 
 Remote reads
 ~~~~~~~~~~~~
