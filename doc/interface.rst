@@ -668,10 +668,24 @@ Read responses take at most 12 of them, so that 4 are always left for PIO
 requests, and a read response waits in the comparator while a request to its
 destination waits in the table, so that each destination holds at most one
 response there. When the places of a source are taken, the table stops taking
-requests from that source. A PIO remote read also waits until every older PIO
-request has been taken by its transmitter or failed, because the voter
-matches the read to its outstanding-table entry by the order of these
-completions.
+requests from that source.
+
+The table reports every PIO request to the voter once, and the voter matches
+a remote read to its outstanding-table entry by the order of these reports.
+A PIO ``WRITE`` or ``INTERRUPT`` is reported when it is first decided, that
+is when it is handed to its transmitter or queue register, placed in the
+hold queue or failed. A ``READ_REQ`` is reported when its transmitter takes
+it, which names its entry, or when it fails. A ``READ_REQ`` therefore waits
+until every older PIO request has been reported. It waits for an older
+``READ_REQ`` that has not yet been taken or failed, but never for an older
+write or interrupt to another destination that waits in the hold queue.
+Behind an older request to its own destination it waits as any request does.
+
+The report of a write or interrupt carries no entry. A transmitter's entries
+for it, the 4 kept for PIO requests among them, are taken only when the
+transmitter takes the request. A write or interrupt that fails after its
+report is failed like every other queued packet (see `Destination down`_),
+and nothing more is reported to the voter or to the slices for it.
 
 A request takes its sequence number, incarnation and sync flag when it is
 decided. Until then it counts as a queued packet of its destination: if the
@@ -1889,10 +1903,13 @@ binding, retry and failover`_). Once the hold queue is full, which takes at
 least 4 PIO requests to held destinations because read responses take at
 most 12 places, for example when PIO writes to a stalled port fill it
 before the link stall limit marks the port down, a PIO packet to another
-node waits until a place frees. A PIO ``READ_REQ`` waits in addition for every
-older PIO request, so behind a write to a stalled port it waits until the
-link stall limit marks that port down, and behind a write to a rebound
-destination until the old port's transmitter holds no packet to it.
+node waits until a place frees. A PIO ``READ_REQ`` leaves within the same
+bounds as a write. A write or interrupt held for a stalled port or a rebound
+destination does not hold a ``READ_REQ`` to another node. An older
+``READ_REQ`` that has not yet been taken or failed does, until it is taken or
+failed. Such a read can be in the table only after the PIO read timeout has
+answered it, because the voter sends no later request while a remote read
+waits for its response.
 
 Throughput. With 512-byte remote reads, requesters bound to both ports, both
 ports busy and a slice memory latency of 200 cycles, each transmit port must
