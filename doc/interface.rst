@@ -670,16 +670,25 @@ destination waits in the table, so that each destination holds at most one
 response there. When the places of a source are taken, the table stops taking
 requests from that source.
 
-The table reports every PIO request to the voter once, and the voter matches
-a remote read to its outstanding-table entry by the order of these reports.
-A PIO ``WRITE`` or ``INTERRUPT`` is reported when it is first decided, that
-is when it is handed to its transmitter or queue register, placed in the
-hold queue or failed. A ``READ_REQ`` is reported when its transmitter takes
-it, which names its entry, or when it fails. A ``READ_REQ`` therefore waits
-until every older PIO request has been reported. It waits for an older
-``READ_REQ`` that has not yet been taken or failed, but never for an older
-write or interrupt to another destination that waits in the hold queue.
-Behind an older request to its own destination it waits as any request does.
+The table reports every PIO request to the voter once. A PIO ``WRITE`` or
+``INTERRUPT`` is reported when it is first decided, that is when it is
+handed to its transmitter or queue register, placed in the hold queue or
+failed. A ``READ_REQ`` is reported when its transmitter takes it, which names
+its entry, or when it fails. A ``READ_REQ`` waits until every older PIO
+request has been reported. It waits for an older ``READ_REQ`` that has not
+yet been taken or failed, but not for an older write or interrupt to another
+destination that waits in the hold queue, as long as that queue has a place
+for PIO requests (see `Limits`_). Behind an older request to its own
+destination it waits as any request does.
+
+Reports of ``READ_REQ`` packets come in the order of the reads, but a write
+or interrupt can be reported ahead of an older ``READ_REQ`` that the PIO read
+timeout has already answered. The voter therefore counts every report,
+whatever its kind. When it hands over a ``READ_REQ``, it notes how many PIO
+requests it has handed over whose reports have not yet come, the reads that
+timed out included. The report that follows that many further reports is the
+read's own, and the reports it passes are consumed and ignored, the later
+report of a timed-out read included.
 
 The report of a write or interrupt carries no entry. A transmitter's entries
 for it, the 4 kept for PIO requests among them, are taken only when the
@@ -1904,8 +1913,13 @@ least 4 PIO requests to held destinations because read responses take at
 most 12 places, for example when PIO writes to a stalled port fill it
 before the link stall limit marks the port down, a PIO packet to another
 node waits until a place frees. A PIO ``READ_REQ`` leaves within the same
-bounds as a write. A write or interrupt held for a stalled port or a rebound
-destination does not hold a ``READ_REQ`` to another node. An older
+bounds as a write. While the hold queue has a place for PIO requests, a
+write or interrupt held for a stalled port or a rebound destination does not
+hold a ``READ_REQ`` to another node. Once it has none, the read waits with
+every other PIO request until a place frees, which takes as long as the
+older held request waits for its own destination: the link stall limit, the
+rebind hold, or the ACK timeout times one plus both retry limits for a sync
+packet that is never acknowledged. An older
 ``READ_REQ`` that has not yet been taken or failed does, until it is taken or
 failed. Such a read can be in the table only after the PIO read timeout has
 answered it, because the voter sends no later request while a remote read
