@@ -256,6 +256,8 @@ module qtm_tx_node
   logic b_rsp;
   logic b_target;
   logic b_pio_read;
+  logic b_posted;
+  logic b_report;
   logic b_doomed;
   logic node_held;
   logic pio_older;
@@ -287,9 +289,9 @@ module qtm_tx_node
   // acceptance order, so the entries below a tried one are older than it, and all of them are
   // older than a new request.
   logic [NodeWidth-1:0] hold_node[HoldDepth];
-  logic [HoldDepth-1:0] hold_pio;
+  logic [HoldDepth-1:0] hold_pio_read;
   logic [HoldDepth-1:0] hold_older;
-  logic [NumPorts-1:0] txq_reg_pio;
+  logic [NumPorts-1:0] txq_reg_pio_read;
 
   always_comb begin
     node_held = 1'b0;
@@ -297,24 +299,28 @@ module qtm_tx_node
       hold_node[i] = hold_q[i].node;
       hold_older[i] = (HoldCountWidth'(i) < hold_count_q) &&
           (!b_op_q.replay || (HoldIndexWidth'(i) < b_index_q));
-      hold_pio[i] = (HoldCountWidth'(i) < hold_count_q) && hold_q[i].from_pio;
+      hold_pio_read[i] = (HoldCountWidth'(i) < hold_count_q) && hold_q[i].from_pio &&
+          (hold_q[i].req.ptype == PKT_READ_REQ);
       if (hold_older[i] && (hold_node[i] == b_op_q.node)) begin
         node_held = 1'b1;
       end
     end
   end
 
-  // The voter finds a remote read's entry by counting PIO completions, so a PIO read waits
-  // until every older PIO request has been taken or failed
+  // The voter finds a remote read's entry by counting PIO reports. A write or interrupt is
+  // reported at its first decision, so a PIO read waits only for an older read not yet taken.
   assign b_pio_read = b_op_q.from_pio && (b_op_q.req.ptype == PKT_READ_REQ);
+  assign b_posted   = b_op_q.from_pio && !b_pio_read;
+  assign b_report   = b_req && !b_op_q.replay && b_posted;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      txq_reg_pio[p] = txq_reg_valid_q[p] && txq_reg_q[p].from_pio;
+      txq_reg_pio_read[p] = txq_reg_valid_q[p] && txq_reg_q[p].from_pio &&
+          (txq_reg_q[p].req.ptype == PKT_READ_REQ);
     end
   end
 
-  assign pio_older = (txq_reg_pio != '0) || ((hold_pio & hold_older) != '0);
+  assign pio_older = (txq_reg_pio_read != '0) || ((hold_pio_read & hold_older) != '0);
 
   // A held request whose destination went down or was reset since it was taken fails like a
   // queued packet, also when the destination is up again when it is tried
@@ -579,8 +585,10 @@ module qtm_tx_node
   assign txq1.inc   = txq_out[1].inc;
   assign txq1.sync  = txq_out[1].sync;
 
-  // Completion in acceptance order, with the entry each transmitter allocated
+  // Completion in acceptance order, with the entry each transmitter allocated. A request taken
+  // from a queue register is older than the one being decided, so it goes in first.
   logic [NumPorts-1:0] txq_fire;
+  logic [NumPorts-1:0] txq_took;
   logic [TxEntryWidth-1:0] txq_entry[NumPorts];
   logic [2:0] done_push;
   logic [2:0][$bits(done_rec_t)-1:0] done_data;
@@ -595,14 +603,16 @@ module qtm_tx_node
   assign txq_entry[1] = txq1_entry_i;
 
   always_comb begin
-    done_push[0] = b_fail;
-    done_data[0] = {b_op_q.from_pio, cur_state.seq, cur_state.port, {(TagWidth - 1) {1'b0}}};
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      done_push[p+1] = txq_fire[p] && (txq_out[p].req.ptype != PKT_NONE) &&
+      txq_took[p] = txq_fire[p] && (txq_out[p].req.ptype != PKT_NONE) &&
           !((txq_out[p].req.ptype == PKT_READ_RSP) && txq_out[p].req.has_slot &&
           txq_out[p].req.data[RspFailBit]);
-      done_data[p+1] = {txq_out[p].from_pio, txq_out[p].seq, 1'(p), txq_entry[p]};
+      done_push[p] = txq_took[p] &&
+          !(txq_out[p].from_pio && (txq_out[p].req.ptype != PKT_READ_REQ));
+      done_data[p] = {txq_out[p].from_pio, txq_out[p].seq, 1'(p), txq_entry[p]};
     end
+    done_push[NumPorts] = b_report || (b_fail && !b_posted);
+    done_data[NumPorts] = {b_op_q.from_pio, cur_state.seq, cur_state.port, {(TagWidth - 1) {1'b0}}};
   end
 
   qtm_tx_fifo #(
@@ -635,7 +645,7 @@ module qtm_tx_node
       end
     end else begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        took_q[p] <= done_push[p+1];
+        took_q[p] <= txq_took[p];
         took_node_q[p] <= txq_out[p].req.dst;
       end
     end

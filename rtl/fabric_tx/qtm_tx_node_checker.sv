@@ -11,7 +11,7 @@ module qtm_tx_node_checker
     input logic rst_ni,
     input logic [$clog2(HoldDepth+1)-1:0] hold_count_q,
     input logic [NodeWidth-1:0] hold_node[HoldDepth],
-    input logic [HoldDepth-1:0] hold_pio,
+    input logic [HoldDepth-1:0] hold_pio_read,
     input logic [HoldDepth-1:0] hold_doom,
     input logic rsp_fire,
     input logic [NodeWidth-1:0] rsp_dst,
@@ -24,7 +24,13 @@ module qtm_tx_node_checker
     input logic b_fail,
     input logic b_dispatch,
     input logic b_own_wait,
-    input logic [1:0] txq_reg_pio,
+    input logic [1:0] txq_reg_pio_read,
+    input logic b_posted,
+    input logic pio_take,
+    input tx_req_t pio_take_req,
+    input logic [2:0] done_push,
+    input logic [2:0] done_from_pio,
+    input tx_req_t [2:0] done_req,
     input logic b_push,
     input logic b_pop,
     input logic done_overflow,
@@ -52,17 +58,17 @@ module qtm_tx_node_checker
       (32'(hold_count_q) <= HoldDepth) && !(b_push && (32'(hold_count_q) == HoldDepth)) &&
       !(b_pop && (hold_count_q == '0)));
 
-  // Find older held requests to the node being decided, and older PIO requests not yet taken
+  // Find older held requests to the node being decided, and older PIO reads not yet taken
   logic node_in_hold;
   logic pio_pending;
 
   always_comb begin
     node_in_hold = 1'b0;
-    pio_pending  = txq_reg_pio != '0;
+    pio_pending  = txq_reg_pio_read != '0;
     for (int unsigned i = 0; i < HoldDepth; i++) begin
       if ((i < 32'(hold_count_q)) && (!b_replay || (i < 32'(b_index)))) begin
         node_in_hold = node_in_hold || (hold_node[i] == b_node);
-        pio_pending  = pio_pending || hold_pio[i];
+        pio_pending  = pio_pending || hold_pio_read[i];
       end
     end
   end
@@ -102,11 +108,102 @@ module qtm_tx_node_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_fire |-> ((32'(hold_count_q) + 32'(b_new_req)) < RspHoldPlaces) && !rsp_in_hold);
 
-  // A PIO read leaves the table after every older PIO request, so that its completion is the
-  // one the voter counts to
+  // A PIO read leaves the table after every older PIO read
   a_pio_read_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (b_req && b_pio_read && (b_fail || b_dispatch)) |-> !pio_pending);
+
+  // Keep the PIO requests not yet reported to the voter, in the order they were taken
+  localparam int unsigned ReportDepth = 32;
+  localparam int unsigned ReportPtrWidth = $clog2(ReportDepth);
+
+  tx_req_t report_q[ReportDepth];
+  logic [ReportDepth-1:0] reported_q;
+  logic [ReportDepth-1:0] reported;
+  logic [ReportPtrWidth-1:0] report_head_q;
+  logic [ReportPtrWidth-1:0] report_tail_q;
+  logic [ReportPtrWidth:0] report_count_q;
+  logic [ReportPtrWidth-1:0] report_head;
+  logic [ReportPtrWidth:0] report_count;
+  logic report_unknown;
+  logic report_early;
+
+  // Find each PIO report of this cycle among the requests not yet reported. A read must be the
+  // oldest of them.
+  always_comb begin
+    reported = reported_q;
+    report_unknown = 1'b0;
+    report_early = 1'b0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      if (done_push[k] && done_from_pio[k]) begin
+        logic found;
+        logic older_open;
+        found = 1'b0;
+        older_open = 1'b0;
+        for (int unsigned i = 0; i < ReportDepth; i++) begin
+          logic [ReportPtrWidth-1:0] at;
+          at = report_head_q + ReportPtrWidth'(i);
+          if (!found && (i < 32'(report_count_q)) && !reported[at]) begin
+            if ((done_req[k].dst == report_q[at].dst) &&
+                (done_req[k].ptype == report_q[at].ptype) &&
+                (done_req[k].addr == report_q[at].addr)) begin
+              found = 1'b1;
+              reported[at] = 1'b1;
+            end else begin
+              older_open = 1'b1;
+            end
+          end
+        end
+        report_unknown = report_unknown || !found;
+        report_early = report_early || (found && older_open && (done_req[k].ptype == PKT_READ_REQ));
+      end
+    end
+
+    // Drop the reported requests at the head
+    report_head  = report_head_q;
+    report_count = report_count_q;
+    for (int unsigned i = 0; i < ReportDepth; i++) begin
+      if ((report_count != '0) && reported[report_head]) begin
+        reported[report_head] = 1'b0;
+        report_head = report_head + 1'b1;
+        report_count = report_count - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reported_q     <= '0;
+      report_head_q  <= '0;
+      report_tail_q  <= '0;
+      report_count_q <= '0;
+    end else begin
+      reported_q    <= reported;
+      report_head_q <= report_head;
+      if (pio_take) begin
+        report_q[report_tail_q] <= pio_take_req;
+        report_tail_q <= report_tail_q + 1'b1;
+      end
+      report_count_q <= report_count + (ReportPtrWidth + 1)'(pio_take);
+    end
+  end
+
+  // Every PIO report names a request not yet reported, and a read is never reported ahead of
+  // an older PIO request
+  a_pio_report_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !report_early && !report_unknown);
+
+  a_pio_report_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(pio_take && (32'(report_count) == ReportDepth)));
+
+  // A write or interrupt is reported at its first decision and never again when it is tried
+  // again or taken by its transmitter
+  a_posted_report_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(b_req && b_posted) || (done_push[2] == !b_replay)) &&
+      !(done_push[0] && done_from_pio[0] && (done_req[0].ptype != PKT_READ_REQ)) &&
+      !(done_push[1] && done_from_pio[1] && (done_req[1].ptype != PKT_READ_REQ)));
 
   // The registered bypass hits match the write register and the one before it
   a_bypass_hit :
