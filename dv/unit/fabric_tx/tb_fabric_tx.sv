@@ -260,6 +260,7 @@ module tb_fabric_tx;
     logic [TagWidth-1:0] tag;
   } done_t;
   done_t dones[$];
+  int pio_taken;
 
   // Latency probes
   int last_pio_fire;
@@ -638,6 +639,7 @@ module tb_fabric_tx;
       @(posedge clk);
       while (!pio_req.ready) @(posedge clk);
       pio_req.valid <= 1'b0;
+      pio_taken++;
     end else begin
       rsp_req.valid <= 1'b1;
       rsp_req.pio <= 1'b0;
@@ -744,17 +746,24 @@ module tb_fabric_tx;
     end
   endtask
 
-  // Check that each done pulse names the seq and tag of a packet sent
+  // Check that every PIO request was reported once, and that every PIO read sent was reported
+  // with its own seq and tag. A write or interrupt is reported before it has a tag.
   task automatic check_dones();
-    foreach (dones[i]) begin
+    if (dones.size() != pio_taken) begin
+      fail_check($sformatf("%0d PIO reports for %0d PIO requests", dones.size(), pio_taken));
+    end
+    foreach (first_copy[key]) begin
       bit found;
+      if (first_copy[key].hdr.ptype != PKT_READ_REQ) continue;
       found = 1'b0;
-      foreach (first_copy[key]) begin
+      foreach (dones[i]) begin
         if (first_copy[key].hdr.seq == dones[i].seq && first_copy[key].hdr.tag == dones[i].tag)
           found = 1'b1;
       end
       if (!found)
-        fail_check($sformatf("done seq %0d tag %0h matches no packet", dones[i].seq, dones[i].tag));
+        fail_check($sformatf("read to %0h seq %0d tag %0h never reported",
+                             first_copy[key].hdr.dst, first_copy[key].hdr.seq,
+                             first_copy[key].hdr.tag));
     end
   endtask
 
@@ -1311,6 +1320,7 @@ module tb_fabric_tx;
     delivered.delete();
     pending.delete();
     dones.delete();
+    pio_taken = 0;
     rx_bytes[0].delete();
     rx_bytes[1].delete();
     rx_beats = '{0, 0};
@@ -1353,6 +1363,7 @@ module tb_fabric_tx;
     if (!pio_req.ready) fail_check("request in the first cycle after reset not accepted");
     while (!pio_req.ready) @(posedge clk);
     pio_req.valid <= 1'b0;
+    pio_taken++;
     accepted_reqs++;
     issued[int'(node)].push_back(op);
   endtask
@@ -1664,6 +1675,67 @@ module tb_fabric_tx;
     drain();
   endtask
 
+  // Tell whether a report names the seq and tag of the read sent to a node
+  function automatic bit read_named_by(input done_t done, input logic [NodeWidth-1:0] node);
+    foreach (first_copy[key]) begin
+      if (first_copy[key].hdr.dst == node && first_copy[key].hdr.ptype == PKT_READ_REQ &&
+          first_copy[key].hdr.seq == done.seq && first_copy[key].hdr.tag == done.tag)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A PIO read to a healthy node leaves while a write to another node waits for its sync ACK
+  task automatic test_read_past_held(); /*verilator no_inline_task*/
+    localparam logic [NodeWidth-1:0] HeldNode = 8'h2d;
+    localparam logic [NodeWidth-1:0] ReadNode = 8'h2c;
+    int reads_reported;
+    int issued_at;
+
+    $display("read_past_held: a write to %0h waits in the table for its sync ACK", HeldNode);
+    drop_acks[HeldNode] = -1;
+    issue(1'b1, PKT_WRITE, HeldNode, 8);
+    issue(1'b1, PKT_WRITE, HeldNode, 4);
+    repeat (20) @(posedge clk);
+    if (u_node.hold_count_q == '0) fail_check("second write to the unsynchronized node not held");
+
+    // Send the read to another node and wait for it on the link
+    $display("read_past_held: a read to %0h on the other port passes it", ReadNode);
+    issue(1'b1, PKT_READ_REQ, ReadNode, 8);
+    issued_at = cycle;
+    while (!new_seen_cycle.exists(int'(ReadNode)) && cycle - issued_at < 200) @(posedge clk);
+    if (!new_seen_cycle.exists(int'(ReadNode))) begin
+      fail_check("read to the healthy node waited behind the held write");
+    end else begin
+      $display("read_past_held: read on port %0d %0d cycles after its request",
+               new_seen_port[int'(ReadNode)], new_seen_cycle[int'(ReadNode)] - issued_at);
+    end
+    repeat (10) @(posedge clk);
+    if (u_node.hold_count_q == '0) fail_check("held write left before its sync ACK");
+    if (dones.size() != 3) begin
+      fail_check("held write or read not reported when first decided");
+    end else if (!read_named_by(dones[2], ReadNode)) begin
+      fail_check("third report does not name the read's seq and tag");
+    end
+
+    // Send a read to the held node, which must stay behind its write
+    $display("read_past_held: a read to %0h stays behind the held write", HeldNode);
+    reads_reported = dones.size();
+    issue(1'b1, PKT_READ_REQ, HeldNode, 8);
+    repeat (100) @(posedge clk);
+    if (dones.size() != reads_reported) fail_check("read to the held node reported early");
+
+    // Let the sync ACK through, then everything leaves in order
+    drop_acks[HeldNode] = 0;
+    drain();
+    if (dones.size() != reads_reported + 1) begin
+      fail_check("read to the held node not reported once");
+    end else if (!read_named_by(dones[reads_reported], HeldNode)) begin
+      fail_check("last report does not name the read to the held node");
+    end
+    if (events(EVT_DEST_DOWN) != 0) fail_check("a destination went down");
+  endtask
+
   // Flip a parity bit, expect the fatal check of that transmitter, then restore it
   task automatic flip_expect(input string name, input int port);
     int seen;
@@ -1767,6 +1839,7 @@ module tb_fabric_tx;
     errors = 0;
     cycle = 0;
     accepted_reqs = 0;
+    pio_taken = 0;
     hold_acks = 1'b0;
     expect_fatal = 1'b0;
     fatal_seen = '{0, 0, 0};
@@ -1941,6 +2014,11 @@ module tb_fabric_tx;
         reset_hub(400, 0);
         test_read_pio();
       end
+      "read_past_held": begin
+        reset_hub(400, 0);
+        ack_delay_max = 10;
+        test_read_past_held();
+      end
       "read_pio_other": begin
         reset_hub(400, 0);
         test_read_pio_other();
@@ -2026,7 +2104,8 @@ module tb_fabric_tx;
     if (test_name != "freeze" && test_name != "read_parity" && test_name != "fault_pass_same") check_delivery();
     if (test_name == "random" || test_name == "latency" || test_name == "full" ||
         test_name == "stall" || test_name == "stall_queue" || test_name == "read" ||
-        test_name == "read_rate" || test_name == "read_rate_short") begin
+        test_name == "read_rate" || test_name == "read_rate_short" ||
+        test_name == "read_past_held") begin
       check_dones();
     end
     $display("tb_fabric_tx: packets %0d/%0d new, copies %0d/%0d, ACKs sent %0d/%0d, requests %0d",

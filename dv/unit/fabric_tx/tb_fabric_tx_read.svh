@@ -804,6 +804,7 @@ task automatic test_read_reset(); /*verilator no_inline_task*/
   delivered.delete();
   pending.delete();
   dones.delete();
+  pio_taken = 0;
   rx_bytes[0].delete();
   rx_bytes[1].delete();
   rx_beats = '{0, 0};
