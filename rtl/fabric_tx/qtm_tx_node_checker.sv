@@ -119,48 +119,64 @@ module qtm_tx_node_checker
 
   tx_req_t report_q[ReportDepth];
   logic [ReportDepth-1:0] reported_q;
+  logic [ReportDepth-1:0] reported_now;
   logic [ReportDepth-1:0] reported;
   logic [ReportPtrWidth-1:0] report_head_q;
   logic [ReportPtrWidth-1:0] report_tail_q;
   logic [ReportPtrWidth:0] report_count_q;
   logic [ReportPtrWidth-1:0] report_head;
   logic [ReportPtrWidth:0] report_count;
+  logic [ReportPtrWidth-1:0] report_at[ReportDepth];
+  logic [2:0] report_found;
+  logic [2:0] report_older_open;
   logic report_unknown;
   logic report_early;
+
+  always_comb begin
+    for (int unsigned i = 0; i < ReportDepth; i++) begin
+      report_at[i] = report_head_q + ReportPtrWidth'(i);
+    end
+  end
 
   // Find each PIO report of this cycle among the requests not yet reported. A read must be the
   // oldest of them.
   always_comb begin
-    reported = reported_q;
-    report_unknown = 1'b0;
-    report_early = 1'b0;
+    reported_now = reported_q;
+    report_found = '0;
+    report_older_open = '0;
     for (int unsigned k = 0; k < 3; k++) begin
-      if (done_push[k] && done_from_pio[k]) begin
-        logic found;
-        logic older_open;
-        found = 1'b0;
-        older_open = 1'b0;
-        for (int unsigned i = 0; i < ReportDepth; i++) begin
-          logic [ReportPtrWidth-1:0] at;
-          at = report_head_q + ReportPtrWidth'(i);
-          if (!found && (i < 32'(report_count_q)) && !reported[at]) begin
-            if ((done_req[k].dst == report_q[at].dst) &&
-                (done_req[k].ptype == report_q[at].ptype) &&
-                (done_req[k].addr == report_q[at].addr)) begin
-              found = 1'b1;
-              reported[at] = 1'b1;
-            end else begin
-              older_open = 1'b1;
-            end
+      for (int unsigned i = 0; i < ReportDepth; i++) begin
+        if (done_push[k] && done_from_pio[k] && !report_found[k] &&
+            (i < 32'(report_count_q)) && !reported_now[report_at[i]]) begin
+          if ((done_req[k].dst == report_q[report_at[i]].dst) &&
+              (done_req[k].ptype == report_q[report_at[i]].ptype) &&
+              (done_req[k].addr == report_q[report_at[i]].addr)) begin
+            report_found[k] = 1'b1;
+            reported_now[report_at[i]] = 1'b1;
+          end else begin
+            report_older_open[k] = 1'b1;
           end
         end
-        report_unknown = report_unknown || !found;
-        report_early = report_early || (found && older_open && (done_req[k].ptype == PKT_READ_REQ));
       end
     end
+  end
 
-    // Drop the reported requests at the head
-    report_head  = report_head_q;
+  always_comb begin
+    report_unknown = 1'b0;
+    report_early   = 1'b0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      if (done_push[k] && done_from_pio[k]) begin
+        report_unknown = report_unknown || !report_found[k];
+        report_early = report_early ||
+            (report_found[k] && report_older_open[k] && (done_req[k].ptype == PKT_READ_REQ));
+      end
+    end
+  end
+
+  // Drop the reported requests at the head
+  always_comb begin
+    reported = reported_now;
+    report_head = report_head_q;
     report_count = report_count_q;
     for (int unsigned i = 0; i < ReportDepth; i++) begin
       if ((report_count != '0) && reported[report_head]) begin
