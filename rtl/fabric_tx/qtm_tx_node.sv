@@ -585,8 +585,8 @@ module qtm_tx_node
   assign txq1.inc   = txq_out[1].inc;
   assign txq1.sync  = txq_out[1].sync;
 
-  // Completion in acceptance order, with the entry each transmitter allocated. A request taken
-  // from a queue register is older than the one being decided, so it goes in first.
+  // Reports and completions, with the entry each transmitter allocated. A request taken from a
+  // queue register was decided before the one in the decision stage, so it goes in first.
   logic [NumPorts-1:0] txq_fire;
   logic [NumPorts-1:0] txq_took;
   logic [TxEntryWidth-1:0] txq_entry[NumPorts];
