@@ -30,7 +30,11 @@ the RTL and before the RTL was committed. Rows 70 to 77 come from a review of th
 specification of the voter's self-check redesign, worked by hand from the
 requirements, the plan and the specification, without the RTL or any
 simulation. Row 78 is a transmitter fault that a failing test found and a
-directed test then reproduced. Rows 84 to 86 are transmitter faults in the hand-over of read
+directed test then reproduced. Row 79 is a fault of the destination table
+that a failing test found, row 80 one found by reading the voter and the
+table, and rows 81 to 83a come from a review of the specification of row
+79, made from the specification without the RTL and before the RTL was
+committed. Rows 84 to 86 are transmitter faults in the hand-over of read
 responses between the ports, found by failing tests and by reading the
 transmitters. Rows 87 to 89 and 89a to 89d come from a review of the
 specification of row 84, made from the specification without the RTL and
@@ -883,6 +887,69 @@ issues*. The model runs are those reported in *Protocol models*.
        ahead of 29 held writes before the fix), ``top_random_noreads_seed4``
        (passes in the simulator and has not been run in Verilator since the
        fix, see *Known issues*)
+   * - 79
+     - ``top_both_links_stall_lose_sync``: peer 1 never acknowledged its
+       sync packet, so the destination table held the next write to peer 1.
+       The PIO ``READ_REQ`` to peer 0 waited behind it, because a read
+       waited for every older PIO request to be taken, and it was answered
+       ``SLVERR`` at cycle 5,485 in the simulator at seed 1, when both
+       destinations had gone down.
+     - major
+     - A PIO write or interrupt is reported to the voter at its first
+       decision, and a ``READ_REQ`` waits only for an older ``READ_REQ`` not
+       yet taken or failed. The voter is unchanged. The table's checker
+       asserts that a read is never reported ahead of an older PIO request
+       and that a write or interrupt is reported once.
+     - ``fabric_tx_read_past_held`` and its seeds 2 to 4 (the read waited
+       past the test's 200 cycles before the fix),
+       ``top_both_links_stall_lose_sync`` and its seeds 2 to 4
+   * - 80
+     - The voter counts the PIO requests not yet reported in 4 bits. With 16
+       writes held for a stalled port the count wrapped, and the next read
+       would have taken the report of another request.
+     - major
+     - Fixed by the early report of row 79. Only reads that the voter gave
+       up on stay unreported for long now, and about 16 of them would be
+       needed. Listed in *Known issues*.
+     - not yet written
+   * - 81
+     - A write is reported ahead of an older ``READ_REQ`` that the PIO read
+       timeout has answered and that still waits in the table. The text did
+       not say which report is the pending read's, and a voter that dropped
+       the timed-out read from its records would give a later read its
+       sequence and tag, and so the wrong value or ``SLVERR``.
+     - major
+     - *Port binding, retry and failover* states that the voter counts every
+       report, whatever its kind, and that a timed-out read's late report
+       is consumed and ignored, which the voter already does.
+     - not yet written (needs a PIO read timeout below the peer give-up
+       time)
+   * - 82
+     - The text said that a held write to another node never holds a
+       ``READ_REQ``, while *Limits* says that every PIO request waits once the
+       hold queue has no place for PIO requests.
+     - major
+     - Both sentences hold only while the hold queue has a place for PIO
+       requests, and *Limits* bounds the wait by the older request's own
+       wait.
+     - not applicable (text)
+   * - 83
+     - The specification does not say whether a PIO ``READ_REQ`` taken by
+       one transmitter and moved to the other port before its first send
+       keeps its entry and tag, which its report to the voter has named.
+     - minor
+     - Not changed here, because the rule belongs to the transmitters and
+       predates the early report. Listed in *Known issues*.
+     - not yet written
+   * - 83a
+     - On an idle port whose table has its other entries reserved by
+       inbound reads, 4 unacknowledged PIO packets hold the 4 entries kept
+       for PIO, and the next PIO packet waits for an ACK, beyond the
+       12-cycle bound of *Limits*.
+     - major
+     - Not changed here, because it predates the early report and lies in
+       the transmitters. Listed in *Known issues*.
+     - not yet written
    * - 84
      - A rebind moved only the read responses still at the transmitter's
        input. In Verilator a response that waited in the old port's response

@@ -172,20 +172,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_both_links_stall_lose_sync``
-     - The ``READ_REQ`` to peer 0 never leaves, and the read is answered
-       ``SLVERR`` when both destinations go down (cycle 5,485 in the
-       simulator at seed 1). Peer 1's sync packet is never acknowledged, so
-       the destination table holds the next write to peer 1 in its hold
-       queue. The writes to peer 0 pass it, as *Port binding, retry and
-       failover* requires, but a PIO ``READ_REQ`` waits until every older
-       PIO request has been taken by its transmitter (*Limits*), so the
-       read waits for the held write until peer 1 goes down, and by then
-       peer 0 has gone down as well. The test expects the ``READ_REQ`` to
-       leave while peer 1's write is held. Either the voter must match a
-       read to its entry without the order of the allocation results, or
-       the test must accept the wait that *Limits* states. Neither has been
-       done
    * - ``top_failover_pio_latency_stall`` and ``_seed2`` to ``_seed4``
      - PIO writes to peer 1 on the live port 1 wait up to 433 cycles (seed
        1) and 389 cycles (seed 2) in the simulator, against the 46 cycles
@@ -523,11 +509,31 @@ Transmitters
   ``fabric_tx_relay_order``), but after a software rebind it can last until
   the next resend round of the node, up to the ACK timeout. This was found
   by reading the design, and no test measures it.
-* A PIO ``READ_REQ`` waits in the destination table until every older PIO
-  request has been taken by its transmitter, because the voter finds the
-  read's entry by the order of the allocation results. Behind a write to a
-  stalled port it therefore waits until the link stall limit marks the port
-  down.
+* A PIO ``READ_REQ`` still waits in the destination table for an older
+  ``READ_REQ`` that has not been taken or failed, because the voter finds
+  the read's entry by the order of the table's reports. Such an older read
+  is there only after the PIO read timeout answered it, for example when
+  its own node waits for a sync ACK whose retries outlast that timeout. A
+  read to a healthy node then waits until the older one is taken or its
+  destination goes down. This was found by reading the design and by a
+  review of the specification, and no test reaches it.
+* The voter counts the PIO requests that the table has not yet reported in
+  4 bits, so 16 of them wrap the count, and the next read then takes
+  another request's report as its own. Before writes and interrupts were
+  reported at their first decision, 16 writes held for a stalled port
+  were enough. Now only reads that the voter gave up on stay unreported for
+  long, and about 16 of them would be needed. This was found by reading the
+  voter and the table, and no test reaches either case.
+* The specification does not say whether a PIO ``READ_REQ`` that one
+  transmitter has taken, and that moves to the other port with a rebind
+  before its first send, keeps its entry and tag. The voter holds the tag
+  that the table reported at the take, so a new tag would leave the read's
+  response unmatched until the PIO read timeout. This was found by a review
+  of the specification, and the transmitters were not read for it.
+* On an idle port whose other table entries are reserved by inbound reads,
+  4 unacknowledged PIO packets hold the 4 entries kept for PIO requests, and
+  the next PIO packet waits for an ACK, beyond the 12 cycles of *Limits*.
+  This was found by a review of the specification and has no test.
 * The hold queue holds 16 requests of about 135 bits in flops, with a
   destination comparator for each place, compared with the decided request
   and with the comparator's next response, whose ready now depends on them.

@@ -1374,6 +1374,12 @@ write to 2a must not arrive ahead of it. In ``fabric_tx_hold_reset`` a write
 to 2a waits in the destination table after a rebind while the old port's
 ACKs are held, and software resets 2a. The waiting write must be failed and
 counted, and must not leave in the new incarnation. In
+``fabric_tx_read_past_held`` (four seeds) every ACK from node 2d is lost, so
+its second write waits in the destination table for the sync ACK. A PIO read
+to 2c, bound to the other port, must then start within 200 cycles while
+that write is still held, and the third report to the voter must name the
+read's sequence and tag. A read to 2d must wait behind the held write and be
+reported only once the ACKs are let through. In
 ``fabric_tx_relay_order`` (four seeds) every copy to 2a is lost and the
 same-port retry limit is 1. A second write, sent half an ACK timeout after
 the first, then waits for the first one's next round, and 32 more writes are
