@@ -839,23 +839,16 @@ Verification
   simulator, so a test can fail in one only because its stimulus reached a
   case that the other did not.
 * For the early report of PIO writes and interrupts, every ``fabric_tx_*``
-  unit test passed in both simulators, ``fabric_tx_read_past_held`` and its
-  seeds 2 to 4 failed in the simulator on the design before the change, and
-  ``top_both_links_stall`` and ``_lose_sync`` with their seeds 2 to 4 and
-  the other top-level stall, failover, rebind and latency tests were run in
-  the simulator only, where they passed except the four
-  ``top_failover_pio_latency_stall`` tests listed under *Failing tests*.
-* ``top_both_links_stall`` is marked ``vxfail``. With Verilator's stimulus
-  slice 0 reaches op 12 early, and the peers start to lose packets when
-  only two writes to peer 0 (cycles 1,135 and 1,168) and the sync packet to
-  peer 1 (cycle 1,163) have started. The ``READ_REQ`` of op 15 was then
-  held behind a write to peer 1 that waited for the sync ACK, until both
-  destinations went down, and the test failed when the read was answered
-  (``SLVERR`` at cycle 5,492). This is the case that
-  ``top_both_links_stall_lose_sync`` reaches in the simulator, which the
-  early report of PIO writes fixed there. The test has not been run in
-  Verilator since, so the mark stays. It passes in the simulator, and
-  ``top_both_links_stall_seed2`` to ``_seed4`` pass in both.
+  unit test passed in both simulators, and ``fabric_tx_read_past_held`` and
+  its seeds 2 to 4 failed in the simulator on the design before the change.
+  ``top_both_links_stall`` and ``_lose_sync`` with their seeds 2 to 4
+  passed in both, in Verilator from a build without C++ optimization
+  (``--quick-build``). Seed 1 of ``top_both_links_stall`` had failed in
+  Verilator before the change, with its ``READ_REQ`` held behind a write to
+  peer 1 that waited for the sync ACK. The other top-level stall, failover,
+  rebind and latency tests were run in the simulator only, where they
+  passed except the four ``top_failover_pio_latency_stall`` tests listed
+  under *Failing tests*.
 * ``top_rsp_rebind_port`` and its seeds 2 to 4 have not been run in
   Verilator on the design that moves unscheduled responses with a rebind,
   because its Verilator build did not finish on the shared machine. Before
