@@ -840,7 +840,7 @@ Verification
   case that the other did not.
 * For the early report of PIO writes and interrupts, every ``fabric_tx_*``
   unit test passed in both simulators, and ``fabric_tx_read_past_held`` and
-  its seeds 2 to 4 failed in the simulator on the design before the change.
+  its seeds 2 to 4 failed in both on the design before the change.
   ``top_both_links_stall`` and ``_lose_sync`` with their seeds 2 to 4
   passed in both, in Verilator from a build without C++ optimization
   (``--quick-build``). Seed 1 of ``top_both_links_stall`` had failed in
