@@ -279,6 +279,17 @@ Failing tests
        table while its link holds ``tready`` low, or a voter that presents
        the requests of each port apart, would remove it. The four seeds
        have not been run in Verilator
+   * - ``top_read_deep_lossy_seed3`` (in Verilator)
+     - Peer 20 gave up on the hub after 7 sends of one of its 160 packets
+       (cycle 54,905, after every read had been answered at 51,356), so the
+       test failed with ``peer 0 gave up on the hub``. 159 of its packets
+       were acknowledged. The hub counted ``EVT_DUPLICATE=17``,
+       ``EVT_OUT_OF_WINDOW=79`` and ``EVT_NO_RESOURCE=2``. The test passed in
+       Verilator on the design before this release's transmitter changes,
+       and it passes in the simulator. Whether the hub failed to acknowledge
+       a copy it had to acknowledge, or the test's rule for giving up counts
+       a drop that its own losses caused (see *Verification*), has not been
+       traced. The seed is one of those that ``make soak`` runs
    * - ``top_random_noreads_seed4`` (in Verilator)
      - A regression of this release, seen in the Verilator part of the last
        ``.ci/run``. It passes in the simulator (``make test-sim-long``). In
@@ -1181,17 +1192,26 @@ Verification
   rebind and latency tests were run in the simulator only, where they
   passed except the four ``top_failover_pio_latency_stall`` tests listed
   under *Failing tests*.
-* ``top_rsp_rebind_port`` and its seeds 2 to 4 have not been run in
-  Verilator on the design that moves unscheduled responses with a rebind,
-  because its Verilator build did not finish on the shared machine. Before
-  that change the test failed there: a ``READ_RSP`` to peer 0 that waited
+* ``top_rsp_rebind_port`` and its seeds 2 to 4 passed in Verilator, in an
+  optimized build of the design after the rebind, relay-order, ACK-timer,
+  checked-output and comparator changes were merged and before the early
+  report of PIO writes (``python3 dv/run_tests.py --verilator``). Before the
+  rebind change the test failed there: a ``READ_RSP`` to peer 0 that waited
   in the old port's response register when the rebind was taken had its
   slot read begun after it and started on the old port 26 cycles later.
   The transmitter test ``fabric_tx_read_rebind_live``, which builds that
   case with a response in the response register and one whose slot read
   has begun, fails on the earlier design and passes in both simulators at
-  four seeds. ``top_rsp_rebind_port`` passes in the simulator at seeds 1
-  to 4.
+  four seeds.
+* In that same build, 194 top-level tests of ``dv/tests.list`` (all but the
+  soak tests and those expected to fail) were run in Verilator. 190 passed.
+  ``top_voter_fault_read_select`` and ``_op_number`` failed because the new
+  check of the decided op in the join logic fired its own assertion on the
+  injected fault. The test now keeps the assertions of the checks on the
+  voter's outputs off, as it does the voter's own, and both pass in the
+  simulator. ``top_read_deep_lossy_seed3`` failed (see *Failing tests*).
+  ``top_both_links_stall`` failed as it did before the early report of PIO
+  writes, which was merged after this run.
 * Nothing keeps a test task from giving its forked load loops a run flag
   of its own, whose clearing the loops never see in Verilator (test plan,
   section *Differences between the simulators*). ``top_read_open_writes``
