@@ -20,6 +20,7 @@ AND4x{1,2}_ASAP7_75t_R input(A,B,C,D) output(Y) Y=AND4(A,B,C,D) ;
 AND5x{1,2}_ASAP7_75t_R input(A,B,C,D,E) output(Y) P=AND4(A,B,C,D) Y=AND2(P,E) ;
 NAND2x{1,1p5,2}_ASAP7_75t_R input(A,B) output(Y) Y=NAND2(A,B) ;
 NAND2xp{33,5,67}_ASAP7_75t_R input(A,B) output(Y) Y=NAND2(A,B) ;
+NAND3x{1,2}_ASAP7_75t_R input(A,B,C) output(Y) Y=NAND3(A,B,C) ;
 NAND3xp33_ASAP7_75t_R input(A,B,C) output(Y) Y=NAND3(A,B,C) ;
 NAND4xp{25,75}_ASAP7_75t_R input(A,B,C,D) output(Y) Y=NAND4(A,B,C,D) ;
 NAND5xp2_ASAP7_75t_R input(A,B,C,D,E) output(Y) P=AND4(A,B,C,D) Y=NAND2(P,E) ;
