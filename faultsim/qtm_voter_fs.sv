@@ -87,6 +87,9 @@ module qtm_voter_fs
   logic [1:0] decided_rail;
   logic voteout_agree;
   logic [1:0] voteout_rail;
+  logic tx_valid_b;
+  logic tx_parity;
+  logic [1:0] tx_rail;
 
   qtm_pio_op_if slice_op[NumSlices] ();
   qtm_tx_req_if tx_req ();
@@ -131,7 +134,6 @@ module qtm_voter_fs
   assign member.joining       = member_joining_i;
   assign member.probation     = member_probation_i;
 
-  assign tx_valid_o           = tx_req.valid;
   assign tx_req_o             = tx_req.req;
   assign tx_pio_o             = tx_req.pio;
   assign tx_port_o            = tx_req.port;
@@ -176,6 +178,8 @@ module qtm_voter_fs
       .slice1_op   (slice_op[1]),
       .slice2_op   (slice_op[2]),
       .tx_req      (tx_req),
+      .tx_valid_b_o(tx_valid_b),
+      .tx_parity_o (tx_parity),
       .local_reg   (local_reg),
       .rdval_op    (rdval_op),
       .fabric_rsp  (rsp[0]),
@@ -221,15 +225,31 @@ module qtm_voter_fs
       .rail_o   (voteout_rail)
   );
 
+  // Check the packet request as the destination table does
+  qtm_code_check #(
+      .Width($bits(tx_req_t))
+  ) u_tx_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase),
+      .phase_n_i(phase_n),
+      .valid_i  (tx_req.valid),
+      .valid_b_i(tx_valid_b),
+      .data_i   (tx_req.req),
+      .parity_i (tx_parity),
+      .valid_o  (tx_valid_o),
+      .rail_o   (tx_rail)
+  );
+
   // Reduce the voter's own checks and those of its outputs
   qtm_selfcheck #(
       .NumFatal(1),
-      .NumRails(VoterRails + 2)
+      .NumRails(VoterRails + 3)
   ) u_selfcheck (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .fatal_i   (check.fatal),
-      .rails_i   ({voteout_rail, decided_rail, check.rails}),
+      .rails_i   ({tx_rail, voteout_rail, decided_rail, check.rails}),
       .halt_req_i(1'b0),
       .freeze_o  (freeze_o),
       .halt_o    (halt_o),

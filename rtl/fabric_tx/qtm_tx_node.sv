@@ -9,6 +9,11 @@ module qtm_tx_node
     input cfg_t cfg_i,
     input logic halt_i,
     qtm_tx_req_if.dst pio_req,
+    input logic pio_valid_b_i,
+    input logic pio_parity_i,
+    input logic phase_i,
+    input logic phase_n_i,
+    output logic [1:0] pio_rail_o,
     qtm_tx_req_if.dst rsp_req,
     qtm_txq_if.src txq0,
     qtm_txq_if.src txq1,
@@ -61,6 +66,7 @@ module qtm_tx_node
   } done_rec_t;
 
   // Operation select
+  logic pio_valid;
   logic [NumPorts-1:0] flush_q;
   logic enabled;
   logic accept_req;
@@ -101,6 +107,22 @@ module qtm_tx_node
       (!rsp_req.req.has_slot || (!rsp_inflight_q && rsp_room_i[rsp_req.port]));
   assign enabled = rst_ni && cfg_i.enable;
 
+  // Check the voter's request before it is written, and drop it on a bad code
+  qtm_code_check #(
+      .Width($bits(tx_req_t))
+  ) u_pio_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase_i),
+      .phase_n_i(phase_n_i),
+      .valid_i  (pio_req.valid),
+      .valid_b_i(pio_valid_b_i),
+      .data_i   (pio_req.req),
+      .parity_i (pio_parity_i),
+      .valid_o  (pio_valid),
+      .rail_o   (pio_rail_o)
+  );
+
   // Take a request while the hold queue has room for it and for the one being decided
   assign b_new_req = b_valid_q && b_op_q.is_req && !b_op_q.replay;
   assign accept_req = enabled && !halt_i &&
@@ -119,7 +141,7 @@ module qtm_tx_node
     sw_upd.ready = 1'b0;
     a_valid = 1'b0;
     a_op = '0;
-    if (accept_req && pio_req.valid) begin
+    if (accept_req && pio_valid) begin
       pio_req.ready = 1'b1;
       a_valid = 1'b1;
       a_op.is_req = 1'b1;

@@ -22,6 +22,8 @@ module qtm_pio_voter
     qtm_pio_op_if.dst slice1_op,
     qtm_pio_op_if.dst slice2_op,
     qtm_tx_req_if.src tx_req,
+    output logic tx_valid_b_o,
+    output logic tx_parity_o,
     qtm_local_if.mgr local_reg,
     qtm_inb_op_if.src rdval_op,
     qtm_rdrsp_if.dst fabric_rsp,
@@ -617,6 +619,11 @@ module qtm_pio_voter
   // head number, and the second core's flag, for the join logic to check
   assign decided_b_o = decision_b.execute;
   assign decided_parity_o = head_parity ^ head_fold_b;
+
+  // Send the second core's request valid and parity for the destination
+  // table to check
+  assign tx_valid_b_o = tx_req_b.valid;
+  assign tx_parity_o = ^tx_req_b.req;
 
   // Toggle a bit with every decided op, so that a buffer that shows the
   // wrong entry differs from the second copy of its control

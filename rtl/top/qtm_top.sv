@@ -217,7 +217,7 @@ module qtm_top
 
   localparam int unsigned NumEvents = 17;
   localparam int unsigned NumFatal = 17;
-  localparam int unsigned NumRails = VoterRails + 4 + ReadCmpRails;
+  localparam int unsigned NumRails = VoterRails + 5 + ReadCmpRails;
 
   // Configuration and hub state
   cfg_t cfg;
@@ -275,6 +275,9 @@ module qtm_top
 
   // Outbound path
   qtm_tx_req_if pio_req ();
+  logic pio_req_valid_b;
+  logic pio_req_parity;
+  logic [1:0] node_pio_rail;
   qtm_tx_req_if rsp_req ();
   qtm_txq_if txq0 ();
   qtm_txq_if txq1 ();
@@ -739,6 +742,8 @@ module qtm_top
       .slice1_op(slice1_op),
       .slice2_op(slice2_op),
       .tx_req(pio_req),
+      .tx_valid_b_o(pio_req_valid_b),
+      .tx_parity_o(pio_req_parity),
       .local_reg(local_regs),
       .rdval_op(rdval_op),
       .fabric_rsp(fabric_rsp),
@@ -779,6 +784,11 @@ module qtm_top
       .cfg_i(cfg),
       .halt_i(halt),
       .pio_req(pio_req),
+      .pio_valid_b_i(pio_req_valid_b),
+      .pio_parity_i(pio_req_parity),
+      .phase_i(voter_phase),
+      .phase_n_i(voter_phase_n),
+      .pio_rail_o(node_pio_rail),
       .rsp_req(rsp_req),
       .txq0(txq0),
       .txq1(txq1),
@@ -1063,6 +1073,7 @@ module qtm_top
 
   // Gather two-rail pairs of the duplicated logic
   assign rails = {
+    node_pio_rail,
     member_voter_rail,
     join_rail,
     check_cmp.rails,

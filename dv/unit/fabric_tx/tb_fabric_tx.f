@@ -3,6 +3,8 @@
 -f rtl/common/macro_models.f
 -f rtl/fabric_tx/fabric_tx.f
 rtl/common/qtm_known_checker.sv
+rtl/common/qtm_code_check_checker.sv
+rtl/common/qtm_code_check_bind.sv
 -f rtl/fabric_tx/fabric_tx_sva.f
 dv/unit/fabric_tx/tb_fabric_tx.sv
 +incdir+dv/unit/fabric_tx

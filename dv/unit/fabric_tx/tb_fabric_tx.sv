@@ -61,12 +61,32 @@ module tb_fabric_tx;
   logic [1:0] rsp_room;
   logic [NumNodes-1:0] bound;
 
+  // Code of the packet request, as the voter sends it
+  logic pio_bad_parity;
+  logic pio_drop_valid_b;
+  logic pio_valid_b;
+  logic pio_parity;
+  logic pio_phase;
+  logic [1:0] pio_rail;
+
+  assign pio_valid_b = pio_req.valid && !pio_drop_valid_b;
+  assign pio_parity  = (^pio_req.req) ^ pio_bad_parity;
+
+  always @(posedge clk) begin
+    pio_phase <= rst_n ? !pio_phase : 1'b0;
+  end
+
   qtm_tx_node u_node (
       .clk_i(clk),
       .rst_ni(rst_n),
       .cfg_i(cfg),
       .halt_i(halt),
       .pio_req(pio_req),
+      .pio_valid_b_i(pio_valid_b),
+      .pio_parity_i(pio_parity),
+      .phase_i(pio_phase),
+      .phase_n_i(!pio_phase),
+      .pio_rail_o(pio_rail),
       .rsp_req(rsp_req),
       .txq0(txq0),
       .txq1(txq1),
@@ -607,6 +627,9 @@ module tb_fabric_tx;
       end
       if (rsp_req.done_valid) done_count++;
       if (pio_req.valid && pio_req.ready) last_pio_fire = cycle;
+      if (!pio_bad_parity && !pio_drop_valid_b && (pio_rail == 2'b00 || pio_rail == 2'b11)) begin
+        fail_check("request check flagged a good code");
+      end
       for (int p = 0; p < 2; p++) begin
         if ((p == 0 ? (txq0.valid && txq0.ready) : (txq1.valid && txq1.ready))) begin
           last_txq_fire = cycle;
@@ -771,6 +794,8 @@ module tb_fabric_tx;
     pio_req.valid <= 1'b0;
     pio_req.pio <= 1'b0;
     pio_req.req <= '0;
+    pio_bad_parity <= 1'b0;
+    pio_drop_valid_b <= 1'b0;
     rsp_req.valid <= 1'b0;
     rsp_req.pio <= 1'b0;
     rsp_req.req <= '0;
@@ -1124,6 +1149,55 @@ module tb_fabric_tx;
   // While both new packet registers hold packets to one node, the older one is shown as not ready
   // and the younger one may pass, with only the queue checker's pass check on. The checker must
   // fire. The sequence order check is off, because the younger packet leaves first.
+  // Offer a request with a bad parity, then with its second valid low, and
+  // check that the destination table holds it with a non-code word on the
+  // check's pair in every cycle, and takes it once the code is good
+  task automatic inject_request_code(); /*verilator no_inline_task*/
+    op_t op;
+    $display("fault_request_code: a request with a bad code is held and flagged");
+    for (int kind = 0; kind < 2; kind++) begin
+      op.ptype = PKT_WRITE;
+      op.addr  = $urandom();
+      op.len   = 10'd8;
+      op.data  = {$urandom(), $urandom()};
+
+      // Present the request with a bad code
+      @(negedge clk);
+      pio_bad_parity <= (kind == 0);
+      pio_drop_valid_b <= (kind == 1);
+      pio_req.valid <= 1'b1;
+      pio_req.pio <= 1'b1;
+      pio_req.req <= '{
+          ptype: op.ptype,
+          dst: 8'(8'h30 + kind),
+          addr: op.addr,
+          len: op.len,
+          data: op.data,
+          has_slot: 1'b0,
+          slot: '0
+      };
+
+      // Check that it is held and flagged in every cycle
+      repeat (8) begin
+        @(negedge clk);
+        if (pio_req.ready) fail_check($sformatf("request with bad code %0d taken", kind));
+        if (pio_rail != 2'b00 && pio_rail != 2'b11) begin
+          fail_check($sformatf("bad code %0d not flagged on the check's pair", kind));
+        end
+      end
+
+      // Mend the code and check that the request is taken unchanged
+      pio_bad_parity <= 1'b0;
+      pio_drop_valid_b <= 1'b0;
+      @(posedge clk);
+      while (!pio_req.ready) @(posedge clk);
+      pio_req.valid <= 1'b0;
+      accepted_reqs++;
+      issued[int'(8'h30+kind)].push_back(op);
+    end
+    drain();
+  endtask
+
   task automatic inject_pass_same(); /*verilator no_inline_task*/
     $display("fault_pass_same: a younger packet passes an older one to its own node");
     $assertoff(0);
@@ -2021,6 +2095,10 @@ module tb_fabric_tx;
       "fault_stream": begin
         reset_hub(300, 0);
         inject_stream_change();
+      end
+      "fault_request_code": begin
+        reset_hub(300, 0);
+        inject_request_code();
       end
       "fault_pass_same": begin
         reset_hub(400, 0);

@@ -76,6 +76,14 @@ module tb_pio_voter;
   logic voteout_agree;
   logic [1:0] voteout_rail;
 
+  // Packet request with its code, as the destination table takes it
+  logic tx_valid_b;
+  logic tx_parity;
+  logic tx_taken;
+  logic tx_dropped;
+  logic tx_ready_q;
+  logic [1:0] tx_rail;
+
   qtm_pio_voter u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
@@ -92,6 +100,8 @@ module tb_pio_voter;
       .slice1_op (slice_if[1]),
       .slice2_op (slice_if[2]),
       .tx_req    (tx),
+      .tx_valid_b_o(tx_valid_b),
+      .tx_parity_o(tx_parity),
       .local_reg (local_if),
       .rdval_op  (rdval),
       .fabric_rsp(fabric_rsp),
@@ -134,6 +144,25 @@ module tb_pio_voter;
       .agree_o  (voteout_agree),
       .rail_o   (voteout_rail)
   );
+
+  // Check the packet request as the destination table does, which raises
+  // its ready only for a request that passes
+  qtm_code_check #(
+      .Width($bits(tx_req_t))
+  ) u_tx_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .phase_i  (voter_phase),
+      .phase_n_i(voter_phase_n),
+      .valid_i  (tx.valid),
+      .valid_b_i(tx_valid_b),
+      .data_i   (tx.req),
+      .parity_i (tx_parity),
+      .valid_o  (tx_taken),
+      .rail_o   (tx_rail)
+  );
+
+  assign tx.ready = tx_ready_q && tx_taken;
 
   initial begin
     clk = 1'b0;
@@ -223,9 +252,9 @@ module tb_pio_voter;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tx.ready <= 1'b0;
+      tx_ready_q <= 1'b0;
     end else begin
-      tx.ready <= tx_ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+      tx_ready_q <= tx_ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
     end
   end
 
@@ -444,12 +473,12 @@ module tb_pio_voter;
 
   qtm_selfcheck #(
       .NumFatal(1),
-      .NumRails(VoterRails + 2)
+      .NumRails(VoterRails + 3)
   ) u_selfcheck (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .fatal_i   (check.fatal),
-      .rails_i   ({voteout_rail, decided_rail, check.rails}),
+      .rails_i   ({tx_rail, voteout_rail, decided_rail, check.rails}),
       .halt_req_i(1'b0),
       .freeze_o  (freeze),
       .halt_o    (selfcheck_halt),
@@ -468,6 +497,7 @@ module tb_pio_voter;
       fatal_seen   <= 1'b0;
       decided_dropped <= 1'b0;
       voteout_dropped <= 1'b0;
+      tx_dropped <= 1'b0;
     end else begin
       for (int r = 0; r < VoterRails; r++) begin
         if (check.rails[r] == 2'b00 || check.rails[r] == 2'b11) begin
@@ -485,6 +515,13 @@ module tb_pio_voter;
       if ((voteout_rail == 2'b00 || voteout_rail == 2'b11) && !fault_expected &&
           !fatal_expected) begin
         fail("vote-out check flagged without a fault");
+      end
+      if ((tx_rail == 2'b00 || tx_rail == 2'b11) && !fault_expected && !fatal_expected) begin
+        fail("packet request check flagged without a fault");
+      end
+      if (tx.valid && !tx_taken) begin
+        tx_dropped <= 1'b1;
+        if (!fault_expected && !fatal_expected) fail("packet request dropped without a fault");
       end
       if (!voteout_agree) begin
         voteout_dropped <= 1'b1;
@@ -1322,9 +1359,11 @@ module tb_pio_voter;
     if ((fault_expected || fatal_expected) && !code_fault_case) begin
       force u_decided_check.u_code_check_checker.check_enable = 1'b0;
       force u_voteout_check.u_copy_check_checker.check_enable = 1'b0;
+      force u_tx_check.u_code_check_checker.check_enable = 1'b0;
     end else begin
       release u_decided_check.u_code_check_checker.check_enable;
       release u_voteout_check.u_copy_check_checker.check_enable;
+      release u_tx_check.u_code_check_checker.check_enable;
     end
   end
 
@@ -1430,6 +1469,92 @@ module tb_pio_voter;
       fail({name, ": the check passed a vote-out that differs from its copy"});
     end else if (freeze_at < 0 || freeze_at - forced_at > 3) begin
       fail({name, ": no freeze within three cycles of the difference"});
+    end
+  endtask
+
+  // Flip one bit of a packet request, its parity or its second valid on the
+  // way to the destination table, and check that the request is never taken
+  // and the hub frozen within three cycles
+  typedef enum int {
+    RequestData,
+    RequestParity,
+    RequestValid
+  } request_fault_e;
+
+  task automatic request_fault(input request_fault_e kind);
+    pio_op_t ops[CodeFaultOps];
+    tx_req_t wrong_req;
+    longint forced_at;
+    longint freeze_at;
+    string name;
+
+    case (kind)
+      RequestData: name = "request_data";
+      RequestParity: name = "request_parity";
+      default: name = "request_valid";
+    endcase
+    code_fault_case = 1'b1;
+    start_case({"fault_", name}, 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    for (int i = 0; i < CodeFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h7c00 + 32'(8 * i), {8{8'(i + 48)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + 4 * i);
+    end
+
+    // Inject at a negative edge, while the second request is offered
+    forced_at = -1;
+    freeze_at = -1;
+    wrong_req = '0;
+    for (int i = 0; i < 40 * CodeFaultOps; i++) begin
+      @(negedge clk);
+      if (forced_at < 0 && tx.valid && tx_log.size() >= 1) begin
+        case (kind)
+          RequestData: begin
+            // The voter's own hold assertion sees the line change as well
+            force u_dut.u_checker.check_enable = 1'b0;
+            wrong_req = tx.req;
+            wrong_req.data[0] = !wrong_req.data[0];
+            force tx.req = wrong_req;
+          end
+          RequestParity: begin
+            code_fault_bit = !tx_parity;
+            force tx_parity = code_fault_bit;
+          end
+          default: force tx_valid_b = 1'b0;
+        endcase
+        forced_at = cycle;
+      end else begin
+        release tx.req;
+        release tx_parity;
+        release tx_valid_b;
+      end
+      @(posedge clk);
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release tx.req;
+    release tx_parity;
+    release tx_valid_b;
+    release u_dut.u_checker.check_enable;
+
+    // Report and judge
+    $display("  %s: forced at %0d, freeze at +%0d, dropped %0d, %0d requests", name, forced_at,
+             freeze_at - forced_at, tx_dropped, tx_log.size());
+    if (forced_at < 0) begin
+      fail({name, ": the fault was not injected"});
+    end else if (!tx_dropped) begin
+      fail({name, ": the check passed a request with a bad code"});
+    end else if (freeze_at < 0 || freeze_at - forced_at > 3) begin
+      fail({name, ": no freeze within three cycles of the bad code"});
+    end
+    foreach (tx_log[i]) begin
+      if (tx_log[i].at == forced_at) begin
+        fail($sformatf("%s: request %0d was taken in the cycle of the bad code", name, i));
+      end
+      if (kind == RequestData && tx_log[i].req == wrong_req) begin
+        fail($sformatf("%s: the wrong request %0d was taken", name, i));
+      end
     end
   endtask
 
@@ -1608,6 +1733,18 @@ module tb_pio_voter;
     if ($test$plusargs("fault=decided_code")) begin
       code_fault(1'b0);
       code_fault(1'b1);
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A bad code on the packet request at the destination table
+    if ($test$plusargs("fault=request_code")) begin
+      request_fault(RequestData);
+      request_fault(RequestParity);
+      request_fault(RequestValid);
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");
