@@ -1003,6 +1003,29 @@ issues*. The model runs are those reported in *Protocol models*.
        timed (``make synth`` was not run for this change). It is listed in
        the known issues.
      - ``make faultsim`` (synthesis step, an estimate before layout)
+   * - 96
+     - The voter compares its two execution copies' packet requests as they
+       are read back from its own ports. A fault on the branch of a request
+       line that leads to the destination table is past that comparison, and
+       the table wrote the wrong request.
+     - critical
+     - The voter sends the second copy's valid and the parity of the second
+       copy's request beside the request, and the destination table checks
+       them with ``qtm_code_check`` before its accept logic. A bad code
+       holds the request's ready low and raises the table's two-rail pair
+       to the self-check in the same cycle. The fault simulation boundary
+       holds the same check. The check in the transmitter before the first
+       beat is not built.
+     - ``pio_voter_fault_request_code``, ``fabric_tx_fault_request_code``
+       (mutants M96a, M96b and M96c)
+   * - 97
+     - The request check puts a parity tree over the whole request between
+       the voter's request register and the destination table's ready, which
+       goes back into the voter's execution stage.
+     - major
+     - Not fixed. The path has not been timed (``make synth`` was not run
+       for this change). It is listed in the known issues.
+     - ``make synth`` (not run for this change)
    * - 98
      - The hub misses the standard-cell area target, and each outstanding
        entry of a transmitter held a 20-bit timestamp of its last beat with a

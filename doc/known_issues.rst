@@ -575,6 +575,13 @@ smaller or larger samples, as said below:
      - 377
      - 91
      - 95.1% of 16,474 (±0.3%)
+   * - three checked outputs
+     - 307
+     - 1,641
+     - 55
+     - 44
+     - 12
+     - 94.6% of 2,059 (±1.0%)
 
 "Untested" counts faults that the stimulus never drove to their faulty
 value, and both it and "no output" count as escaped. The target of 99% is
@@ -588,6 +595,16 @@ sample of 16,383 faults of the same netlist and record, run as
 ``run_faultsim.py --limit 16383 --batch 16383`` after that ``make faultsim``
 run. The run of every collapsed fault has not been made.
 
+The row "three checked outputs" adds the check of the packet request in the
+destination table, with the same check in the fault simulation boundary. It
+is a sample of 2,059 faults (``make faultsim FAULTSIM_ARGS="--limit 2047"
+FAULTSIM_JOBS=2``) of a netlist with other faults than the row "two checked
+outputs", and its figure is lower by about one sampling error, so the run
+shows no gain. Every group of outputs in the table below lost more faults in
+this sample, including the requests (17 instead of 9). One of them is a
+fault on the request port line ``tx_req_o[61]``, which lies past the check
+as the lines of the decided op do. The others have not been traced.
+
 The row "redesign, every part in the RTL" has the second op stage control
 with its toggle bit, the second timers, the second control of the buffer of
 decided ops and the phase pairs of the voter's two-rail trees. The row "two
@@ -600,12 +617,12 @@ self-checks* are not built:
   probation masks on two-rail pairs from membership, parity on the
   configuration fields, and two ready lines from each consumer of the
   execution stage)
-* the checked outputs other than the decided op and the vote-out, that is
-  the packet request (destination table and transmitter), the register
-  access and the event (register block), the read value (replicator and
-  slice port) and the op ready of each slice (slice port). The voter sends
-  no code with them yet, and the fault simulation boundary holds no check
-  for them
+* the checked outputs other than the decided op, the vote-out and the
+  packet request at the destination table, that is the packet request at
+  the transmitter, the register access and the event (register block), the
+  read value (replicator and slice port) and the op ready of each slice
+  (slice port). The voter sends no code with them yet, and the fault
+  simulation boundary holds no check for them
 * the stored phase bit beside every stored parity, so that the parity
   checks are exercised, and the second tree of parities that arrive
   without a phase.
@@ -616,6 +633,14 @@ estimated the clock of the fault simulation boundary missed by 2 ps on the
 path from ``member_live_i`` to the checked decided flag, where the unchecked
 boundary had 22 ps to spare. The same path into the join commit of the hub
 has not been timed, because ``make synth`` was not run for this change.
+
+The check of the packet request in the destination table puts a parity tree
+over the whole request between the voter's request register and the table's
+ready, which goes back into the voter's execution stage. In the fault
+simulation boundary the ready is an input port, so the loop is not timed
+there, and ``make synth`` was not run for this change. Synthesis in that run
+estimated the clock of the boundary missed by 41 ps, with the latest path
+still from ``member_live_i`` to the checked decided flag.
 
 Each escaped fault of the 2,047-fault run with two checked outputs is charged
 to every group of outputs that it changed without a freeze within the margin,

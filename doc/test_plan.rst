@@ -1702,6 +1702,12 @@ the run must also exit 1. The fault-injection tests are:
      - ``qtm_tx_queue_checker``
      - while both new packet registers hold writes to one node, the older
        one is shown as not ready and may be passed
+   * - ``fabric_tx_fault_request_code``
+     - ``qtm_code_check_checker``
+     - a PIO request is offered with a bad parity, then with its second
+       valid low. The destination table must hold it with a non-code word
+       on the check's pair in each of 8 cycles, and take it unchanged once
+       the code is good
    * - ``buf_fault_moved_request``
      - ``qtm_buf_checker``
      - three writes meet in one bank, and one that waits is moved to another
@@ -1739,6 +1745,13 @@ the run must also exit 1. The fault-injection tests are:
      - in simplex, slice 0's input stage keeps its old op while it loads the
        next one, and all ops share one parity. The toggle of the second
        stage must freeze the hub within three cycles of the decision
+   * - ``pio_voter_fault_request_code``
+     - ``qtm_code_check_checker``
+     - one data bit of a request, its parity and its second valid are each
+       inverted for a cycle on the way to the testbench's copy of the
+       destination table's check. The request must not be taken in that
+       cycle, the wrong request never, and the hub must freeze within three
+       cycles
 
 No test switches assertions off by scope, because Verilator takes a
 scoped ``$assertoff`` as one without scope. A checker that a test must
