@@ -105,6 +105,7 @@ task automatic test_voter_fault(string path); /*verilator no_inline_task*/
   force dut.u_pio_voter.u_checker.check_enable = 1'b0;
   force dut.u_pio_join.u_decided_check.u_code_check_checker.check_enable = 1'b0;
   force dut.u_membership.u_voter_check.u_copy_check_checker.check_enable = 1'b0;
+  force dut.u_tx_node.u_pio_check.u_code_check_checker.check_enable = 1'b0;
   fork
     env.run_slices();
     voter_inject(path);
