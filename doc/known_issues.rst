@@ -24,31 +24,36 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - missed: 0.0539 mm² (53,876 µm², 414,117 cells, 85,231 of them
-       registers) by ``make synth`` on the design as committed, with SRAM
-       macros at 28,312 of 28,672 bytes. The layout estimate of that run
-       meets the clock by 43 ps, and its worst path with ideal clocks and
-       before repair is -544 ps (see *Clock* below). The run before the read
-       comparator's second flush flag gave 54,463 µm² with the clock met by
-       33 ps. The run before this release's changes gave 51,725
-       µm². The voter's second execution stage, op stage control, timers and
-       decided-op control added about 900 µm² (``u_pio_voter`` from 3,578 to
-       4,476 µm²), and the destination table's hold queue of 16 places about
-       1,000 µm² (``u_tx_node`` from 756 to 1,767 µm²). Two rounds of storage
-       reduction had brought the design without the ordered resend rounds to
-       49,187 µm² (the best figure). *Area by unit* below shows where the
-       area lies and which units would have to change. Note also that
-       synthesis inside ``make pnr`` avoids the platform's don't-use cells,
-       which ``make synth`` does not, and gave 60,943 µm² for the hub before
-       placement, before this release's changes
+     - missed: 0.0540 mm² (53,954 µm², 415,629 cells, 85,186 of them
+       registers) by ``make synth`` on commit ``94070e5``, with the voter's
+       checked inputs and its first two checked outputs in, and SRAM macros
+       at 28,312 of 28,672 bytes. The layout estimate of that run meets the
+       clock by 2 ps, and its worst path with ideal clocks and before repair
+       is -544 ps. The later merges (the transmitter's one-hot ACK entry and
+       flat allocation pick, the early report of PIO writes, and the check of
+       the voter's request in the destination table) have not been
+       synthesized together. ``make synth`` with the first of them alone, on
+       the design before the other two, gave 53,876 µm² with the clock met
+       by 43 ps (see *Clock* below). The transmitters' ACK timers in shared
+       ticks saved about 330 µm² a transmitter (``make synth-unit``). The run
+       before this release's changes gave 54,463 µm², and the one before
+       that 51,725 µm². Two rounds of storage reduction had brought the
+       design without the ordered resend rounds to 49,187 µm² (the best
+       figure). *Area by unit* below shows where the area lies and which
+       units would have to change. Note also that synthesis inside ``make
+       pnr`` avoids the platform's don't-use cells, which ``make synth``
+       does not, and gave 60,943 µm² for the hub before placement, before
+       this release's changes
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
-     - missed: 95.6% masked or flagged (±0.9% at 95% confidence) in an
-       evenly spaced sample of 2,047 of the 269,017 collapsed faults, by
-       ``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``, with
-       two of the voter's outputs checked at their consumers (95.2% on the
-       same size of sample before them). The run of every collapsed fault has
-       not been made. See *Voter and self-check*
+     - missed: 94.6% masked or flagged (±1.0% at 95% confidence) in an
+       evenly spaced sample of 2,059 collapsed faults, by ``make faultsim
+       FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``, with three of the
+       voter's outputs checked at their consumers, and 94.0% (±1.0%) in a
+       sample of the same size with the first checked inputs, each on the
+       design without the other. The design with both, as committed, has not
+       been sampled, and the run of every collapsed fault has not been made.
+       See *Voter and self-check*
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
      - partly run. The hub is laid out unit by unit. ``make pnr`` took

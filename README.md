@@ -103,7 +103,7 @@ run outside CI.
 | `make test-sim-long` | the simulator's run of the tests of `dv/sim_long.list` (every top-level test but a short set of twelve), which `make test` runs in Verilator only (outside CI) |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each against its test (`dv/mutants/run_mutants.py ID...` runs chosen rows) |
-| `make model` | the rumur models of the link protocol, the resend rounds and the acceptance pipeline, with variants that must fail |
+| `make model` | the rumur models of the link protocol, the resend rounds and the acceptance pipeline, with variants that must fail (outside CI) |
 | `make formal` | the SymbiYosys proofs of `doc/formal.rst` and their planted faults |
 | `make verilator` | every test of `dv/tests.list` in Verilator without coverage (outside CI) |
 | `make soak` | the seeds of `dv/soak.list` (the 20,000-op seeds, the longest of the other random seeds and the nine longest seeds of other tests) in both simulators, with a limit of 3,600 s a test (outside CI) |
@@ -277,9 +277,9 @@ make gate-unit PNR_TOP=qtm_access_table GATE_UNIT_TEST=access_table
 | PIO write to first flit, idle port | at most 12 cycles | 12 cycles, worst and mean of 40 packets | `make test` (`top_pio_latency`) |
 | read throughput, 512-byte reads, both ports busy, 200-cycle slice memory | at least 14.4 `READ_RSP` payload bytes per cycle per port (90% of 7.2 GB/s) | 15.06 on each port with 12 reads per requester, and 15.06 with 16 per requester (32 open) | `make test` (`top_read_throughput`, `top_read_throughput_deep`) |
 | remote reads open at once | 32 | 32 open with 16 per requester, none refused | `make test` (`top_read_throughput_deep`, `top_read_slots_full`) |
-| standard-cell area | at most 0.05 mm² | 0.0545 mm² (54,463 µm², 418,296 cells), missed; by unit in `doc/known_issues.rst` | `make synth` |
+| standard-cell area | at most 0.05 mm² | 0.0540 mm² (53,954 µm², 415,629 cells), missed, on commit `94070e5` with the voter's checked inputs and two checked outputs in; by unit in `doc/known_issues.rst` | `make synth` |
 | SRAM macros | at most 28 KB (28,672 bytes) | 28,312 bytes in 35 macros (16,276 µm²) | `make synth` |
-| clock | 450 MHz (2,222 ps) at the slow corner | met with 33 ps to spare by the layout estimate of synthesis, in the same flat run (-623 ps at worst with ideal clocks, before repair) | `make synth` |
+| clock | 450 MHz (2,222 ps) at the slow corner | met with 2 ps to spare by the layout estimate of synthesis, in the same flat run (-544 ps at worst with ideal clocks, before repair) | `make synth` |
 | setup after layout, slow and fast corner | no negative slack at 2,222 ps | met in the three units laid out: +325.5 ps and +700.6 ps (`qtm_read_cmp_desc`), +56.6 ps and +569.9 ps (`qtm_fabric_tx`), +87.8 ps and +562.0 ps (`qtm_pio_voter`); the hub went through placement only, -13.9 ps at the slow corner before the clock tree | `make pnr PNR_CORES=2` |
 | hold after layout, slow and fast corner | no negative slack | met in the same units: +55.9 ps and +21.0 ps (`qtm_read_cmp_desc`), +30.3 ps and +10.2 ps (`qtm_fabric_tx`), +54.3 ps and +13.2 ps (`qtm_pio_voter`) | `make pnr PNR_CORES=2` |
 | DRC violations after routing | none | 0 in all three units, and 0 in `qtm_read_cmp_desc` and `qtm_access_table` on the design as committed | `make pnr PNR_CORES=2`, `make pnr-all PNR_CORES=2` |
@@ -288,15 +288,19 @@ make gate-unit PNR_TOP=qtm_access_table GATE_UNIT_TEST=access_table
 | routed unit netlist in its unit test | passes from unknown values | `access_table` passed on the routed `qtm_access_table` (7,272 lookups) | `make gate-unit PNR_TOP=qtm_access_table` |
 | synthesized hub netlist in a top-level test | passes from unknown values | `top_pio_out` passed (3,402 cycles) | `make gate` |
 | control outputs after reset from unknown values | every control output known | all known from the second reset cycle on, and 23,078 register bits with a reset known after reset (297 payload bits left out with reasons) | `make gate-reset` |
-| stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | 95.6% (±0.9%) of an evenly spaced sample of 2,047 of the 269,017 collapsed faults, missed; the run of every fault has not been made | `make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2` |
+| stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | missed: 94.6% (±1.0%) of an evenly spaced sample of 2,059 collapsed faults with three of the voter's outputs checked, and 94.0% (±1.0%) with the first checked inputs, each measured without the other; the design with both and the run of every fault have not been measured | `make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2` |
 | line and branch coverage | at least 90% of lines and branches in every RTL folder | met: every RTL folder at 92.6% of lines and 96.4% of branches or more (98.6% and 98.9% over the whole design), over the 314 tests that passed in the Verilator part of the last `make test` | `make coverage` |
 | functional cover points | every cover point of the test plan | met: 76 of 76 hit in the same run | `make coverage` |
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
-(`build/syn/paths.txt`) shows -623 ps at worst, from a flush register of a
-comparator fetch with a fanout of 56 to the comparator's state parity. The
-area and clock figures are from `make synth` on the design as committed.
+(`build/syn/paths.txt`) shows -544 ps at worst. The area and clock figures
+are from `make synth` on commit `94070e5`. The merges after it (the
+transmitter's one-hot ACK entry and flat allocation pick, the early report of
+PIO writes and the check of the voter's request in the destination table)
+have not been synthesized together. `make synth` on the first of them alone
+gave 53,876 µm², the layout estimate met by 43 ps and -544 ps with ideal
+clocks (`doc/known_issues.rst`, *Clock*).
 `doc/known_issues.rst` gives the area of each unit and the units that would
 have to change.
 
