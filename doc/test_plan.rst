@@ -817,8 +817,11 @@ allows them, and print the count.
      - 160 reads of 512 bytes per requester with 16 in flight each, while
        3% of the peers' packets are dropped and 3% duplicated, 3% of the
        hub's packets and of the peers' ACKs are lost, and every 300 to 900
-       cycles one ACK of the hub's is lost. Every read must be answered
-       exactly once, no peer may give up and no destination may go down
+       cycles the next ACK of the hub's to one peer is lost. A peer whose
+       oldest packet is already being resent is skipped, because the lone
+       ACK of each resend would otherwise be lost as well. Every read must
+       be answered exactly once, no peer may give up and no destination may
+       go down
    * - ``top_read_slots_full``
      - Every slice holds its R channel while each peer sends 16 reads of 512
        bytes. All 32 must be acknowledged. Six writes of 17 to 512 bytes from

@@ -105,10 +105,14 @@ task automatic test_read_deep_lossy(); /*verilator no_inline_task*/
       end
     join_none
   end
+  // Skip a peer whose oldest packet is already being resent. A lone packet gets one ACK per
+  // resend, so a loss armed this often would take every ACK of it and force a give-up.
   fork
     while (loading) begin
+      qtm_peer peer;
       repeat ($urandom_range(900, 300)) @(posedge clk_i);
-      env.fabric.peers[$urandom_range(NumPorts - 1)].drop_hub_acks = 1;
+      peer = env.fabric.peers[$urandom_range(NumPorts - 1)];
+      if (peer.outstanding.size() == 0 || peer.outstanding[0].tries < 2) peer.drop_hub_acks = 1;
     end
   join_none
   // Stop issuing if no read closes for 100,000 cycles, so that a hang is reported
