@@ -308,6 +308,23 @@ Failing tests
        marked as failing in Verilator because it has not been run there
        since the fix
 
+   * - ``top_read_deep_lossy_seed3`` (in Verilator)
+     - Peer 20 gave up on the hub at cycle 54,905 after seven sends of its
+       last ``READ_REQ`` (incarnation 128, sequence 159, tag 1f). The hub
+       was right. It accepted the first copy and started its ``ACK OK`` at
+       cycle 33,915, and it answered each of the six resends with
+       ``ACK OK`` again as a duplicate (cycles 36,930, 39,916, 42,964,
+       45,918, 48,919 and 51,920, the last five on port 1), as *Sequencing
+       and acknowledgment* requires. It also answered the read. The peer
+       lost all seven ACKs to the test's own loss of hub ACKs, which armed
+       the loss of the next ACK of a random peer every 300 to 900 cycles.
+       A packet outstanding alone gets one ACK per resend, every 3,000
+       cycles, so almost every one of them was lost. The test now skips a
+       peer whose oldest packet is already being resent, and it passes in
+       the simulator at all three seeds (``python3 dv/run_tests.py``). It
+       stays marked as failing in Verilator because it has not been run
+       there since the change
+
 Weaknesses
 ----------
 
