@@ -320,10 +320,10 @@ Failing tests
        the loss of the next ACK of a random peer every 300 to 900 cycles.
        A packet outstanding alone gets one ACK per resend, every 3,000
        cycles, so almost every one of them was lost. The test now skips a
-       peer whose oldest packet is already being resent. It passes in the
-       simulator at all three seeds (``python3 dv/run_tests.py``) and at
-       seed 3 in Verilator (``python3 dv/run_tests.py --verilator
-       --quick-build``), so it is no longer marked as failing
+       peer whose oldest packet is already being resent. It passes at all
+       three seeds in the simulator (``python3 dv/run_tests.py``) and in
+       Verilator (``python3 dv/run_tests.py --verilator --quick-build``), so
+       it is no longer marked as failing
 
 Weaknesses
 ----------
