@@ -284,17 +284,6 @@ Failing tests
        table while its link holds ``tready`` low, or a voter that presents
        the requests of each port apart, would remove it. The four seeds
        have not been run in Verilator
-   * - ``top_read_deep_lossy_seed3`` (in Verilator)
-     - Peer 20 gave up on the hub after 7 sends of one of its 160 packets
-       (cycle 54,905, after every read had been answered at 51,356), so the
-       test failed with ``peer 0 gave up on the hub``. 159 of its packets
-       were acknowledged. The hub counted ``EVT_DUPLICATE=17``,
-       ``EVT_OUT_OF_WINDOW=79`` and ``EVT_NO_RESOURCE=2``. The test passed in
-       Verilator on the design before this release's transmitter changes,
-       and it passes in the simulator. Whether the hub failed to acknowledge
-       a copy it had to acknowledge, or the test's rule for giving up counts
-       a drop that its own losses caused (see *Verification*), has not been
-       traced. The seed is one of those that ``make soak`` runs
    * - ``top_random_noreads_seed4`` (in Verilator)
      - A regression of this release, seen in the Verilator part of the last
        ``.ci/run``. It passes in the simulator (``make test-sim-long``). In
@@ -310,22 +299,6 @@ Failing tests
        marked as failing in Verilator because it has not been run there
        since the fix
 
-   * - ``top_read_deep_lossy_seed3`` (in Verilator)
-     - Peer 20 gave up on the hub at cycle 54,905 after seven sends of its
-       last ``READ_REQ`` (incarnation 128, sequence 159, tag 1f). The hub
-       was right. It accepted the first copy and started its ``ACK OK`` at
-       cycle 33,915, and it answered each of the six resends with
-       ``ACK OK`` again as a duplicate (cycles 36,930, 39,916, 42,964,
-       45,918, 48,919 and 51,920, the last five on port 1), as *Sequencing
-       and acknowledgment* requires. It also answered the read. The peer
-       lost all seven ACKs to the test's own loss of hub ACKs, which armed
-       the loss of the next ACK of a random peer every 300 to 900 cycles.
-       A packet outstanding alone gets one ACK per resend, every 3,000
-       cycles, so almost every one of them was lost. The test now skips a
-       peer whose oldest packet is already being resent. It passes at all
-       three seeds in the simulator (``python3 dv/run_tests.py``) and in
-       Verilator (``python3 dv/run_tests.py --verilator --quick-build``), so
-       it is no longer marked as failing
 
 Weaknesses
 ----------
@@ -1256,7 +1229,15 @@ Verification
   check of the decided op in the join logic fired its own assertion on the
   injected fault. The test now keeps the assertions of the checks on the
   voter's outputs off, as it does the voter's own, and both pass in the
-  simulator. ``top_read_deep_lossy_seed3`` failed (see *Failing tests*).
+  simulator. ``top_read_deep_lossy_seed3`` failed because the test lost
+  every ACK of one packet of peer 20. Its last ``READ_REQ`` (sequence 159)
+  was accepted and answered, and the hub answered each of its six resends
+  with ``ACK OK`` again as a duplicate, as *Sequencing and acknowledgment*
+  requires, but the test's loss of hub ACKs, armed on a random peer every
+  300 to 900 cycles, took all seven ACKs, which come 3,000 cycles apart.
+  The test now skips a peer whose oldest packet is already being resent,
+  and its three seeds pass in both simulators, in Verilator from a build
+  without C++ optimization.
   ``top_both_links_stall`` failed as it did before the early report of PIO
   writes, which was merged after this run.
 * Nothing keeps a test task from giving its forked load loops a run flag
