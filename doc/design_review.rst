@@ -47,7 +47,7 @@ Rows 94 and 95 were found while the first check modules of
 the voter's outputs were built, by reasoning about the fault list and from
 the synthesis report of ``make faultsim``.
 Rows 104 and 105 are timing faults that the ideal-clock report of ``make
-synth`` showed.
+synth`` showed. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
 built and the escaped faults of the leader FIFO were traced.
 
@@ -1196,6 +1196,17 @@ issues*. The model runs are those reported in *Protocol models*.
        flat pick, so only the late go signals stand between the compares and
        the result. The copy must match the index.
      - ``fabric_tx_full`` (row M104 loads the copy wrong)
+   * - 109
+     - In ``top_read_deep_lossy`` at seed 3 in Verilator, peer 20 gave up on
+       the hub after seven sends of its last ``READ_REQ``. The hub had
+       accepted it and answered each resend with ``ACK OK`` as a duplicate,
+       but the test's loss of hub ACKs, armed on a random peer every 300 to
+       900 cycles, took every ACK of that one packet, which came 3,000
+       cycles apart. A testbench fault.
+     - major
+     - The test no longer arms the loss on a peer whose oldest packet is
+       already being resent.
+     - ``top_read_deep_lossy`` and its seeds 2 and 3, in both simulators
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -284,21 +284,6 @@ Failing tests
        table while its link holds ``tready`` low, or a voter that presents
        the requests of each port apart, would remove it. The four seeds
        have not been run in Verilator
-   * - ``top_random_noreads_seed4`` (in Verilator)
-     - A regression of this release, seen in the Verilator part of the last
-       ``.ci/run``. It passes in the simulator (``make test-sim-long``). In
-       Verilator the hub sent a ``WRITE`` to node 20 with sequence 3834 (op
-       10213) at cycle 181,010, after 3829 and before 3830 to 3833, just
-       after node 20 failed over to port 1. Packets of one source and
-       destination pair must leave in sequence order, so this breaks the
-       rule of *Sequencing and acknowledgment*. The cause, a packet relayed
-       at its transmitter's input ahead of older packets of its node held in
-       that transmitter, is given in *Design review*. It is fixed, and
-       ``fabric_tx_relay_order``, which reproduces it, passes at four seeds
-       in both simulators. The test stays
-       marked as failing in Verilator because it has not been run there
-       since the fix
-
 
 Weaknesses
 ----------
@@ -1229,7 +1214,11 @@ Verification
   check of the decided op in the join logic fired its own assertion on the
   injected fault. The test now keeps the assertions of the checks on the
   voter's outputs off, as it does the voter's own, and both pass in the
-  simulator. ``top_read_deep_lossy_seed3`` failed because the test lost
+  simulator. ``top_random_noreads_seed4``, whose WRITE to node 20 with
+  sequence 3834 had left ahead of 3830 to 3833 after a failover (a packet
+  relayed at its transmitter's input ahead of older packets of its node,
+  design-review row 78), passed in the same build in a run of its own.
+  ``top_read_deep_lossy_seed3`` failed because the test lost
   every ACK of one packet of peer 20. Its last ``READ_REQ`` (sequence 159)
   was accepted and answered, and the hub answered each of its six resends
   with ``ACK OK`` again as a duplicate, as *Sequencing and acknowledgment*
