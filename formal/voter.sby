@@ -12,7 +12,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang qtm_pkg.sv qtm_pio_op_if.sv qtm_tx_req_if.sv qtm_local_if.sv qtm_inb_op_if.sv qtm_rdrsp_if.sv qtm_member_if.sv qtm_voteout_if.sv qtm_evt_if.sv qtm_check_if.sv qtm_fifo.sv qtm_reg_slice.sv qtm_tworail_cell.sv qtm_tworail_tree.sv qtm_pio_voter_pkg.sv qtm_pio_vote_compare.sv qtm_pio_vote_deadline.sv qtm_pio_vote_classify.sv qtm_pio_vote_decide.sv qtm_pio_vote_core.sv qtm_pio_vote_request.sv qtm_pio_exec.sv qtm_pio_voter.sv voter_checker.sv voter_harness.sv --top qtm_pio_voter_harness
+read_slang qtm_pkg.sv qtm_pio_op_if.sv qtm_tx_req_if.sv qtm_local_if.sv qtm_inb_op_if.sv qtm_rdrsp_if.sv qtm_member_if.sv qtm_voteout_if.sv qtm_evt_if.sv qtm_check_if.sv qtm_fifo.sv qtm_reg_slice.sv qtm_tworail_cell.sv qtm_tworail_tree.sv qtm_pio_voter_pkg.sv qtm_pio_vote_compare.sv qtm_pio_vote_deadline.sv qtm_pio_vote_classify.sv qtm_pio_vote_decide.sv qtm_pio_vote_core.sv qtm_pio_vote_request.sv qtm_pio_exec.sv qtm_pio_cfg_check.sv qtm_pio_voter.sv voter_checker.sv voter_harness.sv --top qtm_pio_voter_harness
 hierarchy -top qtm_pio_voter_harness
 prep -top qtm_pio_voter_harness
 
@@ -39,6 +39,7 @@ prep -top qtm_pio_voter_harness
 ../rtl/pio_voter/qtm_pio_vote_core.sv
 ../rtl/pio_voter/qtm_pio_vote_request.sv
 ../rtl/pio_voter/qtm_pio_exec.sv
+../rtl/pio_voter/qtm_pio_cfg_check.sv
 ../rtl/pio_voter/qtm_pio_voter.sv
 voter_checker.sv
 voter_harness.sv

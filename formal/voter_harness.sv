@@ -48,6 +48,7 @@ module qtm_pio_voter_harness
   // Offer ops with correct parity
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     assign slice_op[s].valid = op_valid_i[s];
+    assign slice_op[s].valid_b = op_valid_i[s];
     assign slice_op[s].op = op_i[s];
     assign slice_op[s].parity = ^op_i[s];
   end
@@ -106,13 +107,25 @@ module qtm_pio_voter_harness
   assign member.live = live_q;
   assign member.joining = '0;
   assign member.probation = probation_i;
+  assign member.live_n = ~live_q;
+  assign member.probation_n = ~probation_i;
+
+  // Stored parity of the configuration, as the register block keeps it
+  cfg_parity_t cfg_parity;
+
+  assign cfg_parity.ctrl = ^{cfg.enable, cfg.allow_simplex};
+  assign cfg_parity.skew_limit = ^cfg.skew_limit;
+  assign cfg_parity.pio_read_timeout = ^cfg.pio_read_timeout;
 
   qtm_pio_voter u_voter (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cfg_i       (cfg),
+      .cfg_parity_i(cfg_parity),
       .halt_i      (halt_i),
+      .halt_b_i    (halt_i),
       .join_hold_i (1'b0),
+      .join_hold_b_i(1'b0),
       .decided_o   (decided),
       .decided_op_o(decided_op),
       .slice0_op   (slice_op[0]),
