@@ -1068,6 +1068,11 @@ module tb_pio_voter;
     start_case("fault_entry_write", 3'b111, 3'b000, 1'b1, 40);
     fault_expected = 1'b1;
     fatal_expected = 1'b1;
+
+    // Hold the join logic's check of the decided op at a good word, so that
+    // the case measures the voter's own check of the head entry, which the
+    // join logic's check would otherwise meet in the same cycle
+    force decided_rail = 2'b01;
     for (int i = 0; i < EntryFaultOps; i++) begin
       ops[i] = remote_write(8'h05, 32'h1000 + 32'(8 * i), {8{8'(i + 1)}}, 8'hFF);
       present_all(3'b111, ops[i], 1 + 2 * i);
@@ -1116,6 +1121,7 @@ module tb_pio_voter;
         fail($sformatf("entry_write: wrong request %0d could leave before the freeze", i));
       end
     end
+    release decided_rail;
   endtask
 
   // Make the first execution copy load the next op while its request waits
@@ -1123,6 +1129,7 @@ module tb_pio_voter;
   // together, and check that the comparison with the second copy freezes the
   // hub within three cycles
   localparam int unsigned ExecFaultOps = 8;
+  localparam int unsigned EvenParityOffsets[ExecFaultOps] = '{0, 3, 5, 6, 9, 10, 12, 15};
 
   task automatic exec_fault();
     pio_op_t ops[ExecFaultOps];
@@ -1134,8 +1141,10 @@ module tb_pio_voter;
     fault_expected  = 1'b1;
     fatal_expected  = 1'b1;
     tx_ready_random = 1'b1;
+    // Give every op the same request parity, so that only the comparison of
+    // the two execution copies, and not the request's code, sees the swap
     for (int i = 0; i < ExecFaultOps; i++) begin
-      ops[i] = remote_write(8'h05, 32'h2000 + 32'(8 * i), {8{8'(i + 16)}}, 8'hFF);
+      ops[i] = remote_write(8'h05, 32'h2000 + 32'(8 * EvenParityOffsets[i]), {8{8'(i + 16)}}, 8'hFF);
       present_all(3'b111, ops[i], 1 + i);
     end
 
