@@ -328,34 +328,29 @@ reset check fails on each of its two deliberate test bugs.
 `doc/known_issues.rst` lists what the layout runs showed about hold, area
 and macro placement.
 
-The test, mutant, model, proof and coverage figures below were measured on
-the design as committed, by one run of `.ci/run` on a clean clone, and the
-area and clock figures above by `make synth` on the same design. The layout,
-gate-level and fault-simulation figures above, but for those of `make
-pnr-all` and `make gate-unit`, were measured on earlier designs (the fault figure after the first two parts of the voter's
-self-check redesign) and have not been repeated.
+`.ci/run` was measured on two cores (`taskset -c 0,1`) of this eight-core
+machine, on a clean clone of commit `fa467e7` with an empty HOME, while the
+other six cores were loaded. Lint, elab, `make formal` and `make mutants`
+took 13 minutes. `make model`, then part of CI, stopped its message and
+pipeline models at their five-minute limit, so the run failed there. `make
+test` and `make coverage`, run after it on the same two cores, took 86
+minutes: the simulator's 126 tests 330 s, and the Verilator coverage part
+4,813 s, of which the builds took 4,314 s and the tests 4,266 s of CPU time.
+Without the models the run would have taken about 99 minutes, against a goal
+of 100 and a limit of 120. Since then `make model` runs outside CI, as the
+requirements ask, and the nine seeds that took longest on two cores moved to
+`dv/soak.list`, which saves about 13 minutes of CPU time. The tests added
+since add some back. The two-core run has not been repeated on the design
+as committed.
 
-The last full run of `.ci/run` on a clean clone, on this eight-core machine
-with other jobs running, passed lint, elab, `make formal` (18 runs, 90 s of
-wall time and 367 s of CPU time on four jobs), `make mutants` (82 faults,
-which are deliberate test bugs: 80 killed, 2 waived as equivalent with their
-reasons in the table) and `make model`. In `make test` the simulator ran 247
-tests (244 passed, 3 failed as expected), and Verilator ran 324 tests in
-coverage builds, of which 314 passed, 6 failed as expected, 2 failed as
-expected in Verilator only, and 2 failed: `top_random_lossy_seed3`, which
-reached the 900 s limit, and `top_random_noreads_seed4`, a regression that is
-listed in `doc/known_issues.rst`. `make coverage` on that run had every RTL
-folder at 92.6% of lines and 96.4% of branches or more, and 76 of 76 cover
-points hit. The run took 45 minutes of wall time and 274 minutes of CPU time.
-After it, the longest random seeds moved to `dv/soak.list`, the simulator's
-run of all but twelve top-level tests moved to `dv/sim_long.list`, and
-`top_random_noreads_seed4` was marked to fail in Verilator. With the same
-coverage data less the seeds that moved, the report is unchanged but for one
-branch of the slice port (97.6%), by a partial report of the coverage
-script over those tests.
-`.ci/run` has not been run again since, and it has not been measured on two
-cores. Its CPU time is now estimated at about 165 minutes, which would take
-about 83 minutes on two cores if the jobs kept both busy.
+On the design as committed, `make lint`, `make elab` and `make formal` (18
+runs, 85 s of wall time and 334 s of CPU time on eight jobs) passed in
+`.ci/run` on a clean clone, one commit before the last fixes of the formal
+harness and the mutant tests. `make mutants` on the design as committed, run
+alone, is given below, and `make test` and `make coverage` have not been run
+in full on it. The Verilator runs that were made are listed under
+*Verification* in `doc/known_issues.rst`. The last full run of `.ci/run`
+that passed was on an earlier design, in 45 minutes on eight cores.
 
 `make test-sim-long` passed 74 of its tests and failed the three later seeds
 of `top_failover_pio_latency_stall` (now expected to fail), in 4,062 s of CPU
