@@ -1306,8 +1306,16 @@ Other units
   under five minutes, so it has no out-of-window packets. The message model
   and the acceptance unit test send them, but not cycle by cycle through the
   pipeline's bypasses.
-* The mutant table holds 75 faults, which are deliberate test bugs that
-  ``make mutants`` applies to copies of the tree. Two are waived as
+* The mutant table holds 109 faults, which are deliberate test bugs that
+  ``make mutants`` applies to copies of the tree. On the design as
+  committed, ``make mutants`` killed 107 and waived 2. In the run before
+  it, on the merged design, M43, M76 and M77 survived. M43 is now run
+  against ``fabric_tx_lossy``, because the resend-round test no longer
+  reaches its case with the ACK timers counted in ticks. M76 and M77 were
+  met by the new checks of the decided op and of the request in the same
+  cycle, so ``pio_voter_fault_entry_write`` now holds the join logic's check
+  at a good word and ``pio_voter_fault_exec_load`` gives its ops one request
+  parity, and each case again measures the voter's own check. Two are waived as
   equivalent: M10 by reasoning, and M28, whose line only drives a sink for
   unused fields, by the open synthesis tool's equivalence commands
   (``equiv_simple`` and ``equiv_induct``). The equivalence flow named for

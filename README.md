@@ -347,8 +347,9 @@ On the design as committed, `make lint`, `make elab` and `make formal` (18
 runs, 85 s of wall time and 334 s of CPU time on eight jobs) passed in
 `.ci/run` on a clean clone, one commit before the last fixes of the formal
 harness and the mutant tests. `make mutants` on the design as committed, run
-alone, is given below, and `make test` and `make coverage` have not been run
-in full on it. The Verilator runs that were made are listed under
+alone, killed 107 of its 109 faults, which are deliberate test bugs, and
+waived 2 as equivalent with their reasons in the table. `make test` and
+`make coverage` have not been run in full on it. The Verilator runs that were made are listed under
 *Verification* in `doc/known_issues.rst`. The last full run of `.ci/run`
 that passed was on an earlier design, in 45 minutes on eight cores.
 
