@@ -1208,7 +1208,16 @@ Verification
   case with a response in the response register and one whose slot read
   has begun, fails on the earlier design and passes in both simulators at
   four seeds.
-* In that same build, 194 top-level tests of ``dv/tests.list`` (all but the
+* On the design as committed, the 149 unit tests of ``dv/tests.list`` that
+  are not soak tests passed in Verilator without coverage, and so did 21
+  top-level tests: ``top_pio_out``, ``top_pio_latency``, ``_busy``,
+  ``top_cfg_parity``, ``top_dmr_halt``, ``top_lag_timeout``, ``top_join``,
+  the five ``top_voter_fault`` tests, ``top_both_links_stall`` with seed 2
+  and ``_lose_sync``, ``top_link_stall``, ``top_rebind_wait``,
+  ``top_rsp_rebind_port``, ``top_failover_pio_latency``,
+  ``top_read_throughput`` and ``top_read_deep_lossy``. The other top-level
+  tests have not been run in Verilator on it.
+* In an earlier build, 194 top-level tests of ``dv/tests.list`` (all but the
   soak tests and those expected to fail) were run in Verilator. 190 passed.
   ``top_voter_fault_read_select`` and ``_op_number`` failed because the new
   check of the decided op in the join logic fired its own assertion on the

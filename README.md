@@ -349,7 +349,10 @@ runs, 85 s of wall time and 334 s of CPU time on eight jobs) passed in
 harness and the mutant tests. `make mutants` on the design as committed, run
 alone, killed 107 of its 109 faults, which are deliberate test bugs, and
 waived 2 as equivalent with their reasons in the table. `make test` and
-`make coverage` have not been run in full on it. The Verilator runs that were made are listed under
+`make coverage` have not been run in full on it. In Verilator, without
+coverage, the 149 unit tests of the list that are not soak tests all
+passed on it, and so did 21 top-level tests (the latency, voter fault,
+both-links stall, rebind, failover, join, throughput and deep-loss tests). The Verilator runs that were made are listed under
 *Verification* in `doc/known_issues.rst`. The last full run of `.ci/run`
 that passed was on an earlier design, in 45 minutes on eight cores.
 
