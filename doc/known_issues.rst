@@ -1265,7 +1265,11 @@ Verification
   client's request address, which is unknown while the client is idle. An
   idle client has no grant in any bank, so the value is zero in the
   hardware, and only the simulator's four-state select makes it unknown.
-  The buffer has not been changed.
+  The buffer now takes a client's ready as the OR of its grants in all
+  banks, which is the same value because a client is granted only in the
+  bank of its address, so an idle client's ready is known. The ``buf``
+  unit tests pass in both simulators with the change. The hub has not yet
+  been run in four states again.
 * ``make coverage`` reports from the Verilator part of ``make test`` and
   counts only the tests that passed there, so the tests expected to fail in
   Verilator add nothing to it. Two line ranges are excluded, each with its

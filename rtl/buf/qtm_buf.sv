@@ -301,7 +301,15 @@ module qtm_buf
 
   // Route read data back to each client
   for (genvar c = 0; c < NumClients; c++) begin : g_client
-    assign req_ready[c] = (bank_gnt[req_addr[c][BankWidth-1:0]][c]);
+    // Take the grant from any bank, because a client is granted only in the bank of its
+    // address. Selecting by the address would make an idle client's ready unknown in a
+    // four-state simulation.
+    always_comb begin
+      req_ready[c] = 1'b0;
+      for (int b = 0; b < NumBanks; b++) begin
+        req_ready[c] = req_ready[c] | bank_gnt[b][c];
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
