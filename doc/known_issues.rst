@@ -1287,7 +1287,7 @@ Verification
   short at its time budget. The simulator ran 23 of the 25 tests and
   Verilator 5, and every test that ran passed but
   ``top_random_noreads_seed4`` in Verilator (see *Failing tests*). The
-  README lists the tests that were not run. ``top_random_lossy_seed3`` took
+  section *Soak run* of *Measured results* lists the tests that were not run. ``top_random_lossy_seed3`` took
   920 s of CPU time in the optimized Verilator build, past the runner's
   default limit of 900 s, so ``make soak`` sets a limit of 3,600 s a test.
 * The simulator's run of all but twelve top-level tests is left to ``make

@@ -1,0 +1,179 @@
+Layout and gate-level checks
+============================
+
+The hub is laid out unit by unit in ASAP7 by the stock OpenROAD flow, and
+its synthesized and routed netlists are simulated from unknown values with
+the kit's cell models. The figures of the latest runs are in *Measured
+results*, and what the runs showed about hold, area and macro placement is
+in *Known issues*, section *Layout*.
+
+Layout flow
+-----------
+
+``make pnr`` runs the stock OpenROAD flow scripts for ASAP7 (``FLOW_HOME``,
+``/opt/orfs/flow`` by default) from one configuration, ``syn/pnr/config.mk``,
+and one set of constraints, ``syn/pnr/constraints.sdc``. The flow's own
+synthesis is replaced by the project's, and the router runs every flow
+stage from floorplan to the final report. The hub synthesizes to about
+400,000 cells, so it is laid out unit by unit, as the requirements allow
+for a block past 40,000 cells. You choose the unit with ``PNR_TOP``, which is
+the module name of the unit, and every unit uses the same configuration and
+constraints. ``PNR_TOP=qtm_top`` lays out the whole hub.
+
+.. code-block:: text
+
+   make pnr PNR_CORES=2                         # qtm_read_cmp_desc, to GDS
+   make pnr PNR_TOP=qtm_fabric_tx PNR_CORES=2   # one fabric transmitter
+   make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2
+   make pnr-eq PNR_TOP=qtm_fabric_tx
+
+
+``PNR_TARGET`` is the flow's make target (``finish`` by default) and ``PNR_CORES``
+the number of threads. The flow's logs, reports and results are written to
+``build/pnr/UNIT/``. Each run starts from an empty folder. ``make pnr`` first runs
+``make macros``, and at the end prints the worst setup and hold slack at both
+corners, the DRC count after routing, the utilization, the core and die area
+and the standard-cell area without fill. A missing report or section fails
+it, and so does negative setup or hold slack at either corner or a DRC
+violation, after the whole summary has been printed.
+``make pnr-eq`` writes a reference from the unit's RTL and proves the routed
+netlist of the last run equal to it, with the macros compared at their
+pins. Only exit 0 of the equivalence checker passes.
+
+Right after detailed routing, ``syn/pnr/route_check.tcl`` counts the signal
+nets of two or more pins that carry no wire, and asks the router whether
+every pin is joined, which also finds an open inside a wire. It writes both
+to ``reports/.../5_route_nets.rpt``, and ``make pnr`` fails when a net is
+unrouted, when the router says the design is not routed, or when the report
+or one of its lines is missing.
+
+``make pnr-all`` runs ``make pnr`` and then ``make pnr-eq`` for each unit that
+``qtm_top`` instantiates, one unit after the other. The units are read from the
+instances of the top file (``syn/pnr/pnr_units.py``), so a new unit is taken
+without a change to the Makefile. ``PNR_UNITS`` runs a subset, and may also
+name a unit further down, such as ``qtm_read_cmp_desc``. Each unit's output
+goes to ``build/pnr-all/UNIT.log``, and at the end one table gives a row per
+unit.
+
+.. code-block:: text
+
+   make pnr-all PNR_CORES=2
+   make pnr-all PNR_CORES=2 PNR_UNITS="qtm_read_cmp_desc qtm_access_table"
+
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Source
+   * - stage
+     - last flow stage whose log was written (``final`` when the final report ran)
+   * - WC setup, WC hold, BC setup, BC hold
+     - worst slack in ps at each corner, from ``6_corner_slack.rpt``
+   * - DRC
+     - violations after detailed routing, from the flow's metrics
+   * - unrouted
+     - nets without a wire, from ``5_route_nets.rpt`` (``open`` is added when the router's check fails)
+   * - cells um2, macros um2
+     - standard-cell area without fill and macro area, from the final report
+   * - equivalence
+     - ``equal`` for exit 0 of ``make pnr-eq``, otherwise its exit code
+
+
+``make pnr-all`` fails when the layout or equivalence run of any unit fails,
+when a slack is negative, a DRC violation or an unrouted net remains, or
+when any figure of the table is missing. A unit with parameters is laid out
+with its default values, which for some units differ from the hub's (see *Layout* in *Known issues*).
+
+The configuration and the constraints hold these settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - clock ``clk_i``
+     - 2,222 ps, 60 ps uncertainty for setup and 20 ps for hold
+   * - data inputs
+     - max delay 555.5 ps, min delay 40 ps
+   * - data outputs
+     - max delay 555.5 ps, min delay -15 ps
+   * - ``rst_ni``
+     - untimed, because the reset is not buffered before placement
+   * - corners
+     - WC (SS, 0.63 V, 100 °C) for setup and BC (FF, 0.77 V, 25 °C) for hold
+   * - macros
+     - every macro of ``syn/macros.txt``, 2 µm halo
+   * - floorplan
+     - 40% core utilization, aspect ratio 1, 2 µm core margin, placement density 0.60
+   * - hold repair
+     - 10 ps margin, and a second pass after the clock tree that may add buffers up to 60% of the instance count (``syn/pnr/hold_repair.tcl``)
+
+
+Hold is launched and captured on the same clock edge, so the jitter that the
+60 ps setup uncertainty covers does not apply to it. The 20 ps that remain
+cover skew between the launch and capture branches, which the two corners
+do not model. The minimum delays stand for a register of the neighbouring
+unit at each port. An input changes no earlier than the clock-to-Q of the
+smallest flip-flop at the fast corner (about 34 ps at a light load) plus 5 ps
+of wire. An output must stay stable for the hold time of the capturing
+flip-flop, up to 15 ps at the fast corner for clock and data transitions up
+to 40 ps, with no credit for the wire. A hold time enters the constraints
+as a negative minimum output delay, so the value is -15 ps. The flow's own hold repair stops at buffers for 20%
+of the instance count, which left the paths from input ports to the end of a
+unit's clock tree short of hold, so the second pass raises that limit.
+
+``make macros`` reads the LEF and Liberty views of every macro that the RAM
+tiles can instantiate and compares them with the behavioral models in
+``rtl/common/macros/``: port names, directions and widths, and a read that
+is registered on the clock of the Liberty arc. It also elaborates each tile
+setting in Verilator, which fails on a port of the wrong width. It found no
+mismatch in the seven macros. ``fakeregfile_64x64`` is not in
+``syn/macros.txt``, because no memory of the hub uses it, so synthesis and
+layout would lack its views if one did.
+
+Gate-level test and reset check
+-------------------------------
+
+``make gate`` runs ``top_pio_out`` on the flat netlist of the whole hub that
+``make synth`` writes (``build/syn/qtm_top.v``), with the kit's standard-cell
+Verilog models from ``FLOW_HOME`` and the behavioral macro models of
+``rtl/common/macros/``. The netlist is synthesized first when the RTL is newer.
+The testbench, ``dv/gate/tb_gate.sv``, drives the hub through the same
+environment as ``tb_top`` but reaches no signal inside the hub, and the
+simulator runs it in four states with every register starting unknown and
+the cells' timing checks off. Throughout the run, it requires every
+handshake, halt and interrupt output to be known from the second reset cycle
+on, and every payload field to be known while its valid is asserted (the
+data bytes of a memory write or transmit beat only where their strobe or
+keep bit is set). ``GATE_TEST`` chooses another test of the gate testbench and
+``GATE_NETLIST`` another netlist of ``qtm_top``.
+
+``make gate-reset`` holds reset for 10 cycles from unknown values, leaves the
+inputs idle for 200 cycles, configures the hub through the register block,
+and fails on any unknown control output in that time. It also lists every
+register bit that synthesis built with a synchronous reset (its name carries
+``$_SDFF``) and fails when one of them is unknown 200 cycles after reset or
+after configuration. Some such registers hold payload next to a valid or
+enable bit and are loaded on every cycle, so their payload bits can stay
+unknown. These fields are listed with their reasons in
+``dv/gate/reset_payload.tsv`` and left out of the check, which compares every
+other bit. Registers without a reset (the data of queues, tables and
+pipelines) are not checked.
+
+``make gate-unit`` runs one test of ``dv/tests.list`` on the routed netlist of
+the last ``make pnr`` of a unit (``6_final.v``), from unknown values, with the
+same cell and macro models. The unit's RTL file and every assertion file
+list of the test are left out, because the assertions bind to signals inside
+the unit that the netlist no longer has. The routed module is renamed and
+wrapped in the RTL module's own header, which joins a flattened interface
+port such as ``prog.commit`` to its interface member, so the testbench runs
+unchanged. A test that reaches inside the unit cannot run this way, and a
+unit with parameters is refused, because its netlist has the default values.
+The target fails when the netlist, the test or the test's ``TEST PASSED`` line
+is missing.
+
+.. code-block:: text
+
+   make pnr PNR_TOP=qtm_access_table PNR_CORES=2
+   make gate-unit PNR_TOP=qtm_access_table GATE_UNIT_TEST=access_table

@@ -1,0 +1,413 @@
+Measured results
+================
+
+These are the hub's figures against the requirements' targets, each with
+the make target that measured it and the commit it was measured on. The
+README gives the same table in short. What was not run is said with each
+figure, and the known issues give the reasons for every missed target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Requirement
+     - Measured
+     - Make target
+   * - PIO write to first flit, idle port
+     - at most 12 cycles
+     - 12 cycles, worst and mean of 40 packets
+     - ``make test`` (``top_pio_latency``)
+   * - read throughput, 512-byte reads, both ports busy, 200-cycle slice memory
+     - at least 14.4 ``READ_RSP`` payload bytes per cycle per port (90% of 7.2 GB/s)
+     - 15.06 on each port with 12 reads per requester, and 15.06 with 16 per requester (32 open)
+     - ``make test`` (``top_read_throughput``, ``top_read_throughput_deep``)
+   * - remote reads open at once
+     - 32
+     - 32 open with 16 per requester, none refused
+     - ``make test`` (``top_read_throughput_deep``, ``top_read_slots_full``)
+   * - standard-cell area
+     - at most 0.05 mm²
+     - 0.0540 mm² (53,954 µm², 415,629 cells), missed, on commit ``94070e5`` with the voter's checked inputs and two checked outputs in; by unit in *Known issues*
+     - ``make synth``
+   * - SRAM macros
+     - at most 28 KB (28,672 bytes)
+     - 28,312 bytes in 35 macros (16,276 µm²)
+     - ``make synth``
+   * - clock
+     - 450 MHz (2,222 ps) at the slow corner
+     - met with 2 ps to spare by the layout estimate of synthesis, in the same flat run (-544 ps at worst with ideal clocks, before repair)
+     - ``make synth``
+   * - setup after layout, slow and fast corner
+     - no negative slack at 2,222 ps
+     - met in the three units laid out: +325.5 ps and +700.6 ps (``qtm_read_cmp_desc``), +56.6 ps and +569.9 ps (``qtm_fabric_tx``), +87.8 ps and +562.0 ps (``qtm_pio_voter``); the hub went through placement only, -13.9 ps at the slow corner before the clock tree
+     - ``make pnr PNR_CORES=2``
+   * - hold after layout, slow and fast corner
+     - no negative slack
+     - met in the same units: +55.9 ps and +21.0 ps (``qtm_read_cmp_desc``), +30.3 ps and +10.2 ps (``qtm_fabric_tx``), +54.3 ps and +13.2 ps (``qtm_pio_voter``)
+     - ``make pnr PNR_CORES=2``
+   * - DRC violations after routing
+     - none
+     - 0 in all three units, and 0 in ``qtm_read_cmp_desc`` and ``qtm_access_table`` on the design as committed
+     - ``make pnr PNR_CORES=2``, ``make pnr-all PNR_CORES=2``
+   * - every net routed
+     - no signal net without a wire, and the router's check passes
+     - 0 of 2,790 nets (``qtm_read_cmp_desc``) and 0 of 3,791 (``qtm_access_table``), router's check passed in both; not measured in other units
+     - ``make pnr-all PNR_CORES=2``
+   * - routed netlist equal to the RTL
+     - equivalence passes (exit 0)
+     - passed for all three units, and for ``qtm_read_cmp_desc`` and ``qtm_access_table`` on the design as committed
+     - ``make pnr-eq``, ``make pnr-all PNR_CORES=2``
+   * - routed unit netlist in its unit test
+     - passes from unknown values
+     - ``access_table`` passed on the routed ``qtm_access_table`` (7,272 lookups)
+     - ``make gate-unit PNR_TOP=qtm_access_table``
+   * - synthesized hub netlist in a top-level test
+     - passes from unknown values
+     - ``top_pio_out`` passed (3,402 cycles)
+     - ``make gate``
+   * - control outputs after reset from unknown values
+     - every control output known
+     - all known from the second reset cycle on, and 23,078 register bits with a reset known after reset (297 payload bits left out with reasons)
+     - ``make gate-reset``
+   * - stuck-at fault coverage of the voter and its checkers
+     - at least 99% masked or flagged
+     - missed: 94.6% (±1.0%) of an evenly spaced sample of 2,059 collapsed faults with three of the voter's outputs checked, and 94.0% (±1.0%) with the first checked inputs, each measured without the other; the design with both and the run of every fault have not been measured
+     - ``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``
+   * - line and branch coverage
+     - at least 90% of lines and branches in every RTL folder
+     - met: every RTL folder at 92.6% of lines and 96.4% of branches or more (98.6% and 98.9% over the whole design), over the 314 tests that passed in the Verilator part of the last ``make test``
+     - ``make coverage``
+   * - functional cover points
+     - every cover point of the test plan
+     - met: 76 of 76 hit in the same run
+     - ``make coverage``
+
+
+The clock figure is the estimate that synthesis makes with wires, clock tree
+and port buffers. Its report with ideal clocks and no buffering
+(``build/syn/paths.txt``) shows -544 ps at worst. The area and clock figures
+are from ``make synth`` on commit ``94070e5``. The merges after it (the
+transmitter's one-hot ACK entry and flat allocation pick, the early report of
+PIO writes and the check of the voter's request in the destination table)
+have not been synthesized together. ``make synth`` on the first of them alone
+gave 53,876 µm², the layout estimate met by 43 ps and -544 ps with ideal
+clocks (*Known issues*, section *Clock*).
+*Known issues* gives the area of each unit and the units that would
+have to change.
+
+The layout figures are those of three units, each taken to GDS by ``make
+pnr`` on two threads of a shared machine: ``qtm_read_cmp_desc`` (1,175 cells,
+four register-file macros) in 5 minutes, with 271 µm² of standard cells
+without fill on a 1,741 µm² die, ``qtm_fabric_tx`` (60,566 cells, three
+macros) in 11 minutes, with 10,283 µm² of standard cells on a 22,569 µm²
+die, and ``qtm_pio_voter`` (28,920 cells, no macro) in 6 minutes, with
+4,975 µm² of standard cells on an 11,062 µm² die. The same figures came out
+of the first runs with the output minimum delay at +10 ps, made on a more
+heavily loaded machine in 10, 22 and 11 minutes. The hub
+itself went through synthesis and placement (``make pnr PNR_TOP=qtm_top
+PNR_TARGET=place PNR_CORES=2``, 29 minutes) and not further, so its summary
+fails for want of the later reports. After placement it has 459,633
+instances and 62,534 µm² of standard cells on a 0.194 mm² die, and misses
+setup by 13.9 ps at the slow corner before the clock tree
+(``tools/logs/pnr_qtm_top.txt``). ``make gate`` and ``make gate-reset`` ran on the
+flat netlist of ``make synth`` (392,761 cells) in 2 minutes and 1 minute.
+``make pnr-all`` ran on ``qtm_read_cmp_desc`` and ``qtm_access_table`` only, on
+the design as committed, in 21 minutes for both, and ``make gate-unit`` ran the
+``access_table`` test on the routed netlist of ``qtm_access_table``. No other
+routed netlist has been simulated. ``make gate-check`` confirmed that the
+reset check fails on each of its two deliberate test bugs.
+*Known issues* lists what the layout runs showed about hold, area
+and macro placement.
+
+``.ci/run`` was measured on two cores (``taskset -c 0,1``) of this eight-core
+machine, on a clean clone of commit ``fa467e7`` with an empty HOME, while the
+other six cores were loaded. Lint, elab, ``make formal`` and ``make mutants``
+took 13 minutes. ``make model``, then part of CI, stopped its message and
+pipeline models at their five-minute limit, so the run failed there. ``make
+test`` and ``make coverage``, run after it on the same two cores, took 86
+minutes: the simulator's 126 tests 330 s, and the Verilator coverage part
+4,813 s, of which the builds took 4,314 s and the tests 4,266 s of CPU time.
+Without the models the run would have taken about 99 minutes, against a goal
+of 100 and a limit of 120. Since then ``make model`` runs outside CI, as the
+requirements ask, and the nine seeds that took longest on two cores moved to
+``dv/soak.list``, which saves about 13 minutes of CPU time. The tests added
+since add some back. The two-core run has not been repeated on the design
+as committed.
+
+On the design as committed, ``make lint``, ``make elab`` and ``make formal`` (18
+runs, 85 s of wall time and 334 s of CPU time on eight jobs) passed in
+``.ci/run`` on a clean clone, one commit before the last fixes of the formal
+harness and the mutant tests. ``make mutants`` on the design as committed, run
+alone, killed 107 of its 109 faults, which are deliberate test bugs, and
+waived 2 as equivalent with their reasons in the table. ``make test`` and
+``make coverage`` have not been run in full on it. In Verilator, without
+coverage, the 149 unit tests of the list that are not soak tests all
+passed on it, and so did 21 top-level tests (the latency, voter fault,
+both-links stall, rebind, failover, join, throughput and deep-loss tests). The Verilator runs that were made are listed under
+*Verification* in *Known issues*. The last full run of ``.ci/run``
+that passed was on an earlier design, in 45 minutes on eight cores.
+
+``make test-sim-long`` passed 74 of its tests and failed the three later seeds
+of ``top_failover_pio_latency_stall`` (now expected to fail), in 4,062 s of CPU
+time, when the list held 77 tests. The other top-level tests that the list
+now holds passed in the simulator in the run of ``.ci/run`` above. The soak
+run is given below.
+Every test that is expected to fail has its reason in *Known issues*.
+
+Soak run
+--------
+
+``make soak`` ran on commit ``fa467e7`` (the design as committed). Its two
+commands were run in parts, by test name, under ``taskset -c 2-7`` with two
+jobs in all and a limit of 2,400 s or 3,600 s a test, on a shared
+machine whose load average was 15 to 39, so the wall times are two to three
+times the CPU times. Verilator used the optimized build of ``tb_top``, not the
+coverage build. The run was cut short at its time budget, so the table marks
+the tests that were not run in each simulator. Every test that ran passed,
+except ``top_random_noreads_seed4`` in Verilator, which fails as listed in
+*Known issues*. Its Verilator figures come from a separate run of
+the same build on the same commit. The simulator's figures for
+``top_random_lossy_seed6`` were read from its log and its process, because the
+runner was stopped while it ran. A seed draws a different stimulus in each
+simulator, so the cycle counts of one seed differ between the two.
+``top_random_lossy_seed3`` took 920 s of CPU time in Verilator, past the
+runner's default limit of 900 s a test, so ``make soak`` now sets a limit of
+3,600 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Simulator
+     - Cycles
+     - Wall s
+     - CPU s
+     - Verilator
+     - Cycles
+     - Wall s
+     - CPU s
+   * - ``top_random_seed1``
+     - pass
+     - 885,693
+     - 322
+     - 244
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_seed2``
+     - pass
+     - 809,331
+     - 258
+     - 219
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_lossy_seed4``
+     - pass
+     - 858,883
+     - 533
+     - 226
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_lossy_seed5``
+     - pass
+     - 867,303
+     - 735
+     - 302
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_lossy_seed6``
+     - pass
+     - 824,412
+     - 660
+     - 262
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_lossy_seed7``
+     - pass
+     - 882,066
+     - 698
+     - 352
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_lossy_seed8``
+     - pass
+     - 858,755
+     - 535
+     - 242
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_lossy_seed9``
+     - not run
+     - 
+     - 
+     - 
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_lossy_seed10``
+     - not run
+     - 
+     - 
+     - 
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_lossy_seed3``
+     - pass
+     - 860,362
+     - 505
+     - 217
+     - pass
+     - 843,228
+     - 2,245
+     - 920
+   * - ``top_random_noreads_seed4``
+     - pass
+     - 344,812
+     - 326
+     - 155
+     - fails (expected)
+     - 371,138
+     - 880
+     - 368
+   * - ``top_random_long_seed11``
+     - pass
+     - 170,059
+     - 184
+     - 91
+     - pass
+     - 172,077
+     - 417
+     - 201
+   * - ``top_random_long_seed12``
+     - pass
+     - 164,316
+     - 228
+     - 109
+     - pass
+     - 173,359
+     - 474
+     - 194
+   * - ``top_random_long_seed13``
+     - pass
+     - 186,517
+     - 297
+     - 125
+     - pass
+     - 179,973
+     - 431
+     - 204
+   * - ``top_random_long_seed14``
+     - pass
+     - 159,578
+     - 221
+     - 82
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_long_seed15``
+     - pass
+     - 146,638
+     - 220
+     - 95
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_long_seed16``
+     - pass
+     - 173,719
+     - 233
+     - 103
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_story_seed21``
+     - pass
+     - 171,076
+     - 294
+     - 118
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_story_seed22``
+     - pass
+     - 160,727
+     - 262
+     - 112
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_story_seed23``
+     - pass
+     - 160,739
+     - 339
+     - 137
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_story_seed24``
+     - pass
+     - 148,832
+     - 267
+     - 109
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_story_seed25``
+     - pass
+     - 169,175
+     - 253
+     - 107
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_story_seed26``
+     - pass
+     - 160,714
+     - 187
+     - 78
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_story_seed27``
+     - pass
+     - 164,569
+     - 196
+     - 97
+     - not run
+     - 
+     - 
+     - 
+   * - ``top_random_story_seed28``
+     - pass
+     - 167,864
+     - 226
+     - 112
+     - not run
+     - 
+     - 
+     -
