@@ -658,15 +658,22 @@ its slot read begun. The moved packets are sent in sequence order, each
 behind every older packet to the node. That holds for the packets that the
 old port has scheduled, which go first once their last beats have left, and
 for the older packets that wait to be sent again, such as the round that a
-failover starts. A packet that is stuck partway out on the old link counts
-as left once its copy has been sent again on the new port (see `Link
-stall`_). A moved read response keeps its entry and tag in the table of the
-old port, whose transmitter keeps its timer and resend rounds, so later
-packets to the node wait in the destination table for its ACK as before. One
-whose slot read has begun keeps its buffer slot and is not fetched again. A
-packet that was scheduled by the cycle in which the rebind was taken leaves
-on the old port, unless the old port is marked down before the packet has
-started (see `Link stall`_).
+failover starts. A moved packet that must wait for an older packet of its
+node holds only the later packets of that node. In particular, a packet that
+is at the old port's transmitter input when the rebind is taken, while the
+transmitter still holds an older packet of the node that waits for a first
+send or a resend, is taken from the input like any other request and waits
+in its table entry for those packets to be sent. The requests behind it in
+the old port's queue register, to other nodes, therefore do not wait for it.
+A packet that is stuck partway out on the old link counts as left once its
+copy has been sent again on the new port (see `Link stall`_). A moved read
+response keeps its entry and tag in the table of the old port, whose
+transmitter keeps its timer and resend rounds, so later packets to the node
+wait in the destination table for its ACK as before. One whose slot read has
+begun keeps its buffer slot and is not fetched again. A packet that was
+scheduled by the cycle in which the rebind was taken leaves on the old port,
+unless the old port is marked down before the packet has started (see `Link
+stall`_).
 
 Seen from the ports, when the notice of a software rebind waits for no
 request in the old port's queue register and ``tready`` is high on the old
