@@ -55,4 +55,16 @@ report_checks -group_path_count 10 > $out/paths.txt
 
 # Paths between registers, which the input delays of a unit alone do not reach
 report_checks -from [all_registers -clock_pins] -group_path_count 10 > $out/paths_internal.txt
+
+# Paths between the pins that QTM_PATH_FROM and QTM_PATH_TO match, when both are set
+if {[info exists ::env(QTM_PATH_FROM)] && [info exists ::env(QTM_PATH_TO)]} {
+  set from_pins [get_pins -hierarchical $::env(QTM_PATH_FROM)]
+  set to_pins [get_pins -hierarchical $::env(QTM_PATH_TO)]
+  if {[llength $from_pins] == 0 || [llength $to_pins] == 0} {
+    error "synth_unit.tcl: QTM_PATH_FROM or QTM_PATH_TO matches no pin"
+  }
+  report_checks -from $from_pins -to $to_pins -group_path_count 10 > $out/paths_between.txt
+} else {
+  file delete -force $out/paths_between.txt
+}
 write_netlist $out/$top.v

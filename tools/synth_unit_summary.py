@@ -38,6 +38,13 @@ def main():
     print(f"synth: worst slack before repair, ideal clock: {slack.group(1)} ps")
     print(f"synth: worst slack between registers: {worst.group(2)} ps, "
           f"from {worst.group(3)} to {worst.group(1)}")
+    if os.path.exists(os.path.join(folder, "paths_between.txt")):
+        between = re.search(r"^Endpoint (\S+), slack (\S+)\nStartpoint (\S+)",
+                            read(folder, "paths_between.txt"), re.M)
+        if not between:
+            sys.exit("synth: paths_between.txt holds no path")
+        print(f"synth: worst slack from QTM_PATH_FROM to QTM_PATH_TO: {between.group(2)} ps, "
+              f"from {between.group(3)} to {between.group(1)}")
     return 0
 
 
