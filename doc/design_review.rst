@@ -47,7 +47,8 @@ Rows 94 and 95 were found while the first check modules of
 the voter's outputs were built, by reasoning about the fault list and from
 the synthesis report of ``make faultsim``.
 Rows 104 and 105 are timing faults that the ideal-clock report of ``make
-synth`` showed. Row 109 is a testbench fault that a failing test showed.
+synth`` showed. Row 130 is one more, measured again with ``make synth-unit``
+on the transmitter alone. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
 built and the escaped faults of the leader FIFO were traced.
 
@@ -1207,6 +1208,24 @@ issues*. The model runs are those reported in *Protocol models*.
      - The test no longer arms the loss on a peer whose oldest packet is
        already being resent.
      - ``top_read_deep_lossy`` and its seeds 2 and 3, in both simulators
+   * - 130
+     - The free queue of read response slots took eight writes a cycle, and
+       placed each behind the earlier ones of the cycle by a running count
+       compared with the queue's room. The slot of a new packet that failed
+       in its register was read through the packet's entry ahead of that
+       count. ``make synth`` gave -519 to -544 ps with ideal clocks from
+       transmitter 1's ``u_queue.np_pkt_q`` to ``u_rsp.u_free_queue.mem_q``.
+     - major
+     - The eight writes are registered with a parity bit each, then set in a
+       vector of the 32 slots, and the lowest free slot is picked into an
+       output register with its parity, one a cycle. The vector keeps its
+       parity by counting the slots set and picked. A slot is held in one
+       place at a time, so the vector cannot overflow and the transmitter
+       no longer waits for room in it. A slot must not be freed while it is
+       free or offered, nor twice in a cycle, and the offered slot must have
+       left the vector.
+     - ``fabric_tx_read`` (rows M123 to M125 keep the offered slot, repeat a
+       write and drop the pick from the parity)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -374,8 +374,41 @@ In the run of the committed design, no path to the entry allocation is among
 the ten worst. The APB paths to the CSR block fall below them in that run,
 and they have not been changed. All ten run from transmitter 1's new
 packet register (``u_queue.np_pkt_q``) to the free queue of read response
-slots (``u_rsp.u_free_queue.mem_q``), at -519 to -544 ps. That queue takes
-eight writes a cycle. This path has not been fixed. The layout estimate's
+slots (``u_rsp.u_free_queue.mem_q``), at -519 to -544 ps. That queue took
+eight writes a cycle, placed in turn by a running count. The freed slots now
+go through a register into a vector of free slots, from which a registered
+pick takes one a cycle (*Design review*, row 130). ``make synth`` has not
+been run on this change. ``make synth-unit`` on the transmitter alone, with
+``QTM_PATH_FROM='*np_pkt_q*/CLK'`` and ``QTM_PATH_TO='*u_free_*/D'``, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Free queue
+     - Vector of free slots
+   * - standard cells of ``qtm_fabric_tx`` (µm²)
+     - 7,249
+     - 7,343
+   * - read responses (``u_rsp``) with its two queues (µm²)
+     - 594
+     - 563
+   * - worst slack with ideal clocks (ps)
+     - -454
+     - -166
+   * - worst path with ideal clocks
+     - ``u_crc.r1_beat_q`` to ``u_crc.r2_aligned_q``
+     - ``u_ack.ack_q`` to ``u_sched.u_retry_queue.mem_q``
+   * - worst slack from ``u_queue.np_pkt_q`` to the free slots (ps)
+     - -116
+     - +341
+
+The unit alone is optimised without its neighbours, so its slacks differ
+from the hub's, and paths in parts that did not change moved by hundreds of
+picoseconds between the two runs. The CRC path of the first run is not among
+the ten worst of the second. The ACK stage's path to the retry queue, which
+takes three writes a cycle, has not been changed. The layout estimate's
 latest path runs from the replicator's AW state
 (``g_writer[0].u_writer.aw_second_q``) to the parity of the interrupt ring
 state (``u_rdv_irq.state_parity_q``). No comparator path is among the ten

@@ -18,6 +18,7 @@ rtl/fabric_tx/qtm_tx_order.sv
 rtl/fabric_tx/qtm_tx_retire.sv
 rtl/fabric_tx/qtm_tx_peer.sv
 rtl/fabric_tx/qtm_tx_notify.sv
+rtl/fabric_tx/qtm_tx_free_slots.sv
 rtl/fabric_tx/qtm_tx_rsp.sv
 rtl/fabric_tx/qtm_tx_credit.sv
 rtl/fabric_tx/qtm_tx_drain.sv

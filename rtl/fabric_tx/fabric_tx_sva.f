@@ -7,6 +7,7 @@ rtl/fabric_tx/qtm_tx_drain_checker.sv
 rtl/fabric_tx/qtm_tx_credit_checker.sv
 rtl/fabric_tx/qtm_tx_ack_checker.sv
 rtl/fabric_tx/qtm_tx_rsp_checker.sv
+rtl/fabric_tx/qtm_tx_free_slots_checker.sv
 rtl/fabric_tx/qtm_tx_replay_arb_checker.sv
 rtl/fabric_tx/qtm_tx_fetch_checker.sv
 rtl/fabric_tx/qtm_tx_read_bind.sv

@@ -24,7 +24,6 @@ module qtm_tx_intake
     input logic np_room_i,
     input logic [TxEntryWidth:0] free_count_i,
     input logic [TxEntryWidth:0] reserved_i,
-    input logic free_room_i,
     input logic rsp_load_ready_i,
 
     // Older packets still in the registers of this table
@@ -189,7 +188,7 @@ module qtm_tx_intake
     if (txq_flush) begin
       txq.ready = rst_ni;
     end else if (txq_rsp_fail) begin
-      txq.ready = rst_ni && free_room_i;
+      txq.ready = rst_ni;
     end else if (txq_relay && txq_older_here) begin
       txq.ready = 1'b0;
     end else if (txq_rsp) begin

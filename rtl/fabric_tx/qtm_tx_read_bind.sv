@@ -42,13 +42,24 @@ bind qtm_tx_rsp qtm_tx_rsp_checker u_rsp_checker (
     .replay_done_mine(replay.done_port == PortIndex),
     .done_hit(done_hit),
     .load_waiting(load_i && ent_wait_q[load_entry_i]),
-    .free_overflow(free_overflow),
     .nr_take(nr_take_i),
     .nr_valid(nr_valid_o),
     .job_take(job_take_i),
     .job_valid(job_valid_o),
     .nr_moved(nr_valid_q && nr_own_q && ent_move_i[nr_pkt_q.entry] && !own_down_i),
     .cp_moved(cp_valid_q && cp_own_q && !cp_orphan_q && ent_move_i[cp_pkt_q.entry] && !own_down_i)
+);
+
+bind qtm_tx_free_slots qtm_tx_free_slots_checker #(
+    .Writes(Writes)
+) u_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_valid_q(req_valid_q),
+    .req_slot_q(req_slot_q),
+    .free_q(free_q),
+    .out_valid_q(out_valid_q),
+    .out_slot_q(out_slot_q)
 );
 
 bind qtm_tx_replay_arb qtm_tx_replay_arb_checker u_checker (

@@ -114,7 +114,6 @@ module qtm_tx_rsp
     input logic drain_free_i,
     input logic [SlotWidth-1:0] drain_free_slot_i,
     output logic rsp_room_o,
-    output logic free_room_o,
     output logic parity_err_o
 );
 
@@ -253,7 +252,6 @@ module qtm_tx_rsp
   logic nr_park;
   logic nr_sent_back;
   logic cp_abandon;
-  logic free_room;
 
   assign nr_free = !nr_valid_q || job_take_i;
   assign rt_want_nr = rt_valid_i && rt_pkt_i.has_slot && !own_down_i && !dead_both_i &&
@@ -396,14 +394,13 @@ module qtm_tx_rsp
 
   // Drop an own response whose destination went down before its slot was read. It then counts
   // as sent, so the reaper frees its entry.
-  assign nr_drop = nr_valid_q && nr_own_q && ent_fail_i[nr_pkt_q.entry] && free_room;
+  assign nr_drop = nr_valid_q && nr_own_q && ent_fail_i[nr_pkt_q.entry];
 
   // While this port is down, move an own response whose slot is not being read to the peer
   // port, and drop a peer response so that the peer's timer replays it
   assign nr_redirect = own_down_i && nr_valid_q && nr_own_q && !ent_fail_i[nr_pkt_q.entry] &&
       !ho_busy_i && !action_handoff_i && !rd_go_i && !relay_busy_i;
-  assign nr_fr_drop = own_down_i && nr_valid_q && !nr_own_q && free_room && !fr_drop_i &&
-      !nr_sent_back;
+  assign nr_fr_drop = own_down_i && nr_valid_q && !nr_own_q && !fr_drop_i && !nr_sent_back;
   assign redirect_o = nr_redirect;
   assign redirect_pkt_o = nr_pkt_q;
   assign redirect_par_o = nr_par_q;
@@ -478,18 +475,12 @@ module qtm_tx_rsp
     end
   end
 
-  // Free slots one a cycle
+  // Free slots, eight writers a cycle. A slot is held by one entry or register at a time, so
+  // the set never overflows and needs no room check.
   localparam int unsigned FreeWrites = 8;
-  localparam int unsigned FreeDepth = 16;
-  localparam int unsigned FreeRoom = FreeDepth - FreeWrites - 1;
-  localparam int unsigned FreeCountWidth = $clog2(FreeDepth + 1);
 
   logic [FreeWrites-1:0] free_push;
   logic [FreeWrites-1:0][SlotWidth-1:0] free_data;
-  logic free_valid;
-  logic [SlotWidth-1:0] free_head;
-  logic [FreeCountWidth-1:0] free_count;
-  logic free_overflow;
   logic free_parity_err;
 
   always_comb begin
@@ -511,27 +502,18 @@ module qtm_tx_rsp
     free_data[7] = ent_slot_q[ho_entry_i];
   end
 
-  qtm_tx_fifo #(
-      .Width (SlotWidth),
-      .Depth (FreeDepth),
+  qtm_tx_free_slots #(
       .Writes(FreeWrites)
-  ) u_free_queue (
+  ) u_free_slots (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_i(free_push),
-      .data_i(free_data),
-      .valid_o(free_valid),
-      .pop_i(1'b1),
-      .data_o(free_head),
-      .count_o(free_count),
-      .overflow_o(free_overflow),
+      .slot_i(free_data),
+      .valid_o(slot.free_valid),
+      .slot_o(slot.free_slot),
       .parity_err_o(free_parity_err)
   );
 
-  assign free_room = (free_count <= FreeCountWidth'(FreeRoom));
-  assign free_room_o = free_room;
-  assign slot.free_valid = free_valid;
-  assign slot.free_slot = free_head;
   assign slot.alloc_ready = 1'b0;
 
   assign parity_err_o = free_parity_err || resend_parity_err || (nr_valid_q && (pkt_parity(
@@ -541,7 +523,6 @@ module qtm_tx_rsp
   // The resend queue holds every entry at most once. The slot offer of this port is never taken,
   // because replays allocate on the comparator's port.
   logic unused;
-  assign unused = ^{resend_count, resend_overflow, free_overflow, slot.alloc_valid,
-                    slot.alloc_slot};
+  assign unused = ^{resend_count, resend_overflow, slot.alloc_valid, slot.alloc_slot};
 
 endmodule

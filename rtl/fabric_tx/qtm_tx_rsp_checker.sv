@@ -12,7 +12,6 @@ module qtm_tx_rsp_checker
     input logic replay_done_mine,
     input logic done_hit,
     input logic load_waiting,
-    input logic free_overflow,
     input logic nr_take,
     input logic nr_valid,
     input logic job_take,
@@ -36,9 +35,6 @@ module qtm_tx_rsp_checker
   // An entry that waits for its replay's answer is never given to a new packet
   a_wait_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !load_waiting);
-
-  a_free_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !free_overflow);
 
   a_nr_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) nr_take |-> nr_valid);

@@ -147,7 +147,6 @@ module qtm_tx_sched
     output logic [SlotWidth-1:0] job_slot_o,
     output logic [LenWidth-1:0] job_len_o,
     output logic rsp_load_ready_o,
-    output logic free_room_o,
     output logic rsp_room_o,
 
     // Parity errors
@@ -516,7 +515,6 @@ module qtm_tx_sched
       .drain_free_i(drain_free_i),
       .drain_free_slot_i(drain_free_slot_i),
       .rsp_room_o(rsp_room),
-      .free_room_o(free_room_o),
       .parity_err_o(rsp_parity_err_o)
   );
 

@@ -83,12 +83,8 @@ module qtm_tx_table
   logic ent_move_q[TxEntries];
   logic [TxEntries-1:0] ent_gen_q;
 
-  // Room in the report and slot queues, checked before a stage may push
-  logic queues_room;
+  // Room in the report queues, checked before a stage may push
   logic report_room;
-  logic free_room;
-
-  assign queues_room = report_room && free_room;
 
   // Order, timers and parking
   ent_state_e ent_state_d[TxEntries];
@@ -343,7 +339,6 @@ module qtm_tx_table
       .np_room_i(np_room_free),
       .free_count_i(free_count_q),
       .reserved_i(reserved_i),
-      .free_room_i(free_room),
       .rsp_load_ready_i(rsp_load_ready),
       .np_loaded_i(np_loaded),
       .np_dst_i(np_dst),
@@ -385,7 +380,7 @@ module qtm_tx_table
       .rst_ni(rst_ni),
       .ack_in0(ack_in0),
       .ack_in1(ack_in1),
-      .room_i(queues_room),
+      .room_i(report_room),
       .ent_state_i(ent_state_q),
       .ent_dst_i(ent_dst_q),
       .ent_seq_i(ent_seq_q),
@@ -573,7 +568,7 @@ module qtm_tx_table
       .cfg_i(cfg_i),
       .own_down_i(own_down),
       .moved_onlink_i(moved_onlink),
-      .room_i(queues_room),
+      .room_i(report_room),
       .ent_dst_i(ent_dst_q),
       .ent_seq_i(ent_seq_q),
       .ent_inc_i(ent_inc_q),
@@ -679,7 +674,6 @@ module qtm_tx_table
       .job_valid_o(job_valid_o),
       .job_slot_o(job_slot_o),
       .job_len_o(job_len_o),
-      .free_room_o(free_room),
       .rsp_parity_err_o(rsp_parity_err),
       .rsp_room_o(rsp_room_o)
   );
