@@ -48,7 +48,8 @@ the voter's outputs were built, by reasoning about the fault list and from
 the synthesis report of ``make faultsim``.
 Rows 104 and 105 are timing faults that the ideal-clock report of ``make
 synth`` showed. Row 130 is one more, measured again with ``make synth-unit``
-on the transmitter alone. Row 109 is a testbench fault that a failing test showed.
+on the transmitter alone. Row 131 is a transmitter fault that was listed as a known
+issue and that a directed test then measured. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
 built and the escaped faults of the leader FIFO were traced.
 
@@ -1226,6 +1227,23 @@ issues*. The model runs are those reported in *Protocol models*.
        left the vector.
      - ``fabric_tx_read`` (rows M123 to M125 keep the offered slot, repeat a
        write and drop the pick from the parity)
+   * - 131
+     - A write to node 2a waits at port 0's transmitter input, behind a full
+       set of new packet registers, when a failover rebinds 2a to port 1
+       while port 0 still holds older writes to 2a for the failover round.
+       The transmitter took the relay only once it held no older packet of
+       2a, and took no other request meanwhile. In
+       ``fabric_tx_relay_other`` a write to 2c behind it was taken 53 cycles
+       after the failover, when port 0 held one write to 2a.
+     - major
+     - A moved packet other than a read response that has an older packet
+       of its node in the transmitter is taken from the input and parked in
+       its entry, and the resend round relays it once every older packet of
+       its node has been sent (*Port binding, retry and failover*). Read
+       responses still wait at the input (*Known issues*).
+     - ``fabric_tx_relay_other`` (the write to 2c is taken 3 cycles after
+       the failover, with ten writes to 2a held, and row M125a restores the
+       wait at the input), ``fabric_tx_relay_order``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -801,15 +801,19 @@ Transmitters
   (``top_failover_pio_latency_stall`` under *Failing tests*). A table that
   stops only the requests that would themselves wait was not built, because
   the voter's single ordered stream of PIO requests does not allow it.
-* A packet that waits at its transmitter's input when its node is rebound
-  to the other port is relayed there only once the transmitter holds no
-  older packet of that node waiting for a first send or a resend. The
-  transmitter takes no other request meanwhile, so packets of the old port
-  to other nodes wait as well. After a failover the wait lasts while the
-  resend round is handed over (about six cycles a packet in
-  ``fabric_tx_relay_order``), but after a software rebind it can last until
-  the next resend round of the node, up to the ACK timeout. This was found
-  by reading the design, and no test measures it.
+* A read response for the other port that waits at its transmitter's input
+  is taken only once the transmitter holds no older packet of its node
+  waiting for a first send or a resend, against *Port binding, retry and
+  failover*, which asks that it wait in its entry. The transmitter takes no
+  other request meanwhile, so packets of that port to other nodes wait as
+  well. Writes, interrupts and read requests in that place are parked in
+  their entries (*Design review*, row 131). By a reading of the design, a
+  response gets there only when a failover rebinds its node while it waits
+  at the input, because the destination table releases a response for the
+  other port only once no transmitter holds a packet to its node. The wait
+  then lasts while the resend round is handed over, about six cycles a
+  packet as ``fabric_tx_relay_order`` measured for writes. No test reaches
+  the case of a response.
 * A PIO ``READ_REQ`` still waits in the destination table for an older
   ``READ_REQ`` that has not been taken or failed, because the voter finds
   the read's entry by the order of the table's reports. Such an older read

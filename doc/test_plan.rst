@@ -1390,6 +1390,13 @@ first send, and the rest wait in the destination table because the table is
 full. The next round fails 2a over to port 1, and the copies are let through
 from then on. The first write waiting at port 0's input becomes a relay to
 port 1, and it must not start before any of the held writes.
+``fabric_tx_relay_other`` (four seeds) starts the same way with eight held writes to 2a,
+then holds port 0's link until its input stops taking writes to node 2c, and
+queues one more write to 2a and one to 2c. The write to 2a waits at port 0's
+input and becomes a relay at the failover, when the link is released. The
+write to 2c behind it must be taken by port 0 while port 0 still holds at
+least one older write to 2a, waiting for a first send or a resend, besides
+the relay. The test prints how many cycles after the failover it was taken.
 ``fabric_tx_read_rate_short`` releases 40 responses of 64 bytes to each
 port back to back and prints the payload rate on each port. It checks every
 beat and payload, but sets no bound on the rate, because *Limits* gives the

@@ -49,6 +49,7 @@ module qtm_tx_intake
     output logic load_fails_o,
     output logic load_relay_o,
     output logic load_move_o,
+    output logic load_park_o,
     output logic notice_o,
     output logic rsp_fail_o,
     output logic move_pending_o,
@@ -164,9 +165,10 @@ module qtm_tx_intake
     end
   end
 
-  // A packet that goes to the peer port through the action stage waits while an older packet
-  // to its destination still sits in a register here, or waits in its entry for a first send or
-  // a resend. Those reach the peer later, through the round, and must arrive first.
+  // An older packet of the destination may still sit in a register here, or wait in its entry
+  // for a first send or a resend. Those reach the peer later, through the round, and must arrive
+  // first. A moved packet is then parked in its entry behind them, so that the requests to other
+  // nodes behind it are not held. A read response for the peer waits at the input instead.
   logic txq_relay;
   logic txq_older_here;
   logic [TxEntries-1:0] queued_here;
@@ -189,7 +191,7 @@ module qtm_tx_intake
       txq.ready = rst_ni;
     end else if (txq_rsp_fail) begin
       txq.ready = rst_ni;
-    end else if (txq_relay && txq_older_here) begin
+    end else if (txq_rsp && txq_relay && txq_older_here) begin
       txq.ready = 1'b0;
     end else if (txq_rsp) begin
       txq.ready = rst_ni && rsp_load_ready_i;
@@ -236,7 +238,8 @@ module qtm_tx_intake
   end
 
   assign load_move_o = load_o && !txq_rsp && (load_move_q || queued_moves);
-  assign load_relay_o = load_o && ((txq_rsp && !rsp_own) || load_move_o);
+  assign load_park_o = load_move_o && txq_older_here;
+  assign load_relay_o = load_o && ((txq_rsp && !rsp_own) || (load_move_o && !txq_older_here));
   assign move_pending_o = txq.valid && !txq_flush && !txq_rsp && (load_move_q || queued_moves);
 
 endmodule

@@ -17,6 +17,7 @@ module qtm_tx_order
     input logic load_i,
     input logic [TxEntryWidth-1:0] load_entry_i,
     input logic [NodeWidth-1:0] load_dst_i,
+    input logic load_park_i,
 
     // Sends, drops and ACKs
     input logic [TxEntries-1:0] sent_i,
@@ -97,7 +98,8 @@ module qtm_tx_order
   always_comb begin
     for (int unsigned i = 0; i < TxEntries; i++) begin
       park_now[i] = (nr_park_i && (nr_entry_i == TxEntryWidth'(i))) ||
-          (rt_park_i && (rt_entry_i == TxEntryWidth'(i)));
+          (rt_park_i && (rt_entry_i == TxEntryWidth'(i))) ||
+          (load_i && load_park_i && (load_entry_i == TxEntryWidth'(i)));
       for (int unsigned n = 0; n < NewPackets; n++) begin
         if (np_park_i[n] && (np_entry_i[n] == TxEntryWidth'(i))) begin
           park_now[i] = 1'b1;

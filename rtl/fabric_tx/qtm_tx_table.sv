@@ -197,6 +197,7 @@ module qtm_tx_table
   // Action stage and packet register results
   logic load_relay;
   logic load_move;
+  logic load_park;
   logic retry_parity_err;
   logic c1_parity_err;
   logic fr_to_nr;
@@ -356,6 +357,7 @@ module qtm_tx_table
       .load_fails_o(load_fails),
       .load_relay_o(load_relay),
       .load_move_o(load_move),
+      .load_park_o(load_park),
       .notice_o(flush_seen),
       .rsp_fail_o(rsp_fail_seen),
       .move_pending_o(txq_move_pending),
@@ -449,6 +451,7 @@ module qtm_tx_table
       .load_i(np_load),
       .load_entry_i(alloc_entry_q),
       .load_dst_i(txq.req.dst),
+      .load_park_i(load_park),
       .sent_i(own_sent_now | peer_sent_now),
       .drop_i(drop_now),
       .arm_i(arm_now),

@@ -1726,6 +1726,86 @@ module tb_fabric_tx;
     drain();
   endtask
 
+  // Writes to 2a park in port 0's table behind a packet that waits for the round that fails 2a
+  // over, and one more waits at port 0's input while port 0's link is held. The failover makes
+  // that one a relay. A write to 2c queued behind it must be taken while port 0 still holds the
+  // older writes to 2a, because the relay waits for them in its entry and not at the input.
+  task automatic test_relay_other(); /*verilator no_inline_task*/
+    int start;
+    int failovers;
+    int waited;
+    int moved_at;
+    int held;
+    $display("relay_other: a write to another node does not wait behind a relay at the input");
+    cfg.same_port_retries <= 4'd1;
+    issue(1'b1, PKT_WRITE, 8'h2a, 4);
+    issue(1'b1, PKT_WRITE, 8'h2c, 4);
+    drain();
+    strict_order = 1'b1;
+    drop_packets[8'h2a] = -1;
+    failovers = events(EVT_FAILOVER);
+
+    // Lose two writes half a timeout apart, so the younger waits for the failover round
+    start = cycle;
+    issue(1'b1, PKT_WRITE, 8'h2a, 8);
+    repeat (int'(cfg.ack_timeout) / 2) @(posedge clk);
+    issue(1'b1, PKT_WRITE, 8'h2a, 8);
+    while (cycle - start < int'(cfg.ack_timeout) * 8 / 5) @(posedge clk);
+
+    // Park writes to 2a behind them
+    for (int i = 0; i < 8; i++) issue(1'b1, PKT_WRITE, 8'h2a, 1 + i);
+    repeat (20) @(posedge clk);
+
+    // Hold port 0's link until its input stops, then queue a write to 2a and one to 2c
+    ready_forced_low[0] = 1'b1;
+    waited = 0;
+    while (txq0.ready && waited < 8) begin
+      issue(1'b1, PKT_WRITE, 8'h2c, 8);
+      repeat (4) @(posedge clk);
+      waited++;
+    end
+    if (txq0.ready) fail_check("port 0 still takes packets behind its held link");
+    fork
+      begin
+        issue(1'b1, PKT_WRITE, 8'h2a, 8);
+        issue(1'b1, PKT_WRITE, 8'h2c, 8);
+      end
+    join_none
+    repeat (20) @(posedge clk);
+    if (!u_node.txq_reg_valid_q[0] || u_node.txq_reg_q[0].req.dst != 8'h2a)
+      fail_check("write to 2a not waiting in port 0's register");
+
+    // Release the link at the failover and let copies to 2a through
+    waited = 0;
+    while (events(EVT_FAILOVER) == failovers && waited < 8 * int'(cfg.ack_timeout)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (events(EVT_FAILOVER) == failovers) fail_check("2a did not fail over");
+    moved_at = cycle;
+    ready_forced_low[0] = 1'b0;
+    drop_packets[8'h2a] = 0;
+    $display("relay_other: 2a failed over at cycle %0d", moved_at);
+
+    // Measure the wait of the write to 2c, and count the writes to 2a still held at port 0
+    waited = 0;
+    while (!(txq0.valid && txq0.ready && txq0.req.dst == 8'h2c) && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 4000) fail_check("write to 2c never taken by port 0");
+    held = 0;
+    for (int i = 0; i < TxEntries; i++) begin
+      if ((u_tx0.u_table.ent_state_q[i] == EntQueued || u_tx0.u_table.ent_state_q[i] == EntRetry) &&
+          !u_tx0.u_table.ent_fail_q[i] && u_tx0.u_table.ent_dst_q[i] == 8'h2a)
+        held++;
+    end
+    $display("relay_other: write to 2c taken %0d cycles after the failover, %0d writes to 2a held",
+             cycle - moved_at, held);
+    if (held < 2) fail_check("write to 2c waited until port 0 had handed over the older writes");
+    drain();
+  endtask
+
   // A write to 2a waits in the destination table behind the old port's packets after a rebind,
   // and software resets 2a. The waiting write must fail, not leave in the new incarnation.
   task automatic test_hold_reset(); /*verilator no_inline_task*/
@@ -2000,6 +2080,11 @@ module tb_fabric_tx;
         reset_hub(600, 0);
         ack_delay_max = 10;
         test_relay_order();
+      end
+      "relay_other": begin
+        reset_hub(600, 0);
+        ack_delay_max = 10;
+        test_relay_other();
       end
       "hold_reset": begin
         reset_hub(2000, 0);
