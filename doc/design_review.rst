@@ -49,7 +49,8 @@ the synthesis report of ``make faultsim``.
 Rows 104 and 105 are timing faults that the ideal-clock report of ``make
 synth`` showed. Row 130 is one more, measured again with ``make synth-unit``
 on the transmitter alone. Row 131 is a transmitter fault that was listed as a known
-issue and that a directed test then measured. Row 109 is a testbench fault that a failing test showed.
+issue and that a directed test then measured. Rows 132 to 134a come from a review of the specification
+change of row 131, made from the specification without the RTL. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
 built and the escaped faults of the leader FIFO were traced.
 
@@ -1244,6 +1245,43 @@ issues*. The model runs are those reported in *Protocol models*.
      - ``fabric_tx_relay_other`` (the write to 2c is taken 3 cycles after
        the failover, with ten writes to 2a held, and row M125a restores the
        wait at the input), ``fabric_tx_relay_order``
+   * - 132
+     - A read response reserved in port 1's table is decided for port 0,
+       and its node is rebound back to port 1 while port 0 still holds an
+       older write to it that waits for its resend. The text did not say
+       which transmitter holds the response behind that write.
+     - major
+     - Not fixed. Listed in *Known issues*.
+     - Not yet written
+   * - 133
+     - A moved packet waits in its entry for a relay, and its node is
+       rebound back before the relay. One rule sends it on the new port,
+       another forbids the old port to schedule it, and a third sends it on
+       the port of the moment.
+     - major
+     - Not fixed. The transmitter relays it, because the mark of a rebound
+       destination is never cleared, and *Known issues* lists this as a
+       departure from the specification.
+     - Not yet written
+   * - 134
+     - A PIO ``READ_REQ`` taken at the old port's input and relayed could
+       be sent with a tag of the new port's table, which the voter would
+       not match.
+     - major
+     - Every moved packet keeps its entry and tag in the table of the
+       transmitter that took it, and that transmitter keeps its timer and
+       resend rounds (*Port binding, retry and failover*). A relay is built
+       with that table's port and entry.
+     - Not yet written
+   * - 134a
+     - Moved packets taken at the old port's input use the last of the 4
+       entries kept for PIO requests, and a PIO write to another node on
+       an idle port waits for the moved node's ACKs.
+     - minor
+     - The rule that moved packets hold no request to another node, and the
+       PIO latency of *Limits*, now hold only while the transmitter has a
+       free entry for that request.
+     - Not yet written
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -659,21 +659,25 @@ behind every older packet to the node. That holds for the packets that the
 old port has scheduled, which go first once their last beats have left, and
 for the older packets that wait to be sent again, such as the round that a
 failover starts. A moved packet that must wait for an older packet of its
-node holds only the later packets of that node. In particular, a packet that
-is at the old port's transmitter input when the rebind is taken, while the
-transmitter still holds an older packet of the node that waits for a first
-send or a resend, is taken from the input like any other request and waits
-in its table entry for those packets to be sent. The requests behind it in
-the old port's queue register, to other nodes, therefore do not wait for it.
-A packet that is stuck partway out on the old link counts as left once its
-copy has been sent again on the new port (see `Link stall`_). A moved read
-response keeps its entry and tag in the table of the old port, whose
+node holds only the later packets of that node, as long as the old port's
+table has a free entry for the requests to other nodes. Moved packets can
+take the 4 entries kept for PIO requests (see `Limits`_), and a PIO request
+to another node then waits for an entry. In particular, a write, interrupt
+or read request that is at the old port's transmitter input when the rebind
+is taken, while the transmitter still holds an older packet of the node that
+waits for a first send or a resend, is taken from the input like any other
+request and waits in its table entry for those packets to be sent. The
+requests behind it in the old port's queue register, to other nodes,
+therefore do not wait for it. A packet that is stuck partway out on the old
+link counts as left once its copy has been sent again on the new port (see
+`Link stall`_). A moved packet of any type keeps its entry and tag in the
+table of the transmitter that took it, whichever port sends it, and that
 transmitter keeps its timer and resend rounds, so later packets to the node
-wait in the destination table for its ACK as before. One whose slot read has
-begun keeps its buffer slot and is not fetched again. A packet that was
-scheduled by the cycle in which the rebind was taken leaves on the old port,
-unless the old port is marked down before the packet has started (see `Link
-stall`_).
+wait in the destination table for its ACK as before. A moved read response
+whose slot read has begun keeps its buffer slot and is not fetched again. A
+packet that was scheduled by the cycle in which the rebind was taken leaves
+on the old port, unless the old port is marked down before the packet has
+started (see `Link stall`_).
 
 Seen from the ports, when the notice of a software rebind waits for no
 request in the old port's queue register and ``tready`` is high on the old
@@ -1950,8 +1954,9 @@ waiting to be sent again waits for them in the same way. Packets held for
 their own node, after a rebind or in the destination table of a stalled
 port, do not hold a PIO ``WRITE`` or ``INTERRUPT`` to another node, which
 waits only for the packet in progress and one ACK. This holds while the
-hold queue of the destination table has a place for PIO requests (see `Port
-binding, retry and failover`_). Once the hold queue is full, which takes at
+hold queue of the destination table has a place for PIO requests and the
+transmitter has a free entry for the write (see `Port binding, retry and
+failover`_). Once the hold queue is full, which takes at
 least 4 PIO requests to held destinations because read responses take at
 most 12 places, for example when PIO writes to a stalled port fill it
 before the link stall limit marks the port down, a PIO packet to another

@@ -829,16 +829,19 @@ Transmitters
   were enough. Now only reads that the voter gave up on stay unreported for
   long, and about 16 of them would be needed. This was found by reading the
   voter and the table, and no test reaches either case.
-* The specification does not say whether a PIO ``READ_REQ`` that one
-  transmitter has taken, and that moves to the other port with a rebind
-  before its first send, keeps its entry and tag. The voter holds the tag
-  that the table reported at the take, so a new tag would leave the read's
-  response unmatched until the PIO read timeout. This was found by a review
-  of the specification, and the transmitters were not read for it.
 * On an idle port whose other table entries are reserved by inbound reads,
   4 unacknowledged PIO packets hold the 4 entries kept for PIO requests, and
   the next PIO packet waits for an ACK, beyond the 12 cycles of *Limits*.
-  This was found by a review of the specification and has no test.
+  Moved packets parked in their entries can hold those entries in the same
+  way, which *Port binding, retry and failover* now states. This was found
+  by a review of the specification and has no test.
+* A read response can be reserved in the table of one port and sent by the
+  other. When its node is rebound to the port whose table holds its entry,
+  while the other port still holds older packets of the node, the
+  specification does not say which transmitter holds the response behind
+  them. If the new port sent it at once, it would arrive out of window and
+  be fetched again. This was found by a review of the specification, and
+  the transmitters were not read for it.
 * The hold queue holds 16 requests of about 135 bits in flops, with a
   destination comparator for each place, compared with the decided request
   and with the comparator's next response, whose ready now depends on them.
@@ -848,7 +851,10 @@ Transmitters
   rebound to the other port, and the mark is never cleared. A read response
   in the response register, or with its slot read begun, whose destination
   is rebound away and back before it is scheduled therefore still goes to
-  the other port, as queued packets already did. Neither case has a test.
+  the other port, as queued packets already did, and so does a moved packet
+  parked in its entry. This departs from the rule of *Port binding, retry
+  and failover* that every send leaves on the port that its destination is
+  bound to at that moment. No case has a test.
 * Only a first send of a read response follows a rebind from the response
   register. A resend of a response that sits there when its destination is
   rebound leaves on the old port, and is sent again on the new port by its
