@@ -408,7 +408,14 @@ The unit alone is optimised without its neighbours, so its slacks differ
 from the hub's, and paths in parts that did not change moved by hundreds of
 picoseconds between the two runs. The CRC path of the first run is not among
 the ten worst of the second. The ACK stage's path to the retry queue, which
-takes three writes a cycle, has not been changed. The layout estimate's
+takes three writes a cycle, has not been changed. The same run on the design
+with the parked relays of row 131 as well gave 7,196 µm², -302 ps with
+ideal clocks from ``u_ack.ack_q`` to the order matrix
+(``u_order.u_round.prior_q``), and +269 ps from ``u_queue.np_pkt_q`` to the
+free slots. That path ends in the load enable of the 1,024 flops of the
+order matrix, which that run drove from a single small inverter before
+repair. The order matrix and its load enable were not changed, and the path
+was not traced further. The layout estimate's
 latest path runs from the replicator's AW state
 (``g_writer[0].u_writer.aw_second_q``) to the parity of the interrupt ring
 state (``u_rdv_irq.state_parity_q``). No comparator path is among the ten
