@@ -808,6 +808,13 @@ Transmitters
   (``top_failover_pio_latency_stall`` under *Failing tests*). A table that
   stops only the requests that would themselves wait was not built, because
   the voter's single ordered stream of PIO requests does not allow it.
+* The free slot vector and the parked relays (*Design review*, rows 130 and
+  131) were run with every transmitter unit test in both simulators, but
+  the top-level tests ``top_pio_out``, ``top_pio_latency``,
+  ``top_link_stall``, ``top_rebind_wait``, ``top_rsp_rebind_port``,
+  ``top_read_throughput`` and ``top_random_seed1`` only in the simulator,
+  where they passed. Their Verilator build did not finish in the time
+  available on a loaded machine.
 * A read response for the other port that waits at its transmitter's input
   is taken only once the transmitter holds no older packet of its node
   waiting for a first send or a resend, against *Port binding, retry and
