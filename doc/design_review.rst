@@ -47,7 +47,10 @@ Rows 94 and 95 were found while the first check modules of
 the voter's outputs were built, by reasoning about the fault list and from
 the synthesis report of ``make faultsim``.
 Rows 104 and 105 are timing faults that the ideal-clock report of ``make
-synth`` showed. Row 109 is a testbench fault that a failing test showed.
+synth`` showed. Row 130 is one more, measured again with ``make synth-unit``
+on the transmitter alone. Row 131 is a transmitter fault that was listed as a known
+issue and that a directed test then measured. Rows 132 to 134a come from a review of the specification
+change of row 131, made from the specification without the RTL. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
 built and the escaped faults of the leader FIFO were traced.
 
@@ -1207,6 +1210,78 @@ issues*. The model runs are those reported in *Protocol models*.
      - The test no longer arms the loss on a peer whose oldest packet is
        already being resent.
      - ``top_read_deep_lossy`` and its seeds 2 and 3, in both simulators
+   * - 130
+     - The free queue of read response slots took eight writes a cycle, and
+       placed each behind the earlier ones of the cycle by a running count
+       compared with the queue's room. The slot of a new packet that failed
+       in its register was read through the packet's entry ahead of that
+       count. ``make synth`` gave -519 to -544 ps with ideal clocks from
+       transmitter 1's ``u_queue.np_pkt_q`` to ``u_rsp.u_free_queue.mem_q``.
+     - major
+     - The eight writes are registered with a parity bit each, then set in a
+       vector of the 32 slots, and the lowest free slot is picked into an
+       output register with its parity, one a cycle. The vector keeps its
+       parity by counting the slots set and picked. A slot is held in one
+       place at a time, so the vector cannot overflow and the transmitter
+       no longer waits for room in it. A slot must not be freed while it is
+       free or offered, nor twice in a cycle, and the offered slot must have
+       left the vector.
+     - ``fabric_tx_read`` (rows M123 to M125 keep the offered slot, repeat a
+       write and drop the pick from the parity)
+   * - 131
+     - A write to node 2a waits at port 0's transmitter input, behind a full
+       set of new packet registers, when a failover rebinds 2a to port 1
+       while port 0 still holds older writes to 2a for the failover round.
+       The transmitter took the relay only once it held no older packet of
+       2a, and took no other request meanwhile. In
+       ``fabric_tx_relay_other`` a write to 2c behind it was taken 53 cycles
+       after the failover, when port 0 held one write to 2a.
+     - major
+     - A moved packet other than a read response that has an older packet
+       of its node in the transmitter is taken from the input and parked in
+       its entry, and the resend round relays it once every older packet of
+       its node has been sent (*Port binding, retry and failover*). Read
+       responses still wait at the input (*Known issues*).
+     - ``fabric_tx_relay_other`` (the write to 2c is taken 3 cycles after
+       the failover, with ten writes to 2a held, and row M125a restores the
+       wait at the input), ``fabric_tx_relay_order``
+   * - 132
+     - A read response reserved in port 1's table is decided for port 0,
+       and its node is rebound back to port 1 while port 0 still holds an
+       older write to it that waits for its resend. The text did not say
+       which transmitter holds the response behind that write.
+     - major
+     - Not fixed. Listed in *Known issues*.
+     - Not yet written
+   * - 133
+     - A moved packet waits in its entry for a relay, and its node is
+       rebound back before the relay. One rule sends it on the new port,
+       another forbids the old port to schedule it, and a third sends it on
+       the port of the moment.
+     - major
+     - Not fixed. The transmitter relays it, because the mark of a rebound
+       destination is never cleared, and *Known issues* lists this as a
+       departure from the specification.
+     - Not yet written
+   * - 134
+     - A PIO ``READ_REQ`` taken at the old port's input and relayed could
+       be sent with a tag of the new port's table, which the voter would
+       not match.
+     - major
+     - Every moved packet keeps its entry and tag in the table of the
+       transmitter that took it, and that transmitter keeps its timer and
+       resend rounds (*Port binding, retry and failover*). A relay is built
+       with that table's port and entry.
+     - Not yet written
+   * - 134a
+     - Moved packets taken at the old port's input use the last of the 4
+       entries kept for PIO requests, and a PIO write to another node on
+       an idle port waits for the moved node's ACKs.
+     - minor
+     - The rule that moved packets hold no request to another node, and the
+       PIO latency of *Limits*, now hold only while the transmitter has a
+       free entry for that request.
+     - Not yet written
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -374,8 +374,48 @@ In the run of the committed design, no path to the entry allocation is among
 the ten worst. The APB paths to the CSR block fall below them in that run,
 and they have not been changed. All ten run from transmitter 1's new
 packet register (``u_queue.np_pkt_q``) to the free queue of read response
-slots (``u_rsp.u_free_queue.mem_q``), at -519 to -544 ps. That queue takes
-eight writes a cycle. This path has not been fixed. The layout estimate's
+slots (``u_rsp.u_free_queue.mem_q``), at -519 to -544 ps. That queue took
+eight writes a cycle, placed in turn by a running count. The freed slots now
+go through a register into a vector of free slots, from which a registered
+pick takes one a cycle (*Design review*, row 130). ``make synth`` has not
+been run on this change. ``make synth-unit`` on the transmitter alone, with
+``QTM_PATH_FROM='*np_pkt_q*/CLK'`` and ``QTM_PATH_TO='*u_free_*/D'``, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Free queue
+     - Vector of free slots
+   * - standard cells of ``qtm_fabric_tx`` (µm²)
+     - 7,249
+     - 7,343
+   * - read responses (``u_rsp``) with its two queues (µm²)
+     - 594
+     - 563
+   * - worst slack with ideal clocks (ps)
+     - -454
+     - -166
+   * - worst path with ideal clocks
+     - ``u_crc.r1_beat_q`` to ``u_crc.r2_aligned_q``
+     - ``u_ack.ack_q`` to ``u_sched.u_retry_queue.mem_q``
+   * - worst slack from ``u_queue.np_pkt_q`` to the free slots (ps)
+     - -116
+     - +341
+
+The unit alone is optimised without its neighbours, so its slacks differ
+from the hub's, and paths in parts that did not change moved by hundreds of
+picoseconds between the two runs. The CRC path of the first run is not among
+the ten worst of the second. The ACK stage's path to the retry queue, which
+takes three writes a cycle, has not been changed. The same run on the design
+with the parked relays of row 131 as well gave 7,196 µm², -302 ps with
+ideal clocks from ``u_ack.ack_q`` to the order matrix
+(``u_order.u_round.prior_q``), and +269 ps from ``u_queue.np_pkt_q`` to the
+free slots. That path ends in the load enable of the 1,024 flops of the
+order matrix, which that run drove from a single small inverter before
+repair. The order matrix and its load enable were not changed, and the path
+was not traced further. The layout estimate's
 latest path runs from the replicator's AW state
 (``g_writer[0].u_writer.aw_second_q``) to the parity of the interrupt ring
 state (``u_rdv_irq.state_parity_q``). No comparator path is among the ten
@@ -768,15 +808,26 @@ Transmitters
   (``top_failover_pio_latency_stall`` under *Failing tests*). A table that
   stops only the requests that would themselves wait was not built, because
   the voter's single ordered stream of PIO requests does not allow it.
-* A packet that waits at its transmitter's input when its node is rebound
-  to the other port is relayed there only once the transmitter holds no
-  older packet of that node waiting for a first send or a resend. The
-  transmitter takes no other request meanwhile, so packets of the old port
-  to other nodes wait as well. After a failover the wait lasts while the
-  resend round is handed over (about six cycles a packet in
-  ``fabric_tx_relay_order``), but after a software rebind it can last until
-  the next resend round of the node, up to the ACK timeout. This was found
-  by reading the design, and no test measures it.
+* The free slot vector and the parked relays (*Design review*, rows 130 and
+  131) were run with every transmitter unit test in both simulators, but
+  the top-level tests ``top_pio_out``, ``top_pio_latency``,
+  ``top_link_stall``, ``top_rebind_wait``, ``top_rsp_rebind_port``,
+  ``top_read_throughput`` and ``top_random_seed1`` only in the simulator,
+  where they passed. Their Verilator build did not finish in the time
+  available on a loaded machine.
+* A read response for the other port that waits at its transmitter's input
+  is taken only once the transmitter holds no older packet of its node
+  waiting for a first send or a resend, against *Port binding, retry and
+  failover*, which asks that it wait in its entry. The transmitter takes no
+  other request meanwhile, so packets of that port to other nodes wait as
+  well. Writes, interrupts and read requests in that place are parked in
+  their entries (*Design review*, row 131). By a reading of the design, a
+  response gets there only when a failover rebinds its node while it waits
+  at the input, because the destination table releases a response for the
+  other port only once no transmitter holds a packet to its node. The wait
+  then lasts while the resend round is handed over, about six cycles a
+  packet as ``fabric_tx_relay_order`` measured for writes. No test reaches
+  the case of a response.
 * A PIO ``READ_REQ`` still waits in the destination table for an older
   ``READ_REQ`` that has not been taken or failed, because the voter finds
   the read's entry by the order of the table's reports. Such an older read
@@ -792,16 +843,19 @@ Transmitters
   were enough. Now only reads that the voter gave up on stay unreported for
   long, and about 16 of them would be needed. This was found by reading the
   voter and the table, and no test reaches either case.
-* The specification does not say whether a PIO ``READ_REQ`` that one
-  transmitter has taken, and that moves to the other port with a rebind
-  before its first send, keeps its entry and tag. The voter holds the tag
-  that the table reported at the take, so a new tag would leave the read's
-  response unmatched until the PIO read timeout. This was found by a review
-  of the specification, and the transmitters were not read for it.
 * On an idle port whose other table entries are reserved by inbound reads,
   4 unacknowledged PIO packets hold the 4 entries kept for PIO requests, and
   the next PIO packet waits for an ACK, beyond the 12 cycles of *Limits*.
-  This was found by a review of the specification and has no test.
+  Moved packets parked in their entries can hold those entries in the same
+  way, which *Port binding, retry and failover* now states. This was found
+  by a review of the specification and has no test.
+* A read response can be reserved in the table of one port and sent by the
+  other. When its node is rebound to the port whose table holds its entry,
+  while the other port still holds older packets of the node, the
+  specification does not say which transmitter holds the response behind
+  them. If the new port sent it at once, it would arrive out of window and
+  be fetched again. This was found by a review of the specification, and
+  the transmitters were not read for it.
 * The hold queue holds 16 requests of about 135 bits in flops, with a
   destination comparator for each place, compared with the decided request
   and with the comparator's next response, whose ready now depends on them.
@@ -811,7 +865,10 @@ Transmitters
   rebound to the other port, and the mark is never cleared. A read response
   in the response register, or with its slot read begun, whose destination
   is rebound away and back before it is scheduled therefore still goes to
-  the other port, as queued packets already did. Neither case has a test.
+  the other port, as queued packets already did, and so does a moved packet
+  parked in its entry. This departs from the rule of *Port binding, retry
+  and failover* that every send leaves on the port that its destination is
+  bound to at that moment. No case has a test.
 * Only a first send of a read response follows a rebind from the response
   register. A resend of a response that sits there when its destination is
   rebound leaves on the old port, and is sent again on the new port by its

@@ -83,12 +83,8 @@ module qtm_tx_table
   logic ent_move_q[TxEntries];
   logic [TxEntries-1:0] ent_gen_q;
 
-  // Room in the report and slot queues, checked before a stage may push
-  logic queues_room;
+  // Room in the report queues, checked before a stage may push
   logic report_room;
-  logic free_room;
-
-  assign queues_room = report_room && free_room;
 
   // Order, timers and parking
   ent_state_e ent_state_d[TxEntries];
@@ -201,6 +197,7 @@ module qtm_tx_table
   // Action stage and packet register results
   logic load_relay;
   logic load_move;
+  logic load_park;
   logic retry_parity_err;
   logic c1_parity_err;
   logic fr_to_nr;
@@ -343,7 +340,6 @@ module qtm_tx_table
       .np_room_i(np_room_free),
       .free_count_i(free_count_q),
       .reserved_i(reserved_i),
-      .free_room_i(free_room),
       .rsp_load_ready_i(rsp_load_ready),
       .np_loaded_i(np_loaded),
       .np_dst_i(np_dst),
@@ -361,6 +357,7 @@ module qtm_tx_table
       .load_fails_o(load_fails),
       .load_relay_o(load_relay),
       .load_move_o(load_move),
+      .load_park_o(load_park),
       .notice_o(flush_seen),
       .rsp_fail_o(rsp_fail_seen),
       .move_pending_o(txq_move_pending),
@@ -385,7 +382,7 @@ module qtm_tx_table
       .rst_ni(rst_ni),
       .ack_in0(ack_in0),
       .ack_in1(ack_in1),
-      .room_i(queues_room),
+      .room_i(report_room),
       .ent_state_i(ent_state_q),
       .ent_dst_i(ent_dst_q),
       .ent_seq_i(ent_seq_q),
@@ -454,6 +451,7 @@ module qtm_tx_table
       .load_i(np_load),
       .load_entry_i(alloc_entry_q),
       .load_dst_i(txq.req.dst),
+      .load_park_i(load_park),
       .sent_i(own_sent_now | peer_sent_now),
       .drop_i(drop_now),
       .arm_i(arm_now),
@@ -573,7 +571,7 @@ module qtm_tx_table
       .cfg_i(cfg_i),
       .own_down_i(own_down),
       .moved_onlink_i(moved_onlink),
-      .room_i(queues_room),
+      .room_i(report_room),
       .ent_dst_i(ent_dst_q),
       .ent_seq_i(ent_seq_q),
       .ent_inc_i(ent_inc_q),
@@ -679,7 +677,6 @@ module qtm_tx_table
       .job_valid_o(job_valid_o),
       .job_slot_o(job_slot_o),
       .job_len_o(job_len_o),
-      .free_room_o(free_room),
       .rsp_parity_err_o(rsp_parity_err),
       .rsp_room_o(rsp_room_o)
   );
