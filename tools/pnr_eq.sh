@@ -1,6 +1,6 @@
 #!/bin/bash
 # Prove the routed netlist of one unit equal to its RTL
-# usage: pnr_eq.sh TOP WORK_DIR EQ_DIR THREADS
+# usage: pnr_eq.sh LAYOUT WORK_DIR EQ_DIR THREADS
 set -u
 top=$1
 work=$(realpath -m "$2")
@@ -12,6 +12,15 @@ routed=$work/results/asap7/$top/base/6_final.v
 
 command -v eqcheck >/dev/null || { echo "pnr-eq: eqcheck is missing"; exit 1; }
 [ -f "$routed" ] || { echo "pnr-eq: $routed is missing"; exit 1; }
+# Take the module and the parameter values of its instance in the top
+unit=$(python3 syn/pnr/pnr_units.py --layout "$top") || { echo "pnr-eq: no unit for layout $top"; exit 1; }
+module=$(sed -n 's/^module //p' <<< "$unit")
+[ -n "$module" ] || { echo "pnr-eq: no module for layout $top"; exit 1; }
+parameters=()
+while read -r name value; do
+  parameters+=(-G "$name=$value")
+done < <(sed -n 's/^parameter //p' <<< "$unit")
+
 rm -rf "$eq"
 mkdir -p "$eq/in"
 
@@ -26,8 +35,8 @@ for macro in $(sed -n 's/^\([a-z][a-z0-9_]*\).*/\1/p' syn/macros.txt); do
 done
 
 # Write the reference from the RTL
-echo "pnr-eq: writing the reference of $top"
-gatesyn ref --top "$top" $(printf -- '--lib %s ' "${libs[@]}") --findings "$eq/in/findings.txt" \
+echo "pnr-eq: writing the reference of $module${parameters[*]:+ with ${parameters[*]}}"
+gatesyn ref --top "$module" "${parameters[@]}" $(printf -- '--lib %s ' "${libs[@]}") --findings "$eq/in/findings.txt" \
   -o "$eq/in/ref.v" -f rtl/qtm.f > "$eq/ref.log" 2>&1 || { tail -n 5 "$eq/ref.log"; exit 1; }
 cp "$routed" "$eq/in/routed.v"
 
@@ -37,8 +46,8 @@ lib_list=$(printf "'%s', " "${libs[@]}")
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/routed.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
+  echo "verilog_design1_top: '$module'"
+  echo "verilog_design2_top: '$module'"
   echo "liberty_files: [${lib_list%, }]"
   echo "mode: replace"
   echo "golden_x: free"
