@@ -126,7 +126,8 @@ pnr-report:
 pnr-eq:
 	$(PNR_EQ_CMD)
 
-# Layout and equivalence of every unit of the hub in turn, or of PNR_UNITS
+# Layout and equivalence of every unit of the hub in turn, or of PNR_UNITS, each unit
+# with the parameter values of its instance in the top
 PNR_UNITS ?= $(shell $(PYTHON) syn/pnr/pnr_units.py)
 PNR_ALL_DIR = $(BUILD)/pnr-all
 
@@ -136,12 +137,16 @@ pnr-all: macros
 	@for unit in $(PNR_UNITS); do \
 	  rm -f $(PNR_ALL_DIR)/$$unit.status $(BUILD)/eq/$$unit/report.json; \
 	  echo "pnr-all: $$unit: layout, log in $(PNR_ALL_DIR)/$$unit.log"; \
+	  start=$$(date +%s); \
 	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit > $(PNR_ALL_DIR)/$$unit.log 2>&1; \
 	  echo "layout $$?" > $(PNR_ALL_DIR)/$$unit.status; \
+	  echo "layout_seconds $$(( $$(date +%s) - start ))" >> $(PNR_ALL_DIR)/$$unit.status; \
 	  grep '^pnr:' $(PNR_ALL_DIR)/$$unit.log | tail -n 4; \
 	  echo "pnr-all: $$unit: equivalence of the routed netlist"; \
+	  start=$$(date +%s); \
 	  $(MAKE) --no-print-directory pnr-eq PNR_TOP=$$unit >> $(PNR_ALL_DIR)/$$unit.log 2>&1; \
 	  echo "equivalence $$?" >> $(PNR_ALL_DIR)/$$unit.status; \
+	  echo "equivalence_seconds $$(( $$(date +%s) - start ))" >> $(PNR_ALL_DIR)/$$unit.status; \
 	  grep '^pnr-eq: exit' $(PNR_ALL_DIR)/$$unit.log | tail -n 1; \
 	done
 	$(PYTHON) syn/pnr/pnr_table.py $(BUILD) $(PNR_UNITS)

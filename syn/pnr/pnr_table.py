@@ -15,8 +15,8 @@ STAGES = [
     ("5_2_route", "route"),
     ("6_report", "final"),
 ]
-COLUMNS = ["unit", "stage", "WC setup", "WC hold", "BC setup", "BC hold", "DRC",
-           "unrouted", "cells um2", "macros um2", "equivalence"]
+COLUMNS = ["unit", "instance", "stage", "WC setup", "WC hold", "BC setup", "BC hold", "DRC",
+           "unrouted", "cells", "cells um2", "macros", "macros um2", "equivalence", "minutes"]
 
 
 class Missing(Exception):
@@ -77,6 +77,28 @@ def equivalence(path):
     return data["verdict"]
 
 
+def instance(path):
+    """Instance and parameter values that synthesis was given."""
+    text = read(path)
+    name = re.search(r"^instance (\S+)$", text, re.M)
+    values = re.findall(r"^parameter (\w+) (\S+)$", text, re.M)
+    if not re.search(r"^module \S+$", text, re.M):
+        raise Missing(f"{path} names no module")
+    words = [name.group(1) if name else "none"] + [f"{key}={value}" for key, value in values]
+    return " ".join(words)
+
+
+def run_seconds(log, codes):
+    """Wall time of layout and equivalence, from the make loop or else from the layout log."""
+    if "layout_seconds" in codes and "equivalence_seconds" in codes:
+        return codes["layout_seconds"] + codes["equivalence_seconds"]
+    text = read(log)
+    parts = re.findall(r"^pnr: (?:synthesis|flow) took (\d+) s", text, re.M)
+    if len(parts) != 2:
+        raise Missing(f"{log} lacks the synthesis or flow time")
+    return sum(int(part) for part in parts)
+
+
 def statuses(path):
     """Exit codes of the layout and equivalence runs, as {step: code}."""
     return {step: int(code) for step, code in re.findall(r"^(\w+) (-?\d+)$", read(path), re.M)}
@@ -98,6 +120,9 @@ def unit_row(build, unit):
             problems.append(str(error))
             return None
         return value
+
+    # Instance and values that synthesis was given
+    row["instance"] = take("instance", instance, f"{work}/netlist/unit.txt") or "missing"
 
     # Exit codes written by the make loop
     codes = take("stage", statuses, f"{build}/pnr-all/{unit}.status") or {}
@@ -139,12 +164,23 @@ def unit_row(build, unit):
         if count != 0 or not routed:
             problems.append(f"{count} nets without a wire, router verdict {'routed' if routed else 'not routed'}")
 
-    # Area after the final report
+    # Counts and area after the final report
+    for column, key in (("cells", "finish__design__instance__count__stdcell"),
+                        ("macros", "finish__design__instance__count__macros")):
+        count = take(column, metric, f"{logs}/6_report.json", key)
+        if count is not None:
+            row[column] = f"{int(count)}"
     for column, key in (("cells um2", "finish__design__instance__area__stdcell"),
                         ("macros um2", "finish__design__instance__area__macros")):
         area = take(column, metric, f"{logs}/6_report.json", key)
         if area is not None:
             row[column] = f"{area:.1f}"
+
+    # Wall time, of which the layout log gives synthesis and flow alone
+    seconds = take("minutes", run_seconds, f"{build}/pnr-all/{unit}.log", codes)
+    if seconds is not None:
+        whole = "layout_seconds" in codes and "equivalence_seconds" in codes
+        row["minutes"] = f"{seconds / 60:.1f}" + ("" if whole else " flow")
 
     # Equivalence of the routed netlist, from the exit code and the checker's report
     verdict = take("equivalence", equivalence, f"{build}/eq/{unit}/report.json")
