@@ -14,6 +14,10 @@ export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Place the macros in rows by memory before the macro placer, which then finds
+# them all fixed and leaves them
+export MACRO_PLACEMENT_TCL ?= $(PNR_CONFIG_DIR)macro_place.tcl
+
 # Slow corner for setup, fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC
