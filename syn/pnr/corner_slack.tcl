@@ -12,3 +12,7 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -format slack_only -digits 1 >> $report
   }
 }
+
+# Report where the macros of each memory stand
+source [file join [file dirname [info script]] macro_report.tcl]
+report_macro_rows $::env(REPORTS_DIR)/6_macro_rows.rpt

@@ -131,6 +131,13 @@ def main():
         note = "one unit, the area target is the hub's"
     print(f"pnr: standard cells {cell_area:.1f} um2 without fill ({note}), "
           f"macros {area['finish__design__instance__area__macros']:.1f} um2")
+
+    # Where the macros of each memory stand
+    memories = re.findall(r"^memory (\S+) macros (\d+) widest_gap_um ([0-9.]+) others_between (\d+)$",
+                          read(f"{reports}/6_macro_rows.rpt"), re.M)
+    for memory, count, gap, between in memories:
+        print(f"pnr: memory {memory}: {count} macros, widest gap {float(gap):.1f} um, "
+              f"{between} macros of other memories inside its bounding box")
     if missed:
         fail(f"missed: {', '.join(missed)}")
     return 0
