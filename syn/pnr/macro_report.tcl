@@ -1,7 +1,8 @@
 # Macro placement by memory
 
-# Write each macro's corner and, for each memory, the widest gap between two of
-# its macros (edge to edge) and the number of other macros inside its bounding box
+# Write each macro's corner and, for each memory (one RAM wrapper), the widest
+# gap between two of its macros (edge to edge) and the number of other macros
+# inside its bounding box
 proc report_macro_rows {path} {
   set block [ord::get_db_block]
   set dbu [$block getDbUnitsPerMicron]
@@ -14,7 +15,7 @@ proc report_macro_rows {path} {
     set name [$inst getName]
     set box [$inst getBBox]
     dict set boxes $name [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]]
-    regsub {\.[^.]+\.g_macros\..*$} $name {} memory
+    regsub {\.g_macros\..*$} $name {} memory
     dict lappend groups $memory $name
   }
 
