@@ -50,6 +50,8 @@ Rows 104 and 105 are timing faults that the ideal-clock report of ``make
 synth`` showed. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
 built and the escaped faults of the leader FIFO were traced.
+Rows 140 to 142 are layout faults that ``make pnr-all`` and a floorplan
+of ``qtm_buf`` showed.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1207,6 +1209,37 @@ issues*. The model runs are those reported in *Protocol models*.
      - The test no longer arms the loss on a peer whose oldest packet is
        already being resent.
      - ``top_read_deep_lossy`` and its seeds 2 and 3, in both simulators
+   * - 140
+     - Layout synthesized every unit with the defaults of its parameters,
+       while the top sets ``NumEvents`` on ``u_csr``, ``NumFatal`` and
+       ``NumRails`` on ``u_selfcheck`` and an index on each slice port,
+       transmitter and receiver. The figures of those units were not the
+       hub's.
+     - major
+     - Synthesis and the equivalence reference take the values of each
+       instance from an elaboration of the top, with one layout for each
+       set of values, named by its first instance.
+     - ``python3 syn/pnr/pnr_units.py --list`` (21 layouts), ``make
+       pnr-all``
+   * - 141
+     - The macro placer split memories. In a floorplan of ``qtm_buf`` the
+       two macros of bank 1 stood 62.3 µm apart with two macros of other
+       banks inside their bounding box, because the netlist it is given is
+       flat.
+     - minor
+     - The macros are packed in rows in the order of their names before
+       the placer runs and locked, so that the macros of one memory stand
+       4 µm apart. The final report gives the widest gap of each memory.
+     - ``make pnr PNR_TOP=qtm_buf`` (``6_macro_rows.rpt``)
+   * - 142
+     - With the rows of row 141, global routing of ``qtm_buf`` was 14,901
+       tracks over capacity after 30 passes, in the channels between the
+       macros. Every pin of these macros is on the left edge and faces the
+       back of its neighbour across 4 µm.
+     - major
+     - Open, listed in *Known issues*. A wider channel on the pin side or
+       mirrored neighbours sharing one channel would relieve it.
+     - not yet written
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

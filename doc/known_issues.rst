@@ -63,20 +63,23 @@ Targets
        and hold met at both corners (see *Layout* below). ``make pnr-eq``
        proved all three routed netlists equal to their RTL (exit 0,
        registers matched freely, macros compared at their pins). ``make
-       pnr-all``, which lays out and proves every unit of the top in turn,
-       has been run on two small units only, ``qtm_read_cmp_desc`` and
-       ``qtm_access_table``. Both reached the final report with no DRC
-       violation, no unrouted net, setup and hold met at both corners and
-       the routed netlist equal to the RTL. Of the 17 units that
-       ``qtm_top`` instantiates, only ``qtm_access_table`` has been laid
-       out by ``make pnr-all``. The hub itself went through placement only
+       pnr-all`` lays out and proves each unit of the top in turn, with the
+       parameter values of its instance, 21 layouts in all. It took
+       ``qtm_tx_replay_arb``, ``qtm_membership``, ``qtm_rx_stage`` and
+       ``qtm_access_table`` to GDS with no DRC violation, no unrouted net,
+       setup and hold met at both corners and the routed netlist equal to
+       the RTL. ``qtm_buf``, ``qtm_rx_accept``, ``qtm_read_cmp``,
+       ``qtm_rdv_irq`` and both layouts of ``qtm_fabric_rx`` were still
+       running or queued, and 11 other layouts have not been run (see
+       *Layout*). The hub itself went through placement only
        (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with
        setup short by 13.9 ps at the slow corner before the clock tree and
        no routing, so there is no routed hub figure. ``make gate`` and
        ``make gate-reset`` pass on the synthesized hub netlist from unknown
        values. ``make gate-unit`` passed the ``access_table`` unit test on
-       the routed netlist of ``qtm_access_table``. No other routed netlist
-       has been simulated
+       the routed netlist of ``qtm_access_table`` and the
+       ``fabric_tx_replay_arb`` test on that of ``qtm_tx_replay_arb``. No
+       other routed netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
      - coverage met: ``make coverage`` in ``.ci/run`` had every RTL folder at
@@ -913,11 +916,28 @@ Transmitters
 Layout
 ~~~~~~
 
-* ``make pnr-all PNR_CORES=2 PNR_UNITS="qtm_read_cmp_desc
-  qtm_access_table"`` took both units to GDS and proved both routed
-  netlists, in 21 minutes in all on a heavily loaded machine (the flow alone
-  took 651 s and 517 s). Slack is in ps at the 2,222 ps clock, and area in
-  µm² of standard cells without fill and of macros.
+* ``make pnr`` and ``make pnr-all`` synthesize each unit with the
+  parameter values of its instance in ``qtm_top``, which
+  ``syn/pnr/pnr_units.py`` reads from an elaboration of the top. A unit
+  whose instances all take the same values is laid out once, under its
+  module name. A unit whose instances differ is laid out once per set of
+  values, under the module name and the first instance that takes them
+  (``qtm_fabric_rx-u_fabric_rx1``). The top sets ``NumEvents`` to 17 on
+  ``u_csr``, ``NumFatal`` to 17 and ``NumRails`` to 10 on ``u_selfcheck``,
+  ``SliceIndex`` on the three slice ports and ``PortIndex`` on both
+  transmitters and both receivers, so ``make pnr-all`` without
+  ``PNR_UNITS`` has 21 layouts. ``python3 syn/pnr/pnr_units.py --list``
+  prints them with their values. A module that the top does not
+  instantiate, such as ``qtm_read_cmp_desc``, keeps its defaults.
+* ``make pnr-all PNR_CORES=2`` ran as two loops at once under ``taskset -c
+  2-7``, each unit in its own build folder, on a machine at a load of 35
+  to 55 on its 8 cores. The first loop had ``PNR_UNITS="qtm_tx_replay_arb
+  qtm_membership qtm_rx_stage qtm_rx_accept qtm_rdv_irq"`` and the second
+  ``PNR_UNITS="qtm_access_table qtm_buf qtm_read_cmp"``. Slack is in ps at
+  the 2,222 ps clock. Cells counts the standard-cell instances with taps
+  and fill, and the areas are in µm² of standard cells without fill and
+  of macros. Minutes is the wall time of synthesis and the flow, without
+  the equivalence check.
 
   .. list-table::
      :header-rows: 1
@@ -930,38 +950,63 @@ Layout
        - Cells
        - Macros
        - Equivalence
-     * - ``qtm_read_cmp_desc``
-       - 325.5, 700.6
-       - 55.9, 21.0
+       - Minutes
+     * - ``qtm_tx_replay_arb``
+       - 741.1, 901.0
+       - 5.0, 5.0
        - 0
-       - 0 of 2,790
-       - 271.2
-       - 408.6
+       - 0 of 405
+       - 311, 24.4 µm²
+       - none
        - equal
+       - 19.4
+     * - ``qtm_membership``
+       - 643.1, 880.1
+       - 44.9, 21.6
+       - 0
+       - 0 of 591
+       - 580, 52.6 µm²
+       - none
+       - equal
+       - 23.5
+     * - ``qtm_rx_stage``
+       - 702.8, 973.3
+       - 57.3, 15.8
+       - 0
+       - 0 of 12,218
+       - 12,511, 1,596.2 µm²
+       - none
+       - equal
+       - 20.4
      * - ``qtm_access_table``
        - 725.0, 1,342.6
        - 56.5, 15.1
        - 0
        - 0 of 3,791
-       - 426.2
-       - 2,106.7
+       - 4,172, 426.2 µm²
+       - 4, 2,106.7 µm²
        - equal
+       - 20.5
 
-* ``qtm_read_cmp_desc`` is a unit of ``qtm_read_cmp``, not of the top, and
-  was laid out because it is small and stable. These units of the top have
-  not been laid out by ``make pnr-all``: ``qtm_read_cmp``,
-  ``qtm_tx_replay_arb``, ``qtm_csr``, ``qtm_membership``,
-  ``qtm_slice_port``, ``qtm_pio_voter``, ``qtm_pio_join``, ``qtm_tx_node``,
-  ``qtm_fabric_tx``, ``qtm_fabric_rx``, ``qtm_rx_stage``, ``qtm_rx_accept``,
-  ``qtm_buf``, ``qtm_rdv_irq``, ``qtm_replicator`` and ``qtm_selfcheck``.
-  Of these, only ``qtm_fabric_tx`` and ``qtm_pio_voter`` were laid out
-  before, by ``make pnr`` on an earlier design.
-* A unit is laid out with the default values of its parameters. The top
-  sets other values for ``qtm_csr`` (17 events against a default of 8),
-  ``qtm_selfcheck`` (17 fatal inputs against 1, and more than one rail),
-  the second and third ``qtm_slice_port`` and the second ``qtm_fabric_tx``
-  and ``qtm_fabric_rx``, so the figures of those units would not be the
-  hub's. Synthesis is not yet given the top's values.
+  None of these four modules has a parameter, so their layouts are those of
+  the hub's instances. The figures of ``qtm_access_table`` are those of the
+  earlier run, because neither its RTL nor its values have changed. Its run
+  and that of ``qtm_tx_replay_arb`` started before the flow recorded the
+  instance and values that synthesis was given, so the table of ``make
+  pnr-all`` shows that record as missing for both and fails them on it.
+  The other units that the task names had not finished when these figures
+  were taken: ``qtm_buf`` was in global routing, ``qtm_rx_accept`` in
+  placement, ``qtm_read_cmp`` and ``qtm_rdv_irq`` were queued behind them,
+  and the layouts ``qtm_fabric_rx-u_fabric_rx0`` and
+  ``qtm_fabric_rx-u_fabric_rx1`` were queued behind the first loop.
+* Of the 21 layouts of the top, these have not been taken through ``make
+  pnr-all`` on the current design: ``qtm_read_cmp``, ``qtm_csr``, the
+  three of ``qtm_slice_port``, ``qtm_pio_voter``, ``qtm_pio_join``,
+  ``qtm_tx_node``, the two of ``qtm_fabric_tx`` and of ``qtm_fabric_rx``,
+  ``qtm_rx_accept``, ``qtm_buf``, ``qtm_rdv_irq``, ``qtm_replicator`` and
+  ``qtm_selfcheck``. ``qtm_read_cmp_desc``, a unit of ``qtm_read_cmp``,
+  passed in an earlier run of ``make pnr-all`` (setup 325.5 and 700.6 ps,
+  hold 55.9 and 21.0 ps, no DRC violation, equal).
 * The routed-net check counts the signal nets of two or more pins that have
   no wire after detailed routing, and records the router's own check that
   every pin is joined. On a copy of the routed database of
@@ -975,17 +1020,43 @@ Layout
   routed netlist of ``qtm_access_table`` with one AND cell changed to an
   OR, the ``access_table`` test failed with 6,176 errors. That copy was a
   probe run once, not a kept check.
-* The macros of one memory lie apart in both units laid out. In
-  ``qtm_access_table`` the low and high words of each bank (a 256x64 and a
-  256x32 macro) stand on the bottom edge of an 81 µm die with the other
-  bank between them, 41.4 µm apart for bank 0 and 32.8 µm for bank 1,
-  because the placer grouped the macros by type. In ``qtm_read_cmp_desc``
-  the two columns of the release memory and of the refetch memory
-  alternate in one row, so each memory's columns are about 17 µm apart
-  with a column of the other memory between them. The netlist handed to the
-  flow is flat, so the macro placer cannot group by hierarchy. A fixed
-  placement through the flow's ``MACRO_PLACEMENT_TCL`` would keep each
-  memory's macros side by side. It has not been tried.
+* ``make gate-unit PNR_TOP=qtm_tx_replay_arb
+  GATE_UNIT_TEST=fabric_tx_replay_arb`` passed on the routed netlist of
+  ``qtm_tx_replay_arb`` (275 standard cells, 199 of them hold buffers),
+  from unknown values with the kit's cell models. Its test drives only the
+  ports. On a copy of that netlist with its one NAND cell changed to an
+  AND, the test failed with 1,485 errors, in a probe run once. The
+  ``rx_accept`` test does not reach inside its unit either, but the routed
+  netlist of ``qtm_rx_accept`` was not ready. The target takes a layout
+  named by its module alone, because the wrapper refuses a unit with
+  parameters.
+* The flow's macro placer scatters the macros of one memory, because the
+  netlist handed to it is flat. On the current ``qtm_buf``, a floorplan
+  with the placer alone (``make pnr PNR_TOP=qtm_buf PNR_TARGET=floorplan``
+  with ``MACRO_PLACEMENT_TCL`` empty, in a separate ``PNR_WORK``) put the
+  64x256 and 64x21 macros of bank 1 62.3 µm apart with two macros of other
+  banks inside their bounding box, those of bank 6 17.0 µm apart, and most
+  macros well inside the die. On ``qtm_read_cmp`` it put the two columns
+  of the refetch memory 4.9 µm apart with a release column inside their
+  bounding box. Earlier runs had split the banks of ``qtm_access_table``
+  (41.4 and 32.8 µm) and the memories of ``qtm_read_cmp_desc``.
+* The layout now sets ``MACRO_PLACEMENT_TCL`` to
+  ``syn/pnr/macro_place.tcl``, which packs the macros in rows from the
+  lower left corner of the core, in the order of their instance names,
+  4 µm apart, never splitting the memories of one parent across rows, and
+  locks them so that the macro placer finds nothing to place. The final
+  report writes ``6_macro_rows.rpt`` with the widest gap between the
+  macros of each memory (one RAM wrapper), and ``make pnr`` prints it.
+  In the ``qtm_buf`` run each bank's two macros stand 4 µm apart, in two
+  rows of four banks along the bottom of a 226 µm die. Global routing of
+  that run was badly congested: 195,631 tracks over capacity on the first
+  routes and 14,901 after 30 more passes, nearly all of it in the macro
+  rows, in the channels at 20 to 60 µm and 140 to 180 µm. Every pin of
+  these macros lies on the left edge (523 on M4 for a 64x256), so each
+  macro's pins face the back of its neighbour across the 4 µm gap. A wider
+  channel on the pin side, or mirrored neighbours that share one channel,
+  would relieve it. Neither has been tried. The ``qtm_access_table`` run
+  above started before the change and used the macro placer.
 * Hold is met in the three units laid out, at a cost in buffers. With the
   hold uncertainty at 20 ps and the port minimum delays of a neighbouring
   register, the flow's own repair after the clock tree still stopped at its
@@ -1002,6 +1073,10 @@ Layout
   The paths of this run were not traced. In the hub, the neighbour would
   sit on the same tree, so these buffers are probably in part an artefact
   of laying out units alone. Their count in the hub has not been measured.
+  In ``qtm_buf`` 2,861 ends missed hold after the clock tree, and the
+  flow's own repair stopped at its cap with 12,054 buffers. Those buffers
+  took setup slack at 1,195 ends, which setup repair did not win back. The
+  second pass added 9,084 buffers.
 * Standard-cell area grows in layout. ``qtm_fabric_tx`` has 8,494 µm² of
   standard cells after the synthesis inside ``make pnr`` and 10,283 µm²
   without fill after layout, of which 1,727 µm² are timing repair buffers
