@@ -1232,9 +1232,8 @@ issues*. The model runs are those reported in *Protocol models*.
        4 µm apart. The final report gives the widest gap of each memory.
      - ``make pnr PNR_TOP=qtm_buf`` (``6_macro_rows.rpt``)
    * - 142
-     - With the rows of row 141, global routing of ``qtm_buf`` was 14,901
-       tracks over capacity after 30 passes, in the channels between the
-       macros. Every pin of these macros is on the left edge and faces the
+     - With the rows of row 141, global routing of ``qtm_buf`` ended
+       6,654 tracks over capacity, nearly all of it in the macro rows. Every pin of these macros is on the left edge and faces the
        back of its neighbour across 4 µm.
      - major
      - Open, listed in *Known issues*. A wider channel on the pin side or

@@ -1033,7 +1033,8 @@ Layout
 * The flow's macro placer scatters the macros of one memory, because the
   netlist handed to it is flat. On the current ``qtm_buf``, a floorplan
   with the placer alone (``make pnr PNR_TOP=qtm_buf PNR_TARGET=floorplan``
-  with ``MACRO_PLACEMENT_TCL`` empty, in a separate ``PNR_WORK``) put the
+  with ``MACRO_PLACEMENT_TCL`` empty, in a separate ``PNR_WORK``, read by
+  ``syn/pnr/macro_report.tcl``) put the
   64x256 and 64x21 macros of bank 1 62.3 µm apart with two macros of other
   banks inside their bounding box, those of bank 6 17.0 µm apart, and most
   macros well inside the die. On ``qtm_read_cmp`` it put the two columns
@@ -1050,8 +1051,9 @@ Layout
   In the ``qtm_buf`` run each bank's two macros stand 4 µm apart, in two
   rows of four banks along the bottom of a 226 µm die. Global routing of
   that run was badly congested: 195,631 tracks over capacity on the first
-  routes and 14,901 after 30 more passes, nearly all of it in the macro
-  rows, in the channels at 20 to 60 µm and 140 to 180 µm. Every pin of
+  routes, 6,881 after the router's further passes and 6,654 on 5,189 edges
+  after the reroute that follows repair, nearly all of it in the macro
+  rows, at 20 to 60 µm and 140 to 180 µm from the left edge. Every pin of
   these macros lies on the left edge (523 on M4 for a 64x256), so each
   macro's pins face the back of its neighbour across the 4 µm gap. A wider
   channel on the pin side, or mirrored neighbours that share one channel,
