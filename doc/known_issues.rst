@@ -65,21 +65,22 @@ Targets
        registers matched freely, macros compared at their pins). ``make
        pnr-all`` lays out and proves each unit of the top in turn, with the
        parameter values of its instance, 21 layouts in all. It took
-       ``qtm_tx_replay_arb``, ``qtm_membership``, ``qtm_rx_stage`` and
-       ``qtm_access_table`` to GDS with no DRC violation, no unrouted net,
+       ``qtm_tx_replay_arb``, ``qtm_membership``, ``qtm_rx_stage``,
+       ``qtm_rx_accept`` and ``qtm_access_table`` to GDS with no DRC violation, no unrouted net,
        setup and hold met at both corners and the routed netlist equal to
-       the RTL. ``qtm_buf``, ``qtm_rx_accept``, ``qtm_read_cmp``,
-       ``qtm_rdv_irq`` and both layouts of ``qtm_fabric_rx`` were still
-       running or queued, and 11 other layouts have not been run (see
+       the RTL. ``qtm_buf``, ``qtm_read_cmp``, ``qtm_rdv_irq`` and both
+       layouts of ``qtm_fabric_rx`` were still running or queued, and 11
+       other layouts have not been run (see
        *Layout*). The hub itself went through placement only
        (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with
        setup short by 13.9 ps at the slow corner before the clock tree and
        no routing, so there is no routed hub figure. ``make gate`` and
        ``make gate-reset`` pass on the synthesized hub netlist from unknown
        values. ``make gate-unit`` passed the ``access_table`` unit test on
-       the routed netlist of ``qtm_access_table`` and the
-       ``fabric_tx_replay_arb`` test on that of ``qtm_tx_replay_arb``. No
-       other routed netlist has been simulated
+       the routed netlist of ``qtm_access_table``, the
+       ``fabric_tx_replay_arb`` test on that of ``qtm_tx_replay_arb`` and
+       the ``rx_accept`` test on that of ``qtm_rx_accept``. No other routed
+       netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
      - coverage met: ``make coverage`` in ``.ci/run`` had every RTL folder at
@@ -978,6 +979,15 @@ Layout
        - none
        - equal
        - 20.4
+     * - ``qtm_rx_accept``
+       - 762.8, 909.4
+       - 47.8, 12.9
+       - 0
+       - 0 of 8,740
+       - 8,284, 965.8 µm²
+       - 1, 280.9 µm²
+       - equal
+       - 22.5
      * - ``qtm_access_table``
        - 725.0, 1,342.6
        - 56.5, 15.1
@@ -988,23 +998,22 @@ Layout
        - equal
        - 20.5
 
-  None of these four modules has a parameter, so their layouts are those of
+  None of these five modules has a parameter, so their layouts are those of
   the hub's instances. The figures of ``qtm_access_table`` are those of the
   earlier run, because neither its RTL nor its values have changed. Its run
   and that of ``qtm_tx_replay_arb`` started before the flow recorded the
   instance and values that synthesis was given, so the table of ``make
   pnr-all`` shows that record as missing for both and fails them on it.
   The other units that the task names had not finished when these figures
-  were taken: ``qtm_buf`` was in global routing, ``qtm_rx_accept`` in
-  placement, ``qtm_read_cmp`` and ``qtm_rdv_irq`` were queued behind them,
-  and the layouts ``qtm_fabric_rx-u_fabric_rx0`` and
+  were taken: ``qtm_buf`` was in the hold repair after global routing,
+  ``qtm_rdv_irq`` had just started, ``qtm_read_cmp`` was queued behind
+  ``qtm_buf``, and the layouts ``qtm_fabric_rx-u_fabric_rx0`` and
   ``qtm_fabric_rx-u_fabric_rx1`` were queued behind the first loop.
 * Of the 21 layouts of the top, these have not been taken through ``make
   pnr-all`` on the current design: ``qtm_read_cmp``, ``qtm_csr``, the
   three of ``qtm_slice_port``, ``qtm_pio_voter``, ``qtm_pio_join``,
   ``qtm_tx_node``, the two of ``qtm_fabric_tx`` and of ``qtm_fabric_rx``,
-  ``qtm_rx_accept``, ``qtm_buf``, ``qtm_rdv_irq``, ``qtm_replicator`` and
-  ``qtm_selfcheck``. ``qtm_read_cmp_desc``, a unit of ``qtm_read_cmp``,
+  ``qtm_buf``, ``qtm_rdv_irq``, ``qtm_replicator`` and ``qtm_selfcheck``. ``qtm_read_cmp_desc``, a unit of ``qtm_read_cmp``,
   passed in an earlier run of ``make pnr-all`` (setup 325.5 and 700.6 ps,
   hold 55.9 and 21.0 ps, no DRC violation, equal).
 * The routed-net check counts the signal nets of two or more pins that have
@@ -1026,10 +1035,13 @@ Layout
   from unknown values with the kit's cell models. Its test drives only the
   ports. On a copy of that netlist with its one NAND cell changed to an
   AND, the test failed with 1,485 errors, in a probe run once. The
-  ``rx_accept`` test does not reach inside its unit either, but the routed
-  netlist of ``qtm_rx_accept`` was not ready. The target takes a layout
-  named by its module alone, because the wrapper refuses a unit with
-  parameters.
+  ``rx_accept`` test does not reach inside its unit either, and ``make
+  gate-unit PNR_TOP=qtm_rx_accept GATE_UNIT_TEST=rx_accept`` passed on
+  that routed netlist (7,823 standard cells and the sequence-table macro
+  through its model). With one NAND cell changed to an AND in a copy, it
+  failed with 3,710 errors, also in a probe run once. The target takes a
+  layout named by its module alone, because the wrapper refuses a unit
+  with parameters.
 * The flow's macro placer scatters the macros of one memory, because the
   netlist handed to it is flat. On the current ``qtm_buf``, a floorplan
   with the placer alone (``make pnr PNR_TOP=qtm_buf PNR_TARGET=floorplan``
