@@ -1090,7 +1090,12 @@ Layout
   In ``qtm_buf`` 2,861 ends missed hold after the clock tree, and the
   flow's own repair stopped at its cap with 12,054 buffers. Those buffers
   took setup slack at 1,195 ends, which setup repair did not win back. The
-  second pass added 9,084 buffers.
+  second pass added 9,084 buffers. After global routing 1,851 ends missed
+  hold again, the worst by 93.3 ps at ``refused_q[5]``, which registers the
+  ``req_valid`` inputs. The repair there met hold (10.1 ps) with 5,675 more
+  buffers, but the rows near those ends were already full, and the reroute
+  that followed started 30,396 tracks over capacity. Detailed routing of
+  ``qtm_buf`` had not started when these figures were taken.
 * Standard-cell area grows in layout. ``qtm_fabric_tx`` has 8,494 µm² of
   standard cells after the synthesis inside ``make pnr`` and 10,283 µm²
   without fill after layout, of which 1,727 µm² are timing repair buffers
