@@ -1678,6 +1678,13 @@ producer index and the rendezvous registers. Every access to them is a voted
 op. The ring base, the ring size (*N* entries) and the rendezvous block
 address are APB registers.
 
+Their responses follow `Responses`_. A write is posted like every valid
+write, so its B is ``OKAY`` whatever register it names. A write to a
+read-only register (``HUB_ID``, ``RING_PRODUCER``) or to an offset that
+`Registers`_ does not list is therefore answered ``OKAY`` and changes
+nothing when it executes. A read of an unlisted offset is answered
+``SLVERR`` after the vote, and a read of a write-only register returns zero.
+
 Rendezvous
 ~~~~~~~~~~
 

@@ -874,7 +874,7 @@ A slice reaches these registers through PIO in the local region (address bits [4
      - reserved
      - Read zero, writes ignored
 
-A voted write to ``JOIN`` by the live slices commits the join of the joining slice, and the joining slice's own write to ``JOIN`` is its marker. The written data is ignored. A commit while no slice is joining has no effect. An access to an offset in the local region that is not listed above, and a write to ``HUB_ID`` or ``RING_PRODUCER``, are answered with SLVERR and change nothing.
+A voted write to ``JOIN`` by the live slices commits the join of the joining slice, and the joining slice's own write to ``JOIN`` is its marker. The written data is ignored. A commit while no slice is joining has no effect. A write to ``HUB_ID``, to ``RING_PRODUCER`` or to an offset in the local region that is not listed above changes nothing. Its response, and that of a read of an unlisted offset, are given in `Hub registers for slices`_.
 
 ``RING_PRODUCER`` counts the ring entries that the hub has placed in the inbound order. A write to ``RING_CONSUMER`` that would move the consumer index past the producer index is ignored. Because writes are posted, the slices see ``OKAY`` on its B as on any valid write, so read ``RING_CONSUMER`` back if you need to know that the write took effect.
 
