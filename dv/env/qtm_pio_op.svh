@@ -120,8 +120,6 @@ class qtm_pio_op;
       default: region = PIO_REGION_MEMORY;
     endcase
     if (kind inside {OP_LOC_WRITE, OP_LOC_READ}) begin
-      // A write to HUB_ID is left out: the two documents disagree on its response
-      if (kind == OP_LOC_WRITE && loc_reg == LOC_HUB_ID) loc_reg = LOC_SCRATCH;
       case (loc_reg)
         LOC_HUB_ID: remote_addr = qtm_reg_pkg::LocRegHubId;
         LOC_SCRATCH: remote_addr = qtm_reg_pkg::LocRegScratch;

@@ -995,17 +995,18 @@ task automatic test_random(); /*verilator no_inline_task*/
   plan_ring_software();
   cfg.ring_consume_held = random_ring_fill;
   begin
-    int counts[5] = '{0, 0, 0, 0, 0};
+    int counts[6] = '{0, 0, 0, 0, 0, 0};
     foreach (env.plan[i]) begin
       qtm_pio_op op = env.plan[i];
       if (op.kind == OP_LOC_READ && op.loc_reg == LOC_HUB_ID) counts[0]++;
+      if (op.kind == OP_LOC_WRITE && op.loc_reg == LOC_HUB_ID) counts[5]++;
       if (op.kind inside {OP_LOC_READ, OP_LOC_WRITE} && op.loc_reg == LOC_JOIN) counts[1]++;
       if (op.kind == OP_LOC_READ && op.loc_reg == LOC_RING_PRODUCER) counts[2]++;
       if (op.kind == OP_LOC_READ && op.loc_reg == LOC_RING) counts[3]++;
       if (op.ring_software) counts[4]++;
     end
-    $display("%s: program holds %0d HUB_ID reads, %0d JOIN accesses, %0d RING_PRODUCER reads, %0d RING_CONSUMER reads and %0d writes",
-             test_name, counts[0], counts[1], counts[2], counts[3], counts[4]);
+    $display("%s: program holds %0d HUB_ID reads and %0d writes, %0d JOIN accesses, %0d RING_PRODUCER reads, %0d RING_CONSUMER reads and %0d writes",
+             test_name, counts[0], counts[5], counts[1], counts[2], counts[3], counts[4]);
   end
   if (knobs.corners) env.sb.reads.check_port = 0;
   env.draw_skews(skews);
