@@ -49,7 +49,9 @@ the synthesis report of ``make faultsim``.
 Rows 104 and 105 are timing faults that the ideal-clock report of ``make
 synth`` showed. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
-built and the escaped faults of the leader FIFO were traced.
+built and the escaped faults of the leader FIFO were traced. Row 135 was
+found by running the hub in four states, and row 136 by comparing the
+interface specification with the register map.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1207,6 +1209,36 @@ issues*. The model runs are those reported in *Protocol models*.
      - The test no longer arms the loss on a peer whose oldest packet is
        already being resent.
      - ``top_read_deep_lossy`` and its seeds 2 and 3, in both simulators
+   * - 135
+     - No top-level test ran the hub in four states, so the unknown-value
+       checks saw only what the testbench drove. In ``top_pio_out`` run with
+       the hub in four states, ``req_ready`` of the buffer's three comparator
+       ports and of its receive port was unknown in every cycle after reset
+       while those clients were idle, and the known checkers of the buffer
+       and of the read comparator fired. The hub's outputs stayed known.
+     - major
+     - The buffer takes a client's ready as the OR of its grants in all
+       banks. Six top-level tests run the whole hub in four states from
+       reset in the simulator, in ``make test``.
+     - ``top_pio_out_four_state`` (fails on the design before the buffer
+       change), ``top_random_brief_four_state``, ``top_join_four_state``,
+       ``top_reset_global_four_state``, ``top_link_stall_four_state``,
+       ``top_dmr_halt_four_state``, in both simulators (Verilator runs them
+       in two states from zero)
+   * - 136
+     - The register map answered a slice's write to ``HUB_ID`` or
+       ``RING_PRODUCER``, and every access to an unlisted local offset, with
+       ``SLVERR``. The interface specification posts every valid write with
+       B ``OKAY`` at queue entry and answers only a read of an unlisted
+       offset with ``SLVERR``. ``top_random`` left ``HUB_ID`` writes out of
+       its program for that reason.
+     - minor
+     - *Hub registers for slices* states the rule once and the register map
+       points to it. The random program and its reference model include
+       ``HUB_ID`` writes, answered ``OKAY`` with no effect.
+     - ``top_random_seed1`` to ``_seed4`` in the simulator,
+       ``top_local_regs`` and its seed 2 and ``top_random_brief_four_state``
+       in both simulators
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -282,8 +282,10 @@ Failing tests
        frees. Only storage outside the table, such as the stalled
        transmitter taking new packets into free entries of its outstanding
        table while its link holds ``tready`` low, or a voter that presents
-       the requests of each port apart, would remove it. The four seeds
-       have not been run in Verilator
+       the requests of each port apart, would remove it. A later run of
+       seeds 2 to 4 in the simulator (``python3 dv/run_tests.py``) gave
+       waits of up to 437, 320 and 401 cycles. The four seeds have not been
+       run in Verilator
 
 Weaknesses
 ----------
@@ -1105,9 +1107,10 @@ Verification
   earlier op executed. A join that starts while ops run, a commit that meets
   the marker within the skew limit but not in the same place, and a
   program ``JOIN`` write while a join waits for its marker are not
-  exercised. The join dropped by the write timeout is seen by no op. A write
-  to ``HUB_ID`` is still left out of the program, because the interface
-  specification and the register map disagree on its response.
+  exercised. The join dropped by the write timeout is seen by no op. The
+  program writes ``HUB_ID`` (answered ``OKAY``, no effect) but never
+  ``RING_PRODUCER``, and no directed test writes ``RING_PRODUCER``, so the
+  same rule for that register is not checked.
 * The model does not predict the ring producer index, which depends on when
   the peers' ``INTERRUPT`` packets arrive. It takes the value the hub
   returned to a ``RING_PRODUCER`` read and checks it by bounds only (see
@@ -1253,9 +1256,20 @@ Verification
   of a test's DUT column, and everything under it, in two states from a
   random start, so an unknown made inside that module never reaches its
   ports. In those tests the checks catch what the testbench drives. Only
-  the tests whose DUT column is ``-`` (``replicator_four_state``,
-  ``common_ram`` and ``common_tworail``) run the design in four states, and
-  no top-level test does.
+  the tests whose DUT column is ``-`` run the design in four states:
+  ``replicator_four_state``, ``common_ram`` and ``common_tworail`` among the
+  unit tests, and six top-level tests named ``_four_state`` (test plan,
+  section *Unknown values*). The rest of the top-level stimulus has not
+  been run with the hub in four states in the list. ``top_ring_full``,
+  ``top_failover_late``, ``top_soft_reset`` and ``top_random_short`` at seed
+  1 were run once that way by hand, and they passed with no unknown
+  reported. Verilator runs the four-state tests in two states from zero,
+  where no unknown can show.
+* In the four-state tests the simulator reports three violations of the
+  ``unique case`` at line 126 of ``qtm_slice_port.sv`` (one per slice) at
+  time 0, while reset is asserted and that unit's state is still unknown.
+  None is reported after reset, and the simulator prints them as warnings,
+  so they do not fail a test.
 * ``top_pio_out`` was run once by hand with the hub in four states (DUT
   column ``-``). Its own checks passed and no control output of the hub was
   unknown, but the bound checks of the buffer and the read comparator fired
@@ -1268,8 +1282,9 @@ Verification
   The buffer now takes a client's ready as the OR of its grants in all
   banks, which is the same value because a client is granted only in the
   bank of its address, so an idle client's ready is known. The ``buf``
-  unit tests pass in both simulators with the change. The hub has not yet
-  been run in four states again.
+  unit tests pass in both simulators with the change, and so do the
+  four-state top-level tests in the simulator, with no unknown seen after
+  reset.
 * ``make coverage`` reports from the Verilator part of ``make test`` and
   counts only the tests that passed there, so the tests expected to fail in
   Verilator add nothing to it. Two line ranges are excluded, each with its
@@ -1280,7 +1295,7 @@ Verification
   on a withheld B, and the drop point looked for the joining bit in the
   cycle of the vote-out event, which the hub records one cycle after
   clearing that bit.
-* The soak tests of ``dv/soak.list`` (eleven random seeds of 20,000 ops,
+* The soak tests of ``dv/soak.list`` (thirteen random seeds of 20,000 ops,
   and the fourteen longest of the other random seeds) are left out of
   ``make test`` and of the coverage to keep CI within its budget, and ``make
   soak`` runs them outside CI. Its run on the design as committed was cut
@@ -1290,7 +1305,7 @@ Verification
   README lists the tests that were not run. ``top_random_lossy_seed3`` took
   920 s of CPU time in the optimized Verilator build, past the runner's
   default limit of 900 s, so ``make soak`` sets a limit of 3,600 s a test.
-* The simulator's run of all but twelve top-level tests is left to ``make
+* The simulator's run of all but 21 top-level tests is left to ``make
   test-sim-long`` (``dv/sim_long.list``), outside CI. Verilator still runs
   every test of the list but the soak tests in ``make test``.
 * ``.ci/run`` took 45 minutes of wall time and 274 minutes of CPU time on

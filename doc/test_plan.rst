@@ -24,7 +24,8 @@ Every test is one line in ``dv/tests.list`` and uses the one testbench top,
 Each test prints a progress line every 20,000 cycles, a summary of the
 outbound and inbound traffic, and ends with ``TEST PASSED tb_top`` or
 ``TEST FAILED tb_top``. The hub starts from a random state (the DUT column of
-the test list is ``qtm_top``), and the seed in the list fixes every random
+the test list is ``qtm_top``) except in the four-state tests of *Unknown
+values*, and the seed in the list fixes every random
 choice of the testbench. The random tests are listed twice, at seeds 1 and 2
 (the second with the suffix ``_seed2``). A cycle watchdog fails a test that
 runs past its limit (400,000 cycles unless ``+watchdog=N`` is given).
@@ -60,7 +61,7 @@ gets half the jobs, and the tests of a testbench start as soon as it is
 built, longest first by the CPU time of the last run
 (``build/coverage/times.txt``).
 
-The long random seeds are listed in ``dv/soak.list``: the eleven seeds of
+The long random seeds are listed in ``dv/soak.list``: the thirteen seeds of
 20,000 ops (``top_random_seed1`` runs about 840,000 cycles and takes about
 500 s in the Verilator coverage build) and the fourteen seeds of 3,000 ops,
 which run 128,000 to 186,000 cycles each (``top_random_long_seed11`` to
@@ -116,9 +117,47 @@ ports' ``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and ``rready``, the
 PIO subordinate's readies and valids, and ``pready`` and ``pslverr``. The
 agents of ``dv/env`` and every unit testbench report such a signal as an
 error when it is unknown, before their monitors test it with ``if``, which
-would take it as false. The simulator runs the DUT in two states, so these
-checks see an unknown inside the design only in the tests whose DUT column
-is ``-`` (*Known issues*).
+would take it as false.
+
+The simulator runs the module of the DUT column in two states from a random
+start, so these checks see an unknown made inside the design only in the
+tests whose DUT column is ``-``. These top-level tests run the whole hub in
+four states, from unknown values through reset, each with the stimulus of
+the test it is named after:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``top_pio_out_four_state``
+     - ``top_pio_out`` at seed 1: outbound writes, interrupts, PIO remote
+       reads, register accesses and invalid ops
+   * - ``top_random_brief_four_state``
+     - ``top_random_brief`` at seed 5: 600 ops with PIO remote reads,
+       inbound writes and reads, ``INTERRUPT`` packets, rendezvous rounds,
+       register accesses, a vote-out by lag and one by divergence
+   * - ``top_join_four_state``
+     - ``top_join``: a soft reset and a join under inbound writes,
+       interrupts and a rendezvous
+   * - ``top_reset_global_four_state``
+     - ``top_reset_global``: a global reset in mid-traffic
+   * - ``top_link_stall_four_state``
+     - ``top_link_stall``: a link stall that marks port 0 down, and the
+       packets moved to port 1
+   * - ``top_dmr_halt_four_state``
+     - ``top_dmr_halt``: a halt by a miscompare in DMR
+
+All six run in the simulator in ``make test``. Every bound
+``qtm_known_checker``, the checks of ``tb_top`` and the agents' checks then
+see the hub's own unknowns, and any failed check fails the test. Verilator
+keeps two states and starts these tests from zero, so no unknown can show
+there, and its run checks only that the hub works from an all-zero start
+before reset. ``top_pio_out_four_state`` fails on the design
+before the buffer took a client's ready from its grants in all banks: the
+known checkers of the buffer and of the read comparator fired in every
+cycle after reset.
 
 Differences between the simulators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -501,7 +540,8 @@ Tests
        ACKs share the transmit ports. It fails above 12 cycles plus 34
        beats
    * - ``top_local_regs``
-     - Mostly slice-visible register accesses of every size: ``HUB_ID``,
+     - Mostly slice-visible register accesses of every size: ``HUB_ID``
+       reads and writes (a write is answered ``OKAY`` and changes nothing),
        ``SCRATCH`` with partial strobes, the join, ring consumer and
        rendezvous registers with no slice joining and no ring entry (they
        read zero, a consumer write past the producer index is ignored, and
@@ -970,7 +1010,7 @@ Rendezvous rounds
      - with ``+joins``, the vote-outs come before the joins and the run ends
        in a DMR miscompare without a probation bit, see below
 
-``top_random`` is listed at seeds 1 and 2, and ``top_random_noreads_seed4``
+``top_random`` is listed at seeds 1 to 4, and ``top_random_noreads_seed4``
 leaves out the PIO remote reads (``+read_weight=0``). ``top_random_short``
 runs 2,000 ops and ``top_random_brief`` 600. The new features run at these
 rates:
@@ -983,7 +1023,7 @@ rates:
      - Reads (%)
      - INTERRUPTs (%)
      - Rounds per 1,000 ops
-   * - ``top_random_seed1``, ``top_random_seed2``
+   * - ``top_random_seed1`` to ``_seed4``
      - 5
      - 4
      - 1
@@ -1195,7 +1235,10 @@ takes effect before the op it is placed at, and the first voted write to
 next op on, and without it the join fails and the slice stays out. A
 join dropped by the write timeout changes no op. A ``HUB_ID`` read
 returns the live mask at its op, after any vote-out that the op itself
-causes.
+causes. A ``HUB_ID`` write is answered ``OKAY`` to every live slice and
+changes nothing, as *Hub registers for slices* in the interface
+specification gives, so later ``HUB_ID`` reads are checked against the
+unchanged value.
 
 The program drives the ring as software does. Half of the program's
 ``RING_CONSUMER`` reads read ``RING_PRODUCER`` instead, and each
