@@ -1236,9 +1236,9 @@ issues*. The model runs are those reported in *Protocol models*.
      - *Hub registers for slices* states the rule once and the register map
        points to it. The random program and its reference model include
        ``HUB_ID`` writes, answered ``OKAY`` with no effect.
-     - ``top_random_seed1`` to ``_seed4`` in the simulator,
-       ``top_local_regs`` and its seed 2 and ``top_random_brief_four_state``
-       in both simulators
+     - ``top_random_seed1`` to ``_seed4`` in the simulator and seeds 1 and
+       2 in Verilator, ``top_local_regs`` and its seed 2 and
+       ``top_random_brief_four_state`` in both simulators
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -1305,6 +1305,10 @@ Verification
   README lists the tests that were not run. ``top_random_lossy_seed3`` took
   920 s of CPU time in the optimized Verilator build, past the runner's
   default limit of 900 s, so ``make soak`` sets a limit of 3,600 s a test.
+* ``top_random_seed1`` to ``_seed4``, whose program holds ``HUB_ID``
+  writes, passed in the simulator, and seeds 1 and 2 passed in Verilator.
+  Seeds 3 and 4 have not been run in Verilator with those writes, because
+  each takes about 1,900 s of wall time there on the loaded machine.
 * The simulator's run of all but 21 top-level tests is left to ``make
   test-sim-long`` (``dv/sim_long.list``), outside CI. Verilator still runs
   every test of the list but the soak tests in ``make test``.
