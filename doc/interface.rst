@@ -1126,12 +1126,14 @@ Parts and their checks
        pairs, so a stage that shows an old op again fails the check
    * - leader FIFO entries, deadline entries
      - the entry's op number stored with the op and compared with the
-       reading core's op number, and parity folded with the op number,
-       checked at the comparison, at the decision and at the execution (see
-       `Leader FIFO code`_)
+       reading core's op number, and parity folded with the op number and
+       with the phase of the write, which is stored beside it, checked at the
+       comparison, at the decision and at the execution (see `Leader FIFO
+       code`_)
    * - dissent copy
      - its op number, compared at the decision, and parity folded with the
-       op number, checked at the comparison and at the decision
+       op number and with the stored phase of the write, checked at the
+       comparison and at the decision
    * - timers (``now`` and the deadline base)
      - two copies, one per core. Each core's deadline comparison reads its
        own copy
@@ -1167,24 +1169,31 @@ Leader FIFO code
 An op number has four index bits and a generation bit, which changes each
 time the index wraps. When the leader's copy is written to entry *i* with op
 number *n*, the entry stores the op, its deadline, the op number *n* itself,
-and the op's parity and the deadline's parity, each XOR the parity of *n*.
-All of them are written through the same entry select. A read for op number
+the phase of the write, and the op's parity and the deadline's parity, each
+XOR the parity of *n* and XOR that phase. All of them are written through the
+same entry select. A read for op number
 *m*, the op number of the second core (the slice's done count for a
 comparison, the head for the decision), checks:
 
 * the stored op number against *m*, on two-rail pairs. A whole entry written
   to the wrong place, or read from the wrong place, fails here whatever the
   number of bits in which *n* and *m* differ.
-* the op and its stored parity XOR the parity of *m*. A single wrong bit of
-  the op fails here, and so does a write that never happens, because the
-  entry then holds the op of the last generation, whose number differs from
-  *m* in the generation bit alone.
+* the op and its stored parity XOR the parity of *m*, which must equal the
+  stored phase. A single wrong bit of the op fails here, and so does a write
+  that never happens, because the entry then holds the op of the last
+  generation, whose number differs from *m* in the generation bit alone.
+
+The parity checks of the comparison, the deadline and the decision go into
+the compare tree as pairs with the stored phase (see `Checker trees`_), one
+pair for each slice's comparison and deadline and one for the head at the
+decision, which is enabled by the first core's execute. Each pair is a good
+word while its read is not in use.
 
 A fault in a buffer of the entry select that drives only part of an entry
 misdirects that part alone. The parity shows it when the misdirected bits
 change the op's parity, and the fold when *n* and *m* differ in an odd number
 of bits. The other cases escape, and are counted in the known issues. The
-dissent copy stores and checks its op number the same way.
+dissent copy stores and checks its op number and its phase the same way.
 
 Checked inputs
 ^^^^^^^^^^^^^^
