@@ -1207,6 +1207,34 @@ issues*. The model runs are those reported in *Protocol models*.
      - The test no longer arms the loss on a peer whose oldest packet is
        already being resent.
      - ``top_read_deep_lossy`` and its seeds 2 and 3, in both simulators
+   * - 120
+     - ``make faultsim`` counted a stuck stored bit of a leader FIFO entry
+       (the inverted output of entry 7's data bit 1 stuck at 1) as escaped.
+       In a DMR program of the unit record a wrong decided op and a wrong
+       request left with no freeze, although the head's parity is checked
+       at the decision.
+     - major
+     - Not reproduced. On the present recording the fault changes no output,
+       and in the simulator a bit held at zero in one entry over 64 random
+       DMR and TMR programs always froze the hub no later than three cycles
+       after the first wrong decided op (see *Voter and self-check* in the
+       known issues). The cause of the old count is not known.
+     - ``pio_voter_fault_stored_bit`` (the bit held in TMR and in DMR, with
+       every op read from the entry only at the decision; row M116)
+   * - 121
+     - The parity checks of the leader FIFO, the deadline entries and the
+       dissent copy gave "no error" in every fault-free cycle, so a stuck
+       output of one of them, or of its input to the fatal flag, was never
+       excited and would hide the next fault.
+     - major
+     - Each of these parities is written folded with the phase of its write,
+       and the phase is stored beside it. The check and the stored phase go
+       into the compare tree as a registered pair instead of to the fatal
+       flag. The parity sent with the decided op is unfolded with the stored
+       phase.
+     - ``pio_voter`` (rows M115, M117, M118 and M119 give non-code pairs in
+       fault-free traffic), and its ``entry_parity``, ``dissent_parity`` and
+       ``deadline_parity`` cases, now judged on the compare rail
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -675,9 +675,10 @@ These parts of *Voter self-checks* are not built:
   read value (replicator and slice port) and the op ready of each slice
   (slice port). The voter sends no code with them yet, and the fault
   simulation boundary holds no check for them
-* the stored phase bit beside every stored parity, so that the parity
-  checks are exercised, and the second tree of parities that arrive
-  without a phase.
+* the stored phase bit of the buffer of decided ops and of the rendezvous
+  data, and the second tree of parities that arrive without a phase. The
+  leader FIFO entries, the deadline entries and the dissent copy store the
+  phase of their write, and their checks go into the compare tree.
 
 The check of the decided op puts a parity tree over the whole op on the path
 from the leader FIFO read to the join commit. Synthesis in ``make faultsim``
@@ -734,15 +735,24 @@ stopped in time.
 
 The leader FIFO's escapes were traced in the first of the two small
 samples. A stuck stored bit of an entry, for example the inverted output of
-entry 7's data bit 1 stuck at 1, is flagged at its first use: in the
-``full_rate`` case a wrong decided op at recorded cycle 2,725 is followed by
-the freeze at 2,728. The same fault is counted as escaped because in a later
-case of the recording (``random_fault_1``, a DMR program with one absent
-slice) a wrong decided op at cycle 5,129 and a wrong request at 5,131 leave
-with no freeze. Entry 6's strobe bit 1 and entry 8's bit 109 behave alike.
-Why the head's folded parity check at the decision does not fire in that
-case has not been found, and a run in the simulator with the bit held did
-not line up with the recording's cycles.
+entry 7's data bit 1 stuck at 1, was flagged at its first use in the
+``full_rate`` case, and counted as escaped because in ``random_fault_1``, a
+DMR program, a wrong decided op and a wrong request left with no freeze.
+Entry 6's strobe bit 1 and entry 8's bit 109 behaved alike. The cause has
+not been found. The fault could not be reproduced on the recording that
+``make faultsim`` now makes. ``faultsim/trace_fault.py`` replayed the unit
+record on the netlist of the design before the stored phase bit with that
+fault in one machine, and no output and no register differed from the good
+machine in cycles 2,700 to 5,500, because the random programs and case
+lengths of the record have changed since (``full_rate`` now spans cycles
+2,711 to 2,815 and ``random_fault_1`` 4,496 to 5,034). In the simulator, data
+bit 1 of one entry, picked at random for each program, was held at zero over
+64 random programs built like the unit testbench's random fault cases, half
+of them DMR with a differing or absent slice. Every program froze the hub,
+and each of the 40 that decided a wrong op froze it no later than three
+cycles after that op. That probe was run on the design before the
+stored phase bit and is not part of the repository. ``pio_voter_fault_stored_bit``
+keeps the decision's check of a stuck entry bit under test in TMR and DMR.
 
 These weaknesses, found by reading the design, are still open:
 
@@ -750,8 +760,13 @@ These weaknesses, found by reading the design, are still open:
   execution stage's consumers, the read responses, failures and allocation
   results. The live and probation masks, the configuration fields, the halt,
   the join hold and the op valid now reach the voter on two lines.
-* latent faults inside the parity checks, whose output stays at "no error"
-  during normal traffic.
+* latent faults inside the parity checks of the op stage, the buffer of
+  decided ops and the rendezvous data, whose output stays at "no error"
+  during normal traffic. The checks of the leader FIFO, the deadline entries
+  and the dissent copy take both values, but only where writes fall in both
+  phases. A slice that presents its ops in a steady two-cycle rhythm could
+  write every entry in the same phase, and no test measures how often each
+  check's output changes.
 
 When the dissent register is busy with one op, a second disagreeing copy of
 another op is recorded without its data, so a later majority on it halts the

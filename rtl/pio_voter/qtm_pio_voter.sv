@@ -72,7 +72,9 @@ module qtm_pio_voter
   // 2^SlowPhaseWidth cycles, to keep their thousands of pairs from switching
   // in every cycle
   localparam int unsigned SlowPhaseWidth = 6;
-  localparam int unsigned CompareTreePairs = CompareBits + 1 + (CompareBits % 2);
+  localparam int unsigned StoredChecks = 3 * NumSlices + 1;
+  localparam int unsigned CompareTreeData = CompareBits + StoredChecks;
+  localparam int unsigned CompareTreePairs = CompareTreeData + 1 + (CompareTreeData % 2);
   localparam int unsigned DecisionTreePairs = DecisionWidth + 1 + (DecisionWidth % 2);
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -109,12 +111,14 @@ module qtm_pio_voter
   op_num_t entry_num_q[VoterDepth];
   time_t entry_deadline_q[VoterDepth];
   logic [VoterDepth-1:0] entry_deadline_parity_q;
+  logic [VoterDepth-1:0] entry_phase_q;
   index_t [NumSlices-1:0] entry_index;
 
   // Dissent copy
   pio_op_t dissent_op_q;
   logic dissent_parity_q;
   op_num_t dissent_tag_q;
+  logic dissent_phase_q;
 
   // Rendezvous data with its parity
   logic [NumSlices-1:0][PioDataWidth-1:0] rdv_data_q;
@@ -192,6 +196,13 @@ module qtm_pio_voter
   logic [CompareBits-1:0][1:0] compare_pairs_d;
   logic [CompareBits-1:0][1:0] compare_pairs_q;
   logic [1:0] compare_z;
+
+  // Stored parity checks, each against the phase of its write
+  logic [NumSlices-1:0] reference_phase;
+  logic head_phase;
+  logic head_plain_parity;
+  logic [StoredChecks-1:0][1:0] stored_pairs_d;
+  logic [StoredChecks-1:0][1:0] stored_pairs_q;
 
   // Op numbers of the second core, folded into the FIFO parity checks
   logic [NumSlices-1:0] done_fold_b;
@@ -365,6 +376,7 @@ module qtm_pio_voter
         entry_parity_q[index_t'(done_q[s])];
     assign reference_tag[s] = follow_stage[s] ? {1'b1, leader_num} :
         {1'b0, entry_num_q[index_t'(done_q[s])]};
+    assign reference_phase[s] = !follow_stage[s] && entry_phase_q[index_t'(done_q[s])];
   end
 
   // Run the control core twice. The first copy drives the storage and the
@@ -493,16 +505,19 @@ module qtm_pio_voter
 
   // Write the leader's copy, its parity folded with the op number. A write
   // to the wrong entry, a lost write or a read of the wrong entry then fails
-  // the parity check, because the op numbers differ in one bit.
+  // the parity check, because the op numbers differ in one bit. Both parities
+  // are folded with the phase as well, which is kept beside them, so that the
+  // check's output follows the phase of the write instead of resting at zero.
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
       // Write even when held back, because the entry lies beyond the tail
       if (lead[s]) begin
         entry_op_q[entry_index[s]]              <= stage_op[s];
-        entry_parity_q[entry_index[s]]          <= stage_parity[s] ^ (^done_q[s]);
+        entry_parity_q[entry_index[s]]          <= stage_parity[s] ^ (^done_q[s]) ^ phase_q;
         entry_num_q[index_t'(done_q[s])]        <= done_q[s];
         entry_deadline_q[entry_index[s]]        <= deadline_base_q;
-        entry_deadline_parity_q[entry_index[s]] <= (^deadline_base_q) ^ (^done_q[s]);
+        entry_deadline_parity_q[entry_index[s]] <= (^deadline_base_q) ^ (^done_q[s]) ^ phase_q;
+        entry_phase_q[entry_index[s]]           <= phase_q;
       end
     end
   end
@@ -512,8 +527,9 @@ module qtm_pio_voter
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (allocate_early[s]) begin
         dissent_op_q     <= stage_op[s];
-        dissent_parity_q <= stage_parity[s] ^ (^done_q[s]);
+        dissent_parity_q <= stage_parity[s] ^ (^done_q[s]) ^ phase_q;
         dissent_tag_q    <= done_q[s];
+        dissent_phase_q  <= phase_q;
       end
     end
   end
@@ -597,6 +613,8 @@ module qtm_pio_voter
   assign head_op = decision_a.use_dissent ? dissent_op_q : entry_op_q[head_index];
   assign head_parity = decision_a.use_dissent ? dissent_parity_q : entry_parity_q[head_index];
   assign head_tag = decision_a.use_dissent ? {1'b1, dissent_tag_q} : {1'b0, entry_num_q[head_index]};
+  assign head_phase = decision_a.use_dissent ? dissent_phase_q : entry_phase_q[head_index];
+  assign head_plain_parity = head_parity ^ head_fold_b ^ head_phase;
 
   // Pick each slice's register write data, with its parity
   assign head_rendezvous = is_rendezvous_write(head_op);
@@ -611,7 +629,7 @@ module qtm_pio_voter
   end
 
   always_comb begin
-    exec_in.parity = head_parity ^ head_fold_b;
+    exec_in.parity = head_plain_parity;
     exec_in.op = head_op;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       exec_in.slice_data[s]   = head_op.data;
@@ -632,9 +650,10 @@ module qtm_pio_voter
   assign decided_op_o = head_op;
 
   // Send the decided op with its parity, unfolded with the second core's
-  // head number, and the second core's flag, for the join logic to check
+  // head number and the stored phase, and the second core's flag, for the
+  // join logic to check
   assign decided_b_o = decision_b.execute;
-  assign decided_parity_o = head_parity ^ head_fold_b;
+  assign decided_parity_o = head_plain_parity;
 
   // Send the second core's request valid and parity for the destination
   // table to check
@@ -884,31 +903,13 @@ module qtm_pio_voter
 
   assign evt.evt = rst_ni ? evt_q : '0;
 
-  // Check parity of every copy read and of the deadlines
+  // Check the parity of the stage copies and of the decided ops
   always_comb begin
     fatal_d = exec_fatal || exec_parity_error || exec_fatal_b || exec_parity_error_b;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       if (stage_valid[s] && live[s] && (^{stage_op[s], stage_parity[s]})) begin
         fatal_d = 1'b1;
       end
-      // A follower compared with the leader's stage copy reads no entry
-      if (compare_valid[s] &&
-          (^{reference_op[s], reference_parity[s], !follow_stage_b[s] && done_fold_b[s]})) begin
-        fatal_d = 1'b1;
-      end
-      if (compare_valid[s] && dissent_here[s] &&
-          (^{dissent_op_q, dissent_parity_q, dissent_fold_b})) begin
-        fatal_d = 1'b1;
-      end
-      if (live[s] && (distance[s] < held) &&
-          (^{entry_deadline_q[index_t'(done_q[s])],
-             entry_deadline_parity_q[index_t'(done_q[s])], done_fold_b[s]})) begin
-        fatal_d = 1'b1;
-      end
-    end
-    // Check the head again at the decision, because the join logic sees it then
-    if (decision_a.execute && (^{head_op, head_parity, head_fold_b})) begin
-      fatal_d = 1'b1;
     end
     if (op_valid_q && (^{exec_out.op, exec_out.parity})) begin
       fatal_d = 1'b1;
@@ -966,6 +967,30 @@ module qtm_pio_voter
     end
   end
 
+  // Pair every stored parity check with the phase stored beside it
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      // A follower compared with the leader's stage copy reads no entry
+      stored_pairs_d[s] = compare_valid[s] ? {
+        ^{reference_op[s], reference_parity[s], !follow_stage_b[s] && done_fold_b[s]},
+        !reference_phase[s]
+      } : RailGood;
+      stored_pairs_d[NumSlices+s] = (compare_valid[s] && dissent_here[s]) ? {
+        ^{dissent_op_q, dissent_parity_q, dissent_fold_b}, !dissent_phase_q
+      } : RailGood;
+      stored_pairs_d[2*NumSlices+s] = (live[s] && (distance[s] < held)) ? {
+        ^{entry_deadline_q[index_t'(done_q[s])],
+          entry_deadline_parity_q[index_t'(done_q[s])],
+          done_fold_b[s]},
+        !entry_phase_q[index_t'(done_q[s])]
+      } : RailGood;
+    end
+    // Check the head again at the decision, because the join logic sees it then
+    stored_pairs_d[3*NumSlices] = decision_a.execute ? {
+      ^{head_op, head_parity, head_fold_b}, !head_phase
+    } : RailGood;
+  end
+
   // Register the rail pairs of both decisions
   always_comb begin
     for (int unsigned i = 0; i < DecisionWidth; i++) begin
@@ -976,6 +1001,7 @@ module qtm_pio_voter
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       compare_pairs_q  <= '{default: RailGood};
+      stored_pairs_q   <= '{default: RailGood};
       decision_a_q     <= '0;
       decision_b_q     <= '0;
       fatal_q          <= 1'b0;
@@ -985,6 +1011,7 @@ module qtm_pio_voter
       control_parity_q <= 1'b1;
     end else begin
       compare_pairs_q  <= compare_pairs_d ^ {CompareBits{{2{phase_q}}}};
+      stored_pairs_q   <= stored_pairs_d ^ {StoredChecks{{2{phase_q}}}};
       decision_a_q     <= decision_a ^ {DecisionWidth{phase_q}};
       decision_b_q     <= decision_b ^ {DecisionWidth{phase_q}};
       fatal_q          <= fatal_d;
@@ -1096,8 +1123,9 @@ module qtm_pio_voter
   always_comb begin
     compare_rails = '0;
     compare_rails[CompareBits-1:0] = compare_pairs_q;
-    for (int unsigned i = CompareBits; i < CompareTreePairs; i++) begin
-      compare_rails[i] = phase_pairs[i-CompareBits];
+    compare_rails[CompareTreeData-1:CompareBits] = stored_pairs_q;
+    for (int unsigned i = CompareTreeData; i < CompareTreePairs; i++) begin
+      compare_rails[i] = phase_pairs[i-CompareTreeData];
     end
     decision_rails = '0;
     decision_rails[DecisionWidth-1:0] = decision_pairs;

@@ -1006,7 +1006,8 @@ module tb_pio_voter;
       if (wrong_at < 0) begin
         case (path)
           "head_parity":
-          if (u_dut.decision_a.execute && (^{u_dut.head_op, u_dut.head_parity, u_dut.head_fold_b})) begin
+          if (u_dut.decision_a.execute &&
+              (^{u_dut.head_op, u_dut.head_parity, u_dut.head_fold_b, u_dut.head_phase})) begin
             wrong_at = cycle;
           end
           "rendezvous_data":
@@ -1122,6 +1123,60 @@ module tb_pio_voter;
       end
     end
     release decided_rail;
+  endtask
+
+  // Hold one stored op bit of a leader FIFO entry at zero, as a broken flop
+  // would, and present every op from all live slices in the same cycle, so
+  // that the followers compare with the leader's stage copy and the entry is
+  // read only at the decision. The check there must freeze the hub within
+  // three cycles of the first wrong decided op.
+  localparam int unsigned StoredFaultOps = 2 * VoterDepth;
+  localparam int unsigned StoredFaultEntry = 7;
+
+  task automatic stored_fault(input logic [NumSlices-1:0] live);
+    pio_op_t ops[StoredFaultOps];
+    longint wrong_at;
+    longint freeze_at;
+
+    start_case($sformatf("fault_stored_bit_%b", live), live, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    force decided_rail = 2'b01;
+    force u_dut.entry_op_q[StoredFaultEntry].data[1] = 1'b0;
+    for (int i = 0; i < StoredFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h1000 + 32'(8 * i), {8'(i), 56'hA6_A6A6_A6A6_A6A6}, 8'hFF);
+      present_all(live, ops[i], 1 + 2 * i);
+    end
+
+    // Watch the decisions
+    wrong_at = -1;
+    freeze_at = -1;
+    for (int i = 0; i < 8 * StoredFaultOps; i++) begin
+      @(posedge clk);
+      if (wrong_at < 0 && u_dut.decided_o &&
+          u_dut.decided_op_o !== ops[int'(u_dut.head_q)]) begin
+        wrong_at = cycle;
+      end
+      if (freeze && freeze_at < 0) begin
+        freeze_at = cycle;
+      end
+    end
+    release u_dut.entry_op_q[StoredFaultEntry].data[1];
+    release decided_rail;
+
+    // Report and judge
+    $display("  stored_bit %b: wrong decision at %0d, freeze at +%0d, %0d requests", live,
+             wrong_at, freeze_at - wrong_at, tx_log.size());
+    if (wrong_at < 0) begin
+      fail("stored_bit: no wrong op was decided");
+    end else if (freeze_at < 0 || freeze_at - wrong_at > 3) begin
+      fail("stored_bit: no freeze within three cycles of the wrong decision");
+    end
+    foreach (tx_log[i]) begin
+      if (tx_log[i].req.data != ops[i].data && (freeze_at < 0 || freeze_at >= tx_log[i].at + 6)) begin
+        fail($sformatf("stored_bit: wrong request %0d could leave before the freeze", i));
+      end
+    end
   endtask
 
   // Make the first execution copy load the next op while its request waits
@@ -1813,6 +1868,17 @@ module tb_pio_voter;
     // which the voter's hold check must see before self-check halts the hub
     if ($test$plusargs("fault=exec_load")) begin
       exec_fault();
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // A stored op bit of a leader FIFO entry stuck, in TMR and in DMR
+    if ($test$plusargs("fault=stored_bit")) begin
+      stored_fault(3'b111);
+      stored_fault(3'b011);
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");
@@ -2860,7 +2926,7 @@ module tb_pio_voter;
 
     // Parity of a held copy, of the dissent copy and of a decided op
     start_case("entry_parity", 3'b111, 3'b000, 1'b1, 40);
-    fatal_expected = 1'b1;
+    fault_expected = 1'b1;
     present(0, op_b, 1);
     wait_cycles(5);
     flipped_parity = ~u_dut.entry_parity_q;
@@ -2868,11 +2934,13 @@ module tb_pio_voter;
     present(1, op_b, 1);
     wait_cycles(5);
     release u_dut.entry_parity_q;
-    if (!fatal_seen) begin
+    if (!rail_flagged[0]) begin
       fail("held copy parity error was not reported");
     end
 
     start_case("dissent_parity", 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    // The dissent copy is decided, so the check at execution sees it too
     fatal_expected = 1'b1;
     op_c = op_b;
     op_c.data = ~op_b.data;
@@ -2884,19 +2952,19 @@ module tb_pio_voter;
     present(2, op_c, 1);
     wait_cycles(5);
     release u_dut.dissent_parity_q;
-    if (!fatal_seen) begin
+    if (!rail_flagged[0]) begin
       fail("dissent copy parity error was not reported");
     end
 
     start_case("deadline_parity", 3'b111, 3'b000, 1'b1, 40);
-    fatal_expected = 1'b1;
+    fault_expected = 1'b1;
     present(0, op_b, 1);
     wait_cycles(5);
     flipped_parity = ~u_dut.entry_deadline_parity_q;
     force u_dut.entry_deadline_parity_q = flipped_parity;
     wait_cycles(3);
     release u_dut.entry_deadline_parity_q;
-    if (!fatal_seen) begin
+    if (!rail_flagged[0]) begin
       fail("deadline parity error was not reported");
     end
 
