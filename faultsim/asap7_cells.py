@@ -13,6 +13,7 @@ HB1xp67_ASAP7_75t_R input(A) output(Y) Y=BUF1(A) ;
 BUFx{2,3,4,5,6f,8,10,12,12f,16f,24}_ASAP7_75t_R input(A) output(Y) Y=BUF1(A) ;
 INVx{1,2,3,4,5,6,8,11,13}_ASAP7_75t_R input(A) output(Y) Y=INV1(A) ;
 INVxp{33,67}_ASAP7_75t_R input(A) output(Y) Y=INV1(A) ;
+CKINVDCx{5p33,6p67,8,9p33,10,11,12,14,16,20}_ASAP7_75t_R input(A) output(Y) Y=INV1(A) ;
 
 AND2x{2,4,6}_ASAP7_75t_R input(A,B) output(Y) Y=AND2(A,B) ;
 AND3x{1,2,4}_ASAP7_75t_R input(A,B,C) output(Y) Y=AND3(A,B,C) ;
