@@ -1232,9 +1232,10 @@ issues*. The model runs are those reported in *Protocol models*.
        into the compare tree as a registered pair instead of to the fatal
        flag. The parity sent with the decided op is unfolded with the stored
        phase.
-     - ``pio_voter`` (rows M115, M117, M118 and M119 give non-code pairs in
-       fault-free traffic), and its ``entry_parity``, ``dissent_parity`` and
-       ``deadline_parity`` cases, now judged on the compare rail
+     - ``top_pio_out`` (rows M115, M118 and M119 break the code in
+       fault-free traffic), ``pio_voter`` (row M117) and its
+       ``entry_parity``, ``dissent_parity`` and ``deadline_parity`` cases,
+       now judged on the compare rail
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -584,6 +584,13 @@ smaller or larger samples, as said below:
      - 44
      - 12
      - 94.6% of 2,059 (±1.0%)
+   * - stored phase bits
+     - 290
+     - 1,649
+     - 47
+     - 61
+     - 13
+     - 94.1% of 2,060 (±1.0%)
 
 "Untested" counts faults that the stimulus never drove to their faulty
 value, and both it and "no output" count as escaped. The target of 99% is
@@ -606,6 +613,29 @@ shows no gain. Every group of outputs in the table below lost more faults in
 this sample, including the requests (17 instead of 9). One of them is a
 fault on the request port line ``tx_req_o[61]``, which lies past the check
 as the lines of the decided op do. The others have not been traced.
+
+The row "stored phase bits" adds the phase of the write beside the parities
+of the leader FIFO entries, the deadline entries and the dissent copy, with
+their checks moved from the fatal flag to the compare tree (see *Checker
+trees* in the interface specification). It is a sample of 2,060 faults
+(``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``) of a
+netlist of 42,836 cells, and it shows no gain over the row before it. The fault simulation of the sample was started by hand from the netlist
+and the recording that the make target had left, after its first attempt
+stopped on a cell that the flow's cell table lacked (``CKINVDCx20``), which
+was then added. By the register or output that the faulty line reaches
+first, the escaped faults lie in the leader FIFO entries (20 escaped and 7
+untested), the decided op port (6 escaped and 1 untested), the op stage
+registers (3), the timers (4) and single registers of the second execution
+copy, the dissent copy, the rendezvous data, the op numbers and the fatal
+register. Most untested faults lie in checker registers: the compare pairs
+13, the new stored pairs 10, the self-check's rail registers 5 and the
+control cores 7. Of the listed faults, 3 escaped and 11 untested lie on one
+branch of a stored entry bit's output net, which feeds one of the
+synthesized read multiplexers, and they are grouped by the register that
+the multiplexer feeds. The faults of the entries' own group lie on lines
+that reach the entries first, and have not been traced one by one. Synthesis
+estimated the clock of the boundary met with 2 ps to spare, with the latest
+path from ``member_live_i`` to ``decided_o``.
 
 The row "redesign, every part in the RTL" has the second op stage control
 with its toggle bit, the second timers, the second control of the buffer of
