@@ -288,7 +288,7 @@ make gate-unit PNR_TOP=qtm_access_table GATE_UNIT_TEST=access_table
 | routed unit netlist in its unit test | passes from unknown values | `access_table` passed on the routed `qtm_access_table` (7,272 lookups) | `make gate-unit PNR_TOP=qtm_access_table` |
 | synthesized hub netlist in a top-level test | passes from unknown values | `top_pio_out` passed (3,402 cycles) | `make gate` |
 | control outputs after reset from unknown values | every control output known | all known from the second reset cycle on, and 23,078 register bits with a reset known after reset (297 payload bits left out with reasons) | `make gate-reset` |
-| stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | missed: 94.6% (±1.0%) of an evenly spaced sample of 2,059 collapsed faults with three of the voter's outputs checked, and 94.0% (±1.0%) with the first checked inputs, each measured without the other; the design with both and the run of every fault have not been measured | `make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2` |
+| stuck-at fault coverage of the voter and its checkers | at least 99% masked or flagged | missed: 94.6% (±1.0%) of an evenly spaced sample of 2,059 collapsed faults with three of the voter's outputs checked, 94.0% (±1.0%) with the first checked inputs, and 94.1% (±1.0%) of 2,060 with the stored phase bits of the leader FIFO, deadline entries and dissent copy, each measured without the others; the design with all of them and the run of every fault have not been measured | `make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2` |
 | line and branch coverage | at least 90% of lines and branches in every RTL folder | met: every RTL folder at 92.6% of lines and 96.4% of branches or more (98.6% and 98.9% over the whole design), over the 314 tests that passed in the Verilator part of the last `make test` | `make coverage` |
 | functional cover points | every cover point of the test plan | met: 76 of 76 hit in the same run | `make coverage` |
 
