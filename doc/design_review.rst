@@ -56,7 +56,9 @@ built and the escaped faults of the leader FIFO were traced.
 Rows 140 to 142 are layout faults that ``make pnr-all`` and a floorplan
 of ``qtm_buf`` showed. Row 135 was
 found by running the hub in four states, and row 136 by comparing the
-interface specification with the register map.
+interface specification with the register map. Row 120 is an escape
+of the leader FIFO that ``make faultsim`` had counted, and row 121 a latent
+fault of the voter's parity checks found by reading the voter.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1214,6 +1216,35 @@ issues*. The model runs are those reported in *Protocol models*.
      - The test no longer arms the loss on a peer whose oldest packet is
        already being resent.
      - ``top_read_deep_lossy`` and its seeds 2 and 3, in both simulators
+   * - 120
+     - ``make faultsim`` counted a stuck stored bit of a leader FIFO entry
+       (the inverted output of entry 7's data bit 1 stuck at 1) as escaped.
+       In a DMR program of the unit record a wrong decided op and a wrong
+       request left with no freeze, although the head's parity is checked
+       at the decision.
+     - major
+     - Not reproduced. On the present recording the fault changes no output,
+       and in the simulator a bit held at zero in one entry over 64 random
+       DMR and TMR programs always froze the hub no later than three cycles
+       after the first wrong decided op (see *Voter and self-check* in the
+       known issues). The cause of the old count is not known.
+     - ``pio_voter_fault_stored_bit`` (the bit held in TMR and in DMR, with
+       every op read from the entry only at the decision; row M116)
+   * - 121
+     - The parity checks of the leader FIFO, the deadline entries and the
+       dissent copy gave "no error" in every fault-free cycle, so a stuck
+       output of one of them, or of its input to the fatal flag, was never
+       excited and would hide the next fault.
+     - major
+     - Each of these parities is written folded with the phase of its write,
+       and the phase is stored beside it. The check and the stored phase go
+       into the compare tree as a registered pair instead of to the fatal
+       flag. The parity sent with the decided op is unfolded with the stored
+       phase.
+     - ``top_pio_out`` (rows M115, M118 and M119 break the code in
+       fault-free traffic), ``pio_voter`` (row M117) and its
+       ``entry_parity``, ``dissent_parity`` and ``deadline_parity`` cases,
+       now judged on the compare rail
    * - 130
      - The free queue of read response slots took eight writes a cycle, and
        placed each behind the earlier ones of the cycle by a running count
