@@ -1226,12 +1226,23 @@ register block's report.
        from the self-check's inverted halt register alone, and the second
        join hold from a second register in the join logic
    * - execution ready (request, register access and read value readies)
-     - transmit side, register block, replicator
-     - two ready lines from the consumer. Each copy of the execution stage
-       reads its own
-   * - read responses and failures, allocation results
-     - receive side, transmit side
-     - parity from the source, checked in each copy of the execution stage
+     - destination table, register block, the input queue of the
+       rendezvous and interrupt unit (in front of the replicator)
+     - two ready lines from the consumer, the second from a second count of
+       the consumer's queue (the hold queue, the input queue) or a second
+       ready register. Each copy of the execution stage reads its own, and
+       the pair is compared
+   * - read responses and failures
+     - acceptance, transmitters, destination table
+     - parity stored beside the fields in the source's output register, over
+       every field of a response and over the sequence number and tag of a
+       failure. Each copy of the execution stage checks it on the registered
+       fields and matches no response or failure whose parity is bad
+   * - allocation results
+     - destination table
+     - parity over the sequence number and tag, made as the report is
+       written into the table's report queue and stored with it, checked in
+       each copy of the execution stage as the result arrives
 
 Checked outputs
 ^^^^^^^^^^^^^^^
