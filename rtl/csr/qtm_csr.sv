@@ -45,6 +45,7 @@ module qtm_csr
 
     // Slice-visible registers, interrupt ring and rendezvous
     qtm_local_if.sub local_regs,
+    output logic local_ready_b_o,
     qtm_rdv_regs_if.csr rdv_regs,
 
     // Fabric port state
@@ -148,6 +149,7 @@ module qtm_csr
       .node_id_i(cfg_o.node_id),
       .live_i(member.live),
       .local_regs(local_regs),
+      .req_ready_b_o(local_ready_b_o),
       .rdv_regs(rdv_regs)
   );
 

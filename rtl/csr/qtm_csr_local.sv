@@ -11,6 +11,7 @@ module qtm_csr_local
     input logic [NumSlices-1:0] live_i,
 
     qtm_local_if.sub local_regs,
+    output logic req_ready_b_o,
     qtm_rdv_regs_if.csr rdv_regs
 );
 
@@ -29,6 +30,7 @@ module qtm_csr_local
   localparam word_t RendezvousLast = word_t'((LocRegRendezvous + LocRendezvousBytes) >> WordLsb) - 1;
 
   logic ready_q;
+  logic ready_b_q;
   logic accept;
   word_t word;
   logic [PioDataWidth-1:0] byte_mask;
@@ -62,6 +64,19 @@ module qtm_csr_local
   assign proposal_hold = local_regs.req_write && proposal_hit && rdv_regs.round_busy;
   assign local_regs.req_ready = ready_q && !proposal_hold;
   assign accept = local_regs.req_valid && local_regs.req_ready;
+
+  // Build the voter's second ready line from a register and a compare of its
+  // own, so that a fault in one copy or on one line shows as two readies
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ready_b_q <= 1'b0;
+    end else begin
+      ready_b_q <= 1'b1;
+    end
+  end
+
+  assign req_ready_b_o = ready_b_q && !(local_regs.req_write && rdv_regs.round_busy &&
+      (word >= RendezvousFirst) && (word <= ProposalLast));
 
   always_comb begin
     for (int unsigned lane = 0; lane < PioStrbWidth; lane++) begin

@@ -14,6 +14,8 @@ module qtm_tx_node
     input logic phase_i,
     input logic phase_n_i,
     output logic [1:0] pio_rail_o,
+    output logic pio_ready_b_o,
+    output logic pio_done_parity_o,
     qtm_tx_req_if.dst rsp_req,
     qtm_txq_if.src txq0,
     qtm_txq_if.src txq1,
@@ -60,6 +62,7 @@ module qtm_tx_node
   } txq_entry_t;
 
   typedef struct packed {
+    logic parity;  // over seq and tag, for the voter
     logic from_pio;
     logic [SeqWidth-1:0] seq;
     logic [TagWidth-1:0] tag;
@@ -482,6 +485,23 @@ module qtm_tx_node
     end
   end
 
+  // Count the hold queue again for the voter's second ready line, so that a
+  // fault in one count or on one line shows as two different readies
+  logic [HoldCountWidth-1:0] hold_count_b_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_count_b_q <= '0;
+    end else if (b_push) begin
+      hold_count_b_q <= hold_count_b_q + 1'b1;
+    end else if (b_pop) begin
+      hold_count_b_q <= hold_count_b_q - 1'b1;
+    end
+  end
+
+  assign pio_ready_b_o = enabled && !halt_i && pio_valid &&
+      ((hold_count_b_q + HoldCountWidth'(b_new_req)) < HoldCountWidth'(HoldDepth));
+
   // Mark the held requests of a destination that goes down or is reset
   logic b_doom_node;
 
@@ -631,10 +651,22 @@ module qtm_tx_node
           txq_out[p].req.data[RspFailBit]);
       done_push[p] = txq_took[p] &&
           !(txq_out[p].from_pio && (txq_out[p].req.ptype != PKT_READ_REQ));
-      done_data[p] = {txq_out[p].from_pio, txq_out[p].seq, 1'(p), txq_entry[p]};
+      done_data[p] = {
+        ^{txq_out[p].seq, 1'(p), txq_entry[p]},
+        txq_out[p].from_pio,
+        txq_out[p].seq,
+        1'(p),
+        txq_entry[p]
+      };
     end
     done_push[NumPorts] = b_report || (b_fail && !b_posted);
-    done_data[NumPorts] = {b_op_q.from_pio, cur_state.seq, cur_state.port, {(TagWidth - 1) {1'b0}}};
+    done_data[NumPorts] = {
+      cur_state.port ^ (^cur_state.seq),
+      b_op_q.from_pio,
+      cur_state.seq,
+      cur_state.port,
+      {(TagWidth - 1) {1'b0}}
+    };
   end
 
   qtm_tx_fifo #(
@@ -681,6 +713,7 @@ module qtm_tx_node
   assign pio_req.done_valid = done_valid && done_head.from_pio;
   assign pio_req.done_seq   = done_head.seq;
   assign pio_req.done_tag   = done_head.tag;
+  assign pio_done_parity_o  = done_head.parity;
   assign rsp_req.done_valid = done_valid && !done_head.from_pio;
   assign rsp_req.done_seq   = done_head.seq;
   assign rsp_req.done_tag   = done_head.tag;
@@ -755,6 +788,7 @@ module qtm_tx_node
   logic [NodeWidth-1:0] fail_node_q;
   logic [SeqWidth-1:0] fail_seq_q;
   logic [TagWidth-1:0] fail_tag_q;
+  logic fail_parity_q;
   evt_t evt_q;
   logic fatal_q;
 
@@ -764,14 +798,16 @@ module qtm_tx_node
       fail_node_q <= '0;
       fail_seq_q <= '0;
       fail_tag_q <= '0;
+      fail_parity_q <= 1'b0;
       evt_q <= '0;
       fatal_q <= 1'b0;
     end else begin
       fail_valid_q <= b_fail && b_op_q.from_pio && (b_op_q.req.ptype == PKT_READ_REQ);
       if (b_fail) begin
         fail_node_q <= b_op_q.node;
-        fail_seq_q  <= cur_state.seq;
-        fail_tag_q  <= {cur_state.port, {(TagWidth - 1) {1'b0}}};
+        fail_seq_q <= cur_state.seq;
+        fail_tag_q <= {cur_state.port, {(TagWidth - 1) {1'b0}}};
+        fail_parity_q <= cur_state.port ^ (^cur_state.seq);
       end
       evt_q <= '0;
       if (state_parity_err) begin
@@ -794,6 +830,7 @@ module qtm_tx_node
   assign fail.data = '0;
   assign fail.len = '0;
   assign fail.err = 1'b1;
+  assign fail.parity = fail_parity_q;
 
   assign evt.evt = evt_q;
   assign check.fatal = fatal_q;

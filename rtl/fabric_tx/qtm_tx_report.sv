@@ -92,30 +92,34 @@ module qtm_tx_report
   logic [NodeWidth-1:0] fail_node_q;
   logic [SeqWidth-1:0] fail_seq_q;
   logic [TagWidth-1:0] fail_tag_q;
+  logic fail_parity_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      fail_valid_q <= 1'b0;
-      fail_node_q  <= '0;
-      fail_seq_q   <= '0;
-      fail_tag_q   <= '0;
+      fail_valid_q  <= 1'b0;
+      fail_node_q   <= '0;
+      fail_seq_q    <= '0;
+      fail_tag_q    <= '0;
+      fail_parity_q <= 1'b0;
     end else begin
       fail_valid_q <= fail_valid_i;
       if (fail_valid_i) begin
-        fail_node_q <= fail_node_i;
-        fail_seq_q  <= fail_seq_i;
-        fail_tag_q  <= fail_tag_i;
+        fail_node_q   <= fail_node_i;
+        fail_seq_q    <= fail_seq_i;
+        fail_tag_q    <= fail_tag_i;
+        fail_parity_q <= ^{fail_seq_i, fail_tag_i};
       end
     end
   end
 
   assign pio_fail.valid = fail_valid_q;
-  assign pio_fail.node  = fail_node_q;
-  assign pio_fail.seq   = fail_seq_q;
-  assign pio_fail.tag   = fail_tag_q;
-  assign pio_fail.data  = '0;
-  assign pio_fail.len   = '0;
-  assign pio_fail.err   = 1'b1;
+  assign pio_fail.node = fail_node_q;
+  assign pio_fail.seq = fail_seq_q;
+  assign pio_fail.tag = fail_tag_q;
+  assign pio_fail.data = '0;
+  assign pio_fail.len = '0;
+  assign pio_fail.err = 1'b1;
+  assign pio_fail.parity = fail_parity_q;
 
   // Room is checked before every push, so the overflow flags only feed the assertions
   logic unused;

@@ -19,6 +19,7 @@ module qtm_pio_exec
     input logic [NumSlices-1:0] slice_parity_i,
     output logic op_ready_o,
     qtm_tx_req_if.src tx_req,
+    input logic done_parity_i,
     qtm_local_if.mgr local_reg,
     qtm_inb_op_if.src rdval_op,
     qtm_rdrsp_if.dst fabric_rsp,
@@ -113,9 +114,14 @@ module qtm_pio_exec
   logic [LenWidth-1:0] rsp_len_q;
   logic [PioDataWidth-1:0] rsp_data_q;
   logic rsp_err_q;
+  logic rsp_parity_q;
   logic [2:0] fail_valid_q;
   logic [2:0][SeqWidth-1:0] fail_seq_q;
   logic [2:0][TagWidth-1:0] fail_tag_q;
+  logic [2:0] fail_parity_q;
+  logic rsp_code_error;
+  logic [2:0] fail_code_error;
+  logic done_code_error;
   logic rsp_match;
   logic rsp_bad;
   logic rsp_drop;
@@ -170,22 +176,39 @@ module qtm_pio_exec
 
   always_ff @(posedge clk_i) begin
     rsp_node_q <= fabric_rsp.node;
-    rsp_seq_q  <= fabric_rsp.seq;
-    rsp_tag_q  <= fabric_rsp.tag;
-    rsp_len_q  <= fabric_rsp.len;
+    rsp_seq_q <= fabric_rsp.seq;
+    rsp_tag_q <= fabric_rsp.tag;
+    rsp_len_q <= fabric_rsp.len;
     rsp_data_q <= fabric_rsp.data;
-    rsp_err_q  <= fabric_rsp.err;
+    rsp_err_q <= fabric_rsp.err;
+    rsp_parity_q <= fabric_rsp.parity;
     fail_seq_q <= {fail2.seq, fail1.seq, fail0.seq};
     fail_tag_q <= {fail2.tag, fail1.tag, fail0.tag};
+    fail_parity_q <= {fail2.parity, fail1.parity, fail0.parity};
   end
 
-  assign rsp_match = rsp_valid_q && (rsp_node_q == req_q.dst) && (rsp_seq_q == seq_q) &&
-      (rsp_tag_q == tag_q);
+  // Check the parity of each response and failure, and match none that fails
+  assign rsp_code_error = rsp_valid_q && (^{rsp_node_q, rsp_seq_q, rsp_tag_q, rsp_len_q,
+      rsp_data_q, rsp_err_q, rsp_parity_q});
+
+  always_comb begin
+    for (int unsigned i = 0; i < 3; i++) begin
+      fail_code_error[i] = fail_valid_q[i] && (^{fail_seq_q[i], fail_tag_q[i], fail_parity_q[i]});
+    end
+  end
+
+  // Check each allocation result as it arrives
+  assign done_code_error = tx_req.done_valid &&
+      (^{tx_req.done_seq, tx_req.done_tag, done_parity_i});
+
+  assign rsp_match = rsp_valid_q && !rsp_code_error && (rsp_node_q == req_q.dst) &&
+      (rsp_seq_q == seq_q) && (rsp_tag_q == tag_q);
   assign rsp_bad = rsp_err_q || (rsp_len_q != req_q.len);
   assign rsp_drop = rsp_valid_q && !(state_q == XResponse && rsp_match);
-  assign fail_match = (fail_valid_q[0] && (fail_seq_q[0] == seq_q) && (fail_tag_q[0] == tag_q)) ||
-      (fail_valid_q[1] && (fail_seq_q[1] == seq_q) && (fail_tag_q[1] == tag_q)) ||
-      (fail_valid_q[2] && (fail_seq_q[2] == seq_q) && (fail_tag_q[2] == tag_q));
+  assign fail_match = (fail_valid_q[0] && !fail_code_error[0] && (fail_seq_q[0] == seq_q) &&
+      (fail_tag_q[0] == tag_q)) || (fail_valid_q[1] && !fail_code_error[1] &&
+      (fail_seq_q[1] == seq_q) && (fail_tag_q[1] == tag_q)) || (fail_valid_q[2] &&
+      !fail_code_error[2] && (fail_seq_q[2] == seq_q) && (fail_tag_q[2] == tag_q));
 
   // Predict the parity of a read value from the response bytes that survive the shift
   always_comb begin
@@ -434,7 +457,8 @@ module qtm_pio_exec
   assign read_error = (^{value_q, value_err_q, value_parity_q}) || (^{size_q, size_parity_q});
 
   assign parity_error_o = ((state_q == XLocalReq) && (local_error || (|slice_error))) ||
-      ((state_q == XPush) && read_error);
+      ((state_q == XPush) && read_error) || rsp_code_error || (|fail_code_error) ||
+      done_code_error;
 
   // Drive the outputs, all valids low in reset
   // Show the registers that the other copy must match

@@ -33,6 +33,10 @@ module qtm_pio_voter
     qtm_rdrsp_if.dst fail0,
     qtm_rdrsp_if.dst fail1,
     qtm_rdrsp_if.dst fail2,
+    input logic tx_ready_b_i,
+    input logic tx_done_parity_i,
+    input logic local_ready_b_i,
+    input logic rdval_ready_b_i,
     qtm_member_if.view member,
     qtm_voteout_if.src voteout,
     qtm_voteout_if.src voteout_b,
@@ -56,7 +60,8 @@ module qtm_pio_voter
   localparam int unsigned StagePairs = 4 * NumSlices + 2 * TimerWidth;
   localparam int unsigned DecidedPairs = 3;
   localparam int unsigned CfgChecks = $bits(cfg_parity_t);
-  localparam int unsigned InputPairs = 3 * NumSlices + 2 + CfgChecks;
+  localparam int unsigned ExecReadies = 3;
+  localparam int unsigned InputPairs = 3 * NumSlices + 2 + CfgChecks + ExecReadies;
   localparam int unsigned StatePairs = StateWidth + DriveWidth + 2 * NumSlices + 2 + OutputPairs +
       ExecPairs + StagePairs + DecidedPairs + InputPairs;
   localparam int unsigned StateTreePairs = StatePairs + 1 + (StatePairs % 2);
@@ -699,6 +704,7 @@ module qtm_pio_voter
       .slice_parity_i(exec_out.slice_parity),
       .op_ready_o    (op_ready),
       .tx_req        (tx_req),
+      .done_parity_i (tx_done_parity_i),
       .local_reg     (local_reg),
       .rdval_op      (rdval_op),
       .fabric_rsp    (fabric_rsp),
@@ -715,16 +721,17 @@ module qtm_pio_voter
       .control_o     (exec_control_a)
   );
 
-  // Run the execution stage again on the same op and consumer inputs
-  assign tx_req_b.ready      = tx_req.ready;
+  // Run the execution stage again on the same op and consumer inputs, each
+  // ready from its second line
+  assign tx_req_b.ready      = tx_ready_b_i;
   assign tx_req_b.done_valid = tx_req.done_valid;
   assign tx_req_b.done_seq   = tx_req.done_seq;
   assign tx_req_b.done_tag   = tx_req.done_tag;
-  assign local_b.req_ready   = local_reg.req_ready;
+  assign local_b.req_ready   = local_ready_b_i;
   assign local_b.rsp_valid   = local_reg.rsp_valid;
   assign local_b.rsp_rdata   = local_reg.rsp_rdata;
   assign local_b.rsp_err     = local_reg.rsp_err;
-  assign rdval_b.ready       = rdval_op.ready;
+  assign rdval_b.ready       = rdval_ready_b_i;
 
   qtm_pio_exec u_exec_b (
       .clk_i         (clk_i),
@@ -738,6 +745,7 @@ module qtm_pio_voter
       .slice_parity_i(exec_out.slice_parity),
       .op_ready_o    (exec_ready_b),
       .tx_req        (tx_req_b),
+      .done_parity_i (tx_done_parity_i),
       .local_reg     (local_b),
       .rdval_op      (rdval_b),
       .fabric_rsp    (fabric_rsp),
@@ -964,6 +972,9 @@ module qtm_pio_voter
     for (int unsigned i = 0; i < CfgChecks; i++) begin
       input_pairs[3*NumSlices+2+i] = {cfg_error_a_q[i], !cfg_error_b_q[i]};
     end
+    input_pairs[InputPairs-3] = {tx_req.ready, !tx_ready_b_i};
+    input_pairs[InputPairs-2] = {local_reg.req_ready, !local_ready_b_i};
+    input_pairs[InputPairs-1] = {rdval_op.ready, !rdval_ready_b_i};
   end
 
   // Register the rail pairs of both decisions

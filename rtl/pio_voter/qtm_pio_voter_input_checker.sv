@@ -16,7 +16,17 @@ module qtm_pio_voter_input_checker
     input logic join_hold,
     input logic join_hold_b,
     input cfg_parity_t cfg_error_a,
-    input cfg_parity_t cfg_error_b
+    input cfg_parity_t cfg_error_b,
+    input logic tx_ready,
+    input logic tx_ready_b,
+    input logic local_ready,
+    input logic local_ready_b,
+    input logic rdval_ready,
+    input logic rdval_ready_b,
+    input logic [3:0] rsp_valid,
+    input logic [3:0] rsp_odd,
+    input logic done_valid,
+    input logic done_odd
 );
 
   // Both lines of every checked input agree
@@ -38,5 +48,22 @@ module qtm_pio_voter_input_checker
   // Both checks of the configuration's parity agree, also on a parity error
   a_cfg_checks_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_error_a == cfg_error_b);
+
+  // Both ready lines of each consumer agree
+  a_tx_ready_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_ready == tx_ready_b);
+
+  a_local_ready_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) local_ready == local_ready_b);
+
+  a_rdval_ready_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rdval_ready == rdval_ready_b);
+
+  // Every response, failure and allocation result arrives with good parity
+  a_rsp_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rsp_valid & rsp_odd) == '0);
+
+  a_done_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> !done_odd);
 
 endmodule

@@ -10,7 +10,10 @@ interface qtm_rdrsp_if;
   logic [LenWidth-1:0] len;  // payload bytes
   logic [PioDataWidth-1:0] data;
   logic err;
+  // Even parity over the fields that the voter reads: every field of a
+  // response, the sequence number and tag of a failure
+  logic parity;
 
-  modport src(output valid, node, seq, tag, len, data, err);
-  modport dst(input valid, node, seq, tag, len, data, err);
+  modport src(output valid, node, seq, tag, len, data, err, parity);
+  modport dst(input valid, node, seq, tag, len, data, err, parity);
 endinterface

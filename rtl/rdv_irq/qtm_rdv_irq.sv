@@ -14,6 +14,7 @@ module qtm_rdv_irq
 
     // Inbound order
     qtm_inb_op_if.dst from_voter,
+    output logic voter_ready_b_o,
     qtm_inb_op_if.dst from_accept,
     qtm_inb_op_if.src to_repl,
     qtm_ring_if.dst ring,
@@ -291,6 +292,21 @@ module qtm_rdv_irq
   assign from_voter.ready = rst_ni && (held_count < InputCountWidth'(InputDepth));
   assign from_accept.ready = rst_ni &&
       ((held_count + InputCountWidth'(from_voter.valid)) < InputCountWidth'(InputDepth));
+
+  // Count the held ops again for the voter's second ready line, so that a
+  // fault in one count or on one line shows as two different readies
+  logic [InputCountWidth-1:0] held_count_b_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_count_b_q <= '0;
+    end else begin
+      held_count_b_q <= held_count_b_q + InputCountWidth'(input_push[INPUT_VOTER]) +
+          InputCountWidth'(input_push[INPUT_ACCEPT]) - InputCountWidth'(take_accept);
+    end
+  end
+
+  assign voter_ready_b_o = rst_ni && (held_count_b_q < InputCountWidth'(InputDepth));
 
   always_comb begin
     input_push = '0;

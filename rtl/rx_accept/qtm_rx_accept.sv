@@ -561,6 +561,7 @@ module qtm_rx_accept
   logic [FabAddrWidth-1:0] rsp_addr_q;
   logic [LenWidth-1:0] rsp_len_q;
   logic [PioDataWidth-1:0] rsp_data_q;
+  logic rsp_parity_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -574,18 +575,22 @@ module qtm_rx_accept
     if (go && is_rsp) begin
       rsp_node_q <= d_pkt_q.hdr.src;
       rsp_addr_q <= d_pkt_q.hdr.addr;
-      rsp_len_q  <= d_pkt_q.hdr.len;
+      rsp_len_q <= d_pkt_q.hdr.len;
       rsp_data_q <= d_pkt_q.data[PioDataWidth-1:0];
+      rsp_parity_q <= ^{d_pkt_q.hdr.src, d_pkt_q.hdr.addr[SeqWidth-1:0],
+          d_pkt_q.hdr.addr[RspTagLsb+:TagWidth], d_pkt_q.hdr.len, d_pkt_q.data[PioDataWidth-1:0],
+          d_pkt_q.hdr.addr[RspErrBit]};
     end
   end
 
   assign rsp.valid = rsp_valid_q;
-  assign rsp.node  = rsp_node_q;
-  assign rsp.seq   = rsp_addr_q[SeqWidth-1:0];
-  assign rsp.tag   = rsp_addr_q[RspTagLsb+:TagWidth];
-  assign rsp.len   = rsp_len_q;
-  assign rsp.data  = rsp_data_q;
-  assign rsp.err   = rsp_addr_q[RspErrBit];
+  assign rsp.node = rsp_node_q;
+  assign rsp.seq = rsp_addr_q[SeqWidth-1:0];
+  assign rsp.tag = rsp_addr_q[RspTagLsb+:TagWidth];
+  assign rsp.len = rsp_len_q;
+  assign rsp.data = rsp_data_q;
+  assign rsp.err = rsp_addr_q[RspErrBit];
+  assign rsp.parity = rsp_parity_q;
 
   // Release the slot of every packet that does not become a write op
   logic free_valid_q;

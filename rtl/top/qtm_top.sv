@@ -281,6 +281,10 @@ module qtm_top
   logic pio_req_valid_b;
   logic pio_req_parity;
   logic [1:0] node_pio_rail;
+  logic pio_req_ready_b;
+  logic pio_done_parity;
+  logic local_ready_b;
+  logic rdval_ready_b;
   qtm_tx_req_if rsp_req ();
   qtm_txq_if txq0 ();
   qtm_txq_if txq1 ();
@@ -458,6 +462,7 @@ module qtm_top
       .acc_prog(acc_prog),
       .node_upd(node_upd_sw),
       .local_regs(local_regs),
+      .local_ready_b_o(local_ready_b),
       .rdv_regs(rdv_regs),
       .port0_ctl(port_ctl0),
       .port1_ctl(port_ctl1),
@@ -757,6 +762,10 @@ module qtm_top
       .fail0(fail_tx0),
       .fail1(fail_tx1),
       .fail2(fail_node),
+      .tx_ready_b_i(pio_req_ready_b),
+      .tx_done_parity_i(pio_done_parity),
+      .local_ready_b_i(local_ready_b),
+      .rdval_ready_b_i(rdval_ready_b),
       .member(member),
       .voteout(voteout_voter),
       .voteout_b(voteout_voter_b),
@@ -797,6 +806,8 @@ module qtm_top
       .phase_i(voter_phase),
       .phase_n_i(voter_phase_n),
       .pio_rail_o(node_pio_rail),
+      .pio_ready_b_o(pio_req_ready_b),
+      .pio_done_parity_o(pio_done_parity),
       .rsp_req(rsp_req),
       .txq0(txq0),
       .txq1(txq1),
@@ -993,6 +1004,7 @@ module qtm_top
       .member(member),
       .regs(rdv_regs),
       .from_voter(rdval_op),
+      .voter_ready_b_o(rdval_ready_b),
       .from_accept(acc_op),
       .to_repl(repl_op),
       .ring(ring),
