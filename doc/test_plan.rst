@@ -1763,6 +1763,14 @@ the run must also exit 1. The fault-injection tests are:
        check. The hub must freeze within two cycles, within three for the
        configuration check's output and within four for the parity line,
        which raises no assertion
+   * - ``pio_voter_fault_exec_inputs``
+     - ``qtm_pio_voter_input_checker``
+     - while writes execute, the second ready line of the request is raised
+       while no request is offered, the second ready lines of the register
+       access and the read value are held low, and one allocation result,
+       one response and one failure each arrive with bad parity. The hub
+       must freeze within two cycles for a ready line, three for the
+       allocation result and four for the response and the failure
    * - ``pio_voter_fault_request_code``
      - ``qtm_code_check_checker``
      - one data bit of a request, its parity and its second valid are each

@@ -93,6 +93,13 @@ module qtm_pio_voter_harness
   assign fail2.data = '0;
   assign fail2.err = 1'b1;
 
+  // Give each response and failure its parity
+  assign fabric_rsp.parity = ^{fabric_rsp.node, fabric_rsp.seq, fabric_rsp.tag, fabric_rsp.len,
+      fabric_rsp.data, fabric_rsp.err};
+  assign fail0.parity = ^{fail0.seq, fail0.tag};
+  assign fail1.parity = ^{fail1.seq, fail1.tag};
+  assign fail2.parity = ^{fail2.seq, fail2.tag};
+
   // Membership takes every vote-out in the next cycle; no joins
   logic [NumSlices-1:0] live_q;
 
@@ -138,6 +145,10 @@ module qtm_pio_voter_harness
       .fail0       (fail0),
       .fail1       (fail1),
       .fail2       (fail2),
+      .tx_ready_b_i(tx_ready_i),
+      .tx_done_parity_i(1'b0),
+      .local_ready_b_i(local_ready_i),
+      .rdval_ready_b_i(rdval_ready_i),
       .member      (member),
       .voteout     (voteout),
       .voteout_b   (voteout_b),

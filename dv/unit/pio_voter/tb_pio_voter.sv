@@ -78,6 +78,31 @@ module tb_pio_voter;
   assign join_hold_a = 1'b0;
   assign join_hold_b = 1'b0;
 
+  // Second ready lines, and the parity of the responses, failures and
+  // allocation results, which the fault cases break
+  logic tx_ready_b;
+  logic local_ready_b;
+  logic rdval_ready_b;
+  logic done_parity;
+  logic done_parity_flip;
+  logic [3:0] rsp_parity_flip;
+
+  assign tx_ready_b = tx.ready;
+  assign local_ready_b = local_if.req_ready;
+  assign rdval_ready_b = rdval.ready;
+  assign done_parity = ^{tx.done_seq, tx.done_tag} ^ done_parity_flip;
+  assign fabric_rsp.parity = ^{
+    fabric_rsp.node,
+    fabric_rsp.seq,
+    fabric_rsp.tag,
+    fabric_rsp.len,
+    fabric_rsp.data,
+    fabric_rsp.err
+  } ^ rsp_parity_flip[0];
+  assign fail0.parity = ^{fail0.seq, fail0.tag} ^ rsp_parity_flip[1];
+  assign fail1.parity = ^{fail1.seq, fail1.tag} ^ rsp_parity_flip[2];
+  assign fail2.parity = ^{fail2.seq, fail2.tag} ^ rsp_parity_flip[3];
+
   // Decided op with its code, as the join logic takes it
   logic decided;
   pio_op_t decided_op;
@@ -127,6 +152,10 @@ module tb_pio_voter;
       .fail0     (fail0),
       .fail1     (fail1),
       .fail2     (fail2),
+      .tx_ready_b_i(tx_ready_b),
+      .tx_done_parity_i(done_parity),
+      .local_ready_b_i(local_ready_b),
+      .rdval_ready_b_i(rdval_ready_b),
       .member    (member),
       .voteout   (voteout),
       .voteout_b (voteout_b),
@@ -1753,6 +1782,98 @@ module tb_pio_voter;
     end
   endtask
 
+  // Break one ready line, or send one response, failure or allocation result
+  // with bad parity, while writes execute, and check the freeze. A ready pair
+  // freezes two cycles after the fault like the other pairs. A parity error
+  // goes through the fatal register, and a response's or failure's through
+  // the execution stage's input register before it.
+  localparam int unsigned DoneFreezeCycles = 3;
+  localparam int unsigned ResponseFreezeCycles = 4;
+
+  task automatic exec_input_fault(input string kind);
+    pio_op_t ops[InputFaultOps];
+    int forced_at;
+    int freeze_at;
+    int limit;
+    int step;
+
+    start_case({"fault_exec_input_", kind}, 3'b111, 3'b000, 1'b1, 40);
+    fault_expected = 1'b1;
+    fatal_expected = 1'b1;
+    limit = PairFreezeCycles;
+    if (kind == "done_parity") begin
+      limit = DoneFreezeCycles;
+    end else if (kind == "rsp_parity" || kind == "fail_parity") begin
+      limit = ResponseFreezeCycles;
+    end
+    for (int i = 0; i < InputFaultOps; i++) begin
+      ops[i] = remote_write(8'h05, 32'h7400 + 32'(8 * i), {8{8'(i + 48)}}, 8'hFF);
+      present_all(3'b111, ops[i], 1 + 4 * i);
+    end
+
+    // Inject at a negative edge once the first op has left, the request's
+    // ready while no request is offered, so that only the pair sees it, and
+    // a bad allocation result while one is shown
+    forced_at = -1;
+    freeze_at = -1;
+    step = 0;
+    for (int i = 0; i < 30 * InputFaultOps && step < 12; i++) begin
+      @(negedge clk);
+      if (forced_at >= 0) begin
+        step++;
+        if (freeze && freeze_at < 0) begin
+          freeze_at = step;
+        end
+        if (step == 1) begin
+          fabric_rsp.valid = 1'b0;
+          fail1.valid = 1'b0;
+        end
+        if (step == limit + 2) begin
+          release tx_ready_b;
+          release local_ready_b;
+          release rdval_ready_b;
+          done_parity_flip = 1'b0;
+          rsp_parity_flip = '0;
+        end
+      end else if (tx_log.size() >= 1 && (kind != "tx_ready" || !tx.valid) &&
+                   (kind != "done_parity" || tx.done_valid)) begin
+        if (kind == "tx_ready") begin
+          force tx_ready_b = 1'b1;
+        end else if (kind == "local_ready") begin
+          force local_ready_b = 1'b0;
+        end else if (kind == "rdval_ready") begin
+          force rdval_ready_b = 1'b0;
+        end else if (kind == "done_parity") begin
+          done_parity_flip = 1'b1;
+        end else if (kind == "rsp_parity") begin
+          fabric_rsp.valid = 1'b1;
+          fabric_rsp.node  = 8'h05;
+          fabric_rsp.seq   = SeqWidth'(16'h5A5A);
+          fabric_rsp.tag   = TagWidth'(3);
+          fabric_rsp.len   = LenWidth'(8);
+          fabric_rsp.data  = 64'h0123_4567_89AB_CDEF;
+          fabric_rsp.err   = 1'b0;
+          rsp_parity_flip  = 4'b0001;
+        end else begin
+          fail1.valid = 1'b1;
+          fail1.seq = SeqWidth'(16'h5A5B);
+          fail1.tag = TagWidth'(5);
+          rsp_parity_flip = 4'b0100;
+        end
+        forced_at = int'(cycle);
+      end
+    end
+
+    // Report and judge
+    $display("  exec input %s: broken at %0d, freeze after %0d cycles", kind, forced_at,
+             freeze_at);
+    if (forced_at < 0) begin
+      fail($sformatf("exec input %s: the fault was not injected", kind));
+    end else if (freeze_at < 0 || freeze_at > limit) begin
+      fail($sformatf("exec input %s: no freeze within %0d cycles of the fault", kind, limit));
+    end
+  endtask
+
   initial begin
     longint  start;
     longint  latency;
@@ -1781,6 +1902,8 @@ module tb_pio_voter;
     drive_bad_parity = '0;
     halt_in_force = 1'b0;
     cfg_parity_flip = '0;
+    done_parity_flip = 1'b0;
+    rsp_parity_flip = '0;
     auto_respond = 1'b0;
     done_suppress = 1'b0;
     local_if.rsp_err = 1'b0;
@@ -1894,6 +2017,22 @@ module tb_pio_voter;
       input_fault("join_hold");
       input_fault("cfg_line");
       input_fault("cfg_tree");
+      rst_n = 1'b0;
+      wait_cycles(2);
+      if (errors == 0) $display("TEST PASSED tb_pio_voter");
+      else $display("TEST FAILED tb_pio_voter (%0d errors)", errors);
+      $finish;
+    end
+
+    // One ready line of each consumer broken, and one response, failure and
+    // allocation result with bad parity
+    if ($test$plusargs("fault=exec_inputs")) begin
+      exec_input_fault("tx_ready");
+      exec_input_fault("local_ready");
+      exec_input_fault("rdval_ready");
+      exec_input_fault("done_parity");
+      exec_input_fault("rsp_parity");
+      exec_input_fault("fail_parity");
       rst_n = 1'b0;
       wait_cycles(2);
       if (errors == 0) $display("TEST PASSED tb_pio_voter");
