@@ -96,6 +96,11 @@ module qtm_voter_fs
   logic tx_valid_b;
   logic tx_parity;
   logic [1:0] tx_rail;
+  logic tx_ready_b;
+  logic local_req_ready_b;
+  logic rdval_ready_b;
+  logic tx_done_parity;
+  logic [3:0] rsp_parity;
 
   qtm_pio_op_if slice_op[NumSlices] ();
   qtm_tx_req_if tx_req ();
@@ -129,12 +134,28 @@ module qtm_voter_fs
       .slice_valid_i         (slice_valid_i),
       .member_live_i         (member_live_i),
       .member_probation_i    (member_probation_i),
+      .tx_ready_i            (tx_ready_i),
+      .local_req_ready_i     (local_req_ready_i),
+      .rdval_ready_i         (rdval_ready_i),
+      .tx_done_seq_i         (tx_done_seq_i),
+      .tx_done_tag_i         (tx_done_tag_i),
+      .rsp_node_i            (rsp_node_i),
+      .rsp_seq_i             (rsp_seq_i),
+      .rsp_tag_i             (rsp_tag_i),
+      .rsp_len_i             (rsp_len_i),
+      .rsp_data_i            (rsp_data_i),
+      .rsp_err_i             (rsp_err_i),
       .cfg_parity_o          (cfg_parity),
       .halt_b_o              (halt_b),
       .join_hold_b_o         (join_hold_b),
       .slice_valid_b_o       (slice_valid_b),
       .member_live_n_o       (member_live_n),
-      .member_probation_n_o  (member_probation_n)
+      .member_probation_n_o  (member_probation_n),
+      .tx_ready_b_o          (tx_ready_b),
+      .local_req_ready_b_o   (local_req_ready_b),
+      .rdval_ready_b_o       (rdval_ready_b),
+      .tx_done_parity_o      (tx_done_parity),
+      .rsp_parity_o          (rsp_parity)
   );
 
   // Connect the ports
@@ -154,6 +175,7 @@ module qtm_voter_fs
     assign rsp[r].len   = rsp_len_i[r];
     assign rsp[r].data  = rsp_data_i[r];
     assign rsp[r].err   = rsp_err_i[r];
+    assign rsp[r].parity = rsp_parity[r];
   end
 
   assign member.live          = member_live_i;
@@ -217,6 +239,10 @@ module qtm_voter_fs
       .fail0       (rsp[1]),
       .fail1       (rsp[2]),
       .fail2       (rsp[3]),
+      .tx_ready_b_i(tx_ready_b),
+      .tx_done_parity_i(tx_done_parity),
+      .local_ready_b_i(local_req_ready_b),
+      .rdval_ready_b_i(rdval_ready_b),
       .member      (member),
       .voteout     (voteout),
       .voteout_b   (voteout_b),
