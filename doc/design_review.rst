@@ -49,7 +49,9 @@ the synthesis report of ``make faultsim``.
 Rows 104 and 105 are timing faults that the ideal-clock report of ``make
 synth`` showed. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
-built and the escaped faults of the leader FIFO were traced.
+built and the escaped faults of the leader FIFO were traced, and rows 110 to
+114 while the rest of the checked inputs were built, by reading the
+consumers and the execution stage.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1207,6 +1209,58 @@ issues*. The model runs are those reported in *Protocol models*.
      - The test no longer arms the loss on a peer whose oldest packet is
        already being resent.
      - ``top_read_deep_lossy`` and its seeds 2 and 3, in both simulators
+   * - 110
+     - The read value's ready was planned to come from the replicator, but
+       the voter hands read values to the input queue of the rendezvous and
+       interrupt unit, which feeds the replicator.
+     - minor
+     - The second ready line comes from a second count of that input queue,
+       kept beside the queue's own count. *Checked inputs* names the input
+       queue.
+     - ``pio_voter_fault_exec_inputs`` (mutant M107), ``top_pio_out``
+   * - 111
+     - A failure carries a node, a length, data and an error flag that the
+       execution stage does not register, so a parity over every field could
+       not be checked there without 83 more registers for each of the three
+       failure ports in each copy.
+     - minor
+     - The parity of a failure covers its sequence number and tag, the
+       fields that the execution stage matches. The parity of a response
+       covers every field.
+     - ``pio_voter_fault_exec_inputs`` (mutants M109 and M109a)
+   * - 112
+     - A response or failure with bad parity that still matched the pending
+       read would be pushed as the read value in the next cycle, before the
+       freeze. The freeze stops the fabric outputs and not the inbound
+       order, so the value could reach a slice.
+     - major
+     - Each execution copy matches no response or failure whose parity is
+       bad. The response is counted as dropped, and the fatal flag is
+       raised in the same cycle.
+     - ``pio_voter_fault_exec_inputs`` (a response with bad parity)
+   * - 113
+     - The allocation result's tag holds the transmitter's entry, which
+       reaches the destination table on the transmitter's entry lines. The
+       parity is made where the table writes the report into its report
+       queue, so a fault on those lines or in the transmitter's allocation
+       is past the code.
+     - major
+     - Not fixed. A wrong tag makes the read miss its response and fail
+       with ``SLVERR`` after the PIO read timeout, instead of returning the
+       value. It is listed in the known issues.
+     - ``pio_voter_fault_exec_inputs`` (the report queue and the line to
+       the voter only, mutant M108)
+   * - 114
+     - The second ready lines come from second counts and a second ready
+       register that are equal to the first ones in every cycle. Synthesis
+       can merge equal registers, and the pair would then check only the
+       lines past the merge.
+     - major
+     - Not checked. The fault simulation boundary builds the second lines
+       in a module that keeps its hierarchy, but the hub netlist has not
+       been searched for merged copies, because ``make synth`` was not run
+       for this change. It is listed in the known issues.
+     - ``make synth`` (not run for this change)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

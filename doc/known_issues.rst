@@ -620,7 +620,8 @@ up to the phase pairs of the trees, and again after the first part of the
 checked inputs was added (two op valid lines from each slice port, the
 complements of the live and probation masks from membership, a second halt
 and join hold line, and the stored parity of the configuration checked
-twice in the voter). In the second run the fault simulation of the sample
+twice in the voter), and a third time after the rest of the checked inputs
+was added. In the second run the fault simulation of the sample
 was started by hand from the netlist and the recording that the make target
 had left, after its first attempt stopped on a cell that the flow's cell
 table lacked (``NAND3x1``), which was then added.
@@ -650,10 +651,13 @@ table lacked (``NAND3x1``), which was then added.
      - 58
      - 12
      - 94.0% of 2,059 (±1.0%)
-
-The checked inputs and the checked outputs were built and sampled apart,
-each on the design without the other. The design with both, as committed,
-has not been sampled.
+   * - with every checked input
+     - 283
+     - 1,666
+     - 51
+     - 47
+     - 14
+     - 94.6% of 2,061 (±1.0%)
 
 The difference of 1.2 points lies within the range of two such samples
 (about ±1.4 points at 95% confidence), so the first checked inputs have not
@@ -664,11 +668,28 @@ untested in the first, 26 and 10 in the second) and at the decided op shown
 to the join logic, and the samples are different faults of different
 netlists.
 
+The checked inputs and the checked outputs were built and sampled apart,
+each on the design without the other. The row "with every checked input"
+is a sample of the same size (``make faultsim FAULTSIM_ARGS="--limit 2047"
+FAULTSIM_JOBS=2``) of the design with the request check in the destination
+table, the second ready lines of the three consumers of the execution stage
+and the parity of the read responses, failures and allocation results, but
+none of the other checked outputs. Its netlist has 43,895 cells and 275,759
+collapsed faults. Its figure equals that of the row "three checked outputs"
+in the first table, so the last checked inputs have not been shown to
+change the figure. Of its escaped and untested faults, 22 lie in the ops of
+the leader FIFO entries, 14 in the comparison rail registers, 11 at the
+decided op shown to the join logic and 8 in the op stage registers. Three
+escaped faults reach the response registers of the second execution copy
+(``rsp_data_q``, ``rsp_tag_q`` and ``fail_seq_q``), and have not been
+traced. The new parity checks feed the fatal flag, which stays low in all
+fault-free traffic, so a stuck-at-0 fault of their outputs is never
+excited. Five untested faults reach the fatal flag's register
+(``fatal_clear_q``), and the grouping does not tell which check their lines
+belong to.
+
 These parts of *Voter self-checks* are not built:
 
-* the rest of the checked inputs: two ready lines from each consumer of the
-  execution stage, and parity on the read responses, the failures and the
-  allocation results
 * the checked outputs other than the decided op, the vote-out and the
   packet request at the destination table, that is the packet request at
   the transmitter, the register access and the event (register block), the
@@ -693,6 +714,19 @@ simulation boundary the ready is an input port, so the loop is not timed
 there, and ``make synth`` was not run for this change. Synthesis in that run
 estimated the clock of the boundary missed by 41 ps, with the latest path
 still from ``member_live_i`` to the checked decided flag.
+
+The last checked inputs leave two gaps. The parity of an allocation result
+is made where the destination table writes the report into its report
+queue, so a fault on a transmitter's entry lines to the table, or in the
+transmitter's allocation, gives a wrong tag with good parity. The read then
+misses its response and fails with ``SLVERR`` after the PIO read timeout.
+The second ready lines come from second counts of the hold queue and of the
+input queue of the rendezvous and interrupt unit, and from a second ready
+register in the register block. Each equals its first copy in every cycle,
+so synthesis may merge the two, and the hub netlist has not been searched
+for merged copies. The parity check of a response lies on the path from the
+execution stage's response registers to its match, and that path has not
+been timed, because ``make synth`` was not run for this change.
 
 Each escaped fault of the 2,047-fault run with two checked outputs is charged
 to every group of outputs that it changed without a freeze within the margin,
