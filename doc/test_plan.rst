@@ -1905,6 +1905,14 @@ of the live mask and of the halt have no row. The second core's live mask
 and accept are compared with the first core's in the same cycle, so by
 reading the design, removing either input pair would not change the freeze
 time in this test. No mutant of them was run.
+Rows M105 to M109a remove one check each of the execution stage's inputs:
+the pairs of the request's, the register access's and the read value's two
+ready lines (M105 to M107), and the parity checks of the allocation result
+(M108), the response (M109) and the failures (M109a). Each is killed by
+``pio_voter_fault_exec_inputs``, in which the hub no longer freezes within
+the limit of the case that breaks that input, and each other case still
+freezes in time. The six rows were run with ``run_mutants.py M105 M106 M107
+M108 M109 M109a``.
 
 
 What is not tested
