@@ -1813,6 +1813,14 @@ the run must also exit 1. The fault-injection tests are:
        check. The hub must freeze within two cycles, within three for the
        configuration check's output and within four for the parity line,
        which raises no assertion
+   * - ``pio_voter_fault_exec_inputs``
+     - ``qtm_pio_voter_input_checker``
+     - while writes execute, the second ready line of the request is raised
+       while no request is offered, the second ready lines of the register
+       access and the read value are held low, and one allocation result,
+       one response and one failure each arrive with bad parity. The hub
+       must freeze within two cycles for a ready line, three for the
+       allocation result and four for the response and the failure
    * - ``pio_voter_fault_request_code``
      - ``qtm_code_check_checker``
      - one data bit of a request, its parity and its second valid are each
@@ -1947,6 +1955,14 @@ of the live mask and of the halt have no row. The second core's live mask
 and accept are compared with the first core's in the same cycle, so by
 reading the design, removing either input pair would not change the freeze
 time in this test. No mutant of them was run.
+Rows M105 to M109a remove one check each of the execution stage's inputs:
+the pairs of the request's, the register access's and the read value's two
+ready lines (M105 to M107), and the parity checks of the allocation result
+(M108), the response (M109) and the failures (M109a). Each is killed by
+``pio_voter_fault_exec_inputs``, in which the hub no longer freezes within
+the limit of the case that breaks that input, and each other case still
+freezes in time. The six rows were run with ``run_mutants.py M105 M106 M107
+M108 M109 M109a``.
 
 
 What is not tested
