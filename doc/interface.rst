@@ -1418,6 +1418,20 @@ so a slow slice holds buffer slots but does not stall the others. An inbound
 op retires, and frees its slot, when every live and joining slice has its B.
 A slice that leaves no longer counts.
 
+Besides the read that fetches a long payload from the buffer, a writer reads
+each inbound op from the queue once, when it sends the op's address, hands a
+read to the read comparator or a read value to the slice port. For a write it
+then moves what the data beats need (the burst lengths,
+the byte offset and end, and the place of a short payload) into a queue of its
+own of four writes. The data beats of a slice are sent from that queue, so a
+writer can send the addresses of at most four writes ahead of their data. The
+writer's queue keeps a parity bit per entry and checks it at its head, and a
+mismatch, like one in the inbound queue, is a parity error in control state.
+A writer still sends one data beat per cycle. The address of a fifth write
+waits until the last data beat of the oldest of the four is offered on W,
+which can delay it only while the slice holds back W beats or payload words
+have not yet come from the buffer.
+
 The memory write timeout counts the cycles in which a write waits for the
 slice. A write waits while its address on AW or a beat on W is offered and
 not taken, and while its address and last beat have been sent and its B has
@@ -1922,6 +1936,7 @@ payload per packet                             512 bytes
 remote reads in flight (buffer slots)          32
 inbound queue                                  32 ops, 16 with a short payload
 reads outstanding per slice memory port        32
+write addresses ahead of their data per slice  4 writes
 unacknowledged packets per transmitter         32, of which 4 kept for PIO
 requests waiting in the destination table      16
 nodes                                          256
