@@ -1419,18 +1419,26 @@ op retires, and frees its slot, when every live and joining slice has its B.
 A slice that leaves no longer counts.
 
 Besides the read that fetches a long payload from the buffer, a writer reads
-each inbound op from the queue once, when it sends the op's address, hands a
-read to the read comparator or a read value to the slice port. For a write it
-then moves what the data beats need (the burst lengths,
-the byte offset and end, and the place of a short payload) into a queue of its
-own of four writes. The data beats of a slice are sent from that queue, so a
-writer can send the addresses of at most four writes ahead of their data. The
-writer's queue keeps a parity bit per entry and checks it at its head, and a
-mismatch, like one in the inbound queue, is a parity error in control state.
-A writer still sends one data beat per cycle. The address of a fifth write
-waits until the last data beat of the oldest of the four is offered on W,
-which can delay it only while the slice holds back W beats or payload words
-have not yet come from the buffer.
+each inbound op from the queue once: when it offers the op's first address,
+hands a read to the read comparator or hands a read value to the slice port.
+For a write it then moves what the data beats need (the burst lengths, the
+byte offset and end, the place of a short payload and the op's place in the
+inbound order) into a queue of its own of four writes, and the data beats are
+sent from that queue. The beats of a write never wait for its addresses to be
+taken, because a slice may hold ``awready`` low until it sees ``wvalid``. The
+beats of the second burst of a write split at 4 KB can therefore be offered
+before its address. A writer sends one data beat per cycle, and the first
+address of a fifth write is not offered until the last data beat of the
+oldest write in its queue is offered.
+
+The writer's queue keeps a parity bit per entry and checks it at the head.
+The place in the inbound order of the entry at the head must be that of the
+write whose beats are due, and the number of entries must equal the number
+of writes whose first address has been offered and whose last beat has not.
+A mismatch in any of these is a parity error in control state. When a slice
+leaves, or is dropped from a join, its writer stops at once and empties its
+queue, so the beats of a write whose address the slice has taken are not
+sent (*Known issues*).
 
 The memory write timeout counts the cycles in which a write waits for the
 slice. A write waits while its address on AW or a beat on W is offered and
@@ -1632,7 +1640,9 @@ hub must be enabled and not halted. Otherwise the write is ignored.
    the first inbound op that no writer has begun (an op is begun once a
    writer has issued its first AW or handed it to the read comparator). From
    then on the slice gets every inbound write, reflection and ring entry.
-   It gets no inbound read and no PIO read value until it is live.
+   It gets no inbound read and no PIO read value until it is live, and a
+   read or read value that entered the inbound order before it became live
+   is never handed to it.
 #. The join-started status bit is set once every inbound op before that
    point has its B from every live slice. Software copies memory to the
    joining slice only after that, so the copy includes every op that the
@@ -1936,7 +1946,7 @@ payload per packet                             512 bytes
 remote reads in flight (buffer slots)          32
 inbound queue                                  32 ops, 16 with a short payload
 reads outstanding per slice memory port        32
-write addresses ahead of their data per slice  4 writes
+writes begun ahead of their data per slice     4
 unacknowledged packets per transmitter         32, of which 4 kept for PIO
 requests waiting in the destination table      16
 nodes                                          256
