@@ -34,6 +34,22 @@ package qtm_repl_pkg;
     logic err;
   } entry_data_t;
 
+  // Fields the data walker needs, taken when the address walker sends a write
+  localparam int unsigned PlanDepth = 4;
+
+  typedef struct packed {
+    logic [PtrWidth-1:0] position;
+    logic has_slot;
+    logic [BeatCountWidth-1:0] words;
+    logic [BeatCountWidth-1:0] beats;
+    logic [BeatCountWidth-1:0] first_beats;
+    logic split;
+    logic [ByteIndexWidth-1:0] offset;
+    logic [ByteIndexWidth-1:0] end_byte;
+    logic has_data;
+    logic [DataIndexWidth-1:0] data_index;
+  } beat_plan_t;
+
   // Per burst: ring entry, last burst of its op
   typedef struct packed {
     logic ring;

@@ -22,12 +22,14 @@ module qtm_repl_writer
     output logic [PtrWidth-1:0] aw_ptr_o,
     input entry_ctl_t aw_ctl_i,
     input logic [MemAddrWidth-1:0] aw_addr_i,
+    input logic aw_fetcher_i,
     output logic [PtrWidth-1:0] w_ptr_o,
-    input entry_ctl_t w_ctl_i,
-    input logic w_fetcher_i,
-    input logic [MemAddrWidth-1:0] w_addr_i,
-    input entry_data_t w_data_i,
+    output logic [DataIndexWidth-1:0] data_index_o,
+    output logic data_used_o,
+    input entry_data_t data_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic w_plan_valid_o,
+    output beat_plan_t w_plan_o,
     output logic [PtrWidth-1:0] done_ptr_o,
 
     // Buffer word fetch, shared with the other writers
@@ -202,6 +204,7 @@ module qtm_repl_writer
 
   logic flag_in_ready;
   logic flag_out_valid;
+  logic plan_in_ready;
   burst_flag_t flag_head;
   logic flag_parity_err;
   logic [$clog2(BurstsOutstanding+1)-1:0] bursts_out;
@@ -213,7 +216,8 @@ module qtm_repl_writer
   assign write_hold = read_busy_i || read_done;
   assign aw_fence = ((aw_ctl_i.kind == INB_IRQ) || (aw_ctl_i.kind == INB_EVENT)) && !aw_second_q &&
       (bursts_out != '0);
-  assign aw_load = run && aw_entry_valid && !aw_fence && !write_hold && aw_free && flag_in_ready;
+  assign aw_load = run && aw_entry_valid && !aw_fence && !write_hold && aw_free && flag_in_ready &&
+      (aw_second_q || plan_in_ready);
   assign aw_last_burst = aw_second_q || !aw_ctl_i.split;
 
   always_ff @(posedge clk_i) begin
@@ -276,6 +280,48 @@ module qtm_repl_writer
       .parity_err_o(flag_parity_err)
   );
 
+  // Hand the data walker what it needs as the write's first burst address is offered. Its beats
+  // then never wait for an address to be taken, since a slice may hold AW ready until it sees
+  // W valid.
+  beat_plan_t plan_in;
+  beat_plan_t plan;
+  logic plan_valid;
+  logic plan_pop;
+  logic plan_parity_err;
+  logic plan_order_err;
+  logic [$clog2(PlanDepth+1)-1:0] plan_count;
+  logic [PtrWidth-1:0] begun_ptr;
+
+  always_comb begin
+    plan_in.position = aw_ptr_q;
+    plan_in.has_slot = aw_ctl_i.has_slot;
+    plan_in.words = aw_ctl_i.words;
+    plan_in.beats = aw_ctl_i.beats;
+    plan_in.first_beats = aw_ctl_i.first_beats;
+    plan_in.split = aw_ctl_i.split;
+    plan_in.offset = aw_addr_i[ByteIndexWidth-1:0];
+    plan_in.end_byte = aw_ctl_i.end_byte;
+    plan_in.has_data = aw_ctl_i.has_data;
+    plan_in.data_index = aw_ctl_i.data_index;
+  end
+
+  qtm_fifo #(
+      .Width($bits(beat_plan_t)),
+      .Depth(PlanDepth)
+  ) u_plans (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .in_valid_i  (aw_load && !aw_second_q),
+      .in_ready_o  (plan_in_ready),
+      .in_data_i   (plan_in),
+      .out_valid_o (plan_valid),
+      .out_ready_i (plan_pop),
+      .out_data_o  (plan),
+      .count_o     (plan_count),
+      .parity_err_o(plan_parity_err)
+  );
+
   // ---------------------------------------------------------------------------
   // Data walker
   // ---------------------------------------------------------------------------
@@ -310,12 +356,14 @@ module qtm_repl_writer
   logic [MemStrbWidth-1:0] strb;
 
   assign w_free = !w_valid_q || memw_w_ready_i;
-  assign w_is_rdval = (w_ptr_q != tail_i) && (w_ctl_i.kind == INB_RDVAL) && (w_ptr_q == aw_ptr_q);
-  assign w_is_read = (w_ptr_q != tail_i) && (w_ctl_i.kind == INB_READ) && (w_ptr_q == aw_ptr_q);
-  assign w_entry_valid = (w_ptr_q != aw_ptr_q) && !(w_ctl_i.kind inside {INB_RDVAL, INB_READ});
-  assign need_word = w_ctl_i.has_slot && (w_beat_q < w_ctl_i.words);
+  // Take reads and read values at the address walker's entry once the data walker has caught up
+  assign w_is_rdval = (aw_ptr_q != tail_i) && (aw_ctl_i.kind == INB_RDVAL) && (w_ptr_q == aw_ptr_q);
+  assign w_is_read = (aw_ptr_q != tail_i) && (aw_ctl_i.kind == INB_READ) && (w_ptr_q == aw_ptr_q);
+  assign w_entry_valid = plan_valid;
+  assign need_word = plan.has_slot && (w_beat_q < plan.words);
   assign w_load = run && w_entry_valid && w_free && (!need_word || word_avail);
-  assign w_op_done = (w_beat_q == w_ctl_i.beats - 1'b1);
+  assign w_op_done = (w_beat_q == plan.beats - 1'b1);
+  assign plan_pop = w_load && w_op_done;
   // A word that reaches an empty queue goes straight to the data walker if it takes one
   assign word_direct = word_push_i && active_i && !word_out_valid;
   assign word_avail = word_out_valid || word_direct;
@@ -324,11 +372,11 @@ module qtm_repl_writer
 
   // Payload word for this beat, short payloads come from the entry
   always_comb begin
-    if (w_ctl_i.has_slot) begin
+    if (plan.has_slot) begin
       cur_word = word_out_valid ? word_head : word_data_i;
       cur_par  = word_out_valid ? word_head_par : word_par_i;
     end else if (w_beat_q == '0) begin
-      cur_word = {(MemDataWidth - 128)'(0), w_data_i.data};
+      cur_word = {(MemDataWidth - 128)'(0), data_i.data};
       cur_par  = byte_parity256(cur_word);
     end else begin
       cur_word = '0;
@@ -337,11 +385,11 @@ module qtm_repl_writer
   end
 
   // Align to the slice address and mark the bytes of the payload
-  assign offset = w_addr_i[ByteIndexWidth-1:0];
+  assign offset = plan.offset;
   assign joined = {cur_word, prev_q, 8'h00} << (8 * offset);
   assign joined_par = {cur_par, prev_par_q, 1'b0} << offset;
   assign low_byte = (w_beat_q == '0) ? {1'b0, offset} : '0;
-  assign high_byte = (w_op_done && (w_ctl_i.end_byte != '0)) ? {1'b0, w_ctl_i.end_byte} :
+  assign high_byte = (w_op_done && (plan.end_byte != '0)) ? {1'b0, plan.end_byte} :
       (ByteIndexWidth + 1)'(MemStrbWidth);
 
   always_comb begin
@@ -362,6 +410,13 @@ module qtm_repl_writer
     end
   end
 
+  // Tie the plans to the walkers, so that a lost, repeated or stale entry that still has good
+  // parity is caught: the queue holds exactly the begun writes from the data walker on, and the
+  // head is the write at the data walker's pointer
+  assign begun_ptr = aw_ptr_q + PtrWidth'(aw_second_q);
+  assign plan_order_err = active_i && (((begun_ptr - w_ptr_q) != PtrWidth'(plan_count)) ||
+                                       (plan_valid && (plan.position != w_ptr_q)));
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
       w_valid_q <= 1'b0;
@@ -375,7 +430,7 @@ module qtm_repl_writer
       w_data_q   <= joined[2*MemDataWidth-1:MemDataWidth];
       w_par_q    <= joined_par[2*MemStrbWidth-1:MemStrbWidth];
       w_strb_q   <= strb;
-      w_last_q   <= w_op_done || (w_ctl_i.split && (w_beat_q == w_ctl_i.first_beats - 1'b1));
+      w_last_q   <= w_op_done || (plan.split && (w_beat_q == plan.first_beats - 1'b1));
       prev_q     <= cur_word[MemDataWidth-1:8];
       prev_par_q <= cur_par[MemStrbWidth-1:1];
     end
@@ -421,12 +476,12 @@ module qtm_repl_writer
   assign skip = joining_i || (skip_q && (w_ptr_q != skip_end_q));
 
   // Skip a read taken before this slice was live, since the comparator does not wait for it
-  assign read_skip = skip || !w_fetcher_i;
+  assign read_skip = skip || !aw_fetcher_i;
   assign read_valid_o = run && w_is_read && !read_skip && (bursts_out == '0) && !w_valid_q &&
       !aw_valid_q;
-  assign read_slot_o = w_ctl_i.slot;
-  assign read_addr_o = w_addr_i;
-  assign read_len_o = w_ctl_i.len;
+  assign read_slot_o = aw_ctl_i.slot;
+  assign read_addr_o = aw_addr_i;
+  assign read_len_o = aw_ctl_i.len;
   assign read_done = (read_valid_o && read_ready_i) ||
       (run && w_is_read && read_skip && (bursts_out == '0));
 
@@ -437,8 +492,8 @@ module qtm_repl_writer
   logic rdval_ready_state;
   assign rdval_ready_state = run && w_is_rdval && (bursts_out == '0) && !w_valid_q && !aw_valid_q;
   assign rdval_valid_o = rdval_ready_state && enable_i && !skip;
-  assign rdval_data_o = w_data_i.data[PioDataWidth-1:0];
-  assign rdval_err_o = w_data_i.err;
+  assign rdval_data_o = data_i.data[PioDataWidth-1:0];
+  assign rdval_err_o = data_i.err;
 
   // A value for a slice that is not enabled is dropped, the slice port answers itself
   assign rdval_done = rdval_ready_state && (rdval_ready_i || !enable_i || skip);
@@ -466,14 +521,21 @@ module qtm_repl_writer
       flag_head.ring;
 
   // Ops below this pointer have been begun at the slice, by an address or a handover
-  assign begun_ptr_o = aw_ptr_q + PtrWidth'(aw_second_q);
+  assign begun_ptr_o = begun_ptr;
 
   assign fetch_ptr_o = fetch_ptr_q;
   assign aw_ptr_o = aw_ptr_q;
   assign w_ptr_o = w_ptr_q;
+  assign w_plan_valid_o = plan_valid;
+  assign w_plan_o = plan;
+
+  // Short payloads and read values are read at the plan's data index, or the address walker's
+  assign data_index_o = plan_valid ? plan.data_index : aw_ctl_i.data_index;
+  assign data_used_o = plan_valid ? plan.has_data : ((aw_ptr_q != tail_i) && aw_ctl_i.has_data);
   assign done_ptr_o = done_ptr_q;
   // Credits keep the word FIFO from overflowing, so a push it refuses is a fault
   assign word_overflow = word_push_i && active_i && !(word_direct && word_take) && !word_in_ready;
-  assign fault_o = word_parity_err || flag_parity_err || b_unexpected || word_overflow;
+  assign fault_o = word_parity_err || flag_parity_err || plan_parity_err || plan_order_err ||
+      b_unexpected || word_overflow;
 
 endmodule

@@ -218,7 +218,12 @@ module qtm_replicator
 
   ptr_t [NumSlices-1:0] fetch_ptr;
   ptr_t [NumSlices-1:0] aw_ptr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the bound checker reads the data walkers' state
   ptr_t [NumSlices-1:0] w_ptr;
+  logic [NumSlices-1:0] w_plan_valid;
+  beat_plan_t [NumSlices-1:0] w_plan;
+  /* verilator lint_on UNUSEDSIGNAL */
   ptr_t [NumSlices-1:0] done_ptr;
   ptr_t [NumSlices-1:0] begun_ptr;
   ptr_t [NumSlices-1:0] start_ptr;
@@ -256,27 +261,23 @@ module qtm_replicator
   for (genvar s = 0; s < NumSlices; s++) begin : g_writer
     entry_ctl_t fetch_ctl;
     entry_ctl_t aw_ctl;
-    entry_ctl_t w_ctl;
     logic [MemAddrWidth-1:0] aw_addr_entry;
-    logic [MemAddrWidth-1:0] w_addr_entry;
-    entry_data_t w_data_entry;
+    logic [DataIndexWidth-1:0] data_index;
+    logic data_used;
+    entry_data_t data_entry;
     logic fetch_par;
     logic [1:0] aw_par;
-    logic [1:0] w_par;
-    logic w_data_par;
+    logic data_par;
     logic parity_err_q;
 
-    // Read the entries at this writer's pointers
+    // Read the entries at this writer's pointers, the data walker works from its own queue
     assign fetch_ctl = ctl_mem[fetch_ptr[s][IndexWidth-1:0]];
     assign aw_ctl = ctl_mem[aw_ptr[s][IndexWidth-1:0]];
     assign aw_addr_entry = addr_mem[aw_ptr[s][IndexWidth-1:0]];
-    assign w_ctl = ctl_mem[w_ptr[s][IndexWidth-1:0]];
-    assign w_addr_entry = addr_mem[w_ptr[s][IndexWidth-1:0]];
-    assign w_data_entry = data_mem[w_ctl.data_index];
-    assign w_data_par = data_parity_mem[w_ctl.data_index];
+    assign data_entry = data_mem[data_index];
+    assign data_par = data_parity_mem[data_index];
     assign fetch_par = parity_mem[fetch_ptr[s][IndexWidth-1:0]][0];
     assign aw_par = parity_mem[aw_ptr[s][IndexWidth-1:0]];
-    assign w_par = parity_mem[w_ptr[s][IndexWidth-1:0]];
 
     // Check each entry as it is used, one cycle later
     always_ff @(posedge clk_i) begin
@@ -286,8 +287,7 @@ module qtm_replicator
         parity_err_q <= active[s] && (
             ((fetch_ptr[s] != tail_q) && ((^fetch_ctl) != fetch_par)) ||
             ((aw_ptr[s] != tail_q) && (((^aw_ctl) != aw_par[0]) || ((^aw_addr_entry) != aw_par[1]))) ||
-            ((w_ptr[s] != tail_q) && (((^w_ctl) != w_par[0]) || ((^w_addr_entry) != w_par[1]) ||
-                                      (w_ctl.has_data && ((^w_data_entry) != w_data_par)))));
+            (data_used && ((^data_entry) != data_par)));
       end
     end
     assign entry_parity_err[s] = parity_err_q;
@@ -307,11 +307,13 @@ module qtm_replicator
         .aw_ptr_o       (aw_ptr[s]),
         .aw_ctl_i       (aw_ctl),
         .aw_addr_i      (aw_addr_entry),
+        .aw_fetcher_i   (aw_ctl.fetchers[s]),
         .w_ptr_o        (w_ptr[s]),
-        .w_ctl_i        (w_ctl),
-        .w_fetcher_i    (w_ctl.fetchers[s]),
-        .w_addr_i       (w_addr_entry),
-        .w_data_i       (w_data_entry),
+        .data_index_o   (data_index),
+        .data_used_o    (data_used),
+        .data_i         (data_entry),
+        .w_plan_valid_o (w_plan_valid[s]),
+        .w_plan_o       (w_plan[s]),
         .done_ptr_o     (done_ptr[s]),
         .fetch_req_o    (fetch_req[s]),
         .fetch_addr_o   (fetch_addr[s]),

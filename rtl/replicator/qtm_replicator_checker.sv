@@ -22,7 +22,12 @@ module qtm_replicator_checker
     input logic [NumSlices-1:0][LenWidth-1:0] read_len,
     input logic [NumSlices-1:0][PtrWidth-1:0] fetch_ptr,
     input logic [NumSlices-1:0][PtrWidth-1:0] aw_ptr,
+    input logic [NumSlices-1:0][PtrWidth-1:0] begun_ptr,
     input logic [NumSlices-1:0][PtrWidth-1:0] w_ptr,
+    input logic [NumSlices-1:0] w_plan_valid,
+    input beat_plan_t [NumSlices-1:0] w_plan,
+    input entry_ctl_t ctl_mem[QueueDepth],
+    input logic [MemAddrWidth-1:0] addr_mem[QueueDepth],
     input logic [NumSlices-1:0][PtrWidth-1:0] done_ptr,
     input logic [NumSlices-1:0] aw_valid,
     input logic [NumSlices-1:0] aw_ready,
@@ -60,6 +65,26 @@ module qtm_replicator_checker
                                                input logic [PtrWidth-1:0] to);
     return to - from;
   endfunction
+
+  // What the data walker needs of an op queue entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic beat_plan_t plan_of(input logic [PtrWidth-1:0] position,
+                                         input entry_ctl_t entry,
+                                         input logic [MemAddrWidth-1:0] addr);
+    beat_plan_t plan;
+    plan.position = position;
+    plan.has_slot = entry.has_slot;
+    plan.words = entry.words;
+    plan.beats = entry.beats;
+    plan.first_beats = entry.first_beats;
+    plan.split = entry.split;
+    plan.offset = addr[ByteIndexWidth-1:0];
+    plan.end_byte = entry.end_byte;
+    plan.has_data = entry.has_data;
+    plan.data_index = entry.data_index;
+    return plan;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue bounds
   a_occupancy :
@@ -127,7 +152,8 @@ module qtm_replicator_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_valid && alloc_ready));
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
-    // Walkers stay in order between the head and the tail
+    // Walkers stay in order between the head and the tail. The data walker can finish a split
+    // write before its second address is offered, so it is bounded by the begun pointer.
     a_walk_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s]) span(
         head_q, done_ptr[s]
@@ -136,9 +162,13 @@ module qtm_replicator_checker
     ) && span(
         head_q, w_ptr[s]
     ) <= span(
-        head_q, aw_ptr[s]
+        head_q, begun_ptr[s]
     ) && span(
         head_q, aw_ptr[s]
+    ) <= span(
+        head_q, begun_ptr[s]
+    ) && span(
+        head_q, begun_ptr[s]
     ) <= span(
         head_q, tail_q
     ) && span(
@@ -146,6 +176,13 @@ module qtm_replicator_checker
     ) <= span(
         head_q, tail_q
     ));
+
+    // The data walker's plan is the write at its pointer
+    a_plan_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s])
+                     w_plan_valid[s] |-> (w_plan[s] == plan_of(
+        w_ptr[s], ctl_mem[w_ptr[s][PtrWidth-2:0]], addr_mem[w_ptr[s][PtrWidth-2:0]]
+    )) && !(ctl_mem[w_ptr[s][PtrWidth-2:0]].kind inside {INB_RDVAL, INB_READ}));
 
     // Handshakes hold until taken
     a_aw_stable :

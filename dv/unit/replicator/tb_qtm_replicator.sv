@@ -265,6 +265,7 @@ module tb_qtm_replicator;
   int completed_upto[NumSlices];  // every op below this has completed at the slice
   bit op_complete[NumSlices][int];
   int unsigned ready_pct[NumSlices];
+  bit aw_after_w[NumSlices];  // take an address only after seeing W valid, as AXI allows
   int unsigned b_latency[NumSlices];
   bit live[NumSlices];
   bit stall_b[NumSlices];
@@ -371,7 +372,8 @@ module tb_qtm_replicator;
         fetch[s].ready <= 1'b0;
         fetch[s].busy <= 1'b0;
       end else begin
-        memw[s].aw_ready <= ($urandom_range(0, 99) < ready_pct[s]);
+        memw[s].aw_ready <= ($urandom_range(0, 99) < ready_pct[s]) &&
+            (!aw_after_w[s] || memw[s].w_valid);
         memw[s].w_ready  <= ($urandom_range(0, 99) < ready_pct[s]);
         rdval[s].ready   <= ($urandom_range(0, 1) == 0);
 
@@ -585,6 +587,9 @@ module tb_qtm_replicator;
   endtask
 
   // Queue one write-type op, waiting for a free slot when it needs one
+  // Keep every payload of 16 bytes or less in the queue entry
+  bit short_in_queue = 1'b0;
+
   task automatic send_write(inb_kind_e kind, int len, logic [39:0] addr);
     inb_op_t op;
     byte unsigned payload[];
@@ -594,7 +599,7 @@ module tb_qtm_replicator;
     op.len = LenWidth'(len);
     payload = new[len];
     foreach (payload[i]) payload[i] = 8'($urandom);
-    if (len > 16 || $urandom_range(0, 3) == 0) begin
+    if (len > 16 || ($urandom_range(0, 3) == 0 && !short_in_queue)) begin
       int found;
       found = find_free_slot();
       while (found < 0) begin
@@ -717,6 +722,74 @@ module tb_qtm_replicator;
     else $display("TEST FAILED tb_qtm_replicator: %0d errors", errors);
   endtask
 
+  // Upset the plan state of slice 0 so that the beats stay right and only one check can see it:
+  // the parity bit of the plan at the head, the payload parity of a held short write, the
+  // position and parity of the plan at the head together (a stale entry with good parity), or
+  // the data walker's pointer for a few cycles while the writer is idle
+  typedef enum {
+    UPSET_PLAN,
+    UPSET_PAYLOAD,
+    UPSET_STALE,
+    UPSET_WALKER
+  } upset_e;
+
+  localparam int ParityBit = $bits(qtm_repl_pkg::beat_plan_t);
+  localparam int PositionBit = ParityBit - 1;
+
+  task automatic inject_upset(upset_e kind);
+    int guard;
+    int head;
+    $display("tb_qtm_replicator: fault injection, %s upset in slice 0's writer", kind.name());
+    fatal_expected = 1'b1;
+    fatal_seen = 0;
+    parity_events = 0;
+    if (kind == UPSET_WALKER) begin
+      repeat (10) @(posedge clk);
+      @(negedge clk);
+      dut.g_writer[0].u_writer.w_ptr_q[0] ^= 1'b1;
+      repeat (4) @(negedge clk);
+      dut.g_writer[0].u_writer.w_ptr_q[0] ^= 1'b1;
+      random_ops(20, 10);
+    end else begin
+      ready_pct[0] = 0;
+      short_in_queue = 1'b1;
+      for (int n = 0; n < 3; n++) begin
+        if (kind == UPSET_PAYLOAD) send_write(INB_WRITE, 16, 40'h12_3456_8018 + 40'(n * 64));
+        else send_write(INB_WRITE, 64, 40'h12_3456_8000 + 40'(n * 64));
+      end
+      guard = 0;
+      while (!(dut.g_writer[0].u_writer.plan_valid && dut.g_writer[0].u_writer.w_valid_q) &&
+             guard < 2000) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (guard >= 2000) fail("slice 0's plan queue never held a write");
+      head = int'(dut.g_writer[0].u_writer.u_plans.read_ptr_q);
+      case (kind)
+        UPSET_PAYLOAD: begin
+          if (!dut.g_writer[0].u_writer.plan.has_data) fail("the held write has no short payload");
+          head = int'(dut.g_writer[0].u_writer.plan.data_index);
+          dut.data_parity_mem[head] ^= 1'b1;
+        end
+        UPSET_STALE: begin
+          dut.g_writer[0].u_writer.u_plans.g_flops.mem[head][PositionBit] ^= 1'b1;
+          dut.g_writer[0].u_writer.u_plans.g_flops.mem[head][ParityBit] ^= 1'b1;
+        end
+        default: dut.g_writer[0].u_writer.u_plans.g_flops.mem[head][ParityBit] ^= 1'b1;
+      endcase
+      repeat (20) @(posedge clk);
+      ready_pct[0] = 100;
+    end
+    wait_idle(20000);
+    repeat (5) @(posedge clk);
+    $display("tb_qtm_replicator: fatal for %0d cycles, %0d parity events", fatal_seen,
+             parity_events);
+    if (fatal_seen == 0 || parity_events == 0) fail("upset not flagged");
+    check_slices_done();
+    if (errors == 0) $display("TEST PASSED tb_qtm_replicator");
+    else $display("TEST FAILED tb_qtm_replicator: %0d errors", errors);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------------
@@ -727,6 +800,7 @@ module tb_qtm_replicator;
     for (int s = 0; s < NumSlices; s++) begin
       live[s] = 1'b1;
       ready_pct[s] = 100;
+      aw_after_w[s] = 1'b0;
       b_latency[s] = 10;
       slice_wbeat[s] = 0;
       stall_b[s] = 0;
@@ -745,6 +819,22 @@ module tb_qtm_replicator;
       inject_address_seen();
       $finish;
     end
+    if ($test$plusargs("fault=plan_upset")) begin
+      inject_upset(UPSET_PLAN);
+      $finish;
+    end
+    if ($test$plusargs("fault=payload_upset")) begin
+      inject_upset(UPSET_PAYLOAD);
+      $finish;
+    end
+    if ($test$plusargs("fault=plan_stale")) begin
+      inject_upset(UPSET_STALE);
+      $finish;
+    end
+    if ($test$plusargs("fault=walker_upset")) begin
+      inject_upset(UPSET_WALKER);
+      $finish;
+    end
 
     // Every length at every alignment across a 4 KB boundary
     $display("tb_qtm_replicator: lengths 1..512 at every alignment across 4 KB");
@@ -761,6 +851,26 @@ module tb_qtm_replicator;
              page_cross, buf_reads);
 
     // Throughput with every slice ready
+    // A slice may hold AW ready until it sees W valid, so no write's data waits for its address
+    $display("tb_qtm_replicator: addresses taken only once data is offered");
+    begin
+      int unsigned ops_before;
+      int unsigned split_before;
+      ops_before = next_seq;
+      split_before = page_cross;
+      for (int s = 0; s < NumSlices; s++) aw_after_w[s] = 1'b1;
+      for (int n = 0; n < 16; n++) begin
+        send_write(INB_WRITE, (n % 2 == 0) ? 64 : 8, 40'h20_0000_0FF0 + 40'(n) * 40'h1_0000);
+        send_write(INB_WRITE, 40 + n * 29, 40'h20_0000_3000 + 40'(n) * 40'h1_0000 + 40'(n));
+      end
+      wait_idle(100000);
+      check_slices_done();
+      for (int s = 0; s < NumSlices; s++) aw_after_w[s] = 1'b0;
+      $display("tb_qtm_replicator: %0d writes, %0d of them split at 4 KB", next_seq - ops_before,
+               page_cross - split_before);
+      if (page_cross == split_before) fail("no write was split");
+    end
+
     $display("tb_qtm_replicator: throughput of 512-byte writes");
     begin
       int unsigned start_cycle;
