@@ -50,6 +50,9 @@ Rows 104 and 105 are timing faults that the ideal-clock report of ``make
 synth`` showed. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
 built and the escaped faults of the leader FIFO were traced.
+Rows 125 to 129 come from a review of the specification of the replicator
+writers' beat queues, made from the requirements, the plan and the
+specification without the RTL, while the RTL was being written.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1207,6 +1210,55 @@ issues*. The model runs are those reported in *Protocol models*.
      - The test no longer arms the loss on a peer whose oldest packet is
        already being resent.
      - ``top_read_deep_lossy`` and its seeds 2 and 3, in both simulators
+   * - 125
+     - A slice may hold ``awready`` until it sees ``wvalid``. With the beats
+       of a write waiting for the write's last address, as first specified,
+       the first address of a write split at 4 KB is never taken, the
+       memory write timeout runs out and a healthy slice is voted out. The
+       writers before the beat queue had the same wait.
+     - critical
+     - The beat queue is filled when the first address of a write is
+       offered, so no beat waits for an address to be taken.
+     - ``replicator`` (slices that take an address only after W valid;
+       row M122e puts the wait back and the test stops draining)
+   * - 126
+     - A stuck entry select, push or full flag in a writer's beat queue
+       leaves a stale or overwritten entry of good parity at the head, and
+       its beats go out as the data of another write's address.
+     - critical
+     - Each entry carries its op's place in the inbound order, compared at
+       the head with the data walker's pointer, and the fill of the queue is
+       compared every cycle with the writes begun ahead of the data walker.
+       A mismatch is a parity error in control state.
+     - ``replicator_fault_plan_stale``, ``replicator_fault_walker_upset``
+       (rows M122c and M122d)
+   * - 127
+     - A slice that leaves with addresses taken and their beats still in the
+       writer's queue never gets those beats or returns their B, so its soft
+       reset never completes. What the writer does then was not specified.
+     - major
+     - The specification now says that the writer stops and empties its
+       queue. The soft reset then needs a force-clear, which is listed in
+       *Known issues*. The case predates the queue.
+     - not yet written
+   * - 128
+     - The specification said that the wait of a fifth write's address could
+       come only from held W beats or late payload words, but four 512-byte
+       writes hold it for their 64 beats with every channel ready.
+     - minor
+     - The rule alone is stated: the first address of a fifth write waits
+       until the last beat of the oldest queued write is offered.
+     - ``replicator`` (throughput of 512-byte writes)
+   * - 129
+     - Whether a read value that entered the inbound order before a joining
+       slice became live is handed to it was not specified. Handed to it,
+       the value would answer the slice's first read after its marker.
+     - major
+     - The specification says that such a read or read value is never
+       handed to the slice. By reading, the writer hands one taken in the
+       last two cycles of the joining state, which is listed in *Known
+       issues*.
+     - not yet written
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

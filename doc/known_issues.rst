@@ -32,7 +32,8 @@ Targets
        is -544 ps. The later merges (the transmitter's one-hot ACK entry and
        flat allocation pick, the early report of PIO writes, and the check of
        the voter's request in the destination table) have not been
-       synthesized together. ``make synth`` with the first of them alone, on
+       synthesized together, nor with the replicator writers' beat queues
+       (see *Area by unit*). ``make synth`` with the first of them alone, on
        the design before the other two, gave 53,876 µm² with the clock met
        by 43 ps (see *Clock* below). The transmitters' ACK timers in shared
        ticks saved about 330 µm² a transmitter (``make synth-unit``). The run
@@ -163,6 +164,24 @@ transmitters. The table above is from ``make
 synth`` before the change and has not been run again. A unit synthesized
 alone is optimised without its neighbours, so its figures are higher than
 those of the hub's run.
+
+The data walker of each replicator writer now takes what it needs from a
+queue of four plans of its own, filled when the first address of a write is
+offered (see *Inbound writes* in the interface specification), instead of
+reading the op queue's control and address arrays at its own pointer. That
+takes three of the nine 32-entry reads of the control word and three of the
+six of the address off the op queue. ``make synth-unit UNIT=qtm_replicator``
+gave 8,039 µm² (3,548 µm² of registers) before the change and 7,720 µm²
+(3,695 µm²) after it, 319 µm² less. Each writer grew from about 1,078 to
+1,141 µm², of which its plan queue takes 66 µm², and the part outside the
+writers went from 4,804 to 4,297 µm². The worst path with ideal clocks
+before repair went from -378 ps to -137 ps, and the layout estimate of that
+run meets the clock by 3 ps instead of 15 ps. Its latest path runs from the
+address walker's second-burst flag to the join's ring skip output, as the
+begun pointer feeds the join point. ``make synth`` has not been run with the
+change, so the hub table above is from before it. Even if the whole saving
+carries over, the hub stays about 3,600 µm² above the target of
+50,000 µm² (0.05 mm²).
 The top level has no logic of its own in the RTL. It connects the units
 and gathers their events, fatal flags and rail pairs. The top-level logic
 of the table is logic of the units that synthesis, optimising across the
@@ -239,9 +258,12 @@ would have to come from these units:
   cycle the rounds ask, for each entry, whether an older entry of its
   destination is in one of five sets, and a per-destination list in a
   register file or in flops can answer that only by walking the list;
-* the replicator's op queue outside the writers (about 4,100 µm²), whose
-  control, address and short-data arrays are read by six walkers at once and
-  so cannot move into a one-read macro;
+* the replicator's op queue outside the writers (4,297 µm² by ``make
+  synth-unit``), whose control and address arrays are still read by the
+  payload fetch and the address walker of every writer, and whose short-data
+  array by every writer's data walker, so they cannot move into a one-read
+  macro. Each 32-entry read carries the whole control word, because the
+  entry parity that it checks covers every field;
 * the comparator's copy pipeline, which holds 4 words of 256 bits per slice
   for the four cycles of a buffer read, and its per-slot state;
 * the voter's leader FIFO and stage registers (3,585 µm²);
@@ -492,6 +514,24 @@ Interrupt ring, rendezvous and joins
   timeout, for which there is no register.
 * At a join start the replicator takes no read value or accepted op for a
   cycle or two. Repeated fetches are taken (``replicator``).
+* When a slice leaves or is dropped from a join, its writer stops at once and
+  drops its beat queue, so the link controller can keep up to four writes
+  (eight bursts) whose address it took and whose data never comes. It then
+  never returns their B, and a soft reset of that slice waits for them
+  forever, so software has to force-clear it with the link controller held
+  in reset. Before the beat queue the address walker could lead by up to 16
+  bursts, so the case is older than the queue. No test covers it.
+* By reading the writer, a read value taken in the last two cycles of a
+  slice's joining state lies at or past the end of the entries that its
+  writer steps over, and so is handed to the slice once it is live, although
+  *Join* in the interface specification says it never is. No test covers it
+  and it has not been seen in simulation.
+* The writers' beat queues check each entry's place in the inbound order and
+  their fill against the walkers, so a stuck entry select or push is caught.
+  The writers' payload word and burst flag queues and the other users of the
+  shared FIFO have only the entry parity and the parity and distance checks
+  of their pointers, so a fault in their entry select that leaves a stale
+  entry of good parity at the head is not caught.
 * A write to ``RING_CONSUMER`` past the producer index is ignored, but its B
   is ``OKAY`` because PIO writes are posted, so software sees no error.
 * An inserted ring entry or reflection op waits for at most three accepted

@@ -1733,6 +1733,22 @@ the run must also exit 1. The fault-injection tests are:
      - ``qtm_replicator_proof_checker``
      - the checker's own copy of slice 1's third write address is changed,
        while the slices and the scoreboard see correct traffic
+   * - ``replicator_fault_plan_upset``
+     - ``qtm_replicator_checker``
+     - the parity bit of the plan at the head of slice 0's beat queue is
+       inverted while its slice holds W ready low
+   * - ``replicator_fault_payload_upset``
+     - ``qtm_replicator_checker``
+     - the stored parity of the short payload that slice 0's data walker
+       holds is inverted
+   * - ``replicator_fault_plan_stale``
+     - ``qtm_replicator_checker``
+     - the place in the inbound order of the plan at the head of slice 0's
+       beat queue is changed together with its parity, as a stale entry
+   * - ``replicator_fault_walker_upset``
+     - ``qtm_replicator_checker``, ``qtm_repl_writer_checker``
+     - a bit of slice 0's data walker pointer is inverted for four cycles
+       while the writer is idle
    * - ``pio_voter_fault_majority``
      - ``qtm_pio_majority_checker``
      - a wrong leader FIFO read in the first control copy makes the voter
