@@ -106,6 +106,15 @@ task automatic test_voter_fault(string path); /*verilator no_inline_task*/
   force dut.u_pio_join.u_decided_check.u_code_check_checker.check_enable = 1'b0;
   force dut.u_membership.u_voter_check.u_copy_check_checker.check_enable = 1'b0;
   force dut.u_tx_node.u_pio_check.u_code_check_checker.check_enable = 1'b0;
+  force dut.u_csr.local_i.u_access_check.u_code_check_checker.check_enable = 1'b0;
+  force dut.u_csr.local_i.g_slice_check[0].u_slice_check.u_code_check_checker.check_enable = 1'b0;
+  force dut.u_csr.local_i.g_slice_check[1].u_slice_check.u_code_check_checker.check_enable = 1'b0;
+  force dut.u_csr.local_i.g_slice_check[2].u_slice_check.u_code_check_checker.check_enable = 1'b0;
+  force dut.u_csr.u_voter_evt_check.u_copy_check_checker.check_enable = 1'b0;
+  force dut.u_rdv_irq.u_voter_check.u_code_check_checker.check_enable = 1'b0;
+  force dut.u_slice_port0.u_pio.u_ready_check.u_copy_check_checker.check_enable = 1'b0;
+  force dut.u_slice_port1.u_pio.u_ready_check.u_copy_check_checker.check_enable = 1'b0;
+  force dut.u_slice_port2.u_pio.u_ready_check.u_copy_check_checker.check_enable = 1'b0;
   fork
     env.run_slices();
     voter_inject(path);

@@ -4,7 +4,8 @@ module qtm_csr
   import qtm_pkg::*;
   import qtm_reg_pkg::*;
 #(
-    parameter int unsigned NumEvents = 8
+    parameter int unsigned NumEvents = 8,
+    parameter int unsigned VoterEvent = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,6 +47,16 @@ module qtm_csr
     // Slice-visible registers, interrupt ring and rendezvous
     qtm_local_if.sub local_regs,
     qtm_rdv_regs_if.csr rdv_regs,
+
+    // Codes of the voter's register access and event
+    input logic local_valid_b_i,
+    input logic local_parity_i,
+    input logic [NumSlices-1:0] local_slice_parity_i,
+    input evt_t voter_evt_b_i,
+    input logic phase_i,
+    input logic phase_n_i,
+    output logic [NumSlices:0][1:0] local_rails_o,
+    output logic [1:0] voter_evt_rail_o,
 
     // Fabric port state
     qtm_port_ctl_if.ctl port0_ctl,
@@ -127,6 +138,28 @@ module qtm_csr
       .acc_prog(acc_prog)
   );
 
+  // Drop a voter event that its second copy does not match
+  evt_t [NumEvents-1:0] evt_checked;
+  logic voter_evt_agree;
+
+  qtm_copy_check #(
+      .Width($bits(evt_t))
+  ) u_voter_evt_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase_i),
+      .phase_n_i(phase_n_i),
+      .a_i      (evt_i[VoterEvent]),
+      .b_i      (voter_evt_b_i),
+      .agree_o  (voter_evt_agree),
+      .rail_o   (voter_evt_rail_o)
+  );
+
+  always_comb begin
+    evt_checked = evt_i;
+    evt_checked[VoterEvent].valid = evt_i[VoterEvent].valid && voter_evt_agree;
+  end
+
   // Event counters, first error and halt cause
   qtm_csr_evt_regs #(
       .NumEvents(NumEvents)
@@ -134,7 +167,7 @@ module qtm_csr
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .bus(evt_bus),
-      .evt_i(evt_i),
+      .evt_i(evt_checked),
       .halt_i(halt_i),
       .member_halt_i(member_ctl.halt_req),
       .cfg_parity_err_i(check.fatal),
@@ -148,6 +181,12 @@ module qtm_csr
       .node_id_i(cfg_o.node_id),
       .live_i(member.live),
       .local_regs(local_regs),
+      .local_valid_b_i(local_valid_b_i),
+      .local_parity_i(local_parity_i),
+      .local_slice_parity_i(local_slice_parity_i),
+      .phase_i(phase_i),
+      .phase_n_i(phase_n_i),
+      .local_rails_o(local_rails_o),
       .rdv_regs(rdv_regs)
   );
 

@@ -11,6 +11,12 @@ module qtm_csr_local
     input logic [NumSlices-1:0] live_i,
 
     qtm_local_if.sub local_regs,
+    input logic local_valid_b_i,
+    input logic local_parity_i,
+    input logic [NumSlices-1:0] local_slice_parity_i,
+    input logic phase_i,
+    input logic phase_n_i,
+    output logic [NumSlices:0][1:0] local_rails_o,
     qtm_rdv_regs_if.csr rdv_regs
 );
 
@@ -29,6 +35,8 @@ module qtm_csr_local
   localparam word_t RendezvousLast = word_t'((LocRegRendezvous + LocRendezvousBytes) >> WordLsb) - 1;
 
   logic ready_q;
+  logic local_valid;
+  logic [NumSlices:0] code_valid;
   logic accept;
   word_t word;
   logic [PioDataWidth-1:0] byte_mask;
@@ -60,8 +68,44 @@ module qtm_csr_local
   assign word = local_regs.req_addr[PioLocalWidth-1:WordLsb];
   assign proposal_hit = word >= RendezvousFirst && word <= ProposalLast;
   assign proposal_hold = local_regs.req_write && proposal_hit && rdv_regs.round_busy;
-  assign local_regs.req_ready = ready_q && !proposal_hold;
-  assign accept = local_regs.req_valid && local_regs.req_ready;
+  assign local_regs.req_ready = ready_q && !proposal_hold && local_valid;
+  assign accept = local_valid && local_regs.req_ready;
+
+  // Check the voter's access before it is applied, and hold it on a bad code
+  qtm_code_check #(
+      .Width(1 + PioLocalWidth + PioDataWidth + PioStrbWidth)
+  ) u_access_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase_i),
+      .phase_n_i(phase_n_i),
+      .valid_i  (local_regs.req_valid),
+      .valid_b_i(local_valid_b_i),
+      .data_i   ({local_regs.req_write, local_regs.req_addr, local_regs.req_wdata,
+                  local_regs.req_strb}),
+      .parity_i (local_parity_i),
+      .valid_o  (code_valid[NumSlices]),
+      .rail_o   (local_rails_o[NumSlices])
+  );
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice_check
+    qtm_code_check #(
+        .Width(PioDataWidth)
+    ) u_slice_check (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .phase_i  (phase_i),
+        .phase_n_i(phase_n_i),
+        .valid_i  (local_regs.req_valid),
+        .valid_b_i(local_valid_b_i),
+        .data_i   (local_regs.req_slice_wdata[s]),
+        .parity_i (local_slice_parity_i[s]),
+        .valid_o  (code_valid[s]),
+        .rail_o   (local_rails_o[s])
+    );
+  end
+
+  assign local_valid = &code_valid;
 
   always_comb begin
     for (int unsigned lane = 0; lane < PioStrbWidth; lane++) begin

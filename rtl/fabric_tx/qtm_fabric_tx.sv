@@ -16,6 +16,9 @@ module qtm_fabric_tx
     output logic [FabKeepWidth-1:0] tx_tkeep,
     output logic tx_tlast,
     qtm_txq_if.dst txq,
+    input logic phase_i,
+    input logic phase_n_i,
+    output logic [1:0] txq_rail_o,
     output logic [TxEntryWidth-1:0] txq_entry_o,
     qtm_ack_req_if.dst ack_req,
     qtm_ack_rx_if.dst ack_in0,
@@ -33,6 +36,39 @@ module qtm_fabric_tx
     qtm_port_ctl_if.tx port_ctl,
     qtm_check_if.src check
 );
+
+  // Check each packet's parity before it enters the table, so that no beat of a bad packet
+  // is built. The table sees a packet with a bad code as absent and refuses it.
+  qtm_txq_if txq_checked ();
+  logic txq_code_valid;
+  logic txq_code_good;
+
+  qtm_code_check #(
+      .Width($bits(tx_req_t))
+  ) u_txq_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase_i),
+      .phase_n_i(phase_n_i),
+      .valid_i  (txq.valid),
+      .valid_b_i(txq.valid),
+      .data_i   (txq.req),
+      .parity_i (txq.parity),
+      .valid_o  (txq_code_valid),
+      .rail_o   (txq_rail_o)
+  );
+
+  assign txq_code_good = (^{txq.req, txq.parity}) == 1'b0;
+  assign txq_checked.valid = txq_code_valid;
+  assign txq_checked.req = txq.req;
+  assign txq_checked.parity = txq.parity;
+  assign txq_checked.pio = txq.pio;
+  assign txq_checked.seq = txq.seq;
+  assign txq_checked.inc = txq.inc;
+  assign txq_checked.sync = txq.sync;
+  assign txq_checked.look_node = txq.look_node;
+  assign txq.ready = txq_checked.ready && txq_code_good;
+  assign txq.look_hit = txq_checked.look_hit;
 
   localparam int unsigned AckQueueDepth = 4;
   localparam int unsigned AckQueueCountWidth = $clog2(AckQueueDepth + 1);
@@ -120,7 +156,7 @@ module qtm_fabric_tx
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .cfg_i(cfg_i),
-      .txq(txq),
+      .txq(txq_checked),
       .ack_in0(ack_in0),
       .ack_in1(ack_in1),
       .upd(upd),

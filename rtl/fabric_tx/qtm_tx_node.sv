@@ -44,6 +44,7 @@ module qtm_tx_node
     logic from_sw;  // software destination command
     logic rsp_port;  // READ_RSP: transmitter holding its reserved entry
     tx_req_t req;
+    logic parity;  // even parity over req
     logic pio;
     logic [1:0] upd_op;
     logic upd_port;
@@ -53,6 +54,7 @@ module qtm_tx_node
   typedef struct packed {
     logic from_pio;
     tx_req_t req;
+    logic parity;
     logic pio;
     logic [SeqWidth-1:0] seq;
     logic [IncWidth-1:0] inc;
@@ -147,6 +149,7 @@ module qtm_tx_node
       a_op.is_req = 1'b1;
       a_op.from_pio = 1'b1;
       a_op.req = pio_req.req;
+      a_op.parity = pio_parity_i;
       a_op.pio = pio_req.pio;
       a_op.node = pio_req.req.dst;
     end else if (rst_ni && upd0.valid) begin
@@ -177,6 +180,7 @@ module qtm_tx_node
       a_valid = 1'b1;
       a_op.is_req = 1'b1;
       a_op.req = rsp_req.req;
+      a_op.parity = ^rsp_req.req;
       a_op.pio = 1'b0;
       a_op.rsp_port = rsp_req.port;
       a_op.node = rsp_req.req.dst;
@@ -409,6 +413,7 @@ module qtm_tx_node
   always_comb begin
     b_entry.from_pio = b_op_q.from_pio;
     b_entry.req = b_op_q.req;
+    b_entry.parity = b_op_q.parity;
     b_entry.pio = b_op_q.pio;
     b_entry.seq = cur_state.seq;
     b_entry.inc = cur_state.inc;
@@ -416,6 +421,8 @@ module qtm_tx_node
     if (b_rsp) begin
       b_entry.req.data[RspBoundBit] = cur_state.port;
       b_entry.req.data[RspFailBit]  = b_fail;
+      b_entry.parity = b_op_q.parity ^ b_op_q.req.data[RspBoundBit] ^
+          b_op_q.req.data[RspFailBit] ^ cur_state.port ^ b_fail;
     end
   end
 
@@ -557,6 +564,7 @@ module qtm_tx_node
     flush_entry.req.dst = flush_node_q;
     flush_entry.req.addr[NoticeRebindBit] = flush_rebind_q;
     flush_entry.req.addr[NoticePortBit] = flush_port_q;
+    flush_entry.parity = ^flush_entry.req;
   end
 
   always_ff @(posedge clk_i) begin
@@ -596,12 +604,14 @@ module qtm_tx_node
 
   assign txq0.valid = txq_reg_valid_q[0] || flush_q[0] || b_to_port[0];
   assign txq0.req   = txq_out[0].req;
+  assign txq0.parity = txq_out[0].parity;
   assign txq0.pio   = txq_out[0].pio;
   assign txq0.seq   = txq_out[0].seq;
   assign txq0.inc   = txq_out[0].inc;
   assign txq0.sync  = txq_out[0].sync;
   assign txq1.valid = txq_reg_valid_q[1] || flush_q[1] || b_to_port[1];
   assign txq1.req   = txq_out[1].req;
+  assign txq1.parity = txq_out[1].parity;
   assign txq1.pio   = txq_out[1].pio;
   assign txq1.seq   = txq_out[1].seq;
   assign txq1.inc   = txq_out[1].inc;

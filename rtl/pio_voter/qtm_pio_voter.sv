@@ -28,7 +28,12 @@ module qtm_pio_voter
     output logic tx_valid_b_o,
     output logic tx_parity_o,
     qtm_local_if.mgr local_reg,
+    output logic local_valid_b_o,
+    output logic local_parity_o,
+    output logic [NumSlices-1:0] local_slice_parity_o,
     qtm_inb_op_if.src rdval_op,
+    output logic rdval_valid_b_o,
+    output logic rdval_parity_o,
     qtm_rdrsp_if.dst fabric_rsp,
     qtm_rdrsp_if.dst fail0,
     qtm_rdrsp_if.dst fail1,
@@ -37,6 +42,8 @@ module qtm_pio_voter
     qtm_voteout_if.src voteout,
     qtm_voteout_if.src voteout_b,
     qtm_evt_if.src evt,
+    output evt_t evt_b_o,
+    output logic [NumSlices-1:0] op_ready_b_o,
     qtm_check_if.src check
 );
 
@@ -82,6 +89,7 @@ module qtm_pio_voter
   logic [NumSlices-1:0] port_valid;
   logic [NumSlices-1:0] port_valid_b;
   logic [NumSlices-1:0] port_ready;
+  logic [NumSlices-1:0] port_ready_b;
   logic [NumSlices-1:0][OpWidth:0] port_data;
 
   // Input stage, one per slice
@@ -314,6 +322,7 @@ module qtm_pio_voter
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     assign stage_in_valid[s] = port_valid[s] && accept;
     assign port_ready[s] = rst_ni && (live[s] ? (accept && stage_in_ready[s]) : 1'b1);
+    assign port_ready_b[s] = rst_ni && (live_b[s] ? (accept_b && stage_in_ready_b[s]) : 1'b1);
 
     // Toggle a bit with every op taken, so that a stage that shows the wrong
     // entry differs from the second stage
@@ -641,6 +650,19 @@ module qtm_pio_voter
   assign tx_valid_b_o = tx_req_b.valid;
   assign tx_parity_o = ^tx_req_b.req;
 
+  // Send the second copy's codes of the register access and read value
+  assign local_valid_b_o = local_b.req_valid;
+  assign local_parity_o =
+      ^{local_b.req_write, local_b.req_addr, local_b.req_wdata, local_b.req_strb};
+  for (genvar s = 0; s < NumSlices; s++) begin : g_local_parity
+    assign local_slice_parity_o[s] = ^local_b.req_slice_wdata[s];
+  end
+  assign rdval_valid_b_o = rdval_b.valid;
+  assign rdval_parity_o = ^{rdval_b.op.data, rdval_b.op.err, rdval_b.op.len};
+
+  // Send the second core's op readies for the slice ports to compare
+  assign op_ready_b_o = port_ready_b;
+
   // Toggle a bit with every decided op, so that a buffer that shows the
   // wrong entry differs from the second copy of its control
   always_ff @(posedge clk_i) begin
@@ -884,6 +906,9 @@ module qtm_pio_voter
 
   assign evt.evt = rst_ni ? evt_q : '0;
 
+  // Send the second core's event for the register block to compare
+  assign evt_b_o = rst_ni ? evt_b_q : '0;
+
   // Check parity of every copy read and of the deadlines
   always_comb begin
     fatal_d = exec_fatal || exec_parity_error || exec_fatal_b || exec_parity_error_b;
@@ -1057,9 +1082,7 @@ module qtm_pio_voter
     output_pairs[OutputPairs-2*NumSlices-2] = {1'b0, fatal_clear_q};
     output_pairs[OutputPairs-2*NumSlices-1] = {decided_o, !decision_b.execute};
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      output_pairs[OutputPairs-2*NumSlices+s] = {
-        port_ready[s], !(rst_ni && (live_b[s] ? (accept_b && stage_in_ready_b[s]) : 1'b1))
-      };
+      output_pairs[OutputPairs-2*NumSlices+s] = {port_ready[s], !port_ready_b[s]};
       output_pairs[OutputPairs-NumSlices+s] = {
         stage_ready[s], state_b.live_prev[s] && !record_b[s]
       };

@@ -6,6 +6,7 @@ interface qtm_txq_if;
   logic valid;
   logic ready;
   tx_req_t req;
+  logic parity;  // even parity over req, the voter's own for a PIO request
   logic pio;
   logic [SeqWidth-1:0] seq;
   logic [IncWidth-1:0] inc;
@@ -15,7 +16,7 @@ interface qtm_txq_if;
   logic [NodeWidth-1:0] look_node;
   logic look_hit;
 
-  modport src(output valid, req, pio, seq, inc, sync, look_node, input ready, look_hit);
-  modport dst(input valid, req, pio, seq, inc, sync, look_node, output ready, look_hit);
-  modport mon(input valid, ready, req, pio, seq, inc, sync, look_node, look_hit);
+  modport src(output valid, req, parity, pio, seq, inc, sync, look_node, input ready, look_hit);
+  modport dst(input valid, req, parity, pio, seq, inc, sync, look_node, output ready, look_hit);
+  modport mon(input valid, ready, req, parity, pio, seq, inc, sync, look_node, look_hit);
 endinterface

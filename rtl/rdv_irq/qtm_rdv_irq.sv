@@ -14,6 +14,11 @@ module qtm_rdv_irq
 
     // Inbound order
     qtm_inb_op_if.dst from_voter,
+    input logic voter_valid_b_i,
+    input logic voter_parity_i,
+    input logic phase_i,
+    input logic phase_n_i,
+    output logic [1:0] voter_rail_o,
     qtm_inb_op_if.dst from_accept,
     qtm_inb_op_if.src to_repl,
     qtm_ring_if.dst ring,
@@ -279,6 +284,11 @@ module qtm_rdv_irq
 
   localparam int unsigned NumInputs = int'(INPUT_ACCEPT) + 1;
 
+  // The code covers the value, its error flag and the length, the fields that vary
+  /* verilator lint_off UNUSEDSIGNAL */
+  inb_op_t voter_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic voter_valid;
   logic [NumInputs-1:0] input_push;
   inb_op_t [NumInputs-1:0] input_data;
   logic take_accept;
@@ -288,13 +298,31 @@ module qtm_rdv_irq
   logic input_parity_err;
   logic urgent;
 
-  assign from_voter.ready = rst_ni && (held_count < InputCountWidth'(InputDepth));
+  // Check the voter's read value before it enters the order, and hold it on a bad code
+  assign voter_op = from_voter.op;
+
+  qtm_code_check #(
+      .Width($bits(voter_op.data) + 1 + LenWidth)
+  ) u_voter_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase_i),
+      .phase_n_i(phase_n_i),
+      .valid_i  (from_voter.valid),
+      .valid_b_i(voter_valid_b_i),
+      .data_i   ({voter_op.data, voter_op.err, voter_op.len}),
+      .parity_i (voter_parity_i),
+      .valid_o  (voter_valid),
+      .rail_o   (voter_rail_o)
+  );
+
+  assign from_voter.ready = rst_ni && voter_valid && (held_count < InputCountWidth'(InputDepth));
   assign from_accept.ready = rst_ni &&
-      ((held_count + InputCountWidth'(from_voter.valid)) < InputCountWidth'(InputDepth));
+      ((held_count + InputCountWidth'(voter_valid)) < InputCountWidth'(InputDepth));
 
   always_comb begin
     input_push = '0;
-    input_push[INPUT_VOTER] = from_voter.valid && from_voter.ready;
+    input_push[INPUT_VOTER] = voter_valid && from_voter.ready;
     input_push[INPUT_ACCEPT] = from_accept.valid && from_accept.ready;
     input_data = '0;
     input_data[INPUT_VOTER] = from_voter.op;

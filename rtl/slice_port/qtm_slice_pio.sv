@@ -43,6 +43,10 @@ module qtm_slice_pio
     output logic    op_valid_o,
     output logic    op_valid_b_o,
     input  logic    op_ready_i,
+    input  logic    op_ready_b_i,
+    input  logic    phase_i,
+    input  logic    phase_n_i,
+    output logic [1:0] ready_rail_o,
     output pio_op_t op_o,
     output logic    op_parity_o,
 
@@ -165,6 +169,7 @@ module qtm_slice_pio
   /* verilator lint_on UNUSEDSIGNAL */
   logic queue_out_valid;
   logic queue_pop;
+  logic ready_agree;
   queue_t queue_head;
   logic queue_parity_err;
   logic head_can_go;
@@ -397,7 +402,22 @@ module qtm_slice_pio
       (queue_head.op.write || track_in_ready) && !(joining_i && marker_out_q) && usable_i;
   assign op_o = queue_head.op;
   assign op_parity_o = queue_head.parity;
-  assign queue_pop = head_can_go && (op_ready_i || !usable_i);
+
+  // Pop only on a ready that both voter cores give
+  qtm_copy_check #(
+      .Width(1)
+  ) u_ready_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase_i),
+      .phase_n_i(phase_n_i),
+      .a_i      (op_ready_i),
+      .b_i      (op_ready_b_i),
+      .agree_o  (ready_agree),
+      .rail_o   (ready_rail_o)
+  );
+
+  assign queue_pop = head_can_go && ((op_ready_i && ready_agree) || !usable_i);
   assign marker_pop = queue_pop && !usable_i && joining_i && is_marker(queue_head.op);
 
   always_ff @(posedge clk_i) begin

@@ -22,6 +22,7 @@ module qtm_slice_pio_checker
     input logic pio_rlast,
     input logic op_valid_o,
     input logic op_ready_i,
+    input logic ready_agree,
     input pio_op_t op_o,
     input logic op_parity_o,
     input logic queue_in_ready,
@@ -73,7 +74,8 @@ module qtm_slice_pio_checker
   a_track_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_in_valid |-> track_in_ready);
   a_op_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_o && op_ready_i |-> queue_pop);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_valid_o && op_ready_i && ready_agree |-> queue_pop);
   // A full queue takes one more address, then refuses every channel
   a_full_takes_no_w :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !queue_room |-> !pio_wready);

@@ -217,7 +217,9 @@ module qtm_top
 
   localparam int unsigned NumEvents = 17;
   localparam int unsigned NumFatal = 17;
-  localparam int unsigned NumRails = VoterRails + 5 + ReadCmpRails;
+  localparam int unsigned VoterEvent = 3;
+  localparam int unsigned OutputCheckRails = 2 * NumSlices + 5;
+  localparam int unsigned NumRails = VoterRails + 5 + OutputCheckRails + ReadCmpRails;
 
   // Configuration and hub state
   cfg_t cfg;
@@ -281,6 +283,20 @@ module qtm_top
   logic pio_req_valid_b;
   logic pio_req_parity;
   logic [1:0] node_pio_rail;
+
+  // Codes of the voter's other outputs and the pairs of their checks
+  logic local_valid_b;
+  logic local_parity;
+  logic [NumSlices-1:0] local_slice_parity;
+  logic rdval_valid_b;
+  logic rdval_parity;
+  evt_t voter_evt_b;
+  logic [NumSlices-1:0] op_ready_b;
+  logic [NumSlices:0][1:0] csr_local_rails;
+  logic [1:0] csr_voter_evt_rail;
+  logic [1:0] rdv_voter_rail;
+  logic [NumSlices-1:0][1:0] slice_ready_rails;
+  logic [1:0][1:0] txq_rails;
   qtm_tx_req_if rsp_req ();
   qtm_txq_if txq0 ();
   qtm_txq_if txq1 ();
@@ -430,7 +446,8 @@ module qtm_top
 
   // Register block
   qtm_csr #(
-      .NumEvents(NumEvents)
+      .NumEvents (NumEvents),
+      .VoterEvent(VoterEvent)
   ) u_csr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -459,6 +476,14 @@ module qtm_top
       .node_upd(node_upd_sw),
       .local_regs(local_regs),
       .rdv_regs(rdv_regs),
+      .local_valid_b_i(local_valid_b),
+      .local_parity_i(local_parity),
+      .local_slice_parity_i(local_slice_parity),
+      .voter_evt_b_i(voter_evt_b),
+      .phase_i(voter_phase),
+      .phase_n_i(voter_phase_n),
+      .local_rails_o(csr_local_rails),
+      .voter_evt_rail_o(csr_voter_evt_rail),
       .port0_ctl(port_ctl0),
       .port1_ctl(port_ctl1),
       .evt_i(events),
@@ -561,6 +586,10 @@ module qtm_top
       .mem_rresp(s0_mem_rresp),
       .mem_rlast(s0_mem_rlast),
       .op(slice0_op),
+      .op_ready_b_i(op_ready_b[0]),
+      .phase_i(voter_phase),
+      .phase_n_i(voter_phase_n),
+      .ready_rail_o(slice_ready_rails[0]),
       .rdval(rdval0),
       .memw(memw0),
       .memr(memr0),
@@ -640,6 +669,10 @@ module qtm_top
       .mem_rresp(s1_mem_rresp),
       .mem_rlast(s1_mem_rlast),
       .op(slice1_op),
+      .op_ready_b_i(op_ready_b[1]),
+      .phase_i(voter_phase),
+      .phase_n_i(voter_phase_n),
+      .ready_rail_o(slice_ready_rails[1]),
       .rdval(rdval1),
       .memw(memw1),
       .memr(memr1),
@@ -719,6 +752,10 @@ module qtm_top
       .mem_rresp(s2_mem_rresp),
       .mem_rlast(s2_mem_rlast),
       .op(slice2_op),
+      .op_ready_b_i(op_ready_b[2]),
+      .phase_i(voter_phase),
+      .phase_n_i(voter_phase_n),
+      .ready_rail_o(slice_ready_rails[2]),
       .rdval(rdval2),
       .memw(memw2),
       .memr(memr2),
@@ -752,7 +789,12 @@ module qtm_top
       .tx_valid_b_o(pio_req_valid_b),
       .tx_parity_o(pio_req_parity),
       .local_reg(local_regs),
+      .local_valid_b_o(local_valid_b),
+      .local_parity_o(local_parity),
+      .local_slice_parity_o(local_slice_parity),
       .rdval_op(rdval_op),
+      .rdval_valid_b_o(rdval_valid_b),
+      .rdval_parity_o(rdval_parity),
       .fabric_rsp(fabric_rsp),
       .fail0(fail_tx0),
       .fail1(fail_tx1),
@@ -761,6 +803,8 @@ module qtm_top
       .voteout(voteout_voter),
       .voteout_b(voteout_voter_b),
       .evt(evt_voter),
+      .evt_b_o(voter_evt_b),
+      .op_ready_b_o(op_ready_b),
       .check(check_voter)
   );
 
@@ -826,6 +870,9 @@ module qtm_top
       .tx_tkeep(f0_tx_tkeep),
       .tx_tlast(f0_tx_tlast),
       .txq(txq0),
+      .phase_i(voter_phase),
+      .phase_n_i(voter_phase_n),
+      .txq_rail_o(txq_rails[0]),
       .txq_entry_o(txq0_entry),
       .ack_req(ack_req0),
       .ack_in0(ack_rx0),
@@ -858,6 +905,9 @@ module qtm_top
       .tx_tkeep(f1_tx_tkeep),
       .tx_tlast(f1_tx_tlast),
       .txq(txq1),
+      .phase_i(voter_phase),
+      .phase_n_i(voter_phase_n),
+      .txq_rail_o(txq_rails[1]),
       .txq_entry_o(txq1_entry),
       .ack_req(ack_req1),
       .ack_in0(ack_rx0),
@@ -993,6 +1043,11 @@ module qtm_top
       .member(member),
       .regs(rdv_regs),
       .from_voter(rdval_op),
+      .voter_valid_b_i(rdval_valid_b),
+      .voter_parity_i(rdval_parity),
+      .phase_i(voter_phase),
+      .phase_n_i(voter_phase_n),
+      .voter_rail_o(rdv_voter_rail),
       .from_accept(acc_op),
       .to_repl(repl_op),
       .ring(ring),
@@ -1081,6 +1136,11 @@ module qtm_top
 
   // Gather two-rail pairs of the duplicated logic
   assign rails = {
+    txq_rails,
+    slice_ready_rails,
+    rdv_voter_rail,
+    csr_voter_evt_rail,
+    csr_local_rails,
     node_pio_rail,
     member_voter_rail,
     join_rail,

@@ -147,6 +147,31 @@ module tb_csr;
   qtm_evt_if csr_evt ();
   qtm_check_if #(.Rails(1)) check ();
 
+  // Codes of the voter's register access and event, as the voter sends them
+  logic access_bad_parity = 1'b0;
+  logic [NumSlices-1:0] access_bad_slice = '0;
+  logic access_drop_valid_b = 1'b0;
+  logic event_flip = 1'b0;
+  logic local_valid_b;
+  logic local_parity;
+  logic [NumSlices-1:0] local_slice_parity;
+  evt_t voter_evt_b;
+  logic code_phase;
+  logic [NumSlices:0][1:0] local_rails;
+  logic [1:0] voter_evt_rail;
+
+  assign local_valid_b = local_regs.req_valid && !access_drop_valid_b;
+  assign local_parity = (^{local_regs.req_write, local_regs.req_addr, local_regs.req_wdata,
+                           local_regs.req_strb}) ^ access_bad_parity;
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice_parity
+    assign local_slice_parity[s] = (^local_regs.req_slice_wdata[s]) ^ access_bad_slice[s];
+  end
+  assign voter_evt_b = evt_drive[0] ^ evt_t'(event_flip);
+
+  always @(posedge clk) begin
+    code_phase <= rst_n ? !code_phase : 1'b0;
+  end
+
   qtm_csr #(
       .NumEvents(NumEvents)
   ) dut (
@@ -176,6 +201,14 @@ module tb_csr;
       .node_upd(node_upd),
       .local_regs(local_regs),
       .rdv_regs(rdv_regs),
+      .local_valid_b_i(local_valid_b),
+      .local_parity_i(local_parity),
+      .local_slice_parity_i(local_slice_parity),
+      .voter_evt_b_i(voter_evt_b),
+      .phase_i(code_phase),
+      .phase_n_i(!code_phase),
+      .local_rails_o(local_rails),
+      .voter_evt_rail_o(voter_evt_rail),
       .port0_ctl(port0_ctl),
       .port1_ctl(port1_ctl),
       .evt_i(evt_drive),
@@ -1551,6 +1584,88 @@ module tb_csr;
     expect_eq("force-clear of live slice 0", force_clears[0], clears_before + 1);
   endtask
 
+  // Fail on a flagged code while no fault is injected
+  always @(posedge clk) begin
+    if (rst_n && !access_bad_parity && access_bad_slice == '0 && !access_drop_valid_b) begin
+      foreach (local_rails[i]) begin
+        if (local_rails[i] == 2'b00 || local_rails[i] == 2'b11) fail("access check flagged a good code");
+      end
+    end
+    if (rst_n && !event_flip && (voter_evt_rail == 2'b00 || voter_evt_rail == 2'b11)) begin
+      fail("event check flagged two equal copies");
+    end
+  end
+
+  // Offer a SCRATCH write with a bad parity, a bad slice parity and a low
+  // second valid in turn, and check that it is held with a non-code word on
+  // a check's pair in every cycle and applied only once the code is good
+  task automatic inject_access_code();
+    logic [63:0] rdata;
+    logic err;
+    $display("[%0d] fault injection, register access with a bad code", cycle);
+    for (int kind = 0; kind < 3; kind++) begin
+      @(negedge clk);
+      access_bad_parity = (kind == 0);
+      access_bad_slice = (kind == 1) ? 3'b010 : 3'b000;
+      access_drop_valid_b = (kind == 2);
+      local_req_valid = 1'b1;
+      local_req_write = 1'b1;
+      local_req_addr = 12'h008;
+      local_req_wdata = 64'(kind + 1) * 64'h1111_0000_0101;
+      local_req_strb = 8'hFF;
+      repeat (8) begin
+        @(negedge clk);
+        if (local_regs.req_ready) fail($sformatf("access with bad code %0d taken", kind));
+        if (local_regs.rsp_valid) fail($sformatf("access with bad code %0d answered", kind));
+        if (!(local_rails[kind == 1 ? 1 : NumSlices] inside {2'b00, 2'b11})) begin
+          fail($sformatf("bad code %0d not flagged on the check's pair", kind));
+        end
+      end
+      local_req_valid = 1'b0;
+      access_bad_parity = 1'b0;
+      access_bad_slice = '0;
+      access_drop_valid_b = 1'b0;
+      local_access(1'b0, 12'h008, 64'h0, 8'h0, rdata, err);
+      expect_eq($sformatf("SCRATCH after bad code %0d", kind), rdata, 64'h0);
+    end
+    local_access(1'b1, 12'h008, 64'h0123_4567_89AB_CDEF, 8'hFF, rdata, err);
+    local_access(1'b0, 12'h008, 64'h0, 8'h0, rdata, err);
+    expect_eq("SCRATCH after a good write", rdata, 64'h0123_4567_89AB_CDEF);
+  endtask
+
+  // Raise a voter event whose second copy differs, and check that it is
+  // neither counted nor passed on, and that the check's pair is flagged
+  task automatic inject_event_copy();
+    logic [31:0] got;
+    $display("[%0d] fault injection, voter event that differs from its copy", cycle);
+    @(negedge clk);
+    event_flip = 1'b1;
+    evt_drive[0].valid = 1'b1;
+    evt_drive[0].code = evt_code_e'(5'd4);
+    evt_drive[0].info = 24'h00_0001;
+    repeat (4) begin
+      @(negedge clk);
+      if (dut.evt_checked[0].valid) fail("event with a differing copy passed on");
+      if (!(voter_evt_rail inside {2'b00, 2'b11})) fail("differing event not flagged");
+    end
+    evt_drive[0] = '0;
+    @(negedge clk);
+    event_flip = 1'b0;
+    idle(3);
+    rd(EVT_COUNTS + 16'(4 * 4), got);
+    expect_eq("count of the dropped event", got, 0);
+
+    // Check that the same event with a matching copy is counted
+    @(negedge clk);
+    evt_drive[0].valid = 1'b1;
+    evt_drive[0].code = evt_code_e'(5'd4);
+    @(negedge clk);
+    evt_drive[0] = '0;
+    idle(3);
+    rd(EVT_COUNTS + 16'(4 * 4), got);
+    expect_eq("count of the matching event", got, 1);
+  endtask
+
   initial begin
     string fault;
 
@@ -1561,6 +1676,8 @@ module tb_csr;
     // Fault injection runs alone
     if ($value$plusargs("fault=%s", fault)) begin
       if (fault == "force_clear_live") inject_force_clear();
+      else if (fault == "access_code") inject_access_code();
+      else if (fault == "event_copy") inject_event_copy();
       else fail($sformatf("unknown fault %s", fault));
       idle(5);
       if (errors == 0) $display("TEST PASSED tb_csr");

@@ -68,6 +68,8 @@ module tb_fabric_tx;
   logic pio_parity;
   logic pio_phase;
   logic [1:0] pio_rail;
+  logic [1:0][1:0] txq_rails;
+  logic txq_bad_parity;
 
   assign pio_valid_b = pio_req.valid && !pio_drop_valid_b;
   assign pio_parity  = (^pio_req.req) ^ pio_bad_parity;
@@ -115,6 +117,9 @@ module tb_fabric_tx;
       .tx_tkeep(tkeep[0]),
       .tx_tlast(tlast[0]),
       .txq(txq0),
+      .phase_i(pio_phase),
+      .phase_n_i(!pio_phase),
+      .txq_rail_o(txq_rails[0]),
       .txq_entry_o(txq_entry[0]),
       .ack_req(ack_req0),
       .ack_in0(ack_in0),
@@ -146,6 +151,9 @@ module tb_fabric_tx;
       .tx_tkeep(tkeep[1]),
       .tx_tlast(tlast[1]),
       .txq(txq1),
+      .phase_i(pio_phase),
+      .phase_n_i(!pio_phase),
+      .txq_rail_o(txq_rails[1]),
       .txq_entry_o(txq_entry[1]),
       .ack_req(ack_req1),
       .ack_in0(ack_in0),
@@ -632,6 +640,11 @@ module tb_fabric_tx;
         fail_check("request check flagged a good code");
       end
       for (int p = 0; p < 2; p++) begin
+        if (!txq_bad_parity && (txq_rails[p] == 2'b00 || txq_rails[p] == 2'b11)) begin
+          fail_check($sformatf("transmitter %0d check flagged a good code", p));
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
         if ((p == 0 ? (txq0.valid && txq0.ready) : (txq1.valid && txq1.ready))) begin
           last_txq_fire = cycle;
           first_tvalid_after_txq[p] = -1;
@@ -805,6 +818,7 @@ module tb_fabric_tx;
     pio_req.req <= '0;
     pio_bad_parity <= 1'b0;
     pio_drop_valid_b <= 1'b0;
+    txq_bad_parity <= 1'b0;
     rsp_req.valid <= 1'b0;
     rsp_req.pio <= 1'b0;
     rsp_req.req <= '0;
@@ -1204,6 +1218,45 @@ module tb_fabric_tx;
       accepted_reqs++;
       issued[int'(8'h30+kind)].push_back(op);
     end
+    drain();
+  endtask
+
+  // Invert the parity of a packet on its way from the destination table to
+  // its transmitter, and check that the transmitter refuses it with a
+  // non-code word on its check's pair in every cycle, then takes it unchanged
+  // once the parity is mended
+  task automatic inject_txq_code(); /*verilator no_inline_task*/
+    int port;
+    logic parity;
+    $display("fault_txq_code: a packet with a bad parity is refused by its transmitter");
+    fork
+      issue(1'b1, PKT_WRITE, 8'h44, 8);
+      begin
+        @(negedge clk);
+        while (!txq0.valid && !txq1.valid) @(negedge clk);
+        port = txq0.valid ? 0 : 1;
+        txq_bad_parity <= 1'b1;
+        if (port == 0) begin
+          parity = !txq0.parity;
+          force txq0.parity = parity;
+        end else begin
+          parity = !txq1.parity;
+          force txq1.parity = parity;
+        end
+        repeat (8) begin
+          @(negedge clk);
+          if (port == 0 ? txq0.ready : txq1.ready) begin
+            fail_check($sformatf("transmitter %0d took a packet with a bad parity", port));
+          end
+          if (txq_rails[port] != 2'b00 && txq_rails[port] != 2'b11) begin
+            fail_check($sformatf("bad parity not flagged on transmitter %0d's pair", port));
+          end
+        end
+        release txq0.parity;
+        release txq1.parity;
+        txq_bad_parity <= 1'b0;
+      end
+    join
     drain();
   endtask
 
@@ -2177,6 +2230,10 @@ module tb_fabric_tx;
       "fault_request_code": begin
         reset_hub(300, 0);
         inject_request_code();
+      end
+      "fault_txq_code": begin
+        reset_hub(300, 0);
+        inject_txq_code();
       end
       "fault_pass_same": begin
         reset_hub(400, 0);

@@ -100,6 +100,25 @@ module tb_pio_voter;
   logic tx_ready_q;
   logic [1:0] tx_rail;
 
+  // Register access, read value, event and op readies with their codes, as
+  // the register block, the rendezvous unit and the slice ports take them
+  localparam int unsigned LocalCodeWidth = 1 + PioLocalWidth + PioDataWidth + PioStrbWidth;
+  localparam int unsigned OutputRails = 2 * NumSlices + 3;
+
+  logic local_valid_b;
+  logic local_parity;
+  logic [NumSlices-1:0] local_slice_parity;
+  logic [NumSlices:0] local_code_valid;
+  logic local_taken;
+  logic rdval_valid_b;
+  logic rdval_parity;
+  logic rdval_taken;
+  evt_t evt_b;
+  logic evt_agree;
+  logic [NumSlices-1:0] op_ready_b;
+  logic [NumSlices-1:0] op_ready_agree;
+  logic [OutputRails-1:0][1:0] output_rails;
+
   qtm_pio_voter u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
@@ -122,7 +141,12 @@ module tb_pio_voter;
       .tx_valid_b_o(tx_valid_b),
       .tx_parity_o(tx_parity),
       .local_reg (local_if),
+      .local_valid_b_o(local_valid_b),
+      .local_parity_o(local_parity),
+      .local_slice_parity_o(local_slice_parity),
       .rdval_op  (rdval),
+      .rdval_valid_b_o(rdval_valid_b),
+      .rdval_parity_o(rdval_parity),
       .fabric_rsp(fabric_rsp),
       .fail0     (fail0),
       .fail1     (fail1),
@@ -131,6 +155,8 @@ module tb_pio_voter;
       .voteout   (voteout),
       .voteout_b (voteout_b),
       .evt       (evt),
+      .evt_b_o   (evt_b),
+      .op_ready_b_o(op_ready_b),
       .check     (check)
   );
 
@@ -183,6 +209,91 @@ module tb_pio_voter;
 
   assign tx.ready = tx_ready_q && tx_taken;
 
+  // Check the register access as the register block does
+  qtm_code_check #(
+      .Width(LocalCodeWidth)
+  ) u_local_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .phase_i  (voter_phase),
+      .phase_n_i(voter_phase_n),
+      .valid_i  (local_if.req_valid),
+      .valid_b_i(local_valid_b),
+      .data_i   ({local_if.req_write, local_if.req_addr, local_if.req_wdata, local_if.req_strb}),
+      .parity_i (local_parity),
+      .valid_o  (local_code_valid[NumSlices]),
+      .rail_o   (output_rails[NumSlices])
+  );
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_local_check
+    qtm_code_check #(
+        .Width(PioDataWidth)
+    ) u_check (
+        .clk_i    (clk),
+        .rst_ni   (rst_n),
+        .phase_i  (voter_phase),
+        .phase_n_i(voter_phase_n),
+        .valid_i  (local_if.req_valid),
+        .valid_b_i(local_valid_b),
+        .data_i   (local_if.req_slice_wdata[s]),
+        .parity_i (local_slice_parity[s]),
+        .valid_o  (local_code_valid[s]),
+        .rail_o   (output_rails[s])
+    );
+  end
+
+  assign local_taken = &local_code_valid;
+
+  // Check the read value as the rendezvous unit does
+  inb_op_t rdval_entry;
+
+  assign rdval_entry = rdval.op;
+
+  qtm_code_check #(
+      .Width($bits(rdval_entry.data) + 1 + LenWidth)
+  ) u_rdval_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .phase_i  (voter_phase),
+      .phase_n_i(voter_phase_n),
+      .valid_i  (rdval.valid),
+      .valid_b_i(rdval_valid_b),
+      .data_i   ({rdval_entry.data, rdval_entry.err, rdval_entry.len}),
+      .parity_i (rdval_parity),
+      .valid_o  (rdval_taken),
+      .rail_o   (output_rails[NumSlices+1])
+  );
+
+  // Compare the event with its second copy as the register block does
+  qtm_copy_check #(
+      .Width($bits(evt_t))
+  ) u_evt_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .phase_i  (voter_phase),
+      .phase_n_i(voter_phase_n),
+      .a_i      (evt.evt),
+      .b_i      (evt_b),
+      .agree_o  (evt_agree),
+      .rail_o   (output_rails[NumSlices+2])
+  );
+
+  // Compare each op ready with its second copy as the slice ports do
+  for (genvar s = 0; s < NumSlices; s++) begin : g_ready_check
+    qtm_copy_check #(
+        .Width(1)
+    ) u_check (
+        .clk_i    (clk),
+        .rst_ni   (rst_n),
+        .phase_i  (voter_phase),
+        .phase_n_i(voter_phase_n),
+        .a_i      (slice_if[s].ready),
+        .b_i      (op_ready_b[s]),
+        .agree_o  (op_ready_agree[s]),
+        .rail_o   (output_rails[NumSlices+3+s])
+    );
+  end
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -215,7 +326,7 @@ module tb_pio_voter;
     assign slice_if[s].valid_b = drive_valid[s];
     assign slice_if[s].op     = drive_op[s];
     assign slice_if[s].parity = (^drive_op[s]) ^ drive_bad_parity[s];
-    assign slice_ready[s]     = slice_if[s].ready;
+    assign slice_ready[s]     = slice_if[s].ready && op_ready_agree[s];
   end
 
   always @(posedge clk) begin
@@ -409,7 +520,7 @@ module tb_pio_voter;
   logic local_err_due[$];
   logic [PioLocalWidth-1:0] local_addr_due[$];
 
-  assign local_if.req_ready = rst_n;
+  assign local_if.req_ready = rst_n && local_taken;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -441,7 +552,7 @@ module tb_pio_voter;
   // Read value sink
   rdval_rec_t rdval_log[$];
 
-  assign rdval.ready = rst_n;
+  assign rdval.ready = rst_n && rdval_taken;
 
   always @(posedge clk) begin
     if (rst_n && rdval.valid && rdval.ready) begin
@@ -495,12 +606,12 @@ module tb_pio_voter;
 
   qtm_selfcheck #(
       .NumFatal(1),
-      .NumRails(VoterRails + 3)
+      .NumRails(VoterRails + 3 + OutputRails)
   ) u_selfcheck (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .fatal_i   (check.fatal),
-      .rails_i   ({tx_rail, voteout_rail, decided_rail, check.rails}),
+      .rails_i   ({output_rails, tx_rail, voteout_rail, decided_rail, check.rails}),
       .halt_req_i(1'b0),
       .freeze_o  (freeze),
       .halt_o    (selfcheck_halt),
@@ -541,6 +652,16 @@ module tb_pio_voter;
       end
       if ((tx_rail == 2'b00 || tx_rail == 2'b11) && !fault_expected && !fatal_expected) begin
         fail("packet request check flagged without a fault");
+      end
+      for (int r = 0; r < OutputRails; r++) begin
+        if ((output_rails[r] == 2'b00 || output_rails[r] == 2'b11) && !fault_expected &&
+            !fatal_expected) begin
+          fail($sformatf("output check %0d flagged without a fault", r));
+        end
+      end
+      if (((local_if.req_valid && !local_taken) || (rdval.valid && !rdval_taken) ||
+           !evt_agree || op_ready_agree != '1) && !fault_expected && !fatal_expected) begin
+        fail("an output dropped by its check without a fault");
       end
       if (tx.valid && !tx_taken) begin
         tx_dropped <= 1'b1;
@@ -1392,10 +1513,28 @@ module tb_pio_voter;
       force u_decided_check.u_code_check_checker.check_enable = 1'b0;
       force u_voteout_check.u_copy_check_checker.check_enable = 1'b0;
       force u_tx_check.u_code_check_checker.check_enable = 1'b0;
+      force u_local_check.u_code_check_checker.check_enable = 1'b0;
+      force g_local_check[0].u_check.u_code_check_checker.check_enable = 1'b0;
+      force g_local_check[1].u_check.u_code_check_checker.check_enable = 1'b0;
+      force g_local_check[2].u_check.u_code_check_checker.check_enable = 1'b0;
+      force u_rdval_check.u_code_check_checker.check_enable = 1'b0;
+      force u_evt_check.u_copy_check_checker.check_enable = 1'b0;
+      force g_ready_check[0].u_check.u_copy_check_checker.check_enable = 1'b0;
+      force g_ready_check[1].u_check.u_copy_check_checker.check_enable = 1'b0;
+      force g_ready_check[2].u_check.u_copy_check_checker.check_enable = 1'b0;
     end else begin
       release u_decided_check.u_code_check_checker.check_enable;
       release u_voteout_check.u_copy_check_checker.check_enable;
       release u_tx_check.u_code_check_checker.check_enable;
+      release u_local_check.u_code_check_checker.check_enable;
+      release g_local_check[0].u_check.u_code_check_checker.check_enable;
+      release g_local_check[1].u_check.u_code_check_checker.check_enable;
+      release g_local_check[2].u_check.u_code_check_checker.check_enable;
+      release u_rdval_check.u_code_check_checker.check_enable;
+      release u_evt_check.u_copy_check_checker.check_enable;
+      release g_ready_check[0].u_check.u_copy_check_checker.check_enable;
+      release g_ready_check[1].u_check.u_copy_check_checker.check_enable;
+      release g_ready_check[2].u_check.u_copy_check_checker.check_enable;
     end
   end
 

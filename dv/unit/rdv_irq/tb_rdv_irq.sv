@@ -50,6 +50,22 @@ module tb_rdv_irq;
   qtm_evt_if unit_evt ();
   qtm_check_if check ();
 
+  // Code of the voter's read value, as the voter sends it
+  logic voter_bad_parity = 1'b0;
+  logic voter_drop_valid_b = 1'b0;
+  logic voter_valid_b;
+  logic voter_parity;
+  logic code_phase;
+  logic [1:0] voter_rail;
+
+  assign voter_valid_b = from_voter.valid && !voter_drop_valid_b;
+  assign voter_parity = (^{from_voter.op.data, from_voter.op.err, from_voter.op.len}) ^
+      voter_bad_parity;
+
+  always @(posedge clk) begin
+    code_phase <= rst_n ? !code_phase : 1'b0;
+  end
+
   qtm_rdv_irq dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -57,6 +73,11 @@ module tb_rdv_irq;
       .member(member),
       .regs(regs),
       .from_voter(from_voter),
+      .voter_valid_b_i(voter_valid_b),
+      .voter_parity_i(voter_parity),
+      .phase_i(code_phase),
+      .phase_n_i(!code_phase),
+      .voter_rail_o(voter_rail),
       .from_accept(from_accept),
       .to_repl(to_repl),
       .ring(ring),
@@ -971,6 +992,45 @@ module tb_rdv_irq;
     end
   end
 
+  // Fail on a flagged read value while no fault is injected
+  always @(posedge clk) begin
+    if (rst_n && !voter_bad_parity && !voter_drop_valid_b && voter_rail inside {2'b00, 2'b11}) begin
+      fail("read value check flagged a good code");
+    end
+  end
+
+  // Offer a read value with a bad parity, then with its second valid low,
+  // and check that it is held with a non-code word on the check's pair in
+  // every cycle and taken once the code is good
+  task automatic read_value_code();
+    inb_op_t op;
+    for (int kind = 0; kind < 2; kind++) begin
+      op = '0;
+      op.kind = INB_RDVAL;
+      op.len = 10'd8;
+      op.data = {$urandom, $urandom, $urandom, $urandom};
+      op.err = kind[0];
+      @(negedge clk);
+      voter_bad_parity = (kind == 0);
+      voter_drop_valid_b = (kind == 1);
+      voter_valid = 1'b1;
+      voter_op = op;
+      repeat (8) begin
+        @(negedge clk);
+        if (from_voter.ready) fail($sformatf("read value with bad code %0d taken", kind));
+        if (!(voter_rail inside {2'b00, 2'b11})) begin
+          fail($sformatf("bad code %0d not flagged on the check's pair", kind));
+        end
+      end
+      voter_bad_parity = 1'b0;
+      voter_drop_valid_b = 1'b0;
+      do @(posedge clk); while (!from_voter.ready);
+      @(negedge clk);
+      voter_valid = 1'b0;
+      voter_op = '0;
+    end
+  endtask
+
   // Faults that a bound checker must catch
   task automatic inject_fault(input string fault);
     $display("[%0d] fault injection: %s", cycle, fault);
@@ -984,6 +1044,8 @@ module tb_rdv_irq;
       cons_we = 1'b0;
       idle(2);
       expect_eq("consumer index in place", dut.cons_q, 16'(dut.prod_q + 16'h8000));
+    end else if (fault == "read_value_code") begin
+      read_value_code();
     end else if (fault == "queue_upset") begin
       // Flip a write pointer bit of the event queue and hide its parity error
       @(negedge clk);

@@ -79,6 +79,18 @@ module tb_qtm_slice_port;
   logic mem_rlast = 1'b0;
 
   qtm_pio_op_if op ();
+
+  // Second copy of the voter's ready, flipped in the fault test
+  logic op_ready_b;
+  logic ready_flip = 1'b0;
+  logic ready_phase;
+  logic [1:0] ready_rail;
+
+  assign op_ready_b = op.ready ^ ready_flip;
+
+  always @(posedge clk) begin
+    ready_phase <= rst_n ? !ready_phase : 1'b0;
+  end
   qtm_rdval_if rdval ();
   qtm_memw_if memw ();
   qtm_memr_if memr ();
@@ -155,6 +167,10 @@ module tb_qtm_slice_port;
       .mem_rresp    (mem_rresp),
       .mem_rlast    (mem_rlast),
       .op           (op),
+      .op_ready_b_i (op_ready_b),
+      .phase_i      (ready_phase),
+      .phase_n_i    (!ready_phase),
+      .ready_rail_o (ready_rail),
       .rdval        (rdval),
       .memw         (memw),
       .memr         (memr),
@@ -371,13 +387,15 @@ module tb_qtm_slice_port;
 
       // Voter model
       if (op.valid && !usable_now) fail("op presented while the slice is not usable");
-      if (usable_now && (dut.u_pio.queue_pop !== (op.valid && op.ready)))
+      if (usable_now && !ready_flip && (dut.u_pio.queue_pop !== (op.valid && op.ready)))
         fail("queue popped without the voter");
+      if (rst_n && !ready_flip && (ready_rail == 2'b00 || ready_rail == 2'b11))
+        fail("ready check flagged two equal readies");
       if (op.valid && latency_probe) begin
         latency_max   = (cycle - last_w_cycle > latency_max) ? cycle - last_w_cycle : latency_max;
         latency_probe = 0;
       end
-      if (op.valid && op.ready) begin
+      if (op.valid && op.ready && !ready_flip) begin
         if (expect_ops.size() == 0) fail("op with nothing expected");
         else begin
           pio_op_t e;
@@ -1091,6 +1109,42 @@ module tb_qtm_slice_port;
     else $display("TEST FAILED tb_qtm_slice_port: %0d errors", errors);
   endtask
 
+  // Offer the voter's ready on one line only, both ways round, while an op
+  // waits, and check that the op stays queued with a non-code word on the
+  // check's pair in every cycle, and leaves once the readies agree
+  task automatic inject_ready_copy();
+    int taken;
+    $display("tb_qtm_slice_port: fault injection, the two voter readies differ");
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    voter_stall = 1;
+    wait_cycles(20);
+    pio_write(1);
+    while (!op.valid) @(posedge clk);
+    taken = ops_seen;
+    for (int kind = 0; kind < 2; kind++) begin
+      @(negedge clk);
+      voter_stall = (kind == 1);
+      ready_flip  = 1'b1;
+      repeat (8) begin
+        @(negedge clk);
+        if (dut.u_pio.queue_pop) fail($sformatf("op popped on differing readies, case %0d", kind));
+        if (ready_rail != 2'b00 && ready_rail != 2'b11) begin
+          fail($sformatf("differing readies not flagged on the check's pair, case %0d", kind));
+        end
+      end
+    end
+
+    // Mend the ready and check that the op leaves
+    ready_flip  = 1'b0;
+    voter_stall = 0;
+    wait_pio_idle();
+    if (ops_seen != taken + 1) fail($sformatf("%0d ops taken after the readies agreed", ops_seen - taken));
+    wait_cycles(4);
+    if (errors == 0) $display("TEST PASSED tb_qtm_slice_port");
+    else $display("TEST FAILED tb_qtm_slice_port: %0d errors", errors);
+  endtask
+
   initial begin
     string fault;
     cfg = '0;
@@ -1107,7 +1161,8 @@ module tb_qtm_slice_port;
 
     // Fault injection runs alone
     if ($value$plusargs("fault=%s", fault)) begin
-      inject_blocked(fault);
+      if (fault == "ready_copy") inject_ready_copy();
+      else inject_blocked(fault);
       $finish;
     end
 
