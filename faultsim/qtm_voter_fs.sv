@@ -77,6 +77,9 @@ module qtm_voter_fs
     output logic halt_o
 );
 
+  localparam int unsigned LocalCodeWidth = 1 + PioLocalWidth + PioDataWidth + PioStrbWidth;
+  localparam int unsigned OutputRails = 2 * NumSlices + 3;
+
   cfg_t cfg;
   logic decided;
   pio_op_t decided_op;
@@ -96,6 +99,17 @@ module qtm_voter_fs
   logic tx_valid_b;
   logic tx_parity;
   logic [1:0] tx_rail;
+  logic local_valid_b;
+  logic local_parity;
+  logic [NumSlices-1:0] local_slice_parity;
+  logic [NumSlices:0] local_code_valid;
+  logic rdval_valid_b;
+  logic rdval_parity;
+  evt_t evt_b;
+  logic evt_agree;
+  logic [NumSlices-1:0] op_ready_b;
+  logic [NumSlices-1:0] op_ready_agree;
+  logic [OutputRails-1:0][1:0] output_rails;
 
   qtm_pio_op_if slice_op[NumSlices] ();
   qtm_tx_req_if tx_req ();
@@ -143,7 +157,7 @@ module qtm_voter_fs
     assign slice_op[s].valid_b = slice_valid_b[s];
     assign slice_op[s].op     = slice_op_i[s];
     assign slice_op[s].parity = slice_parity_i[s];
-    assign slice_ready_o[s]   = slice_op[s].ready;
+    assign slice_ready_o[s]   = slice_op[s].ready && op_ready_agree[s];
   end
 
   for (genvar r = 0; r < 4; r++) begin : g_rsp
@@ -170,7 +184,7 @@ module qtm_voter_fs
   assign tx_req.done_seq      = tx_done_seq_i;
   assign tx_req.done_tag      = tx_done_tag_i;
 
-  assign local_req_valid_o       = local_reg.req_valid;
+  assign local_req_valid_o       = &local_code_valid;
   assign local_req_write_o       = local_reg.req_write;
   assign local_req_addr_o        = local_reg.req_addr;
   assign local_req_wdata_o       = local_reg.req_wdata;
@@ -181,14 +195,16 @@ module qtm_voter_fs
   assign local_reg.rsp_rdata     = local_rsp_rdata_i;
   assign local_reg.rsp_err       = local_rsp_err_i;
 
-  assign rdval_valid_o  = rdval_op.valid;
   assign rdval_op_o     = rdval_op.op;
   assign rdval_op.ready = rdval_ready_i;
 
   assign voteout_req_o    = voteout_agree ? voteout.req : '0;
   assign voteout_reason_o = voteout.reason;
   assign voteout_halt_o   = voteout_agree && voteout.halt;
-  assign evt_o            = evt.evt;
+  always_comb begin
+    evt_o       = evt.evt;
+    evt_o.valid = evt.evt.valid && evt_agree;
+  end
 
   qtm_pio_voter u_pio_voter (
       .clk_i       (clk_i),
@@ -212,7 +228,12 @@ module qtm_voter_fs
       .tx_valid_b_o(tx_valid_b),
       .tx_parity_o (tx_parity),
       .local_reg   (local_reg),
+      .local_valid_b_o(local_valid_b),
+      .local_parity_o(local_parity),
+      .local_slice_parity_o(local_slice_parity),
       .rdval_op    (rdval_op),
+      .rdval_valid_b_o(rdval_valid_b),
+      .rdval_parity_o(rdval_parity),
       .fabric_rsp  (rsp[0]),
       .fail0       (rsp[1]),
       .fail1       (rsp[2]),
@@ -221,6 +242,8 @@ module qtm_voter_fs
       .voteout     (voteout),
       .voteout_b   (voteout_b),
       .evt         (evt),
+      .evt_b_o     (evt_b),
+      .op_ready_b_o(op_ready_b),
       .check       (check)
   );
 
@@ -272,15 +295,99 @@ module qtm_voter_fs
       .rail_o   (tx_rail)
   );
 
+  // Check the register access as the register block does
+  qtm_code_check #(
+      .Width(LocalCodeWidth)
+  ) u_local_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase),
+      .phase_n_i(phase_n),
+      .valid_i  (local_reg.req_valid),
+      .valid_b_i(local_valid_b),
+      .data_i   ({local_reg.req_write, local_reg.req_addr, local_reg.req_wdata,
+                  local_reg.req_strb}),
+      .parity_i (local_parity),
+      .valid_o  (local_code_valid[NumSlices]),
+      .rail_o   (output_rails[NumSlices])
+  );
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_local_check
+    qtm_code_check #(
+        .Width(PioDataWidth)
+    ) u_check (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .phase_i  (phase),
+        .phase_n_i(phase_n),
+        .valid_i  (local_reg.req_valid),
+        .valid_b_i(local_valid_b),
+        .data_i   (local_reg.req_slice_wdata[s]),
+        .parity_i (local_slice_parity[s]),
+        .valid_o  (local_code_valid[s]),
+        .rail_o   (output_rails[s])
+    );
+  end
+
+  // Check the read value as the rendezvous unit does
+  inb_op_t rdval_entry;
+
+  assign rdval_entry = rdval_op.op;
+
+  qtm_code_check #(
+      .Width($bits(rdval_entry.data) + 1 + LenWidth)
+  ) u_rdval_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase),
+      .phase_n_i(phase_n),
+      .valid_i  (rdval_op.valid),
+      .valid_b_i(rdval_valid_b),
+      .data_i   ({rdval_entry.data, rdval_entry.err, rdval_entry.len}),
+      .parity_i (rdval_parity),
+      .valid_o  (rdval_valid_o),
+      .rail_o   (output_rails[NumSlices+1])
+  );
+
+  // Compare the event with its second copy as the register block does
+  qtm_copy_check #(
+      .Width($bits(evt_t))
+  ) u_evt_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .phase_i  (phase),
+      .phase_n_i(phase_n),
+      .a_i      (evt.evt),
+      .b_i      (evt_b),
+      .agree_o  (evt_agree),
+      .rail_o   (output_rails[NumSlices+2])
+  );
+
+  // Compare each op ready with its second copy as the slice ports do
+  for (genvar s = 0; s < NumSlices; s++) begin : g_ready_check
+    qtm_copy_check #(
+        .Width(1)
+    ) u_check (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .phase_i  (phase),
+        .phase_n_i(phase_n),
+        .a_i      (slice_op[s].ready),
+        .b_i      (op_ready_b[s]),
+        .agree_o  (op_ready_agree[s]),
+        .rail_o   (output_rails[NumSlices+3+s])
+    );
+  end
+
   // Reduce the voter's own checks and those of its outputs
   qtm_selfcheck #(
       .NumFatal(1),
-      .NumRails(VoterRails + 3)
+      .NumRails(VoterRails + 3 + OutputRails)
   ) u_selfcheck (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .fatal_i   (check.fatal),
-      .rails_i   ({tx_rail, voteout_rail, decided_rail, check.rails}),
+      .rails_i   ({output_rails, tx_rail, voteout_rail, decided_rail, check.rails}),
       .halt_req_i(1'b0),
       .freeze_o  (freeze_o),
       .halt_o    (halt_o),
