@@ -50,6 +50,9 @@ Rows 104 and 105 are timing faults that the ideal-clock report of ``make
 synth`` showed. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
 built and the escaped faults of the leader FIFO were traced.
+Rows 115 to 119 were found while the remaining checked outputs of the
+voter were built, by reading the consumers, and row 118 by a failing unit
+test.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1105,8 +1108,8 @@ issues*. The model runs are those reported in *Protocol models*.
        them with ``qtm_code_check`` before its accept logic. A bad code
        holds the request's ready low and raises the table's two-rail pair
        to the self-check in the same cycle. The fault simulation boundary
-       holds the same check. The check in the transmitter before the first
-       beat is not built.
+       holds the same check. Each transmitter checks the parity again
+       before the first beat (row 117).
      - ``pio_voter_fault_request_code``, ``fabric_tx_fault_request_code``
        (mutants M96a, M96b and M96c)
    * - 97
@@ -1207,6 +1210,70 @@ issues*. The model runs are those reported in *Protocol models*.
      - The test no longer arms the loss on a peer whose oldest packet is
        already being resent.
      - ``top_read_deep_lossy`` and its seeds 2 and 3, in both simulators
+   * - 115
+     - The voter compares its register access, read value, event and op
+       readies with their second copies only as it reads them back from its
+       own ports. A fault on the branch of one of those lines that leads to
+       the consumer is past that comparison, and the register block applied
+       a wrong access or counted a wrong event, a wrong value entered the
+       inbound order, or a slice port popped an op that the second core had
+       not taken.
+     - critical
+     - The voter sends the second execution copy's valid and parities with
+       the access and the read value, and the second core's event and op
+       readies. The register block checks the access with four
+       ``qtm_code_check`` modules (one over the write flag, offset, data and
+       strobes, one for each slice's data) and holds it at its ready on a
+       bad code, and drops a voter event that differs from its copy. The
+       rendezvous and interrupt unit checks the read value, and each slice
+       port pops an op only on both readies. Every check raises its own
+       two-rail pair, and the fault simulation boundary holds the same
+       checks.
+     - ``csr_fault_access_code``, ``csr_fault_event_copy``,
+       ``rdv_irq_fault_read_value_code``, ``slice_port_fault_ready_copy``,
+       ``pio_voter`` (mutants M110 to M114a)
+   * - 116
+     - The plan named the replicator as the first check of the read value.
+       The value first enters the input queue of the rendezvous and
+       interrupt unit, where it meets the accepted packets, so the line into
+       that queue and the queue itself lay before the check.
+     - major
+     - The rendezvous and interrupt unit checks the value at its input,
+       before its input queue. The voter's parity is not carried on through
+       that queue, the replicator and the writers to the slice port, so the
+       second check in the slice port is not built. It is listed in the
+       known issues.
+     - ``rdv_irq_fault_read_value_code`` (mutant M112)
+   * - 117
+     - The destination table passed only the request to the transmitter, so
+       a fault in its decision register, its hold queue or its port
+       registers sent a wrong packet with no check after the table's own.
+     - major
+     - The table keeps the voter's parity with each request through its
+       hold queue and registers, and computes it for the read responses and
+       notices that it sends, adjusted for the two response bits that it
+       sets. Each transmitter checks the parity before the packet enters
+       its table, refuses the packet on a bad code and raises its own
+       two-rail pair.
+     - ``fabric_tx_fault_txq_code`` (mutant M114b)
+   * - 118
+     - The slice port's checker required every op offered with the voter's
+       ready high to leave the queue. With the ready check, an op whose two
+       readies differ stays, and the assertion fired beside the check.
+     - minor
+     - The assertion takes the op as taken only where both readies agree.
+     - ``slice_port_fault_ready_copy``
+   * - 119
+     - The new checks put parity trees in ready paths: over the register
+       access before the register block's ready, over the read value
+       before the rendezvous unit's ready, both of which go back into the
+       voter's execution stage, and over each packet between the
+       destination table's port register and the transmitter's ready,
+       which goes back into the table's dispatch.
+     - major
+     - Not fixed. The paths have not been timed (``make synth`` was not
+       run for this change). They are listed in the known issues.
+     - ``make synth`` (not run for this change)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -1258,10 +1258,11 @@ input of the self-check of its own.
        slice's data, valid on a pair
      - register block, before the access is applied
    * - read value
-     - parity over the value, the error flag and the length, valid on a pair
-     - replicator, as the entry is appended. The queue carries the voter's
-       parity unchanged, and the slice port checks it again before the R
-       response is driven
+     - parity over the whole entry (value, error flag, length and the
+       fields that are fixed for a read value), valid on a pair
+     - rendezvous and interrupt unit, as the value enters the inbound order.
+       The queue carries the voter's parity unchanged, and the slice port
+       checks it again before the R response is driven
    * - vote-out, reason, halt request
      - second copy from the second core, on two-rail pairs
      - membership, before the masks change
@@ -1275,8 +1276,18 @@ input of the self-check of its own.
      - second copy from the second core, on a pair
      - slice port, before the op is popped
 
+The destination table keeps the voter's parity with each request in its
+hold queue and passes it to the transmitter with the request. It computes
+the parity itself for the read responses and notices that it sends, and
+adjusts it for the two response bits that it sets, so the transmitter
+checks every packet that it takes, against the table's single valid. A
+register access or read value with a bad code is held at the consumer's
+ready, as a packet request is, and a voter event whose copies differ is
+neither counted nor recorded.
+
 Each consumer check is a small check module (``qtm_code_check``), which the
-consumer instantiates at its input. It passes the valid on only while both
+consumer instantiates at its input. An output sent with a second copy is
+compared bit by bit in ``qtm_copy_check`` instead. It passes the valid on only while both
 valid lines are high and the parity over the value and its parity bit is
 even. Its verdict goes to the self-check on a two-rail pair built from three
 pairs: the computed and the received parity, the two valid lines, and the

@@ -669,12 +669,11 @@ These parts of *Voter self-checks* are not built:
 * the rest of the checked inputs: two ready lines from each consumer of the
   execution stage, and parity on the read responses, the failures and the
   allocation results
-* the checked outputs other than the decided op, the vote-out and the
-  packet request at the destination table, that is the packet request at
-  the transmitter, the register access and the event (register block), the
-  read value (replicator and slice port) and the op ready of each slice
-  (slice port). The voter sends no code with them yet, and the fault
-  simulation boundary holds no check for them
+* the second check of the read value. The rendezvous and interrupt unit
+  checks the voter's parity as the value enters the inbound order, but the
+  parity is not carried on through its input queue, the replicator and the
+  writers, so the slice port does not check the value again before the R
+  response is driven
 * the stored phase bit beside every stored parity, so that the parity
   checks are exercised, and the second tree of parities that arrive
   without a phase.
@@ -685,6 +684,14 @@ estimated the clock of the fault simulation boundary missed by 2 ps on the
 path from ``member_live_i`` to the checked decided flag, where the unchecked
 boundary had 22 ps to spare. The same path into the join commit of the hub
 has not been timed, because ``make synth`` was not run for this change.
+
+The checks of the register access in the register block and of the read
+value in the rendezvous and interrupt unit put a parity tree before each
+unit's ready, which goes back into the voter's execution stage, and the
+check in each transmitter puts one over the whole packet between the
+destination table's port register and the transmitter's ready, which goes
+back into the table's dispatch. None of these paths has been timed,
+because ``make synth`` was not run for this change.
 
 The check of the packet request in the destination table puts a parity tree
 over the whole request between the voter's request register and the table's

@@ -1698,12 +1698,31 @@ the run must also exit 1. The fault-injection tests are:
    * - ``csr_fault_force_clear_live``
      - ``qtm_csr_checker``
      - the fence check is forced open and live slice 0 is force-cleared
+   * - ``csr_fault_access_code``
+     - ``qtm_code_check_checker``
+     - a ``SCRATCH`` write from the voter is offered with a bad parity over
+       the access, then with a bad parity of slice 1's data, then with its
+       second valid low. The register block must hold each with its ready
+       low and a non-code word on the check's pair in each of 8 cycles,
+       leave ``SCRATCH`` unchanged, and apply a good write after them
+   * - ``csr_fault_event_copy``
+     - ``qtm_copy_check_checker``
+     - a voter event is raised for 4 cycles while its second copy differs
+       in one bit. It must not be passed on or counted, the check's pair
+       must show a non-code word, and the same event with a matching copy
+       must then be counted once
    * - ``slice_port_fault_pio_blocked``
      - ``qtm_slice_pio_checker``
      - AR ready is forced high while the PIO side is blocked
    * - ``slice_port_fault_mem_blocked``
      - ``qtm_slice_mem_checker``
      - the upstream AW ready is forced high while the memory side is blocked
+   * - ``slice_port_fault_ready_copy``
+     - ``qtm_copy_check_checker``
+     - while an op is offered, the second copy of the voter's ready is
+       inverted for 8 cycles with the ready low and 8 with it high. The op
+       must stay queued with a non-code word on the check's pair in every
+       cycle, and leave once the readies agree
    * - ``fabric_tx_fault_stream``
      - ``qtm_fabric_tx_checker``
      - one data bit of a beat held by ``tready`` low is flipped for a cycle
@@ -1717,6 +1736,12 @@ the run must also exit 1. The fault-injection tests are:
        valid low. The destination table must hold it with a non-code word
        on the check's pair in each of 8 cycles, and take it unchanged once
        the code is good
+   * - ``fabric_tx_fault_txq_code``
+     - ``qtm_code_check_checker``
+     - the parity of a PIO write is inverted for 8 cycles between the
+       destination table and its transmitter. The transmitter must refuse
+       it with a non-code word on its check's pair in every cycle, and the
+       packet must be delivered unchanged once the parity is mended
    * - ``buf_fault_moved_request``
      - ``qtm_buf_checker``
      - three writes meet in one bank, and one that waits is moved to another
@@ -1729,6 +1754,12 @@ the run must also exit 1. The fault-injection tests are:
      - ``qtm_rdv_evq_proof_checker``
      - a write pointer bit of the event queue is inverted and its parity
        error is forced low
+   * - ``rdv_irq_fault_read_value_code``
+     - ``qtm_code_check_checker``
+     - a read value from the voter is offered with a bad parity, then with
+       its second valid low. The unit must hold it with its ready low and a
+       non-code word on the check's pair in each of 8 cycles, and take it
+       once the code is good
    * - ``replicator_fault_address_seen``
      - ``qtm_replicator_proof_checker``
      - the checker's own copy of slice 1's third write address is changed,
@@ -1887,6 +1918,19 @@ ready reads) with 0 in place of the flush. It is killed by
 ``read_cmp_shapes``, whose unaligned reads flush, through the checker's
 ``a_flush_copy`` and the fetch's fatal check. It was run alone with
 ``run_mutants.py``.
+Rows M110 to M114b remove one check each of the remaining checked outputs
+and their codes: the register block's access check (M110) and event
+comparison (M111), the rendezvous unit's read value check (M112), the slice
+port's ready comparison (M113), the write flag in the voter's parity of the
+register access (M114), the error flag in its parity of the read value
+(M114a) and the transmitter's refusal of a packet with a bad parity
+(M114b). Each is killed by the test in its row. M114 first dropped the
+strobes from the parity and survived ``pio_voter``, because every register
+access of that testbench has an even number of strobes, so the row was
+moved to the write flag. All seven rows were run with ``run_mutants.py``.
+The moved M114 reached the wall-clock limit of 600 s on the loaded machine
+in its first run, which is no kill, and was killed by ``pio_voter`` in a
+second run with ``QTM_TEST_TIMEOUT=1800``.
 Rows M91 to M94 remove one check each of the voter's checked inputs: the
 pair of the two op valid lines (M91), the pair of a probation bit and its
 complement (M92), the fatal flag of the configuration's parity (M93) and the
