@@ -584,18 +584,49 @@ smaller or larger samples, as said below:
      - 44
      - 12
      - 94.6% of 2,059 (±1.0%)
+   * - all checked outputs
+     - 296
+     - 1,661
+     - 54
+     - 36
+     - 14
+     - 95.0% of 2,061 (±0.9%)
 
 "Untested" counts faults that the stimulus never drove to their faulty
 value, and both it and "no output" count as escaped. The target of 99% is
 missed. The samples are not the same faults, because the netlist grew from
-189,529 collapsed faults to 193,256, 206,265, 246,321, 267,515 and then
-269,017, and the second round's stimulus holds one more unit case
-(``invalid_write_data``). The two rows before the last are samples of 2,047 faults
-(``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``), so the
-difference between them is within the sampling error. The last row is a
-sample of 16,383 faults of the same netlist and record, run as
+189,529 collapsed faults to 193,256, 206,265, 246,321, 267,515, 269,017
+and then 276,186, and the second round's stimulus holds one more unit case
+(``invalid_write_data``). The rows "redesign, every part in the RTL", "two
+checked outputs", "three checked outputs" and "all checked outputs" are
+samples of about 2,047 faults (``make faultsim FAULTSIM_ARGS="--limit 2047"
+FAULTSIM_JOBS=2``), so the differences between them are within the sampling
+error. The row "two checked outputs, larger sample" is a sample of 16,383
+faults of the same netlist and record as "two checked outputs", run as
 ``run_faultsim.py --limit 16383 --batch 16383`` after that ``make faultsim``
 run. The run of every collapsed fault has not been made.
+
+The row "all checked outputs" adds the checks of the register access, the
+read value, the event and the op readies, with the same checks in the fault
+simulation boundary, on the design with the first checked inputs. The
+transmitters' second check of the packet parity lies outside the boundary.
+It is a sample of 2,061 of 276,186 collapsed faults (``make faultsim
+FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``), and its figure lies within
+the sampling error of the two rows before it, so the run shows no gain
+either. Its escaped faults, charged to every group of outputs that each
+changed without a freeze within the margin, are 36 at the decided ops, 13 at
+the requests, 13 at the vote-outs and halt requests, 12 at the events, 11 at
+a freeze of the fault-free voter, 8 at the register accesses, 6 at the slice
+op handshakes and 5 at the read values. By the register or output that the
+faulty line reaches first, they lie mostly in the leader FIFO entries (22
+escaped, 5 untested), the slice op stage registers (8 escaped, 3 untested in
+the skid registers) and the control core (4 escaped, 4 untested). Six lie on
+lines past the last check (3 escaped and 1 untested at ``decided_op_o``, and
+one escaped each at ``decided_o``, ``voteout_req_o`` and
+``local_req_valid_o``), and one in the second execution copy's register
+write data. None of them has been traced. Synthesis in that run estimated
+the clock of the boundary missed by 21 ps, with the latest path from
+``member_live_i`` to the checked decided flag.
 
 The row "three checked outputs" adds the check of the packet request in the
 destination table, with the same check in the fault simulation boundary. It
