@@ -1227,7 +1227,6 @@ module tb_fabric_tx;
   // once the parity is mended
   task automatic inject_txq_code(); /*verilator no_inline_task*/
     int port;
-    logic parity;
     $display("fault_txq_code: a packet with a bad parity is refused by its transmitter");
     fork
       issue(1'b1, PKT_WRITE, 8'h44, 8);
@@ -1236,12 +1235,14 @@ module tb_fabric_tx;
         while (!txq0.valid && !txq1.valid) @(negedge clk);
         port = txq0.valid ? 0 : 1;
         txq_bad_parity <= 1'b1;
+        // Force constants, because the Verilator build failed on a task variable
+        // named like the forced member
         if (port == 0) begin
-          parity = !txq0.parity;
-          force txq0.parity = parity;
+          if (txq0.parity) force txq0.parity = 1'b0;
+          else force txq0.parity = 1'b1;
         end else begin
-          parity = !txq1.parity;
-          force txq1.parity = parity;
+          if (txq1.parity) force txq1.parity = 1'b0;
+          else force txq1.parity = 1'b1;
         end
         repeat (8) begin
           @(negedge clk);
