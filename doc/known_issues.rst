@@ -791,6 +791,11 @@ These weaknesses, found by reading the design, are still open:
 * latent faults inside the parity checks, whose output stays at "no error"
   during normal traffic.
 
+Every register access in the voter's unit testbench has an even number of
+strobes, so a code that left the strobes out of the access parity would
+pass ``pio_voter``. A mutant that did so survived, and the row was moved to
+the write flag (see *Mutation tests* in the test plan).
+
 When the dissent register is busy with one op, a second disagreeing copy of
 another op is recorded without its data, so a later majority on it halts the
 hub instead of executing. This needs two faults.
