@@ -66,7 +66,8 @@ writers' beat queues, made from the requirements, the plan and the
 specification without the RTL, while the RTL was being written.
 Rows 115 to 119 were found while the remaining checked outputs of the
 voter were built, by reading the consumers, and row 118 by a failing unit
-test.
+test. Row 119a was found by reading the consumers when the checked inputs
+and the checked outputs were merged.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1340,6 +1341,21 @@ issues*. The model runs are those reported in *Protocol models*.
      - Not fixed. The paths have not been timed (``make synth`` was not
        run for this change). They are listed in the known issues.
      - ``make synth`` (not run for this change)
+   * - 119a
+     - The register block and the rendezvous unit hold a voter output with
+       a bad code at their ready, so their first ready line is low while no
+       checked value is offered. Their second ready lines, built at the same
+       time for the voter's checked inputs, did not look at the checked
+       valid. Merged together, the two lines of each pair would have
+       differed in every idle cycle, and the voter would have frozen the hub
+       right after the configuration.
+     - critical
+     - Each second ready line now takes the checked valid as the first
+       does, as the destination table's already did. The voter's unit test
+       of a broken ready line forces the second line high while no value is
+       offered, so that only the pair sees it.
+     - ``pio_voter_fault_exec_inputs``, ``csr_fault_access_code``,
+       ``rdv_irq_fault_read_value_code``, ``top_pio_out``
    * - 120
      - ``make faultsim`` counted a stuck stored bit of a leader FIFO entry
        (the inverted output of entry 7's data bit 1 stuck at 1) as escaped.

@@ -1625,14 +1625,15 @@ Verification
 * The simulator's run of all but 21 top-level tests is left to ``make
   test-sim-long`` (``dv/sim_long.list``), outside CI. Verilator still runs
   every test of the list but the soak tests in ``make test``.
-* ``.ci/run`` took 45 minutes of wall time and 274 minutes of CPU time on
-  eight cores in its last run, before the lists above were changed, so on
-  two cores it would have passed the 120 minute limit of CI. With the
-  tests moved, its CPU time is estimated from that run's figures at about
-  165 minutes, or about 83 minutes on two cores if both are kept busy. It
-  has not been run again or measured on two cores (``taskset -c 0,1``).
-  The Verilator coverage builds take 4,135 s of CPU time, 1,710 s of it for
-  ``tb_top``, 862 s for ``tb_fabric_tx`` and 522 s for ``tb_pio_voter``.
+* ``.ci/run`` passed in 99.0 minutes on two cores (``taskset -c 0,1``) on
+  commit ``7c24840``, against a goal of 100 minutes and the 120 minute
+  limit of CI, with the other six cores loaded (*Measured results*). That
+  leaves no margin, so fifteen more seeds moved to ``dv/soak.list``, about
+  545 s of CPU time, while the tests added since add some back. The run has
+  not been repeated on two cores after these changes. The Verilator
+  coverage builds take about 4,065 s of CPU time, 1,705 s of it for
+  ``tb_top``, and on two cores the build of ``tb_top`` alone runs for about
+  half an hour.
 
 Other units
 ~~~~~~~~~~~

@@ -120,19 +120,26 @@ reset check fails on each of its two deliberate test bugs.
 and macro placement.
 
 ``.ci/run`` was measured on two cores (``taskset -c 0,1``) of this eight-core
-machine, on a clean clone of commit ``fa467e7`` with an empty HOME, while the
-other six cores were loaded. Lint, elab, ``make formal`` and ``make mutants``
-took 13 minutes. ``make model``, then part of CI, stopped its message and
-pipeline models at their five-minute limit, so the run failed there. ``make
-test`` and ``make coverage``, run after it on the same two cores, took 86
-minutes: the simulator's 126 tests 330 s, and the Verilator coverage part
-4,813 s, of which the builds took 4,314 s and the tests 4,266 s of CPU time.
-Without the models the run would have taken about 99 minutes, against a goal
-of 100 and a limit of 120. Since then ``make model`` runs outside CI, as the
-requirements ask, and the nine seeds that took longest on two cores moved to
-``dv/soak.list``, which saves about 13 minutes of CPU time. The tests added
-since add some back. The two-core run has not been repeated on the design
-as committed.
+machine, on a clean clone of commit ``7c24840`` with an empty HOME, while the
+other six cores ran other work at a load average of 20 to 55. It passed in
+5,942 s (99.0 minutes), against a goal of 100 and a limit of 120. ``make
+formal`` took 245 s (18 runs), the simulator's part of ``make test`` 326 s,
+and its Verilator coverage part 4,723 s, in which the builds took 4,065 s and
+the tests 4,012 s of CPU time (``tb_top`` alone 1,705 s to build). Lint,
+elab, ``make mutants`` and ``make coverage`` took the remaining 648 s. An
+earlier measurement, of commit ``fa467e7``, gave 99 minutes with ``make
+model``, which has since left CI.
+
+Because the tests added after ``7c24840`` take that margin, fifteen more
+seeds moved from ``make test`` to ``dv/soak.list``: seeds 2 to 4 of
+``top_join_replay``, ``top_ack_burst_pio_latency`` (whose stimulus does not
+change with the seed), ``top_read_open_writes_short``,
+``top_link_stall_pio_reads`` and ``top_read_open_writes``, which took 545 s
+of CPU time in that run's Verilator part. Their first seeds stay in CI.
+The tests added since include six top-level tests that run the hub in four
+states, the fault tests of the voter's new checks, the replicator's beat
+queue tests and the transmitter's relay test. The two-core run has not been
+repeated after these changes.
 
 On the design as committed, ``make lint``, ``make elab`` and ``make formal`` (18
 runs, 85 s of wall time and 334 s of CPU time on eight jobs) passed in

@@ -70,11 +70,10 @@ module qtm_csr_local
   assign word = local_regs.req_addr[PioLocalWidth-1:WordLsb];
   assign proposal_hit = word >= RendezvousFirst && word <= ProposalLast;
   assign proposal_hold = local_regs.req_write && proposal_hit && rdv_regs.round_busy;
-  // Keep the ready free of the check, so that it matches the voter's second ready line
-  assign local_regs.req_ready = ready_q && !proposal_hold;
+  assign local_regs.req_ready = ready_q && !proposal_hold && local_valid;
   assign accept = local_valid && local_regs.req_ready;
 
-  // Check the voter's access before it is applied, and drop it on a bad code
+  // Check the voter's access before it is applied, and hold it on a bad code
   qtm_code_check #(
       .Width(1 + PioLocalWidth + PioDataWidth + PioStrbWidth)
   ) u_access_check (
@@ -120,8 +119,8 @@ module qtm_csr_local
     end
   end
 
-  assign req_ready_b_o = ready_b_q && !(local_regs.req_write && rdv_regs.round_busy &&
-      (word >= RendezvousFirst) && (word <= ProposalLast));
+  assign req_ready_b_o = ready_b_q && local_valid && !(local_regs.req_write &&
+      rdv_regs.round_busy && (word >= RendezvousFirst) && (word <= ProposalLast));
 
   always_comb begin
     for (int unsigned lane = 0; lane < PioStrbWidth; lane++) begin

@@ -299,7 +299,7 @@ module qtm_rdv_irq
   logic input_parity_err;
   logic urgent;
 
-  // Check the voter's read value before it enters the order, and drop it on a bad code
+  // Check the voter's read value before it enters the order, and hold it on a bad code
   assign voter_op = from_voter.op;
 
   qtm_code_check #(
@@ -317,8 +317,7 @@ module qtm_rdv_irq
       .rail_o   (voter_rail_o)
   );
 
-  // Keep the ready free of the check, so that it matches the voter's second ready line
-  assign from_voter.ready = rst_ni && (held_count < InputCountWidth'(InputDepth));
+  assign from_voter.ready = rst_ni && voter_valid && (held_count < InputCountWidth'(InputDepth));
   assign from_accept.ready = rst_ni &&
       ((held_count + InputCountWidth'(voter_valid)) < InputCountWidth'(InputDepth));
 
@@ -335,7 +334,8 @@ module qtm_rdv_irq
     end
   end
 
-  assign voter_ready_b_o = rst_ni && (held_count_b_q < InputCountWidth'(InputDepth));
+  // Hold the second line with the checked valid as the first is held
+  assign voter_ready_b_o = rst_ni && voter_valid && (held_count_b_q < InputCountWidth'(InputDepth));
 
   always_comb begin
     input_push = '0;

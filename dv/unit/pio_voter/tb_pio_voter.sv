@@ -2030,13 +2030,15 @@ module tb_pio_voter;
           rsp_parity_flip = '0;
         end
       end else if (tx_log.size() >= 1 && (kind != "tx_ready" || !tx.valid) &&
+                   (kind != "local_ready" || !local_if.req_valid) &&
+                   (kind != "rdval_ready" || !rdval.valid) &&
                    (kind != "done_parity" || tx.done_valid)) begin
         if (kind == "tx_ready") begin
           force tx_ready_b = 1'b1;
         end else if (kind == "local_ready") begin
-          force local_ready_b = 1'b0;
+          force local_ready_b = 1'b1;
         end else if (kind == "rdval_ready") begin
-          force rdval_ready_b = 1'b0;
+          force rdval_ready_b = 1'b1;
         end else if (kind == "done_parity") begin
           done_parity_flip = 1'b1;
         end else if (kind == "rsp_parity") begin
