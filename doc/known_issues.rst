@@ -47,14 +47,19 @@ Targets
        this release's changes
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
-     - missed: 94.6% masked or flagged (±1.0% at 95% confidence) in an
-       evenly spaced sample of 2,059 collapsed faults, by ``make faultsim
-       FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``, with three of the
-       voter's outputs checked at their consumers, and 94.0% (±1.0%) in a
-       sample of the same size with the first checked inputs, each on the
-       design without the other. The design with both, as committed, has not
-       been sampled, and the run of every collapsed fault has not been made.
-       See *Voter and self-check*
+     - missed. In evenly spaced samples of about 2,060 collapsed faults
+       (``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``),
+       MERGED_SAMPLE The three parts of this release's redesign were
+       each sampled on the design without the other two: 94.6% (±1.0% at
+       95% confidence) with every checked input, 95.0% (±0.9%) with every
+       checked output but the slice port's second check of the read value,
+       and 94.1% (±1.0%) with the stored phase bits of the leader FIFO,
+       deadline entries and dissent copy. None differs from the last sample
+       before them by more than its sampling error. The run of every
+       collapsed fault (about 276,000) was started on the design before
+       them, with the machine loaded by other work, and stopped unfinished
+       after 16 minutes, because it would have run for several hours. It
+       has not been made. See *Voter and self-check*
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
      - partly run. The hub is laid out unit by unit. ``make pnr`` took
