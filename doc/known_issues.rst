@@ -24,34 +24,39 @@ Targets
      - Status
    * - standard-cell area
      - at most 0.05 mm²
-     - missed: 0.0540 mm² (53,954 µm², 415,629 cells, 85,186 of them
-       registers) by ``make synth`` on commit ``94070e5``, with the voter's
-       checked inputs and its first two checked outputs in, and SRAM macros
-       at 28,312 of 28,672 bytes. The layout estimate of that run meets the
-       clock by 2 ps, and its worst path with ideal clocks and before repair
-       is -544 ps. The later merges (the transmitter's one-hot ACK entry and
-       flat allocation pick, the early report of PIO writes, and the check of
-       the voter's request in the destination table) have not been
-       synthesized together, nor with the replicator writers' beat queues
-       (see *Area by unit*). ``make synth`` with the first of them alone, on
-       the design before the other two, gave 53,876 µm² with the clock met
-       by 43 ps (see *Clock* below). The transmitters' ACK timers in shared
-       ticks saved about 330 µm² a transmitter (``make synth-unit``). The run
-       before this release's changes gave 54,463 µm², and the one before
-       that 51,725 µm². Two rounds of storage reduction had brought the
-       design without the ordered resend rounds to 49,187 µm² (the best
-       figure). *Area by unit* below shows where the area lies and which
-       units would have to change. Note also that synthesis inside ``make
-       pnr`` avoids the platform's don't-use cells, which ``make synth``
-       does not, and gave 60,943 µm² for the hub before placement, before
-       this release's changes
+     - missed after two rounds of changes to the design where the area
+       lies: 0.0538 mm² (53,847 µm², 412,182 cells, 85,797 of them
+       registers) by ``make synth`` on commit ``a0b5e33``, whose RTL is that
+       of this release, with every part of the voter's redesign in, and SRAM
+       macros at 28,312 of 28,672 bytes. The layout estimate of that run
+       meets the clock by 16 ps, and its worst path with ideal clocks and
+       before repair is -566 ps, in the read comparator (see *Clock*). The
+       first round (the transmitters' ACK timers in shared ticks, the ACK
+       stage's one-hot entry and the flat allocation pick) was measured in
+       part: ``make synth`` gave 53,954 µm² on commit ``94070e5``, before
+       the ACK timers moved to ticks and with only part of the voter's
+       checks. The second
+       round (the replicator writers' beat queues, which removed three of
+       the op queue's wide read ports per slice, and the transmitters' free
+       slot vector) took 274 µm² from the replicator and about 250 µm² from
+       each transmitter in the run that kept the hierarchy, and the rest of
+       the voter's checks added about as much again. The best figure of any
+       design was 49,187 µm², before the ordered resend rounds were added.
+       *Area by unit* below shows where the area lies and which units would
+       have to change next. Note also that synthesis inside ``make pnr``
+       avoids the platform's don't-use cells, which ``make synth`` does not,
+       and gave 60,943 µm² for the hub before placement, on an earlier
+       design
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
      - missed. In evenly spaced samples of about 2,060 collapsed faults
        (``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``),
-       MERGED_SAMPLE The three parts of this release's redesign were
-       each sampled on the design without the other two: 94.6% (±1.0% at
-       95% confidence) with every checked input, 95.0% (±0.9%) with every
+       94.8% (±0.9% at 95% confidence) of 2,063 of the 278,689
+       collapsed faults on the design as committed, with every part of this
+       release's redesign in (masked 301, flagged 1,655, escaped 52,
+       untested 39, no output 16). The three parts of this release's redesign were
+       each sampled on the design without the other two: 94.6% (±1.0%)
+       with every checked input, 95.0% (±0.9%) with every
        checked output but the slice port's second check of the read value,
        and 94.1% (±1.0%) with the stored phase bits of the leader FIFO,
        deadline entries and dissent copy. None differs from the last sample
@@ -72,11 +77,15 @@ Targets
        pnr-all`` lays out and proves each unit of the top in turn, with the
        parameter values of its instance, 21 layouts in all. It took
        ``qtm_tx_replay_arb``, ``qtm_membership``, ``qtm_rx_stage``,
-       ``qtm_rx_accept`` and ``qtm_access_table`` to GDS with no DRC violation, no unrouted net,
-       setup and hold met at both corners and the routed netlist equal to
-       the RTL. ``qtm_buf``, ``qtm_read_cmp``, ``qtm_rdv_irq`` and both
-       layouts of ``qtm_fabric_rx`` were still running or queued, and 11
-       other layouts have not been run (see
+       ``qtm_rx_accept``, ``qtm_access_table``, both layouts of
+       ``qtm_fabric_rx``, ``qtm_read_cmp`` and ``qtm_rdv_irq`` to GDS with
+       no DRC violation, no unrouted net, setup and hold met at both
+       corners and the routed netlist equal to the RTL. ``qtm_buf`` did not
+       finish: its macro rows left global routing 6,654 tracks over
+       capacity, and hold repair then filled the rows. The other 11 layouts
+       (``qtm_csr``, the three slice ports, ``qtm_pio_voter``,
+       ``qtm_pio_join``, ``qtm_tx_node``, both transmitters, ``qtm_replicator``
+       and ``qtm_selfcheck``) have not been run on this release (see
        *Layout*). The hub itself went through placement only
        (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with
        setup short by 13.9 ps at the slow corner before the clock tree and
@@ -106,61 +115,98 @@ Area by unit
 
 ``make synth`` also synthesizes the design with every module kept and logic
 optimised across the borders, and prints the standard-cell area of each unit
-and of its larger parts. On the design as committed that run gives
-54,035 µm², of which registers take 25,182 µm².
+and of its larger parts. On commit ``a0b5e33`` (the RTL of this release) that
+run gives 53,945 µm², of which registers take 25,052 µm². The second column
+of figures is from the run before the second round, on commit ``94070e5``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 20 20 20
 
    * - Unit
      - Standard cells (µm²)
      - Registers (µm²)
-   * - replicator (``u_replicator``), three writers of about 1,077 each
+     - Before (µm²)
+   * - replicator (``u_replicator``), three writers of about 1,150 each
+     - 7,066
+     - 3,689
      - 7,340
-     - 3,547
-   * - transmitter 1 (``u_fabric_tx1``), table 4,502
+   * - transmitter 1 (``u_fabric_tx1``), table 4,260
+     - 6,580
+     - 2,931
      - 6,831
-     - 3,092
-   * - transmitter 0 (``u_fabric_tx0``), table 4,473
+   * - transmitter 0 (``u_fabric_tx0``), table 4,232
+     - 6,550
+     - 2,923
      - 6,794
-     - 3,075
-   * - read comparator (``u_read_cmp``), three fetches of about 667 each
-     - 5,149
+   * - read comparator (``u_read_cmp``), three fetches of about 668 each
+     - 5,180
      - 2,367
-   * - PIO voter (``u_pio_voter``), two execution copies of 553 and 555
+     - 5,149
+   * - PIO voter (``u_pio_voter``), two execution copies of 576 and 575
+     - 4,439
+     - 1,840
      - 4,470
-     - 1,821
    * - shared buffer (``u_buf``), eight banks of about 487 each
+     - 4,424
+     - 2,084
      - 4,431
-     - 2,082
-   * - receivers (``u_fabric_rx0``, ``u_fabric_rx1``)
-     - 3,882
+   * - receivers (``u_fabric_rx0``, ``u_fabric_rx1``), header FIFOs of 507
+       each
+     - 3,890
      - 2,151
-   * - slice ports (``u_slice_port0`` to ``u_slice_port2``)
+     - 3,882
+   * - slice ports (``u_slice_port0`` to ``u_slice_port2``), PIO queues of
+       1,103 each
+     - 5,626
+     - 3,846
      - 5,612
-     - 3,840
    * - destination table (``u_tx_node``) with its hold queue
+     - 1,896
+     - 1,031
      - 1,761
-     - 1,025
    * - rendezvous and interrupts (``u_rdv_irq``)
+     - 1,631
+     - 673
      - 1,543
-     - 672
    * - receive staging (``u_rx_stage``)
-     - 1,112
+     - 1,110
      - 618
+     - 1,112
    * - register block (``u_csr``)
+     - 749
+     - 366
      - 748
-     - 365
-   * - self-check (``u_selfcheck``), with the voter's tree phase checks
+   * - self-check (``u_selfcheck``)
+     - 467
+     - 24
      - 438
-     - 15
    * - acceptance, access table, membership, joins, replay arbiter
+     - 884
+     - 510
      - 870
-     - 509
    * - top-level logic
-     - 3,054
+     - 3,457
      - 0
+     - 3,054
+
+The miss is 3,847 µm² in the flat run. No single unit holds that much that
+could go without a change of function, so the next round would have to
+change several of these:
+
+* the transmitters' tables (about 4,250 µm² each), whose order matrix of the
+  resend rounds (1,024 flops a table) answers, for each entry in every
+  cycle, whether an older entry of its destination is in one of five sets;
+* the top-level logic (3,457 µm²), which is almost all read multiplexers of
+  queues and arrays that two units read, and shrinks only with those arrays;
+* the replicator's op queue (about 4,000 µm² outside the writers), whose
+  fetch walkers still read the control word at their own pointers and whose
+  129-bit short-data array is read by every writer;
+* the slice ports' 16-entry PIO queues (1,103 µm² each), whose depth the
+  requirements fix, and which only a macro could hold, while 360 bytes of
+  SRAM are left;
+* the comparator's copy pipeline, four words of 256 bits per slice, which is
+  what a buffer read of four cycles needs at one word a cycle per slice.
 
 The transmitters' ACK timers now count shared ticks (see *Port binding,
 retry and failover* in the interface specification) instead of holding a
@@ -168,9 +214,8 @@ retry and failover* in the interface specification) instead of holding a
 transmitter alone gave 7,538 µm² for ``qtm_fabric_tx`` and 4,705 µm² for its
 table before that change, and 7,209 µm² and 4,376 µm² after it. The timers
 alone went from 415 to 125 µm², and with the resend rounds (``u_order``) from
-1,007 to 691 µm², so the hub should lose about 660 µm² over both
-transmitters. The table above is from ``make
-synth`` before the change and has not been run again. A unit synthesized
+1,007 to 691 µm². The first column of the table above includes that
+change, and the column before it does not. A unit synthesized
 alone is optimised without its neighbours, so its figures are higher than
 those of the hub's run.
 
@@ -315,8 +360,13 @@ Failing tests
        table while its link holds ``tready`` low, or a voter that presents
        the requests of each port apart, would remove it. A later run of
        seeds 2 to 4 in the simulator (``python3 dv/run_tests.py``) gave
-       waits of up to 437, 320 and 401 cycles. The four seeds have not been
-       run in Verilator
+       waits of up to 437, 320 and 401 cycles. All four seeds also fail in
+       Verilator, as expected, in ``make test`` on commit ``7c24840``. Two
+       changes were made toward this bound, the destination table's hold
+       queue that decides each port's requests apart and the early report
+       of PIO writes to the voter, and the miss stays listed with these
+       figures: a worst wait of 320 to 437 cycles on the live port against
+       the 46 cycles of *Limits*, while the link stall limit runs
 
 Weaknesses
 ----------
@@ -353,7 +403,7 @@ selected all 512 bits of the rotator. Its inverter drove 78 loads with a
 slew of 869 ps, so R ready, the claim of a reference and the state update
 behind it started about 760 ps after the clock edge. R ready now reads a
 second flag (*Design review*, row 104). Five flat runs of ``make synth``
-were made:
+were made, and a sixth on this release:
 
 .. list-table::
    :header-rows: 1
@@ -384,13 +434,19 @@ were made:
      - met by 24 ps
      - -549
      - transmitter 1, ACK stage to the entry allocation
-   * - as committed, with the ACK stage's one-hot entry and the flat
-       allocation pick
+   * - with the ACK stage's one-hot entry and the flat allocation pick
      - 53,876
      - met by 43 ps
      - -544
      - transmitter 1, new packet register to the free queue of read
        response slots
+   * - this release (commit ``a0b5e33``), with the free slot vector, the
+       replicator's beat queues and every part of the voter's redesign
+     - 53,847
+     - met by 16 ps
+     - -566
+     - read comparator, slice 1 fetch's word queue read pointer to the
+       slot state parity
 
 The second and third designs differ by one comparison, yet synthesis built
 them with 418,344 and 411,448 cells, and the figures moved by hundreds of
@@ -403,8 +459,17 @@ from transmitter 1's ACK stage (``u_ack.ack_q``) to the allocated entry
 the entry state through a one-hot copy of the entry, and the allocation
 compares all five candidates in one pick (*Design review*, row 105).
 
-In the run of the committed design, no path to the entry allocation is among
-the ten worst. The APB paths to the CSR block fall below them in that run,
+In the run of this release, the ten worst paths with ideal clocks all run
+from the read pointer of the slice 1 fetch's word queue
+(``u_fetch1.u_words.read_ptr_q``) through the verdict logic to the slot state
+parity (``u_read_cmp.state_parity_q``), at -527 to -566 ps. The transmitters'
+free slot vector took the path from the new packet register to the slots
+off the list (``make synth-unit`` gave +269 ps on that path). The comparator
+path was the worst of an earlier run too and has not been changed. The
+paragraph below describes the run before it.
+
+In the run before it, no path to the entry allocation is among the ten
+worst. The APB paths to the CSR block fall below them in that run,
 and they have not been changed. All ten run from transmitter 1's new
 packet register (``u_queue.np_pkt_q``) to the free queue of read response
 slots (``u_rsp.u_free_queue.mem_q``), at -519 to -544 ps. That queue took
@@ -689,6 +754,13 @@ smaller or larger samples, as said below:
      - 36
      - 14
      - 95.0% of 2,061 (±0.9%)
+   * - this release, every part merged
+     - 301
+     - 1,655
+     - 52
+     - 39
+     - 16
+     - 94.8% of 2,063 (±0.9%)
 
 "Untested" counts faults that the stimulus never drove to their faulty
 value, and both it and "no output" count as escaped. The target of 99% is
@@ -703,6 +775,24 @@ error. The row "two checked outputs, larger sample" is a sample of 16,383
 faults of the same netlist and record as "two checked outputs", run as
 ``run_faultsim.py --limit 16383 --batch 16383`` after that ``make faultsim``
 run. The run of every collapsed fault has not been made.
+
+The row "this release, every part merged" is the design as committed, with
+the last checked inputs, every checked output but the slice port's second
+check of the read value, and the stored phase bits of the leader FIFO, the
+deadline entries and the dissent copy. It is a sample of 2,063 of 278,689
+collapsed faults of a netlist of 44,249 cells (``make faultsim
+FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``, 848 s), and it lies within
+the sampling error of each part's own sample, so the merge shows no gain
+that a sample of this size can measure. Its escaped faults, charged to every
+group of outputs that each changed, are 29 at the decided ops, 13 at the
+requests, 12 at the events, 11 at the register accesses, 10 at the read
+values, 9 at the vote-outs, 8 at the slice op handshakes and 4 at a freeze
+of the fault-free voter. By the register or output that the faulty line
+reaches first, 17 escaped and 5 untested faults lie in the leader FIFO
+entries, and 4 escaped and 2 untested on the decided op port past its last
+check. Synthesis in that run estimated the clock of the boundary missed by
+5 ps, with the latest path from ``member_probation_i`` to ``decided_o``. None
+of the escaped faults has been traced.
 
 The row "all checked outputs" adds the checks of the register access, the
 read value, the event and the op readies, with the same checks in the fault
@@ -1223,6 +1313,54 @@ Layout
        - 4, 2,106.7 µm²
        - equal
        - 20.5
+     * - ``qtm_fabric_rx-u_fabric_rx0``
+       - 610.6, 864.5
+       - 45.4, 9.6
+       - 0
+       - 0 of 16,825
+       - 17,619, 2,552.2 µm²
+       - none
+       - equal
+       - 7.5
+     * - ``qtm_fabric_rx-u_fabric_rx1``
+       - 572.7, 848.7
+       - 47.5, 10.9
+       - 0
+       - 0 of 17,001
+       - 17,795, 2,563.4 µm²
+       - none
+       - equal
+       - 10.1
+     * - ``qtm_rdv_irq``
+       - 148.5, 633.6
+       - 58.1, 15.6
+       - 0
+       - 0 of 18,683
+       - 18,521, 2,293.8 µm²
+       - none
+       - equal
+       - 5.8
+     * - ``qtm_read_cmp``
+       - 104.5, 618.9
+       - 27.1, 9.3
+       - 0
+       - 0 of 75,233
+       - 75,155, 8,647.3 µm²
+       - 7, 715.0 µm²
+       - equal
+       - 10.4
+
+* The last four rows come from one more ``make pnr-all PNR_CORES=2`` loop,
+  run on a clean clone of commit ``0e67f4d`` with ``PNR_UNITS`` set to the
+  two receiver layouts, ``qtm_rdv_irq`` and ``qtm_read_cmp``, in 34 minutes
+  in all while CI and synthesis ran on the same machine. It printed
+  ``pnr-all: PASS: 4 of 4 units``. The RTL of the receivers and of the read
+  comparator is that of this release. ``qtm_rdv_irq`` changed after that
+  commit in the two lines of its ready to the voter, so it was laid out
+  again on the release's RTL (see below). The macro rows kept each
+  memory of ``qtm_read_cmp`` together: the two columns of the release
+  memory and of the refetch memory stand 4.0 µm apart with no macro of
+  another memory between them.
 
   None of these five modules has a parameter, so their layouts are those of
   the hub's instances. The figures of ``qtm_access_table`` are those of the
@@ -1657,10 +1795,18 @@ Other units
   under five minutes, so it has no out-of-window packets. The message model
   and the acceptance unit test send them, but not cycle by cycle through the
   pipeline's bypasses.
-* The mutant table holds 109 faults, which are deliberate test bugs that
-  ``make mutants`` applies to copies of the tree. On the design as
-  committed, ``make mutants`` killed 107 and waived 2. In the run before
-  it, on the merged design, M43, M76 and M77 survived. M43 is now run
+* The mutant table holds 138 faults, which are deliberate test bugs that
+  ``make mutants`` applies to copies of the tree. In ``.ci/run`` on the
+  design as committed, ``make mutants`` killed 136 and waived 2. In a run
+  one commit before, M112 survived: its line had been changed so that the
+  rendezvous unit took a read value with a bad code at its ready and
+  dropped it, and the mutant then made no difference. The unit now holds
+  such a value at its ready again, as the specification says, and M112
+  removes that hold once more. M76 left the table, because the stored phase
+  bits moved the check of the head's parity at the decision from its line
+  to the compare tree, where M116 covers it. M82 follows its line, whose
+  constant was renamed. Earlier, M43, M76 and M77 had survived on the
+  an earlier merged design. M43 is now run
   against ``fabric_tx_lossy``, because the resend-round test no longer
   reaches its case with the ACK timers counted in ticks. M76 and M77 were
   met by the new checks of the decided op and of the request in the same

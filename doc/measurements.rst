@@ -27,7 +27,7 @@ figure, and the known issues give the reasons for every missed target.
      - ``make test`` (``top_read_throughput_deep``, ``top_read_slots_full``)
    * - standard-cell area
      - at most 0.05 mm²
-     - 0.0540 mm² (53,954 µm², 415,629 cells), missed, on commit ``94070e5`` with the voter's checked inputs and two checked outputs in; by unit in *Known issues*
+     - 0.0538 mm² (53,847 µm², 412,182 cells), missed, on commit ``a0b5e33`` (the RTL of this release, with every part of the voter's redesign in); by unit in *Known issues*
      - ``make synth``
    * - SRAM macros
      - at most 28 KB (28,672 bytes)
@@ -35,32 +35,36 @@ figure, and the known issues give the reasons for every missed target.
      - ``make synth``
    * - clock
      - 450 MHz (2,222 ps) at the slow corner
-     - met with 2 ps to spare by the layout estimate of synthesis, in the same flat run (-544 ps at worst with ideal clocks, before repair)
+     - met with 16 ps to spare by the layout estimate of synthesis, in the same flat run (-566 ps at worst with ideal clocks, before repair)
      - ``make synth``
+   * - layouts of the hub's units
+     - every unit that ``qtm_top`` instantiates, 21 layouts with the parameter values of their instances
+     - partly run: 9 of the 21 passed every check below, ``qtm_buf`` did not finish (routing congestion at its macro rows), and 11 have not been run; the hub itself went through placement only, on an earlier design
+     - ``make pnr-all PNR_CORES=2``
    * - setup after layout, slow and fast corner
      - no negative slack at 2,222 ps
-     - met in the three units laid out: +325.5 ps and +700.6 ps (``qtm_read_cmp_desc``), +56.6 ps and +569.9 ps (``qtm_fabric_tx``), +87.8 ps and +562.0 ps (``qtm_pio_voter``); the hub went through placement only, -13.9 ps at the slow corner before the clock tree
-     - ``make pnr PNR_CORES=2``
+     - met in the 9 layouts, at least +104.5 ps (WC) and +618.9 ps (BC), both in ``qtm_read_cmp``
+     - ``make pnr-all PNR_CORES=2``
    * - hold after layout, slow and fast corner
      - no negative slack
-     - met in the same units: +55.9 ps and +21.0 ps (``qtm_read_cmp_desc``), +30.3 ps and +10.2 ps (``qtm_fabric_tx``), +54.3 ps and +13.2 ps (``qtm_pio_voter``)
-     - ``make pnr PNR_CORES=2``
+     - met in the 9 layouts, at least +5.0 ps (WC and BC, ``qtm_tx_replay_arb``)
+     - ``make pnr-all PNR_CORES=2``
    * - DRC violations after routing
      - none
-     - 0 in all three units, and 0 in ``qtm_read_cmp_desc`` and ``qtm_access_table`` on the design as committed
-     - ``make pnr PNR_CORES=2``, ``make pnr-all PNR_CORES=2``
+     - 0 in the 9 layouts
+     - ``make pnr-all PNR_CORES=2``
    * - every net routed
      - no signal net without a wire, and the router's check passes
-     - 0 of 2,790 nets (``qtm_read_cmp_desc``) and 0 of 3,791 (``qtm_access_table``), router's check passed in both; not measured in other units
+     - 0 unrouted in the 9 layouts (75,233 signal nets in ``qtm_read_cmp``), router's check passed in each
      - ``make pnr-all PNR_CORES=2``
    * - routed netlist equal to the RTL
      - equivalence passes (exit 0)
-     - passed for all three units, and for ``qtm_read_cmp_desc`` and ``qtm_access_table`` on the design as committed
-     - ``make pnr-eq``, ``make pnr-all PNR_CORES=2``
+     - passed for the 9 layouts
+     - ``make pnr-all PNR_CORES=2``
    * - routed unit netlist in its unit test
      - passes from unknown values
-     - ``access_table`` passed on the routed ``qtm_access_table`` (7,272 lookups)
-     - ``make gate-unit PNR_TOP=qtm_access_table``
+     - passed for ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` on their routed units
+     - ``make gate-unit``
    * - synthesized hub netlist in a top-level test
      - passes from unknown values
      - ``top_pio_out`` passed (3,402 cycles)
@@ -71,7 +75,7 @@ figure, and the known issues give the reasons for every missed target.
      - ``make gate-reset``
    * - stuck-at fault coverage of the voter and its checkers
      - at least 99% masked or flagged
-     - missed: 94.6% (±1.0%) of an evenly spaced sample of 2,059 collapsed faults with three of the voter's outputs checked, and 94.0% (±1.0%) with the first checked inputs, each measured without the other; the design with both and the run of every fault have not been measured
+     - missed: 94.8% (±0.9%) of an evenly spaced sample of 2,063 of the 278,689 collapsed faults, on commit ``a0b5e33`` (the RTL of this release); the run of every fault has not been made
      - ``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``
    * - line and branch coverage
      - at least 90% of lines and branches in every RTL folder
@@ -85,39 +89,25 @@ figure, and the known issues give the reasons for every missed target.
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
-(``build/syn/paths.txt``) shows -544 ps at worst. The area and clock figures
-are from ``make synth`` on commit ``94070e5``. The merges after it (the
-transmitter's one-hot ACK entry and flat allocation pick, the early report of
-PIO writes and the check of the voter's request in the destination table)
-have not been synthesized together. ``make synth`` on the first of them alone
-gave 53,876 µm², the layout estimate met by 43 ps and -544 ps with ideal
-clocks (*Known issues*, section *Clock*).
-*Known issues* gives the area of each unit and the units that would
+(``build/syn/paths.txt``) shows -566 ps at worst, in the read comparator.
+The area and clock figures are from ``make synth`` on commit ``a0b5e33``,
+whose RTL is that of this release. The run took 11 minutes on a loaded
+machine. *Known issues* gives the area of each unit and the units that would
 have to change.
 
-The layout figures are those of three units, each taken to GDS by ``make
-pnr`` on two threads of a shared machine: ``qtm_read_cmp_desc`` (1,175 cells,
-four register-file macros) in 5 minutes, with 271 µm² of standard cells
-without fill on a 1,741 µm² die, ``qtm_fabric_tx`` (60,566 cells, three
-macros) in 11 minutes, with 10,283 µm² of standard cells on a 22,569 µm²
-die, and ``qtm_pio_voter`` (28,920 cells, no macro) in 6 minutes, with
-4,975 µm² of standard cells on an 11,062 µm² die. The same figures came out
-of the first runs with the output minimum delay at +10 ps, made on a more
-heavily loaded machine in 10, 22 and 11 minutes. The hub
-itself went through synthesis and placement (``make pnr PNR_TOP=qtm_top
-PNR_TARGET=place PNR_CORES=2``, 29 minutes) and not further, so its summary
-fails for want of the later reports. After placement it has 459,633
-instances and 62,534 µm² of standard cells on a 0.194 mm² die, and misses
+The layout figures come from ``make pnr-all PNR_CORES=2`` runs on this
+release's RTL, each unit with the parameter values of its instance, on a
+machine shared with other work. Each unit took 6 to 24 minutes. *Known
+issues*, section *Layout*, gives the table of every layout with its figures,
+the commit it ran on, and what the runs showed about hold, area and macro
+placement. Earlier runs of ``make pnr`` took ``qtm_fabric_tx`` and
+``qtm_pio_voter`` to GDS with every check met, on an earlier design. The hub
+itself went through synthesis and placement only (``make pnr PNR_TOP=qtm_top
+PNR_TARGET=place PNR_CORES=2``, 29 minutes, on an earlier design), and missed
 setup by 13.9 ps at the slow corner before the clock tree
-(``tools/logs/pnr_qtm_top.txt``). ``make gate`` and ``make gate-reset`` ran on the
-flat netlist of ``make synth`` (392,761 cells) in 2 minutes and 1 minute.
-``make pnr-all`` ran on ``qtm_read_cmp_desc`` and ``qtm_access_table`` only, on
-the design as committed, in 21 minutes for both, and ``make gate-unit`` ran the
-``access_table`` test on the routed netlist of ``qtm_access_table``. No other
-routed netlist has been simulated. ``make gate-check`` confirmed that the
+(``tools/logs/pnr_qtm_top.txt``). ``make gate`` and ``make gate-reset`` ran
+on the flat netlist of ``make synth``. ``make gate-check`` confirmed that the
 reset check fails on each of its two deliberate test bugs.
-*Known issues* lists what the layout runs showed about hold, area
-and macro placement.
 
 ``.ci/run`` was measured on two cores (``taskset -c 0,1``) of this eight-core
 machine, on a clean clone of commit ``7c24840`` with an empty HOME, while the
