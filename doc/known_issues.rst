@@ -90,8 +90,9 @@ Targets
        (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with
        setup short by 13.9 ps at the slow corner before the clock tree and
        no routing, so there is no routed hub figure. ``make gate`` and
-       ``make gate-reset`` pass on the synthesized hub netlist from unknown
-       values. ``make gate-unit`` passed the ``access_table`` unit test on
+       ``make gate-reset`` pass on the synthesized hub netlist of this
+       release from unknown values (``top_pio_out`` in 3,402 cycles, and 0
+       of 24,817 registers with a reset unknown after configuration). ``make gate-unit`` passed the ``access_table`` unit test on
        the routed netlist of ``qtm_access_table``, the
        ``fabric_tx_replay_arb`` test on that of ``qtm_tx_replay_arb`` and
        the ``rx_accept`` test on that of ``qtm_rx_accept``. No other routed
@@ -1332,14 +1333,14 @@ Layout
        - equal
        - 10.1
      * - ``qtm_rdv_irq``
-       - 148.5, 633.6
-       - 58.1, 15.6
+       - 108.7, 615.9
+       - 56.8, 15.4
        - 0
-       - 0 of 18,683
-       - 18,521, 2,293.8 µm²
+       - 0 of 18,685
+       - 18,521, 2,303.1 µm²
        - none
        - equal
-       - 5.8
+       - 6.4
      * - ``qtm_read_cmp``
        - 104.5, 618.9
        - 27.1, 9.3
@@ -1357,7 +1358,10 @@ Layout
   ``pnr-all: PASS: 4 of 4 units``. The RTL of the receivers and of the read
   comparator is that of this release. ``qtm_rdv_irq`` changed after that
   commit in the two lines of its ready to the voter, so it was laid out
-  again on the release's RTL (see below). The macro rows kept each
+  again by ``make pnr-all PNR_CORES=2 PNR_UNITS=qtm_rdv_irq`` on commit
+  ``1d4e2c5``, whose RTL is that of this release. The table gives that run.
+  The first run had met every check as well, with +148.5 ps of setup slack
+  at the slow corner. The macro rows kept each
   memory of ``qtm_read_cmp`` together: the two columns of the release
   memory and of the refetch memory stand 4.0 µm apart with no macro of
   another memory between them.
@@ -1805,8 +1809,8 @@ Other units
   removes that hold once more. M76 left the table, because the stored phase
   bits moved the check of the head's parity at the decision from its line
   to the compare tree, where M116 covers it. M82 follows its line, whose
-  constant was renamed. Earlier, M43, M76 and M77 had survived on the
-  an earlier merged design. M43 is now run
+  constant was renamed. Earlier, M43, M76 and M77 had survived on an
+  earlier merged design. M43 is now run
   against ``fabric_tx_lossy``, because the resend-round test no longer
   reaches its case with the ACK timers counted in ticks. M76 and M77 were
   met by the new checks of the decided op and of the request in the same

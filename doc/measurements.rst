@@ -67,11 +67,11 @@ figure, and the known issues give the reasons for every missed target.
      - ``make gate-unit``
    * - synthesized hub netlist in a top-level test
      - passes from unknown values
-     - ``top_pio_out`` passed (3,402 cycles)
+     - ``top_pio_out`` passed (3,402 cycles) on the netlist of commit ``a0b5e33``
      - ``make gate``
    * - control outputs after reset from unknown values
      - every control output known
-     - all known from the second reset cycle on, and 23,078 register bits with a reset known after reset (297 payload bits left out with reasons)
+     - all known from the second reset cycle on, and 24,817 register bits with a reset known after reset and after configuration (281 payload bits left out with reasons), on the netlist of commit ``a0b5e33``
      - ``make gate-reset``
    * - stuck-at fault coverage of the voter and its checkers
      - at least 99% masked or flagged
