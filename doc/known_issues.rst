@@ -78,14 +78,15 @@ Targets
        parameter values of its instance, 21 layouts in all. It took
        ``qtm_tx_replay_arb``, ``qtm_membership``, ``qtm_rx_stage``,
        ``qtm_rx_accept``, ``qtm_access_table``, both layouts of
-       ``qtm_fabric_rx``, ``qtm_read_cmp`` and ``qtm_rdv_irq`` to GDS with
+       ``qtm_fabric_rx``, ``qtm_read_cmp``, ``qtm_rdv_irq``,
+       ``qtm_pio_join``, ``qtm_selfcheck`` and ``qtm_csr`` to GDS with
        no DRC violation, no unrouted net, setup and hold met at both
        corners and the routed netlist equal to the RTL. ``qtm_buf`` did not
        finish: its macro rows left global routing 6,654 tracks over
-       capacity, and hold repair then filled the rows. The other 11 layouts
-       (``qtm_csr``, the three slice ports, ``qtm_pio_voter``,
-       ``qtm_pio_join``, ``qtm_tx_node``, both transmitters, ``qtm_replicator``
-       and ``qtm_selfcheck``) have not been run on this release (see
+       capacity, and hold repair then filled the rows. The other 8 layouts
+       (the three slice ports, ``qtm_pio_voter``, ``qtm_tx_node``, both
+       transmitters and ``qtm_replicator``) have not been run on this
+       release (see
        *Layout*). The hub itself went through placement only
        (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with
        setup short by 13.9 ps at the slow corner before the clock tree and
@@ -1341,6 +1342,33 @@ Layout
        - none
        - equal
        - 6.4
+     * - ``qtm_pio_join``
+       - 297.9, 686.3
+       - 13.9, 12.2
+       - 0
+       - 0 of 579
+       - 484, 51.0 µm²
+       - none
+       - equal
+       - 3.8
+     * - ``qtm_selfcheck`` (``NumFatal`` 17, ``NumRails`` 21)
+       - 1,361.1, 1,488.2
+       - 23.8, 15.4
+       - 0
+       - 0 of 513
+       - 523, 57.6 µm²
+       - none
+       - equal
+       - 3.5
+     * - ``qtm_csr`` (``NumEvents`` 17)
+       - 105.8, 588.1
+       - 45.5, 9.4
+       - 0
+       - 0 of 13,488
+       - 12,604, 1,440.0 µm²
+       - none
+       - equal
+       - 6.2
      * - ``qtm_read_cmp``
        - 104.5, 618.9
        - 27.1, 9.3
@@ -1361,7 +1389,9 @@ Layout
   again by ``make pnr-all PNR_CORES=2 PNR_UNITS=qtm_rdv_irq`` on commit
   ``1d4e2c5``, whose RTL is that of this release. The table gives that run.
   The first run had met every check as well, with +148.5 ps of setup slack
-  at the slow corner. The macro rows kept each
+  at the slow corner. ``qtm_pio_join``, ``qtm_selfcheck`` and ``qtm_csr``
+  were laid out by a third loop on commit ``1d4e2c5``, which printed
+  ``pnr-all: PASS: 3 of 3 units``. The macro rows kept each
   memory of ``qtm_read_cmp`` together: the two columns of the release
   memory and of the refetch memory stand 4.0 µm apart with no macro of
   another memory between them.
