@@ -100,9 +100,10 @@ Targets
        netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
-     - coverage met: ``make coverage`` in ``.ci/run`` had every RTL folder at
-       92.6% of lines and 96.4% of branches or more over the 259 tests that
-       passed in Verilator, with 76 of 76 cover points hit. ``make formal``
+     - coverage met: ``make coverage`` in ``.ci/run`` on commit ``1d4e2c5``
+       had every RTL folder at 93.0% of lines and 96.6% of branches or more
+       over the 346 tests that passed in Verilator, with 76 of 76 cover
+       points hit. ``make formal``
        proves the voter's majority rule, the replicator's op sequence,
        acceptance's sequence advance, the queue checkers and, at all 32
        entries, that the transmitters' outstanding table never loses or
@@ -1701,15 +1702,13 @@ Verification
   case with a response in the response register and one whose slot read
   has begun, fails on the earlier design and passes in both simulators at
   four seeds.
-* On the design as committed, the 149 unit tests of ``dv/tests.list`` that
-  are not soak tests passed in Verilator without coverage, and so did 21
-  top-level tests: ``top_pio_out``, ``top_pio_latency``, ``_busy``,
-  ``top_cfg_parity``, ``top_dmr_halt``, ``top_lag_timeout``, ``top_join``,
-  the five ``top_voter_fault`` tests, ``top_both_links_stall`` with seed 2
-  and ``_lose_sync``, ``top_link_stall``, ``top_rebind_wait``,
-  ``top_rsp_rebind_port``, ``top_failover_pio_latency``,
-  ``top_read_throughput`` and ``top_read_deep_lossy``. The other top-level
-  tests have not been run in Verilator on it.
+* In ``.ci/run`` on commit ``1d4e2c5`` (the RTL and tests of this release),
+  Verilator ran every test of ``dv/tests.list`` that is not a soak test,
+  350 in all, and 346 passed. The four seeds of
+  ``top_failover_pio_latency_stall`` failed as expected (*Failing tests*).
+  The fifteen seeds moved to ``dv/soak.list`` in this release passed in
+  Verilator in ``.ci/run`` on commit ``7c24840``, before the changes of
+  this release, and have not been run on it in either simulator.
 * In an earlier build, 194 top-level tests of ``dv/tests.list`` (all but the
   soak tests and those expected to fail) were run in Verilator. 190 passed.
   ``top_voter_fault_read_select`` and ``_op_number`` failed because the new

@@ -79,7 +79,7 @@ figure, and the known issues give the reasons for every missed target.
      - ``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``
    * - line and branch coverage
      - at least 90% of lines and branches in every RTL folder
-     - met: every RTL folder at 92.6% of lines and 96.4% of branches or more (98.6% and 98.9% over the whole design), over the 314 tests that passed in the Verilator part of the last ``make test``
+     - met: every RTL folder at 93.0% of lines and 96.6% of branches or more (98.7% and 98.8% over the whole design), over the 346 tests that passed in the Verilator part of ``make test`` on commit ``1d4e2c5``
      - ``make coverage``
    * - functional cover points
      - every cover point of the test plan
@@ -131,18 +131,17 @@ states, the fault tests of the voter's new checks, the replicator's beat
 queue tests and the transmitter's relay test. The two-core run has not been
 repeated after these changes.
 
-On the design as committed, ``make lint``, ``make elab`` and ``make formal`` (18
-runs, 85 s of wall time and 334 s of CPU time on eight jobs) passed in
-``.ci/run`` on a clean clone, one commit before the last fixes of the formal
-harness and the mutant tests. ``make mutants`` on the design as committed, run
-alone, killed 107 of its 109 faults, which are deliberate test bugs, and
-waived 2 as equivalent with their reasons in the table. ``make test`` and
-``make coverage`` have not been run in full on it. In Verilator, without
-coverage, the 149 unit tests of the list that are not soak tests all
-passed on it, and so did 21 top-level tests (the latency, voter fault,
-both-links stall, rebind, failover, join, throughput and deep-loss tests). The Verilator runs that were made are listed under
-*Verification* in *Known issues*. The last full run of ``.ci/run``
-that passed was on an earlier design, in 45 minutes on eight cores.
+On commit ``1d4e2c5``, whose RTL and tests are those of this release,
+``.ci/run`` passed on a clean clone with an empty HOME in 1,995 s (33
+minutes) on eight cores, while synthesis and layout runs shared the machine.
+``make formal`` passed its 18 runs (81 s), ``make mutants`` killed 136 of its
+138 faults, which are deliberate test bugs, and waived 2 with their reasons
+in the table. In ``make test`` the simulator passed all 185 tests that it
+runs there (158 s of wall time, 1,098 s of CPU time), and Verilator passed
+346 of the 350 tests of the list that are not soak tests. The other four,
+``top_failover_pio_latency_stall`` at four seeds, fail as expected (*Known
+issues*). Its builds took 5,290 s and its tests 2,940 s of CPU time, 1,384 s
+in all. ``make coverage`` counted the 346 tests that passed.
 
 ``make test-sim-long`` passed 74 of its tests and failed the three later seeds
 of ``top_failover_pio_latency_stall`` (now expected to fail), in 4,062 s of CPU
