@@ -1560,11 +1560,13 @@ issues*. The model runs are those reported in *Protocol models*.
      - ``make pnr PNR_TOP=qtm_buf`` (``6_macro_rows.rpt``)
    * - 142
      - With the rows of row 141, global routing of ``qtm_buf`` ended
-       6,654 tracks over capacity, nearly all of it in the macro rows. Every pin of these macros is on the left edge and faces the
-       back of its neighbour across 4 µm.
+       6,654 tracks over capacity, nearly all of it in the macro rows.
+       Every pin of these macros is on the left edge and faces the back of
+       its neighbour across 4 µm.
      - major
      - Open, listed in *Known issues*. A wider channel on the pin side or
        mirrored neighbours sharing one channel would relieve it.
+     - ``make pnr-all PNR_UNITS=qtm_buf`` (does not finish)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
