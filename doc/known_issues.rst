@@ -79,14 +79,14 @@ Targets
        ``qtm_tx_replay_arb``, ``qtm_membership``, ``qtm_rx_stage``,
        ``qtm_rx_accept``, ``qtm_access_table``, both layouts of
        ``qtm_fabric_rx``, ``qtm_read_cmp``, ``qtm_rdv_irq``,
-       ``qtm_pio_join``, ``qtm_selfcheck`` and ``qtm_csr`` to GDS with
+       ``qtm_pio_join``, ``qtm_selfcheck``, ``qtm_csr``, ``qtm_tx_node`` and
+       the three slice port layouts to GDS with
        no DRC violation, no unrouted net, setup and hold met at both
        corners and the routed netlist equal to the RTL. ``qtm_buf`` did not
        finish: its macro rows left global routing 6,654 tracks over
-       capacity, and hold repair then filled the rows. The other 8 layouts
-       (the three slice ports, ``qtm_pio_voter``, ``qtm_tx_node``, both
-       transmitters and ``qtm_replicator``) have not been run on this
-       release (see
+       capacity, and hold repair then filled the rows. The other 4 layouts
+       (``qtm_pio_voter``, both transmitters and ``qtm_replicator``) have
+       not been run on this release (see
        *Layout*). The hub itself went through placement only
        (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with
        setup short by 13.9 ps at the slow corner before the clock tree and
@@ -1370,6 +1370,42 @@ Layout
        - none
        - equal
        - 6.2
+     * - ``qtm_tx_node``
+       - 190.8, 636.2
+       - 57.4, 15.4
+       - 0
+       - 0 of 20,545
+       - 21,154, 2,693.3 µm²
+       - 1, 280.9 µm²
+       - equal
+       - 6.9
+     * - ``qtm_slice_port-u_slice_port0``
+       - 524.2, 817.6
+       - 58.0, 13.9
+       - 0
+       - 0 of 25,535
+       - 25,507, 3,112.3 µm²
+       - none
+       - equal
+       - 4.1
+     * - ``qtm_slice_port-u_slice_port1``
+       - 466.0, 772.4
+       - 54.7, 13.8
+       - 0
+       - 0 of 26,322
+       - 26,297, 3,176.8 µm²
+       - none
+       - equal
+       - 6.1
+     * - ``qtm_slice_port-u_slice_port2``
+       - 623.9, 846.0
+       - 53.4, 13.2
+       - 0
+       - 0 of 26,023
+       - 25,995, 3,150.6 µm²
+       - none
+       - equal
+       - 4.2
      * - ``qtm_read_cmp``
        - 104.5, 618.9
        - 27.1, 9.3
@@ -1392,7 +1428,9 @@ Layout
   The first run had met every check as well, with +148.5 ps of setup slack
   at the slow corner. ``qtm_pio_join``, ``qtm_selfcheck`` and ``qtm_csr``
   were laid out by a third loop on commit ``1d4e2c5``, which printed
-  ``pnr-all: PASS: 3 of 3 units``. The macro rows kept each
+  ``pnr-all: PASS: 3 of 3 units``, and ``qtm_tx_node`` and the three slice
+  port layouts by two more loops of two units each on the same commit,
+  which passed both units each. The macro rows kept each
   memory of ``qtm_read_cmp`` together: the two columns of the release
   memory and of the refetch memory stand 4.0 µm apart with no macro of
   another memory between them.
