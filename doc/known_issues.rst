@@ -79,14 +79,14 @@ Targets
        ``qtm_tx_replay_arb``, ``qtm_membership``, ``qtm_rx_stage``,
        ``qtm_rx_accept``, ``qtm_access_table``, both layouts of
        ``qtm_fabric_rx``, ``qtm_read_cmp``, ``qtm_rdv_irq``,
-       ``qtm_pio_join``, ``qtm_selfcheck``, ``qtm_csr``, ``qtm_tx_node`` and
-       the three slice port layouts to GDS with
+       ``qtm_pio_join``, ``qtm_selfcheck``, ``qtm_csr``, ``qtm_tx_node``,
+       the three slice port layouts, ``qtm_pio_voter`` and
+       ``qtm_replicator`` to GDS with
        no DRC violation, no unrouted net, setup and hold met at both
        corners and the routed netlist equal to the RTL. ``qtm_buf`` did not
        finish: its macro rows left global routing 6,654 tracks over
-       capacity, and hold repair then filled the rows. The other 4 layouts
-       (``qtm_pio_voter``, both transmitters and ``qtm_replicator``) have
-       not been run on this release (see
+       capacity, and hold repair then filled the rows. The two transmitter
+       layouts have not been finished on this release (see
        *Layout*). The hub itself went through placement only
        (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with
        setup short by 13.9 ps at the slow corner before the clock tree and
@@ -1406,6 +1406,24 @@ Layout
        - none
        - equal
        - 4.2
+     * - ``qtm_pio_voter``
+       - 91.5, 575.6
+       - 55.0, 14.1
+       - 0
+       - 0 of 45,916
+       - 46,733, 5,907.2 µm²
+       - none
+       - equal
+       - 6.4
+     * - ``qtm_replicator``
+       - 97.6, 592.6
+       - 47.6, 10.4
+       - 0
+       - 0 of 81,985
+       - 83,693, 10,617.2 µm²
+       - none
+       - equal
+       - 8.4
      * - ``qtm_read_cmp``
        - 104.5, 618.9
        - 27.1, 9.3
@@ -1430,7 +1448,8 @@ Layout
   were laid out by a third loop on commit ``1d4e2c5``, which printed
   ``pnr-all: PASS: 3 of 3 units``, and ``qtm_tx_node`` and the three slice
   port layouts by two more loops of two units each on the same commit,
-  which passed both units each. The macro rows kept each
+  which passed both units each, and ``qtm_pio_voter`` and
+  ``qtm_replicator`` by one loop each, which passed too. The macro rows kept each
   memory of ``qtm_read_cmp`` together: the two columns of the release
   memory and of the refetch memory stand 4.0 µm apart with no macro of
   another memory between them.
