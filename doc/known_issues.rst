@@ -80,13 +80,13 @@ Targets
        ``qtm_rx_accept``, ``qtm_access_table``, both layouts of
        ``qtm_fabric_rx``, ``qtm_read_cmp``, ``qtm_rdv_irq``,
        ``qtm_pio_join``, ``qtm_selfcheck``, ``qtm_csr``, ``qtm_tx_node``,
-       the three slice port layouts, ``qtm_pio_voter`` and
-       ``qtm_replicator`` to GDS with
+       the three slice port layouts, ``qtm_pio_voter``, ``qtm_replicator``
+       and both transmitter layouts to GDS with
        no DRC violation, no unrouted net, setup and hold met at both
        corners and the routed netlist equal to the RTL. ``qtm_buf`` did not
        finish: its macro rows left global routing 6,654 tracks over
-       capacity, and hold repair then filled the rows. The two transmitter
-       layouts have not been finished on this release (see
+       capacity, and hold repair then filled the rows, so 20 of the 21
+       layouts pass (see
        *Layout*). The hub itself went through placement only
        (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with
        setup short by 13.9 ps at the slow corner before the clock tree and
@@ -1424,6 +1424,24 @@ Layout
        - none
        - equal
        - 8.4
+     * - ``qtm_fabric_tx-u_fabric_tx0``
+       - 69.3, 579.1
+       - 23.9, 10.1
+       - 0
+       - 0 of 79,690
+       - 81,029, 9,910.4 µm²
+       - 3, 306.4 µm²
+       - equal
+       - 9.9
+     * - ``qtm_fabric_tx-u_fabric_tx1``
+       - 84.4, 584.3
+       - 27.5, 10.1
+       - 0
+       - 0 of 78,555
+       - 79,895, 9,803.2 µm²
+       - 3, 306.4 µm²
+       - equal
+       - 10.0
      * - ``qtm_read_cmp``
        - 104.5, 618.9
        - 27.1, 9.3
@@ -1449,7 +1467,10 @@ Layout
   ``pnr-all: PASS: 3 of 3 units``, and ``qtm_tx_node`` and the three slice
   port layouts by two more loops of two units each on the same commit,
   which passed both units each, and ``qtm_pio_voter`` and
-  ``qtm_replicator`` by one loop each, which passed too. The macro rows kept each
+  ``qtm_replicator`` by one loop each, which passed too, and so did the two
+  transmitter layouts, one loop each. The three macros of each transmitter's
+  store stand in one row, at most 14.1 µm apart, with no macro of another
+  memory between them. The macro rows kept each
   memory of ``qtm_read_cmp`` together: the two columns of the release
   memory and of the refetch memory stand 4.0 µm apart with no macro of
   another memory between them.

@@ -39,27 +39,27 @@ figure, and the known issues give the reasons for every missed target.
      - ``make synth``
    * - layouts of the hub's units
      - every unit that ``qtm_top`` instantiates, 21 layouts with the parameter values of their instances
-     - partly run: 18 of the 21 passed every check below, ``qtm_buf`` did not finish (routing congestion at its macro rows), and the two transmitter layouts have not been finished; the hub itself went through placement only, on an earlier design
+     - partly run: 20 of the 21 passed every check below, and ``qtm_buf`` did not finish (routing congestion at its macro rows); the hub itself went through placement only, on an earlier design
      - ``make pnr-all PNR_CORES=2``
    * - setup after layout, slow and fast corner
      - no negative slack at 2,222 ps
-     - met in the 18 layouts, at least +91.5 ps (WC, ``qtm_pio_voter``) and +575.6 ps (BC, ``qtm_pio_voter``)
+     - met in the 20 layouts, at least +69.3 ps (WC, ``qtm_fabric_tx-u_fabric_tx0``) and +575.6 ps (BC, ``qtm_pio_voter``)
      - ``make pnr-all PNR_CORES=2``
    * - hold after layout, slow and fast corner
      - no negative slack
-     - met in the 18 layouts, at least +5.0 ps (WC and BC, ``qtm_tx_replay_arb``)
+     - met in the 20 layouts, at least +5.0 ps (WC and BC, ``qtm_tx_replay_arb``)
      - ``make pnr-all PNR_CORES=2``
    * - DRC violations after routing
      - none
-     - 0 in the 18 layouts
+     - 0 in the 20 layouts
      - ``make pnr-all PNR_CORES=2``
    * - every net routed
      - no signal net without a wire, and the router's check passes
-     - 0 unrouted in the 18 layouts (81,985 signal nets in ``qtm_replicator``), router's check passed in each
+     - 0 unrouted in the 20 layouts (81,985 signal nets in ``qtm_replicator``), router's check passed in each
      - ``make pnr-all PNR_CORES=2``
    * - routed netlist equal to the RTL
      - equivalence passes (exit 0)
-     - passed for the 18 layouts
+     - passed for the 20 layouts
      - ``make pnr-all PNR_CORES=2``
    * - routed unit netlist in its unit test
      - passes from unknown values
