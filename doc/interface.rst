@@ -53,7 +53,9 @@ Clock, reset and enable
 
 The hub has one clock, ``clk_i``, and one synchronous active-low reset,
 ``rst_ni``. The integrator synchronizes the release of ``rst_ni`` to
-``clk_i``. The hub holds no state across a reset.
+``clk_i``. The hub holds no state across a reset. Hold each slice's link
+controller in reset while ``rst_ni`` is low. A transaction that is open on a
+slice port when ``rst_ni`` falls is lost.
 
 While ``rst_ni`` is low, every output valid, ready and interrupt signal of the
 hub is low (``halt_o`` and ``irq_o`` too), so no port accepts a transfer. The
@@ -530,7 +532,7 @@ is free, but the resulting order is the one every slice sees.
    (``EVT_ACC_PARITY``) and queues an error entry. A refusal answers
    ``DENIED``.
 #. Resources. Every packet that gets an answer needs a free entry in the ACK
-   queue of the port it arrived on. An accepted ``WRITE``, ``INTERRUPT`` or
+   queue of the port it arrived on, which holds four ACKs. An accepted ``WRITE``, ``INTERRUPT`` or
    ``READ_RSP`` needs an entry in the inbound queue. An accepted
    ``READ_REQ`` needs a free buffer slot, an inbound queue entry and an
    entry in the outstanding table of the transmitter bound to the requester.
@@ -561,7 +563,8 @@ its tag to the outstanding-table entry, whichever port it arrived on. An
 stale, and is counted (``EVT_STALE_ACK``) and dropped. An ``ACK OK`` frees the
 entry. A late ``ACK OK`` that arrives while its ``READ_RSP`` is being fetched
 again retires the replay, and the response is not sent again. An ``ACK DENIED`` or ``ACK RESYNC`` takes the destination down, see
-`Destination down`_.
+`Destination down`_. A ``READ_RSP`` can reach the requester before the
+``ACK`` of its ``READ_REQ``.
 
 Port binding, retry and failover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -981,8 +984,10 @@ limit is programmed in cycles, up to 1 ms (450,000 cycles).
 A copy that enters the voter at most the skew limit after the first copy is
 always compared. A live slice whose copy has not entered the voter by the
 skew limit plus 2 cycles has timed out. In the two cycles between, either
-outcome is allowed. The leader can run at most 16 ops ahead of the slowest
-live slice, after which its queue fills.
+outcome is allowed. The voter holds 16 of the leader's ops and two more
+wait at its input, so with its op queue the leader can run at most 34 ops
+ahead of the slowest live slice, and its port then takes one more address
+into the capture register.
 
 Outcome table
 ~~~~~~~~~~~~~
@@ -1008,8 +1013,9 @@ has been voted out. "Absent" below means timed out at the skew limit.
      - vote out the absent slice (skew), then apply the two-live rule to the
        two copies
    * - one presented, two absent
-     - vote out the presenter (skew) and discard the op. The two absent
-       slices stay live
+     - vote out the presenter (skew) and discard its copy. The two absent
+       slices stay live, and their own copies of the op are voted when they
+       arrive
 
 .. list-table:: Two live slices
    :header-rows: 1
@@ -1094,6 +1100,10 @@ If applying one of them would break the policy, the hub halts at that point,
 and the live mask keeps the slices removed before it. The recorded reason of
 a slice is that of the first requester in the order voter, read comparator,
 replicator, slice port, APB.
+
+A software vote-out is applied in the cycle after its APB write completes.
+If the voter times the same slice out in that cycle, ``EVT_SKEW_TIMEOUT`` is
+counted and the vote-out keeps the software reason.
 
 Voter self-checks
 ~~~~~~~~~~~~~~~~~
@@ -1405,8 +1415,10 @@ A remote PIO read fails with ``SLVERR`` (``EVT_PIO_READ_FAIL``) in three
 cases:
 
 * no matching ``READ_RSP`` is accepted within the PIO read timeout, counted
-  from the cycle in which the voted read is handed to the transmit side (so
-  it includes any wait for the destination's sync packet)
+  from the cycle in which the voted read is handed to the transmit side,
+  which is no earlier than the AR handshake of the last live slice's copy
+  and no later than the first beat of its ``READ_REQ`` (so it includes any
+  wait for the destination's sync packet)
 * the ``READ_RSP`` has its error flag set, or a length other than the
   request's
 * the destination goes down.
@@ -1479,8 +1491,10 @@ write whose beats are due, and the number of entries must equal the number
 of writes whose first address has been offered and whose last beat has not.
 A mismatch in any of these is a parity error in control state. When a slice
 leaves, or is dropped from a join, its writer stops at once and empties its
-queue, so the beats of a write whose address the slice has taken are not
-sent (*Known issues*).
+queue. The slice port still sends every data beat of each burst whose
+address it has taken, with ``wstrb`` zero, so their data is free and nothing
+is written. The slice therefore returns a B for each of those bursts, and a
+soft reset does not wait for data that never comes.
 
 The memory write timeout counts the cycles in which a write waits for the
 slice. A write waits while its address on AW or a beat on W is offered and
@@ -1676,7 +1690,9 @@ Software starts a join by setting a slice's joining bit over APB. The slice
 must be neither live nor joining, a soft reset of it must have completed
 since it was last live or joining (``SOFT_RESET`` reads 0 after a request;
 a force-clear alone does not count), no other slice may be joining, and the
-hub must be enabled and not halted. Otherwise the write is ignored.
+hub must be enabled and not halted. Otherwise the write is ignored. A slice
+that has not been live or joining since the global reset also needs a
+completed soft reset.
 
 #. The join starts at an op boundary. The joining slice's writer starts at
    the first inbound op that no writer has begun (an op is begun once a
@@ -1905,7 +1921,8 @@ Where requests meet
    * - software reset of a destination with packets outstanding
      - its unacknowledged and queued packets, and its requests waiting in the
        destination table, are failed as at a destination down, then the new
-       incarnation starts. ACKs for the failed packets are stale
+       incarnation starts. ACKs for the failed packets are stale. A software
+       reset fails them without a hub event entry
    * - software rebind of a destination with packets outstanding
      - packets first sent after the rebind use the new port. Sent packets
        follow their own retry rule
@@ -1989,7 +2006,8 @@ Limits
 Limit                                          Value
 ============================================== ================================
 PIO op queue per slice                         16 ops
-voter lead                                     16 ops
+leader's ops held in the voter                 16 ops
+leader's lead over the slowest live slice      34 ops
 skew limit                                     up to 450,000 cycles (1 ms)
 payload per packet                             512 bytes
 remote reads in flight (buffer slots)          32

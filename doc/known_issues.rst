@@ -633,13 +633,6 @@ Interrupt ring, rendezvous and joins
   timeout, for which there is no register.
 * At a join start the replicator takes no read value or accepted op for a
   cycle or two. Repeated fetches are taken (``replicator``).
-* When a slice leaves or is dropped from a join, its writer stops at once and
-  drops its beat queue, so the link controller can keep up to four writes
-  (eight bursts) whose address it took and whose data never comes. It then
-  never returns their B, and a soft reset of that slice waits for them
-  forever, so software has to force-clear it with the link controller held
-  in reset. Before the beat queue the address walker could lead by up to 16
-  bursts, so the case is older than the queue. No test covers it.
 * By reading the writer, a read value taken in the last two cycles of a
   slice's joining state lies at or past the end of the entries that its
   writer steps over, and so is handed to the slice once it is live, although

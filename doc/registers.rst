@@ -343,13 +343,13 @@ In the tables below, W1 marks a command bit that acts when written as one and re
      - 3:0
      - RW
      - 3
-     - Retries on the bound port before failover
+     - Retries on the bound port before failover. ``SAME`` and ``OTHER`` must be at least 1
    * -
      - ``OTHER``
      - 11:8
      - RW
      - 3
-     - Retries on the other port before the destination goes down
+     - Retries on the other port before the destination goes down. ``SAME`` and ``OTHER`` must be at least 1
    * - ``LINK_STALL_LIMIT``
      - ``VALUE``
      - 19:0
@@ -653,7 +653,7 @@ Slice port control
 Joins
 ~~~~~
 
-A write to ``JOINING`` starts a join when ``MASK`` has exactly one bit set, for slice s, and all of these hold: the hub is enabled and not halted, slice s is neither live nor joining, no other slice is joining, and a soft reset of slice s (requested through ``SLICE_CTL``, completed by the slice port or by a force-clear) has completed since slice s was last live or joining. Any other write is ignored. A slice that leaves a join therefore needs a new soft reset before it can join again.
+A write to ``JOINING`` starts a join when ``MASK`` has exactly one bit set, for slice s, and all of these hold: the hub is enabled and not halted, slice s is neither live nor joining, no other slice is joining, and a soft reset of slice s (requested through ``SLICE_CTL``, completed by the slice port or by a force-clear) has completed since slice s was last live or joining. Any other write is ignored. A slice that leaves a join therefore needs a new soft reset before it can join again. A slice that has not been live or joining since the global reset also needs a completed soft reset.
 
 ``STARTED`` is set for the joining slice once every inbound op ahead of its writer's starting point has its B from every live slice. Copy memory to the joining slice only after that. ``MASK`` and ``STARTED`` clear when the slice becomes live or leaves the join. A joining slice that is dropped, by a memory timeout, a memory error or a failed join, is recorded like a vote-out (``EVT_VOTE_OUT`` with reason 2, 3 or 5), so it is counted, captured as the first error when ``FIRST_ERR_MASK`` selects ``EVT_VOTE_OUT``, and reported in the rings of the live slices.
 
@@ -677,7 +677,7 @@ Hub events (a vote-out, a destination going down and an access table parity erro
 Access table programming
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-You program one window at a time through the staging registers. Write ``ACC_INDEX``, ``ACC_FLAGS``, ``ACC_BASE_LO``, ``ACC_BASE_HI`` and ``ACC_SIZE`` in any order, then write ``ACC_CMD.COMMIT``, and poll ``ACC_CMD.BUSY`` until it clears. The new window applies to packets accepted after the commit. To read an entry, write ``ACC_INDEX`` and ``ACC_CMD.READ``, wait for ``BUSY`` to clear, and read the staging registers, which now hold the entry, and ``ACC_CMD.PARITY_ERR``. Because read-back loads the staging registers, writing ``COMMIT`` straight after a read-back rewrites the entry with good parity, which is how you repair an entry after an access table parity error.
+You program one window at a time through the staging registers. Write ``ACC_INDEX``, ``ACC_FLAGS``, ``ACC_BASE_LO``, ``ACC_BASE_HI`` and ``ACC_SIZE`` in any order, then write ``ACC_CMD.COMMIT``, and poll ``ACC_CMD.BUSY`` until it clears. The new window applies to packets accepted after the commit. To read an entry, write ``ACC_INDEX`` and ``ACC_CMD.READ``, wait for ``BUSY`` to clear, and read the staging registers, which now hold the entry, and ``ACC_CMD.PARITY_ERR``. A read-back that finds a parity error also reports ``EVT_ACC_PARITY`` with the window, and queues no hub event entry. Because read-back loads the staging registers, writing ``COMMIT`` straight after a read-back rewrites the entry with good parity, which is how you repair an entry after an access table parity error.
 
 While ``BUSY`` is set, writes to ``ACC_INDEX``, the staging registers and the ``COMMIT`` and ``READ`` bits are ignored. If ``COMMIT`` and ``READ`` are written together, only the commit is done. To test the parity check, set ``INJECT_PARITY`` before a commit. That commit stores the entry with its parity inverted, and the bit clears.
 
