@@ -9,7 +9,8 @@ module qtm_crc32 (
     input  logic [127:0] data_i,
     input  logic [ 15:0] keep_i,
     output logic         valid_o,
-    output logic [ 31:0] crc_o
+    output logic [ 31:0] crc_o,
+    output logic         gap_o
 );
 
   // Cycles from the last beat to the result, read by the bound checker and stated for users
@@ -143,6 +144,12 @@ module qtm_crc32 (
   logic done_q;
   logic [FoldWays-1:0][CrcWidth-1:0] unshifted;
   logic [CrcWidth-1:0] unshift_pick;
+  logic run_keep;
+  logic gap_beat;
+  logic gap_next;
+  logic partial_q;
+  logic gap_q;
+  logic gap_done_q;
 
   // Zero the bytes that are not kept
   for (genvar i = 0; i < BeatBytes; i++) begin : g_mask
@@ -154,6 +161,29 @@ module qtm_crc32 (
     pad = '0;
     for (int i = 0; i < BeatBytes; i++) begin
       pad += PadWidth'(!keep_i[i]);
+    end
+  end
+
+  // Flag a packet whose marked bytes have a gap. The state loop advances whole beats, so it
+  // gives the CRC over the marked bytes only while no marked byte follows an unmarked one, apart
+  // from whole null beats, which it skips.
+  always_comb begin
+    run_keep = 1'b1;
+    for (int i = 1; i < BeatBytes; i++) begin
+      run_keep &= keep_i[i-1] || !keep_i[i];
+    end
+  end
+
+  assign gap_beat = !run_keep || (!first_i && partial_q && (keep_i != '0));
+  assign gap_next = (!first_i && gap_q) || gap_beat;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      partial_q <= 1'b0;
+      gap_q     <= 1'b0;
+    end else if (valid_i) begin
+      partial_q <= (!first_i && partial_q) || ((keep_i != '0) && (keep_i != '1));
+      gap_q     <= gap_next;
     end
   end
 
@@ -231,6 +261,12 @@ module qtm_crc32 (
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (last_q) begin
+      gap_done_q <= gap_q;
+    end
+  end
+
   for (genvar p = 0; p < FoldWays; p++) begin : g_high_pick
     assign high_pick[p] = high_pad_q == FoldWidth'(p);
   end
@@ -270,6 +306,7 @@ module qtm_crc32 (
   always_ff @(posedge clk_i) begin
     if (done_q) begin
       crc_o <= ~unshift_pick;
+      gap_o <= gap_done_q;
     end
   end
 

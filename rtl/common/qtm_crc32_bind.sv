@@ -9,5 +9,6 @@ bind qtm_crc32 qtm_crc32_checker #(
     .first_i(first_i),
     .last_i (last_i),
     .keep_i (keep_i),
-    .valid_o(valid_o)
+    .valid_o(valid_o),
+    .gap_o  (gap_o)
 );

@@ -9,27 +9,40 @@ module qtm_crc32_checker #(
     input logic        first_i,
     input logic        last_i,
     input logic [15:0] keep_i,
-    input logic        valid_o
+    input logic        valid_o,
+    input logic        gap_o
 );
 
   logic partial_q;
+  logic gap_q;
+  logic gap_beat;
+  logic gap_packet;
   logic [Latency-1:0] done_q;
+  logic [Latency-1:0] gap_pipe_q;
 
-  // Track a partial beat inside a packet
+  // Find a marked byte after an unmarked one, other than in a null beat
+  assign gap_beat = ((keep_i & (keep_i + 1'b1)) != '0) ||
+      (partial_q && !first_i && (keep_i != '0));
+  assign gap_packet = (gap_q && !first_i) || gap_beat;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       partial_q <= 1'b0;
+      gap_q     <= 1'b0;
     end else if (valid_i) begin
-      partial_q <= !last_i && (partial_q || (keep_i != '1 && keep_i != '0));
+      partial_q <= (partial_q && !first_i) || (keep_i != '1 && keep_i != '0);
+      gap_q     <= gap_packet;
     end
   end
 
   // Follow each last beat to its result
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      done_q <= '0;
+      done_q     <= '0;
+      gap_pipe_q <= '0;
     end else begin
-      done_q <= {done_q[Latency-2:0], valid_i && last_i};
+      done_q     <= {done_q[Latency-2:0], valid_i && last_i};
+      gap_pipe_q <= {gap_pipe_q[Latency-2:0], gap_packet};
     end
   end
 
@@ -37,13 +50,10 @@ module qtm_crc32_checker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o == done_q[Latency-1])
   else $error("%m: result valid %b, expected %b", valid_o, done_q[Latency-1]);
 
-  // Keep a run of bytes from byte 0
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ((keep_i & (keep_i + 1'b1)) == '0))
-  else $error("%m: keep %b is not a run from byte 0", keep_i);
-
-  // Only empty beats may follow a partial one
+  // Flag exactly the packets whose CRC the engine cannot give over the marked bytes
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_i && partial_q && !first_i |-> keep_i == '0)
-  else $error("%m: bytes after a partial beat");
+                   valid_o && done_q[Latency-1] |-> gap_o == gap_pipe_q[Latency-1])
+  else
+    $error("%m: gap flag %b, expected %b", $sampled(gap_o), $sampled(gap_pipe_q[Latency-1]));
 
 endmodule

@@ -255,6 +255,7 @@ module qtm_fabric_rx
   // Check the CRC over header, payload and CRC
   logic crc_valid;
   logic [31:0] crc;
+  logic crc_gap;
 
   qtm_crc32 u_crc (
       .clk_i  (clk_i),
@@ -265,7 +266,8 @@ module qtm_fabric_rx
       .data_i (beat.data),
       .keep_i (beat.keep),
       .valid_o(crc_valid),
-      .crc_o  (crc)
+      .crc_o  (crc),
+      .gap_o  (crc_gap)
   );
 
   // Hold the packet record until its CRC is known
@@ -332,7 +334,11 @@ module qtm_fabric_rx
     evt_d.info = {rec.drop_reason, PortIndex, rec.hdr.ptype, rec.hdr.dst, rec.hdr.src};
     if (rec_valid && !shut) begin
       evt_d.valid = 1'b1;
-      if (crc_bad) begin
+
+      // A gap in the marked bytes leaves no CRC to check, so it is malformed ahead of the CRC
+      if (crc_gap) begin
+        evt_d.code = EVT_MALFORMED;
+      end else if (crc_bad) begin
         evt_d.code = EVT_CRC;
       end else if (rec.malformed) begin
         evt_d.code = EVT_MALFORMED;
