@@ -21,6 +21,7 @@ module tb_qtm_crc32;
   logic [15:0] keep = '0;
   logic valid_out;
   logic [31:0] crc;
+  logic gap;
 
   int unsigned cycle = 0;
   int unsigned errors = 0;
@@ -28,6 +29,9 @@ module tb_qtm_crc32;
   int unsigned expected_crc[$];
   int unsigned expected_cycle[$];
   bit expected_any[$];
+  logic expected_gap[$];  // x where the flag is undefined
+  int unsigned gap_packets = 0;
+  int unsigned spread_packets = 0;
 
   always #5 clk = ~clk;
 
@@ -40,7 +44,8 @@ module tb_qtm_crc32;
       .data_i (data),
       .keep_i (keep),
       .valid_o(valid_out),
-      .crc_o  (crc)
+      .crc_o  (crc),
+      .gap_o  (gap)
   );
 
   // Count cycles and stop a hung run
@@ -63,9 +68,14 @@ module tb_qtm_crc32;
         automatic int unsigned want = expected_crc.pop_front();
         automatic int unsigned when = expected_cycle.pop_front();
         automatic bit any = expected_any.pop_front();
+        automatic logic want_gap = expected_gap.pop_front();
         if ((crc !== want && !any) || cycle != when) begin
           $error("packet %0d: crc %08x at cycle %0d, expected %08x at cycle %0d", checked, crc,
                  cycle, want, when);
+          errors++;
+        end
+        if (gap !== want_gap && want_gap !== 1'bx) begin
+          $error("packet %0d: gap %b, expected %b", checked, gap, want_gap);
           errors++;
         end
         checked++;
@@ -118,6 +128,7 @@ module tb_qtm_crc32;
       if (b == total_beats - 1) begin
         expected_crc.push_back(qtm_crc32(bytes, int'(length)));
         expected_any.push_back(1'b0);
+        expected_gap.push_back(1'b0);
       end
       send_beat(beat_data, beat_keep, b == 0, b == total_beats - 1, gaps);
       if (b == total_beats - 1) begin
@@ -141,10 +152,77 @@ module tb_qtm_crc32;
       if (b == beats - 1) begin
         expected_crc.push_back(0);
         expected_any.push_back(1'b1);
+        expected_gap.push_back(1'bx);
       end
       send_beat({4{$urandom}}, (b == beats - 1) ? 16'h00ff : 16'hffff, b == 0, b == beats - 1,
                 1'b0);
       if (b == beats - 1) expected_cycle.push_back(cycle + Latency);
+    end
+  endtask
+
+  // Spread a packet over beats with null beats among them, and with partial beats anywhere when
+  // loose. A marked byte after an unmarked one of a beat that is not null is a gap, which leaves
+  // the CRC undefined.
+  task automatic send_spread(input int unsigned length, input bit loose);
+    byte unsigned bytes[MaxBytes];
+    logic [15:0] keeps[$];
+    int unsigned placed;
+    int unsigned next_byte;
+    bit hole;
+    bit has_gap;
+    foreach (bytes[i]) bytes[i] = 8'($urandom);
+
+    // Pick the keeps until every byte is placed
+    placed = 0;
+    while (placed < length || keeps.size() == 0) begin
+      logic [15:0] keep_value;
+      case (loose ? $urandom_range(9) : $urandom_range(5))
+        0, 1, 2, 3: keep_value = '1;
+        4, 5: keep_value = '0;
+        6, 7: keep_value = 16'((17'd1 << $urandom_range(16)) - 1);
+        default: keep_value = 16'($urandom);
+      endcase
+      for (int i = 0; i < 16; i++) begin
+        if (keep_value[i]) begin
+          if (placed < length) placed++;
+          else keep_value[i] = 1'b0;
+        end
+      end
+      keeps.push_back(keep_value);
+    end
+    while ($urandom_range(3) == 0) keeps.push_back('0);
+
+    // Walk the marked lanes in stream order
+    hole = 1'b0;
+    has_gap = 1'b0;
+    foreach (keeps[b]) begin
+      if (keeps[b] != '0) begin
+        for (int i = 0; i < 16; i++) begin
+          if (!keeps[b][i]) hole = 1'b1;
+          else if (hole) has_gap = 1'b1;
+        end
+      end
+    end
+    spread_packets++;
+    if (has_gap) gap_packets++;
+
+    next_byte = 0;
+    foreach (keeps[b]) begin
+      logic [127:0] beat_data;
+      beat_data = {4{$urandom}};
+      for (int i = 0; i < 16; i++) begin
+        if (keeps[b][i]) begin
+          beat_data[8*i+:8] = bytes[next_byte];
+          next_byte++;
+        end
+      end
+      if (b == keeps.size() - 1) begin
+        expected_crc.push_back(qtm_crc32(bytes, int'(length)));
+        expected_any.push_back(has_gap);
+        expected_gap.push_back(has_gap);
+      end
+      send_beat(beat_data, keeps[b], b == 0, b == keeps.size() - 1, 1'b1);
+      if (b == keeps.size() - 1) expected_cycle.push_back(cycle + Latency);
     end
   endtask
 
@@ -167,6 +245,16 @@ module tb_qtm_crc32;
       end
     end
 
+    $display("tb_qtm_crc32: %0d packets of random tkeep", NumPackets);
+    for (int unsigned n = 0; n < NumPackets; n++) begin
+      send_spread(($urandom_range(4) == 0) ? $urandom_range(20) : $urandom_range(MaxBytes), n % 2);
+    end
+    $display("tb_qtm_crc32: %0d of them with a gap", gap_packets);
+    if (gap_packets < NumPackets / 4 || spread_packets - gap_packets < NumPackets / 4) begin
+      $error("%0d of %0d packets with a gap, too few of one kind", gap_packets, spread_packets);
+      errors++;
+    end
+
     $display("tb_qtm_crc32: %0d random packets", NumPackets);
     for (int unsigned n = 0; n < NumPackets; n++) begin
       length = ($urandom_range(4) == 0) ? $urandom_range(16) : $urandom_range(MaxBytes);
@@ -180,7 +268,7 @@ module tb_qtm_crc32;
       $error("%0d results missing", expected_crc.size());
       errors++;
     end
-    if (errors == 0 && checked > NumPackets) begin
+    if (errors == 0 && checked > 2 * NumPackets) begin
       $display("tb_qtm_crc32: %0d packets checked", checked);
       $display("TEST PASSED tb_qtm_crc32");
     end else begin

@@ -402,6 +402,73 @@ module tb_fabric_rx;
     end
   endtask
 
+  // Spread a packet over the given tkeep beats, which mark exactly its bytes. A null first beat
+  // carries the header in its unmarked lanes, so that its event can be matched to the packet.
+  task automatic send_keeps(int port, pkt_type_e ptype, int len, outcome_e outcome,
+                            logic [15:0] keeps[], bit corrupt = 1'b0);
+    pkt_t pkt;
+    byte unsigned bytes[1024];
+    int unsigned crc;
+    int marked;
+    int sent_len;
+    int next_byte;
+    pkt.id = next_id;
+    pkt.port = port;
+    next_id = (next_id + 1) % 65536;
+    pkt.hdr = '0;
+    pkt.hdr.dst = OwnNode;
+    pkt.hdr.src = pkt.id[7:0];
+    pkt.hdr.ptype = ptype;
+    pkt.hdr.sync = 1'($urandom);
+    pkt.hdr.inc = 8'($urandom);
+    pkt.hdr.seq = pkt.id[15:0];
+    pkt.hdr.tag = 6'($urandom);
+    pkt.hdr.len = len[9:0];
+    pkt.hdr.addr = (ptype == PKT_ACK) ? {30'($urandom), 2'($urandom_range(2))} : $urandom;
+    pkt.payload = new[len];
+    foreach (pkt.payload[i]) pkt.payload[i] = 8'($urandom);
+    pkt.outcome = outcome;
+    pkt.drop_allowed = 1'b0;
+
+    // Header, payload and a CRC over the marked bytes, if there is room for them
+    marked = 0;
+    foreach (keeps[b]) marked += $countones(keeps[b]);
+    sent_len = marked - HeaderBytes - CrcBytes;
+    for (int i = 0; i < HeaderBytes; i++) bytes[i] = pkt.hdr[8*i+:8];
+    if (sent_len >= 0) begin
+      for (int i = 0; i < sent_len; i++) begin
+        bytes[HeaderBytes+i] = (i < len) ? pkt.payload[i] : 8'($urandom);
+      end
+      crc = qtm_crc32(bytes, HeaderBytes + sent_len);
+      for (int i = 0; i < CrcBytes; i++) bytes[HeaderBytes+sent_len+i] = crc[8*i+:8];
+    end
+    if (corrupt) begin
+      int at;
+      at = $urandom_range(marked - 1, 2);
+      bytes[at] = bytes[at] ^ (8'h1 << $urandom_range(7));
+    end
+
+    // Fill the marked lanes in order
+    pending[port][pkt.id] = pkt;
+    next_byte = 0;
+    foreach (keeps[b]) begin
+      beat_t beat;
+      beat.data = {4{$urandom}};
+      if (b == 0 && keeps[b] == '0) begin
+        for (int i = 0; i < 16; i++) beat.data[8*i+:8] = bytes[i];
+      end
+      for (int i = 0; i < 16; i++) begin
+        if (keeps[b][i]) begin
+          beat.data[8*i+:8] = bytes[next_byte];
+          next_byte++;
+        end
+      end
+      beat.keep = keeps[b];
+      beat.last = (b == keeps.size() - 1);
+      beats[port].push_back(beat);
+    end
+  endtask
+
   task automatic drain(int limit = 20000);
     int waited;
     waited = 0;
@@ -519,6 +586,39 @@ module tb_fabric_rx;
       send(p, PKT_WRITE, 40, O_BAD_DST, F_NONE, OwnNode + 1);
       send(p, PKT_ACK, 0, O_BAD_DST, F_NONE, 0);
       send(p, PKT_WRITE, 40, O_HDR);
+    end
+    drain();
+
+    // Marked bytes out of the layout. A gap ahead of a marked byte is malformed whatever the
+    // CRC, and null beats and a wrong length leave the CRC check first.
+    $display("tb_fabric_rx: tkeep patterns");
+    for (int p = 0; p < 2; p++) begin
+      for (int bad = 0; bad < 2; bad++) begin
+        send_keeps(p, PKT_WRITE, 24, O_MALFORMED, '{16'h7fff, 16'h0001, 16'hffff, 16'h00ff}, bad);
+        send_keeps(p, PKT_WRITE, 100, O_MALFORMED,
+                   '{16'hffff, 16'hffff, 16'h00ff, 16'hffff, 16'hffff, 16'hffff, 16'hffff,
+                     16'h0fff}, bad);
+        send_keeps(p, PKT_WRITE, 24, O_MALFORMED, '{16'hffff, 16'hffff, 16'h0f0f}, bad);
+        send_keeps(p, PKT_WRITE, 24, O_MALFORMED, '{16'hffff, 16'hfff0, 16'h0fff}, bad);
+        send_keeps(p, PKT_WRITE, 24, O_MALFORMED, '{16'h0fff, 16'hffff, 16'h0fff}, bad);
+        send_keeps(p, PKT_WRITE, 24, O_MALFORMED, '{16'hffff, 16'h00ff, 16'h0000, 16'hffff}, bad);
+        send_keeps(p, PKT_WRITE, 24, bad ? O_CRC : O_MALFORMED,
+                   '{16'hffff, 16'h0000, 16'hffff, 16'h00ff}, bad);
+        send_keeps(p, PKT_WRITE, 24, bad ? O_CRC : O_MALFORMED,
+                   '{16'hffff, 16'hffff, 16'h00ff, 16'h0000}, bad);
+        send_keeps(p, PKT_WRITE, 24, bad ? O_CRC : O_MALFORMED,
+                   '{16'h0000, 16'hffff, 16'hffff, 16'h00ff}, bad);
+        send_keeps(p, PKT_WRITE, 24, bad ? O_CRC : O_MALFORMED, '{16'hffff, 16'hffff, 16'h000f},
+                   bad);
+        send_keeps(p, PKT_WRITE, 24, bad ? O_CRC : O_MALFORMED, '{16'hffff, 16'hffff, 16'h0fff},
+                   bad);
+        send_keeps(p, PKT_ACK, 0, bad ? O_CRC : O_MALFORMED, '{16'hffff, 16'h0000}, bad);
+        send_keeps(p, PKT_WRITE, 24, O_HDR, '{16'hffff, 16'hffff, 16'h00ff}, 1'b0);
+      end
+
+      // A lone null beat holds no CRC
+      send_keeps(p, PKT_ACK, 0, O_CRC, '{16'h0000});
+      send_keeps(p, PKT_ACK, 0, O_ACK, '{16'hffff});
     end
     drain();
 
