@@ -425,6 +425,10 @@ A receiver checks each packet in the order below and drops it at the first
 check it fails, counting one event on the port it arrived on. A dropped
 packet is not acknowledged and changes no state.
 
+#. Gaps (``EVT_MALFORMED``): a byte that ``tkeep`` marks comes after one
+   that it does not mark, in the same beat or an earlier one. The unmarked
+   bytes of a null beat (``tkeep`` 0) do not count. The receiver computes no
+   CRC over such a packet, so its CRC is not checked.
 #. CRC (``EVT_CRC``), computed over every byte that ``tkeep`` marks up to
    ``tlast``.
 #. Form (``EVT_MALFORMED``): a type code of 0, 6 or 7, non-zero reserved
