@@ -705,7 +705,7 @@ Each unit reports events to the register block, one per cycle per source, with a
    * - 3
      - ``EVT_MALFORMED``
      - yes
-     - Malformed header dropped
+     - Packet dropped as malformed (a gap in ``tkeep`` or a bad header or layout)
    * - 4
      - ``EVT_DUPLICATE``
      - no
