@@ -158,4 +158,23 @@ class qtm_beats;
       keep.push_back(mask);
     end
   endfunction
+
+  // Lay bytes on beats with the given keep masks, filling the marked lanes in order; returns whether the
+  // masks mark exactly as many lanes as there are bytes
+  function bit from_shape(const ref byte unsigned bytes[$], input bit [FabKeepWidth-1:0] shape[$]);
+    int next = 0;
+    data.delete();
+    keep.delete();
+    foreach (shape[b]) begin
+      bit [FabDataWidth-1:0] word = '0;
+      for (int i = 0; i < FabKeepWidth; i++) begin
+        if (!shape[b][i]) continue;
+        if (next < bytes.size()) word[8*i+:8] = bytes[next];
+        next++;
+      end
+      data.push_back(word);
+      keep.push_back(shape[b]);
+    end
+    return next == bytes.size();
+  endfunction
 endclass

@@ -275,6 +275,59 @@ class qtm_peer;
     fabric.to_hub(port, beats, 0);
   endfunction
 
+  // Send the next pending packet once, laid out on the given keep masks; its ACK and any resend are
+  // handled as for every other packet
+  function void launch_shaped(int port, bit [FabKeepWidth-1:0] shape[$]);
+    qtm_peer_entry entry = new();
+    byte unsigned bytes[$];
+    qtm_beats beats = new();
+    entry.pkt = pending.pop_front();
+    entry.pkt.inc = tx_inc;
+    entry.pkt.seq = tx_next_seq++;
+    entry.pkt.sync = tx_need_sync;
+    entry.pkt.tag = 6'(next_tag++);
+    entry.pkt.seal();
+    tx_need_sync = 0;
+    entry.sent_cycle = cycle;
+    entry.tries = 1;
+    entry.ports_used[port] = 1;
+    outstanding.push_back(entry);
+    if (entry.pkt.ptype inside {PKT_WRITE, PKT_READ_REQ} && sb != null) sb.peer_sent(index, entry.pkt);
+    entry.pkt.wire_bytes(bytes);
+    if (!beats.from_shape(bytes, shape)) report($sformatf("keep shape does not hold the %0d bytes of %s", bytes.size(),
+                                                          entry.pkt.describe()));
+    beats.pkt = entry.pkt;
+    beats.peer = index;
+    fabric.to_hub(port, beats, 0);
+  endfunction
+
+  // A WRITE numbered as the next packet of our stream, laid out on the given keep masks and not kept
+  // outstanding, for packets the hub must drop; returns the packet as sealed
+  function qtm_packet send_shaped(int port, int unsigned window, int unsigned offset, byte unsigned data[$],
+                                  bit [FabKeepWidth-1:0] shape[$]);
+    qtm_packet pkt = new();
+    qtm_beats beats = new();
+    byte unsigned bytes[$];
+    pkt.dst = cfg.hub_node;
+    pkt.src = node;
+    pkt.ptype = PKT_WRITE;
+    pkt.inc = tx_inc;
+    pkt.seq = tx_next_seq;
+    pkt.sync = tx_need_sync;
+    pkt.tag = 6'h3d;
+    pkt.len = LenWidth'(data.size());
+    pkt.addr = {WindowWidth'(window), OffsetWidth'(offset)};
+    pkt.payload = data;
+    pkt.seal();
+    pkt.wire_bytes(bytes);
+    if (!beats.from_shape(bytes, shape)) report($sformatf("keep shape does not hold the %0d bytes of %s", bytes.size(),
+                                                          pkt.describe()));
+    beats.peer = index;
+    beats.note = "shaped";
+    fabric.to_hub(port, beats, 0);
+    return pkt;
+  endfunction
+
   function int pick_port();
     if ($urandom_range(99) < cfg.other_port_percent) return 1 - home_port;
     return home_port;
