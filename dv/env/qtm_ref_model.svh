@@ -222,7 +222,23 @@ class qtm_ref_model;
           for (int a = 0; a < NumSlices; a++)
             for (int b = a + 1; b < NumSlices; b++)
               if (copies[a] != null && copies[a].same_vote(copies[b]) && winner < 0) winner = a;
-          if (winner < 0) begin
+          if (winner < 0 && present.size() == 2) begin
+            int slice_a = present[0];
+            int slice_b = present[1];
+
+            // Two copies differ and the third is absent: the absent slice goes for skew, then the two
+            // copies take the two-live rule
+            for (int s = 0; s < NumSlices; s++) if (live[s] && copies[s] == null) result.voted_out[s] = 1;
+            if (cfg.probation[slice_a] != cfg.probation[slice_b]) begin
+              int bad = cfg.probation[slice_a] ? slice_a : slice_b;
+              result.voted_out[bad] = 1;
+              result.op = copies[bad == slice_a ? slice_b : slice_a];
+              result.outcome = VOTE_PROBATION;
+            end else begin
+              result.halt = 1;
+              result.outcome = VOTE_HALT;
+            end
+          end else if (winner < 0) begin
             result.halt = 1;
             result.outcome = VOTE_HALT;
           end else begin
