@@ -462,7 +462,8 @@ corrupt (one bit flipped anywhere in the packet), duplicate or delay its own
 packets on either port, drop packets and ACKs that the hub sends, send
 packets with out-of-window sequence numbers, drop a sync packet or an ACK of
 the hub's, hold every copy that arrives on one port, answer a read with an
-error flag, a wrong length or too late, and restart its stream. A memory
+error flag, a wrong length or too late, restart its stream, and lay a packet
+on any ``tkeep`` mask per beat. A memory
 model can hold its B responses or answer one with ``SLVERR``.
 
 Checks
@@ -560,6 +561,16 @@ Tests
        one at a time on both ports. ``EVT_CRC`` must rise by exactly one for
        each. Then corrupted copies among good packets, back to back on both
        ports, where the count must equal the number of corrupted copies
+   * - ``top_rx_partial_keep``
+     - Sync ``WRITE`` packets of 24 bytes on both ports whose CRC is right
+       over the bytes that ``tkeep`` marks, in seven shapes that the stream
+       protocol allows and the packet layout does not: a partial beat before
+       the last, a null beat in the middle, a partial middle beat with a
+       full last beat, a null byte inside a beat, a last beat that is not a
+       run from byte 0, a null first byte and a null last beat. Each must
+       raise ``EVT_MALFORMED`` by one, leave ``EVT_CRC`` alone, get no ACK
+       and reach no slice. A packet per port in the allowed shape is then
+       delivered and acknowledged
    * - ``top_backpressure``
      - Random backpressure on every AXI channel and both stream directions,
        with a memory latency of 60 to 100 cycles
@@ -592,6 +603,16 @@ Tests
        hub must halt with ``HALT_CAUSE`` showing a fatal configuration parity
        error and ``EVT_PARITY_FATAL``, answer a PIO write ``SLVERR`` and
        acknowledge no packet
+   * - ``top_cfg_parity_mask``
+     - With the hub disabled, ``SKEW_LIMIT`` and then, after a reset,
+       ``RETRY_LIMITS`` are written with ``TEST.CFG_PARITY_INJECT`` set.
+       20 cycles after the halt, ``HALT_INFO`` and ``FIRST_ERR_INFO`` must
+       hold the register's bit of the parity mask, ``HALT_CAUSE`` and
+       ``FIRST_ERR`` code 22, and ``EVT_PARITY_FATAL`` one report (two are
+       allowed for ``SKEW_LIMIT``, which the voter checks as well). The two
+       runs must differ. The mask takes the registers in the order of
+       *Configuration parity*, so ``SKEW_LIMIT`` is bit 3 and
+       ``RETRY_LIMITS`` bit 9
    * - ``top_lag_timeout``
      - Slice 2 stalls past the skew limit while slices 0 and 1 agree. It is
        voted out and the op executes
@@ -623,6 +644,16 @@ Tests
        ``top_dmr_lone_none``
      - A lone presenter in DMR with the probation bit on the presenter, on
        the absent slice, or on neither
+   * - ``top_vote_absent_reason``, ``_dmr``, ``_agree``
+     - One remote write with a skew limit of 100 cycles and one slice that
+       presents nothing. In TMR, slices 0 and 1 differ with slice 1 on
+       probation and simplex allowed: slice 2 must be voted out for skew and
+       slice 1 for miscompare. In DMR with no probation bit the hub halts
+       with ``EVT_SKEW_TIMEOUT`` and no ``EVT_MISCOMPARE``. In TMR with
+       slices 0 and 1 agreeing, slice 2 goes for skew alone. The test reads
+       the counters, the vote-out entries in the rings of the slices that
+       stay live and ``FIRST_ERR``, whose code must be one of the events of
+       the case
    * - ``top_sync_loss``
      - The peers drop the first sync packet after enable and again after a
        destination reset over ``DEST_CMD``. The hub must recover by retry,
