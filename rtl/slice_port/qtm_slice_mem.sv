@@ -178,7 +178,8 @@ module qtm_slice_mem
       .out_data_o (aw_skid_out)
   );
 
-  assign mem_awvalid = aw_skid_out_valid && !block_i;
+  // Gate each registered valid with the reset, which the registers only see at the next edge
+  assign mem_awvalid = aw_skid_out_valid && !block_i && rst_ni;
   assign mem_awid = WriteId;
   assign mem_awaddr = aw_skid_out.addr;
   assign mem_awlen = aw_skid_out.len;
@@ -252,7 +253,7 @@ module qtm_slice_mem
     end
   end
 
-  assign mem_wvalid = wout_valid_q && !block_i;
+  assign mem_wvalid = wout_valid_q && !block_i && rst_ni;
   assign mem_wdata = wout_q.data;
   assign mem_wstrb = wout_q.strb;
   assign mem_wlast = wout_q.last;
@@ -334,7 +335,7 @@ module qtm_slice_mem
       .out_data_o (ar_skid_out)
   );
 
-  assign mem_arvalid = ar_skid_out_valid && !block_i;
+  assign mem_arvalid = ar_skid_out_valid && !block_i && rst_ni;
   assign mem_arid = ReadId;
   assign mem_araddr = ar_skid_out.addr;
   assign mem_arlen = ar_skid_out.len;

@@ -501,11 +501,12 @@ module qtm_slice_pio
       .out_data_o (r_out)
   );
 
-  // Hold responses back while the port is in reset
-  assign pio_bvalid = b_out_valid && !block_i;
+  // Hold responses back while the port or the hub is in reset. The response registers only clear
+  // at the edge that samples rst_ni, so their valids are gated with it as well.
+  assign pio_bvalid = b_out_valid && !block_i && rst_ni;
   assign pio_bid = b_out.id;
   assign pio_bresp = b_out.resp;
-  assign pio_rvalid = r_out_valid && !block_i;
+  assign pio_rvalid = r_out_valid && !block_i && rst_ni;
   assign pio_rid = r_out.id;
   assign pio_rdata = r_out.data;
   assign pio_rresp = r_out.resp;

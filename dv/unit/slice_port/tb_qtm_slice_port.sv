@@ -507,10 +507,12 @@ module tb_qtm_slice_port;
   // ---------------------------------------------------------------------------
 
   bit pio_bp = 1'b1;
+  bit pio_hold_b = 1'b0;
+  bit pio_hold_r = 1'b0;
 
   always @(posedge clk) begin
-    pio_bready <= pio_bp ? ($urandom_range(0, 2) != 0) : 1'b1;
-    pio_rready <= pio_bp ? ($urandom_range(0, 2) != 0) : 1'b1;
+    pio_bready <= !pio_hold_b && (pio_bp ? ($urandom_range(0, 2) != 0) : 1'b1);
+    pio_rready <= !pio_hold_r && (pio_bp ? ($urandom_range(0, 2) != 0) : 1'b1);
   end
 
   function automatic logic [47:0] random_addr(bit valid_only);
@@ -772,6 +774,7 @@ module tb_qtm_slice_port;
   bit slave_stall_b = 1'b0;
   bit slave_hold_aw = 1'b0;
   bit slave_hold_w = 1'b0;
+  bit slave_hold_ar = 1'b0;
   int unsigned slave_ready_every = 0;
   bit slave_err_b = 1'b0;
   bit slave_err_r = 1'b0;
@@ -797,7 +800,7 @@ module tb_qtm_slice_port;
         mem_awready <= (cycle % slave_ready_every == 0) && !slave_hold_aw;
         mem_wready  <= (cycle % slave_ready_every == 0) && !slave_hold_w;
       end
-      mem_arready <= ($urandom_range(0, 3) != 0);
+      mem_arready <= ($urandom_range(0, 3) != 0) && !slave_hold_ar;
 
       if (mem_awvalid && mem_awready) begin
         if (mem_awid !== 0 || mem_awsize !== 3'd5 || mem_awburst !== 2'b01) fail("AW attributes");
@@ -1145,6 +1148,56 @@ module tb_qtm_slice_port;
     else $display("TEST FAILED tb_qtm_slice_port: %0d errors", errors);
   endtask
 
+  // Global reset with every response and request valid held high by its ready. The consumer
+  // samples the port at the first edge with rst_n low, where the registers behind the valids
+  // still hold their beats.
+  task automatic reset_with_valids();
+    int guard;
+    logic [4:0] held;
+    $display("tb_qtm_slice_port: global reset while PIO B, R and memory AW, W, AR are valid");
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_cycles(20);
+
+    // Stall every channel and put a beat on each
+    pio_hold_b = 1;
+    pio_hold_r = 1;
+    slave_hold_aw = 1;
+    slave_hold_w = 1;
+    slave_hold_ar = 1;
+    pio_gaps = 0;
+    pio_write(1);
+    pio_read(1);
+    mem_write(40'h100, 8'd3, -1);
+    mem_read(40'h200, 8'd1);
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+    end while (!(pio_bvalid && pio_rvalid && mem_awvalid && mem_wvalid && mem_arvalid) &&
+               guard < 200);
+    if (guard >= 200) begin
+      fail($sformatf("valids never all high: pio b %b r %b, mem aw %b w %b ar %b", pio_bvalid,
+                     pio_rvalid, mem_awvalid, mem_wvalid, mem_arvalid));
+      return;
+    end
+    $display("tb_qtm_slice_port: every valid high after %0d cycles, reset goes low", guard);
+
+    // Drop the reset just after the edge, as a synchronous reset does
+    rst_n <= 1'b0;
+    @(posedge clk);
+    held = {dut.u_pio.b_out_valid, dut.u_pio.r_out_valid, dut.u_mem.aw_skid_out_valid,
+            dut.u_mem.wout_valid_q, dut.u_mem.ar_skid_out_valid};
+    if (held != '1) fail($sformatf("a register behind the valids did not hold its beat: %b", held));
+    if (pio_bvalid || pio_rvalid || mem_awvalid || mem_wvalid || mem_arvalid)
+      fail($sformatf("valid high in the first reset cycle: pio b %b r %b, mem aw %b w %b ar %b",
+                     pio_bvalid, pio_rvalid, mem_awvalid, mem_wvalid, mem_arvalid));
+    else $display("tb_qtm_slice_port: every valid low in the first reset cycle");
+    wait_cycles(3);
+    if (errors == 0) $display("TEST PASSED tb_qtm_slice_port");
+    else $display("TEST FAILED tb_qtm_slice_port: %0d errors", errors);
+  endtask
+
   initial begin
     string fault;
     cfg = '0;
@@ -1159,10 +1212,14 @@ module tb_qtm_slice_port;
     memw.w_valid = 1'b0;
     memr.ar_valid = 1'b0;
 
-    // Fault injection runs alone
+    // Fault injection and the reset test run alone
     if ($value$plusargs("fault=%s", fault)) begin
       if (fault == "ready_copy") inject_ready_copy();
       else inject_blocked(fault);
+      $finish;
+    end
+    if ($test$plusargs("reset_valids")) begin
+      reset_with_valids();
       $finish;
     end
 
@@ -1565,6 +1622,14 @@ module tb_qtm_slice_port;
   always @(posedge clk) begin
     if (rst_n && $isunknown(control_bits)) begin
       fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
+    end
+  end
+
+  // Check that every valid and ready of both AXI ports is low at each edge that samples reset
+  always @(posedge clk) begin
+    if (!rst_n && (pio_awready || pio_wready || pio_arready || pio_bvalid ||
+        pio_rvalid || mem_awvalid || mem_wvalid || mem_arvalid || mem_bready || mem_rready)) begin
+      fail("AXI valid or ready high while rst_n is low");
     end
   end
 endmodule
