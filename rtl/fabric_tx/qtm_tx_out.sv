@@ -153,8 +153,9 @@ module qtm_tx_out
     end
   end
 
-  // Freeze withdraws tvalid at once, even in mid-packet, on purpose
-  assign tx_tvalid = main_valid_q && !main_drop_q && !freeze_i;
+  // Freeze and reset withdraw tvalid at once, even in mid-packet, on purpose. Reset forces the
+  // freeze low, so it is gated here in its own right.
+  assign tx_tvalid = main_valid_q && !main_drop_q && !freeze_i && rst_ni;
   assign tx_tdata = main_q.data;
   assign tx_tkeep = main_q.keep;
   assign tx_tlast = main_q.last;

@@ -1441,10 +1441,6 @@ module tb_fabric_tx;
       if (pio_req.ready || rsp_req.ready || sw_upd.ready || ack_req0.ready || ack_req1.ready ||
           u_tx0.txq.ready || u_tx1.txq.ready)
         in_reset_ready = 1'b1;
-      if (cycle > 0 && (tvalid[0] || tvalid[1]) && !rst_n) begin
-        @(negedge clk);
-        if (tvalid[0] || tvalid[1]) fail_check("tvalid high in reset");
-      end
     end
     if (in_reset_ready) fail_check("a port accepted a transfer in reset");
 
@@ -1471,6 +1467,54 @@ module tb_fabric_tx;
     $display("reset: request in the first cycle after reset");
     issue_now(8'h12);
     for (int i = 0; i < 60; i++) issue(1'b1, PKT_WRITE, 8'($urandom_range(16, 23)), 8);
+    drain();
+  endtask
+
+  // Drop the reset while port 0 holds a beat against tready low. The link samples tvalid at the
+  // first edge with rst_n low, where the output register still holds the beat.
+  task automatic test_reset_tvalid(); /*verilator no_inline_task*/
+    int guard;
+    $display("reset_tvalid: hub reset while port 0 holds a beat");
+    ready_forced_low[0] = 1'b1;
+    issue(1'b1, PKT_WRITE, 8'h20, 8);
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+    end while (!tvalid[0] && guard < 100);
+    if (!tvalid[0]) begin
+      fail_check("no beat held on port 0");
+      return;
+    end
+    if (tready[0]) fail_check("tready high with the link forced low");
+
+    // Drop the reset just after the edge, as a synchronous reset does
+    rst_n <= 1'b0;
+    cfg.inc_base <= IncBase + 8'h10;
+    @(posedge clk);
+    if (!u_tx0.u_out.main_valid_q) fail_check("output register did not hold its beat");
+    if (tvalid[0] || tvalid[1]) fail_check("tvalid high in the first reset cycle");
+    else $display("reset_tvalid: tvalid low in the first reset cycle");
+    repeat (3) @(posedge clk);
+
+    // Forget what was in flight
+    issued.delete();
+    delivered.delete();
+    pending.delete();
+    dones.delete();
+    pio_taken = 0;
+    rx_bytes[0].delete();
+    rx_bytes[1].delete();
+    rx_beats = '{0, 0};
+    ack_expect[0].delete();
+    ack_expect[1].delete();
+    ready_forced_low[0] = 1'b0;
+    @(negedge clk);
+    rst_n <= 1'b1;
+
+    // Send again after the reset
+    $display("reset_tvalid: traffic after the reset");
+    for (int i = 0; i < 10; i++) issue(1'b1, PKT_WRITE, 8'($urandom_range(16, 23)), 8);
     drain();
   endtask
 
@@ -2154,6 +2198,11 @@ module tb_fabric_tx;
         ack_delay_max = 5;
         test_reset();
       end
+      "reset_tvalid": begin
+        reset_hub(300, 0);
+        ack_delay_max = 5;
+        test_reset_tvalid();
+      end
       "ack_timer": begin
         reset_hub(150, 0);
         ack_delay_max = 10;
@@ -2419,5 +2468,10 @@ module tb_fabric_tx;
     if (rst_n && $isunknown(control_bits)) begin
       fail_check($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
     end
+  end
+
+  // Check that both links show tvalid low at each edge that samples reset
+  always @(posedge clk) begin
+    if (!rst_n && tvalid != '0) fail_check("tvalid high while rst_n is low");
   end
 endmodule
