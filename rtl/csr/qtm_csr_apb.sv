@@ -32,6 +32,7 @@ module qtm_csr_apb
 
   logic  access;
   logic  ready_q;
+  logic  ready;
   logic  error_q;
   word_t read_data_q;
   logic  id_hit;
@@ -65,10 +66,12 @@ module qtm_csr_apb
     end
   end
 
-  assign apb_pready = ready_q;
+  // End no transfer in the first reset cycle, before the edge that clears ready_q
+  assign ready = ready_q && rst_ni;
+  assign apb_pready = ready;
   assign apb_prdata = read_data_q;
-  assign apb_pslverr = ready_q && error_q;
-  assign do_write = access && ready_q && apb_pwrite && !error_q;
+  assign apb_pslverr = ready && error_q;
+  assign do_write = access && ready && apb_pwrite && !error_q;
 
   // Merge the strobed bytes
   always_comb begin

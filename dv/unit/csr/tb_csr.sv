@@ -1567,6 +1567,35 @@ module tb_csr;
     test_reset_values();
   endtask
 
+  // Drop the reset just after the edge that raises pready on a write. The manager samples pready
+  // at the first edge with rst_n low, where the ready register still holds it.
+  task automatic reset_in_access();
+    $display("[%0d] reset in the cycle that ends an APB write", cycle);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = SKEW_LIMIT;
+    pwdata = 32'h3333;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    if (pready !== 1'b0) fail("pready in the first access cycle");
+    rst_n <= 1'b0;
+    @(posedge clk);
+    if (dut.apb_i.ready_q !== 1'b1) fail("ready register not set in the second access cycle");
+    if (pready !== 1'b0 || pslverr !== 1'b0)
+      fail($sformatf("pready %b pslverr %b in the first reset cycle", pready, pslverr));
+    else $display("[%0d] pready low in the first reset cycle", cycle);
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+    test_reset_values();
+  endtask
+
   // Force-clear of a live slice with the fence check broken
   task automatic inject_force_clear();
     int clears_before;
@@ -1685,6 +1714,15 @@ module tb_csr;
       $finish;
     end
 
+    // The reset test runs alone
+    if ($test$plusargs("reset_in_access")) begin
+      reset_in_access();
+      idle(5);
+      if (errors == 0) $display("TEST PASSED tb_csr");
+      else $display("TEST FAILED tb_csr: %0d errors", errors);
+      $finish;
+    end
+
     test_reset_values();
     test_read_write();
     test_enable_lock();
@@ -1729,5 +1767,10 @@ module tb_csr;
     if (rst_n && $isunknown(control_bits)) begin
       fail($sformatf("unknown valid, ready, flag or halt: %b", control_bits));
     end
+  end
+
+  // Check that APB ends no transfer at an edge that samples reset
+  always @(posedge clk) begin
+    if (!rst_n && (pready || pslverr)) fail("pready or pslverr high while rst_n is low");
   end
 endmodule
