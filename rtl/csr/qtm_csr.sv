@@ -66,7 +66,6 @@ module qtm_csr
     // Events, halt and checks
     input evt_t [NumEvents-1:0] evt_i,
     input logic halt_i,
-    qtm_evt_if.src evt,
     qtm_check_if.src check
 );
 
@@ -97,6 +96,7 @@ module qtm_csr
 
   // Parity-protected configuration
   logic [ApbDataWidth-1:0] first_err_mask;
+  qtm_evt_if cfg_evt ();
 
   qtm_csr_cfg cfg_i (
       .clk_i(clk_i),
@@ -106,7 +106,7 @@ module qtm_csr
       .cfg_parity_o(cfg_parity_o),
       .first_err_mask_o(first_err_mask),
       .rdv_regs(rdv_regs),
-      .evt(evt),
+      .evt(cfg_evt),
       .check(check)
   );
 
@@ -161,14 +161,19 @@ module qtm_csr
     evt_checked[VoterEvent].valid = evt_i[VoterEvent].valid && voter_evt_agree;
   end
 
+  // Log the configuration parity report as source NumEvents, after the units
+  evt_t [NumEvents:0] evt_logged;
+
+  assign evt_logged = {cfg_evt.evt, evt_checked};
+
   // Event counters, first error and halt cause
   qtm_csr_evt_regs #(
-      .NumEvents(NumEvents)
+      .NumEvents(NumEvents + 1)
   ) evt_regs_i (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .bus(evt_bus),
-      .evt_i(evt_checked),
+      .evt_i(evt_logged),
       .halt_i(halt_i),
       .member_halt_i(member_ctl.halt_req),
       .cfg_parity_err_i(check.fatal),

@@ -13,7 +13,7 @@ bind qtm_csr qtm_known_checker #(
         local_regs.req_valid,
         local_regs.req_ready,
         local_regs.rsp_valid,
-        evt.evt.valid,
+        cfg_evt.evt.valid,
         check.fatal,
         apb_psel,
         apb_penable,

@@ -144,7 +144,6 @@ module tb_csr;
   qtm_rdv_regs_if rdv_regs ();
   qtm_port_ctl_if port0_ctl ();
   qtm_port_ctl_if port1_ctl ();
-  qtm_evt_if csr_evt ();
   qtm_check_if #(.Rails(1)) check ();
 
   // Codes of the voter's register access and event, as the voter sends them
@@ -213,7 +212,6 @@ module tb_csr;
       .port1_ctl(port1_ctl),
       .evt_i(evt_drive),
       .halt_i(halt),
-      .evt(csr_evt),
       .check(check)
   );
 
@@ -624,15 +622,18 @@ module tb_csr;
     end
   end
 
-  // Parity events from the register block
+  // Parity events that the register block logs as its own source
+  evt_t csr_evt;
   int parity_events = 0;
   logic [23:0] parity_event_info = '0;
 
+  assign csr_evt = dut.evt_logged[NumEvents];
+
   always @(posedge clk) begin
-    if (rst_n && csr_evt.evt.valid) begin
+    if (rst_n && csr_evt.valid) begin
       parity_events++;
-      parity_event_info <= csr_evt.evt.info;
-      if (csr_evt.evt.code != EVT_PARITY_FATAL) fail("register block event code");
+      parity_event_info <= csr_evt.info;
+      if (csr_evt.code != EVT_PARITY_FATAL) fail("register block event code");
     end
   end
 
@@ -1321,6 +1322,51 @@ module tb_csr;
     rd_expect(SKEW_LIMIT, 32'h2222, "SKEW_LIMIT while halted");
   endtask
 
+  // Configuration parity after reset: one logged report whose information word is the register mask
+  task automatic cfg_parity_case(input string name, input bit [15:0] offset, input bit [31:0] value,
+                                 input int mask_bit);
+    logic [31:0] got;
+    int events_before;
+    int waited;
+    $display("[%0d] configuration parity in %s", cycle, name);
+    @(negedge clk);
+    rst_n = 1'b0;
+    halt = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+    events_before = parity_events;
+
+    // Inject with the hub disabled, then halt as the self-check does
+    wr(TEST, 32'h1);
+    wr(offset, value);
+    waited = 0;
+    while (!check.fatal && waited < 10) begin
+      idle(1);
+      waited++;
+    end
+    expect_eq({name, ": check.fatal"}, check.fatal, 1'b1);
+    idle(2);
+    halt = 1'b1;
+    idle(20);
+
+    // Read the halt cause, the first error and the counters
+    rd_expect(HALT_CAUSE, {8'h0, 8'(NumEvents), 3'h0, 5'd22, 4'h0, 4'b1101}, {name, ": HALT_CAUSE"});
+    rd_expect(HALT_INFO, 32'h1 << mask_bit, {name, ": HALT_INFO"});
+    rd_expect(FIRST_ERR, {1'b1, 1'b0, 14'h0, 8'(NumEvents), 3'h0, 5'd22}, {name, ": FIRST_ERR"});
+    rd_expect(FIRST_ERR_INFO, 32'h1 << mask_bit, {name, ": FIRST_ERR_INFO"});
+    for (int code = 1; code < NumCodes; code++) begin
+      rd_expect(EVT_COUNTS + 16'(4 * code), (code == 22) ? 32'd1 : 32'd0,
+                $sformatf("%s: counter %0d", name, code));
+    end
+    expect_eq({name, ": parity events"}, parity_events, events_before + 1);
+    expect_eq({name, ": parity event info"}, parity_event_info, 24'h1 << mask_bit);
+  endtask
+
+  task automatic test_cfg_parity_log();
+    cfg_parity_case("SKEW_LIMIT", SKEW_LIMIT, 32'd999, 3);
+    cfg_parity_case("RETRY_LIMITS", RETRY_LIMITS, 32'h202, 8);
+  endtask
+
   // Ring and rendezvous placement, port commands
   task automatic test_ring_regs();
     logic [31:0] got;
@@ -1673,7 +1719,14 @@ module tb_csr;
     idle(5);
     rst_n = 1'b1;
 
-    // Fault injection runs alone
+    // Single cases and fault injection run alone
+    if ($test$plusargs("cfg_parity_log")) begin
+      test_cfg_parity_log();
+      idle(5);
+      if (errors == 0) $display("TEST PASSED tb_csr");
+      else $display("TEST FAILED tb_csr: %0d errors", errors);
+      $finish;
+    end
     if ($value$plusargs("fault=%s", fault)) begin
       if (fault == "force_clear_live") inject_force_clear();
       else if (fault == "access_code") inject_access_code();
@@ -1718,7 +1771,7 @@ module tb_csr;
       local_regs.req_valid,
       local_regs.req_ready,
       local_regs.rsp_valid,
-      csr_evt.evt.valid,
+      csr_evt.valid,
       check.fatal,
       pready,
       pslverr,
