@@ -4,7 +4,8 @@ module qtm_selfcheck
   import qtm_pkg::*;
 #(
     parameter int unsigned NumFatal = 1,
-    parameter int unsigned NumRails = 1
+    parameter int unsigned NumRails = 1,
+    parameter logic [NumFatal-1:0] ReportedFatal = '0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,6 +27,7 @@ module qtm_selfcheck
   logic [1:0] rails_z;
   logic rail_error;
   logic fatal_error;
+  logic unreported_fatal;
   logic error;
   logic halt_q;
   logic run_q;
@@ -53,9 +55,10 @@ module qtm_selfcheck
       .z_o    (rails_z)
   );
 
-  assign rail_error  = (rails_z == 2'b00) || (rails_z == 2'b11);
-  assign fatal_error = |fatal_q;
-  assign error       = rail_error || fatal_error || halt_req_q;
+  assign rail_error       = (rails_z == 2'b00) || (rails_z == 2'b11);
+  assign fatal_error      = |fatal_q;
+  assign unreported_fatal = |(fatal_q & ~ReportedFatal);
+  assign error            = rail_error || fatal_error || halt_req_q;
 
   // Hold the halt until reset, in two registers of opposite sense so that
   // neither one stuck at its idle value can keep the hub running
@@ -75,14 +78,15 @@ module qtm_selfcheck
   // Give the voter's second core a halt line from the second register alone
   assign halt_b_o = rst_ni && !run_q;
 
-  // Report the first cause once
+  // Report the first cause once. A unit marked in ReportedFatal logs its own
+  // event for its flag, so a halt caused by such flags alone is not reported again.
   always_comb begin
     evt_d = '0;
-    if (error && !halt_q) begin
+    if (error && !halt_q && (rail_error || unreported_fatal || halt_req_q)) begin
       evt_d.valid = 1'b1;
       if (rail_error) begin
         evt_d.code = EVT_TWORAIL;
-      end else if (fatal_error) begin
+      end else if (unreported_fatal) begin
         evt_d.code = EVT_PARITY_FATAL;
       end else begin
         evt_d.code = EVT_HALT;

@@ -385,7 +385,6 @@ module qtm_top
   qtm_evt_if evt_tx1 ();
   qtm_evt_if evt_node ();
   qtm_evt_if evt_repl ();
-  qtm_evt_if evt_csr ();
   qtm_evt_if evt_rdv ();
   qtm_evt_if evt_cmp ();
   qtm_check_if check_slice0 ();
@@ -493,7 +492,6 @@ module qtm_top
       .port1_ctl(port_ctl1),
       .evt_i(events),
       .halt_i(halt),
-      .evt(evt_csr),
       .check(check_csr)
   );
 
@@ -1146,6 +1144,27 @@ module qtm_top
     check_slice0.fatal
   };
 
+  // Mark the units that log their own event for every fatal flag they raise
+  localparam logic [NumFatal-1:0] ReportedFatal = {
+    1'b1,  // read comparator
+    1'b1,  // rendezvous and interrupts
+    1'b1,  // register block
+    1'b1,  // replicator
+    1'b0,  // destination table
+    1'b0,  // transmitter 1
+    1'b0,  // transmitter 0
+    1'b0,  // receiver 1
+    1'b0,  // receiver 0
+    1'b0,  // acceptance
+    1'b0,  // access table
+    1'b1,  // shared buffer
+    1'b0,  // membership
+    1'b0,  // voter
+    1'b1,  // slice port 2
+    1'b1,  // slice port 1
+    1'b1  // slice port 0
+  };
+
   // Gather two-rail pairs of the duplicated logic
   assign rails = {
     txq_rails,
@@ -1165,7 +1184,8 @@ module qtm_top
   // Self-check
   qtm_selfcheck #(
       .NumFatal(NumFatal),
-      .NumRails(NumRails)
+      .NumRails(NumRails),
+      .ReportedFatal(ReportedFatal)
   ) u_selfcheck (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

@@ -5,6 +5,7 @@ module tb_selfcheck;
 
   localparam int NumFatal = 3;
   localparam int NumRails = 5;
+  localparam logic [NumFatal-1:0] ReportedFatal = 3'b010;
   localparam longint Watchdog = 10_000;
 
   logic clk;
@@ -24,7 +25,8 @@ module tb_selfcheck;
 
   qtm_selfcheck #(
       .NumFatal(NumFatal),
-      .NumRails(NumRails)
+      .NumRails(NumRails),
+      .ReportedFatal(ReportedFatal)
   ) u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
@@ -88,7 +90,7 @@ module tb_selfcheck;
   endtask
 
   // Raise one error for one cycle and time the freeze
-  task automatic pulse_and_check(input evt_code_e code);
+  task automatic pulse_and_check(input evt_code_e code, input int reports = 1);
     int delay;
     @(negedge clk);
     good_inputs();
@@ -109,8 +111,18 @@ module tb_selfcheck;
     if (!freeze || !halted) begin
       fail("halt did not stay");
     end
-    if (evt_log.size() != 1 || evt_log[0].code != code) begin
-      fail($sformatf("expected one event %0d", code));
+    $display("  %0d events", evt_log.size());
+    if (evt_log.size() != reports) begin
+      fail($sformatf("expected %0d events, got %0d", reports, evt_log.size()));
+    end else if (reports != 0 && evt_log[0].code != code) begin
+      fail($sformatf("expected event %0d, got %0d", code, evt_log[0].code));
+    end
+  endtask
+
+  // Check the information word of the single report
+  task automatic expect_info(input logic [23:0] info);
+    if (evt_log.size() == 1 && evt_log[0].info !== info) begin
+      fail($sformatf("information word %06h, expected %06h", evt_log[0].info, info));
     end
   endtask
 
@@ -123,6 +135,36 @@ module tb_selfcheck;
     restart("fatal");
     fatal[2] = 1'b1;
     pulse_and_check(EVT_PARITY_FATAL);
+    expect_info(24'h000402);
+
+    // A flag whose unit logs its own event halts without a second report
+    restart("reported_fatal");
+    fatal[1] = 1'b1;
+    pulse_and_check(EVT_PARITY_FATAL, 0);
+
+    restart("reported_then_other_fatal");
+    fatal[1] = 1'b1;
+    @(negedge clk);
+    fatal[0] = 1'b1;
+    pulse_and_check(EVT_PARITY_FATAL, 0);
+
+    restart("reported_with_other_fatal");
+    fatal[1] = 1'b1;
+    fatal[0] = 1'b1;
+    pulse_and_check(EVT_PARITY_FATAL);
+    expect_info(24'h000302);
+
+    restart("reported_with_rail");
+    fatal[1] = 1'b1;
+    rails[4] = 2'b00;
+    pulse_and_check(EVT_TWORAIL);
+    expect_info(24'h000203);
+
+    restart("reported_with_halt_request");
+    fatal[1] = 1'b1;
+    halt_req = 1'b1;
+    pulse_and_check(EVT_HALT);
+    expect_info(24'h000206);
 
     restart("rail_00");
     rails[3] = 2'b00;
@@ -135,6 +177,7 @@ module tb_selfcheck;
     restart("halt_request");
     halt_req = 1'b1;
     pulse_and_check(EVT_HALT);
+    expect_info(24'h000004);
 
     restart("good_codes");
     for (int i = 0; i < 40; i++) begin
