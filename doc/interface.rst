@@ -1857,6 +1857,44 @@ answered ``SLVERR``, the receivers keep ``tready`` high and discard every
 packet without an ACK, and APB stays available so that software can read the
 error log.
 
+The self-check reports a halt for the errors that it sees in the cycle in
+which the halt starts. An error that arrives later, such as the voter's check
+of a configuration register one cycle after the register block's own check,
+adds no report. Some units log their own fatal event for every fatal flag that
+they raise (see `Event counters and first-error capture`_). When only their
+flags start the halt, their events report it and the self-check adds none.
+Otherwise the self-check logs one event with one of these codes:
+
+* ``EVT_TWORAIL`` when a two-rail pair shows a non-code word
+* otherwise ``EVT_PARITY_FATAL`` when a unit that does not log its own fatal
+  event raises its fatal flag
+* otherwise ``EVT_HALT`` when membership asks for a halt (a voting outcome or
+  the policy).
+
+The register block logs a configuration parity error itself, with the mask of
+the failing registers as its information word (see `Configuration parity`_).
+The information word of the self-check's report is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Contents
+   * - 0
+     - a two-rail pair showed a non-code word
+   * - 1
+     - a fatal flag was raised, including the flag of a unit that logs its own
+       event
+   * - 2
+     - membership asked for a halt
+   * - 7:3
+     - zero
+   * - 23:8
+     - bit 8 + *n* is the fatal flag of the unit whose fatal bit is *n* (see
+       `Event counters and first-error capture`_). The read comparator's flag
+       (fatal bit 16) has no bit in the word
+
 
 Where requests meet
 -------------------

@@ -684,7 +684,90 @@ While ``BUSY`` is set, writes to ``ACC_INDEX``, the staging registers and the ``
 Event counters and first-error capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit reports events to the register block, one per cycle per source, with an event code and a 24-bit information word. The register block keeps one 16-bit counter per event code, which stops at 0xFFFF. Several sources can report the same code in one cycle, and each report is counted. You read a counter either in the block at 0x100 + 4n or by writing n to ``EVT_INDEX`` and reading ``EVT_COUNT``. A write to either location clears that counter, and ``EVT_CLEAR.ALL`` clears them all. A counter includes an event two cycles after the event was reported. A clear keeps the events reported in the cycle before the clear write completes and later, and discards those reported earlier.
+Each unit reports events to the register block, one per cycle per source, with an event code and a 24-bit information word. ``FIRST_ERR.SOURCE`` and ``HALT_CAUSE.SOURCE`` give the source number of the unit in the table below. The fatal bit is the unit's place in the self-check's information word (see `Halt`_), and the last column tells whether the unit logs its own fatal event for every fatal flag that it raises.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 15 35
+
+   * - Source
+     - Unit
+     - Fatal bit
+     - Own fatal event
+   * - 0
+     - slice port 0
+     - 0
+     - yes
+   * - 1
+     - slice port 1
+     - 1
+     - yes
+   * - 2
+     - slice port 2
+     - 2
+     - yes
+   * - 3
+     - voter
+     - 3
+     - no
+   * - 4
+     - membership
+     - 4
+     - no
+   * - 5
+     - self-check
+     - none
+     - none
+   * - 6
+     - shared buffer
+     - 5
+     - yes
+   * - 7
+     - access table
+     - 6
+     - no, it raises no fatal flag
+   * - 8
+     - acceptance
+     - 7
+     - no
+   * - 9
+     - receiver 0
+     - 8
+     - no
+   * - 10
+     - receiver 1
+     - 9
+     - no
+   * - 11
+     - transmitter 0
+     - 10
+     - no
+   * - 12
+     - transmitter 1
+     - 11
+     - no
+   * - 13
+     - destination table
+     - 12
+     - no, only for a state parity error
+   * - 14
+     - replicator
+     - 13
+     - yes
+   * - 15
+     - rendezvous and interrupt unit
+     - 15
+     - yes
+   * - 16
+     - read comparator
+     - 16
+     - yes
+   * - 17
+     - register block (configuration parity)
+     - 14
+     - yes
+
+The register block keeps one 16-bit counter per event code, which stops at 0xFFFF. Several sources can report the same code in one cycle, and each report is counted. You read a counter either in the block at 0x100 + 4n or by writing n to ``EVT_INDEX`` and reading ``EVT_COUNT``. A write to either location clears that counter, and ``EVT_CLEAR.ALL`` clears them all. A counter includes an event two cycles after the event was reported. A clear keeps the events reported in the cycle before the clear write completes and later, and discards those reported earlier.
 
 .. list-table::
    :header-rows: 1
@@ -801,18 +884,59 @@ Each unit reports events to the register block, one per cycle per source, with a
    * - 27
      - ``EVT_HALT``
      - yes
-     - Hub halted (fatal)
+     - Hub halted at the request of membership (fatal)
 
 Codes 0 and 28 to 31 are never counted and their counters read zero. The Error column gives the reset value of ``FIRST_ERR_MASK``, and you can change which codes are errors by rewriting it.
 
 The first event whose code has its bit set in ``FIRST_ERR_MASK`` is captured in ``FIRST_ERR`` and ``FIRST_ERR_INFO``, and stays there until you write 1 to ``FIRST_ERR.VALID``. If several sources report an error in the same cycle, the lowest-numbered source is captured. An error that arrives while ``VALID`` is set only sets ``MORE``. An error reported in the cycle before the clear write completes is captured after the clear.
 
-The fatal codes (21, 22, 23 and 27) are also captured in ``HALT_CAUSE`` and ``HALT_INFO`` whatever ``FIRST_ERR_MASK`` holds. That capture is cleared only by reset.
+The fatal codes (21, 22, 23 and 27) are also captured in ``HALT_CAUSE`` and ``HALT_INFO`` whatever ``FIRST_ERR_MASK`` holds. That capture is cleared only by reset. After a halt they hold the report of the halt, which `Halt`_ describes. The same event is captured in ``FIRST_ERR`` and ``FIRST_ERR_INFO`` when ``FIRST_ERR_MASK`` selects its code and no earlier error is held there.
 
 Configuration parity
 ~~~~~~~~~~~~~~~~~~~~
 
-``CTRL``, ``NODE_ID``, ``INC_BASE``, the seven limit registers, ``RETRY_LIMITS``, ``FIRST_ERR_MASK`` and the five ring and block registers each store a parity bit, which is checked every cycle. A mismatch is reported to self-check as a fatal error, which halts the hub, sets ``HALT_CAUSE.CFG_PARITY`` and reports ``EVT_PARITY_FATAL`` with a mask of the failing registers in its information word. Rewriting the register clears the mismatch, but the halt stays until reset. To test the check, set ``TEST.CFG_PARITY_INJECT``. The next accepted write to one of these registers stores the wrong parity, and the bit clears.
+The registers in the table below each store a parity bit, which is checked every cycle. A mismatch is reported to self-check as a fatal error, which halts the hub and sets ``HALT_CAUSE.CFG_PARITY``. The register block also logs ``EVT_PARITY_FATAL`` from source 17 when a register starts to fail. Its information word has bit n set for each register with mask bit n that fails its check in that cycle, so after a single parity error ``HALT_INFO`` holds the bit of that register. Rewriting the register clears the mismatch, but the halt stays until reset. To test the check, set ``TEST.CFG_PARITY_INJECT``. The next accepted write to one of these registers stores the wrong parity, and the bit clears.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 15 35
+
+   * - Mask bit
+     - Register
+     - Mask bit
+     - Register
+   * - 0
+     - ``CTRL``
+     - 8
+     - ``RETRY_LIMITS``
+   * - 1
+     - ``NODE_ID``
+     - 9
+     - ``LINK_STALL_LIMIT``
+   * - 2
+     - ``INC_BASE``
+     - 10
+     - ``FIRST_ERR_MASK``
+   * - 3
+     - ``SKEW_LIMIT``
+     - 11
+     - ``RING_BASE_LO``
+   * - 4
+     - ``MEM_READ_TIMEOUT``
+     - 12
+     - ``RING_BASE_HI``
+   * - 5
+     - ``MEM_WRITE_TIMEOUT``
+     - 13
+     - ``RING_SIZE``
+   * - 6
+     - ``PIO_READ_TIMEOUT``
+     - 14
+     - ``RDV_BASE_LO``
+   * - 7
+     - ``ACK_TIMEOUT``
+     - 15
+     - ``RDV_BASE_HI``
 
 Slice-visible registers
 ~~~~~~~~~~~~~~~~~~~~~~~
