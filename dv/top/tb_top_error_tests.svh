@@ -3,7 +3,7 @@
 // Bits of the configuration parity mask, one per register in the order the parity-protected registers
 // are listed: CTRL, NODE_ID, INC_BASE, the six cycle limits in address order, then RETRY_LIMITS
 localparam int unsigned ParityBitSkewLimit = 3;
-localparam int unsigned ParityBitRetryLimits = 9;
+localparam int unsigned ParityBitRetryLimits = 8;
 
 // Slice memory writes that overlap a range
 function automatic int slice_writes_in(int slice, bit [MemAddrWidth-1:0] base, int unsigned bytes);
