@@ -99,7 +99,7 @@ The configuration and the constraints hold these settings.
    * - data outputs
      - max delay 555.5 ps, min delay -15 ps
    * - ``rst_ni``
-     - untimed, because the reset is not buffered before placement
+     - max delay 888.8 ps, min delay 40 ps
    * - corners
      - WC (SS, 0.63 V, 100 °C) for setup and BC (FF, 0.77 V, 25 °C) for hold
    * - macros
@@ -122,6 +122,14 @@ to 40 ps, with no credit for the wire. A hold time enters the constraints
 as a negative minimum output delay, so the value is -15 ps. The flow's own hold repair stops at buffers for 20%
 of the instance count, which left the paths from input ports to the end of a
 unit's clock tree short of hold, so the second pass raises that limit.
+
+The reset is a synchronous input of every control register and gates ready and
+valid outputs combinationally, so it is timed as a data input at every stage
+of the flow. It leaves the integrator's synchronizer and reaches each unit
+through buffer trees outside the hub and at its top, which no unit layout
+contains, so its maximum delay is 40% of the period instead of 25%. Its
+minimum delay is that of a data input, because the synchronizer is a register
+as well and the top tree is given no credit.
 
 ``make macros`` reads the LEF and Liberty views of every macro that the RAM
 tiles can instantiate and compares them with the behavioral models in

@@ -7,11 +7,17 @@ set output_max [expr {$clock_period * 0.25}]
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 60 [get_clocks clk]
 
-# Time data pins only; the reset is unbuffered before placement
+# Constrain the data ports
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
 set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min 0 -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
-set_false_path -from [get_ports rst_ni]
+
+# The reset reaches the hub from the integrator's synchronizer through a buffer
+# tree that serves more than the hub, so it gets 40% of the period against 25%
+# for a neighbour's register. Its earliest arrival is that register's
+# clock-to-Q at the fast corner and 5 ps of wire, as in the layout constraints.
+set_input_delay -max [expr {$clock_period * 0.4}] -clock clk [get_ports rst_ni]
+set_input_delay -min 40 -clock clk [get_ports rst_ni]

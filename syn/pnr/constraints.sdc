@@ -21,6 +21,15 @@ set input_min 40
 # wire is given no credit. A hold time enters as a negative minimum delay.
 set output_min -15
 
+# The reset comes from the integrator's synchronizer and reaches each unit
+# through buffer trees outside the hub and at its top, which no unit layout
+# holds. Give them 40% of the period, more than a neighbour's register.
+set reset_max [expr {$clock_period * 0.4}]
+
+# The synchronizer is a register like a neighbour's, and the top tree gets no
+# credit, because a unit may hang on its first stage. Take the same 40 ps.
+set reset_min 40
+
 # Collect the data inputs
 set data_inputs {}
 foreach port [all_inputs] {
@@ -35,5 +44,6 @@ set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# The reset is not buffered before placement, so it is left untimed.
-set_false_path -from [get_ports rst_ni]
+# Constrain the reset as a data input
+set_input_delay -max $reset_max -clock clk [get_ports rst_ni]
+set_input_delay -min $reset_min -clock clk [get_ports rst_ni]
