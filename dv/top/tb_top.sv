@@ -237,27 +237,32 @@ module tb_top;
   always_comb halt = halt_o;
   always @(posedge clk_i) if (halt_o && halt_cycle < 0) halt_cycle <= cycle;
 
-  // No port accepts a transfer while the hub is in reset
-  logic rst_held = 1'b0;
-  always @(posedge clk_i) rst_held <= !rst_ni;
+  // No port accepts a transfer while the hub is in reset, from the first cycle of the reset on.
+  // The power-up interval ahead of the first clock edge, where the design holds its random or
+  // unknown start state, is checked only with +power_up_quiet.
+  logic clocked = 1'b0;
+  bit power_up_quiet;
+  initial power_up_quiet = $test$plusargs("power_up_quiet");
+  always @(posedge clk_i) clocked <= 1'b1;
+  wire reset_checked = !rst_ni && (clocked || power_up_quiet);
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_reset_quiet_slice
     a_pio_quiet :
-    assert property (@(posedge clk_i) (!rst_ni && rst_held) |->
+    assert property (@(posedge clk_i) reset_checked |->
         !(pio[s].awready || pio[s].wready || pio[s].arready || pio[s].bvalid || pio[s].rvalid))
     else $error("slice %0d PIO port active in reset", s);
     a_mem_quiet :
-    assert property (@(posedge clk_i) (!rst_ni && rst_held) |->
+    assert property (@(posedge clk_i) reset_checked |->
         !(mem[s].awvalid || mem[s].wvalid || mem[s].arvalid || mem[s].bready || mem[s].rready))
     else $error("slice %0d memory port active in reset", s);
   end
   for (genvar f = 0; f < NumPorts; f++) begin : g_reset_quiet_port
     a_fabric_quiet :
-    assert property (@(posedge clk_i) (!rst_ni && rst_held) |-> !(tx[f].tvalid || rx[f].tready))
+    assert property (@(posedge clk_i) reset_checked |-> !(tx[f].tvalid || rx[f].tready))
     else $error("fabric port %0d active in reset", f);
   end
   a_status_quiet :
-  assert property (@(posedge clk_i) (!rst_ni && rst_held) |-> !(halt_o || irq_o != 0 || apb.pready))
+  assert property (@(posedge clk_i) reset_checked |-> !(halt_o || irq_o != 0 || apb.pready))
   else $error("halt, interrupt or APB active in reset");
 
   // Control outputs are known once the hub is out of reset
