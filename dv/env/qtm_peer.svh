@@ -85,6 +85,10 @@ class qtm_peer;
   int held_port[$];
   int drop_sync;
   int drop_rsp_acks;
+
+  // Copies of each ACK we send, queued together so that a source with back_to_back set sends them
+  // on consecutive beats
+  int unsigned ack_copies = 1;
   int errors;
   int next_tag;
 
@@ -735,6 +739,13 @@ class qtm_peer;
     beats.pkt = ack;
     beats.peer = index;
     fabric.to_hub(port, beats, 1);
+    for (int i = 1; i < ack_copies; i++) begin
+      qtm_beats copy = new();
+      copy.from_bytes(bytes);
+      copy.pkt = ack;
+      copy.peer = index;
+      fabric.to_hub(port, copy, 1);
+    end
   endfunction
 
   // Our ACK reached the hub
