@@ -1266,6 +1266,7 @@ endtask
 `include "tb_top_tx_tests.svh"
 `include "tb_top_cover_tests.svh"
 `include "tb_top_order_tests.svh"
+`include "tb_top_reset_tests.svh"
 
 initial begin : main
   virtual qtm_tb_pio_if pio_v[NumSlices];
@@ -1339,6 +1340,7 @@ initial begin : main
       if (!found) run_tx_test(test_name, found);
       if (!found) run_cover_test(test_name, found);
       if (!found) run_order_test(test_name, found);
+      if (!found) run_reset_test(test_name, found);
       if (!found) begin
         $error("unknown test %s", test_name);
         $display("TEST FAILED tb_top (unknown test)");
