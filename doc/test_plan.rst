@@ -506,13 +506,18 @@ and no ``EVT_MALFORMED`` or ``EVT_BAD_DST`` where none was sent. Every test
 prints the event counters that are not zero at its end.
 
 Assertions in ``tb_top`` check that no port accepts or presents a transfer
-while ``rst_ni`` is low, that both transmit channels are idle two cycles
+in any cycle in which ``rst_ni`` is low, the first cycle of each reset
+included, that both transmit channels are idle two cycles
 after ``halt_o`` rises, and that ``irq_o[s]`` is high only for a live or
 joining slice and rises only two or three cycles after a ring entry of
 slice *s* completes, or as slice *s* starts to join, because a joining slice
 can still hold entries from before it left. At the end of each test
 ``STATUS`` and ``halt_o``
 must match the live mask and halt state that the reference model predicts.
+The reset checks leave out the power-up interval ahead of the first clock
+edge, in which the hub holds its random or unknown start state, because
+every test would otherwise fail there. The plusarg ``+power_up_quiet`` adds
+that interval, and ``top_reset_power_up`` runs with it.
 
 Tests
 -----
@@ -1526,6 +1531,64 @@ Every test also checks the three invariants above.
        Both fabric outputs must freeze and ``halt_o`` rise within two cycles,
        and no flit may leave after it.
 
+Global reset and duplicate ACK tests
+------------------------------------
+
+These tests are in ``dv/top/tb_top_reset_tests.svh``. The reset tests
+sample the global reset bin of ``cg_reset``, and each checks the middle of
+every cycle with ``rst_ni`` low: every valid, ready and interrupt output of
+the hub must be low there, the first reset cycle included. After each reset
+they access the hub in the first cycle (an APB read of ``ID`` and a PIO write
+answered ``SLVERR``), read ``STATUS`` for no live slice and no halt, wait
+until every peer has given up the packets it sent before the reset, and
+configure the hub again with a new incarnation base. The traffic after the
+last reset is checked by the scoreboard to the end. A global reset comes
+only while the slices have no PIO op open, because the slice models cannot
+abandon one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and expected outcome
+   * - ``top_reset_valids``, ``top_reset_valids_seed2``
+     - Both peers send 512-byte ``WRITE`` packets while every slice memory
+       holds ``wready`` low in 40% of the cycles. A global reset of four
+       cycles starts at the edge after a cycle in which some
+       ``s<s>_mem_wvalid`` is high and its ``wready`` low, so that the valid
+       would still be high in the first reset cycle. Then 20 PIO ops and
+       inbound writes from both peers.
+   * - ``top_reset_valids_read``
+     - As above, with six 512-byte ``READ_REQ`` packets from peer 0 and the
+       reset in a cycle after a held ``s<s>_mem_arvalid``. The reads open at
+       the reset fail, and two more reads after it must be answered.
+   * - ``top_reset_valids_transmit``
+     - As above, with inbound writes of any length, ``tready`` low in 60% of
+       the cycles, and the reset in a cycle after a held ``f<f>_tx_tvalid``.
+   * - ``top_reset_one_cycle``, ``top_reset_one_cycle_seed2``,
+       ``top_reset_one_cycle_seed3``
+     - One remote write is executed with three live slices, then ``rst_ni``
+       is low for exactly one cycle. Three more one-cycle resets follow, each
+       up to 1,500 cycles after a program of 10 writes, while both peers
+       send. No bound assertion may fire, and the hub must come out of each
+       reset disabled.
+   * - ``top_dup_ack``
+     - Six PIO writes to peer 0, which answers every packet with two ``ACK
+       OK`` beats back to back on port 0. Each write must be delivered once,
+       ``EVT_STALE_ACK`` must count 6, and ``EVT_RETRY``, ``EVT_FAILOVER``,
+       ``EVT_DEST_DOWN``, ``EVT_DUPLICATE``, ``EVT_CRC``, ``EVT_MALFORMED``,
+       ``EVT_BAD_DST``, ``EVT_RX_DROP`` and ``EVT_NO_RESOURCE`` must stay 0.
+       The test counts the ACK pairs on the receive channel to make sure that
+       the stimulus was sent as intended.
+   * - ``top_reset_power_up``
+     - ``top_reset_global_idle`` with ``+power_up_quiet``, so that the reset
+       checks also cover the power-up interval ahead of the first clock edge.
+
+The peer model's knob ``ack_copies`` sets how many copies of each ACK it
+sends. The copies are queued together, so a source with ``back_to_back``
+set sends them on consecutive beats.
+
 Probation, verdict and join stall tests
 ---------------------------------------
 
@@ -2047,7 +2110,11 @@ The following are not covered by these tests:
   disagreement, buffer ECC, control-state parity), which cannot be caused
   from the ports;
 * a global reset in the middle of a PIO read, because the slice models
-  cannot abandon a read that the reset never answers.
+  cannot abandon a read that the reset never answers. The tests of
+  *Global reset and duplicate ACK tests* reset only while no PIO op is
+  open, so a reset during a PIO write is not tested either;
+* the power-up interval ahead of the first clock edge, outside
+  ``top_reset_power_up``.
 
 A soft reset is checked as soon as software sees it complete, which is a few
 cycles after the port completes it, not in the exact first cycle.
