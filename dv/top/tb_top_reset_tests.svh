@@ -136,6 +136,8 @@ task automatic recover(int unsigned program_ops);
   env.sb.restart_outbound();
   foreach (env.fabric.peers[p]) env.fabric.peers[p].restart_wire();
   start_program(program_ops);
+  // Clear the flags of the last run, because run_slices returns at once while they are set
+  foreach (env.slices[s]) env.slices[s].finished = 0;
   env.regs.configure();
   env.sb.reads.allow_failed = 0;
   $display("[%0d] %s: hub configured again with incarnation base %0d", cycle, test_name, cfg.inc_base);
