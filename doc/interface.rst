@@ -1893,6 +1893,36 @@ Otherwise the self-check logs one event with one of these codes:
 
 The register block logs a configuration parity error itself, with the mask of
 the failing registers as its information word (see `Configuration parity`_).
+
+The destination table logs one ``EVT_PARITY_FATAL`` when its fatal flag first
+rises after reset. A damaged entry can be read again before the halt stops
+requests, and the later rises add no report. When the table reports a failed
+packet in the same cycle, the ``EVT_DEST_DOWN`` goes first and the fatal event
+follows in the next cycle that has no failure to report. Its information word
+is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Contents
+   * - 7:0
+     - the destination whose state entry failed its parity check when bit 16
+       is set, otherwise zero
+   * - 15:8
+     - zero
+   * - 16
+     - a state entry failed its parity check
+   * - 17
+     - an entry of the completion queue failed its parity check
+   * - 18
+     - the completion queue overflowed
+   * - 19
+     - the bound ports kept for acceptance failed their parity check
+   * - 23:20
+     - zero
+
 The information word of the self-check's report is given below.
 
 .. list-table::

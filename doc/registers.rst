@@ -749,7 +749,7 @@ Each unit reports events to the register block, one per cycle per source, with a
    * - 13
      - destination table
      - 12
-     - no, only for a state parity error
+     - yes
    * - 14
      - replicator
      - 13

@@ -801,6 +801,28 @@ module qtm_tx_node
   logic fail_parity_q;
   evt_t evt_q;
   logic fatal_q;
+  logic fatal_d;
+  logic fatal_new;
+  logic fatal_seen_q;
+  logic fatal_wait_q;
+  logic [23:0] fatal_info;
+  logic [23:0] fatal_info_q;
+
+  // Log the fatal event once, at the first rise of the flag after reset. A damaged entry that is
+  // read again before the halt stops requests would otherwise raise the flag a second time.
+  assign fatal_d   = state_parity_err || done_parity_err || done_overflow || bound_parity_err;
+  assign fatal_new = fatal_d && !fatal_seen_q;
+
+  always_comb begin
+    fatal_info = '0;
+    if (state_parity_err) begin
+      fatal_info[NodeWidth-1:0] = b_op_q.node;
+    end
+    fatal_info[16] = state_parity_err;
+    fatal_info[17] = done_parity_err;
+    fatal_info[18] = done_overflow;
+    fatal_info[19] = bound_parity_err;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -811,6 +833,9 @@ module qtm_tx_node
       fail_parity_q <= 1'b0;
       evt_q <= '0;
       fatal_q <= 1'b0;
+      fatal_seen_q <= 1'b0;
+      fatal_wait_q <= 1'b0;
+      fatal_info_q <= '0;
     end else begin
       fail_valid_q <= b_fail && b_op_q.from_pio && (b_op_q.req.ptype == PKT_READ_REQ);
       if (b_fail) begin
@@ -819,17 +844,29 @@ module qtm_tx_node
         fail_tag_q <= {cur_state.port, {(TagWidth - 1) {1'b0}}};
         fail_parity_q <= cur_state.port ^ (^cur_state.seq);
       end
+      fatal_q <= fatal_d;
+      if (fatal_new) begin
+        fatal_seen_q <= 1'b1;
+        fatal_info_q <= fatal_info;
+      end
+
+      // Report a failed packet first, and let the fatal event wait for a cycle without one.
+      // The halt that follows the flag stops requests within a few cycles, so the wait ends.
       evt_q <= '0;
-      if (state_parity_err) begin
-        evt_q.valid <= 1'b1;
-        evt_q.code  <= EVT_PARITY_FATAL;
-        evt_q.info  <= {16'd0, b_op_q.node};
-      end else if (b_fail) begin
+      fatal_wait_q <= (fatal_new || fatal_wait_q) && b_fail;
+      if (b_fail) begin
         evt_q.valid <= 1'b1;
         evt_q.code  <= EVT_DEST_DOWN;
         evt_q.info  <= {12'd0, 1'b1, b_op_q.req.ptype, b_op_q.node};
+      end else if (fatal_new) begin
+        evt_q.valid <= 1'b1;
+        evt_q.code  <= EVT_PARITY_FATAL;
+        evt_q.info  <= fatal_info;
+      end else if (fatal_wait_q) begin
+        evt_q.valid <= 1'b1;
+        evt_q.code  <= EVT_PARITY_FATAL;
+        evt_q.info  <= fatal_info_q;
       end
-      fatal_q <= state_parity_err || done_parity_err || done_overflow || bound_parity_err;
     end
   end
 

@@ -1150,7 +1150,7 @@ module qtm_top
     1'b1,  // rendezvous and interrupts
     1'b1,  // register block
     1'b1,  // replicator
-    1'b0,  // destination table
+    1'b1,  // destination table
     1'b0,  // transmitter 1
     1'b0,  // transmitter 0
     1'b0,  // receiver 1
