@@ -1556,6 +1556,12 @@ Every test also checks the three invariants above.
      - A fault is forced into one copy of the voter's duplicated control.
        Both fabric outputs must freeze and ``halt_o`` rise within two cycles,
        and no flit may leave after it.
+   * - ``top_node_state_parity``
+     - The parity bit of a destination table entry is inverted for one
+       cycle as a request is decided from it in mid-traffic. The hub must
+       halt, and ``EVT_PARITY_FATAL`` must count one. ``HALT_CAUSE`` and
+       ``FIRST_ERR`` must hold code 22 from source 13 with ``MORE`` clear,
+       and ``HALT_INFO`` and ``FIRST_ERR_INFO`` bit 16 and the node.
 
 Probation, verdict and join stall tests
 ---------------------------------------

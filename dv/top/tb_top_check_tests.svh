@@ -155,6 +155,85 @@ task automatic test_voter_fault(string path); /*verilator no_inline_task*/
   finish_test(0);
 endtask
 
+// One parity error forced into a destination table entry as a request reads it in mid-traffic:
+// the hub halts, and the table's own EVT_PARITY_FATAL is the only report
+task automatic test_node_state_parity(); /*verilator no_inline_task*/
+  qtm_tx_pkg::node_state_t bad_state;
+  bit [NodeWidth-1:0] node;
+  bit [23:0] want;
+  bit [ApbDataWidth-1:0] cause;
+  bit [ApbDataWidth-1:0] halt_info;
+  bit [ApbDataWidth-1:0] first;
+  bit [ApbDataWidth-1:0] first_info;
+  int unsigned reports;
+  int unsigned reads = 0;
+  longint injected_at = -1;
+  longint halt_at = -1;
+  cfg.weight_read = 0;
+  cfg.num_ops = 60;
+  start_program(cfg.num_ops);
+  bring_up();
+  fork
+    env.run_slices();
+    begin
+      // Flip the parity bit of the fourth request decided from a stored entry
+      while (injected_at < 0 && cycle < reset_release + 20000) begin
+        @(negedge clk_i);
+        if (dut.u_tx_node.b_valid_q && dut.u_tx_node.b_op_q.is_req && !dut.u_tx_node.bypass_hit_q &&
+            !dut.u_tx_node.old_hit_q && dut.u_tx_node.init_q[dut.u_tx_node.b_op_q.node] && ++reads == 4) begin
+          bad_state = dut.u_tx_node.raw_state;
+          bad_state.parity = !bad_state.parity;
+          node = dut.u_tx_node.b_op_q.node;
+          force dut.u_tx_node.raw_state = bad_state;
+          injected_at = cycle;
+        end
+      end
+      @(negedge clk_i);
+      release dut.u_tx_node.raw_state;
+    end
+    begin
+      // Watch until 200 cycles after the halt, or 2000 after the fault without one
+      while (halt_at >= 0 ? cycle < halt_at + 200 :
+             (injected_at < 0 ? cycle < reset_release + 20000 : cycle < injected_at + 2000)) begin
+        @(posedge clk_i);
+        if (halt_o && halt_at < 0) halt_at = cycle;
+      end
+    end
+  join
+  $display("[%0d] %s: parity of node %0d flipped at %0d, halt_o at +%0d", cycle, test_name, node, injected_at,
+           halt_at - injected_at);
+  if (injected_at < 0) fail("no request was decided from a stored entry");
+  else if (halt_at < 0) fail("no halt after the parity error");
+
+  // Let the slices finish, answered SLVERR after the halt
+  env.ref_model.halt = 1;
+  env.wait_quiet();
+  foreach (env.slices[s]) env.slices[s].results.delete();
+
+  // Read the fatal capture, the first-error capture and the counters
+  want = 24'(1 << 16) | 24'(node);
+  env.apb.read(qtm_reg_pkg::RegHaltCause, cause);
+  env.apb.read(qtm_reg_pkg::RegHaltInfo, halt_info);
+  env.apb.read(qtm_reg_pkg::RegFirstErr, first);
+  env.apb.read(qtm_reg_pkg::RegFirstErrInfo, first_info);
+  read_event(EVT_PARITY_FATAL, reports);
+  $display("[%0d] %s: HALT_CAUSE %08h HALT_INFO %06h FIRST_ERR %08h FIRST_ERR_INFO %06h EVT_PARITY_FATAL %0d",
+           cycle, test_name, cause, halt_info, first, first_info, reports);
+  if (!cause[qtm_reg_pkg::HaltCauseHaltedLsb] || !cause[qtm_reg_pkg::HaltCauseFatalLsb] ||
+      cause[qtm_reg_pkg::HaltCauseCfgParityLsb] || cause[qtm_reg_pkg::HaltCauseCodeLsb+:5] != EVT_PARITY_FATAL ||
+      cause[qtm_reg_pkg::HaltCauseSourceLsb+:8] != 13)
+    fail($sformatf("HALT_CAUSE %08h, expected halted and fatal, code %0d from source 13", cause, EVT_PARITY_FATAL));
+  if (halt_info != 32'(want)) fail($sformatf("HALT_INFO %06h, expected %06h", halt_info, want));
+  if (!first[qtm_reg_pkg::FirstErrValidLsb] || first[qtm_reg_pkg::FirstErrMoreLsb] ||
+      first[qtm_reg_pkg::FirstErrCodeLsb+:5] != EVT_PARITY_FATAL || first[qtm_reg_pkg::FirstErrSourceLsb+:8] != 13)
+    fail($sformatf("FIRST_ERR %08h, expected valid without MORE, code %0d from source 13", first,
+                   EVT_PARITY_FATAL));
+  if (first_info != 32'(want)) fail($sformatf("FIRST_ERR_INFO %06h, expected %06h", first_info, want));
+  if (reports != 1) fail($sformatf("EVT_PARITY_FATAL counted %0d, expected 1", reports));
+  expect_event(EVT_DEST_DOWN, 0, 0);
+  finish_test(0);
+endtask
+
 // Run the named test if it belongs here
 task automatic run_check_test(string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -164,6 +243,7 @@ task automatic run_check_test(string name, output bit found); /*verilator no_inl
     "top_voter_fault_op_number": test_voter_fault("op_number");
     "top_voter_fault_state_update": test_voter_fault("state_update");
     "top_voter_fault_request": test_voter_fault("request");
+    "top_node_state_parity": test_node_state_parity();
     default: found = 1'b0;
   endcase
 endtask
