@@ -1476,6 +1476,11 @@ port back to back and prints the payload rate on each port. It checks every
 beat and payload, but sets no bound on the rate, because *Limits* gives the
 throughput target for 512-byte reads only, which ``fabric_tx_read_rate``
 checks.
+In ``fabric_tx_node_parity`` node 35 is marked down and eight PIO writes to
+it fail. The parity bit of its entry is inverted in the cycles
+that fail the second and the sixth write. The destination table must log
+eight ``EVT_DEST_DOWN`` and one ``EVT_PARITY_FATAL``, with bit 16 and
+node 35 in its information word.
 
 Interrupt, rendezvous, join, reset and self-check tests
 --------------------------------------------------------

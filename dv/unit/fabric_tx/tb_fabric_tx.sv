@@ -1410,6 +1410,65 @@ module tb_fabric_tx;
     drain();
   endtask
 
+  // State parity errors on a destination that is down, forced in cycles that fail a packet
+  task automatic test_node_parity(); /*verilator no_inline_task*/
+    node_state_t bad_state;
+    int down_before;
+    int flips = 0;
+    int fatal_events = 0;
+    int waited = 0;
+    logic [23:0] fatal_info = '0;
+    $display("node_parity: two parity errors on failed packets to a down destination");
+    issue(1'b1, PKT_WRITE, 8'h35, 4);
+    drain();
+    node_command(NodeDown, 8'h35, 1'b0);
+    repeat (10) @(posedge clk);
+    down_before = events(EVT_DEST_DOWN);
+    expect_fatal = 1'b1;
+    fork
+      for (int i = 0; i < 8; i++) issue(1'b1, PKT_WRITE, 8'h35, 4, 1'b0);
+      begin
+        // Flip the parity of the entry as the second and the sixth packet fail
+        int fails = 0;
+        while (flips < 2 && waited < 2000) begin
+          @(negedge clk);
+          waited++;
+          if (u_node.b_fail && !u_node.bypass_hit_q && !u_node.old_hit_q && u_node.init_q[8'h35]) begin
+            fails++;
+            if (fails == 2 || fails == 6) begin
+              bad_state = u_node.raw_state;
+              bad_state.parity = !bad_state.parity;
+              force u_node.raw_state = bad_state;
+              flips++;
+              @(negedge clk);
+              release u_node.raw_state;
+            end
+          end
+        end
+      end
+      begin
+        // Record the fatal events
+        repeat (400) begin
+          @(posedge clk);
+          if (node_evt.evt.valid && node_evt.evt.code == EVT_PARITY_FATAL) begin
+            fatal_events++;
+            fatal_info = node_evt.evt.info;
+          end
+        end
+      end
+    join
+    expect_fatal = 1'b0;
+    $display("node_parity: %0d flips, %0d fatal events, information word %06h, %0d destination down events",
+             flips, fatal_events, fatal_info, events(EVT_DEST_DOWN) - down_before);
+    if (flips != 2) fail_check("the parity was not flipped twice");
+    if (fatal_seen[2] == 0) fail_check("no fatal flag from the destination table");
+    if (fatal_events != 1) fail_check($sformatf("%0d fatal events, expected 1", fatal_events));
+    if (fatal_info != 24'h010035) fail_check($sformatf("fatal information word %06h, expected 010035", fatal_info));
+    if (events(EVT_DEST_DOWN) - down_before != 8)
+      fail_check($sformatf("%0d destination down events, expected 8", events(EVT_DEST_DOWN) - down_before));
+    drain();
+  endtask
+
   task automatic test_reset(); /*verilator no_inline_task*/
     bit in_reset_ready;
     $display("reset: hub reset in mid-traffic");
@@ -2197,6 +2256,10 @@ module tb_fabric_tx;
         reset_hub(300, 0);
         ack_delay_max = 5;
         test_reset();
+      end
+      "node_parity": begin
+        reset_hub(300, 0);
+        test_node_parity();
       end
       "reset_tvalid": begin
         reset_hub(300, 0);
