@@ -1,11 +1,12 @@
 // Self-check fault tests
 
-// Values forced into the voter by the fault tests
+// Values forced by the fault tests
 logic [NumSlices-1:0] voter_fault_lead;
 logic [qtm_pio_voter_pkg::IndexWidth-1:0] voter_fault_index;
 qtm_pio_voter_pkg::vote_state_t voter_fault_state;
 tx_req_t voter_fault_request;
 longint voter_injected_at;
+qtm_tx_pkg::node_state_t node_fault_state;
 
 // Copies of the voter's control core that differ, or a FIFO read whose entry
 // is not the head op that the second copy expects
@@ -158,7 +159,6 @@ endtask
 // One parity error forced into a destination table entry as a request reads it in mid-traffic:
 // the hub halts, and the table's own EVT_PARITY_FATAL is the only report
 task automatic test_node_state_parity(); /*verilator no_inline_task*/
-  qtm_tx_pkg::node_state_t bad_state;
   bit [NodeWidth-1:0] node;
   bit [23:0] want;
   bit [ApbDataWidth-1:0] cause;
@@ -181,10 +181,10 @@ task automatic test_node_state_parity(); /*verilator no_inline_task*/
         @(negedge clk_i);
         if (dut.u_tx_node.b_valid_q && dut.u_tx_node.b_op_q.is_req && !dut.u_tx_node.bypass_hit_q &&
             !dut.u_tx_node.old_hit_q && dut.u_tx_node.init_q[dut.u_tx_node.b_op_q.node] && ++reads == 4) begin
-          bad_state = dut.u_tx_node.raw_state;
-          bad_state.parity = !bad_state.parity;
+          node_fault_state = dut.u_tx_node.raw_state;
+          node_fault_state.parity = !node_fault_state.parity;
           node = dut.u_tx_node.b_op_q.node;
-          force dut.u_tx_node.raw_state = bad_state;
+          force dut.u_tx_node.raw_state = node_fault_state;
           injected_at = cycle;
         end
       end

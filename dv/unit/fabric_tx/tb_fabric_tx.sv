@@ -1410,9 +1410,11 @@ module tb_fabric_tx;
     drain();
   endtask
 
-  // State parity errors on a destination that is down, forced in cycles that fail a packet
+  // State parity errors on a destination that is down, forced in cycles that fail a packet.
+  // The forced value is kept outside the task, because Verilator cannot force from a task's local.
+  node_state_t node_fault_state;
+
   task automatic test_node_parity(); /*verilator no_inline_task*/
-    node_state_t bad_state;
     int down_before;
     int flips = 0;
     int fatal_events = 0;
@@ -1436,9 +1438,9 @@ module tb_fabric_tx;
           if (u_node.b_fail && !u_node.bypass_hit_q && !u_node.old_hit_q && u_node.init_q[8'h35]) begin
             fails++;
             if (fails == 2 || fails == 6) begin
-              bad_state = u_node.raw_state;
-              bad_state.parity = !bad_state.parity;
-              force u_node.raw_state = bad_state;
+              node_fault_state = u_node.raw_state;
+              node_fault_state.parity = !node_fault_state.parity;
+              force u_node.raw_state = node_fault_state;
               flips++;
               @(negedge clk);
               release u_node.raw_state;
