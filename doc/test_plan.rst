@@ -1481,6 +1481,11 @@ port back to back and prints the payload rate on each port. It checks every
 beat and payload, but sets no bound on the rate, because *Limits* gives the
 throughput target for 512-byte reads only, which ``fabric_tx_read_rate``
 checks.
+In ``fabric_tx_node_parity`` node 35 is marked down and eight PIO writes to
+it fail. The parity bit of its entry is inverted in the cycles
+that fail the second and the sixth write. The destination table must log
+eight ``EVT_DEST_DOWN`` and one ``EVT_PARITY_FATAL``, with bit 16 and
+node 35 in its information word.
 
 Interrupt, rendezvous, join, reset and self-check tests
 --------------------------------------------------------
@@ -1561,6 +1566,12 @@ Every test also checks the three invariants above.
      - A fault is forced into one copy of the voter's duplicated control.
        Both fabric outputs must freeze and ``halt_o`` rise within two cycles,
        and no flit may leave after it.
+   * - ``top_node_state_parity``
+     - The parity bit of a destination table entry is inverted for one
+       cycle as a request is decided from it in mid-traffic. The hub must
+       halt, and ``EVT_PARITY_FATAL`` must count one. ``HALT_CAUSE`` and
+       ``FIRST_ERR`` must hold code 22 from source 13 with ``MORE`` clear,
+       and ``HALT_INFO`` and ``FIRST_ERR_INFO`` bit 16 and the node.
 
 Global reset and duplicate ACK tests
 ------------------------------------
