@@ -128,7 +128,9 @@ module qtm_tx_ack
     end
   end
 
-  // Apply the ACK; the entry may have moved on since the match
+  // Apply the ACK; the entry may have moved on since the match. An ACK that matched an entry
+  // freed or failed in the same cycle, such as a duplicate right behind the ACK that freed it,
+  // is not applied, and counts as stale like one that never matched.
   logic stale;
   logic [TxEntries-1:0] entry_live;
   logic [TxEntries-1:0] entry_sent;
@@ -144,7 +146,7 @@ module qtm_tx_ack
   assign apply_o = valid_q && match_q && |(entry_hot_q & entry_live);
   assign ok_o = (ack_q.status == ACK_OK);
   assign sent_o = |(entry_hot_q & entry_sent);
-  assign stale = valid_q && !match_q;
+  assign stale = valid_q && !apply_o;
   assign fail_report_o = apply_o && !ok_o && sent_o && ent_pio_i[entry_o] && ent_read_i[entry_o];
 
   always_comb begin

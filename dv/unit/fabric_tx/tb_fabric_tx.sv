@@ -219,6 +219,7 @@ module tb_fabric_tx;
   ack_status_e force_status[int];
   int force_count[int];
   bit hold_acks;
+  int double_acks;
   int forbid_node;
   logic [IncWidth-1:0] forbid_inc;
   int forbid_after;
@@ -275,6 +276,15 @@ module tb_fabric_tx;
     ack_t ack;
   } pending_ack_t;
   pending_ack_t pending[$];
+  int acks_delivered;
+  int acks_paired;
+  bit last_ack_valid[2];
+  ack_t last_ack[2];
+
+  function automatic bit same_ack(input ack_t a, input ack_t b);
+    return a.node == b.node && a.seq == b.seq && a.inc == b.inc && a.tag == b.tag &&
+        a.status == b.status;
+  endfunction
 
   // Events and failures
   int evt_count[evt_code_e];
@@ -345,6 +355,12 @@ module tb_fabric_tx;
     item.ack.tag = hdr.tag;
     item.ack.status = status;
     pending.push_back(item);
+
+    // Answer twice, on the same port or on the other one
+    if (double_acks != 0) begin
+      if (double_acks == 2) item.port = 1 - item.port;
+      pending.push_back(item);
+    end
   endfunction
 
   // Far-end receiver for one packet to node hdr.dst
@@ -590,6 +606,20 @@ module tb_fabric_tx;
       if (chosen[p] >= 0 && pending[chosen[p]].ack.status == ACK_OK) begin
         note_sync_ack(pending[chosen[p]].ack);
       end
+    end
+    // Count identical ACKs on one port in consecutive cycles, or on both ports in one cycle
+    for (int p = 0; p < 2; p++) begin
+      if (chosen[p] >= 0) begin
+        acks_delivered++;
+        if (last_ack_valid[p] && same_ack(last_ack[p], pending[chosen[p]].ack)) acks_paired++;
+      end
+    end
+    if (chosen[0] >= 0 && chosen[1] >= 0 && same_ack(pending[chosen[0]].ack, pending[chosen[1]].ack)) begin
+      acks_paired++;
+    end
+    for (int p = 0; p < 2; p++) begin
+      last_ack_valid[p] = (chosen[p] >= 0);
+      if (chosen[p] >= 0) last_ack[p] = pending[chosen[p]].ack;
     end
     if (chosen[0] >= 0 && chosen[1] >= 0) begin
       pending.delete(chosen[0] > chosen[1] ? chosen[0] : chosen[1]);
@@ -1129,6 +1159,44 @@ module tb_fabric_tx;
     if (evt_count[EVT_STALE_ACK] - stale_before != 3) begin
       fail_check($sformatf(
                  "%0d stale ACK events, expected 3", evt_count[EVT_STALE_ACK] - stale_before));
+    end
+  endtask
+
+  task automatic test_double_ack(); /*verilator no_inline_task*/
+    int stale_before;
+    int acks_before;
+    $display("double ACK: the sync packet first, answered once");
+    issue(1'b1, PKT_WRITE, 8'h34, 4);
+    drain();
+
+    $display("double ACK: six writes, each answered twice back to back on its port");
+    stale_before = events(EVT_STALE_ACK);
+    acks_before  = acks_delivered;
+    double_acks  = 1;
+    for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'h34, 8);
+    drain();
+    $display("double ACK: %0d ACKs taken, %0d back to back, EVT_STALE_ACK %0d",
+             acks_delivered - acks_before, acks_paired, events(EVT_STALE_ACK) - stale_before);
+    if (acks_delivered - acks_before != 12) fail_check("not every packet answered twice");
+    if (acks_paired < 6) fail_check("duplicate ACKs not back to back");
+    if (events(EVT_STALE_ACK) - stale_before != 6) begin
+      fail_check($sformatf("%0d stale ACK events, expected 6", events(EVT_STALE_ACK) - stale_before));
+    end
+
+    $display("double ACK: six writes, each answered on both ports in one cycle");
+    stale_before = events(EVT_STALE_ACK);
+    acks_before  = acks_delivered;
+    acks_paired  = 0;
+    double_acks  = 2;
+    for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'h34, 8);
+    drain();
+    double_acks = 0;
+    $display("double ACK: %0d ACKs taken, %0d pairs in one cycle, EVT_STALE_ACK %0d",
+             acks_delivered - acks_before, acks_paired, events(EVT_STALE_ACK) - stale_before);
+    if (acks_delivered - acks_before != 12) fail_check("not every packet answered twice");
+    if (acks_paired < 6) fail_check("duplicate ACKs not in one cycle");
+    if (events(EVT_STALE_ACK) - stale_before != 6) begin
+      fail_check($sformatf("%0d stale ACK events, expected 6", events(EVT_STALE_ACK) - stale_before));
     end
   endtask
 
@@ -2054,6 +2122,10 @@ module tb_fabric_tx;
     accepted_reqs = 0;
     pio_taken = 0;
     hold_acks = 1'b0;
+    double_acks = 0;
+    acks_delivered = 0;
+    acks_paired = 0;
+    last_ack_valid = '{1'b0, 1'b0};
     expect_fatal = 1'b0;
     fatal_seen = '{0, 0, 0};
     forbid_node = -1;
@@ -2304,6 +2376,11 @@ module tb_fabric_tx;
       "read_credit": begin
         reset_hub(300, 0);
         test_read_credit();
+      end
+      "double_ack": begin
+        reset_hub(300, 0);
+        ack_delay_max = 0;
+        test_double_ack();
       end
       "freeze": begin
         reset_hub(300, 0);
