@@ -20,9 +20,12 @@ module qtm_membership_checker
     return $countones(mask);
   endfunction
 
+  // The checks that span an edge also take the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Live bits rise only by a software write while disabled or by a committed join
   a_live_rise :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (live & ~$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && (live & ~$past(
       live
   )) != '0 |-> $past(
       live_we && !enable
@@ -34,7 +37,7 @@ module qtm_membership_checker
 
   // Live bits fall only for a requested slice or a software write
   a_live_fall :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (~live & $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && (~live & $past(
       live
   )) != '0 |-> $past(
       live_we && !enable
@@ -46,7 +49,7 @@ module qtm_membership_checker
 
   // A vote-out never breaks the policy
   a_policy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && $past(
       enable
   ) && !$past(
       live_we
@@ -57,7 +60,7 @@ module qtm_membership_checker
   ) >= (allow_simplex ? 1 : 2));
 
   a_halt_sticky :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) halt |=> halt);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && halt |=> halt);
 
   // One slice joins at a time, and a joining slice is never live
   a_one_join :

@@ -402,6 +402,45 @@ module tb_membership;
       fail("drop event wrong");
     end
 
+    // A one-cycle reset in mid-operation clears the masks and the halt, driven at a falling
+    // edge and then at a rising edge as a clocked testbench drives it
+    start("reset_one_cycle", 3'b111, 1'b0);
+    request(0, 3'b100, VO_MISCOMPARE);
+    apply();
+    expect_state(3'b011, 1'b0);
+    rst_n = 1'b0;
+    step();
+    rst_n = 1'b1;
+    expect_state(3'b000, 1'b0);
+    step();
+    step();
+    expect_state(3'b000, 1'b0);
+
+    start("reset_one_cycle_clocked", 3'b111, 1'b0);
+    halt[0] = 1'b1;
+    apply();
+    expect_state(3'b111, 1'b1);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    step();
+    expect_state(3'b000, 1'b0);
+    step();
+    step();
+    expect_state(3'b000, 1'b0);
+
+    // Both copies of the mask return to work after the short reset
+    cfg.enable = 1'b0;
+    ctl.live_we = 1'b1;
+    ctl.live_wdata = 3'b111;
+    step();
+    ctl.live_we = 1'b0;
+    cfg.enable = 1'b1;
+    request(4, 3'b001, VO_MEM_TIMEOUT);
+    apply();
+    expect_state(3'b110, 1'b0);
+
     // A commit for a slice that is not joining changes nothing
     start("commit_not_joining", 3'b011, 1'b0);
     set_join('0, 3'b100);
