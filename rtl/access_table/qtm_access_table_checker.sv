@@ -24,8 +24,13 @@ module qtm_access_table_checker (
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(lookup_fire && commit_fire));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !sweep_done |-> !lookup_ready);
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Results follow their lookups by three cycles
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_fire |-> ##3 rsp_valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid |-> $past(lookup_fire, 3));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && lookup_fire |-> ##3 rsp_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $past(rst_ni) && $past(rst_ni, 2) && $past(rst_ni, 3) && rsp_valid |->
+                   $past(lookup_fire, 3));
 
 endmodule

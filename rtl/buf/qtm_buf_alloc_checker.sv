@@ -50,6 +50,9 @@ module qtm_buf_alloc_checker
     end
   end
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   for (genvar p = 0; p < NumAlloc; p++) begin : g_port
     // Never offer a slot that a client holds
     a_offer_free :
@@ -58,7 +61,7 @@ module qtm_buf_alloc_checker
     else $error("%m: slot %0d offered while allocated", alloc_slot_o[p]);
 
     a_take_recorded :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) take[p] |=> allocated_q[$past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && take[p] |=> allocated_q[$past(
         alloc_slot_o[p]
     )])
     else $error("%m: taken slot not recorded");
@@ -66,7 +69,7 @@ module qtm_buf_alloc_checker
     // An offer stays until it is taken, or while its port asks if it is one that asks
     a_offer_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni || halt_i)
-                     alloc_valid_o[p] && !alloc_ready_i[p] && !OnDemand[p] ##1 !halt_i |->
+                     rst_ni && alloc_valid_o[p] && !alloc_ready_i[p] && !OnDemand[p] ##1 !halt_i |->
                      alloc_valid_o[p] && $stable(
         alloc_slot_o[p]
     ))

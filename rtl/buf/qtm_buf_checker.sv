@@ -17,9 +17,19 @@ module qtm_buf_checker
     input logic [NumClients-1:0]                   rsp_valid
 );
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
+  // Sampled reset of the last edges of a read
+  logic [BufReadLatency-1:0] rst_history_q;
+
+  always_ff @(posedge clk_i) begin
+    rst_history_q <= {rst_history_q[BufReadLatency-2:0], rst_ni};
+  end
+
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     // Hold a request until it is granted
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni &&
                      req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(
         req_write[c]
     ) && $stable(
@@ -43,10 +53,12 @@ module qtm_buf_checker
 
     // Answer each read once, at the fixed latency
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     req_valid[c] && req_ready[c] && !req_write[c] |-> ##BufReadLatency rsp_valid[c])
+                     rst_ni && req_valid[c] && req_ready[c] && !req_write[c] |->
+                     ##BufReadLatency rsp_valid[c])
     else $error("%m: client %0d read not answered after %0d cycles", c, BufReadLatency);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid[c] |-> $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (&rst_history_q) && rsp_valid[c] |-> $past(
         req_valid[c] && req_ready[c] && !req_write[c], BufReadLatency
     ))
     else $error("%m: client %0d response without a read", c);

@@ -36,9 +36,12 @@ module qtm_fifo_checker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= FullCount)
   else $error("%m: count %0d past the depth", count_o);
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Count one up or down per cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !clear_i && (in_valid_i && in_ready_o) && !(out_valid_o && out_ready_i)
+                   rst_ni && !clear_i && (in_valid_i && in_ready_o) && !(out_valid_o && out_ready_i)
                    |=> count_o == $past(
       count_o
   ) + 1'b1)

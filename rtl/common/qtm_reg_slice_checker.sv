@@ -10,8 +10,11 @@ module qtm_reg_slice_checker #(
     input logic [Width-1:0] out_data_o
 );
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Hold a stalled output
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni &&
                    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_data_o
   ))

@@ -31,22 +31,25 @@ module qtm_fabric_rx_checker #(
   // Nothing is taken in reset
   assert property (@(posedge clk_i) !rst_ni |-> !rx_tready);
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Stream and record handshakes hold until taken
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
+  assume property (@(posedge clk_i) disable iff (!rst_ni) rst_ni &&
                    rx_tvalid && !rx_tready |=> rx_tvalid && $stable(
       rx_tdata
   ) && $stable(
       rx_tlast
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni &&
                    hdr_valid && !hdr_ready |=> hdr_valid && $stable(
       hdr_hdr
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni &&
                    hw_valid && !hw_ready |=> hw_valid && $stable(
       hw_data
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni &&
                    free_valid && !free_ready |=> free_valid && $stable(
       free_slot
   ));

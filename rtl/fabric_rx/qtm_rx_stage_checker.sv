@@ -15,8 +15,11 @@ module qtm_rx_stage_checker (
     input logic [1:0] free_ready
 );
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // The write request holds until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni &&
                    req_valid && !req_ready |=> req_valid && $stable(
       req_addr
   ) && $stable(

@@ -32,10 +32,13 @@ module qtm_fabric_tx_checker
     input link_pkt_t handoff_pkt
 );
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Hold the beat while tready is low, unless a freeze withdraws it
   a_stream_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (tx_tvalid && !tx_tready) |=> freeze_i ||
+      rst_ni && (tx_tvalid && !tx_tready) |=> freeze_i ||
       (tx_tvalid && $stable(
       tx_tdata
   ) && $stable(
@@ -71,12 +74,13 @@ module qtm_fabric_tx_checker
   // Handshakes from the other units
   a_ack_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ack_req_valid && !ack_req_ready) |=> ack_req_valid);
+      rst_ni && (ack_req_valid && !ack_req_ready) |=> ack_req_valid);
 
   // A handoff stays offered and unchanged until taken, unless its destination failed meanwhile
   a_handoff_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (handoff_valid && !handoff_ready) |=> handoff_withdrawn || (handoff_valid && $stable(
+      rst_ni && (handoff_valid && !handoff_ready) |=>
+      handoff_withdrawn || (handoff_valid && $stable(
       handoff_pkt
   )));
 

@@ -23,10 +23,13 @@ module qtm_tx_drain_checker
     input logic newest_started
 );
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Hold a buffer read until it is granted
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (req_valid && !req_ready) |=> req_valid && $stable(
+      rst_ni && (req_valid && !req_ready) |=> req_valid && $stable(
       req_addr
   ));
 

@@ -226,8 +226,11 @@ module qtm_tx_node_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bypass_hit_q == (wr_valid_q && (wr_node_q == b_node)));
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   a_old_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) old_hit_q == ($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> old_hit_q == ($past(
       wr_valid_q
   ) && ($past(
       wr_node_q
@@ -239,7 +242,7 @@ module qtm_tx_node_checker
   // Port queues hold their request until taken
   a_txq0_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (txq0_valid && !txq0_ready) |=> txq0_valid && $stable(
+      rst_ni && (txq0_valid && !txq0_ready) |=> txq0_valid && $stable(
       txq0_seq
   ) && $stable(
       txq0_req
@@ -247,7 +250,7 @@ module qtm_tx_node_checker
 
   a_txq1_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (txq1_valid && !txq1_ready) |=> txq1_valid && $stable(
+      rst_ni && (txq1_valid && !txq1_ready) |=> txq1_valid && $stable(
       txq1_seq
   ) && $stable(
       txq1_req

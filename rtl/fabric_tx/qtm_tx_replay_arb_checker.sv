@@ -26,10 +26,13 @@ module qtm_tx_replay_arb_checker
   a_tx1_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tx1_valid |-> tx1_port);
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Hold a request towards the comparator until it is taken
   a_cmp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cmp_valid && !cmp_ready) |=> cmp_valid && $stable(
+      rst_ni && (cmp_valid && !cmp_ready) |=> cmp_valid && $stable(
       {cmp_port, cmp_entry, cmp_addr, cmp_len}
   ));
 
@@ -46,11 +49,11 @@ module qtm_tx_replay_arb_checker
 
   a_fair0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (tx0_valid && taken1) |=> !taken1 until taken0);
+      rst_ni && (tx0_valid && taken1) |=> !taken1 until taken0);
 
   a_fair1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (tx1_valid && taken0) |=> !taken0 until taken1);
+      rst_ni && (tx1_valid && taken0) |=> !taken0 until taken1);
 
   // Pass exactly the taken handshakes on
   a_taken :

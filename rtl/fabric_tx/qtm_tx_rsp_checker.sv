@@ -20,10 +20,13 @@ module qtm_tx_rsp_checker
     input logic cp_moved
 );
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Hold a replay request until it is taken
   a_replay_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (replay_req_valid && !replay_req_ready) |=> replay_req_valid && $stable(
+      rst_ni && (replay_req_valid && !replay_req_ready) |=> replay_req_valid && $stable(
       replay_req_entry
   ));
 
@@ -48,6 +51,6 @@ module qtm_tx_rsp_checker
 
   // One whose slot read has begun is taken back in the cycle its rebind is seen
   a_moved_taken_back :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cp_moved |=> !cp_moved);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && cp_moved |=> !cp_moved);
 
 endmodule

@@ -21,8 +21,12 @@ module qtm_pio_join_checker
   a_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(join_live != '0 && fail_req != '0));
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   a_live_joining :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) join_live != '0 |-> join_live == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(rst_ni) && join_live != '0 |-> join_live == $past(
       joining
   ));
 

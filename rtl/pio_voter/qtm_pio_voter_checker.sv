@@ -80,9 +80,13 @@ module qtm_pio_voter_checker
   a_one_leader :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) $onehot0(lead));
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     a_live_within :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) live[s] && $stable(
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
+        $past(rst_ni) && $past(rst_ni, 2) && live[s] && $stable(
         live
     ) && $past(
         $stable(live)
@@ -101,7 +105,8 @@ module qtm_pio_voter_checker
 
   // One execution per op
   a_exec_advances :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) decision_a.execute |=> head_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
+      rst_ni && decision_a.execute |=> head_q == $past(
       head_q
   ) + op_num_t'(1));
 
@@ -124,20 +129,21 @@ module qtm_pio_voter_checker
   ));
 
   a_voteout_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) voteout_q != '0 |-> (voteout_q & ~$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
+      $past(rst_ni) && voteout_q != '0 |-> (voteout_q & ~$past(
       live
   )) == '0);
 
   // Handshakes hold until taken
   a_tx_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
-      tx_valid && !tx_ready |=> tx_valid && $stable(
+      rst_ni && tx_valid && !tx_ready |=> tx_valid && $stable(
       tx_req
   ));
 
   a_rdval_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
-      rdval_valid && !rdval_ready |=> rdval_valid && $stable(
+      rst_ni && rdval_valid && !rdval_ready |=> rdval_valid && $stable(
       rdval
   ));
 
@@ -148,7 +154,7 @@ module qtm_pio_voter_checker
 
   a_local_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
-      local_valid && !local_ready |=> local_valid && $stable(
+      rst_ni && local_valid && !local_ready |=> local_valid && $stable(
       {local_write, local_addr}
   ));
 

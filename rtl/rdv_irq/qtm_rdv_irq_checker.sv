@@ -34,9 +34,13 @@ module qtm_rdv_irq_checker
 
   default disable iff (!rst_ni);
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Output handshake holds its op
   a_out_stable :
-  assert property (out_valid && !out_ready |=> out_valid && $stable(out_op) && $stable(out_ring));
+  assert property (rst_ni && out_valid && !out_ready |=> out_valid && $stable(out_op) &&
+                  $stable(out_ring));
 
   // At most one entry sits between allocation and hand-over
   a_alloc_ahead :
@@ -57,10 +61,10 @@ module qtm_rdv_irq_checker
     assert property (done[s] |-> comp[s] != prod);
 
     a_irq_member :
-    assert property (irq[s] |-> $past(live[s] || joining[s]));
+    assert property ($past(rst_ni) && irq[s] |-> $past(live[s] || joining[s]));
 
     a_irq_pending :
-    assert property (irq[s] |-> $past(comp[s] != cons));
+    assert property ($past(rst_ni) && irq[s] |-> $past(comp[s] != cons));
   end
 
   // Rendezvous words wait while a round is open
@@ -69,7 +73,7 @@ module qtm_rdv_irq_checker
 
   // Reflection beats come eight in a row
   a_block_run :
-  assert property ($rose(block_active) |-> block_active [* 8]);
+  assert property (rst_ni && $past(rst_ni) && $rose(block_active) |-> block_active [* 8]);
 
   // Acceptance is never taken in reset
   a_in_reset :

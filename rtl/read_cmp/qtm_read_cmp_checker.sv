@@ -46,10 +46,13 @@ module qtm_read_cmp_checker
     input logic [NumSlices-1:0] r_flush
 );
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Hold each request until it is taken
   a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+                   rst_ni && rsp_valid && !rsp_ready |=> rsp_valid && $stable(
       rsp_req
   ) && $stable(
       rsp_port
@@ -61,7 +64,7 @@ module qtm_read_cmp_checker
 
   a_refetch_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   refetch_valid && !refetch_ready |=> refetch_valid && $stable(
+                   rst_ni && refetch_valid && !refetch_ready |=> refetch_valid && $stable(
       refetch_op
   ));
 
@@ -72,7 +75,7 @@ module qtm_read_cmp_checker
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     a_ar_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni || halt_i || !live[s])
-                     ar_valid[s] && !ar_ready[s] |=> !live[s] || halt_i ||
+                     rst_ni && ar_valid[s] && !ar_ready[s] |=> !live[s] || halt_i ||
                      (ar_valid[s] && $stable(
         ar_addr[s]
     ) && $stable(
@@ -100,7 +103,8 @@ module qtm_read_cmp_checker
     ) |-> !buf_fire[s] && !fetch_busy[s] && fetch_ready[s]);
 
     a_gone_request_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !live[s] && !held[s] |=> !held[s]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rst_ni && !live[s] && !held[s] |=> !held[s]);
 
     // R ready follows its own copy of the flush flag
     a_flush_copy :

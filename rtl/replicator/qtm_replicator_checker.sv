@@ -106,10 +106,13 @@ module qtm_replicator_checker
   a_no_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !logic_fault);
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Buffer request holds until granted
   a_buf_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   buf_req_valid && !buf_req_ready |=> buf_req_valid && $stable(
+                   rst_ni && buf_req_valid && !buf_req_ready |=> buf_req_valid && $stable(
       {buf_req_write, buf_req_addr, buf_req_wdata, buf_req_wpar}
   ));
 
@@ -187,24 +190,24 @@ module qtm_replicator_checker
     // Handshakes hold until taken
     a_aw_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s])
-                     aw_valid[s] && !aw_ready[s] |=> aw_valid[s] && $stable(
+                     rst_ni && aw_valid[s] && !aw_ready[s] |=> aw_valid[s] && $stable(
         {aw_addr[s], aw_len[s]}
     ));
     a_w_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s])
-                     w_valid[s] && !w_ready[s] |=> w_valid[s] && $stable(
+                     rst_ni && w_valid[s] && !w_ready[s] |=> w_valid[s] && $stable(
         {w_data[s], w_strb[s], w_last[s]}
     ));
     a_rdval_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s] || halt_i)
-                     rv_valid[s] && !rv_ready[s] |=> rv_valid[s] && $stable(
+                     rst_ni && rv_valid[s] && !rv_ready[s] |=> rv_valid[s] && $stable(
         {rv_data[s], rv_err[s]}
     ));
 
     // A read is offered until taken, and no write runs beside it
     a_read_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !active[s] || halt_i)
-                     read_valid[s] && !read_ready[s] |=> read_valid[s] && $stable(
+                     rst_ni && read_valid[s] && !read_ready[s] |=> read_valid[s] && $stable(
         {read_slot[s], read_addr[s], read_len[s]}
     ));
     a_read_after_writes :

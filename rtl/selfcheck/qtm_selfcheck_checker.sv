@@ -22,13 +22,16 @@ module qtm_selfcheck_checker #(
     end
   end
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Freeze within two cycles of any error
   a_freeze_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (fatal_i != '0) || rail_bad || halt_req_i |-> ##[1:2] freeze_o);
+      rst_ni && ((fatal_i != '0) || rail_bad || halt_req_i) |-> ##[1:2] freeze_o);
 
   a_freeze_sticky :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) freeze_o |=> freeze_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && freeze_o |=> freeze_o);
 
   a_halt_with_freeze :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_o == freeze_o);

@@ -44,20 +44,23 @@ module qtm_slice_mem_checker
     input logic w_last_mismatch
 );
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Requests hold until taken
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || block_i)
-                   mem_awvalid && !mem_awready |=> mem_awvalid && $stable(
+                   rst_ni && mem_awvalid && !mem_awready |=> mem_awvalid && $stable(
       {mem_awid, mem_awaddr, mem_awlen}
   ));
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || block_i)
-                   mem_wvalid && !mem_wready |=> mem_wvalid && $stable(
+                   rst_ni && mem_wvalid && !mem_wready |=> mem_wvalid && $stable(
       {mem_wdata, mem_wstrb, mem_wlast}
   ));
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || block_i)
-                   mem_arvalid && !mem_arready |=> mem_arvalid && $stable(
+                   rst_ni && mem_arvalid && !mem_arready |=> mem_arvalid && $stable(
       {mem_arid, mem_araddr, mem_arlen}
   ));
 
@@ -84,12 +87,12 @@ module qtm_slice_mem_checker
   // Upstream responses hold until taken
   a_up_b_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || block_i)
-                   memw_b_valid_o && !memw_b_ready_i && !$past(
+                   rst_ni && memw_b_valid_o && !memw_b_ready_i && !$past(
       fence_i
   ) |=> memw_b_valid_o || fence_i);
   a_up_r_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || block_i)
-                   memr_r_valid_o && !memr_r_ready_i |=> memr_r_valid_o || fence_i);
+                   rst_ni && memr_r_valid_o && !memr_r_ready_i |=> memr_r_valid_o || fence_i);
 
   // Outstanding limits
   a_reads_limit :
@@ -123,7 +126,7 @@ module qtm_slice_mem_checker
   // A slice that holds AW or W low for the write timeout times out
   a_write_stall_expires :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   timers_on_i && (write_timeout_i != '0) && write_stalled &&
+                   rst_ni && timers_on_i && (write_timeout_i != '0) && write_stalled &&
                    (stall_cycles_q >= {1'b0, write_timeout_i}) |=> write_expired_o);
 
 endmodule

@@ -50,15 +50,18 @@ module qtm_slice_pio_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pio_awvalid && pio_awready |-> !pio_arready);
 
+  // A check that spans an edge also takes the sampled reset of that edge, because the disable
+  // condition reads the current reset, which a one-cycle reset has already released there
+
   // Responses hold until taken
   a_b_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || block_i)
-                   pio_bvalid && !pio_bready |=> pio_bvalid && $stable(
+                   rst_ni && pio_bvalid && !pio_bready |=> pio_bvalid && $stable(
       {pio_bid, pio_bresp}
   ));
   a_r_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || block_i)
-                   pio_rvalid && !pio_rready |=> pio_rvalid && $stable(
+                   rst_ni && pio_rvalid && !pio_rready |=> pio_rvalid && $stable(
       {pio_rid, pio_rdata, pio_rresp, pio_rlast}
   ));
 
