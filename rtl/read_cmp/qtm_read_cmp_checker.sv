@@ -98,7 +98,7 @@ module qtm_read_cmp_checker
 
     // A slice that has left only finishes the request that waited for its bank
     a_not_live_idle :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !live[s] && !held[s] && $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && !live[s] && !held[s] && $past(
         rst_ni
     ) |-> !buf_fire[s] && !fetch_busy[s] && fetch_ready[s]);
 
