@@ -2097,6 +2097,14 @@ ready reads) with 0 in place of the flush. It is killed by
 ``read_cmp_shapes``, whose unaligned reads flush, through the checker's
 ``a_flush_copy`` and the fetch's fatal check. It was run alone with
 ``run_mutants.py``.
+Row M61 stops the read comparator's AR hold check from being disabled by a
+reset without a halt or by a halt out of reset. It is killed by
+``read_cmp_reset_held_ar``, which resets the comparator for one and for four
+cycles while slice 1 holds an AR and then checks that fresh reads complete.
+The unit keeps its AR valid until the reset edge, and only the cases that
+also force AR low while the reset is low, as the hub's slice ports show it,
+make the mutant fire. ``read_cmp_halt_held_ar`` raises the halt with an AR
+held and cannot kill the row, because the check's own halt term passes.
 Rows M110 to M114b remove one check each of the remaining checked outputs
 and their codes: the register block's access check (M110) and event
 comparison (M111), the rendezvous unit's read value check (M112), the slice

@@ -788,7 +788,8 @@ module tb_read_cmp;
     return {8'($urandom_range(0, 255)), 32'($urandom())};
   endfunction
 
-  task automatic restart(logic [NumSlices-1:0] live, logic [NumSlices-1:0] probation);
+  task automatic restart(logic [NumSlices-1:0] live, logic [NumSlices-1:0] probation,
+                         int unsigned reset_cycles = 4);
     rst_n = 1'b0;
     open.valid = 1'b0;
     replay.req_valid = 1'b0;
@@ -841,7 +842,7 @@ module tb_read_cmp;
     fatal_seen = 1'b0;
     desc_event_seen = 1'b0;
     pattern_seed = $urandom();
-    repeat (4) @(posedge clk);
+    repeat (reset_cycles) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -1510,6 +1511,108 @@ module tb_read_cmp;
     if (lend) fail("stream: a slot still lent with no replay open");
   endtask
 
+  // First AR taken on slice 1 once watching starts
+  bit first_ar_watch = 1'b0;
+  bit first_ar_seen;
+  longint unsigned first_ar_addr;
+
+  always @(posedge clk) begin
+    if (rst_n && first_ar_watch && !first_ar_seen && ar_valid[1] && ar_ready[1]) begin
+      first_ar_seen = 1'b1;
+      first_ar_addr = longint'(ar_addr[1]);
+    end
+  end
+
+  // Open reads with slice 1 refusing AR, and wait until its AR has been held for 8 cycles
+  task automatic hold_slice_ar(string row);
+    int unsigned held;
+    int unsigned start;
+    restart(3'b111, 3'b000);
+    ar_pct[1] = 0;
+    for (int s = 0; s < NumSlices; s++) latency[s] = 20 + 10 * s;
+    for (int i = 0; i < 3; i++) open_slot(free_slot(), $urandom_range(64, 512), rand_addr(), i % 2);
+    held  = 0;
+    start = cycle;
+    while (held < 8 && cycle - start < 2000) begin
+      @(posedge clk);
+      held = (ar_valid[1] && !ar_ready[1]) ? held + 1 : 0;
+    end
+    if (held < 8) fail($sformatf("%s: slice 1 never held its AR", row));
+  endtask
+
+  // Fresh reads after the reset, with the first AR of slice 1 at the first read's address
+  task automatic fresh_reads(string row);
+    longint unsigned first_addr;
+    first_ar_seen  = 1'b0;
+    first_ar_watch = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      int len;
+      longint unsigned addr;
+      len  = $urandom_range(1, 512);
+      addr = rand_addr();
+      if (i == 0) first_addr = addr;
+      open_slot(free_slot(), len, addr, $urandom_range(0, 1));
+    end
+    settle(20000);
+    first_ar_watch = 1'b0;
+    if (drained != opened) fail($sformatf("%s: %0d of %0d drained", row, drained, opened));
+    if (voted_mask != '0 || halt_seen)
+      fail($sformatf("%s: voted out %b, halt %0d", row, voted_mask, halt_seen));
+    if (!first_ar_seen) fail($sformatf("%s: slice 1 took no AR after the reset", row));
+    else if (first_ar_addr != (first_addr & ~64'h1f))
+      fail($sformatf("%s: first AR of slice 1 at %h, expected %h", row, first_ar_addr,
+                     first_addr & ~64'h1f));
+    $display("cycle %0d: %s done: %0d fresh reads drained", cycle, row, drained);
+  endtask
+
+  // Reset while slice 1 holds an AR. With pin_gate set, AR is also forced low while the reset
+  // is low, as the hub's slice ports show it, so the AR check must be off in reset.
+  task automatic reset_held_ar(string row, int unsigned reset_cycles, bit pin_gate);
+    hold_slice_ar(row);
+    @(negedge clk);
+    if (pin_gate) force memr[1].ar_valid = 1'b0;
+    $display("cycle %0d: %s: reset for %0d cycles with slice 1 holding AR", cycle, row,
+             reset_cycles);
+    restart(3'b111, 3'b000, reset_cycles);
+    if (pin_gate) release memr[1].ar_valid;
+    fresh_reads(row);
+  endtask
+
+  task automatic test_reset_held_ar();
+    reset_held_ar("one-cycle reset", 1, 1'b0);
+    reset_held_ar("four-cycle reset", 4, 1'b0);
+    reset_held_ar("one-cycle reset, AR low in reset", 1, 1'b1);
+    reset_held_ar("four-cycle reset, AR low in reset", 4, 1'b1);
+  endtask
+
+  // Halt while slice 1 holds an AR, then reset, which ends the halt
+  task automatic halt_held_ar(string row, int unsigned reset_cycles);
+    int unsigned taken;
+    hold_slice_ar(row);
+    @(negedge clk);
+    halt = 1'b1;
+    $display("cycle %0d: %s: halt with slice 1 holding AR", cycle, row);
+
+    // Check that no AR is taken from the second cycle of the halt
+    repeat (2) @(posedge clk);
+    ar_pct[1] = 100;
+    taken = 0;
+    repeat (40) begin
+      @(posedge clk);
+      for (int s = 0; s < NumSlices; s++) if (ar_valid[s] && ar_ready[s]) taken++;
+    end
+    if (taken != 0) fail($sformatf("%s: %0d ARs taken while halted", row, taken));
+    @(negedge clk);
+    halt = 1'b0;
+    restart(3'b111, 3'b000, reset_cycles);
+    fresh_reads(row);
+  endtask
+
+  task automatic test_halt_held_ar();
+    halt_held_ar("halt, one-cycle reset", 1);
+    halt_held_ar("halt, four-cycle reset", 4);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1549,9 +1652,11 @@ module tb_read_cmp;
     if (test_name == "all" || test_name == "leave") test_leave();
     if (test_name == "all" || test_name == "lend") test_lend();
     if (test_name == "all" || test_name == "promote_contend") test_promote_contend();
+    if (test_name == "all" || test_name == "reset_held_ar") test_reset_held_ar();
+    if (test_name == "all" || test_name == "halt_held_ar") test_halt_held_ar();
     if (!(test_name inside {"all", "verdict", "promote", "shapes", "replay", "stall", "rails",
                             "error", "mixed", "stream", "stream_tail", "desc_parity", "contend", "leave", "lend",
-                            "promote_contend"}))
+                            "promote_contend", "reset_held_ar", "halt_held_ar"}))
       fail($sformatf("no test named %s", test_name));
     if (errors == 0) $display("TEST PASSED tb_read_cmp");
     else $display("TEST FAILED tb_read_cmp: %0d errors", errors);
