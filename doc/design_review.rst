@@ -1567,6 +1567,81 @@ issues*. The model runs are those reported in *Protocol models*.
      - Open, listed in *Known issues*. A wider channel on the pin side or
        mirrored neighbours sharing one channel would relieve it.
      - ``make pnr-all PNR_UNITS=qtm_buf`` (does not finish)
+   * - 143
+     - ``rst_ni`` falls in a cycle in which a slice memory holds ``wready``
+       or ``arready`` low, or a link holds ``tready`` low. In that first
+       reset cycle ``s<s>_mem_awvalid``, ``wvalid`` and ``arvalid``,
+       ``s<s>_pio_bvalid`` and ``rvalid``, ``f<f>_tx_tvalid`` and
+       ``apb_pready`` were still high, because they came straight from
+       registers, and an APB write could complete in that cycle.
+     - major
+     - Each of these outputs is gated with ``rst_ni`` in the unit that
+       drives it (slice memory manager, PIO responses, transmitter output
+       stage, APB interface). The top-level testbench checks every output
+       valid, ready and interrupt in every cycle with ``rst_ni`` low.
+     - ``top_reset_valids`` (four runs), ``top_reset_global``,
+       ``slice_port_reset_valids``, ``fabric_tx_reset_tvalid``,
+       ``csr_reset_in_access``
+   * - 144
+     - A sync ``WRITE`` of 24 bytes arrives on ``f0_rx`` as four beats with
+       ``tkeep`` 0x7FFF, 0x0001, 0xFFFF and 0x00FF, its CRC right over the
+       marked bytes. The CRC engine's checker fired on the beat after the
+       partial one, and without the checker the packet counted as
+       ``EVT_CRC``. The engine gives the right CRC only when no marked byte
+       follows an unmarked one.
+     - major
+     - The engine flags a marked byte that follows an unmarked one (a null
+       beat does not count), and the receiver reports such a packet as
+       ``EVT_MALFORMED`` ahead of the CRC check (*Receive checks*). The
+       checker accepts every ``tkeep`` and checks the flag.
+     - ``top_rx_partial_keep``, ``fabric_rx``, ``common_crc32``
+   * - 145
+     - Six PIO writes to one node, each answered by two back-to-back
+       ``ACK OK`` beats on one port. The second ACK was matched in the
+       cycle in which the first freed the entry, and was then neither
+       applied nor counted, so ``EVT_STALE_ACK`` stayed 0.
+     - minor
+     - Every received ACK that is not applied is counted stale.
+     - ``top_dup_ack``, ``fabric_tx_double_ack``
+   * - 146
+     - With ``TEST.CFG_PARITY_INJECT`` set, a write to ``SKEW_LIMIT`` or
+       to ``RETRY_LIMITS`` halted the hub with the same ``HALT_INFO``
+       (0x400002, the self-check's word), because the register block's
+       event with the register mask was never gathered. A fault of a slice
+       port, the buffer, the replicator, the rendezvous unit or the read
+       comparator was logged twice, once by the unit and once by the
+       self-check. A state parity error of the destination table was also
+       logged twice, and a ``EVT_DEST_DOWN`` in the same cycle was lost.
+     - minor
+     - The register block logs its report itself, as source 17. The
+       self-check adds no report for a halt that only units logging their
+       own fatal events started (*Halt*). The destination table logs one
+       ``EVT_PARITY_FATAL`` with a cause mask at the first rise of its
+       fatal flag, after a failure report of the same cycle.
+     - ``top_cfg_parity_mask``, ``top_node_state_parity``,
+       ``csr_cfg_parity_log``, ``selfcheck``, ``fabric_tx_node_parity``
+   * - 147
+     - A one-cycle global reset after an executed remote write with three
+       live slices. At the first edge after it ``a_live_fall`` and
+       ``a_policy`` of the membership checker fired, because ``$past``
+       returned the state from before the reset and the disable condition
+       reads the reset of the current cycle. The comparator's idle check
+       fired at the edge that sampled the reset.
+     - minor
+     - Every bound check that spans a clock edge also takes the sampled
+       reset of that edge, and a check that looks back takes the reset of
+       each cycle it looks at (21 checkers).
+     - ``top_reset_one_cycle`` (three seeds), ``membership``,
+       ``read_cmp_reset_held_ar``
+   * - 148
+     - ``rst_ni`` had no input delay and a false path in both constraint
+       files, so no layout timed the reset tree, although it gates ready
+       and valid outputs and reaches every control register in one cycle.
+     - major
+     - ``rst_ni`` is timed as a data input, with a maximum input delay of
+       888.8 ps (40% of the period) and a minimum of 40 ps (*Layout
+       flow* in the layout guide). Every layout meets it.
+     - ``make pnr-all``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
