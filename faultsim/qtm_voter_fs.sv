@@ -66,7 +66,7 @@ module qtm_voter_fs
 
     // Vote-outs, events and the join
     output logic [NumSlices-1:0] voteout_req_o,
-    output vo_reason_e voteout_reason_o,
+    output vo_reason_e [NumSlices-1:0] voteout_reason_o,
     output logic voteout_halt_o,
     output evt_t evt_o,
     output logic decided_o,
@@ -293,7 +293,7 @@ module qtm_voter_fs
 
   // Compare the vote-out with its second copy as membership does
   qtm_copy_check #(
-      .Width(NumSlices + $bits(vo_reason_e) + 1)
+      .Width(NumSlices + NumSlices * $bits(vo_reason_e) + 1)
   ) u_voteout_check (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

@@ -48,7 +48,7 @@ module qtm_voter_port_dump
     input logic [3:0][PioDataWidth-1:0] rsp_data_i,
     input logic [3:0] rsp_err_i,
     input logic [NumSlices-1:0] voteout_req_o,
-    input vo_reason_e voteout_reason_o,
+    input vo_reason_e [NumSlices-1:0] voteout_reason_o,
     input logic voteout_halt_o,
     input evt_t evt_o,
     input logic decided_o,

@@ -224,7 +224,7 @@ module qtm_csr_cmd
   assign join_set_o = join_set_q;
 
   assign sw_voteout.req = vote_out_q;
-  assign sw_voteout.reason = VO_SOFTWARE;
+  assign sw_voteout.reason = '{default: VO_SOFTWARE};
   assign sw_voteout.halt = 1'b0;
 
   // Destination commands

@@ -42,7 +42,7 @@ module qtm_membership
   localparam int unsigned NumCheckBits = 2 * NumSlices + 1;
 
   logic [NumSources-1:0][NumSlices-1:0] source_req;
-  vo_reason_e [NumSources-1:0] source_reason;
+  vo_reason_e [NumSources-1:0][NumSlices-1:0] source_reason;
   logic [NumSources-1:0] source_halt;
 
   logic [NumSlices-1:0] live_q;
@@ -88,7 +88,7 @@ module qtm_membership
 
   // Check the voter's request against its second copy, and drop it on a difference
   qtm_copy_check #(
-      .Width(NumSlices + $bits(vo_reason_e) + 1)
+      .Width(NumSlices + NumSlices * $bits(vo_reason_e) + 1)
   ) u_voter_check (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -135,7 +135,7 @@ module qtm_membership
       for (int unsigned r = 0; r < NumSources; r++) begin
         if (source_req[r][s] && !request[s]) begin
           request[s]        = 1'b1;
-          request_reason[s] = source_reason[r];
+          request_reason[s] = source_reason[r][s];
         end
       end
     end

@@ -140,7 +140,7 @@ module qtm_pio_join
   assign hold_b_o = pending_b_q && joining;
 
   assign voteout.req = fail_q ? fail_mask_q : '0;
-  assign voteout.reason = VO_JOIN_FAIL;
+  assign voteout.reason = '{default: VO_JOIN_FAIL};
   assign voteout.halt = 1'b0;
 
 endmodule

@@ -72,14 +72,17 @@ module qtm_pio_vote_decide
     winner         = present & ~pair_probation;
     if (ready) begin
       if (at_least_two(agree_entry) || (single_live && agree_entry != '0)) begin
-        decision.execute = 1'b1;
-        decision.voteout = live_i & ~agree_entry;
+        decision.execute    = 1'b1;
+        decision.voteout    = live_i & ~agree_entry;
+        decision.miscompare = (decision.voteout & present) != '0;
       end else if (at_least_two(agree_dissent) || (single_live && agree_dissent != '0)) begin
         decision.execute     = 1'b1;
         decision.use_dissent = 1'b1;
         decision.voteout     = live_i & ~agree_dissent;
+        decision.miscompare  = (decision.voteout & present) != '0;
       end else if (single_live) begin
-        decision.halt = 1'b1;
+        decision.halt       = 1'b1;
+        decision.miscompare = 1'b1;
       end else if (exactly_one(present)) begin
         // One copy and the rest absent
         if (triple_live) begin
@@ -93,7 +96,8 @@ module qtm_pio_vote_decide
             decision.execute     = 1'b1;
             decision.use_dissent = 1'b1;
           end else begin
-            decision.halt = 1'b1;
+            decision.halt       = 1'b1;
+            decision.miscompare = 1'b1;
           end
         end else if (pair_probation != '0 && (probation_i & timed_out) == '0) begin
           decision.discard = 1'b1;
@@ -103,6 +107,7 @@ module qtm_pio_vote_decide
         end
       end else if (!(&present)) begin
         // Two differing copies, settled by the probation bit
+        decision.miscompare = 1'b1;
         if (exactly_one(pair_probation)) begin
           decision.voteout = pair_probation | timed_out;
           if ((winner & agree_entry) != '0) begin
@@ -117,8 +122,12 @@ module qtm_pio_vote_decide
           decision.halt = 1'b1;
         end
       end else begin
-        decision.halt = 1'b1;
+        decision.halt       = 1'b1;
+        decision.miscompare = 1'b1;
       end
+
+      // Mark the slices that go for skew, a discarded op's presenter included
+      decision.skew = decision.discard ? decision.voteout : timed_out;
 
       // Halt rather than break the policy
       remaining = live_i & ~decision.voteout;
@@ -134,8 +143,6 @@ module qtm_pio_vote_decide
         decision.discard     = 1'b0;
         decision.voteout     = '0;
       end
-      decision.skew = decision.discard ||
-          ((decision.voteout != '0) && ((decision.voteout & ~timed_out) == '0));
     end
   end
 

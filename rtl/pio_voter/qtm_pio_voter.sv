@@ -56,7 +56,9 @@ module qtm_pio_voter
   localparam int unsigned ReasonWidth = $bits(vo_reason_e);
   localparam int unsigned EventWidth = $bits(evt_t);
   localparam int unsigned ExecEventWidth = $bits(evt_code_e) + 24;
-  localparam int unsigned OutputPairs = 3 * NumSlices + ReasonWidth + EventWidth + 3;
+  localparam int unsigned HeldEventWidth = $bits(held_evt_t);
+  localparam int unsigned OutputPairs = 3 * NumSlices + NumSlices * ReasonWidth + EventWidth +
+      HeldEventWidth + 3;
   localparam int unsigned ExecControlWidth = $bits(exec_control_t);
   localparam int unsigned TxReqWidth = $bits(tx_req_t);
   localparam int unsigned LocalWidth = 1 + PioLocalWidth + (NumSlices + 1) * PioDataWidth +
@@ -288,15 +290,19 @@ module qtm_pio_voter
 
   // Outputs, with the second copies they are checked against
   logic [NumSlices-1:0] voteout_q;
-  vo_reason_e reason_q;
+  vo_reason_e [NumSlices-1:0] reason_q;
   logic voteout_halt_q;
   evt_t evt_q;
   evt_t evt_d;
+  held_evt_t evt_held_q;
   logic [NumSlices-1:0] voteout_b_q;
-  vo_reason_e reason_b_q;
+  vo_reason_e [NumSlices-1:0] reason_b_q;
   logic voteout_halt_b_q;
   evt_t evt_b_q;
   evt_t evt_b_d;
+  held_evt_t evt_held_b_q;
+  logic [NumSlices*ReasonWidth-1:0] reason_bits;
+  logic [NumSlices*ReasonWidth-1:0] reason_bits_b;
   logic [OutputPairs-1:0][1:0] output_pairs;
   logic fatal_d;
   logic fatal_q;
@@ -849,28 +855,32 @@ module qtm_pio_voter
     exec_pairs[ExecPairs-1] = request_z_b;
   end
 
-  // Request vote-outs and halt
+  // Request vote-outs and halt, each slice with its own reason
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       voteout_q      <= '0;
-      reason_q       <= VO_MISCOMPARE;
+      reason_q       <= '{default: VO_MISCOMPARE};
       voteout_halt_q <= 1'b0;
     end else begin
       voteout_q      <= decision_a.voteout;
-      reason_q       <= decision_a.skew ? VO_SKEW : VO_MISCOMPARE;
       voteout_halt_q <= decision_a.halt;
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        reason_q[s] <= decision_a.skew[s] ? VO_SKEW : VO_MISCOMPARE;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       voteout_b_q      <= '0;
-      reason_b_q       <= VO_MISCOMPARE;
+      reason_b_q       <= '{default: VO_MISCOMPARE};
       voteout_halt_b_q <= 1'b0;
     end else begin
       voteout_b_q      <= decision_b.voteout;
-      reason_b_q       <= decision_b.skew ? VO_SKEW : VO_MISCOMPARE;
       voteout_halt_b_q <= decision_b.halt;
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        reason_b_q[s] <= decision_b.skew[s] ? VO_SKEW : VO_MISCOMPARE;
+      end
     end
   end
 
@@ -883,14 +893,24 @@ module qtm_pio_voter
   assign voteout_b.reason = reason_b_q;
   assign voteout_b.halt = rst_ni && voteout_halt_b_q;
 
-  // Report outcomes, then read failures and discarded responses when the slot is free
+  // Report outcomes, then read failures and discarded responses when the slot
+  // is free. An outcome with a skew timeout reports it first and holds its
+  // miscompare for the next cycle, which no new outcome can take, because the
+  // core decides nothing in the two cycles after a vote-out or after a halt.
   always_comb begin
     evt_d        = '0;
     exec_evt_ack = 1'b0;
-    if (decision_a.voteout != '0 || decision_a.halt) begin
+    if (evt_held_q.valid) begin
       evt_d.valid = 1'b1;
-      evt_d.code = decision_a.skew ? EVT_SKEW_TIMEOUT : EVT_MISCOMPARE;
-      evt_d.info[NumSlices-1:0] = decision_a.voteout;
+      evt_d.code = EVT_MISCOMPARE;
+      evt_d.info[NumSlices-1:0] = evt_held_q.slices;
+      evt_d.info[4+:OpNumWidth] = evt_held_q.head;
+      evt_d.info[13] = evt_held_q.halt;
+    end else if (decision_a.voteout != '0 || decision_a.halt) begin
+      evt_d.valid = 1'b1;
+      evt_d.code = (decision_a.skew != '0) ? EVT_SKEW_TIMEOUT : EVT_MISCOMPARE;
+      evt_d.info[NumSlices-1:0] = (decision_a.skew != '0) ?
+          (decision_a.voteout & decision_a.skew) : decision_a.voteout;
       evt_d.info[4+:OpNumWidth] = head_q;
       evt_d.info[12] = decision_a.discard;
       evt_d.info[13] = decision_a.halt;
@@ -906,10 +926,17 @@ module qtm_pio_voter
   always_comb begin
     evt_b_d        = '0;
     exec_evt_ack_b = 1'b0;
-    if (decision_b.voteout != '0 || decision_b.halt) begin
+    if (evt_held_b_q.valid) begin
       evt_b_d.valid = 1'b1;
-      evt_b_d.code = decision_b.skew ? EVT_SKEW_TIMEOUT : EVT_MISCOMPARE;
-      evt_b_d.info[NumSlices-1:0] = decision_b.voteout;
+      evt_b_d.code = EVT_MISCOMPARE;
+      evt_b_d.info[NumSlices-1:0] = evt_held_b_q.slices;
+      evt_b_d.info[4+:OpNumWidth] = evt_held_b_q.head;
+      evt_b_d.info[13] = evt_held_b_q.halt;
+    end else if (decision_b.voteout != '0 || decision_b.halt) begin
+      evt_b_d.valid = 1'b1;
+      evt_b_d.code = (decision_b.skew != '0) ? EVT_SKEW_TIMEOUT : EVT_MISCOMPARE;
+      evt_b_d.info[NumSlices-1:0] = (decision_b.skew != '0) ?
+          (decision_b.voteout & decision_b.skew) : decision_b.voteout;
       evt_b_d.info[4+:OpNumWidth] = state_b.head;
       evt_b_d.info[12] = decision_b.discard;
       evt_b_d.info[13] = decision_b.halt;
@@ -923,11 +950,25 @@ module qtm_pio_voter
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      evt_q   <= '0;
-      evt_b_q <= '0;
+      evt_q        <= '0;
+      evt_b_q      <= '0;
+      evt_held_q   <= '0;
+      evt_held_b_q <= '0;
     end else begin
-      evt_q   <= evt_d;
-      evt_b_q <= evt_b_d;
+      evt_q        <= evt_d;
+      evt_b_q      <= evt_b_d;
+      evt_held_q   <= '{
+        valid: (decision_a.skew != '0) && decision_a.miscompare,
+        slices: decision_a.voteout & ~decision_a.skew,
+        head: head_q,
+        halt: decision_a.halt
+      };
+      evt_held_b_q <= '{
+        valid: (decision_b.skew != '0) && decision_b.miscompare,
+        slices: decision_b.voteout & ~decision_b.skew,
+        head: state_b.head,
+        halt: decision_b.halt
+      };
     end
   end
 
@@ -1104,16 +1145,26 @@ module qtm_pio_voter
   end
 
   // Pair every single-copy output with its second copy, read back from the port
+  assign reason_bits   = voteout.reason;
+  assign reason_bits_b = reason_b_q;
+
   always_comb begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
       output_pairs[s] = {voteout.req[s], !(rst_ni && voteout_b_q[s])};
     end
-    for (int unsigned i = 0; i < ReasonWidth; i++) begin
-      output_pairs[NumSlices+i] = {voteout.reason[i], !reason_b_q[i]};
+    for (int unsigned i = 0; i < NumSlices * ReasonWidth; i++) begin
+      output_pairs[NumSlices+i] = {reason_bits[i], !reason_bits_b[i]};
     end
-    output_pairs[NumSlices+ReasonWidth] = {voteout.halt, !(rst_ni && voteout_halt_b_q)};
+    output_pairs[NumSlices+NumSlices*ReasonWidth] = {
+      voteout.halt, !(rst_ni && voteout_halt_b_q)
+    };
     for (int unsigned i = 0; i < EventWidth; i++) begin
-      output_pairs[NumSlices+ReasonWidth+1+i] = {evt.evt[i], !(rst_ni && evt_b_q[i])};
+      output_pairs[NumSlices+NumSlices*ReasonWidth+1+i] = {evt.evt[i], !(rst_ni && evt_b_q[i])};
+    end
+    for (int unsigned i = 0; i < HeldEventWidth; i++) begin
+      output_pairs[NumSlices+NumSlices*ReasonWidth+1+EventWidth+i] = {
+        evt_held_q[i], !evt_held_b_q[i]
+      };
     end
     // A fatal shows as a non-code word here as well as on the fatal line, so
     // either register alone still halts the hub.

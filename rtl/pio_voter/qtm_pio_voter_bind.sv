@@ -19,6 +19,7 @@ bind qtm_pio_voter qtm_pio_voter_checker u_checker (
     .op_valid_q    (op_valid_q),
     .op_ready      (op_ready),
     .voteout_q     (voteout_q),
+    .evt_held_valid(evt_held_q.valid),
     .tx_valid      (tx_req.valid),
     .tx_ready      (tx_req.ready),
     .tx_req        (tx_req.req),

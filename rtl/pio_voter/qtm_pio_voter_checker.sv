@@ -25,6 +25,7 @@ module qtm_pio_voter_checker
     input logic op_valid_q,
     input logic op_ready,
     input logic [NumSlices-1:0] voteout_q,
+    input logic evt_held_valid,
     input logic tx_valid,
     input logic tx_ready,
     input tx_req_t tx_req,
@@ -122,6 +123,11 @@ module qtm_pio_voter_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) $onehot0(
       {decision_a.execute, decision_a.discard, decision_a.halt}
   ));
+
+  // A held miscompare never meets the event of a new outcome
+  a_held_event_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable)
+      evt_held_valid |-> decision_a.voteout == '0 && !decision_a.halt);
 
   a_voteout_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !check_enable) voteout_q != '0 |-> (voteout_q & ~$past(

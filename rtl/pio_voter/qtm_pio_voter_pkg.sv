@@ -52,17 +52,27 @@ package qtm_pio_voter_pkg;
     logic parity_error;
   } exec_control_t;
 
-  // Head decision
+  // Head decision. The skew mask and the miscompare flag name the causes,
+  // and a halt keeps them for its events.
   typedef struct packed {
     logic execute;
     logic use_dissent;
     logic discard;
     logic halt;
     logic [NumSlices-1:0] voteout;
-    logic skew;
+    logic [NumSlices-1:0] skew;
+    logic miscompare;
   } decision_t;
 
   localparam int unsigned DecisionWidth = $bits(decision_t);
+
+  // Miscompare event held for the cycle after a decision that also reports a skew timeout
+  typedef struct packed {
+    logic valid;
+    logic [NumSlices-1:0] slices;
+    op_num_t head;
+    logic halt;
+  } held_evt_t;
 
   // Control state, held once in each copy of the core
   typedef struct packed {

@@ -4,7 +4,7 @@ interface qtm_voteout_if;
   import qtm_pkg::*;
 
   logic [NumSlices-1:0] req;
-  vo_reason_e reason;
+  vo_reason_e [NumSlices-1:0] reason;
   logic halt;  // no slice can be named; halt the hub
 
   modport src(output req, reason, halt);

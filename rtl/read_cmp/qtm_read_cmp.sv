@@ -818,7 +818,7 @@ module qtm_read_cmp
   end
 
   assign voteout.req = voteout_q;
-  assign voteout.reason = VO_MISCOMPARE;
+  assign voteout.reason = '{default: VO_MISCOMPARE};
   assign voteout.halt = voteout_halt_q;
 
   always_comb begin

@@ -697,7 +697,7 @@ module qtm_replicator
 
   // Slice timeouts and error responses are voted out by the slice ports
   assign voteout.req = '0;
-  assign voteout.reason = VO_MEM_TIMEOUT;
+  assign voteout.reason = '{default: VO_MEM_TIMEOUT};
   assign voteout.halt = 1'b0;
 
   // The buffer reports its own ECC errors, and the slice ports vote out on error responses

@@ -306,7 +306,7 @@ module qtm_slice_port
     voteout.req = '0;
     voteout.req[SliceIndex] = voteout_q;
   end
-  assign voteout.reason = reason_q;
+  assign voteout.reason = '{default: reason_q};
   assign voteout.halt = 1'b0;
 
   // Report queue parity errors and internal faults as fatal

@@ -302,7 +302,7 @@ module tb_csr;
       end
       if (rst_n && sw_voteout.req[s]) begin
         vote_outs[s]++;
-        if (sw_voteout.reason != VO_SOFTWARE) fail("vote-out reason");
+        if (sw_voteout.reason[s] != VO_SOFTWARE) fail("vote-out reason");
       end
     end
     if (rst_n && sw_voteout.halt) fail("software vote-out asks for halt");

@@ -19,7 +19,7 @@ module tb_membership;
   qtm_check_if #(.Rails(1)) check ();
 
   logic [NumSources-1:0][NumSlices-1:0] req;
-  vo_reason_e [NumSources-1:0] reason;
+  vo_reason_e [NumSources-1:0][NumSlices-1:0] reason;
   logic [NumSources-1:0] halt;
   logic [NumSlices-1:0] join_set;
   logic [NumSlices-1:0] join_live;
@@ -152,7 +152,7 @@ module tb_membership;
 
   task automatic request(input int index, input logic [NumSlices-1:0] mask, input vo_reason_e why);
     req[index] = mask;
-    reason[index] = why;
+    reason[index] = '{default: why};
   endtask
 
   task automatic apply();

@@ -21,7 +21,7 @@ module tb_pio_voter;
 
   typedef struct {
     logic [NumSlices-1:0] mask;
-    vo_reason_e reason;
+    vo_reason_e [NumSlices-1:0] reason;
     longint at;
   } vo_rec_t;
 
@@ -207,7 +207,7 @@ module tb_pio_voter;
 
   // Compare the vote-out with its second copy as membership does
   qtm_copy_check #(
-      .Width(NumSlices + $bits(vo_reason_e) + 1)
+      .Width(NumSlices + NumSlices * $bits(vo_reason_e) + 1)
   ) u_voteout_check (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -617,7 +617,13 @@ module tb_pio_voter;
         live_q <= live_q & ~voteout.req;
       end
       if (voteout.req != '0) begin
-        vo_log.push_back('{mask: voteout.req, reason: voteout.reason, at: cycle});
+        vo_rec_t record;
+        record.mask = voteout.req;
+        for (int s = 0; s < NumSlices; s++) begin
+          record.reason[s] = voteout.reason[s];
+        end
+        record.at = cycle;
+        vo_log.push_back(record);
       end
       if (voteout.halt) begin
         halt_seen <= 1'b1;
@@ -842,12 +848,44 @@ module tb_pio_voter;
     seen = '0;
     foreach (vo_log[i]) begin
       seen = seen | vo_log[i].mask;
-      if (mask != '0 && vo_log[i].reason != reason) begin
-        fail($sformatf("vote-out reason %0d, expected %0d", vo_log[i].reason, reason));
+      for (int s = 0; s < NumSlices; s++) begin
+        if (vo_log[i].mask[s] && vo_log[i].reason[s] != reason) begin
+          fail($sformatf("slice %0d vote-out reason %0d, expected %0d", s, vo_log[i].reason[s],
+                         reason));
+        end
       end
     end
     if (seen != mask) begin
       fail($sformatf("vote-outs %b, expected %b", seen, mask));
+    end
+  endtask
+
+  task automatic expect_voteout_mask(input logic [NumSlices-1:0] mask);
+    logic [NumSlices-1:0] seen;
+    seen = '0;
+    foreach (vo_log[i]) begin
+      seen = seen | vo_log[i].mask;
+    end
+    if (seen != mask) begin
+      fail($sformatf("vote-outs %b, expected %b", seen, mask));
+    end
+  endtask
+
+  // Check the vote-out of one slice and its own reason
+  task automatic expect_slice_voteout(input int s, input vo_reason_e reason);
+    bit found;
+    found = 1'b0;
+    foreach (vo_log[i]) begin
+      if (vo_log[i].mask[s]) begin
+        found = 1'b1;
+        if (vo_log[i].reason[s] != reason) begin
+          fail($sformatf("slice %0d vote-out reason %0d, expected %0d", s, vo_log[i].reason[s],
+                         reason));
+        end
+      end
+    end
+    if (!found) begin
+      fail($sformatf("slice %0d not voted out", s));
     end
   endtask
 
@@ -2395,7 +2433,9 @@ module tb_pio_voter;
     wait_cycles(60);
     expect_tx_count(1);
     expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
-    expect_voteouts(3'b110, VO_MISCOMPARE);
+    expect_voteout_mask(3'b110);
+    expect_slice_voteout(1, VO_MISCOMPARE);
+    expect_slice_voteout(2, VO_SKEW);
     expect_halt(1'b0);
 
     start_case("tmr_two_differ_absent_no_probation", 3'b111, 3'b000, 1'b1, 40);

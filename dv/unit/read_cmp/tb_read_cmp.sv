@@ -215,7 +215,10 @@ module tb_read_cmp;
       if (voteout.req != '0) begin
         voted_mask <= voted_mask | voteout.req;
         voteout_count <= voteout_count + 1;
-        if (voteout.reason != VO_MISCOMPARE) fail("vote-out reason is not miscompare");
+        for (int s = 0; s < NumSlices; s++) begin
+          if (voteout.req[s] && voteout.reason[s] != VO_MISCOMPARE)
+            fail("vote-out reason is not miscompare");
+        end
       end
       if (voteout.halt) halt_seen <= 1'b1;
     end

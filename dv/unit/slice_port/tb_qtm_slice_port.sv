@@ -1019,7 +1019,7 @@ module tb_qtm_slice_port;
     if (rst_n && voteout.req != 0) begin
       if (voteout.req != 3'(1 << Slice)) fail("vote-out names another slice");
       voteouts++;
-      last_reason   = voteout.reason;
+      last_reason   = voteout.reason[Slice];
       voteout_cycle = cycle;
       if (apply_voteout) voted_out <= 1'b1;
     end
