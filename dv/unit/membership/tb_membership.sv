@@ -279,6 +279,21 @@ module tb_membership;
       fail("events of two vote-outs wrong");
     end
 
+    // One voter request gives each slice its own reason
+    start("voter_slice_reasons", 3'b111, 1'b1);
+    req[0] = 3'b110;
+    reason[0][1] = VO_MISCOMPARE;
+    reason[0][2] = VO_SKEW;
+    apply();
+    expect_state(3'b001, 1'b0);
+    step();
+    step();
+    step();
+    if (evt_log.size() != 2 || evt_log[0].info[2:0] != 3'b010 || evt_log[1].info[2:0] != 3'b100 ||
+        evt_log[0].info[6:4] != VO_MISCOMPARE || evt_log[1].info[6:4] != VO_SKEW) begin
+      fail("reasons of one voter request for two slices wrong");
+    end
+
     // The read comparator's reason comes after the voter's and before the replicator's
     start("comparator_reason", 3'b111, 1'b1);
     request(4, 3'b011, VO_MEM_TIMEOUT);

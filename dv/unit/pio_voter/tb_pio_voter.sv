@@ -912,6 +912,16 @@ module tb_pio_voter;
     end
   endtask
 
+  // Check the slices named by every event of one code
+  task automatic expect_event_slices(input evt_code_e code, input logic [NumSlices-1:0] mask);
+    foreach (evt_log[i]) begin
+      if (evt_log[i].code == code && evt_log[i].info[NumSlices-1:0] != mask) begin
+        fail($sformatf("event %0d names slices %b, expected %b", code,
+                       evt_log[i].info[NumSlices-1:0], mask));
+      end
+    end
+  endtask
+
   task automatic expect_idle();
     for (int s = 0; s < NumSlices; s++) begin
       if (slice_queue[s].size() != 0 && member.live[s]) begin
@@ -2444,6 +2454,44 @@ module tb_pio_voter;
     wait_cycles(60);
     expect_tx_count(0);
     expect_halt(1'b1);
+    expect_voteout_mask('0);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 1);
+
+    // Each slice voted out keeps its own reason and event
+    start_case("tmr_absent_and_differ_reasons", 3'b111, 3'b010, 1'b1, 100);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(1, remote_write(8'h05, 32'h1000, DataB, 8'hFF), 1);
+    wait_cycles(140);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
+    expect_voteout_mask(3'b110);
+    expect_slice_voteout(1, VO_MISCOMPARE);
+    expect_slice_voteout(2, VO_SKEW);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 1);
+    expect_event_slices(EVT_SKEW_TIMEOUT, 3'b100);
+    expect_event_slices(EVT_MISCOMPARE, 3'b010);
+    expect_halt(1'b0);
+
+    start_case("tmr_two_absent_reasons", 3'b111, 3'b000, 1'b1, 100);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    present(0, op_a, 1);
+    wait_cycles(140);
+    expect_tx_count(0);
+    expect_voteout_mask(3'b001);
+    expect_slice_voteout(0, VO_SKEW);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 0);
+    expect_event_slices(EVT_SKEW_TIMEOUT, 3'b001);
+    present(1, op_a, 1);
+    present(2, op_a, 5);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 0);
+    expect_halt(1'b0);
 
     // Three live, one presenter and two absent
     start_case("tmr_one_presenter", 3'b111, 3'b000, 1'b1, 40);
@@ -2538,6 +2586,25 @@ module tb_pio_voter;
     wait_cycles(60);
     expect_tx_count(0);
     expect_halt(1'b1);
+
+    // A halt for an absent copy reports the skew timeout
+    start_case("dmr_absent_halt_event", 3'b011, 3'b000, 1'b1, 100);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    wait_cycles(140);
+    expect_tx_count(0);
+    expect_halt(1'b1);
+    expect_voteout_mask('0);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 0);
+
+    start_case("dmr_absent_policy_event", 3'b101, 3'b100, 1'b0, 40);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    wait_cycles(60);
+    expect_tx_count(0);
+    expect_halt(1'b1);
+    expect_voteout_mask('0);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 0);
 
     // One live
     start_case("simplex", 3'b010, 3'b000, 1'b0, 20);
