@@ -76,4 +76,28 @@ module qtm_pio_vote_decide_harness
     end
   end
 
+  // Each slice voted out carries skew when its copy is absent or its op is discarded, and
+  // miscompare when its copy differs
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (decision.voteout[s]) begin
+        assert (decision.skew[s] == (decision.discard || !presented[s]));
+      end
+    end
+    if (!decision.halt) begin
+      assert ((decision.skew & ~decision.voteout) == '0);
+      assert (decision.miscompare == ((decision.voteout & ~decision.skew) != '0));
+    end else begin
+      // A halt reports its cause: a miscompare when two copies were presented, and a skew
+      // timeout alone when one copy stands for several live slices
+      assert ((decision.skew != '0) || decision.miscompare);
+      if (ones(presented) >= 2) begin
+        assert (decision.miscompare);
+      end
+      if (ones(presented) == 1 && ones(live_i) >= 2 && presented == with_entry) begin
+        assert (decision.skew != '0 && !decision.miscompare);
+      end
+    end
+  end
+
 endmodule
