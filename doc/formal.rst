@@ -87,7 +87,12 @@ Properties
        dissent copy), and those slices are a strict majority of the live
        slices, or one slice without a probation bit stands where a slice
        with a probation bit was voted out (the two-live rule of *Outcome
-       table*).
+       table*). Each slice voted out carries skew when its copy is absent or
+       its op is discarded and miscompare when its copy differs, and the
+       miscompare flag is set exactly when such a slice is voted out. A halt
+       reports a miscompare when two copies were presented, and a skew
+       timeout alone when one agreeing copy was presented among two or
+       three live slices.
      - None. Every input is free. The harness reads the core's per-slice
        state as the specification means it: a slice presented the head op
        when its count passed it, and its copy disagrees with the held entry

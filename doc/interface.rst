@@ -1041,6 +1041,14 @@ slice always halts.
 A discarded op is answered as follows: a read of the voted-out presenter gets
 ``SLVERR``, its write already had its B.
 
+Each slice that an outcome votes out is recorded with its own reason: skew
+for an absent copy and for the presenter of a discarded op, miscompare for a
+differing copy. The voter counts ``EVT_SKEW_TIMEOUT`` once for an outcome
+with an absent copy and ``EVT_MISCOMPARE`` once for an outcome with differing
+copies. An outcome with both reports the skew timeout first and the
+miscompare in the next cycle. A halt reports the events of the outcome that
+led to it, so a halt for an absent copy counts ``EVT_SKEW_TIMEOUT``.
+
 Probation
 ~~~~~~~~~
 
@@ -1166,7 +1174,8 @@ Parts and their checks
        count and source, read value, register access, event slot)
      - second copy, which takes the same inputs through its own input
        registers. Every register of both copies is compared on two-rail pairs
-   * - output registers (vote-out, reason, halt request, event)
+   * - output registers (vote-out, each slice's reason, halt request, event,
+       and the miscompare event held for the next cycle)
      - second copy from the second core, sent with the output (see
        `Checked outputs`_)
    * - fatal flag
@@ -1294,7 +1303,7 @@ input of the self-check of its own.
      - rendezvous and interrupt unit, as the value enters the inbound order.
        The queue carries the voter's parity unchanged, and the slice port
        checks it again before the R response is driven
-   * - vote-out, reason, halt request
+   * - vote-out, each slice's reason, halt request
      - second copy from the second core, on two-rail pairs
      - membership, before the masks change
    * - event
