@@ -19,7 +19,7 @@ module tb_membership;
   qtm_check_if #(.Rails(1)) check ();
 
   logic [NumSources-1:0][NumSlices-1:0] req;
-  vo_reason_e [NumSources-1:0] reason;
+  vo_reason_e [NumSources-1:0][NumSlices-1:0] reason;
   logic [NumSources-1:0] halt;
   logic [NumSlices-1:0] join_set;
   logic [NumSlices-1:0] join_live;
@@ -152,7 +152,7 @@ module tb_membership;
 
   task automatic request(input int index, input logic [NumSlices-1:0] mask, input vo_reason_e why);
     req[index] = mask;
-    reason[index] = why;
+    reason[index] = '{default: why};
   endtask
 
   task automatic apply();
@@ -277,6 +277,21 @@ module tb_membership;
     if (evt_log.size() != 2 || evt_log[0].info[2:0] != 3'b001 || evt_log[1].info[2:0] != 3'b100 ||
         evt_log[0].info[6:4] != VO_MISCOMPARE || evt_log[1].info[6:4] != VO_MISCOMPARE) begin
       fail("events of two vote-outs wrong");
+    end
+
+    // One voter request gives each slice its own reason
+    start("voter_slice_reasons", 3'b111, 1'b1);
+    req[0] = 3'b110;
+    reason[0][1] = VO_MISCOMPARE;
+    reason[0][2] = VO_SKEW;
+    apply();
+    expect_state(3'b001, 1'b0);
+    step();
+    step();
+    step();
+    if (evt_log.size() != 2 || evt_log[0].info[2:0] != 3'b010 || evt_log[1].info[2:0] != 3'b100 ||
+        evt_log[0].info[6:4] != VO_MISCOMPARE || evt_log[1].info[6:4] != VO_SKEW) begin
+      fail("reasons of one voter request for two slices wrong");
     end
 
     // The read comparator's reason comes after the voter's and before the replicator's

@@ -21,7 +21,7 @@ module tb_pio_voter;
 
   typedef struct {
     logic [NumSlices-1:0] mask;
-    vo_reason_e reason;
+    vo_reason_e [NumSlices-1:0] reason;
     longint at;
   } vo_rec_t;
 
@@ -207,7 +207,7 @@ module tb_pio_voter;
 
   // Compare the vote-out with its second copy as membership does
   qtm_copy_check #(
-      .Width(NumSlices + $bits(vo_reason_e) + 1)
+      .Width(NumSlices + NumSlices * $bits(vo_reason_e) + 1)
   ) u_voteout_check (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -617,7 +617,13 @@ module tb_pio_voter;
         live_q <= live_q & ~voteout.req;
       end
       if (voteout.req != '0) begin
-        vo_log.push_back('{mask: voteout.req, reason: voteout.reason, at: cycle});
+        vo_rec_t record;
+        record.mask = voteout.req;
+        for (int s = 0; s < NumSlices; s++) begin
+          record.reason[s] = voteout.reason[s];
+        end
+        record.at = cycle;
+        vo_log.push_back(record);
       end
       if (voteout.halt) begin
         halt_seen <= 1'b1;
@@ -842,12 +848,44 @@ module tb_pio_voter;
     seen = '0;
     foreach (vo_log[i]) begin
       seen = seen | vo_log[i].mask;
-      if (mask != '0 && vo_log[i].reason != reason) begin
-        fail($sformatf("vote-out reason %0d, expected %0d", vo_log[i].reason, reason));
+      for (int s = 0; s < NumSlices; s++) begin
+        if (vo_log[i].mask[s] && vo_log[i].reason[s] != reason) begin
+          fail($sformatf("slice %0d vote-out reason %0d, expected %0d", s, vo_log[i].reason[s],
+                         reason));
+        end
       end
     end
     if (seen != mask) begin
       fail($sformatf("vote-outs %b, expected %b", seen, mask));
+    end
+  endtask
+
+  task automatic expect_voteout_mask(input logic [NumSlices-1:0] mask);
+    logic [NumSlices-1:0] seen;
+    seen = '0;
+    foreach (vo_log[i]) begin
+      seen = seen | vo_log[i].mask;
+    end
+    if (seen != mask) begin
+      fail($sformatf("vote-outs %b, expected %b", seen, mask));
+    end
+  endtask
+
+  // Check the vote-out of one slice and its own reason
+  task automatic expect_slice_voteout(input int s, input vo_reason_e reason);
+    bit found;
+    found = 1'b0;
+    foreach (vo_log[i]) begin
+      if (vo_log[i].mask[s]) begin
+        found = 1'b1;
+        if (vo_log[i].reason[s] != reason) begin
+          fail($sformatf("slice %0d vote-out reason %0d, expected %0d", s, vo_log[i].reason[s],
+                         reason));
+        end
+      end
+    end
+    if (!found) begin
+      fail($sformatf("slice %0d not voted out", s));
     end
   endtask
 
@@ -871,6 +909,16 @@ module tb_pio_voter;
   task automatic expect_events(input evt_code_e code, input int count);
     if (count_events(code) != count) begin
       fail($sformatf("%0d events of code %0d, expected %0d", count_events(code), code, count));
+    end
+  endtask
+
+  // Check the slices named by every event of one code
+  task automatic expect_event_slices(input evt_code_e code, input logic [NumSlices-1:0] mask);
+    foreach (evt_log[i]) begin
+      if (evt_log[i].code == code && evt_log[i].info[NumSlices-1:0] != mask) begin
+        fail($sformatf("event %0d names slices %b, expected %b", code,
+                       evt_log[i].info[NumSlices-1:0], mask));
+      end
     end
   endtask
 
@@ -2395,7 +2443,9 @@ module tb_pio_voter;
     wait_cycles(60);
     expect_tx_count(1);
     expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
-    expect_voteouts(3'b110, VO_MISCOMPARE);
+    expect_voteout_mask(3'b110);
+    expect_slice_voteout(1, VO_MISCOMPARE);
+    expect_slice_voteout(2, VO_SKEW);
     expect_halt(1'b0);
 
     start_case("tmr_two_differ_absent_no_probation", 3'b111, 3'b000, 1'b1, 40);
@@ -2404,6 +2454,44 @@ module tb_pio_voter;
     wait_cycles(60);
     expect_tx_count(0);
     expect_halt(1'b1);
+    expect_voteout_mask('0);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 1);
+
+    // Each slice voted out keeps its own reason and event
+    start_case("tmr_absent_and_differ_reasons", 3'b111, 3'b010, 1'b1, 100);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    present(1, remote_write(8'h05, 32'h1000, DataB, 8'hFF), 1);
+    wait_cycles(140);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
+    expect_voteout_mask(3'b110);
+    expect_slice_voteout(1, VO_MISCOMPARE);
+    expect_slice_voteout(2, VO_SKEW);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 1);
+    expect_event_slices(EVT_SKEW_TIMEOUT, 3'b100);
+    expect_event_slices(EVT_MISCOMPARE, 3'b010);
+    expect_halt(1'b0);
+
+    start_case("tmr_two_absent_reasons", 3'b111, 3'b000, 1'b1, 100);
+    op_a = remote_write(8'h05, 32'h1000, DataA, 8'hFF);
+    present(0, op_a, 1);
+    wait_cycles(140);
+    expect_tx_count(0);
+    expect_voteout_mask(3'b001);
+    expect_slice_voteout(0, VO_SKEW);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 0);
+    expect_event_slices(EVT_SKEW_TIMEOUT, 3'b001);
+    present(1, op_a, 1);
+    present(2, op_a, 5);
+    wait_cycles(20);
+    expect_tx_count(1);
+    expect_tx(0, PKT_WRITE, 8'h05, 32'h1000, 8, DataA);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 0);
+    expect_halt(1'b0);
 
     // Three live, one presenter and two absent
     start_case("tmr_one_presenter", 3'b111, 3'b000, 1'b1, 40);
@@ -2498,6 +2586,25 @@ module tb_pio_voter;
     wait_cycles(60);
     expect_tx_count(0);
     expect_halt(1'b1);
+
+    // A halt for an absent copy reports the skew timeout
+    start_case("dmr_absent_halt_event", 3'b011, 3'b000, 1'b1, 100);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    wait_cycles(140);
+    expect_tx_count(0);
+    expect_halt(1'b1);
+    expect_voteout_mask('0);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 0);
+
+    start_case("dmr_absent_policy_event", 3'b101, 3'b100, 1'b0, 40);
+    present(0, remote_write(8'h05, 32'h1000, DataA, 8'hFF), 1);
+    wait_cycles(60);
+    expect_tx_count(0);
+    expect_halt(1'b1);
+    expect_voteout_mask('0);
+    expect_events(EVT_SKEW_TIMEOUT, 1);
+    expect_events(EVT_MISCOMPARE, 0);
 
     // One live
     start_case("simplex", 3'b010, 3'b000, 1'b0, 20);
