@@ -1046,7 +1046,9 @@ runs.
 A vote-out that would leave fewer live slices than the policy allows halts
 the hub instead. The policy allows simplex only when the allow-simplex bit is
 set, so without it any vote-out in DMR halts. A vote-out of the last live
-slice always halts.
+slice always halts. An outcome that halts this way votes out none of its
+slices, also not an absent one that the policy would have allowed to leave
+alone.
 
 A discarded op is answered as follows: a read of the voted-out presenter gets
 ``SLVERR``, its write already had its B.
@@ -1188,10 +1190,11 @@ Parts and their checks
        count and source, read value, register access, event slot)
      - second copy, which takes the same inputs through its own input
        registers. Every register of both copies is compared on two-rail pairs
-   * - output registers (vote-out, each slice's reason, halt request, event,
-       and the miscompare event held for the next cycle)
+   * - output registers (vote-out, each slice's reason, halt request, event)
      - second copy from the second core, sent with the output (see
        `Checked outputs`_)
+   * - miscompare event held for the next cycle
+     - second copy in the second core, compared on two-rail pairs
    * - fatal flag
      - held twice, the second copy inverted and shown on a two-rail pair
    * - self-check halt
@@ -2075,7 +2078,8 @@ Error outcomes
      - vote-out (``EVT_MEM_TIMEOUT`` or ``EVT_MEM_ERROR``, then
        ``EVT_VOTE_OUT``)
    * - PIO miscompare or skew timeout
-     - per the outcome table (``EVT_MISCOMPARE`` or ``EVT_SKEW_TIMEOUT``)
+     - per the outcome table (``EVT_MISCOMPARE``, ``EVT_SKEW_TIMEOUT`` or
+       both)
    * - PIO remote read timeout
      - ``SLVERR`` to every live slice (``EVT_PIO_READ_FAIL``)
 
