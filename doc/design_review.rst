@@ -1642,6 +1642,38 @@ issues*. The model runs are those reported in *Protocol models*.
        888.8 ps (40% of the period) and a minimum of 40 ps (*Layout
        flow* in the layout guide). Every layout meets it.
      - ``make pnr-all``
+   * - 149
+     - TMR, ``PROBATION`` on slice 1, allow-simplex set. Slices 0 and 1
+       present differing copies of a remote write and slice 2 none. Slices
+       1 and 2 were both recorded with reason miscompare and no
+       ``EVT_SKEW_TIMEOUT`` was counted. In DMR without a probation bit, a
+       halt for an absent copy counted ``EVT_MISCOMPARE``. A decision
+       carried one skew flag, computed after a halt had cleared the
+       vote-out, a vote-out request one reason for all its slices, and the
+       voter one event per decision.
+     - major
+     - The decision carries a skew mask per slice and a miscompare flag,
+       both duplicated and compared like the other decision bits. The
+       vote-out request carries a reason per slice, and the other
+       requesters give every slice their one reason. An outcome with both
+       parts reports ``EVT_SKEW_TIMEOUT`` and holds ``EVT_MISCOMPARE`` for
+       the next cycle, in which the voter decides nothing (*Outcome table*).
+     - ``top_vote_absent_reason`` (three runs), ``pio_voter``,
+       ``membership``, ``make formal`` (``voter_decide``)
+   * - 150
+     - The change of row 149 was worked through by a reviewer with every
+       row of both outcome tables, the policy on and off, a mixed outcome
+       followed by another decision, a halt, a reset or another unit's
+       event, and vote-outs of the same or another slice by software, the
+       read comparator or the replicator in the same cycle. No fault was
+       shown. The specification left open whether an outcome that breaks
+       the policy first votes out its absent slice, and the held event's
+       check was described as sent with the output.
+     - minor
+     - *Outcome table* now says that such an outcome votes out none of its
+       slices, as the voter does, and *Voter self-checks* that the held
+       event is compared inside the voter.
+     - ``pio_voter`` (``tmr_two_differ_absent_no_probation``)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
