@@ -1059,6 +1059,19 @@ hub instead of executing. This needs two faults.
 Transmitters
 ~~~~~~~~~~~~
 
+* A second ``ACK OK`` for an entry that its first ``ACK OK`` has already
+  retired while the entry waits in the resend queue is applied again, and
+  not counted as stale, because the entry is not free until the queue lets
+  it go (found by reading the ACK stage, not run).
+* The destination table logs one ``EVT_PARITY_FATAL`` at the first rise of
+  its fatal flag after reset. A second, different fatal cause in the table
+  is not logged until reset, by which time the hub has halted. Its cause
+  bits for the completion queue's parity and overflow and for the bound
+  port's parity (bits 17 to 19 of the information word) are not reached by
+  any test, and no test holds a cause for several cycles.
+* The transmitters' CRC engine relies on every beat before the last data
+  beat carrying 16 bytes, which the packet builder and the drain meet by
+  construction. No assertion checks it.
 * The destination table keeps its waiting requests in a hold queue of 16
   places, of which read responses take at most 12. Once it is full, for
   example when PIO writes to a stalled port fill it before the link stall
@@ -1885,6 +1898,19 @@ Verification
 Other units
 ~~~~~~~~~~~
 
+* With allow-simplex set, an outcome with two differing copies and an
+  absent third reports ``EVT_SKEW_TIMEOUT`` and holds ``EVT_MISCOMPARE`` for
+  the next cycle. That the voter decides nothing in that cycle is checked
+  by a simulation assertion (``a_held_event_alone``), not proved. The
+  held event also delays the voter's execution-stage events by a cycle.
+* ``make synth-unit UNIT=qtm_pio_voter`` meets the clock by 2 ps with the
+  per-slice reasons (9 ps before), on a path from ``member.live`` to the
+  decided op. The voter's synthesis for the fault simulator misses
+  2,222 ps by 6 ps on the same kind of path. The layout of the voter is in
+  *Layout*.
+* The self-check's information word has no bit for the read comparator's
+  fatal flag (fatal bit 16). The comparator logs its own fatal events, so
+  a halt that it alone starts is reported by those.
 * The skew deadline is compared over half of its 20-bit counter, so the skew
   limit must stay below 524,288 cycles (1 ms is 450,000).
 * The buffer does not write corrected words back. An address fault combined
