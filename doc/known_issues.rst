@@ -1927,30 +1927,18 @@ Other units
   pipeline's bypasses.
 * The mutant table holds 138 faults, which are deliberate test bugs that
   ``make mutants`` applies to copies of the tree. In ``.ci/run`` on the
-  design as committed, ``make mutants`` killed 136 and waived 2. In a run
-  one commit before, M112 survived: its line had been changed so that the
-  rendezvous unit took a read value with a bad code at its ready and
-  dropped it, and the mutant then made no difference. The unit now holds
-  such a value at its ready again, as the specification says, and M112
-  removes that hold once more. M76 left the table, because the stored phase
-  bits moved the check of the head's parity at the decision from its line
-  to the compare tree, where M116 covers it. M82 follows its line, whose
-  constant was renamed. Earlier, M43, M76 and M77 had survived on an
-  earlier merged design. M43 is now run
-  against ``fabric_tx_lossy``, because the resend-round test no longer
-  reaches its case with the ACK timers counted in ticks. M76 and M77 were
-  met by the new checks of the decided op and of the request in the same
-  cycle, so ``pio_voter_fault_entry_write`` now holds the join logic's check
-  at a good word and ``pio_voter_fault_exec_load`` gives its ops one request
-  parity, and each case again measures the voter's own check. Two are waived as
-  equivalent: M10 by reasoning, and M28, whose line only drives a sink for
-  unused fields, by the open synthesis tool's equivalence commands
-  (``equiv_simple`` and ``equiv_induct``). The equivalence flow named for
-  this, eqy, split the module into more than 3,000 partitions and was
-  stopped. Rows M43 to M50 (the transmitters' resend rounds and five of
-  their checkers), M51 to M68 (the other units' checkers) and M69 to M72
-  (self-check and the voter's checkers) and M73 to M75 (the transmitters'
-  queue, response and replay arbiter checkers) were first run with
-  ``run_mutants.py`` on the branches that drew them, and eight of them were
-  killed only by tests added for them. No waiver is left, so a later
-  survivor needs a test.
+  design as committed, ``make mutants`` killed 137 and waived one, M28,
+  whose line only drives a sink for unused fields. It was proved equivalent
+  by the open synthesis tool's equivalence commands (``equiv_simple`` and
+  ``equiv_induct``), because eqy split the module into more than 3,000
+  partitions and was stopped. M10 is killed by the self-check test's check
+  of the information word, where the part-select past the top of the fatal
+  flags loses them in the simulator. Whether it would change a netlist was
+  not checked. M61 is killed by ``read_cmp_reset_held_ar`` only in the cases
+  that force the comparator's AR valid low during reset, as the hub's
+  outputs are in reset. The comparator itself keeps a held AR until the
+  reset edge, so no other stimulus tells that mutant from the check. M37
+  follows its line, which now spans two lines, on the second of them. Rows
+  M43 to M75 were first run on the branches that drew them, and eight of
+  them were killed only by tests added for them. One more survivor may be
+  waived.
