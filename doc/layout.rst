@@ -129,7 +129,10 @@ of the flow. It leaves the integrator's synchronizer and reaches each unit
 through buffer trees outside the hub and at its top, which no unit layout
 contains, so its maximum delay is 40% of the period instead of 25%. Its
 minimum delay is that of a data input, because the synchronizer is a register
-as well and the top tree is given no credit.
+as well and the top tree is given no credit. Full-size synthesis
+(``syn/constraints.sdc``) contains the hub's own reset tree, so there the
+reset has the window of the other data inputs, and you must deliver
+``rst_ni`` to the hub's port within 25% of the period, as any other input.
 
 ``make macros`` reads the LEF and Liberty views of every macro that the RAM
 tiles can instantiate and compares them with the behavioral models in

@@ -15,9 +15,9 @@ set_input_delay -min 0 -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 
-# The reset reaches the hub from the integrator's synchronizer through a buffer
-# tree that serves more than the hub, so it gets 40% of the period against 25%
-# for a neighbour's register. Its earliest arrival is that register's
-# clock-to-Q at the fast corner and 5 ps of wire, as in the layout constraints.
-set_input_delay -max [expr {$clock_period * 0.4}] -clock clk [get_ports rst_ni]
-set_input_delay -min 40 -clock clk [get_ports rst_ni]
+# The reset comes from the integrator's synchronizer, a register like a
+# neighbour's, and its tree inside the hub is synthesized and timed here, so it
+# gets the same window as the other data inputs. The unit layouts give it more,
+# because the hub's tree lies outside each unit.
+set_input_delay -max $input_max -clock clk [get_ports rst_ni]
+set_input_delay -min 0 -clock clk [get_ports rst_ni]
