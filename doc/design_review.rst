@@ -1564,9 +1564,16 @@ issues*. The model runs are those reported in *Protocol models*.
        Every pin of these macros is on the left edge and faces the back of
        its neighbour across 4 µm.
      - major
-     - Open, listed in *Known issues*. A wider channel on the pin side or
-       mirrored neighbours sharing one channel would relieve it.
-     - ``make pnr-all PNR_UNITS=qtm_buf`` (does not finish)
+     - No setting was changed. In the layout of this release, global
+       routing still ended 9,863 tracks over the adjusted capacity on 7,806
+       edges, all of them with free tracks, and detailed routing went from
+       20,784 violations after its first iteration to none after iteration
+       7. The layout finished with no DRC violation, no unrouted net and
+       setup and hold met at both corners (+32.3 ps of setup at the slow
+       corner, +2.8 ps of hold at the fast one). The rows stay crowded
+       (*Known issues*). A wider channel on the pin side or mirrored
+       neighbours sharing one channel would relieve them.
+     - ``make pnr-all PNR_UNITS=qtm_buf``
    * - 143
      - ``rst_ni`` falls in a cycle in which a slice memory holds ``wready``
        or ``arready`` low, or a link holds ``tready`` low. In that first
@@ -1640,8 +1647,14 @@ issues*. The model runs are those reported in *Protocol models*.
      - major
      - ``rst_ni`` is timed as a data input, with a maximum input delay of
        888.8 ps (40% of the period) and a minimum of 40 ps (*Layout
-       flow* in the layout guide). Every layout meets it.
-     - ``make pnr-all``
+       flow* in the layout guide). Every one of the 21 layouts meets setup
+       and hold on its paths from ``rst_ni`` at both corners. The worst
+       are +32.3 ps of setup at the slow corner in ``qtm_buf``, to the
+       replicator port's ``req_ready`` output, and +11.1 ps of hold in
+       ``qtm_tx_replay_arb``. In nine layouts the unit's worst setup path
+       at the slow corner starts at ``rst_ni``.
+     - ``make pnr-all``, and ``report_checks -from rst_ni`` on each final
+       database
    * - 149
      - TMR, ``PROBATION`` on slice 1, allow-simplex set. Slices 0 and 1
        present differing copies of a remote write and slice 2 none. Slices

@@ -25,12 +25,12 @@ Targets
    * - standard-cell area
      - at most 0.05 mm²
      - missed after two rounds of changes to the design where the area
-       lies: 0.0538 mm² (53,847 µm², 412,182 cells, 85,797 of them
-       registers) by ``make synth`` on commit ``a0b5e33``, whose RTL is that
-       of this release, with every part of the voter's redesign in, and SRAM
-       macros at 28,312 of 28,672 bytes. The layout estimate of that run
-       meets the clock by 16 ps, and its worst path with ideal clocks and
-       before repair is -566 ps, in the read comparator (see *Clock*). The
+       lies: 0.0540 mm² (54,008 µm², 413,959 cells, 85,873 of them
+       registers) by ``make synth`` on commit ``eb84d92``, whose RTL is that
+       of this release, and SRAM macros at 28,312 of 28,672 bytes in 35
+       macros. The layout estimate of that run meets the clock by 24 ps,
+       and its worst path with ideal clocks and before repair is -620 ps,
+       from ``rst_ni`` into the read comparator (see *Clock*). The
        first round (the transmitters' ACK timers in shared ticks, the ACK
        stage's one-hot entry and the flat allocation pick) was measured in
        part: ``make synth`` gave 53,954 µm² on commit ``94070e5``, before
@@ -67,36 +67,25 @@ Targets
        has not been made. See *Voter and self-check*
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
-     - partly run. The hub is laid out unit by unit. ``make pnr`` took
-       ``qtm_read_cmp_desc`` (1,175 cells, four register-file macros),
-       ``qtm_fabric_tx`` (60,566 cells, three macros) and ``qtm_pio_voter``
-       (28,920 cells) to GDS with no DRC violation after routing and setup
-       and hold met at both corners (see *Layout* below). ``make pnr-eq``
-       proved all three routed netlists equal to their RTL (exit 0,
-       registers matched freely, macros compared at their pins). ``make
-       pnr-all`` lays out and proves each unit of the top in turn, with the
-       parameter values of its instance, 21 layouts in all. It took
-       ``qtm_tx_replay_arb``, ``qtm_membership``, ``qtm_rx_stage``,
-       ``qtm_rx_accept``, ``qtm_access_table``, both layouts of
-       ``qtm_fabric_rx``, ``qtm_read_cmp``, ``qtm_rdv_irq``,
-       ``qtm_pio_join``, ``qtm_selfcheck``, ``qtm_csr``, ``qtm_tx_node``,
-       the three slice port layouts, ``qtm_pio_voter``, ``qtm_replicator``
-       and both transmitter layouts to GDS with
-       no DRC violation, no unrouted net, setup and hold met at both
-       corners and the routed netlist equal to the RTL. ``qtm_buf`` did not
-       finish: its macro rows left global routing 6,654 tracks over
-       capacity, and hold repair then filled the rows, so 20 of the 21
-       layouts pass (see
-       *Layout*). The hub itself went through placement only
-       (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``), with
-       setup short by 13.9 ps at the slow corner before the clock tree and
-       no routing, so there is no routed hub figure. ``make gate`` and
-       ``make gate-reset`` pass on the synthesized hub netlist of this
-       release from unknown values (``top_pio_out`` in 3,402 cycles, and 0
-       of 24,817 registers with a reset unknown after configuration). ``make gate-unit`` passed the ``access_table`` unit test on
-       the routed netlist of ``qtm_access_table``, the
-       ``fabric_tx_replay_arb`` test on that of ``qtm_tx_replay_arb`` and
-       the ``rx_accept`` test on that of ``qtm_rx_accept``. No other routed
+     - met for every unit. The hub is laid out unit by unit. ``make pnr-all
+       PNR_CORES=2`` took all 21 layouts of the top's units, each with the
+       parameter values of its instance, to GDS with no DRC violation, no
+       unrouted net, setup and hold met at both corners with ``rst_ni``
+       timed, and the routed netlist proved equal to its RTL, on the RTL of
+       this release (see *Layout*). The worst slacks are +32.3 ps of setup
+       at the slow corner and +2.8 ps of hold at the fast corner, both in
+       ``qtm_buf``, whose macro rows leave global routing over the adjusted
+       capacity. The hub itself went through placement only
+       (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``, on an
+       earlier design), with setup short by 13.9 ps at the slow corner
+       before the clock tree and no routing, so there is no routed hub
+       figure. ``make gate`` and ``make gate-reset`` pass on the
+       synthesized hub netlist of this release from unknown values
+       (``top_pio_out`` in 3,402 cycles, and 0 of 24,889 registers with a
+       reset unknown after configuration). ``make gate-unit`` passed the
+       ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` unit
+       tests on the routed netlists of earlier layouts of those units, and
+       has not been run on the layouts of this release. No other routed
        netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
@@ -406,7 +395,7 @@ selected all 512 bits of the rotator. Its inverter drove 78 loads with a
 slew of 869 ps, so R ready, the claim of a reference and the state update
 behind it started about 760 ps after the clock edge. R ready now reads a
 second flag (*Design review*, row 104). Five flat runs of ``make synth``
-were made, and a sixth on this release:
+were made, a sixth on commit ``a0b5e33`` and a seventh on this release:
 
 .. list-table::
    :header-rows: 1
@@ -443,13 +432,20 @@ were made, and a sixth on this release:
      - -544
      - transmitter 1, new packet register to the free queue of read
        response slots
-   * - this release (commit ``a0b5e33``), with the free slot vector, the
-       replicator's beat queues and every part of the voter's redesign
+   * - commit ``a0b5e33``, with the free slot vector, the replicator's
+       beat queues and every part of the voter's redesign
      - 53,847
      - met by 16 ps
      - -566
      - read comparator, slice 1 fetch's word queue read pointer to the
        slot state parity
+   * - this release (commit ``eb84d92``), with the reset gating of the
+       outputs and the vote-out reason of each slice
+     - 54,008
+     - met by 24 ps
+     - -620
+     - ``rst_ni`` through the read comparator's verdict logic to the slot
+       state parity
 
 The second and third designs differ by one comparison, yet synthesis built
 them with 418,344 and 411,448 cells, and the figures moved by hundreds of
@@ -462,8 +458,21 @@ from transmitter 1's ACK stage (``u_ack.ack_q``) to the allocated entry
 the entry state through a one-hot copy of the entry, and the allocation
 compares all five candidates in one pick (*Design review*, row 105).
 
-In the run of this release, the ten worst paths with ideal clocks all run
-from the read pointer of the slice 1 fetch's word queue
+In the run of this release, the ten worst paths with ideal clocks all start
+at ``rst_ni``, with the input delay of a data input (25% of the period), and
+run through the read comparator's verdict logic (``u_read_cmp.u_verdict_a``)
+to the slot state parity (``u_read_cmp.state_parity_q``), at -588 to
+-620 ps. The reset reaches that logic through three small buffers in a row
+(``HB1xp67``, fan-out 6 to 8), which take 307 ps of the path before repair.
+The layout of ``qtm_read_cmp``, where the reset arrives at 40% of the
+period, meets setup on every path from ``rst_ni`` at the slow corner, by
++119.1 ps at worst (*Layout*).
+The layout estimate's latest path runs in transmitter 1, from the action
+select of its scheduler (``u_table.u_sched.u_action.c1_select_q``) to the
+parity of its failure report (``u_table.u_notify.u_report.fail_parity_q``).
+
+In the run of commit ``a0b5e33``, the ten worst paths with ideal clocks all
+run from the read pointer of the slice 1 fetch's word queue
 (``u_fetch1.u_words.read_ptr_q``) through the verdict logic to the slot state
 parity (``u_read_cmp.state_parity_q``), at -527 to -566 ps. The transmitters'
 free slot vector took the path from the new packet register to the slots
@@ -1248,22 +1257,29 @@ Layout
   whose instances all take the same values is laid out once, under its
   module name. A unit whose instances differ is laid out once per set of
   values, under the module name and the first instance that takes them
-  (``qtm_fabric_rx-u_fabric_rx1``). The top sets ``NumEvents`` to 17 on
-  ``u_csr``, ``NumFatal`` to 17 and ``NumRails`` to 10 on ``u_selfcheck``,
-  ``SliceIndex`` on the three slice ports and ``PortIndex`` on both
-  transmitters and both receivers, so ``make pnr-all`` without
-  ``PNR_UNITS`` has 21 layouts. ``python3 syn/pnr/pnr_units.py --list``
-  prints them with their values. A module that the top does not
-  instantiate, such as ``qtm_read_cmp_desc``, keeps its defaults.
-* ``make pnr-all PNR_CORES=2`` ran as two loops at once under ``taskset -c
-  2-7``, each unit in its own build folder, on a machine at a load of 35
-  to 55 on its 8 cores. The first loop had ``PNR_UNITS="qtm_tx_replay_arb
-  qtm_membership qtm_rx_stage qtm_rx_accept qtm_rdv_irq"`` and the second
-  ``PNR_UNITS="qtm_access_table qtm_buf qtm_read_cmp"``. Slack is in ps at
-  the 2,222 ps clock. Cells counts the standard-cell instances with taps
-  and fill, and the areas are in µm² of standard cells without fill and
-  of macros. Minutes is the wall time of synthesis and the flow, without
-  the equivalence check.
+  (``qtm_fabric_rx-u_fabric_rx1``). The top sets ``NumEvents`` and
+  ``VoterEvent`` on ``u_csr``, ``NumFatal``, ``NumRails`` and
+  ``ReportedFatal`` on ``u_selfcheck``, ``SliceIndex`` on the three slice
+  ports and ``PortIndex`` on both transmitters and both receivers, so
+  ``make pnr-all`` without ``PNR_UNITS`` has 21 layouts. ``python3
+  syn/pnr/pnr_units.py --list`` prints them with their values. A module
+  that the top does not instantiate, such as ``qtm_read_cmp_desc``, keeps
+  its defaults.
+* The 21 layouts of this release were made by nine runs of ``make pnr-all
+  PNR_CORES=2`` with one to four units each, up to three runs at once,
+  each unit in its own build folder, on an 8-core machine shared with
+  tests and synthesis. The units of the first four runs were laid out on
+  commits ``4b96b17`` and ``9bd4d40``, the others on ``6d0c253``,
+  ``aef68d0`` and ``eb84d92``. The RTL of every unit on the commit it was
+  laid out on is that of ``aef68d0``, the RTL of this release, and no
+  commit after ``4b96b17`` changes the layout's scripts, settings or
+  constraints. Every run printed ``pnr-all: PASS``, and ``python3
+  syn/pnr/pnr_table.py build`` with all 21 layouts printed ``pnr-all:
+  PASS: 21 of 21 units``. Slack is in ps at the 2,222 ps clock. Cells
+  counts the standard-cell instances with taps but without fill, and the
+  areas are in µm² of standard cells without fill and of macros. Minutes
+  is the wall time of ``make pnr`` and ``make pnr-eq`` together, on the
+  shared machine.
 
   .. list-table::
      :header-rows: 1
@@ -1277,228 +1293,213 @@ Layout
        - Macros
        - Equivalence
        - Minutes
+     * - ``qtm_read_cmp``
+       - 58.8, 442.2
+       - 24.8, 8.2
+       - 0
+       - 0 of 75,664
+       - 75,586, 8,767.0 µm²
+       - 7, 715.0 µm²
+       - equal
+       - 16.7
      * - ``qtm_tx_replay_arb``
-       - 741.1, 901.0
+       - 757.4, 906.6
        - 5.0, 5.0
        - 0
        - 0 of 405
        - 311, 24.4 µm²
        - none
        - equal
-       - 19.4
+       - 4.0
+     * - ``qtm_csr`` (``NumEvents`` 17, ``VoterEvent`` 3)
+       - 130.8, 600.6
+       - 46.2, 9.7
+       - 0
+       - 0 of 13,334
+       - 12,457, 1,430.9 µm²
+       - none
+       - equal
+       - 7.8
      * - ``qtm_membership``
-       - 643.1, 880.1
-       - 44.9, 21.6
+       - 428.6, 614.3
+       - 16.7, 13.3
        - 0
-       - 0 of 591
-       - 580, 52.6 µm²
+       - 0 of 729
+       - 668, 60.4 µm²
        - none
        - equal
-       - 23.5
-     * - ``qtm_rx_stage``
-       - 702.8, 973.3
-       - 57.3, 15.8
+       - 5.4
+     * - ``qtm_slice_port-u_slice_port0``
+       - 105.2, 428.9
+       - 55.0, 13.7
        - 0
-       - 0 of 12,218
-       - 12,511, 1,596.2 µm²
+       - 0 of 26,468
+       - 26,443, 3,147.1 µm²
        - none
        - equal
-       - 20.4
-     * - ``qtm_rx_accept``
-       - 762.8, 909.4
-       - 47.8, 12.9
+       - 7.8
+     * - ``qtm_slice_port-u_slice_port1``
+       - 236.1, 492.4
+       - 54.5, 13.8
        - 0
-       - 0 of 8,740
-       - 8,284, 965.8 µm²
-       - 1, 280.9 µm²
-       - equal
-       - 22.5
-     * - ``qtm_access_table``
-       - 725.0, 1,342.6
-       - 56.5, 15.1
-       - 0
-       - 0 of 3,791
-       - 4,172, 426.2 µm²
-       - 4, 2,106.7 µm²
-       - equal
-       - 20.5
-     * - ``qtm_fabric_rx-u_fabric_rx0``
-       - 610.6, 864.5
-       - 45.4, 9.6
-       - 0
-       - 0 of 16,825
-       - 17,619, 2,552.2 µm²
+       - 0 of 25,990
+       - 25,965, 3,113.8 µm²
        - none
        - equal
-       - 7.5
-     * - ``qtm_fabric_rx-u_fabric_rx1``
-       - 572.7, 848.7
-       - 47.5, 10.9
+       - 10.7
+     * - ``qtm_slice_port-u_slice_port2``
+       - 186.8, 457.4
+       - 54.6, 13.7
        - 0
-       - 0 of 17,001
-       - 17,795, 2,563.4 µm²
-       - none
-       - equal
-       - 10.1
-     * - ``qtm_rdv_irq``
-       - 108.7, 615.9
-       - 56.8, 15.4
-       - 0
-       - 0 of 18,685
-       - 18,521, 2,303.1 µm²
-       - none
-       - equal
-       - 6.4
-     * - ``qtm_pio_join``
-       - 297.9, 686.3
-       - 13.9, 12.2
-       - 0
-       - 0 of 579
-       - 484, 51.0 µm²
-       - none
-       - equal
-       - 3.8
-     * - ``qtm_selfcheck`` (``NumFatal`` 17, ``NumRails`` 21)
-       - 1,361.1, 1,488.2
-       - 23.8, 15.4
-       - 0
-       - 0 of 513
-       - 523, 57.6 µm²
-       - none
-       - equal
-       - 3.5
-     * - ``qtm_csr`` (``NumEvents`` 17)
-       - 105.8, 588.1
-       - 45.5, 9.4
-       - 0
-       - 0 of 13,488
-       - 12,604, 1,440.0 µm²
+       - 0 of 26,952
+       - 26,927, 3,215.2 µm²
        - none
        - equal
        - 6.2
-     * - ``qtm_tx_node``
-       - 190.8, 636.2
-       - 57.4, 15.4
+     * - ``qtm_pio_voter``
+       - 69.2, 410.1
+       - 55.8, 14.1
        - 0
-       - 0 of 20,545
-       - 21,154, 2,693.3 µm²
+       - 0 of 46,449
+       - 47,269, 5,938.8 µm²
+       - none
+       - equal
+       - 15.0
+     * - ``qtm_pio_join``
+       - 322.4, 698.9
+       - 13.5, 12.7
+       - 0
+       - 0 of 594
+       - 501, 51.7 µm²
+       - none
+       - equal
+       - 4.4
+     * - ``qtm_tx_node``
+       - 141.8, 437.7
+       - 58.0, 15.5
+       - 0
+       - 0 of 21,248
+       - 21,857, 2,756.7 µm²
        - 1, 280.9 µm²
        - equal
-       - 6.9
-     * - ``qtm_slice_port-u_slice_port0``
-       - 524.2, 817.6
-       - 58.0, 13.9
+       - 4.8
+     * - ``qtm_fabric_tx-u_fabric_tx0``
+       - 38.1, 390.5
+       - 30.2, 11.2
        - 0
-       - 0 of 25,535
-       - 25,507, 3,112.3 µm²
+       - 0 of 83,720
+       - 85,079, 10,266.1 µm²
+       - 3, 306.4 µm²
+       - equal
+       - 11.6
+     * - ``qtm_fabric_tx-u_fabric_tx1``
+       - 86.0, 417.2
+       - 25.8, 13.8
+       - 0
+       - 0 of 79,839
+       - 81,181, 9,857.6 µm²
+       - 3, 306.4 µm²
+       - equal
+       - 11.3
+     * - ``qtm_fabric_rx-u_fabric_rx0``
+       - 467.1, 630.6
+       - 51.2, 11.2
+       - 0
+       - 0 of 17,687
+       - 18,484, 2,568.4 µm²
        - none
        - equal
-       - 4.1
-     * - ``qtm_slice_port-u_slice_port1``
-       - 466.0, 772.4
-       - 54.7, 13.8
+       - 9.4
+     * - ``qtm_fabric_rx-u_fabric_rx1``
+       - 498.4, 614.6
+       - 48.8, 10.9
        - 0
-       - 0 of 26,322
-       - 26,297, 3,176.8 µm²
+       - 0 of 17,732
+       - 18,529, 2,575.7 µm²
        - none
        - equal
-       - 6.1
-     * - ``qtm_slice_port-u_slice_port2``
-       - 623.9, 846.0
-       - 53.4, 13.2
+       - 9.3
+     * - ``qtm_rx_stage``
+       - 480.4, 604.8
+       - 58.8, 15.8
        - 0
-       - 0 of 26,023
-       - 25,995, 3,150.6 µm²
+       - 0 of 12,566
+       - 12,859, 1,627.5 µm²
        - none
        - equal
-       - 4.2
-     * - ``qtm_pio_voter``
-       - 91.5, 575.6
-       - 55.0, 14.1
+       - 5.9
+     * - ``qtm_rx_accept``
+       - 729.3, 899.0
+       - 52.4, 10.1
        - 0
-       - 0 of 45,916
-       - 46,733, 5,907.2 µm²
-       - none
+       - 0 of 8,840
+       - 8,409, 986.3 µm²
+       - 1, 280.9 µm²
        - equal
        - 6.4
-     * - ``qtm_replicator``
-       - 97.6, 592.6
-       - 47.6, 10.4
+     * - ``qtm_access_table``
+       - 712.4, 1,186.8
+       - 59.5, 16.8
        - 0
-       - 0 of 81,985
-       - 83,693, 10,617.2 µm²
+       - 0 of 4,055
+       - 4,426, 437.3 µm²
+       - 4, 2,106.7 µm²
+       - equal
+       - 4.4
+     * - ``qtm_buf``
+       - 32.3, 388.7
+       - 32.6, 2.8
+       - 0
+       - 0 of 80,579
+       - 81,468, 9,741.2 µm²
+       - 16, 12,942.5 µm²
+       - equal
+       - 20.3
+     * - ``qtm_rdv_irq``
+       - 185.4, 500.8
+       - 59.3, 16.5
+       - 0
+       - 0 of 18,531
+       - 18,366, 2,263.4 µm²
        - none
        - equal
-       - 8.4
-     * - ``qtm_fabric_tx-u_fabric_tx0``
-       - 69.3, 579.1
-       - 23.9, 10.1
+       - 4.3
+     * - ``qtm_replicator``
+       - 59.9, 465.4
+       - 52.8, 13.5
        - 0
-       - 0 of 79,690
-       - 81,029, 9,910.4 µm²
-       - 3, 306.4 µm²
+       - 0 of 81,351
+       - 83,053, 10,557.6 µm²
+       - none
        - equal
-       - 9.9
-     * - ``qtm_fabric_tx-u_fabric_tx1``
-       - 84.4, 584.3
-       - 27.5, 10.1
+       - 20.0
+     * - ``qtm_selfcheck`` (``NumFatal`` 17, ``NumRails`` 21)
+       - 541.2, 634.4
+       - 26.8, 15.2
        - 0
-       - 0 of 78,555
-       - 79,895, 9,803.2 µm²
-       - 3, 306.4 µm²
+       - 0 of 518
+       - 528, 58.0 µm²
+       - none
        - equal
-       - 10.0
-     * - ``qtm_read_cmp``
-       - 104.5, 618.9
-       - 27.1, 9.3
-       - 0
-       - 0 of 75,233
-       - 75,155, 8,647.3 µm²
-       - 7, 715.0 µm²
-       - equal
-       - 10.4
+       - 3.7
 
-* The last four rows come from one more ``make pnr-all PNR_CORES=2`` loop,
-  run on a clean clone of commit ``0e67f4d`` with ``PNR_UNITS`` set to the
-  two receiver layouts, ``qtm_rdv_irq`` and ``qtm_read_cmp``, in 34 minutes
-  in all while CI and synthesis ran on the same machine. It printed
-  ``pnr-all: PASS: 4 of 4 units``. The RTL of the receivers and of the read
-  comparator is that of this release. ``qtm_rdv_irq`` changed after that
-  commit in the two lines of its ready to the voter, so it was laid out
-  again by ``make pnr-all PNR_CORES=2 PNR_UNITS=qtm_rdv_irq`` on commit
-  ``1d4e2c5``, whose RTL is that of this release. The table gives that run.
-  The first run had met every check as well, with +148.5 ps of setup slack
-  at the slow corner. ``qtm_pio_join``, ``qtm_selfcheck`` and ``qtm_csr``
-  were laid out by a third loop on commit ``1d4e2c5``, which printed
-  ``pnr-all: PASS: 3 of 3 units``, and ``qtm_tx_node`` and the three slice
-  port layouts by two more loops of two units each on the same commit,
-  which passed both units each, and ``qtm_pio_voter`` and
-  ``qtm_replicator`` by one loop each, which passed too, and so did the two
-  transmitter layouts, one loop each. The three macros of each transmitter's
-  store stand in one row, at most 14.1 µm apart, with no macro of another
-  memory between them. The macro rows kept each
-  memory of ``qtm_read_cmp`` together: the two columns of the release
-  memory and of the refetch memory stand 4.0 µm apart with no macro of
-  another memory between them.
-
-  None of these five modules has a parameter, so their layouts are those of
-  the hub's instances. The figures of ``qtm_access_table`` are those of the
-  earlier run, because neither its RTL nor its values have changed. Its run
-  and that of ``qtm_tx_replay_arb`` started before the flow recorded the
-  instance and values that synthesis was given, so the table of ``make
-  pnr-all`` shows that record as missing for both and fails them on it.
-  The other units that the task names had not finished when these figures
-  were taken: ``qtm_buf`` was in the hold repair after global routing,
-  ``qtm_rdv_irq`` had just started, ``qtm_read_cmp`` was queued behind
-  ``qtm_buf``, and the layouts ``qtm_fabric_rx-u_fabric_rx0`` and
-  ``qtm_fabric_rx-u_fabric_rx1`` were queued behind the first loop.
-* Of the 21 layouts of the top, these have not been taken through ``make
-  pnr-all`` on the current design: ``qtm_read_cmp``, ``qtm_csr``, the
-  three of ``qtm_slice_port``, ``qtm_pio_voter``, ``qtm_pio_join``,
-  ``qtm_tx_node``, the two of ``qtm_fabric_tx`` and of ``qtm_fabric_rx``,
-  ``qtm_buf``, ``qtm_rdv_irq``, ``qtm_replicator`` and ``qtm_selfcheck``. ``qtm_read_cmp_desc``, a unit of ``qtm_read_cmp``,
-  passed in an earlier run of ``make pnr-all`` (setup 325.5 and 700.6 ps,
-  hold 55.9 and 21.0 ps, no DRC violation, equal).
+* The three macros of each transmitter's store stand in one row, at most
+  14.1 µm apart, with no macro of another memory between them. In
+  ``qtm_read_cmp`` the two columns of the release memory and of the
+  refetch memory stand 4.0 µm apart with no macro of another memory
+  between them.
+* ``rst_ni`` is timed as a data input, with the window of *Layout flow* in
+  the layout guide. The paths from it were read from the final database
+  that ``make pnr-all`` left of each layout, with ``report_checks -from
+  rst_ni`` at both corners, outside the make targets. They meet setup and
+  hold in all 21 layouts. The worst
+  setup slack is +32.3 ps at the slow corner in ``qtm_buf``, to the
+  replicator port's ``req_ready`` output, and +38.1 ps in
+  ``qtm_fabric_tx-u_fabric_tx0``, to the ready of its queue port
+  (``txq.ready``). The worst hold slack is +11.1 ps, in
+  ``qtm_tx_replay_arb``. In nine layouts the unit's worst setup path at
+  the slow corner starts at ``rst_ni``, so the reset sets the margin of
+  those units.
 * The routed-net check counts the signal nets of two or more pins that have
   no wire after detailed routing, and records the router's own check that
   every pin is joined. On a copy of the routed database of
@@ -1524,7 +1525,9 @@ Layout
   through its model). With one NAND cell changed to an AND in a copy, it
   failed with 3,710 errors, also in a probe run once. The target takes a
   layout named by its module alone, because the wrapper refuses a unit
-  with parameters.
+  with parameters. These three runs used the routed netlists of earlier
+  layouts of their units. ``make gate-unit`` has not been run on the
+  layouts of this release.
 * The flow's macro placer scatters the macros of one memory, because the
   netlist handed to it is flat. On the current ``qtm_buf``, a floorplan
   with the placer alone (``make pnr PNR_TOP=qtm_buf PNR_TARGET=floorplan``
@@ -1543,52 +1546,49 @@ Layout
   locks them so that the macro placer finds nothing to place. The final
   report writes ``6_macro_rows.rpt`` with the widest gap between the
   macros of each memory (one RAM wrapper), and ``make pnr`` prints it.
-  In the ``qtm_buf`` run each bank's two macros stand 4 µm apart, in two
-  rows of four banks along the bottom of a 226 µm die. Global routing of
-  that run was badly congested: 195,631 tracks over capacity on the first
-  routes, 6,881 after the router's further passes and 6,654 on 5,189 edges
-  after the reroute that follows repair, nearly all of it in the macro
-  rows, at 20 to 60 µm and 140 to 180 µm from the left edge. Every pin of
-  these macros lies on the left edge (523 on M4 for a 64x256), so each
-  macro's pins face the back of its neighbour across the 4 µm gap. A wider
-  channel on the pin side, or mirrored neighbours that share one channel,
-  would relieve it. Neither has been tried. The ``qtm_access_table`` run
-  above started before the change and used the macro placer.
-* Hold is met in the three units laid out, at a cost in buffers. With the
-  hold uncertainty at 20 ps and the port minimum delays of a neighbouring
-  register, the flow's own repair after the clock tree still stopped at its
-  cap of 20% of the instance count (433 buffers in ``qtm_read_cmp_desc``,
-  13,739 in ``qtm_fabric_tx``). The second pass then added 362 and 1,174
-  and cleared every hold violation, and the repair after global routing
-  added 46 and 1,620. In ``qtm_pio_voter`` the flow's own repair cleared
-  hold with 4,970 buffers, under its cap, and 1,654 more were added after
-  global routing. Before repair, 7,142 ends of ``qtm_fabric_tx`` missed hold,
-  the worst by 268.7 ps (``u_table.u_peer.fr_pkt_q[11]``). The earlier run
-  traced such ends to paths from input ports to registers at the end of the
-  clock tree, whose insertion delay the input minimum delay does not
-  offset, because the constraints give the neighbour's clock no latency.
-  The paths of this run were not traced. In the hub, the neighbour would
-  sit on the same tree, so these buffers are probably in part an artefact
-  of laying out units alone. Their count in the hub has not been measured.
-  In ``qtm_buf`` 2,861 ends missed hold after the clock tree, and the
-  flow's own repair stopped at its cap with 12,054 buffers. Those buffers
-  took setup slack at 1,195 ends, which setup repair did not win back. The
-  second pass added 9,084 buffers. After global routing 1,851 ends missed
-  hold again, the worst by 93.3 ps at ``refused_q[5]``, which registers the
-  ``req_valid`` inputs. The repair there met hold (10.1 ps) with 5,675 more
-  buffers, but the rows near those ends were already full, and the reroute
-  that followed started 30,396 tracks over capacity. Detailed routing of
-  ``qtm_buf`` had not started when these figures were taken.
-* Standard-cell area grows in layout. ``qtm_fabric_tx`` has 8,494 µm² of
-  standard cells after the synthesis inside ``make pnr`` and 10,283 µm²
-  without fill after layout, of which 1,727 µm² are timing repair buffers
-  and 139 µm² timing repair inverters. ``qtm_pio_voter`` has 4,095 µm²
-  after synthesis and 4,975 µm² after layout, 717 µm² of it timing repair
-  buffers. The hub already misses its area target in synthesis, so the
-  layout figure of the hub will miss it by more.
-* The transmitter has grown from 47,567 to 60,566 cells since the earlier
-  layout, so ``qtm_fabric_tx`` is now itself past 40,000 cells. It was
-  still laid out whole, as one unit, in 11 minutes on two threads with its
+  In ``qtm_buf`` each bank's two macros stand 4 µm apart, in two rows of
+  four banks along the bottom of a 226 µm die. Global routing there is
+  crowded: 227,263 tracks over capacity on the first routes, and after the
+  router's further passes 9,863 tracks over the adjusted capacity on 7,806
+  edges, all of them with free tracks. Up to 138% of what detailed routing
+  can fill is asked for near (144.8, 29.6) µm, at the pin edge of bank 3's
+  64x256 macro, and 9.1% of the die is above 100%. Detailed routing had
+  20,784 violations after its first iteration and none after iteration 7,
+  and took 8.6 minutes. Every pin of these macros lies on the left edge
+  (523 on M4 for a 64x256), so each macro's pins face the back of its
+  neighbour across the 4 µm gap. A wider channel on the pin side, or
+  mirrored neighbours that share one channel, would relieve it. Neither
+  has been tried.
+* Hold is met in every layout, at a cost in buffers. With the hold
+  uncertainty at 20 ps and the port minimum delays of a neighbouring
+  register, the flow's own repair after the clock tree stopped at its cap
+  of 20% of the instance count in 9 of the 21 layouts, among them
+  ``qtm_fabric_tx-u_fabric_tx0`` (6,869 ends short of hold, 13,823
+  buffers) and ``qtm_buf`` (2,952 ends, 12,223 buffers). The second pass
+  then added 1,869 and 6,326 buffers, and the repair after global routing
+  found 647 and 1,465 ends short again and added 298 and 1,221. In
+  ``qtm_pio_voter`` the flow's own repair added 5,466 buffers, under its
+  cap, and 1,731 more were added after global routing. In ``qtm_buf`` the
+  repair after global routing reached its 10 ps margin, although it
+  reported the rows packed where 2,038 of its fixes wanted their cells, and
+  after detailed routing hold is met by 2.8 ps at the fast corner. An
+  earlier run traced such ends to paths from input ports to registers at
+  the end of the clock tree, whose insertion delay the input minimum delay
+  does not offset, because the constraints give the neighbour's clock no
+  latency. The paths of this release's layouts were not traced. In the
+  hub, the neighbour would sit on the same tree, so these buffers are
+  probably in part an artefact of laying out units alone. Their count in
+  the hub has not been measured.
+* Standard-cell area grows in layout. ``qtm_fabric_tx-u_fabric_tx0`` has
+  8,254 µm² of standard cells at floorplan and 10,266 µm² without fill
+  after layout, of which 1,709 µm² are timing repair buffers and 163 µm²
+  timing repair inverters. ``qtm_pio_voter`` has 4,924 µm² at floorplan
+  and 5,939 µm² after layout, 852 µm² of it timing repair buffers. The hub
+  already misses its area target in synthesis, so the layout figure of the
+  hub will miss it by more.
+* ``qtm_fabric_tx`` is itself past 40,000 cells (60,752 after the
+  synthesis inside ``make pnr`` for ``PortIndex`` 0). It is still laid out
+  whole, as one unit, in about 10 minutes on two threads with its
   synthesis.
 * The synthesis inside ``make pnr`` avoids the platform's don't-use cells
   (drive strengths below 1, scan flip-flops and clock gates), which

@@ -82,8 +82,9 @@ unit.
 
 ``make pnr-all`` fails when the layout or equivalence run of any unit fails,
 when a slack is negative, a DRC violation or an unrouted net remains, or
-when any figure of the table is missing. A unit with parameters is laid out
-with its default values, which for some units differ from the hub's (see *Layout* in *Known issues*).
+when any figure of the table is missing. Each unit of the top is laid out
+with the parameter values of its instance, and a unit further down keeps its
+defaults (see *Layout* in *Known issues*).
 
 The configuration and the constraints hold these settings.
 

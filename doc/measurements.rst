@@ -27,39 +27,39 @@ figure, and the known issues give the reasons for every missed target.
      - ``make test`` (``top_read_throughput_deep``, ``top_read_slots_full``)
    * - standard-cell area
      - at most 0.05 mm²
-     - 0.0538 mm² (53,847 µm², 412,182 cells), missed, on commit ``a0b5e33`` (the RTL of this release, with every part of the voter's redesign in); by unit in *Known issues*
+     - 0.0540 mm² (54,008 µm², 413,959 cells), missed, on commit ``eb84d92`` (the RTL of this release); by unit in *Known issues*
      - ``make synth``
    * - SRAM macros
      - at most 28 KB (28,672 bytes)
-     - 28,312 bytes in 35 macros (16,276 µm²)
+     - 28,312 bytes in 35 macros (16,276 µm²), on commit ``eb84d92``
      - ``make synth``
    * - clock
      - 450 MHz (2,222 ps) at the slow corner
-     - met with 16 ps to spare by the layout estimate of synthesis, in the same flat run (-566 ps at worst with ideal clocks, before repair)
+     - met with 24 ps to spare by the layout estimate of synthesis, in the same flat run on commit ``eb84d92`` (-620 ps at worst with ideal clocks, before repair, from ``rst_ni``)
      - ``make synth``
    * - layouts of the hub's units
      - every unit that ``qtm_top`` instantiates, 21 layouts with the parameter values of their instances
-     - partly run: 20 of the 21 passed every check below, and ``qtm_buf`` did not finish (routing congestion at its macro rows); the hub itself went through placement only, on an earlier design
+     - met: all 21 passed the five layout checks below, laid out on commits ``4b96b17`` to ``eb84d92``, where each unit's RTL is that of this release (``aef68d0``); the hub itself went through placement only, on an earlier design
      - ``make pnr-all PNR_CORES=2``
    * - setup after layout, slow and fast corner
      - no negative slack at 2,222 ps
-     - met in the 20 layouts, at least +69.3 ps (WC, ``qtm_fabric_tx-u_fabric_tx0``) and +575.6 ps (BC, ``qtm_pio_voter``)
+     - met in the 21 layouts, at least +32.3 ps (WC) and +388.7 ps (BC), both in ``qtm_buf``
      - ``make pnr-all PNR_CORES=2``
    * - hold after layout, slow and fast corner
      - no negative slack
-     - met in the 20 layouts, at least +5.0 ps (WC and BC, ``qtm_tx_replay_arb``)
+     - met in the 21 layouts, at least +5.0 ps (WC, ``qtm_tx_replay_arb``) and +2.8 ps (BC, ``qtm_buf``)
      - ``make pnr-all PNR_CORES=2``
    * - DRC violations after routing
      - none
-     - 0 in the 20 layouts
+     - 0 in the 21 layouts
      - ``make pnr-all PNR_CORES=2``
    * - every net routed
      - no signal net without a wire, and the router's check passes
-     - 0 unrouted in the 20 layouts (81,985 signal nets in ``qtm_replicator``), router's check passed in each
+     - 0 unrouted in the 21 layouts (83,720 signal nets in ``qtm_fabric_tx-u_fabric_tx0``), router's check passed in each
      - ``make pnr-all PNR_CORES=2``
    * - routed netlist equal to the RTL
      - equivalence passes (exit 0)
-     - passed for the 20 layouts
+     - passed for the 21 layouts
      - ``make pnr-all PNR_CORES=2``
    * - routed unit netlist in its unit test
      - passes from unknown values
@@ -67,11 +67,11 @@ figure, and the known issues give the reasons for every missed target.
      - ``make gate-unit``
    * - synthesized hub netlist in a top-level test
      - passes from unknown values
-     - ``top_pio_out`` passed (3,402 cycles) on the netlist of commit ``a0b5e33``
+     - ``top_pio_out`` passed (3,402 cycles) on the netlist of commit ``eb84d92``
      - ``make gate``
    * - control outputs after reset from unknown values
      - every control output known
-     - all known from the second reset cycle on, and 24,817 register bits with a reset known after reset and after configuration (281 payload bits left out with reasons), on the netlist of commit ``a0b5e33``
+     - all known from the second reset cycle on, and 24,889 register bits with a reset known after reset and after configuration (281 payload bits left out with reasons), on the netlist of commit ``eb84d92``
      - ``make gate-reset``
    * - stuck-at fault coverage of the voter and its checkers
      - at least 99% masked or flagged
@@ -89,25 +89,26 @@ figure, and the known issues give the reasons for every missed target.
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
-(``build/syn/paths.txt``) shows -566 ps at worst, in the read comparator.
-The area and clock figures are from ``make synth`` on commit ``a0b5e33``,
-whose RTL is that of this release. The run took 11 minutes on a loaded
-machine. *Known issues* gives the area of each unit and the units that would
+(``build/syn/paths.txt``) shows -620 ps at worst, on paths from ``rst_ni``
+into the read comparator. The area and clock figures are from ``make synth``
+on commit ``eb84d92``, whose RTL is that of this release. The run took 13
+minutes, with the run that keeps the hierarchy, on a loaded machine. *Known
+issues* gives the area of each unit and the units that would
 have to change.
 
 The layout figures come from ``make pnr-all PNR_CORES=2`` runs on this
 release's RTL, each unit with the parameter values of its instance, on a
-machine shared with other work. Each unit took 6 to 24 minutes. *Known
-issues*, section *Layout*, gives the table of every layout with its figures,
-the commit it ran on, and what the runs showed about hold, area and macro
-placement. Earlier runs of ``make pnr`` took ``qtm_fabric_tx`` and
-``qtm_pio_voter`` to GDS with every check met, on an earlier design. The hub
+machine shared with other work. Each unit took 3.7 to 20.3 minutes for
+layout and equivalence together. *Known issues*, section *Layout*, gives the
+table of every layout with its figures, the commits the runs used, and what
+the runs showed about the reset paths, hold, area and macro placement. The hub
 itself went through synthesis and placement only (``make pnr PNR_TOP=qtm_top
 PNR_TARGET=place PNR_CORES=2``, 29 minutes, on an earlier design), and missed
 setup by 13.9 ps at the slow corner before the clock tree
 (``tools/logs/pnr_qtm_top.txt``). ``make gate`` and ``make gate-reset`` ran
-on the flat netlist of ``make synth``. ``make gate-check`` confirmed that the
-reset check fails on each of its two deliberate test bugs.
+on the flat netlist of ``make synth`` on commit ``eb84d92``. ``make
+gate-check``, run on an earlier netlist, confirmed that the reset check fails
+on each of its two deliberate test bugs.
 
 ``.ci/run`` was measured on two cores (``taskset -c 0,1``) of this eight-core
 machine, on a clean clone of commit ``7c24840`` with an empty HOME, while the
