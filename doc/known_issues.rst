@@ -84,9 +84,8 @@ Targets
        (``top_pio_out`` in 3,402 cycles, and 0 of 24,889 registers with a
        reset unknown after configuration). ``make gate-unit`` passed the
        ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` unit
-       tests on the routed netlists of earlier layouts of those units, and
-       has not been run on the layouts of this release. No other routed
-       netlist has been simulated
+       tests on the routed netlists of this release's layouts of those
+       units. No other routed netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
      - coverage met: ``make coverage`` in ``.ci/run`` on commit ``aef68d0``
@@ -1515,19 +1514,17 @@ Layout
   probe run once, not a kept check.
 * ``make gate-unit PNR_TOP=qtm_tx_replay_arb
   GATE_UNIT_TEST=fabric_tx_replay_arb`` passed on the routed netlist of
-  ``qtm_tx_replay_arb`` (275 standard cells, 199 of them hold buffers),
-  from unknown values with the kit's cell models. Its test drives only the
+  ``qtm_tx_replay_arb``, from unknown values with the kit's cell models. Its test drives only the
   ports. On a copy of that netlist with its one NAND cell changed to an
   AND, the test failed with 1,485 errors, in a probe run once. The
   ``rx_accept`` test does not reach inside its unit either, and ``make
   gate-unit PNR_TOP=qtm_rx_accept GATE_UNIT_TEST=rx_accept`` passed on
-  that routed netlist (7,823 standard cells and the sequence-table macro
-  through its model). With one NAND cell changed to an AND in a copy, it
-  failed with 3,710 errors, also in a probe run once. The target takes a
-  layout named by its module alone, because the wrapper refuses a unit
-  with parameters. These three runs used the routed netlists of earlier
-  layouts of their units. ``make gate-unit`` has not been run on the
-  layouts of this release.
+  that routed netlist, with the sequence-table macro through its model.
+  With one NAND cell changed to an AND in a copy, it failed with 3,710
+  errors, also in a probe run once. The target takes a layout named by its
+  module alone, because the wrapper refuses a unit with parameters. The
+  three passes are on the layouts of this release. The probes with a
+  changed cell were made on earlier layouts.
 * The flow's macro placer scatters the macros of one memory, because the
   netlist handed to it is flat. On the current ``qtm_buf``, a floorplan
   with the placer alone (``make pnr PNR_TOP=qtm_buf PNR_TARGET=floorplan``

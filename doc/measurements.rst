@@ -63,7 +63,7 @@ figure, and the known issues give the reasons for every missed target.
      - ``make pnr-all PNR_CORES=2``
    * - routed unit netlist in its unit test
      - passes from unknown values
-     - passed for ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` on their routed units
+     - passed for ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` on the routed netlists of this release's layouts of their units
      - ``make gate-unit``
    * - synthesized hub netlist in a top-level test
      - passes from unknown values
