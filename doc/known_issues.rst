@@ -106,9 +106,10 @@ Area by unit
 
 ``make synth`` also synthesizes the design with every module kept and logic
 optimised across the borders, and prints the standard-cell area of each unit
-and of its larger parts. On commit ``a0b5e33`` (the RTL of this release) that
-run gives 53,945 µm², of which registers take 25,052 µm². The second column
-of figures is from the run before the second round, on commit ``94070e5``.
+and of its larger parts. On commit ``eb84d92`` (the RTL of this release) that
+run gives 53,941 µm², of which registers take 25,077 µm². The last column
+of figures is from the run before the second round of area changes, on
+commit ``94070e5``.
 
 .. list-table::
    :header-rows: 1
@@ -119,76 +120,76 @@ of figures is from the run before the second round, on commit ``94070e5``.
      - Registers (µm²)
      - Before (µm²)
    * - replicator (``u_replicator``), three writers of about 1,150 each
-     - 7,066
+     - 7,105
      - 3,689
      - 7,340
-   * - transmitter 1 (``u_fabric_tx1``), table 4,260
-     - 6,580
-     - 2,931
+   * - transmitter 1 (``u_fabric_tx1``), table 4,247
+     - 6,571
+     - 2,933
      - 6,831
-   * - transmitter 0 (``u_fabric_tx0``), table 4,232
-     - 6,550
-     - 2,923
+   * - transmitter 0 (``u_fabric_tx0``), table 4,235
+     - 6,555
+     - 2,926
      - 6,794
    * - read comparator (``u_read_cmp``), three fetches of about 668 each
-     - 5,180
+     - 5,181
      - 2,367
      - 5,149
-   * - PIO voter (``u_pio_voter``), two execution copies of 576 and 575
-     - 4,439
-     - 1,840
+   * - PIO voter (``u_pio_voter``), two execution copies of 563 and 577
+     - 4,473
+     - 1,850
      - 4,470
-   * - shared buffer (``u_buf``), eight banks of about 487 each
-     - 4,424
-     - 2,084
+   * - shared buffer (``u_buf``), eight banks of about 486 each
+     - 4,408
+     - 2,085
      - 4,431
    * - receivers (``u_fabric_rx0``, ``u_fabric_rx1``), header FIFOs of 507
        each
-     - 3,890
-     - 2,151
+     - 3,898
+     - 2,154
      - 3,882
    * - slice ports (``u_slice_port0`` to ``u_slice_port2``), PIO queues of
        1,103 each
-     - 5,626
+     - 5,633
      - 3,846
      - 5,612
    * - destination table (``u_tx_node``) with its hold queue
-     - 1,896
-     - 1,031
+     - 1,860
+     - 1,036
      - 1,761
    * - rendezvous and interrupts (``u_rdv_irq``)
-     - 1,631
+     - 1,550
      - 673
      - 1,543
    * - receive staging (``u_rx_stage``)
-     - 1,110
+     - 1,119
      - 618
      - 1,112
    * - register block (``u_csr``)
-     - 749
-     - 366
+     - 760
+     - 367
      - 748
    * - self-check (``u_selfcheck``)
-     - 467
+     - 475
      - 24
      - 438
    * - acceptance, access table, membership, joins, replay arbiter
-     - 884
+     - 882
      - 510
      - 870
    * - top-level logic
-     - 3,457
+     - 3,471
      - 0
      - 3,054
 
-The miss is 3,847 µm² in the flat run. No single unit holds that much that
+The miss is 4,008 µm² in the flat run. No single unit holds that much that
 could go without a change of function, so the next round would have to
 change several of these:
 
 * the transmitters' tables (about 4,250 µm² each), whose order matrix of the
   resend rounds (1,024 flops a table) answers, for each entry in every
   cycle, whether an older entry of its destination is in one of five sets;
-* the top-level logic (3,457 µm²), which is almost all read multiplexers of
+* the top-level logic (3,471 µm²), which is almost all read multiplexers of
   queues and arrays that two units read, and shrinks only with those arrays;
 * the replicator's op queue (about 4,000 µm² outside the writers), whose
   fetch walkers still read the control word at their own pointers and whose
