@@ -617,7 +617,7 @@ Tests
        allowed for ``SKEW_LIMIT``, which the voter checks as well). The two
        runs must differ. The mask takes the registers in the order of
        *Configuration parity*, so ``SKEW_LIMIT`` is bit 3 and
-       ``RETRY_LIMITS`` bit 9
+       ``RETRY_LIMITS`` bit 8
    * - ``top_lag_timeout``
      - Slice 2 stalls past the skew limit while slices 0 and 1 agree. It is
        voted out and the op executes
