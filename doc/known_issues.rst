@@ -49,12 +49,14 @@ Targets
        design
    * - fault coverage
      - 99% of stuck-at faults in the voter and its checkers
-     - missed. In evenly spaced samples of about 2,060 collapsed faults
-       (``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``),
-       94.8% (±0.9% at 95% confidence) of 2,063 of the 278,689
-       collapsed faults on the design as committed, with every part of this
-       release's redesign in (masked 301, flagged 1,655, escaped 52,
-       untested 39, no output 16). The three parts of this release's redesign were
+     - missed. In an evenly spaced sample of the collapsed faults (``make
+       faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=6``), 93.7%
+       (±1.0% at 95% confidence) of 2,062 of the 282,756 collapsed faults on
+       the design as committed (masked 297, flagged 1,636, escaped 59,
+       untested 55, no output 15). The same sample size gave 94.8% (±0.9%)
+       of 2,063 on commit ``a0b5e33``, before the vote-out reason of each
+       slice, so the two differ by about their sampling error. The three
+       parts of the voter's self-check redesign were
        each sampled on the design without the other two: 94.6% (±1.0%)
        with every checked input, 95.0% (±0.9%) with every
        checked output but the slice port's second check of the read value,
@@ -759,13 +761,20 @@ smaller or larger samples, as said below:
      - 36
      - 14
      - 95.0% of 2,061 (±0.9%)
-   * - this release, every part merged
+   * - every part merged (commit ``a0b5e33``)
      - 301
      - 1,655
      - 52
      - 39
      - 16
      - 94.8% of 2,063 (±0.9%)
+   * - this release, with the vote-out reason of each slice
+     - 297
+     - 1,636
+     - 59
+     - 55
+     - 15
+     - 93.7% of 2,062 (±1.0%)
 
 "Untested" counts faults that the stimulus never drove to their faulty
 value, and both it and "no output" count as escaped. The target of 99% is
@@ -1906,8 +1915,9 @@ Other units
   held event also delays the voter's execution-stage events by a cycle.
 * ``make synth-unit UNIT=qtm_pio_voter`` meets the clock by 2 ps with the
   per-slice reasons (9 ps before), on a path from ``member.live`` to the
-  decided op. The voter's synthesis for the fault simulator misses
-  2,222 ps by 6 ps on the same kind of path. The layout of the voter is in
+  decided op. The voter's synthesis for the fault simulator (``make
+  faultsim``) misses 2,222 ps by 3 ps by its layout estimate, on a path
+  from ``member_live_i`` to ``decided_o``. The layout of the voter is in
   *Layout*.
 * The self-check's information word has no bit for the read comparator's
   fatal flag (fatal bit 16). The comparator logs its own fatal events, so

@@ -75,8 +75,8 @@ figure, and the known issues give the reasons for every missed target.
      - ``make gate-reset``
    * - stuck-at fault coverage of the voter and its checkers
      - at least 99% masked or flagged
-     - missed: 94.8% (±0.9%) of an evenly spaced sample of 2,063 of the 278,689 collapsed faults, on commit ``a0b5e33`` (the RTL of this release); the run of every fault has not been made
-     - ``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=2``
+     - missed: 93.7% (±1.0%) of an evenly spaced sample of 2,062 of the 282,756 collapsed faults, on commit ``5af299a`` (the RTL of this release); the run of every fault has not been made
+     - ``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=6``
    * - line and branch coverage
      - at least 90% of lines and branches in every RTL folder
      - met: every RTL folder at 93.0% of lines and 96.6% of branches or more (98.8% and 98.8% over the whole design), over the 369 tests that passed in the Verilator part of ``make test`` on commit ``aef68d0``
