@@ -90,9 +90,9 @@ Targets
        units. No other routed netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
-     - coverage met: ``make coverage`` in ``.ci/run`` on commit ``aef68d0``
+     - coverage met: ``make coverage`` in ``.ci/run`` on commit ``daed51a``
        had every RTL folder at 93.0% of lines and 96.6% of branches or more
-       over the 369 tests that passed in Verilator, with 76 of 76 cover
+       over the 363 tests that passed in Verilator, with 76 of 76 cover
        points hit. ``make formal``
        proves the voter's majority rule, the replicator's op sequence,
        acceptance's sequence advance, the queue checkers and, at all 32
@@ -100,8 +100,8 @@ Targets
        duplicates an entry (*Formal proofs*), several of them only to a
        small bound. It runs in CI. Its 18 runs passed in 347 s of wall time
        and 398 s of CPU time on two jobs of a loaded machine (``make
-       formal``). In ``.ci/run`` on commit ``aef68d0`` its 18 runs passed in
-       75 s on eight jobs
+       formal``). In ``.ci/run`` on commit ``daed51a`` its 18 runs passed in
+       64 s on eight jobs
 
 Area by unit
 ------------
@@ -1793,14 +1793,15 @@ Verification
   case with a response in the response register and one whose slot read
   has begun, fails on the earlier design and passes in both simulators at
   four seeds.
-* In ``.ci/run`` on commit ``aef68d0`` (the RTL and tests of this release),
-  Verilator ran every test of ``dv/tests.list`` that was not a soak test,
-  373 in all, and 369 passed. The four seeds of
+* In ``.ci/run`` on commit ``daed51a`` (the RTL and tests of this release),
+  Verilator ran every test of ``dv/tests.list`` that is not a soak test,
+  367 in all, and 363 passed. The four seeds of
   ``top_failover_pio_latency_stall`` failed as expected (*Failing tests*).
-  The six seeds moved to ``dv/soak.list`` after that run passed in it in
-  both simulators. The fifteen seeds moved there before them passed in
-  Verilator in ``.ci/run`` on commit ``7c24840`` and have not been run on
-  the RTL of this release in either simulator.
+  The six seeds moved to ``dv/soak.list`` just before passed in both
+  simulators in ``.ci/run`` on commit ``aef68d0``, which has the same RTL.
+  The fifteen seeds moved there before them passed in Verilator in
+  ``.ci/run`` on commit ``7c24840`` and have not been run on the RTL of
+  this release in either simulator.
 * In an earlier build, 194 top-level tests of ``dv/tests.list`` (all but the
   soak tests and those expected to fail) were run in Verilator. 190 passed.
   ``top_voter_fault_read_select`` and ``_op_number`` failed because the new
@@ -1898,7 +1899,7 @@ Verification
   limit of CI, with the other six cores loaded (*Measured results*). Since
   then 21 seeds moved to ``dv/soak.list`` (about 770 s of CPU time) and
   tests were added. From the CPU times of that run and of ``.ci/run`` on
-  eight cores on commit ``aef68d0``, the run is estimated at about 95
+  eight cores on commit ``daed51a``, the run is estimated at about 95
   minutes on two cores, which leaves little margin. It has not been
   repeated on two cores. The Verilator
   coverage builds take about 4,065 s of CPU time, 1,705 s of it for

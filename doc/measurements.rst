@@ -79,7 +79,7 @@ figure, and the known issues give the reasons for every missed target.
      - ``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=6``
    * - line and branch coverage
      - at least 90% of lines and branches in every RTL folder
-     - met: every RTL folder at 93.0% of lines and 96.6% of branches or more (98.8% and 98.8% over the whole design), over the 369 tests that passed in the Verilator part of ``make test`` on commit ``aef68d0``
+     - met: every RTL folder at 93.0% of lines and 96.6% of branches or more (98.8% and 98.8% over the whole design), over the 363 tests that passed in the Verilator part of ``make test`` on commit ``daed51a``
      - ``make coverage``
    * - functional cover points
      - every cover point of the test plan
@@ -132,23 +132,23 @@ states, the fault tests of the voter's new checks, the replicator's beat
 queue tests and the transmitter's relay test. The two-core run has not been
 repeated after these changes.
 
-On commit ``aef68d0``, whose RTL and tests are those of this release,
-``.ci/run`` passed on a clean clone with an empty HOME in 2,034 s (34
-minutes) and 10,648 s of CPU time on eight cores, while synthesis and layout
-runs shared the machine. ``make formal`` passed its 18 runs (75 s), ``make
-mutants`` killed 137 of its 138 faults, which are deliberate test bugs, and
-waived one with its reason in the table. In ``make test`` the simulator
-passed all 208 tests that it runs there (177 s of wall time, 1,218 s of CPU
-time), and Verilator passed 369 of the 373 tests of the list that were not
-soak tests then. The other four, ``top_failover_pio_latency_stall`` at four
-seeds, fail as expected (*Known issues*). Its builds took 4,345 s and its
-tests 2,892 s of CPU time, 1,294 s in all. ``make coverage`` counted the 369
-tests that passed. Six seeds of that run (seeds 2 to 4 of
-``top_both_links_stall_lose_sync``, seeds 2 and 3 of
+On commit ``daed51a``, whose RTL and tests are those of this release,
+``.ci/run`` passed on a clean clone with an empty HOME in 1,662 s (28
+minutes) and 9,998 s of CPU time on eight cores. ``make formal`` passed its
+18 runs (64 s), ``make mutants`` killed 137 of its 138 faults, which are
+deliberate test bugs, and waived one with its reason in the table. In
+``make test`` the simulator passed all 202 tests that it runs there, and
+Verilator passed 363 of the 367 tests of the list that are not soak tests.
+The other four, ``top_failover_pio_latency_stall`` at four seeds, fail as
+expected (*Known issues*). Its builds took 4,411 s and its tests 2,935 s of
+CPU time, 1,194 s in all. ``make coverage`` counted the 363 tests that
+passed. The six seeds that moved to ``dv/soak.list`` just before (seeds 2 to
+4 of ``top_both_links_stall_lose_sync``, seeds 2 and 3 of
 ``top_reset_one_cycle`` and seed 2 of ``top_reset_valids``, 223 s of CPU
-time) then moved to ``dv/soak.list``. From the CPU times of the two-core run
-above and of this one, ``.ci/run`` is estimated at about 95 minutes on two
-cores. That run has not been repeated.
+time) passed in both simulators in ``.ci/run`` on commit ``aef68d0``, which
+has the same RTL. From the CPU times of the two-core run above and of this
+one, ``.ci/run`` is estimated at about 95 minutes on two cores. That run has
+not been repeated.
 
 ``make test-sim-long`` passed 74 of its tests and failed the three later seeds
 of ``top_failover_pio_latency_stall`` (now expected to fail), in 4,062 s of CPU
