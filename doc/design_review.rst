@@ -1674,8 +1674,8 @@ issues*. The model runs are those reported in *Protocol models*.
      - ``top_vote_absent_reason`` (three runs), ``pio_voter``,
        ``membership``, ``make formal`` (``voter_decide``)
    * - 150
-     - The change of row 149 was worked through by a reviewer with every
-       row of both outcome tables, the policy on and off, a mixed outcome
+     - Every row of both outcome tables was worked through the change of
+       row 149, with the policy on and off, and so were a mixed outcome
        followed by another decision, a halt, a reset or another unit's
        event, and vote-outs of the same or another slice by software, the
        read comparator or the replicator in the same cycle. No fault was
