@@ -1508,9 +1508,10 @@ of writes whose first address has been offered and whose last beat has not.
 A mismatch in any of these is a parity error in control state. When a slice
 leaves, or is dropped from a join, its writer stops at once and empties its
 queue. The slice port still sends every data beat of each burst whose
-address it has taken, with ``wstrb`` zero, so their data is free and nothing
-is written. The slice therefore returns a B for each of those bursts, and a
-soft reset does not wait for data that never comes.
+address it has taken. A beat already offered at that moment keeps its data
+and strobes, and the later beats have ``wstrb`` zero. The slice therefore
+returns a B for each of those bursts, and a soft reset does not wait for data
+that never comes.
 
 The memory write timeout counts the cycles in which a write waits for the
 slice. A write waits while its address on AW or a beat on W is offered and
