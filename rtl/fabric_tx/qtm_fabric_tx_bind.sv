@@ -26,7 +26,7 @@ bind qtm_fabric_tx qtm_fabric_tx_checker u_checker (
     .ack_req_ready(ack_req.ready),
     .handoff_valid(handoff_out.valid),
     .handoff_ready(handoff_out.ready),
-    .handoff_withdrawn(u_table.u_sched.u_queue.ho_doomed),
+    .handoff_withdrawn(u_table.u_sched.u_queue.ho_doomed || u_table.u_sched.u_queue.ho_acked),
     .handoff_pkt(handoff_out.pkt)
 );
 
@@ -37,7 +37,7 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .free_count_q(free_count_q),
     .np_load(np_load),
     .alloc_entry_q(alloc_entry_q),
-    .timer_due(timer_due | stuck_due),
+    .timer_due(timer_due | stuck_due | acked_due),
     .round_hits(round_hits),
     .resend_pending(resend_pending),
     .ent_parked(ent_parked),

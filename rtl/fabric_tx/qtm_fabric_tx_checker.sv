@@ -76,7 +76,8 @@ module qtm_fabric_tx_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rst_ni && (ack_req_valid && !ack_req_ready) |=> ack_req_valid);
 
-  // A handoff stays offered and unchanged until taken, unless its destination failed meanwhile
+  // A handoff stays offered and unchanged until taken, unless its destination failed or an ACK
+  // retired its entry meanwhile
   a_handoff_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rst_ni && (handoff_valid && !handoff_ready) |=>

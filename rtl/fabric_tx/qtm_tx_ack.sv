@@ -18,6 +18,7 @@ module qtm_tx_ack
     input logic [SeqWidth-1:0] ent_seq_i[TxEntries],
     input logic [IncWidth-1:0] ent_inc_i[TxEntries],
     input logic ent_par_i[TxEntries],
+    input logic ent_acked_i[TxEntries],
     input logic ent_fail_i[TxEntries],
     input logic ent_sync_i[TxEntries],
     input logic ent_pio_i[TxEntries],
@@ -85,6 +86,16 @@ module qtm_tx_ack
       .parity_err_o(queue_parity_err)
   );
 
+  // Mark the entries that an earlier ACK or a failure has retired. They wait for the action
+  // stage, a packet register or the reaper to free them.
+  logic [TxEntries-1:0] entry_retired;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      entry_retired[i] = ent_acked_i[i] || ent_fail_i[i];
+    end
+  end
+
   // Match against the entry
   logic [TxEntryWidth-1:0] match_entry;
   logic match_live;
@@ -95,7 +106,7 @@ module qtm_tx_ack
   assign match_entry = ack_head.entry;
   // A late ACK also matches a packet queued to be sent again, for example a read response whose
   // replay is being fetched, so that the replay is retired instead of sent
-  assign match_live = (ent_state_i[match_entry] != EntFree) && !ent_fail_i[match_entry];
+  assign match_live = (ent_state_i[match_entry] != EntFree) && !entry_retired[match_entry];
   assign match = match_live && (ent_dst_i[match_entry] == ack_head.node) &&
       (ent_seq_i[match_entry] == ack_head.seq) && (ent_inc_i[match_entry] == ack_head.inc) &&
       (ack_head.status != ack_status_e'(2'd3));
@@ -129,15 +140,15 @@ module qtm_tx_ack
   end
 
   // Apply the ACK; the entry may have moved on since the match. An ACK that matched an entry
-  // freed or failed in the same cycle, such as a duplicate right behind the ACK that freed it,
-  // is not applied, and counts as stale like one that never matched.
+  // freed or retired in the same cycle, such as a duplicate right behind the ACK that freed it
+  // or marked it acknowledged, is not applied, and counts as stale like one that never matched.
   logic stale;
   logic [TxEntries-1:0] entry_live;
   logic [TxEntries-1:0] entry_sent;
 
   always_comb begin
     for (int unsigned i = 0; i < TxEntries; i++) begin
-      entry_live[i] = !ent_fail_i[i] && (ent_state_i[i] != EntFree);
+      entry_live[i] = !entry_retired[i] && (ent_state_i[i] != EntFree);
       entry_sent[i] = (ent_state_i[i] == EntSent);
     end
   end

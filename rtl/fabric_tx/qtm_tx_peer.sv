@@ -32,16 +32,21 @@ module qtm_tx_peer
 );
 
   // Packet of the peer table, sent here. It is dropped while this port is down, so that its own
-  // timer retries it, and when its destination fails, so that its own table fails it.
+  // timer retries it, when its destination fails, so that its own table fails it, and when an ACK
+  // retires its entry, so that its own table frees it.
   logic fr_valid_q;
   logic fr_doom_q;
   logic fr_par_q;
   link_pkt_t fr_pkt_q;
   logic fr_drop;
+  logic fr_acked;
+
+  assign fr_acked = handoff_in.acked[fr_pkt_q.entry];
 
   // A drop waits one cycle behind a peer response scheduled from the response register, which
   // takes the one report back to the peer table in that cycle.
-  assign fr_drop = fr_valid_q && (own_down_i || link_dead_i || fr_doom_q) && !back_push_i;
+  assign fr_drop = fr_valid_q && (own_down_i || link_dead_i || fr_doom_q || fr_acked) &&
+      !back_push_i;
   assign handoff_in.ready = rst_ni && (!fr_valid_q || fr_take_i || fr_drop || fr_to_nr_i);
 
   always_ff @(posedge clk_i) begin
@@ -64,9 +69,9 @@ module qtm_tx_peer
   end
 
   // A response with a payload leaves through the response register
-  assign fr_valid_o = fr_valid_q && !own_down_i && !link_dead_i && !fr_doom_q &&
+  assign fr_valid_o = fr_valid_q && !own_down_i && !link_dead_i && !fr_doom_q && !fr_acked &&
       !fr_pkt_q.has_slot && !fr_behind_i;
-  assign fr_ok_o = !link_dead_i && !fr_doom_q;
+  assign fr_ok_o = !link_dead_i && !fr_doom_q && !fr_acked;
   assign fr_par_o = fr_par_q;
   assign fr_drop_o = fr_drop;
   assign fr_pkt_o = fr_pkt_q;

@@ -14,6 +14,7 @@ module qtm_tx_queue
     input logic [NewPackets-1:0] fetch_np_i,
     input logic moved_onlink_i,
     input logic room_i,
+    input logic ent_acked_i[TxEntries],
     input logic ent_fail_i[TxEntries],
     input logic ent_pio_i[TxEntries],
     input logic ent_read_i[TxEntries],
@@ -73,7 +74,7 @@ module qtm_tx_queue
     output logic np_busy_o,
     output logic rt_busy_o,
     output logic rt_par_o,
-    output logic rt_doomed_o,
+    output logic rt_retired_o,
     output logic ho_busy_o,
     output logic dp_go_o,
     output logic [TxEntryWidth-1:0] dp_entry_o,
@@ -88,6 +89,9 @@ module qtm_tx_queue
     output logic rd_from_rt_o,
     output logic [TxEntryWidth-1:0] rd_entry_o,
     output logic [NodeWidth-1:0] rd_dst_o,
+    input logic acked_room_i,
+    output logic acked_go_o,
+    output logic [TxEntryWidth-1:0] acked_entry_o,
     output logic parity_err_o
 );
 
@@ -115,6 +119,20 @@ module qtm_tx_queue
   logic ho_par_q;
   link_pkt_t ho_pkt_q;
 
+  // Take a packet whose entry an ACK has retired out of the retry or handoff register, so that it
+  // is not sent again, and queue its entry for the action stage, which frees it
+  logic rt_acked;
+  logic ho_acked;
+  logic rt_live;
+  logic ho_live;
+
+  assign rt_acked = rt_valid_q && ent_acked_i[rt_pkt_q.entry];
+  assign ho_acked = ho_valid_q && ent_acked_i[ho_pkt_q.entry];
+  assign rt_live = rt_valid_q && !rt_acked;
+  assign ho_live = ho_valid_q && !ho_acked;
+  assign acked_go_o = (rt_acked || ho_acked) && acked_room_i;
+  assign acked_entry_o = rt_acked ? rt_pkt_q.entry : ho_pkt_q.entry;
+
   // Fail a queued packet whose destination went down before it was sent
   logic rt_doomed;
   logic [NewPackets-1:0] np_doomed;
@@ -126,11 +144,11 @@ module qtm_tx_queue
   logic [TxEntryWidth-1:0] dp_entry;
   logic ho_fail_go;
 
-  assign rt_doomed = rt_valid_q && ent_fail_i[rt_pkt_q.entry];
+  assign rt_doomed = rt_live && ent_fail_i[rt_pkt_q.entry];
   for (genvar i = 0; i < NewPackets; i++) begin : g_np_doomed
     assign np_doomed[i] = np_valid_q[i] && ent_fail_i[np_pkt_q[i].entry];
   end
-  assign ho_doomed = ho_valid_q && ent_fail_i[ho_pkt_q.entry];
+  assign ho_doomed = ho_live && ent_fail_i[ho_pkt_q.entry];
   assign dp_from_rt = rt_doomed;
   assign dp_from_np = !rt_doomed;
   assign dp_index = np_doomed[np_head] ? np_head : np_tail;
@@ -148,7 +166,7 @@ module qtm_tx_queue
   logic np_drop;
 
   // Drop the new packets in order, one a cycle
-  assign rt_drop = rt_valid_q && dead_both_i && !rt_doomed;
+  assign rt_drop = rt_live && dead_both_i && !rt_doomed;
   assign np_drop = np_valid_q[np_head] && dead_both_i && !np_doomed[np_head];
 
   // Send queued packets of a down port on the peer port
@@ -168,7 +186,7 @@ module qtm_tx_queue
   logic np_head_down_ok;
   logic np_tail_down_ok;
 
-  assign rt_down_ok = rt_valid_q && (!rt_first_q || (!relay_busy_i && !fetch_rt_i));
+  assign rt_down_ok = rt_live && (!rt_first_q || (!relay_busy_i && !fetch_rt_i));
   assign np_head_down_ok = np_valid_q[np_head] && !relay_busy_i && !fetch_np_i[np_head] &&
       !np_rsp_behind_i[np_head] &&
       !(rt_valid_q && (rt_pkt_q.hdr.dst == np_pkt_q[np_head].hdr.dst));
@@ -185,7 +203,7 @@ module qtm_tx_queue
   logic np_moved;
   logic rd_np_index;
 
-  assign rt_moved = rt_valid_q && ent_move_i[rt_pkt_q.entry] && !rt_pkt_q.has_slot;
+  assign rt_moved = rt_live && ent_move_i[rt_pkt_q.entry] && !rt_pkt_q.has_slot;
   for (genvar i = 0; i < NewPackets; i++) begin : g_np_moved
     assign np_moved_each[i] = np_valid_q[i] && ent_move_i[np_pkt_q[i].entry];
   end
@@ -229,12 +247,12 @@ module qtm_tx_queue
       ho_valid_q <= 1'b1;
       ho_par_q   <= redirect_par_i;
       ho_pkt_q   <= redirect_pkt_i;
-    end else if ((ho_valid_o && ho_ready_i) || ho_fail_go) begin
+    end else if ((ho_valid_o && ho_ready_i) || ho_fail_go || (acked_go_o && !rt_acked)) begin
       ho_valid_q <= 1'b0;
     end
   end
 
-  assign ho_valid_o = ho_valid_q && !ho_doomed;
+  assign ho_valid_o = ho_live && !ho_doomed;
   assign ho_pkt_o   = ho_pkt_q;
   assign ho_par_o   = ho_par_q;
 
@@ -251,20 +269,20 @@ module qtm_tx_queue
       rt_par_q   <= action_par_i;
       rt_pkt_q   <= action_pkt_i;
     end else if (rt_take_i || (rd_go && rd_from_rt) || (dp_go && dp_from_rt) || rt_drop ||
-                 rt_to_nr_i || rt_park) begin
+                 rt_to_nr_i || rt_park || (acked_go_o && rt_acked)) begin
       rt_valid_q <= 1'b0;
     end
   end
 
   // Park a first send again when an older packet of its destination must be sent again first,
   // so that the register stays free for that resend
-  assign rt_park = rt_valid_q && rt_first_q && rt_park_i && !own_down_i && !rt_doomed &&
+  assign rt_park = rt_live && rt_first_q && rt_park_i && !own_down_i && !rt_doomed &&
       !dead_both_i && !rt_moved && !rt_pkt_q.has_slot;
   assign rt_park_o = rt_park;
   assign rt_first_o = rt_first_q;
 
   // A response with a payload leaves through the response register
-  assign rt_valid_o = rt_valid_q && !own_down_i && !rt_doomed && !dead_both_i && !rt_moved &&
+  assign rt_valid_o = rt_live && !own_down_i && !rt_doomed && !dead_both_i && !rt_moved &&
       !rt_pkt_q.has_slot && !(rt_first_q && rt_park_i);
   assign rt_pkt_o = rt_pkt_q;
 
@@ -371,7 +389,7 @@ module qtm_tx_queue
   assign np_busy_o = np_valid_q != '0;
   assign rt_busy_o = rt_valid_q;
   assign rt_par_o = rt_par_q;
-  assign rt_doomed_o = rt_doomed;
+  assign rt_retired_o = rt_doomed || rt_acked;
   assign ho_busy_o = ho_valid_q;
   assign dp_go_o = dp_go;
   assign dp_entry_o = dp_entry;

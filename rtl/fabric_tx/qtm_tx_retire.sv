@@ -18,6 +18,7 @@ module qtm_tx_retire
     input logic [SeqWidth-1:0] ent_seq_i[TxEntries],
     input logic [IncWidth-1:0] ent_inc_i[TxEntries],
     input logic ent_par_i[TxEntries],
+    input logic ent_acked_i[TxEntries],
     input logic ent_fail_i[TxEntries],
     input logic ent_sync_i[TxEntries],
     input logic ent_pio_i[TxEntries],
@@ -66,6 +67,7 @@ module qtm_tx_retire
     // Sent packets of failed destinations
     output logic reap_go_o,
     output logic [TxEntryWidth-1:0] reap_entry_o,
+    output logic reap_report_o,
     output logic reap_read_fail_o,
 
     // Sends, drops and timer starts by entry
@@ -93,6 +95,7 @@ module qtm_tx_retire
       .ent_seq_i(ent_seq_i),
       .ent_inc_i(ent_inc_i),
       .ent_par_i(ent_par_i),
+      .ent_acked_i(ent_acked_i),
       .ent_fail_i(ent_fail_i),
       .ent_sync_i(ent_sync_i),
       .ent_pio_i(ent_pio_i),
@@ -129,7 +132,9 @@ module qtm_tx_retire
     end
   end
 
-  assign reap_read_fail_o = reap_go_o && ent_pio_i[reap_entry_o] && ent_read_i[reap_entry_o];
+  // Report a reaped entry as failed unless an ACK retired it before a later copy met the failure
+  assign reap_report_o = reap_go_o && !ent_acked_i[reap_entry_o];
+  assign reap_read_fail_o = reap_report_o && ent_pio_i[reap_entry_o] && ent_read_i[reap_entry_o];
 
   // Start timers at the last beat, or at once where the packet cannot leave
   always_comb begin

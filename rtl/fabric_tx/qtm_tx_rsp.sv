@@ -60,7 +60,7 @@ module qtm_tx_rsp
 
     // Retry, handoff and peer registers
     input logic rt_valid_i,
-    input logic rt_doomed_i,
+    input logic rt_retired_i,
     input link_pkt_t rt_pkt_i,
     input logic rt_par_i,
     input logic rt_first_i,
@@ -141,6 +141,15 @@ module qtm_tx_rsp
   logic cp_resend_q;
   logic cp_orphan_q;
   link_pkt_t cp_pkt_q;
+
+  // Mark the entries failed or retired by an ACK
+  logic [TxEntries-1:0] ent_retired;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      ent_retired[i] = ent_fail_i[i] || ent_acked_i[i];
+    end
+  end
 
   // Read the entry in the action stage
   always_comb begin
@@ -255,7 +264,7 @@ module qtm_tx_rsp
 
   assign nr_free = !nr_valid_q || job_take_i;
   assign rt_want_nr = rt_valid_i && rt_pkt_i.has_slot && !own_down_i && !dead_both_i &&
-      !rt_doomed_i;
+      !rt_retired_i;
   assign fr_want_nr = fr_valid_i && fr_pkt_i.has_slot && fr_ok_i && !own_down_i;
   assign rt_to_nr_o = rt_want_nr && nr_free;
   assign fr_to_nr_o = fr_want_nr && nr_free && !rt_want_nr;
@@ -380,7 +389,7 @@ module qtm_tx_rsp
     end
   end
 
-  assign nr_park = nr_valid_q && nr_own_q && nr_first_q && !ent_fail_i[nr_pkt_q.entry] &&
+  assign nr_park = nr_valid_q && nr_own_q && nr_first_q && !ent_retired[nr_pkt_q.entry] &&
       !own_down_i && (nr_blocked_i || ((nr_after_np_q & np_valid_i) != '0) ||
       ent_move_i[nr_pkt_q.entry]);
   assign nr_park_o = nr_park;
@@ -392,13 +401,13 @@ module qtm_tx_rsp
   end
   assign nr_entry_o = nr_pkt_q.entry;
 
-  // Drop an own response whose destination went down before its slot was read. It then counts
-  // as sent, so the reaper frees its entry.
-  assign nr_drop = nr_valid_q && nr_own_q && ent_fail_i[nr_pkt_q.entry];
+  // Drop an own response whose destination went down, or whose entry an ACK retired, before its
+  // slot was read. It then counts as sent, so the reaper or the action stage frees its entry.
+  assign nr_drop = nr_valid_q && nr_own_q && ent_retired[nr_pkt_q.entry];
 
   // While this port is down, move an own response whose slot is not being read to the peer
   // port, and drop a peer response so that the peer's timer replays it
-  assign nr_redirect = own_down_i && nr_valid_q && nr_own_q && !ent_fail_i[nr_pkt_q.entry] &&
+  assign nr_redirect = own_down_i && nr_valid_q && nr_own_q && !ent_retired[nr_pkt_q.entry] &&
       !ho_busy_i && !action_handoff_i && !rd_go_i && !relay_busy_i;
   assign nr_fr_drop = own_down_i && nr_valid_q && !nr_own_q && !fr_drop_i && !nr_sent_back;
   assign redirect_o = nr_redirect;
@@ -409,7 +418,7 @@ module qtm_tx_rsp
   assign nr_own_o = cp_own_q && !cp_orphan_q;
   assign nr_peer_o = !cp_own_q && !cp_orphan_q;
   assign nr_pkt_o = cp_pkt_q;
-  assign job_valid_o = nr_valid_q && !(nr_own_q && ent_fail_i[nr_pkt_q.entry]) && !own_down_i &&
+  assign job_valid_o = nr_valid_q && !(nr_own_q && ent_retired[nr_pkt_q.entry]) && !own_down_i &&
       !nr_park && (!cp_valid_q || nr_take_i);
   assign job_slot_o = nr_pkt_q.slot;
   assign job_len_o = nr_pkt_q.hdr.len;

@@ -158,13 +158,19 @@ module qtm_tx_sched
 
   // Resends wait for action in round order, and so do entries relayed from a stalled port. A
   // new read response whose destination is bound to the peer port goes through the action
-  // stage as a relay. An entry that the action stage sends back goes to the end.
+  // stage as a relay. An entry that the action stage sends back goes to the end, and so does an
+  // acknowledged packet taken out of the retry or handoff register.
   logic requeue;
+  logic acked_go;
+  logic [TxEntryWidth-1:0] acked_entry;
+  logic [TxEntryWidth-1:0] requeue_entry;
   logic retry_valid;
   logic retry_pop;
   logic [TxEntryWidth-1:0] retry_head;
   logic [TxEntryWidth:0] retry_count;
   logic retry_overflow;
+
+  assign requeue_entry = relay_go_i ? relay_entry_i : (requeue ? c1_entry_o : acked_entry);
 
   qtm_tx_fifo #(
       .Width (TxEntryWidth),
@@ -173,8 +179,8 @@ module qtm_tx_sched
   ) u_retry_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i({load_relay_i, relay_go_i || requeue, round_push_i}),
-      .data_i({alloc_entry_i, relay_go_i ? relay_entry_i : c1_entry_o, round_entry_i}),
+      .push_i({load_relay_i, relay_go_i || requeue || acked_go, round_push_i}),
+      .data_i({alloc_entry_i, requeue_entry, round_entry_i}),
       .valid_o(retry_valid),
       .pop_i(retry_pop),
       .data_o(retry_head),
@@ -332,7 +338,7 @@ module qtm_tx_sched
   logic [NewPackets-1:0] np_behind;
   logic rt_first;
   logic rt_par;
-  logic rt_doomed;
+  logic rt_retired;
   logic rt_to_nr;
   link_pkt_t redirect_pkt;
   logic redirect_par;
@@ -349,6 +355,7 @@ module qtm_tx_sched
       .fetch_np_i(fetch_np),
       .moved_onlink_i(moved_onlink_i),
       .room_i(room_i),
+      .ent_acked_i(ent_acked_i),
       .ent_fail_i(ent_fail_i),
       .ent_pio_i(ent_pio_i),
       .ent_read_i(ent_read_i),
@@ -396,7 +403,7 @@ module qtm_tx_sched
       .np_busy_o(np_valid_q),
       .rt_busy_o(rt_busy_o),
       .rt_par_o(rt_par),
-      .rt_doomed_o(rt_doomed),
+      .rt_retired_o(rt_retired),
       .ho_busy_o(ho_valid_q),
       .dp_go_o(dp_go_o),
       .dp_entry_o(dp_entry_o),
@@ -411,6 +418,9 @@ module qtm_tx_sched
       .rd_from_rt_o(rd_from_rt_o),
       .rd_entry_o(rd_entry_o),
       .rd_dst_o(rd_dst_o),
+      .acked_room_i(!relay_go_i && !requeue),
+      .acked_go_o(acked_go),
+      .acked_entry_o(acked_entry),
       .parity_err_o(queue_parity_err_o)
   );
 
@@ -469,7 +479,7 @@ module qtm_tx_sched
       .c1_err_o(c1_err),
       .c1_peer_o(c1_peer),
       .rt_valid_i(rt_busy_o),
-      .rt_doomed_i(rt_doomed),
+      .rt_retired_i(rt_retired),
       .rt_pkt_i(rt_pkt_o),
       .rt_par_i(rt_par),
       .rt_first_i(rt_first),

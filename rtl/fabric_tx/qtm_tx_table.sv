@@ -116,6 +116,7 @@ module qtm_tx_table
   logic ack_parity_err;
   logic reap_go;
   logic [TxEntryWidth-1:0] reap_entry;
+  logic reap_report;
   logic reap_read_fail;
   logic [TxEntries-1:0] own_sent_now;
   logic [TxEntries-1:0] peer_sent_now;
@@ -142,6 +143,7 @@ module qtm_tx_table
   logic [TxEntries-1:0] ent_onlink;
   logic moved_onlink;
   logic [TxEntries-1:0] stuck_due;
+  logic [TxEntries-1:0] acked_due;
   logic [TxEntries-1:0] c1_select_q;
   action_e c1_action;
   logic c1_go;
@@ -252,6 +254,14 @@ module qtm_tx_table
   logic rsp_parity_err;
 
   assign handoff_out.port_down = port_down_i;
+
+  // Show the peer which entries an ACK has retired
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      handoff_out.acked[i] = ent_acked_q[i];
+    end
+  end
+
   assign handoff_out.upd_valid = upd.valid && upd.ready;
   assign handoff_out.upd_op = upd.op;
   assign handoff_out.upd_node = upd.node;
@@ -388,6 +398,7 @@ module qtm_tx_table
       .ent_seq_i(ent_seq_q),
       .ent_inc_i(ent_inc_q),
       .ent_par_i(ent_par_q),
+      .ent_acked_i(ent_acked_q),
       .ent_fail_i(ent_fail_q),
       .ent_sync_i(ent_sync_q),
       .ent_pio_i(ent_pio_q),
@@ -428,6 +439,7 @@ module qtm_tx_table
       .ack_parity_err_o(ack_parity_err),
       .reap_go_o(reap_go),
       .reap_entry_o(reap_entry),
+      .reap_report_o(reap_report),
       .reap_read_fail_o(reap_read_fail),
       .own_sent_o(own_sent_now),
       .peer_sent_o(peer_sent_now),
@@ -437,6 +449,14 @@ module qtm_tx_table
       .alloc_entry_next_o(alloc_entry_d),
       .free_count_o(free_count_q)
   );
+
+  // Put a sent entry that an ACK has already retired into a resend round at once, so that the
+  // action stage frees it without waiting for its timer
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      acked_due[i] = ent_acked_q[i] && (ent_state_q[i] == EntSent) && !ent_fail_q[i];
+    end
+  end
 
   // Destination order, timers and resend rounds
   qtm_tx_order u_order (
@@ -457,7 +477,7 @@ module qtm_tx_table
       .arm_i(arm_now),
       .ack_apply_i(k2_apply),
       .ack_entry_i(k2_entry),
-      .stuck_due_i(stuck_due),
+      .stuck_due_i(stuck_due | acked_due),
       .np_loaded_i(np_loaded),
       .np_entry_i(np_entry),
       .np_park_i(np_park),
@@ -745,7 +765,7 @@ module qtm_tx_table
       .handoff_dst_i(handoff_out.pkt.hdr.dst),
       .handoff_seq_i(handoff_out.pkt.hdr.seq),
       .handoff_read_fail_i(ho_read_fail),
-      .reap_i(reap_go),
+      .reap_i(reap_report),
       .reap_entry_i(reap_entry),
       .reap_read_fail_i(reap_read_fail),
       .stall_evt_i(stall_evt_i),
