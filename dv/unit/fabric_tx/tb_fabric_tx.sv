@@ -2217,6 +2217,7 @@ module tb_fabric_tx;
   endtask
   `include "tb_fabric_tx_read.svh"
   `include "tb_fabric_tx_round.svh"
+  `include "tb_fabric_tx_retired.svh"
 
   string test_name;
 
@@ -2495,6 +2496,11 @@ module tb_fabric_tx;
         reset_hub(300, 0);
         ack_delay_max = 0;
         test_double_ack();
+      end
+      "retry_double_ack": begin
+        reset_hub(2000, 20000);
+        ack_delay_max = 10;
+        test_retry_double_ack();
       end
       "freeze": begin
         reset_hub(300, 0);

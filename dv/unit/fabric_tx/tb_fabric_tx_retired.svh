@@ -1,0 +1,270 @@
+// Repeated ACKs of retired entries
+
+// Where a packet of port 0's table waits, by its entry
+function automatic string place_of(input logic [TxEntryWidth-1:0] entry);
+  if (u_tx0.u_table.ent_state_q[entry] == EntFree) return "free";
+  if (u_tx0.u_table.ent_state_q[entry] == EntSent) return "link";
+  if (u_tx0.u_table.u_sched.u_queue.rt_valid_q &&
+      u_tx0.u_table.u_sched.u_queue.rt_pkt_q.entry == entry)
+    return "retry register";
+  if (u_tx0.u_table.u_sched.u_queue.ho_valid_q &&
+      u_tx0.u_table.u_sched.u_queue.ho_pkt_q.entry == entry)
+    return "handoff register";
+  if (u_tx1.u_table.u_peer.fr_valid_q && u_tx1.u_table.u_peer.fr_pkt_q.entry == entry)
+    return "peer register";
+  if (u_tx0.u_table.u_sched.u_rsp.ent_wait_q[entry]) return "replay fetch";
+  if (u_tx0.u_table.u_sched.c1_valid_q && u_tx0.u_table.c1_entry_q == entry) return "action stage";
+  if (u_tx0.u_table.ent_state_q[entry] == EntRetry) return "action queue";
+  return "queued";
+endfunction
+
+function automatic logic [TxEntryWidth-1:0] entry_of(input logic [NodeWidth-1:0] node,
+                                                     input int seq);
+  return first_copy[key_of(node, IncBase, SeqWidth'(seq))].hdr.tag[TxEntryWidth-1:0];
+endfunction
+
+// Queue one ACK from the peer for a packet's first copy
+function automatic void answer_at(input int port, input logic [NodeWidth-1:0] node, input int seq,
+                                  input ack_status_e status, input int due);
+  pending_ack_t item;
+  item.due = due;
+  item.port = port;
+  item.ack.node = node;
+  item.ack.seq = SeqWidth'(seq);
+  item.ack.inc = IncBase;
+  item.ack.tag = first_copy[key_of(node, IncBase, SeqWidth'(seq))].hdr.tag;
+  item.ack.status = status;
+  pending.push_back(item);
+endfunction
+
+// Places where the first ACK of a packet met it, over the whole test
+int places_seen[string];
+int burst_first;
+string burst_place[$];
+int burst_copies[$];
+
+function automatic void note_places(input logic [NodeWidth-1:0] node, input int count,
+                                    input int answered);
+  burst_place.delete();
+  burst_copies.delete();
+  for (int s = burst_first; s < burst_first + count; s++) begin
+    burst_place.push_back(place_of(entry_of(node, s)));
+    burst_copies.push_back(copies_of_seq(node, s));
+    $display("retry_double_ack: seq %0d in the %s", s, burst_place[$]);
+    if (s >= burst_first + count - answered) places_seen[burst_place[$]]++;
+  end
+endfunction
+
+// Send writes to a node of port 0 and leave them unanswered. Port 0 holds tready low from the
+// cycle after the last first copy, so the resends wait once the timeouts have run out. The last
+// packets are answered twice 2,400 cycles after their first copies, the second ACK right behind
+// the first on port 0 or in the same cycle on port 1. Return 20 cycles after the last ACK.
+task automatic stalled_burst(input logic [NodeWidth-1:0] node, input int count,
+                             input ack_status_e first_status, input ack_status_e second_status,
+                             input bit other_port, input int answered);
+  int due;
+  int earliest;
+  int last;
+
+  // Send the writes and hold the link after the last first copy
+  drop_acks[node] = -1;
+  burst_first = next_seq_of(node);
+  fork
+    for (int i = 0; i < count; i++) issue(1'b1, PKT_WRITE, node, 8);
+  join_none
+  wait (first_copy.exists(key_of(node, IncBase, SeqWidth'(burst_first + count - 1))));
+  ready_forced_low[0] = 1'b1;
+  wait fork;
+
+  // Answer the chosen packets twice
+  earliest = 1 << 30;
+  last = 0;
+  for (int s = burst_first + count - answered; s < burst_first + count; s++) begin
+    due = copy_end[key_of(node, IncBase, SeqWidth'(s))] + 2400;
+    answer_at(0, node, s, first_status, due);
+    answer_at(other_port ? 1 : 0, node, s, second_status, due);
+    if (due < earliest) earliest = due;
+    if (due + 1 > last) last = due + 1;
+  end
+
+  // Note where each packet waits just before the first ACK
+  while (cycle < earliest - 1) @(posedge clk);
+  note_places(node, count, answered);
+  while (cycle < last + 20) @(posedge clk);
+endtask
+
+// Release the link, let the peer answer the copies still to come, and count the copies that left
+task automatic release_burst(input logic [NodeWidth-1:0] node, input int count, output int extra);
+  int sent_before[$];
+  for (int s = burst_first; s < burst_first + count; s++) begin
+    sent_before.push_back(copies_of_seq(node, s));
+  end
+  ready_forced_low = '0;
+  drop_acks[node] = 0;
+  drain();
+  extra = 0;
+  for (int i = 0; i < count; i++) extra += copies_of_seq(node, burst_first + i) - sent_before[i];
+endtask
+
+// A packet that was not yet on its way to the link at its first ACK is never sent again
+task automatic check_no_resend(input logic [NodeWidth-1:0] node, input int count);
+  for (int i = 0; i < count; i++) begin
+    if (burst_place[i] != "link" && copies_of_seq(node, burst_first + i) != burst_copies[i]) begin
+      fail_check($sformatf("seq %0d answered in the %s and sent %0d more times", burst_first + i,
+                           burst_place[i], copies_of_seq(node, burst_first + i) - burst_copies[i]));
+    end
+  end
+endtask
+
+function automatic void check_stale(input int stale_before, input int expected);
+  if (events(EVT_STALE_ACK) - stale_before != expected) begin
+    fail_check($sformatf("%0d stale ACK events, expected %0d", events(EVT_STALE_ACK) - stale_before,
+                         expected));
+  end
+endfunction
+
+task automatic test_retry_double_ack(); /*verilator no_inline_task*/
+  int stale;
+  int down;
+  int fails;
+  int extra;
+  int replays;
+  int first;
+  int waited;
+
+  for (int n = 8'h34; n <= 8'h3e; n += 2) issue(1'b1, PKT_WRITE, 8'(n), 4);
+  drain();
+
+  // Resends waiting at the held port and in the action queue, each answered OK twice
+  $display("retry_double_ack: four writes time out behind a held link, each answered OK twice");
+  stale = events(EVT_STALE_ACK);
+  down = events(EVT_DEST_DOWN);
+  fails = fail_reports;
+  stalled_burst(8'h34, 4, ACK_OK, ACK_OK, 1'b0, 4);
+  $display("retry_double_ack: EVT_STALE_ACK %0d, %0d entries of port 0 free",
+           events(EVT_STALE_ACK) - stale, u_tx0.u_table.free_count_q);
+  check_stale(stale, 4);
+  if (u_tx0.u_table.free_count_q != TxEntries) fail_check("acknowledged entries not freed");
+  release_burst(8'h34, 4, extra);
+  check_no_resend(8'h34, 4);
+  $display("retry_double_ack: %0d copies scheduled before their ACK left after the hold", extra);
+  check_stale(stale, 4 + extra);
+
+  // The same with the second ACK on the other port in the same cycle
+  $display("retry_double_ack: three writes, each answered OK on both ports in one cycle");
+  stale = events(EVT_STALE_ACK);
+  stalled_burst(8'h34, 3, ACK_OK, ACK_OK, 1'b1, 3);
+  check_stale(stale, 3);
+  release_burst(8'h34, 3, extra);
+  check_no_resend(8'h34, 3);
+
+  // A not-OK ACK behind an OK one is stale and takes nothing down
+  $display("retry_double_ack: four writes answered OK, then DENIED");
+  stale = events(EVT_STALE_ACK);
+  stalled_burst(8'h36, 4, ACK_OK, ACK_DENIED, 1'b0, 4);
+  check_stale(stale, 4);
+  release_burst(8'h36, 4, extra);
+  check_no_resend(8'h36, 4);
+  $display("retry_double_ack: four writes answered OK, then RESYNC on the other port");
+  stale = events(EVT_STALE_ACK);
+  stalled_burst(8'h38, 4, ACK_OK, ACK_RESYNC, 1'b1, 4);
+  check_stale(stale, 4);
+  release_burst(8'h38, 4, extra);
+  check_no_resend(8'h38, 4);
+  issue(1'b1, PKT_WRITE, 8'h36, 8);
+  issue(1'b1, PKT_WRITE, 8'h38, 8);
+  drain();
+  $display("retry_double_ack: EVT_DEST_DOWN %0d, failed reads %0d", events(EVT_DEST_DOWN) - down,
+           fail_reports - fails);
+  if (events(EVT_DEST_DOWN) != down || fail_reports != fails) begin
+    fail_check("a not-OK ACK behind an ACK OK failed a packet");
+  end
+
+  // A RESYNC retires the waiting resend and takes the destination down, and the OK behind it is
+  // stale. Every packet of the node fails once.
+  $display("retry_double_ack: the resend in the retry register answered RESYNC, then OK");
+  stale = events(EVT_STALE_ACK);
+  stalled_burst(8'h3a, 3, ACK_RESYNC, ACK_OK, 1'b0, 1);
+  $display("retry_double_ack: EVT_STALE_ACK %0d, EVT_DEST_DOWN %0d", events(EVT_STALE_ACK) - stale,
+           events(EVT_DEST_DOWN) - down);
+  check_stale(stale, 1);
+  if (events(EVT_DEST_DOWN) - down != 3) begin
+    fail_check($sformatf("%0d destination down events, expected 3", events(EVT_DEST_DOWN) - down));
+  end
+  ready_forced_low[0] = 1'b0;
+  drain();
+  drop_acks[8'h3a] = 0;
+  node_command(NodeReset, 8'h3a, 1'b0);
+  issue(1'b1, PKT_WRITE, 8'h3a, 8);
+  drain();
+  down = events(EVT_DEST_DOWN);
+
+  // A response whose replay is being fetched, answered OK twice
+  $display("retry_double_ack: a late ACK OK, twice, while a response is fetched again");
+  replay_delay = 600;
+  first = next_seq_of(8'h3c);
+  replays = replays_asked;
+  stale = events(EVT_STALE_ACK);
+  hold_acks = 1'b1;
+  double_acks = 1;
+  issue_rsp(8'h3c, 256, 0);
+  while (replays_asked == replays) @(posedge clk);
+  repeat (100) @(posedge clk);
+  burst_first = first;
+  note_places(8'h3c, 1, 1);
+  hold_acks = 1'b0;
+  repeat (40) @(posedge clk);
+  double_acks = 0;
+  drain();
+  replay_delay = 40;
+  if (copies_of_seq(8'h3c, first) != 1) begin
+    fail_check($sformatf("response sent %0d times", copies_of_seq(8'h3c, first)));
+  end
+  check_stale(stale, 1);
+  check_read_idle("retry_double_ack");
+
+  // Writes failed over to port 1 while its link is held, answered OK twice on port 1's link, in
+  // port 1's register, in the handoff register and in the action stage behind it
+  $display("retry_double_ack: writes failed over to a held port 1, each answered OK twice");
+  cfg.same_port_retries <= 4'd1;
+  stale = events(EVT_STALE_ACK);
+  burst_first = next_seq_of(8'h3e);
+  drop_acks[8'h3e] = -1;
+  ready_forced_low[1] = 1'b1;
+  for (int i = 0; i < 6; i++) issue(1'b1, PKT_WRITE, 8'h3e, 8);
+  waited = 0;
+  while (!(u_tx0.u_table.u_sched.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q) &&
+         waited < 4 * timeout_longest()) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!(u_tx0.u_table.u_sched.ho_valid_q && u_tx1.u_table.u_peer.fr_valid_q)) begin
+    fail_check("no packet waiting in the handoff registers");
+  end
+  note_places(8'h3e, 6, 6);
+  for (int i = 0; i < 6; i++) begin
+    answer_at(0, 8'h3e, burst_first + i, ACK_OK, cycle + 2 + 2 * i);
+    answer_at(0, 8'h3e, burst_first + i, ACK_OK, cycle + 2 + 2 * i);
+  end
+  repeat (40) @(posedge clk);
+  check_stale(stale, 6);
+  release_burst(8'h3e, 6, extra);
+  check_no_resend(8'h3e, 6);
+  if (events(EVT_DEST_DOWN) != down) fail_check("a handed-over packet failed after its ACK");
+  cfg.same_port_retries <= 4'd2;
+
+  // Check that the ACKs met every place the test aims at
+  foreach (places_seen[place]) begin
+    $display("retry_double_ack: %0d first ACKs met a packet in the %s", places_seen[place], place);
+  end
+  check_place("link");
+  check_place("retry register");
+  check_place("action queue");
+  check_place("replay fetch");
+  check_place("handoff register");
+  check_place("peer register");
+endtask
+
+function automatic void check_place(input string place);
+  if (!places_seen.exists(place)) fail_check({"no first ACK met a packet in the ", place});
+endfunction
