@@ -20,8 +20,8 @@ module qtm_tx_ack_checker
   a_apply_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apply |-> !ent_acked[entry] && !ent_fail[entry])
-  else $error("%m: ACK applied to entry %0d, already acknowledged %0d or failed %0d", entry,
-              ent_acked[entry], ent_fail[entry]);
+  else $error("%m: ACK applied to entry %0d, which an earlier ACK or a failure retired",
+              $sampled(entry));
 
 endmodule
 
