@@ -67,7 +67,6 @@ module qtm_tx_retire
     // Sent packets of failed destinations
     output logic reap_go_o,
     output logic [TxEntryWidth-1:0] reap_entry_o,
-    output logic reap_report_o,
     output logic reap_read_fail_o,
 
     // Sends, drops and timer starts by entry
@@ -114,14 +113,16 @@ module qtm_tx_retire
   );
 
   // Fail sent packets of a down or reset destination one a cycle, without waiting for their
-  // timers. Their ACKs are stale from the moment they are marked.
+  // timers. Their ACKs are stale from the moment they are marked. A sent entry that an ACK
+  // retired before its destination failed is left to the action stage, which frees it without
+  // counting a failure.
   logic [TxEntries-1:0] reap_hits;
 
   always_comb begin
     reap_go_o = 1'b0;
     reap_entry_o = '0;
     for (int unsigned i = 0; i < TxEntries; i++) begin
-      reap_hits[i] = (ent_state_i[i] == EntSent) && ent_fail_i[i] &&
+      reap_hits[i] = (ent_state_i[i] == EntSent) && ent_fail_i[i] && !ent_acked_i[i] &&
           !(ack_apply_o && (ack_entry_o == TxEntryWidth'(i)));
     end
     for (int unsigned i = 0; i < TxEntries; i++) begin
@@ -132,9 +133,7 @@ module qtm_tx_retire
     end
   end
 
-  // Report a reaped entry as failed unless an ACK retired it before a later copy met the failure
-  assign reap_report_o = reap_go_o && !ent_acked_i[reap_entry_o];
-  assign reap_read_fail_o = reap_report_o && ent_pio_i[reap_entry_o] && ent_read_i[reap_entry_o];
+  assign reap_read_fail_o = reap_go_o && ent_pio_i[reap_entry_o] && ent_read_i[reap_entry_o];
 
   // Start timers at the last beat, or at once where the packet cannot leave
   always_comb begin

@@ -116,7 +116,6 @@ module qtm_tx_table
   logic ack_parity_err;
   logic reap_go;
   logic [TxEntryWidth-1:0] reap_entry;
-  logic reap_report;
   logic reap_read_fail;
   logic [TxEntries-1:0] own_sent_now;
   logic [TxEntries-1:0] peer_sent_now;
@@ -439,7 +438,6 @@ module qtm_tx_table
       .ack_parity_err_o(ack_parity_err),
       .reap_go_o(reap_go),
       .reap_entry_o(reap_entry),
-      .reap_report_o(reap_report),
       .reap_read_fail_o(reap_read_fail),
       .own_sent_o(own_sent_now),
       .peer_sent_o(peer_sent_now),
@@ -451,10 +449,10 @@ module qtm_tx_table
   );
 
   // Put a sent entry that an ACK has already retired into a resend round at once, so that the
-  // action stage frees it without waiting for its timer
+  // action stage frees it without waiting for its timer, also after its destination failed
   always_comb begin
     for (int unsigned i = 0; i < TxEntries; i++) begin
-      acked_due[i] = ent_acked_q[i] && (ent_state_q[i] == EntSent) && !ent_fail_q[i];
+      acked_due[i] = ent_acked_q[i] && (ent_state_q[i] == EntSent);
     end
   end
 
@@ -765,7 +763,7 @@ module qtm_tx_table
       .handoff_dst_i(handoff_out.pkt.hdr.dst),
       .handoff_seq_i(handoff_out.pkt.hdr.seq),
       .handoff_read_fail_i(ho_read_fail),
-      .reap_i(reap_report),
+      .reap_i(reap_go),
       .reap_entry_i(reap_entry),
       .reap_read_fail_i(reap_read_fail),
       .stall_evt_i(stall_evt_i),
