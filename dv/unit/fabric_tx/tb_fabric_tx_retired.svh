@@ -1,6 +1,6 @@
 // Repeated ACKs of retired entries
 
-// Where a packet of port 0's table waits, by its entry
+// Name the place where a packet of port 0's table waits, by its entry
 function automatic string place_of(input logic [TxEntryWidth-1:0] entry);
   if (u_tx0.u_table.ent_state_q[entry] == EntFree) return "free";
   if (u_tx0.u_table.ent_state_q[entry] == EntSent) return "link";
@@ -43,6 +43,7 @@ int burst_first;
 string burst_place[$];
 int burst_copies[$];
 
+// Note where each packet of the burst waits, and count the places that the answered ones meet
 function automatic void note_places(input logic [NodeWidth-1:0] node, input int count,
                                     input int answered);
   burst_place.delete();
@@ -106,7 +107,7 @@ task automatic release_burst(input logic [NodeWidth-1:0] node, input int count, 
   for (int i = 0; i < count; i++) extra += copies_of_seq(node, burst_first + i) - sent_before[i];
 endtask
 
-// A packet that was not yet on its way to the link at its first ACK is never sent again
+// Check that a packet not yet on its way to the link at its first ACK is not sent again
 task automatic check_no_resend(input logic [NodeWidth-1:0] node, input int count);
   for (int i = 0; i < count; i++) begin
     if (burst_place[i] != "link" && copies_of_seq(node, burst_first + i) != burst_copies[i]) begin
