@@ -18,6 +18,7 @@ module qtm_tx_retire
     input logic [SeqWidth-1:0] ent_seq_i[TxEntries],
     input logic [IncWidth-1:0] ent_inc_i[TxEntries],
     input logic ent_par_i[TxEntries],
+    input logic ent_acked_i[TxEntries],
     input logic ent_fail_i[TxEntries],
     input logic ent_sync_i[TxEntries],
     input logic ent_pio_i[TxEntries],
@@ -93,6 +94,7 @@ module qtm_tx_retire
       .ent_seq_i(ent_seq_i),
       .ent_inc_i(ent_inc_i),
       .ent_par_i(ent_par_i),
+      .ent_acked_i(ent_acked_i),
       .ent_fail_i(ent_fail_i),
       .ent_sync_i(ent_sync_i),
       .ent_pio_i(ent_pio_i),
@@ -111,14 +113,16 @@ module qtm_tx_retire
   );
 
   // Fail sent packets of a down or reset destination one a cycle, without waiting for their
-  // timers. Their ACKs are stale from the moment they are marked.
+  // timers. Their ACKs are stale from the moment they are marked. A sent entry that an ACK
+  // retired before its destination failed is left to the action stage, which frees it without
+  // counting a failure.
   logic [TxEntries-1:0] reap_hits;
 
   always_comb begin
     reap_go_o = 1'b0;
     reap_entry_o = '0;
     for (int unsigned i = 0; i < TxEntries; i++) begin
-      reap_hits[i] = (ent_state_i[i] == EntSent) && ent_fail_i[i] &&
+      reap_hits[i] = (ent_state_i[i] == EntSent) && ent_fail_i[i] && !ent_acked_i[i] &&
           !(ack_apply_o && (ack_entry_o == TxEntryWidth'(i)));
     end
     for (int unsigned i = 0; i < TxEntries; i++) begin
