@@ -89,6 +89,12 @@ class qtm_peer;
   // Copies of each ACK we send, queued together so that a source with back_to_back set sends them
   // on consecutive beats
   int unsigned ack_copies = 1;
+
+  // Hold each ACK of ours back for ack_delay cycles from the cycle the packet reached us; held ACKs
+  // then go ahead of everything queued, in the order they were held
+  int unsigned ack_delay;
+  qtm_beats acks_held[$];
+  longint acks_held_until[$];
   int errors;
   int next_tag;
 
@@ -437,6 +443,14 @@ class qtm_peer;
       foreach (held[i]) sequence_rx(held[i], held_port[i]);
       held.delete();
       held_port.delete();
+    end
+    if (acks_held.size() != 0 && acks_held_until[0] <= cycle) begin
+      qtm_beats due[$];
+      while (acks_held.size() != 0 && acks_held_until[0] <= cycle) begin
+        due.push_back(acks_held.pop_front());
+        void'(acks_held_until.pop_front());
+      end
+      for (int i = due.size() - 1; i >= 0; i--) fabric.to_hub(due[i].port, due[i], 1);
     end
     for (int i = 0; i < delayed.size(); i++) begin
       if (delayed_until[i] <= cycle) begin
@@ -791,14 +805,22 @@ class qtm_peer;
     beats.from_bytes(bytes);
     beats.pkt = ack;
     beats.peer = index;
-    fabric.to_hub(port, beats, 1);
+    if (ack_delay != 0) hold_ack(beats, port);
+    else fabric.to_hub(port, beats, 1);
     for (int i = 1; i < ack_copies; i++) begin
       qtm_beats copy = new();
       copy.from_bytes(bytes);
       copy.pkt = ack;
       copy.peer = index;
-      fabric.to_hub(port, copy, 1);
+      if (ack_delay != 0) hold_ack(copy, port);
+      else fabric.to_hub(port, copy, 1);
     end
+  endfunction
+
+  function void hold_ack(qtm_beats beats, int port);
+    beats.port = port;
+    acks_held.push_back(beats);
+    acks_held_until.push_back(cycle + ack_delay);
   endfunction
 
   // Our ACK reached the hub
@@ -809,7 +831,7 @@ class qtm_peer;
   endfunction
 
   function bit idle();
-    return pending.size() == 0 && outstanding.size() == 0 && late_rsp.size() == 0;
+    return pending.size() == 0 && outstanding.size() == 0 && late_rsp.size() == 0 && acks_held.size() == 0;
   endfunction
 endclass
 

@@ -19,6 +19,13 @@ class qtm_stream_sink;
   int unsigned stall_percent;
   int unsigned stall_burst;
   int unsigned hold_after_first;
+
+  // Hold tready low for hold_after_cycles from the cycle after the last beat of the first packet to
+  // hold_after_node with sequence number hold_after_seq, and the cycle in which that hold began
+  int hold_after_seq = -1;
+  bit [NodeWidth-1:0] hold_after_node;
+  int unsigned hold_after_cycles;
+  longint held_from = -1;
   int packets;
   int beats;
   int errors;
@@ -139,6 +146,12 @@ class qtm_stream_sink;
       hold_after_first = 0;
     end
     in_packet = !vif.tlast;
+    if (vif.tlast && hold_after_seq >= 0 && bytes.size() >= HeaderBytes && bytes[0] == hold_after_node &&
+        pkt_type_e'(bytes[2][2:0]) != PKT_ACK && {bytes[5], bytes[4]} == SeqWidth'(hold_after_seq)) begin
+      stall_burst = hold_after_cycles;
+      hold_after_seq = -1;
+      held_from = cycle + 1;
+    end
     if (vif.tlast) begin
       packets++;
       fabric.from_hub(port, bytes, first_cycle);
