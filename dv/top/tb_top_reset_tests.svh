@@ -1,8 +1,10 @@
 // Global reset and duplicate ACK tests
 
-// Reset cycles that the quiet monitor checked, and ACK pairs that reached port 0 back to back
+// Reset cycles that the quiet monitor checked, ACK pairs that reached port 0 back to back, and the
+// cycle in which port 0 took its last ACK beat
 int quiet_checked;
 int ack_pairs;
+longint last_ack_at = -1;
 
 // Peers that had packets unacknowledged at the last global reset, and their give-ups by then
 bit peer_owed[NumPorts];
@@ -266,6 +268,7 @@ task automatic count_ack_pairs(); /*verilator no_inline_task*/
     if (!(rx[0].tvalid && rx[0].tready)) continue;
     if (rx[0].tlast && pkt_type_e'(rx[0].tdata[18:16]) == PKT_ACK) begin
       if (last_ack && last_cycle == cycle - 1 && last == rx[0].tdata) ack_pairs++;
+      last_ack_at = cycle;
       last_ack = 1;
       last = rx[0].tdata;
     end else begin
@@ -321,6 +324,193 @@ task automatic test_dup_ack(); /*verilator no_inline_task*/
   finish_test();
 endtask
 
+// Limits that the stale ACK tests keep at their reset values, from the register guide
+localparam int ResetSkewLimit = 450000;
+localparam int ResetMemTimeout = 8192;
+localparam int ResetPioReadTimeout = 524288;
+localparam int ResetRetries = 3;
+localparam int ResetLinkStallLimit = 4096;
+
+// After its sync packet, peer 0 gets three writes (+packets=N for N). Port 0 holds tready low from
+// the cycle after the last of them, so that their timeouts run out and their resends wait at the
+// port. 2,400 cycles after each first copy the peer answers it with two ACK OK beats back to
+// back. Every second ACK must be counted stale while the port is still held. Once the port lets go,
+// only the resends of the round that was decided before the ACKs may leave, and the hub must go quiet.
+task automatic test_stale_ack_resend(); /*verilator no_inline_task*/
+  localparam int AckTimeout = 2000;
+  localparam int AckDelay = 2400;
+  localparam int ReadAfter = 20;
+  localparam int TimeoutMax = 9 * (AckTimeout / 8 + 1);
+  int packets;
+  int unsigned skews[NumSlices] = '{0, 2, 4};
+  qtm_peer peer = env.fabric.peers[0];
+  qtm_stream_sink sink = env.fabric.sinks[0];
+  longint first_copy[int];
+  longint second_copy[int];
+  int extra[int];
+  int extra_total = 0;
+  int stale;
+  int retries;
+  int quiet_starts;
+  int quiet_packets;
+  longint start;
+  if (!$value$plusargs("packets=%d", packets)) packets = 3;
+
+  // Reset values but for the ACK timeout
+  writes_only();
+  cfg.skew_limit = ResetSkewLimit;
+  cfg.mem_read_timeout = ResetMemTimeout;
+  cfg.mem_write_timeout = ResetMemTimeout;
+  cfg.pio_read_timeout = ResetPioReadTimeout;
+  cfg.ack_timeout = AckTimeout;
+  cfg.same_port_retries = ResetRetries;
+  cfg.other_port_retries = ResetRetries;
+  cfg.link_stall_limit = ResetLinkStallLimit;
+
+  // The sync write, then the writes close together
+  env.build_program(packets + 1);
+  foreach (env.plan[i]) aim_op(i, 0);
+  env.deal(skews);
+  foreach (env.slices[s]) begin
+    env.slices[s].eager = 1;
+    foreach (env.slices[s].pause[i]) if (i != 0) env.slices[s].pause[i] = i == 1 ? 3000 : 0;
+  end
+  foreach (env.fabric.sources[p]) begin
+    env.fabric.sources[p].gap_percent = 0;
+    env.fabric.sources[p].back_to_back = 1;
+  end
+  bring_up();
+  fork
+    count_ack_pairs();
+  join_none
+
+  // Arm the peer and the link once the sync packet has its single ACK
+  fork
+    env.run_slices();
+    begin
+      longint since = cycle;
+      while (!peer.ack_reached.exists({cfg.inc_base, 16'd0}) && cycle - since < 20000) @(posedge clk_i);
+      if (!peer.ack_reached.exists({cfg.inc_base, 16'd0})) fail("the sync packet was never acknowledged");
+      if (env.sb.seen_pkts[0].num() != 1)
+        fail($sformatf("%0d packets to %02h left before the sync packet was acknowledged", env.sb.seen_pkts[0].num(),
+                       peer.node));
+      peer.ack_delay = AckDelay;
+      peer.ack_copies = 2;
+      sink.hold_after_node = peer.node;
+      sink.hold_after_seq = packets;
+      sink.hold_after_cycles = 32'h3fff_ffff;
+      $display("[%0d] %s: sync packet acknowledged, ACKs now held %0d cycles and sent twice", cycle, test_name,
+               AckDelay);
+    end
+  join
+
+  // Port 0 is held from the cycle after the last beat of the last write
+  start = cycle;
+  while (sink.held_from < 0 && cycle - start < 5000) @(posedge clk_i);
+  if (sink.held_from < 0) begin
+    fail($sformatf("seq %0d never left on port 0", packets));
+    finish_test(0);
+  end
+  foreach (peer.starts[i]) begin
+    qtm_packet hdr = peer.starts[i];
+    if (hdr.inc == cfg.inc_base && hdr.seq >= 1 && hdr.seq <= packets && !first_copy.exists(hdr.seq))
+      first_copy[hdr.seq] = hdr.first_cycle;
+  end
+  $display("[%0d] %s: first copies of seq 1 to %0d started at %0d to %0d, port 0 held from %0d", cycle, test_name,
+           packets, first_copy[1], first_copy[packets], sink.held_from);
+
+  // Every ACK pair is in, then the count is read with the port still held
+  start = cycle;
+  while (ack_pairs < packets && cycle - start < AckDelay + 1000) @(posedge clk_i);
+  if (ack_pairs != packets) fail($sformatf("%0d ACK pairs reached port 0 back to back, expected %0d", ack_pairs,
+                                           packets));
+  while (cycle < last_ack_at + ReadAfter) @(posedge clk_i);
+  if (sink.stall_burst == 0) fail("port 0 let go before the stale ACK count was read");
+  read_event(EVT_STALE_ACK, stale);
+  $display("[%0d] %s: EVT_STALE_ACK %0d, %0d cycles after the last ACK beat at %0d, port 0 still held", cycle,
+           test_name, stale, ReadAfter, last_ack_at);
+  if (stale != packets)
+    fail($sformatf("EVT_STALE_ACK %0d with port 0 held, %0d cycles after the last ACK, expected %0d, %s", stale,
+                   ReadAfter, packets, "one for each repeated ACK OK"));
+
+  // A resend whose first beat the port presented before its ACK arrived
+  foreach (peer.starts[i]) begin
+    qtm_packet hdr = peer.starts[i];
+    if (hdr.inc == cfg.inc_base && first_copy.exists(hdr.seq) && hdr.first_cycle > first_copy[hdr.seq] &&
+        !second_copy.exists(hdr.seq))
+      second_copy[hdr.seq] = hdr.first_cycle;
+  end
+  foreach (second_copy[seq])
+    $display("[%0d] %s: resend of seq %0d presented at %0d, its ACK reached the hub at %0d", cycle, test_name, seq,
+             second_copy[seq], peer.ack_reached[{cfg.inc_base, 16'(seq)}]);
+
+  // Let go, and answer any further copy once and at once
+  peer.ack_delay = 0;
+  peer.ack_copies = 1;
+  sink.stall_burst = 0;
+  $display("[%0d] %s: port 0 let go", cycle, test_name);
+  env.wait_quiet();
+
+  // A resend starts within the ACK timeout of the copy before it
+  quiet_starts = peer.starts.size();
+  quiet_packets = env.fabric.sinks[0].packets + env.fabric.sinks[1].packets;
+  repeat (2 * TimeoutMax) @(posedge clk_i);
+  quiet_packets = env.fabric.sinks[0].packets + env.fabric.sinks[1].packets - quiet_packets;
+  if (peer.starts.size() != quiet_starts || quiet_packets != 0)
+    fail($sformatf("%0d packets started and %0d left in the %0d cycles after the traffic settled",
+                   peer.starts.size() - quiet_starts, quiet_packets, 2 * TimeoutMax));
+
+  // Copies of each packet beyond its first. A resend whose first beat was presented before its ACK
+  // came in must still leave, because a stream beat cannot be withdrawn. Whether an ACK takes a
+  // packet out of a round decided before it is left open, so every other resend of the round may
+  // leave once or not at all. No packet may be sent a third time, and every copy that starts must
+  // arrive.
+  foreach (peer.starts[i]) begin
+    qtm_packet hdr = peer.starts[i];
+    if (hdr.inc != cfg.inc_base || hdr.seq > packets) continue;
+    if (!extra.exists(hdr.seq)) extra[hdr.seq] = -1;
+    extra[hdr.seq]++;
+  end
+  for (int seq = 0; seq <= packets; seq++) begin
+    int allowed = seq == 0 ? 0 : 1;
+    if (!extra.exists(seq)) begin
+      fail($sformatf("seq %0d never started", seq));
+      continue;
+    end
+    extra_total += extra[seq];
+    if (extra[seq] > allowed)
+      fail($sformatf("seq %0d sent %0d more times after its first copy, at most %0d allowed", seq, extra[seq],
+                     allowed));
+  end
+  $display("[%0d] %s: %0d copies after the first, %0d duplicates at %02h, %0d delivered", cycle, test_name,
+           extra_total, peer.duplicates, peer.node, peer.delivered);
+  if (peer.delivered != packets + 1)
+    fail($sformatf("%02h took %0d packets, expected %0d once each", peer.node, peer.delivered, packets + 1));
+  if (peer.duplicates != extra_total || env.sb.resends[0] != extra_total)
+    fail($sformatf("%0d copies started again, %0d arrived, %0d counted as duplicates", extra_total,
+                   env.sb.resends[0], peer.duplicates));
+
+  // Every copy that left again is a retry, and no packet is in more than one round. The round holds
+  // every packet only if their timeouts ran out at the same tick, which the ports do not show, so
+  // the count may lie anywhere between. The ACK of every later copy is stale as well.
+  read_event(EVT_RETRY, retries);
+  $display("[%0d] %s: EVT_RETRY counted %0d, %0d if every packet was in the round", cycle, test_name, retries,
+           packets);
+  if (retries < extra_total || retries > packets)
+    fail($sformatf("EVT_RETRY %0d, expected %0d to %0d", retries, extra_total, packets));
+  expect_event(EVT_STALE_ACK, packets + extra_total, packets + extra_total);
+  expect_event(EVT_DEST_DOWN, 0, 0);
+  expect_event(EVT_FAILOVER, 0, 0);
+  expect_event(EVT_LINK_STALL, 0, 0);
+  expect_event(EVT_DUPLICATE, 0, 0);
+  expect_event(EVT_OUT_OF_WINDOW, 0, 0);
+  expect_event(EVT_RX_DROP, 0, 0);
+  expect_event(EVT_NO_RESOURCE, 0, 0);
+  expect_event(EVT_CRC, 0, 0);
+  expect_event(EVT_MALFORMED, 0, 0);
+  finish_test();
+endtask
+
 // Run the named test if it belongs here
 task automatic run_reset_test(string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -328,6 +518,7 @@ task automatic run_reset_test(string name, output bit found); /*verilator no_inl
     "top_reset_valids": test_reset_valids();
     "top_reset_one_cycle": test_reset_one_cycle();
     "top_dup_ack": test_dup_ack();
+    "top_stale_ack_resend": test_stale_ack_resend();
     default: found = 1'b0;
   endcase
 endtask
