@@ -89,6 +89,17 @@ class qtm_peer;
   // Copies of each ACK we send, queued together so that a source with back_to_back set sends them
   // on consecutive beats
   int unsigned ack_copies = 1;
+
+  // With hold_acks set, the ACKs we owe the hub are kept here, by the packet they answer and their
+  // status, instead of being sent, so that a test can send them itself
+  bit hold_acks;
+  qtm_packet held_acks[$];
+  ack_status_e held_ack_status[$];
+
+  // With keep_copies set, every copy of the hub's packets that reached us, and the cycle of its last beat
+  bit keep_copies;
+  qtm_packet copies[$];
+  longint copy_done[$];
   int errors;
   int next_tag;
 
@@ -570,6 +581,10 @@ class qtm_peer;
       take_ack(pkt, port);
       return;
     end
+    if (keep_copies) begin
+      copies.push_back(pkt);
+      copy_done.push_back(cycle);
+    end
     check_wire_copy(pkt);
     if (hold_port == port && cycle < hold_until) begin
       held.push_back(pkt);
@@ -762,10 +777,9 @@ class qtm_peer;
     endcase
   endfunction
 
-  function void send_ack(qtm_packet pkt, int port, ack_status_e status);
+  // Our ACK of a packet, with the given status
+  function qtm_packet make_ack(qtm_packet pkt, ack_status_e status);
     qtm_packet ack = new();
-    qtm_beats beats = new();
-    byte unsigned bytes[$];
     ack.dst = pkt.src;
     ack.src = node;
     ack.ptype = PKT_ACK;
@@ -775,7 +789,19 @@ class qtm_peer;
     ack.len = 0;
     ack.addr = 32'(status);
     ack.seal();
+    return ack;
+  endfunction
+
+  function void send_ack(qtm_packet pkt, int port, ack_status_e status);
+    qtm_packet ack = make_ack(pkt, status);
+    qtm_beats beats = new();
+    byte unsigned bytes[$];
     if (cov != null) cov.sample_ack(0, status, port);
+    if (hold_acks && pkt.src == cfg.hub_node) begin
+      held_acks.push_back(pkt);
+      held_ack_status.push_back(status);
+      return;
+    end
     if ($urandom_range(99) < cfg.fault_ack_drop_percent) return;
     if (pkt.ptype != PKT_ACK && pkt.src == cfg.hub_node && lose_ack.exists(pkt.seq) && lose_ack[pkt.seq] != 0) begin
       lose_ack[pkt.seq]--;
@@ -801,6 +827,22 @@ class qtm_peer;
     end
   endfunction
 
+  // Send an ACK of one of the hub's packets on a port and with a status of the test's choice, past every
+  // fault knob
+  function qtm_beats send_ack_as(qtm_packet pkt, int port, ack_status_e status);
+    qtm_packet ack = make_ack(pkt, status);
+    qtm_beats beats = new();
+    byte unsigned bytes[$];
+    if (cov != null) cov.sample_ack(0, status, port);
+    ack.wire_bytes(bytes);
+    beats.from_bytes(bytes);
+    beats.pkt = ack;
+    beats.peer = index;
+    beats.note = "scripted";
+    fabric.to_hub(port, beats, 0);
+    return beats;
+  endfunction
+
   // Our ACK reached the hub
   function void ack_delivered(qtm_packet ack);
     if (ack.addr[1:0] == ACK_OK && !ack_reached.exists({ack.inc, ack.seq})) ack_reached[{ack.inc, ack.seq}] = cycle;
@@ -823,6 +865,11 @@ class qtm_fabric;
   int errors;
   int bad_after_cut;
 
+  // With log_acks set, every ACK that the hub took from a receive channel, and the cycle of its beat
+  bit log_acks;
+  qtm_beats acks_taken[$];
+  longint acks_taken_cycle[$];
+
   function new(qtm_env_cfg cfg, qtm_coverage cov);
     this.cfg = cfg;
     this.cov = cov;
@@ -840,6 +887,10 @@ class qtm_fabric;
   endfunction
 
   function void sent_to_hub(int port, qtm_beats beats);
+    if (log_acks && beats.pkt != null && beats.pkt.ptype == PKT_ACK) begin
+      acks_taken.push_back(beats);
+      acks_taken_cycle.push_back(cycle);
+    end
     if (beats.pkt != null && beats.peer >= 0 && beats.pkt.ptype == PKT_ACK) peers[beats.peer].ack_delivered(beats.pkt);
   endfunction
 
