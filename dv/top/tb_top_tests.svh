@@ -1268,6 +1268,7 @@ endtask
 `include "tb_top_order_tests.svh"
 `include "tb_top_error_tests.svh"
 `include "tb_top_reset_tests.svh"
+`include "tb_top_stale_tests.svh"
 
 initial begin : main
   virtual qtm_tb_pio_if pio_v[NumSlices];
@@ -1343,6 +1344,7 @@ initial begin : main
       if (!found) run_order_test(test_name, found);
       if (!found) run_error_test(test_name, found);
       if (!found) run_reset_test(test_name, found);
+      if (!found) run_stale_test(test_name, found);
       if (!found) begin
         $error("unknown test %s", test_name);
         $display("TEST FAILED tb_top (unknown test)");
