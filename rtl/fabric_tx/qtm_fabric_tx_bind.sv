@@ -77,7 +77,10 @@ bind qtm_tx_table qtm_tx_table_checker u_checker (
     .c1_retries_q(u_sched.c1_retries_q),
     .c1_other_q(u_sched.c1_other_q),
     .c1_retries_now(ent_retries_q[c1_entry_q]),
-    .c1_other_now(ent_other_q[c1_entry_q])
+    .c1_other_now(ent_other_q[c1_entry_q]),
+    .c1_go(c1_go),
+    .k2_apply(k2_apply),
+    .k2_entry(k2_entry)
 );
 
 bind qtm_tx_node qtm_tx_node_checker #(

@@ -29,6 +29,7 @@ module qtm_tx_ack
     output logic ok_o,
     output logic sent_o,
     output logic [TxEntryWidth-1:0] entry_o,
+    output logic [TxEntries-1:0] ahead_o,
     output logic upd_o,
     output upd_rec_t upd_rec_o,
     output logic evt_o,
@@ -159,6 +160,11 @@ module qtm_tx_ack
   assign sent_o = |(entry_hot_q & entry_sent);
   assign stale = valid_q && !apply_o;
   assign fail_report_o = apply_o && !ok_o && sent_o && ent_pio_i[entry_o] && ent_read_i[entry_o];
+
+  // Name the entry that a matched ACK may be applied to in this cycle. The action stage waits a
+  // cycle on it, so that it decides on the flags the ACK leaves. Only registers feed this, to keep
+  // it off the late apply path.
+  assign ahead_o = (valid_q && match_q) ? entry_hot_q : '0;
 
   always_comb begin
     upd_o = 1'b0;

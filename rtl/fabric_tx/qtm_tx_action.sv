@@ -12,6 +12,7 @@ module qtm_tx_action
     input logic [3:0] other_port_retries_i,
     input logic own_down_i,
     input logic room_i,
+    input logic [TxEntries-1:0] ack_ahead_i,
     input logic ho_busy_i,
     input logic rt_busy_i,
 
@@ -189,8 +190,16 @@ module qtm_tx_action
 
   assign c1_relay_wait = (c1_action == ActRelay) && c1_move && moved_onlink_i;
   assign requeue_o = c1_valid_q && c1_relay_wait && requeue_ready_i;
+
+  // Wait a cycle while an ACK for the entry is being applied, and then act on the flags it left.
+  // An ACK OK then frees the packet, and a DENIED or RESYNC fails it once, instead of racing a
+  // retry, failover or failure decided on the flags of the cycle before.
+  logic c1_ack_ahead;
+
+  assign c1_ack_ahead = (ack_ahead_i & c1_select_q) != '0;
   assign c1_go = c1_valid_q && room_i && !(c1_needs_ho && ho_busy_i) &&
-      !(c1_replay && rq_busy_i) && !(c1_needs_rt && rt_busy_i) && !c1_relay_wait;
+      !(c1_replay && rq_busy_i) && !(c1_needs_rt && rt_busy_i) && !c1_relay_wait &&
+      !c1_ack_ahead;
 
   // Copy the retry count and the other-port and relay flags at the pop. They change only when this
   // stage acts on the entry, and the copies keep their lookup off the path to the allocation.

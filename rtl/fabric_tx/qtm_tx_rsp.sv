@@ -17,6 +17,7 @@ module qtm_tx_rsp
     input logic [NodeWidth-1:0] ent_dst_i[TxEntries],
     input logic ent_fail_i[TxEntries],
     input logic ent_acked_i[TxEntries],
+    input logic [TxEntries-1:0] peer_acked_i,
     input logic ent_move_i[TxEntries],
     input logic [TxEntries-1:0] own_sent_i,
     input logic [TxEntries-1:0] peer_sent_i,
@@ -255,6 +256,7 @@ module qtm_tx_rsp
   logic fr_want_nr;
   logic load_to_nr;
   logic nr_drop;
+  logic nr_peer_acked;
   logic nr_redirect;
   logic nr_fr_drop;
   logic nr_leaving;
@@ -406,10 +408,14 @@ module qtm_tx_rsp
   assign nr_drop = nr_valid_q && nr_own_q && ent_retired[nr_pkt_q.entry];
 
   // While this port is down, move an own response whose slot is not being read to the peer
-  // port, and drop a peer response so that the peer's timer replays it
+  // port, and drop a peer response so that the peer's timer replays it. Drop a peer response
+  // whose entry an ACK retired too, so that it is not sent again and the peer's action stage
+  // frees its entry once it is reported back.
+  assign nr_peer_acked = nr_valid_q && !nr_own_q && peer_acked_i[nr_pkt_q.entry];
   assign nr_redirect = own_down_i && nr_valid_q && nr_own_q && !ent_retired[nr_pkt_q.entry] &&
       !ho_busy_i && !action_handoff_i && !rd_go_i && !relay_busy_i;
-  assign nr_fr_drop = own_down_i && nr_valid_q && !nr_own_q && !fr_drop_i && !nr_sent_back;
+  assign nr_fr_drop = (own_down_i || nr_peer_acked) && nr_valid_q && !nr_own_q && !fr_drop_i &&
+      !nr_sent_back;
   assign redirect_o = nr_redirect;
   assign redirect_pkt_o = nr_pkt_q;
   assign redirect_par_o = nr_par_q;
@@ -418,8 +424,8 @@ module qtm_tx_rsp
   assign nr_own_o = cp_own_q && !cp_orphan_q;
   assign nr_peer_o = !cp_own_q && !cp_orphan_q;
   assign nr_pkt_o = cp_pkt_q;
-  assign job_valid_o = nr_valid_q && !(nr_own_q && ent_retired[nr_pkt_q.entry]) && !own_down_i &&
-      !nr_park && (!cp_valid_q || nr_take_i);
+  assign job_valid_o = nr_valid_q && !(nr_own_q && ent_retired[nr_pkt_q.entry]) &&
+      !nr_peer_acked && !own_down_i && !nr_park && (!cp_valid_q || nr_take_i);
   assign job_slot_o = nr_pkt_q.slot;
   assign job_len_o = nr_pkt_q.hdr.len;
   assign rsp_room_o = rst_ni && !nr_valid_q && !rt_want_nr && !fr_want_nr;

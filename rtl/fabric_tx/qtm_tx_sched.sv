@@ -22,6 +22,7 @@ module qtm_tx_sched
     input logic relay_busy_i,
     input logic [TxEntries-1:0] relay_fetch_i,
     input logic room_i,
+    input logic [TxEntries-1:0] ack_ahead_i,
 
     // Entry fields
     input logic [NodeWidth-1:0] ent_dst_i[TxEntries],
@@ -222,6 +223,7 @@ module qtm_tx_sched
       .other_port_retries_i(cfg_i.other_port_retries),
       .own_down_i(own_down_i),
       .room_i(room_i),
+      .ack_ahead_i(ack_ahead_i),
       .ho_busy_i(ho_valid_q),
       .rt_busy_i(rt_busy_o),
       .retry_valid_i(retry_valid),
@@ -442,6 +444,7 @@ module qtm_tx_sched
       .ent_dst_i(ent_dst_i),
       .ent_fail_i(ent_fail_i),
       .ent_acked_i(ent_acked_i),
+      .peer_acked_i(handoff_in.acked),
       .ent_move_i(ent_move_i),
       .own_sent_i(own_sent_i),
       .peer_sent_i(peer_sent_i),

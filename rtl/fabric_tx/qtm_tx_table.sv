@@ -107,6 +107,7 @@ module qtm_tx_table
   logic k2_ok;
   logic k2_sent;
   logic [TxEntryWidth-1:0] k2_entry;
+  logic [TxEntries-1:0] k2_ahead;
   logic k2_upd;
   upd_rec_t k2_upd_rec;
   logic k2_evt;
@@ -429,6 +430,7 @@ module qtm_tx_table
       .ack_ok_o(k2_ok),
       .ack_sent_o(k2_sent),
       .ack_entry_o(k2_entry),
+      .ack_ahead_o(k2_ahead),
       .ack_upd_o(k2_upd),
       .ack_upd_rec_o(k2_upd_rec),
       .ack_evt_o(k2_evt),
@@ -590,6 +592,7 @@ module qtm_tx_table
       .own_down_i(own_down),
       .moved_onlink_i(moved_onlink),
       .room_i(report_room),
+      .ack_ahead_i(k2_ahead),
       .ent_dst_i(ent_dst_q),
       .ent_seq_i(ent_seq_q),
       .ent_inc_i(ent_inc_q),

@@ -50,7 +50,10 @@ module qtm_tx_table_checker
     input logic [3:0] c1_retries_q,
     input logic c1_other_q,
     input logic [3:0] c1_retries_now,
-    input logic c1_other_now
+    input logic c1_other_now,
+    input logic c1_go,
+    input logic k2_apply,
+    input logic [TxEntryWidth-1:0] k2_entry
 );
 
   logic [TxEntries-1:0] free_now;
@@ -97,6 +100,13 @@ module qtm_tx_table_checker
   a_c1_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c1_valid_q |-> (c1_retries_q == c1_retries_now) && (c1_other_q == c1_other_now));
+
+  // The action stage never decides an entry in the cycle an ACK is applied to it
+  a_c1_after_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c1_go |-> !(k2_apply && (k2_entry == c1_entry_q)))
+  else $error("%m: action taken on entry %0d in the cycle an ACK was applied to it",
+              $sampled(c1_entry_q));
 
   // One packet is queued a cycle, a resend whose timer ran out or a parked first send
   a_round_push_one :
