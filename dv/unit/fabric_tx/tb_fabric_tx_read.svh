@@ -147,9 +147,12 @@ always @(posedge clk) begin
   end
 end
 
-// Drain ports: ready at random, data BufReadLatency cycles after the handshake
+// Drain ports: ready at random, data BufReadLatency cycles after the handshake. A test can hold
+// port 0's slot reads.
+bit drain0_held;
+
 always @(negedge clk) begin
-  drain0.req_ready  <= ($urandom_range(1, 100) <= buf_ready_percent);
+  drain0.req_ready  <= !drain0_held && ($urandom_range(1, 100) <= buf_ready_percent);
   drain1.req_ready  <= ($urandom_range(1, 100) <= buf_ready_percent);
   replay0.req_ready <= 1'b1;
   replay1.req_ready <= 1'b1;

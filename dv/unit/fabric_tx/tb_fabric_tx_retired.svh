@@ -124,6 +124,150 @@ function automatic void check_stale(input int stale_before, input int expected);
   end
 endfunction
 
+// ACKs applied to the entry that port 0's action stage holds, and frees of one entry of port 1's
+// table
+int ahead_applied;
+int watch1_entry = -1;
+int watch1_frees;
+
+always @(posedge clk) begin
+  if (rst_n && u_tx0.u_table.k2_apply && u_tx0.u_table.u_sched.c1_valid_q &&
+      (u_tx0.u_table.k2_entry == u_tx0.u_table.c1_entry_q)) begin
+    ahead_applied++;
+  end
+  if (rst_n && watch1_entry >= 0 && u_tx1.u_table.ent_state_q[watch1_entry] != EntFree &&
+      u_tx1.u_table.ent_state_d[watch1_entry] == EntFree) begin
+    watch1_frees++;
+  end
+end
+
+// Lose every copy of a packet to a node of port 0, and answer its first copy OK so that the ACK
+// is applied in the first cycle the action stage holds the entry after the given timeout. The
+// packet must then be freed, with no retry, failover or failure counted for it and no copy sent.
+task automatic ack_in_action(input logic [NodeWidth-1:0] node, input pkt_type_e ptype,
+                             input int round, input string what);
+  int seq;
+  int timeouts;
+  int applied;
+  int copies;
+  int retries;
+  int failovers;
+  int down;
+  int stale;
+  int fails;
+  logic [TxEntryWidth-1:0] entry;
+
+  $display("retry_double_ack: an ACK OK applied as the action stage takes a %s after timeout %0d",
+           what, round);
+  drop_packets[node] = -1;
+  seq = next_seq_of(node);
+  issue(1'b1, ptype, node, 8, 1'b0);
+  wait (first_copy.exists(key_of(node, IncBase, SeqWidth'(seq))));
+  entry = entry_of(node, seq);
+
+  // Wait for the chosen timeout. Its timer runs out a cycle ahead of its resend round, which is
+  // what lets the ACK reach the action stage in time.
+  timeouts = 0;
+  while (timeouts < round) begin
+    @(posedge clk);
+    if (u_tx0.u_table.u_order.u_timer.timer_hits[entry]) timeouts++;
+  end
+  copies = copies_of_seq(node, seq);
+  retries = events(EVT_RETRY);
+  failovers = events(EVT_FAILOVER);
+  down = events(EVT_DEST_DOWN);
+  stale = events(EVT_STALE_ACK);
+  fails = fail_reports;
+  applied = ahead_applied;
+  answer_at(0, node, seq, ACK_OK, cycle);
+  repeat (20) @(posedge clk);
+  if (ahead_applied == applied) fail_check({"the ACK missed the action stage's ", what});
+  drop_packets[node] = 0;
+  drain();
+
+  // Check the outcome against the counts before the ACK
+  $display("retry_double_ack: %s race: EVT_RETRY %0d, EVT_FAILOVER %0d, EVT_DEST_DOWN %0d", what,
+           events(EVT_RETRY) - retries, events(EVT_FAILOVER) - failovers,
+           events(EVT_DEST_DOWN) - down);
+  $display("retry_double_ack: %s race: EVT_STALE_ACK %0d, failed reads %0d, copies %0d", what,
+           events(EVT_STALE_ACK) - stale, fail_reports - fails, copies_of_seq(node, seq) - copies);
+  if (events(EVT_RETRY) != retries) begin
+    fail_check({"retry counted for a packet acknowledged in its ", what});
+  end
+  if (events(EVT_FAILOVER) != failovers) begin
+    fail_check({"failover counted for a packet acknowledged in its ", what});
+  end
+  if (events(EVT_DEST_DOWN) != down || fail_reports != fails) begin
+    fail_check({"a packet acknowledged in its ", what, " failed"});
+  end
+  check_stale(stale, 0);
+  if (copies_of_seq(node, seq) != copies) begin
+    fail_check({"a packet acknowledged in its ", what, " sent again"});
+  end
+endtask
+
+// A response held in port 1's table leaves through port 0, whose slot reads are held. Its ACK is
+// held past the timeout, so it is fetched again and handed over once more, and then waits in port
+// 0's response register behind an own response when its late ACK OK arrives. It must be dropped
+// there before its slot is read, and its entry freed once.
+task automatic ack_in_peer_response(input logic [NodeWidth-1:0] node,
+                                    input logic [NodeWidth-1:0] other);
+  int replays;
+  int first;
+  int stale;
+  int waited;
+  logic [TxEntryWidth-1:0] entry;
+
+  $display("retry_double_ack: a late ACK OK while the resend waits in port 0's response register");
+  sync_nodes(node, 1);
+  sync_nodes(other, 1);
+  replay_delay = 300;
+  first = next_seq_of(node);
+  replays = replays_asked;
+  stale = events(EVT_STALE_ACK);
+  hold_acks = 1'b1;
+  issue_rsp(node, 256, 1);
+  wait (first_copy.exists(key_of(node, IncBase, SeqWidth'(first))));
+  entry = entry_of(node, first);
+  @(negedge clk);
+  drain0_held = 1'b1;
+
+  // Hold an own response of port 0 in its slot read while the replay comes back
+  while (replays_asked == replays) @(posedge clk);
+  issue_rsp(other, 256, 0);
+  waited = 0;
+  while (!(u_tx0.u_table.u_sched.u_rsp.nr_valid_q && !u_tx0.u_table.u_sched.u_rsp.nr_own_q) &&
+         waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!(u_tx0.u_table.u_sched.u_rsp.nr_valid_q && !u_tx0.u_table.u_sched.u_rsp.nr_own_q &&
+        u_tx0.u_table.u_sched.u_rsp.nr_pkt_q.entry == entry)) begin
+    fail_check("the resend never waited in port 0's response register");
+  end
+  $display("retry_double_ack: resend in port 0's response register after %0d cycles, ACK released",
+           waited);
+
+  // Release the ACK and count the frees of the entry
+  watch1_frees = 0;
+  watch1_entry = entry;
+  hold_acks = 1'b0;
+  repeat (50) @(posedge clk);
+  drain0_held = 1'b0;
+  drain();
+  watch1_entry = -1;
+  replay_delay = 40;
+  $display("retry_double_ack: copies %0d, frees %0d, EVT_STALE_ACK %0d", copies_of_seq(node, first),
+           watch1_frees, events(EVT_STALE_ACK) - stale);
+  if (copies_of_seq(node, first) != 1) begin
+    fail_check($sformatf("response acknowledged in the peer's response register sent %0d times",
+                         copies_of_seq(node, first)));
+  end
+  if (watch1_frees != 1) fail_check($sformatf("entry freed %0d times", watch1_frees));
+  check_stale(stale, 0);
+  check_read_idle("retry_double_ack");
+endtask
+
 task automatic test_retry_double_ack(); /*verilator no_inline_task*/
   int stale;
   int down;
@@ -264,6 +408,18 @@ task automatic test_retry_double_ack(); /*verilator no_inline_task*/
   check_place("replay fetch");
   check_place("handoff register");
   check_place("peer register");
+
+  // ACKs that meet the action stage's decision, and a resend in the peer's response register,
+  // with the short timeout of the read tests
+  cfg.ack_timeout <= TimerWidth'(300);
+  cfg.link_stall_limit <= '0;
+  @(posedge clk);
+  for (int n = 8'h40; n <= 8'h44; n += 2) issue(1'b1, PKT_WRITE, 8'(n), 4);
+  drain();
+  ack_in_action(8'h40, PKT_WRITE, 1, "retry");
+  ack_in_action(8'h42, PKT_WRITE, 3, "failover");
+  ack_in_action(8'h44, PKT_READ_REQ, 5, "failure");
+  ack_in_peer_response(8'h48, 8'h4a);
 endtask
 
 function automatic void check_place(input string place);
