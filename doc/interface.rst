@@ -565,10 +565,21 @@ most one ACK is sent ahead of it at each packet boundary. A received ``ACK`` is 
 its tag to the outstanding-table entry, whichever port it arrived on. An
 ``ACK`` whose source, sequence and incarnation do not match that entry is
 stale, and is counted (``EVT_STALE_ACK``) and dropped. An ``ACK OK`` frees the
-entry. A late ``ACK OK`` that arrives while its ``READ_RSP`` is being fetched
-again retires the replay, and the response is not sent again. An ``ACK DENIED`` or ``ACK RESYNC`` takes the destination down, see
+entry. An ``ACK DENIED`` or ``ACK RESYNC`` takes the destination down, see
 `Destination down`_. A ``READ_RSP`` can reach the requester before the
 ``ACK`` of its ``READ_REQ``.
+
+The first ACK applied to a packet retires it. Every later ACK for that packet
+is stale, also while its entry waits to be freed, so an ``ACK DENIED`` or
+``ACK RESYNC`` behind an ``ACK OK`` takes nothing down. A packet that an
+``ACK OK`` retires while it waits to be sent again is not sent again. This holds
+for a resend waiting in its transmitter, a packet waiting for the other port
+and a ``READ_RSP`` being fetched again. A copy already handed to the port's
+output, whose beats may then wait there for ``tready``, or a ``READ_RSP``
+whose payload is already being read from the buffer, still leaves, and its
+ACK is stale. An ACK that arrives in the cycle in which the packet's timeout
+is acted on takes effect first, so an ``ACK OK`` frees the packet instead of
+a resend, failover or destination down.
 
 Port binding, retry and failover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -627,7 +638,9 @@ runs out:
 #. once that count is used up too, the destination goes down.
 
 Every resend counts one ``EVT_RETRY``, the one that follows a failover
-included, and a failover also counts one ``EVT_FAILOVER``. Every send, first
+included, and a failover also counts one ``EVT_FAILOVER``. The count is made
+when the resend is decided, so a resend that its ACK withdraws before it
+leaves still counts. Every send, first
 or retry, leaves on the port that the destination is bound to at that
 moment. A packet whose destination has been rebound meanwhile (by
 another packet's failover, by software or by a link stall) counts against
@@ -2001,7 +2014,7 @@ Where requests meet
    * - retry on the other port while the original arrives late
      - the later of the two is a duplicate, acknowledged ``OK`` again and not
        delivered
-   * - ACK of an entry already freed or reused
+   * - ACK of an entry already freed, reused or retired by an earlier ACK
      - stale, counted and dropped
    * - software reset of a destination with packets outstanding
      - its unacknowledged and queued packets, and its requests waiting in the
