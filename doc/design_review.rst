@@ -68,6 +68,11 @@ Rows 115 to 119 were found while the remaining checked outputs of the
 voter were built, by reading the consumers, and row 118 by a failing unit
 test. Row 119a was found by reading the consumers when the checked inputs
 and the checked outputs were merged.
+Row 151 was listed as a known issue after a reading of the ACK stage, and
+directed tests then reproduced it, row 152 was found by reading the
+transmitters while it was fixed, and rows 153 and 154 were found by working
+every state of an acknowledged entry that is not yet free through the fix
+of rows 151 and 152 with the RTL. Each was then reproduced by a unit test.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1687,6 +1692,63 @@ issues*. The model runs are those reported in *Protocol models*.
        slices, as the voter does, and *Voter self-checks* that the held
        event is compared inside the voter.
      - ``pio_voter`` (``tmr_two_differ_absent_no_probation``)
+   * - 151
+     - ``ACK_TIMEOUT`` 2,000. Three PIO writes to one node leave on its
+       port, which then holds ``tready`` low. Their timeouts run out and
+       the resends wait in the transmitter. 2,400 cycles after each first
+       copy the node answers with two ``ACK OK`` back to back.
+       ``EVT_STALE_ACK`` counted 2, not 3, because an ``ACK OK`` that meets
+       an entry waiting to be sent again only marks it acknowledged, and
+       the entry stayed live for ACK matching until the action stage freed
+       it. An ``ACK DENIED`` or ``ACK RESYNC`` behind the ``ACK OK`` took
+       the destination down, and failed a PIO read with ``SLVERR``.
+     - major
+     - An entry that an ACK has acknowledged or failed is not live for
+       matching or applying, so every later ACK for it is stale
+       (*Received ACKs*). A bound assertion checks that no ACK is applied
+       to such an entry.
+     - ``top_stale_ack_resend``, ``top_stale_ack_resend4``,
+       ``top_stale_ack_states`` (three seeds),
+       ``fabric_tx_retry_double_ack``, ``make formal`` (``tx_ack_once``)
+   * - 152
+     - The case of row 151. Once ``tready`` returned, the resends of
+       packets that had been acknowledged while they waited in the retry
+       register, the handoff register or the other port's register were
+       sent, and each of their ACKs kept the entry until it was applied or
+       its timer ran out. A sent entry already acknowledged was failed and
+       reported by the reaper when its destination went down.
+     - minor
+     - An acknowledged packet is taken out of the retry and handoff
+       registers and handed back to the action stage, which frees it. The
+       other port drops it from its register, and an own response is
+       dropped before its slot is read. A sent entry already acknowledged
+       joins a resend round at once, is freed by the action stage, and is
+       never failed or reported (*Received ACKs*).
+     - ``fabric_tx_retry_double_ack``, ``top_stale_ack_states``
+   * - 153
+     - Retry limits 2 and 2, ``ACK_TIMEOUT`` 300. Every copy of a PIO read
+       is lost, and an ``ACK OK`` for its first copy is applied in the
+       cycle in which the action stage takes the destination down. The ACK
+       was applied and not counted, and ``EVT_DEST_DOWN`` and a failed
+       read followed. In a retry or failover in the same cycle, an
+       acknowledged packet counted ``EVT_RETRY`` or ``EVT_FAILOVER``.
+     - minor
+     - The action stage waits one cycle while an ACK is applied to its
+       entry, and then acts on the flags that the ACK left, so an ``ACK
+       OK`` frees the packet (*Received ACKs*). A bound assertion checks
+       that no action is taken on an entry in the cycle an ACK is applied
+       to it.
+     - ``fabric_tx_retry_double_ack``
+   * - 154
+     - A ``READ_RSP`` is replayed through the other port and waits in that
+       port's response register behind one of its own responses, whose
+       slot read is held. Its late ``ACK OK`` is applied there. The
+       response was sent again, and the ACK of that copy counted stale.
+     - minor
+     - A response of the other port's table whose entry that table has
+       acknowledged is dropped before its slot read and reported back,
+       and the other table frees the entry once.
+     - ``fabric_tx_retry_double_ack``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

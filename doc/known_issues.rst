@@ -1077,10 +1077,14 @@ hub instead of executing. This needs two faults.
 Transmitters
 ~~~~~~~~~~~~
 
-* A second ``ACK OK`` for an entry that its first ``ACK OK`` has already
-  retired while the entry waits in the resend queue is applied again, and
-  not counted as stale, because the entry is not free until the queue lets
-  it go (found by reading the ACK stage, not run).
+* A copy of a packet already handed to its port's output, or a
+  ``READ_RSP`` whose payload is already being read from the buffer, still
+  leaves after the packet's ``ACK OK``, and the ACK of that copy counts as
+  stale (*Received ACKs*). With a port held by ``tready``, this was seen
+  for two of three resends in ``top_stale_ack_resend``.
+* The new-packet registers do not look at the acknowledged flag. Only an
+  ACK for a packet that has never been sent could set it there, which a
+  far end that keeps the protocol does not send.
 * The destination table logs one ``EVT_PARITY_FATAL`` at the first rise of
   its fatal flag after reset. A second, different fatal cause in the table
   is not logged until reset, by which time the hub has halted. Its cause
@@ -1274,17 +1278,19 @@ Layout
   syn/pnr/pnr_units.py --list`` prints them with their values. A module
   that the top does not instantiate, such as ``qtm_read_cmp_desc``, keeps
   its defaults.
-* The 21 layouts of this release were made by nine runs of ``make pnr-all
-  PNR_CORES=2`` with one to four units each, up to three runs at once,
-  each unit in its own build folder, on an 8-core machine shared with
-  tests and synthesis. The units of the first four runs were laid out on
-  commits ``4b96b17`` and ``9bd4d40``, the others on ``6d0c253``,
-  ``aef68d0`` and ``eb84d92``. The RTL of every unit on the commit it was
-  laid out on is that of ``aef68d0``, the RTL of this release, and no
-  commit after ``4b96b17`` changes the layout's scripts, settings or
-  constraints. Every run printed ``pnr-all: PASS``, and ``python3
-  syn/pnr/pnr_table.py build`` with all 21 layouts printed ``pnr-all:
-  PASS: 21 of 21 units``. Slack is in ps at the 2,222 ps clock. Cells
+* The 21 layouts of this release were made by eleven runs of ``make
+  pnr-all`` with one to four units each, up to three runs at once, each
+  unit in its own build folder, on an 8-core machine shared with tests and
+  synthesis. The units of the first four runs were laid out on commits
+  ``4b96b17`` and ``9bd4d40``, the others on ``6d0c253``, ``aef68d0`` and
+  ``eb84d92``, with ``PNR_CORES=2``. Their RTL on the commit each was laid
+  out on is that of this release. The two transmitters were laid out again
+  on commit ``e8b52e8``, each alone with ``PNR_CORES=3``, after the change
+  of the retired entries (*Design review*, rows 151 to 154), and their RTL
+  there is that of this release. No commit after ``4b96b17`` changes the
+  layout's scripts, settings or constraints. Every run printed ``pnr-all:
+  PASS``, and each of the 21 layouts is in the table below, which
+  ``python3 syn/pnr/pnr_table.py`` prints for each run. Slack is in ps at the 2,222 ps clock. Cells
   counts the standard-cell instances with taps but without fill, and the
   areas are in µm² of standard cells without fill and of macros. Minutes
   is the wall time of ``make pnr`` and ``make pnr-eq`` together, on the
@@ -1393,23 +1399,23 @@ Layout
        - equal
        - 4.8
      * - ``qtm_fabric_tx-u_fabric_tx0``
-       - 38.1, 390.5
-       - 30.2, 11.2
+       - 82.3, 408.7
+       - 33.0, 11.3
        - 0
-       - 0 of 83,720
-       - 85,079, 10,266.1 µm²
+       - 0 of 83,216
+       - 84,540, 10,207.7 µm²
        - 3, 306.4 µm²
        - equal
-       - 11.6
+       - 9.6
      * - ``qtm_fabric_tx-u_fabric_tx1``
-       - 86.0, 417.2
-       - 25.8, 13.8
+       - 87.8, 413.8
+       - 31.7, 10.0
        - 0
-       - 0 of 79,839
-       - 81,181, 9,857.6 µm²
+       - 0 of 85,283
+       - 86,624, 10,395.0 µm²
        - 3, 306.4 µm²
        - equal
-       - 11.3
+       - 8.9
      * - ``qtm_fabric_rx-u_fabric_rx0``
        - 467.1, 630.6
        - 51.2, 11.2

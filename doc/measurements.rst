@@ -39,8 +39,8 @@ figure, and the known issues give the reasons for every missed target.
      - ``make synth``
    * - layouts of the hub's units
      - every unit that ``qtm_top`` instantiates, 21 layouts with the parameter values of their instances
-     - met: all 21 passed the five layout checks below, laid out on commits ``4b96b17`` to ``eb84d92``, where each unit's RTL is that of this release (``aef68d0``); the hub itself went through placement only, on an earlier design
-     - ``make pnr-all PNR_CORES=2``
+     - met: all 21 passed the five layout checks below, laid out on commits ``4b96b17`` to ``eb84d92`` and, for the two transmitters, ``e8b52e8``, where each unit's RTL is that of this release; the hub itself went through placement only, on an earlier design
+     - ``make pnr-all PNR_CORES=2``, and ``PNR_CORES=3`` for the transmitters
    * - setup after layout, slow and fast corner
      - no negative slack at 2,222 ps
      - met in the 21 layouts, at least +32.3 ps (WC) and +388.7 ps (BC), both in ``qtm_buf``
@@ -55,7 +55,7 @@ figure, and the known issues give the reasons for every missed target.
      - ``make pnr-all PNR_CORES=2``
    * - every net routed
      - no signal net without a wire, and the router's check passes
-     - 0 unrouted in the 21 layouts (83,720 signal nets in ``qtm_fabric_tx-u_fabric_tx0``), router's check passed in each
+     - 0 unrouted in the 21 layouts (85,283 signal nets in ``qtm_fabric_tx-u_fabric_tx1``, the largest), router's check passed in each
      - ``make pnr-all PNR_CORES=2``
    * - routed netlist equal to the RTL
      - equivalence passes (exit 0)

@@ -1623,13 +1623,43 @@ abandon one.
        ``EVT_BAD_DST``, ``EVT_RX_DROP`` and ``EVT_NO_RESOURCE`` must stay 0.
        The test counts the ACK pairs on the receive channel to make sure that
        the stimulus was sent as intended.
+   * - ``top_stale_ack_resend``, ``top_stale_ack_resend4``
+     - After its sync packet, peer 0 gets three PIO writes (four with
+       ``+packets=4``), and port 0 holds ``tready`` low from the cycle
+       after the last of them, so that their resends wait, with
+       ``ACK_TIMEOUT`` 2,000. 2,400 cycles after each first copy the peer
+       answers with two ``ACK OK`` back to back, and ``EVT_STALE_ACK`` must
+       count one for each packet 20 cycles after the last ACK, while the
+       port is still held. Once the port lets go, each write must arrive
+       once, no packet may leave more than twice, the ACK of every later
+       copy must count stale too, the hub must go quiet, and
+       ``EVT_DEST_DOWN``, ``EVT_FAILOVER`` and ``EVT_LINK_STALL`` must stay 0.
+   * - ``top_stale_ack_states`` (seeds 1 to 3, the last two in the soak)
+     - Writes to three nodes in 16 phases in random order. In each phase
+       the peer answers every packet with two ACKs, while its timer runs,
+       while its resend waits at a held port, after the resend has left,
+       after a link stall, and after a failover by retry limit. The pairs
+       are ``OK`` and ``OK``, ``OK`` then ``DENIED`` or ``RESYNC``, the
+       reverse, and on the other port, also in one cycle on both ports.
+       After each phase ``EVT_STALE_ACK`` and ``EVT_DEST_DOWN`` must equal
+       the rule of *Received ACKs* applied to the ACKs the hub took,
+       ``EVT_RETRY`` must lie between the resends seen and the rounds that
+       could have been decided, and ``EVT_FAILOVER`` and ``EVT_LINK_STALL``
+       must match the phase. Every write must be delivered once and in
+       order, no copy may start after its ACK unless a timeout had already
+       decided it, and the next write to the node must go out once.
    * - ``top_reset_power_up``
      - ``top_reset_global_idle`` with ``+power_up_quiet``, so that the reset
        checks also cover the power-up interval ahead of the first clock edge.
 
 The peer model's knob ``ack_copies`` sets how many copies of each ACK it
 sends. The copies are queued together, so a source with ``back_to_back``
-set sends them on consecutive beats.
+set sends them on consecutive beats. ``ack_delay`` holds each ACK back by a
+number of cycles, ``hold_acks`` keeps them for the test to send itself
+with a status and port of its choice, and the link sink's
+``hold_after_node`` and ``hold_after_seq`` hold ``tready`` low from the
+cycle after a named packet. ``top_stale_ack_states`` is in
+``dv/top/tb_top_stale_tests.svh``.
 
 Probation, verdict and join stall tests
 ---------------------------------------
