@@ -2036,7 +2036,10 @@ rows were moved to the new line of the same statement and then killed, and
 the other rows' line numbers were brought up to date. After the hand-over
 changes of the transmitters, M25 and M27 were moved again to the new lines
 of their statements, and each was run alone with ``run_mutants.py`` and
-killed.
+killed. After the change of the retired entries (*Design review*, rows 151
+to 154), M25, M27, M49, M87, M89, M90 and M104 were moved to the new lines
+of their statements, and the eight rows in the changed transmitter files
+(those and M47) were run with ``run_mutants.py`` and killed.
 
 Rows M43 to M50 were drawn for the transmitters after their tables were
 split: M43 and M44 in the resend-round selection and M45 in the parking
