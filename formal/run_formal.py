@@ -23,6 +23,7 @@ PROOFS = [
     ("replicator", ["bmc", "cover"]),
     ("tx_entries", ["prove", "cover"]),
     ("voter", ["bmc", "cover"]),
+    ("tx_ack_once", ["prove", "cover"]),
     ("rx_accept", [None]),
     ("voter_decide", [None]),
     ("fifo_flip", ["depth4", "depth3"]),
@@ -43,6 +44,10 @@ FAULTS = [
     ("tx_alloc_count_reset_short", "tx_entries", "prove", "rtl/fabric_tx/qtm_tx_alloc.sv",
      "free_count_q  <= (TxEntryWidth + 1)'(TxEntries);",
      "free_count_q  <= (TxEntryWidth + 1)'(8);"),
+    ("tx_entries_ack_unmarked", "tx_ack_once", "prove", "rtl/fabric_tx/qtm_tx_entries.sv",
+     "ent_acked_q[i] <= 1'b1;", "ent_acked_q[i] <= 1'b0;"),
+    ("tx_action_resend_acked", "tx_ack_once", "prove", "rtl/fabric_tx/qtm_tx_action.sv",
+     "if (c1_acked) begin", "if (c1_acked && !done_i) begin"),
     ("accept_no_w_bypass", "rx_accept", None, "rtl/rx_accept/qtm_rx_accept.sv",
      "if (w_valid_q && same_w_q) begin", "if (1'b0) begin"),
     ("voter_single_copy", "voter_decide", None, "rtl/pio_voter/qtm_pio_vote_decide.sv",
@@ -57,7 +62,7 @@ FAULT_DEPTH = 20
 
 # Proofs by k-induction whose faults show only past the base case's depth, so their faults
 # are run as bounded checks of FAULT_DEPTH steps too
-INDUCTION_PROOFS = {"tx_entries"}
+INDUCTION_PROOFS = {"tx_entries", "tx_ack_once"}
 
 
 def sections(text):

@@ -13,5 +13,6 @@ rtl/fabric_tx/qtm_tx_fetch_checker.sv
 rtl/fabric_tx/qtm_tx_read_bind.sv
 rtl/fabric_tx/qtm_tx_alloc_proof_checker.sv
 rtl/fabric_tx/qtm_tx_entries_proof_checker.sv
+rtl/fabric_tx/qtm_tx_ack_once_proof_checker.sv
 rtl/fabric_tx/qtm_tx_timer_checker.sv
 rtl/fabric_tx/qtm_fabric_tx_known_bind.sv
