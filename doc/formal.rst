@@ -5,8 +5,9 @@ SymbiYosys proves a few properties that simulation misses most easily: that a
 voted op has a majority behind it, that every live slice receives the same
 inbound sequence, that acceptance advances a source's sequence number once
 per accepted packet, that the transmitters' outstanding table never loses
-or duplicates an entry, and that the queue checkers see every single upset
-of their control state. Each proof runs on the unit's own
+or duplicates an entry, that an ACK is applied to an outstanding entry at
+most once per load, and that the queue checkers see every single upset of
+their control state. Each proof runs on the unit's own
 RTL, read with ``read_slang``, inside a harness in ``formal/`` that drives
 the unit's inputs as the specification allows and states the property as
 immediate assertions. The same property is written as concurrent SVA in a
@@ -80,6 +81,20 @@ Properties
      - complete (k-induction, depth 1). The cover task shows an entry
        loaded again after its free, and an ACK, a reap and a load in one
        cycle.
+   * - ``tx_ack_once``
+     - ``qtm_tx_retire`` (ACK matching with its queue, the reap and the
+       allocator), ``qtm_tx_entries`` and ``qtm_tx_action`` with all 32
+       entries: no ACK is applied to an entry twice between two loads, a
+       held entry that an ACK was applied to carries its acked or fail
+       flag, and the action stage frees such an entry and does not send it
+       again (see *ACK retirement*).
+     - As ``tx_entries``, and a load takes a free entry. ACKs on both
+       receivers, with every field, and the action stage's queue heads are
+       free.
+     - complete (k-induction, depth 1). The cover task shows an entry
+       retired after its timeout ran out and freed by its action, and an
+       ACK applied in the cycle the action stage loads the entry for a
+       resend.
    * - ``voter_decide``
      - The decision logic (``qtm_pio_vote_decide``) executes an op only when
        every slice that stays live after the decision's vote-outs presented
@@ -132,7 +147,7 @@ Properties
 Properties in simulation
 ------------------------
 
-Every proven property, except the shadow bits of the table proof, is also
+Every proven property, except the shadow bits of ``tx_entries``, is also
 a concurrent assertion in a checker that is bound into the unit and listed
 in its ``*_sva.f``, so every unit and top-level test that contains the unit
 checks it:
@@ -155,6 +170,8 @@ checks it:
      - ``qtm_pio_majority_checker``
    * - ``tx_entries``
      - ``qtm_tx_alloc_proof_checker`` and ``qtm_tx_entries_proof_checker``
+   * - ``tx_ack_once``
+     - ``qtm_tx_ack_once_proof_checker``, bound into ``qtm_tx_table``
 
 Voter majority in simulation
 ----------------------------
@@ -248,14 +265,72 @@ the induction step after 4 minutes and Boolector not after 400 s of wall
 time, on a machine loaded by other jobs. The cover task still runs with
 Yices.
 
+ACK retirement
+--------------
+
+An ``ACK OK`` frees a sent entry at once. An entry whose timeout has run
+out (``EntRetry``), or that waits to be sent again (``EntQueued``), is
+retired instead: the ACK sets the entry's acked flag, and the action stage
+frees the entry when it takes it up. An ``ACK DENIED`` or ``ACK RESYNC``
+sets the fail flag in the same way. ``tx_ack_once`` proves that an ACK is
+applied to an entry at most once per load of the entry, in every state of
+the entry.
+
+The harness wires ``qtm_tx_retire``, ``qtm_tx_entries`` and
+``qtm_tx_action`` as the table wires them. It keeps a shadow bit per entry,
+set in the cycle after an ACK is applied to the entry (``apply_o`` of
+``qtm_tx_ack``) and cleared at the entry's load, and proves that:
+
+* no ACK is applied to an entry whose shadow bit is set;
+* a held entry whose shadow bit is set carries its acked or fail flag;
+* when the action stage acts on an entry whose shadow bit is set, the
+  action is ``ActFree`` or ``ActFail`` and frees the entry, and the stage
+  does not move the entry to the other port, hand it over, load it into
+  the retry register or fetch a replay.
+
+The ACKs of both receivers are free in every field and every cycle, and
+so are the report room, the sends, drops, timeouts, relays and moves, the
+queued and handoff failures, the action stage's queue heads, busy flags,
+retry limits and read response state, the new packets and the destination
+notices and updates. The reap of failed entries is the design's own. The
+inputs are constrained as in ``tx_entries`` (see *Outstanding table*), with
+one constraint more: a load takes a free entry. ``tx_entries`` proves this
+of the allocator, and ``qtm_tx_entries_proof_checker`` checks it in
+simulation. The inputs of ``qtm_tx_retire`` that only start timers (the
+drop flag and last beat of a handoff, and the head of the link pipe) are
+tied low, because the proof contains no timers.
+
+The proof runs with the package's 32 entries and the ACK queue's eight
+records. The model that ``make formal`` builds holds 1,547 register bits
+and the 320 bits of the queue's memory. The proof is a complete
+k-induction of depth 1 with Bitwuzla. Two helper invariants keep it to one
+step: in the ACK stage and in the action stage, the one-hot copy of the
+entry index names the same entry as the index. In the ``make formal`` run
+under *Results*, the proof took 10.1 s of CPU time and its cover task
+9.7 s.
+
+``qtm_tx_ack_once_proof_checker``, bound into ``qtm_tx_table``, keeps the
+same shadow bits and makes the same three checks as concurrent assertions,
+so every transmitter and top-level test checks them. At the table it sees
+the action, the free, the move to the other port and the replay. The
+handoff and the retry register load are decided inside the scheduler from
+the action. The 89 ``fabric_tx`` tests pass with it, and so do 90
+top-level tests, those whose names contain ``ack``, ``dest``,
+``failover``, ``link_stall``, ``lossy``, ``rebind``, ``resend``,
+``retry``, ``stall``, ``backpressure`` or ``back_to_back``, and
+``top_random_short``. The four runs of ``top_failover_pio_latency_stall``
+in that set fail as their known issue says, and this checker does not
+fire in them. With the acked flag left out of ACK matching,
+``fabric_tx_retry_double_ack`` makes ``a_ack_once`` fire.
+
 Planted faults
 --------------
 
 These are deliberate test bugs. Each is applied by ``make formal`` to a copy
 of one RTL file, never to the file itself, and the proof it names must fail
 on the copy. A proof by PDR is run on the fault as a bounded check of 20
-cycles with Yices, and the table proof is run as a bounded check of 20
-cycles with its own engine. A bounded proof keeps its engine and depth.
+cycles with Yices, and the two table proofs are run as bounded checks of
+20 cycles with their own engine. A bounded proof keeps its engine and depth.
 
 .. list-table::
    :header-rows: 1
@@ -293,23 +368,26 @@ cycles with its own engine. A bounded proof keeps its engine and depth.
      - ``tx_entries``
      - ``qtm_tx_alloc``: the free count is reset to 8 instead of the number
        of entries. A proof at 8 entries would not see it.
+   * - ``tx_entries_ack_unmarked``
+     - ``tx_ack_once``
+     - ``qtm_tx_entries``: an ``ACK OK`` for an entry that is not in the
+       sent state leaves the acked flag clear, so the entry stays live and
+       takes the next ACK as well.
+   * - ``tx_action_resend_acked``
+     - ``tx_ack_once``
+     - ``qtm_tx_action``: an acked entry whose read response was fetched
+       again is resent instead of freed.
 
 Results
 -------
 
-The figures are from one run of ``formal/run_formal.py``, the script that
-``make formal`` calls, with the default of two runs at a time, on a machine
-shared with other jobs (a load average of 14 to 21 when read during the
-run).
-All 18 runs passed, and every planted fault made its proof fail. The whole
-run took 347 s of wall time and 398 s of CPU time (388 s user and 10 s
-system, as ``/usr/bin/time`` reports). The table proof at 32 entries
-takes about 88 s of CPU time, where the proof at 8 entries took 20 s in an
-earlier run.
-``.ci/run`` runs the target with four at a time (``QTM_FORMAL_JOBS=4``).
-It has not been run since the table proof moved to 32 entries. Before
-that, all 17 runs passed there in 56 s of wall time and 191 s of CPU time
-on an idle machine.
+The figures are from one run of ``make formal``, with the default of two
+runs at a time, on a machine shared with other jobs (a load average of
+about 40 when read before and after the run). All 22 runs passed, and
+every planted fault made its proof fail. The whole run took 201 s of wall
+time and 329 s of CPU time (319 s user and 9 s system, as
+``/usr/bin/time`` reports). ``.ci/run`` runs the target with four at a
+time (``QTM_FORMAL_JOBS=4``), and has not been run with these proofs.
 
 .. list-table::
    :header-rows: 1
@@ -323,93 +401,113 @@ on an idle machine.
    * - ``replicator`` (bmc)
      - abc bmc3
      - bounded, 9
-     - 172.6 s
-     - 112.0 s
+     - 75.7 s
+     - 69.8 s
    * - ``replicator`` (cover)
      - smtbmc yices
      - cover, 9
-     - 10.2 s
-     - 7.5 s
+     - 6.1 s
+     - 4.9 s
    * - ``tx_entries`` (prove)
      - smtbmc bitwuzla
      - k-induction, 1
-     - 127.1 s
-     - 87.9 s
+     - 62.0 s
+     - 57.8 s
    * - ``tx_entries`` (cover)
      - smtbmc yices
      - cover, 6
-     - 15.1 s
-     - 7.6 s
+     - 6.2 s
+     - 4.4 s
    * - ``voter`` (bmc)
      - abc bmc3
      - bounded, 7
-     - 84.2 s
-     - 40.0 s
+     - 43.7 s
+     - 33.5 s
    * - ``voter`` (cover)
      - smtbmc yices
      - cover, 7
-     - 20.8 s
-     - 11.6 s
+     - 19.0 s
+     - 14.6 s
+   * - ``tx_ack_once`` (prove)
+     - smtbmc bitwuzla
+     - k-induction, 1
+     - 15.9 s
+     - 10.1 s
+   * - ``tx_ack_once`` (cover)
+     - smtbmc yices
+     - cover, 6
+     - 15.2 s
+     - 9.7 s
    * - ``rx_accept``
      - smtbmc bitwuzla
      - bounded, 13
-     - 128.2 s
-     - 65.3 s
+     - 49.0 s
+     - 40.4 s
    * - ``voter_decide``
      - smtbmc yices
      - complete (no state)
-     - 2.8 s
-     - 1.3 s
+     - 1.2 s
+     - 0.9 s
    * - ``fifo_flip`` (depth 4)
      - abc pdr
      - unbounded
-     - 2.9 s
+     - 2.2 s
      - 1.5 s
    * - ``fifo_flip`` (depth 3)
      - abc pdr
      - unbounded
-     - 3.3 s
-     - 1.3 s
+     - 1.6 s
+     - 1.2 s
    * - ``evq_flip``
      - abc pdr
      - unbounded
-     - 4.4 s
      - 2.1 s
+     - 1.5 s
    * - fault ``replicator_value_passed_over``
      - smtbmc yices
      - bounded, 9
-     - 50.8 s, fails
-     - 25.4 s
+     - 13.9 s, fails
+     - 11.1 s
    * - fault ``tx_alloc_offer_loaded``
      - smtbmc bitwuzla
      - bounded, 20
-     - 23.4 s, fails
-     - 10.4 s
+     - 9.4 s, fails
+     - 6.9 s
    * - fault ``tx_alloc_count_reset_short``
      - smtbmc bitwuzla
      - bounded, 20
-     - 18.4 s, fails
-     - 9.0 s
+     - 7.6 s, fails
+     - 5.2 s
+   * - fault ``tx_entries_ack_unmarked``
+     - smtbmc bitwuzla
+     - bounded, 20
+     - 25.2 s, fails
+     - 19.9 s
+   * - fault ``tx_action_resend_acked``
+     - smtbmc bitwuzla
+     - bounded, 20
+     - 32.1 s, fails
+     - 25.6 s
    * - fault ``accept_no_w_bypass``
      - smtbmc bitwuzla
      - bounded, 13
-     - 21.2 s, fails
-     - 11.1 s
+     - 7.3 s, fails
+     - 6.5 s
    * - fault ``voter_single_copy``
      - smtbmc yices
      - complete (no state)
-     - 3.1 s, fails
-     - 1.4 s
+     - 1.7 s, fails
+     - 1.1 s
    * - fault ``fifo_no_state_check``
      - smtbmc yices
      - bounded, 20
-     - 1.8 s, fails
+     - 1.3 s, fails
      - 0.9 s
    * - fault ``evq_no_state_parity``
      - smtbmc yices
      - bounded, 20
-     - 2.1 s, fails
-     - 1.1 s
+     - 1.3 s, fails
+     - 0.9 s
 
 What is not proved
 ------------------
@@ -418,6 +516,18 @@ What is not proved
   ``qtm_tx_table``, not the stages that drive them. What it assumes of
   those stages is checked only in simulation, by
   ``qtm_tx_entries_proof_checker``.
+* ``tx_ack_once`` shows that the action stage frees a retired entry when
+  it takes the entry up, not that it takes it up. The timers and resend
+  rounds that bring an entry to the action stage are free inputs, and
+  what the proof assumes of the stages around it is checked only in
+  simulation, as for the outstanding table proof.
+* ``tx_ack_once`` shows that no later action sends a retired entry again,
+  but a copy can already be on its way when the ACK is applied. The retry
+  and handoff registers, the peer's register and the read response path
+  take such a copy out so that it is not sent, and none of them is part
+  of the proof. The cover task shows an ACK applied in the cycle the
+  action stage loads the entry into the retry register, a case that only
+  the retry register keeps from being sent.
 * The voter and the replicator are proved on the whole unit only to a small
   bound from reset (7 and 9 cycles), with few free bits in each op and no
   joins. The voter's decision logic alone is proved for every input, but the
