@@ -200,7 +200,6 @@ module qtm_tx_ack_once_harness
       .ack_parity_err_o    (),
       .reap_go_o           (reap_go),
       .reap_entry_o        (reap_entry),
-      .reap_report_o       (),
       .reap_read_fail_o    (),
       .own_sent_o          (own_sent_now),
       .peer_sent_o         (peer_sent_now),
