@@ -306,8 +306,8 @@ and the 320 bits of the queue's memory. The proof is a complete
 k-induction of depth 1 with Bitwuzla. Two helper invariants keep it to one
 step: in the ACK stage and in the action stage, the one-hot copy of the
 entry index names the same entry as the index. In the ``make formal`` run
-under *Results*, the proof took 10.1 s of CPU time and its cover task
-9.7 s.
+under *Results*, the proof took 11.7 s of CPU time and its cover task
+9.9 s.
 
 ``qtm_tx_ack_once_proof_checker``, bound into ``qtm_tx_table``, keeps the
 same shadow bits and makes the same three checks as concurrent assertions,
@@ -382,12 +382,15 @@ Results
 -------
 
 The figures are from one run of ``make formal``, with the default of two
-runs at a time, on a machine shared with other jobs (a load average of
-about 40 when read before and after the run). All 22 runs passed, and
-every planted fault made its proof fail. The whole run took 201 s of wall
-time and 329 s of CPU time (319 s user and 9 s system, as
-``/usr/bin/time`` reports). ``.ci/run`` runs the target with four at a
-time (``QTM_FORMAL_JOBS=4``), and has not been run with these proofs.
+runs at a time, on a machine shared with other jobs (a load average of 4
+when read before the run and 3.5 after it). All 22 runs passed, and every
+planted fault made its proof fail. The whole run took 131 s of wall time
+and 286 s of CPU time (276 s user and 10 s system, as ``/usr/bin/time``
+reports). The CPU time of a run counts every tool that it starts, and the
+base case and induction step of a proof run side by side, so a run's CPU
+time can exceed its wall time.
+``.ci/run`` runs the target with four at a time (``QTM_FORMAL_JOBS=4``),
+and has not been run with these proofs.
 
 .. list-table::
    :header-rows: 1
@@ -401,113 +404,113 @@ time (``QTM_FORMAL_JOBS=4``), and has not been run with these proofs.
    * - ``replicator`` (bmc)
      - abc bmc3
      - bounded, 9
-     - 75.7 s
-     - 69.8 s
+     - 50.6 s
+     - 60.7 s
    * - ``replicator`` (cover)
      - smtbmc yices
      - cover, 9
-     - 6.1 s
-     - 4.9 s
+     - 6.3 s
+     - 6.5 s
    * - ``tx_entries`` (prove)
      - smtbmc bitwuzla
      - k-induction, 1
-     - 62.0 s
-     - 57.8 s
+     - 47.9 s
+     - 49.2 s
    * - ``tx_entries`` (cover)
      - smtbmc yices
      - cover, 6
-     - 6.2 s
-     - 4.4 s
+     - 4.6 s
+     - 5.0 s
    * - ``voter`` (bmc)
      - abc bmc3
      - bounded, 7
-     - 43.7 s
-     - 33.5 s
+     - 26.1 s
+     - 30.8 s
    * - ``voter`` (cover)
      - smtbmc yices
      - cover, 7
-     - 19.0 s
-     - 14.6 s
+     - 15.0 s
+     - 16.6 s
    * - ``tx_ack_once`` (prove)
      - smtbmc bitwuzla
      - k-induction, 1
-     - 15.9 s
-     - 10.1 s
+     - 9.2 s
+     - 11.7 s
    * - ``tx_ack_once`` (cover)
      - smtbmc yices
      - cover, 6
-     - 15.2 s
-     - 9.7 s
+     - 8.7 s
+     - 9.9 s
    * - ``rx_accept``
      - smtbmc bitwuzla
      - bounded, 13
-     - 49.0 s
-     - 40.4 s
+     - 31.9 s
+     - 32.4 s
    * - ``voter_decide``
      - smtbmc yices
      - complete (no state)
-     - 1.2 s
      - 0.9 s
+     - 1.1 s
    * - ``fifo_flip`` (depth 4)
      - abc pdr
      - unbounded
-     - 2.2 s
-     - 1.5 s
+     - 1.1 s
+     - 1.1 s
    * - ``fifo_flip`` (depth 3)
      - abc pdr
      - unbounded
-     - 1.6 s
-     - 1.2 s
+     - 1.0 s
+     - 1.0 s
    * - ``evq_flip``
      - abc pdr
      - unbounded
-     - 2.1 s
-     - 1.5 s
+     - 1.6 s
+     - 1.6 s
    * - fault ``replicator_value_passed_over``
      - smtbmc yices
      - bounded, 9
-     - 13.9 s, fails
-     - 11.1 s
+     - 9.5 s, fails
+     - 9.8 s
    * - fault ``tx_alloc_offer_loaded``
      - smtbmc bitwuzla
      - bounded, 20
-     - 9.4 s, fails
-     - 6.9 s
+     - 5.4 s, fails
+     - 6.0 s
    * - fault ``tx_alloc_count_reset_short``
      - smtbmc bitwuzla
      - bounded, 20
-     - 7.6 s, fails
-     - 5.2 s
+     - 4.1 s, fails
+     - 4.5 s
    * - fault ``tx_entries_ack_unmarked``
      - smtbmc bitwuzla
      - bounded, 20
-     - 25.2 s, fails
-     - 19.9 s
+     - 13.7 s, fails
+     - 15.2 s
    * - fault ``tx_action_resend_acked``
      - smtbmc bitwuzla
      - bounded, 20
-     - 32.1 s, fails
-     - 25.6 s
+     - 13.9 s, fails
+     - 15.4 s
    * - fault ``accept_no_w_bypass``
      - smtbmc bitwuzla
      - bounded, 13
-     - 7.3 s, fails
-     - 6.5 s
+     - 5.0 s, fails
+     - 5.3 s
    * - fault ``voter_single_copy``
      - smtbmc yices
      - complete (no state)
-     - 1.7 s, fails
-     - 1.1 s
+     - 0.6 s, fails
+     - 0.6 s
    * - fault ``fifo_no_state_check``
      - smtbmc yices
      - bounded, 20
-     - 1.3 s, fails
-     - 0.9 s
+     - 0.5 s, fails
+     - 0.5 s
    * - fault ``evq_no_state_parity``
      - smtbmc yices
      - bounded, 20
-     - 1.3 s, fails
-     - 0.9 s
+     - 0.5 s, fails
+     - 0.5 s
 
 What is not proved
 ------------------
