@@ -114,6 +114,7 @@ module qtm_tx_ack_once_harness
   logic ack_ok;
   logic ack_sent;
   logic [TxEntryWidth-1:0] ack_entry;
+  logic [TxEntries-1:0] ack_ahead;
   logic reap_go;
   logic [TxEntryWidth-1:0] reap_entry;
   logic [TxEntries-1:0] own_sent_now;
@@ -191,6 +192,7 @@ module qtm_tx_ack_once_harness
       .ack_ok_o            (ack_ok),
       .ack_sent_o          (ack_sent),
       .ack_entry_o         (ack_entry),
+      .ack_ahead_o         (ack_ahead),
       .ack_upd_o           (),
       .ack_upd_rec_o       (),
       .ack_evt_o           (),
@@ -286,6 +288,7 @@ module qtm_tx_ack_once_harness
       .other_port_retries_i(other_port_retries_i),
       .own_down_i          (own_down_i),
       .room_i              (room_i),
+      .ack_ahead_i         (ack_ahead),
       .ho_busy_i           (ho_busy_i),
       .rt_busy_i           (rt_busy_i),
       .retry_valid_i       (retry_valid_i),
