@@ -25,11 +25,11 @@ Targets
    * - standard-cell area
      - at most 0.05 mm²
      - missed after two rounds of changes to the design where the area
-       lies: 0.0540 mm² (54,008 µm², 413,959 cells, 85,873 of them
-       registers) by ``make synth`` on commit ``eb84d92``, whose RTL is that
+       lies: 0.0540 mm² (53,984 µm², 413,043 cells, 85,870 of them
+       registers) by ``make synth`` on commit ``e8b52e8``, whose RTL is that
        of this release, and SRAM macros at 28,312 of 28,672 bytes in 35
-       macros. The layout estimate of that run meets the clock by 24 ps,
-       and its worst path with ideal clocks and before repair is -620 ps,
+       macros. The layout estimate of that run meets the clock by 45 ps,
+       and its worst path with ideal clocks and before repair is -598 ps,
        from ``rst_ni`` into the read comparator (see *Clock*). The
        first round (the transmitters' ACK timers in shared ticks, the ACK
        stage's one-hot entry and the flat allocation pick) was measured in
@@ -108,8 +108,8 @@ Area by unit
 
 ``make synth`` also synthesizes the design with every module kept and logic
 optimised across the borders, and prints the standard-cell area of each unit
-and of its larger parts. On commit ``eb84d92`` (the RTL of this release) that
-run gives 53,941 µm², of which registers take 25,077 µm². The last column
+and of its larger parts. On commit ``e8b52e8`` (the RTL of this release) that
+run gives 54,085 µm², of which registers take 25,072 µm². The last column
 of figures is from the run before the second round of area changes, on
 commit ``94070e5``.
 
@@ -122,81 +122,81 @@ commit ``94070e5``.
      - Registers (µm²)
      - Before (µm²)
    * - replicator (``u_replicator``), three writers of about 1,150 each
-     - 7,105
+     - 7,097
      - 3,689
      - 7,340
-   * - transmitter 1 (``u_fabric_tx1``), table 4,247
-     - 6,571
-     - 2,933
+   * - transmitter 1 (``u_fabric_tx1``), table 4,227
+     - 6,556
+     - 2,931
      - 6,831
-   * - transmitter 0 (``u_fabric_tx0``), table 4,235
-     - 6,555
+   * - transmitter 0 (``u_fabric_tx0``), table 4,233
+     - 6,554
      - 2,926
      - 6,794
-   * - read comparator (``u_read_cmp``), three fetches of about 668 each
-     - 5,181
+   * - read comparator (``u_read_cmp``), three fetches of about 670 each
+     - 5,233
      - 2,367
      - 5,149
-   * - PIO voter (``u_pio_voter``), two execution copies of 563 and 577
-     - 4,473
-     - 1,850
+   * - PIO voter (``u_pio_voter``), two execution copies of 561 and 575
+     - 4,444
+     - 1,849
      - 4,470
-   * - shared buffer (``u_buf``), eight banks of about 486 each
-     - 4,408
-     - 2,085
+   * - shared buffer (``u_buf``), eight banks of about 487 each
+     - 4,425
+     - 2,084
      - 4,431
-   * - receivers (``u_fabric_rx0``, ``u_fabric_rx1``), header FIFOs of 507
-       each
-     - 3,898
+   * - receivers (``u_fabric_rx0``, ``u_fabric_rx1``), header FIFOs of 509
+       and 512
+     - 3,907
      - 2,154
      - 3,882
    * - slice ports (``u_slice_port0`` to ``u_slice_port2``), PIO queues of
-       1,103 each
-     - 5,633
+       1,101 to 1,108
+     - 5,626
      - 3,846
      - 5,612
    * - destination table (``u_tx_node``) with its hold queue
-     - 1,860
+     - 1,867
      - 1,036
      - 1,761
    * - rendezvous and interrupts (``u_rdv_irq``)
-     - 1,550
+     - 1,635
      - 673
      - 1,543
    * - receive staging (``u_rx_stage``)
-     - 1,119
+     - 1,113
      - 618
      - 1,112
    * - register block (``u_csr``)
-     - 760
-     - 367
+     - 746
+     - 366
      - 748
    * - self-check (``u_selfcheck``)
-     - 475
+     - 478
      - 24
      - 438
    * - acceptance, access table, membership, joins, replay arbiter
-     - 882
-     - 510
+     - 887
+     - 509
      - 870
    * - top-level logic
-     - 3,471
+     - 3,518
      - 0
      - 3,054
 
-The miss is 4,008 µm² in the flat run. No single unit holds that much that
+The miss is 3,984 µm² in the flat run. No single unit holds that much that
 could go without a change of function, so the next round would have to
 change several of these:
 
-* the transmitters' tables (about 4,250 µm² each), whose order matrix of the
+* the transmitters' tables (about 4,230 µm² each), whose order matrix of the
   resend rounds (1,024 flops a table) answers, for each entry in every
   cycle, whether an older entry of its destination is in one of five sets;
-* the top-level logic (3,471 µm²), which is almost all read multiplexers of
+* the top-level logic (3,518 µm²), which is almost all read multiplexers of
   queues and arrays that two units read, and shrinks only with those arrays;
 * the replicator's op queue (about 4,000 µm² outside the writers), whose
   fetch walkers still read the control word at their own pointers and whose
   129-bit short-data array is read by every writer;
-* the slice ports' 16-entry PIO queues (1,103 µm² each), whose depth the
+* the slice ports' 16-entry PIO queues (about 1,104 µm² each), whose depth the
   requirements fix, and which only a macro could hold, while 360 bytes of
   SRAM are left;
 * the comparator's copy pipeline, four words of 256 bits per slice, which is
@@ -397,7 +397,8 @@ selected all 512 bits of the rotator. Its inverter drove 78 loads with a
 slew of 869 ps, so R ready, the claim of a reference and the state update
 behind it started about 760 ps after the clock edge. R ready now reads a
 second flag (*Design review*, row 104). Five flat runs of ``make synth``
-were made, a sixth on commit ``a0b5e33`` and a seventh on this release:
+were made, a sixth on commit ``a0b5e33``, a seventh on commit ``eb84d92`` and
+an eighth on this release:
 
 .. list-table::
    :header-rows: 1
@@ -441,11 +442,18 @@ were made, a sixth on commit ``a0b5e33`` and a seventh on this release:
      - -566
      - read comparator, slice 1 fetch's word queue read pointer to the
        slot state parity
-   * - this release (commit ``eb84d92``), with the reset gating of the
-       outputs and the vote-out reason of each slice
+   * - commit ``eb84d92``, with the reset gating of the outputs and the
+       vote-out reason of each slice
      - 54,008
      - met by 24 ps
      - -620
+     - ``rst_ni`` through the read comparator's verdict logic to the slot
+       state parity
+   * - this release (commit ``e8b52e8``), with the retired entries of the
+       transmitters (*Design review*, rows 151 to 154)
+     - 53,984
+     - met by 45 ps
+     - -598
      - ``rst_ni`` through the read comparator's verdict logic to the slot
        state parity
 
@@ -463,15 +471,20 @@ compares all five candidates in one pick (*Design review*, row 105).
 In the run of this release, the ten worst paths with ideal clocks all start
 at ``rst_ni``, with the input delay of a data input (25% of the period), and
 run through the read comparator's verdict logic (``u_read_cmp.u_verdict_a``)
-to the slot state parity (``u_read_cmp.state_parity_q``), at -588 to
--620 ps. The reset reaches that logic through three small buffers in a row
-(``HB1xp67``, fan-out 6 to 8), which take 307 ps of the path before repair.
+to the slot state parity (``u_read_cmp.state_parity_q``), at -558 to
+-598 ps. In the run of commit ``eb84d92`` they were the same paths, at -588
+to -620 ps, and the reset reached that logic through three small buffers in
+a row (``HB1xp67``, fan-out 6 to 8), which took 307 ps of the path before
+repair.
 The layout of ``qtm_read_cmp``, where the reset arrives at 40% of the
 period, meets setup on every path from ``rst_ni`` at the slow corner, by
 +119.1 ps at worst (*Layout*).
-The layout estimate's latest path runs in transmitter 1, from the action
-select of its scheduler (``u_table.u_sched.u_action.c1_select_q``) to the
-parity of its failure report (``u_table.u_notify.u_report.fail_parity_q``).
+In the run of commit ``eb84d92``, the layout estimate's latest path ran in
+transmitter 1, from the action select of its scheduler
+(``u_table.u_sched.u_action.c1_select_q``) to the parity of its failure
+report (``u_table.u_notify.u_report.fail_parity_q``). ``make synth-unit`` of
+the transmitter on this release names the same path as the estimate's
+latest, met by 14 ps. The flat run of this release does not name it.
 
 In the run of commit ``a0b5e33``, the ten worst paths with ideal clocks all
 run from the read pointer of the slice 1 fetch's word queue

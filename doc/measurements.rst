@@ -27,15 +27,15 @@ figure, and the known issues give the reasons for every missed target.
      - ``make test`` (``top_read_throughput_deep``, ``top_read_slots_full``)
    * - standard-cell area
      - at most 0.05 mm²
-     - 0.0540 mm² (54,008 µm², 413,959 cells), missed, on commit ``eb84d92`` (the RTL of this release); by unit in *Known issues*
+     - 0.0540 mm² (53,984 µm², 413,043 cells), missed, on commit ``e8b52e8`` (the RTL of this release); by unit in *Known issues*
      - ``make synth``
    * - SRAM macros
      - at most 28 KB (28,672 bytes)
-     - 28,312 bytes in 35 macros (16,276 µm²), on commit ``eb84d92``
+     - 28,312 bytes in 35 macros (16,276 µm²), on commit ``e8b52e8``
      - ``make synth``
    * - clock
      - 450 MHz (2,222 ps) at the slow corner
-     - met with 24 ps to spare by the layout estimate of synthesis, in the same flat run on commit ``eb84d92`` (-620 ps at worst with ideal clocks, before repair, from ``rst_ni``)
+     - met with 45 ps to spare by the layout estimate of synthesis, in the same flat run on commit ``e8b52e8`` (-598 ps at worst with ideal clocks, before repair, from ``rst_ni``)
      - ``make synth``
    * - layouts of the hub's units
      - every unit that ``qtm_top`` instantiates, 21 layouts with the parameter values of their instances
@@ -89,15 +89,16 @@ figure, and the known issues give the reasons for every missed target.
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
-(``build/syn/paths.txt``) shows -620 ps at worst, on paths from ``rst_ni``
+(``build/syn/paths.txt``) shows -598 ps at worst, on paths from ``rst_ni``
 into the read comparator. The area and clock figures are from ``make synth``
-on commit ``eb84d92``, whose RTL is that of this release. The run took 13
+on commit ``e8b52e8``, whose RTL is that of this release. The run took 5
 minutes, with the run that keeps the hierarchy, on a loaded machine. *Known
 issues* gives the area of each unit and the units that would
 have to change.
 
-The layout figures come from ``make pnr-all PNR_CORES=2`` runs on this
-release's RTL, each unit with the parameter values of its instance, on a
+The layout figures come from ``make pnr-all`` runs on this release's RTL,
+with ``PNR_CORES=2`` and, for the two transmitters, ``PNR_CORES=3``, each
+unit with the parameter values of its instance, on a
 machine shared with other work. Each unit took 3.7 to 20.3 minutes for
 layout and equivalence together. *Known issues*, section *Layout*, gives the
 table of every layout with its figures, the commits the runs used, and what
