@@ -48,6 +48,8 @@ FAULTS = [
      "ent_acked_q[i] <= 1'b1;", "ent_acked_q[i] <= 1'b0;"),
     ("tx_action_resend_acked", "tx_ack_once", "prove", "rtl/fabric_tx/qtm_tx_action.sv",
      "if (c1_acked) begin", "if (c1_acked && !done_i) begin"),
+    ("tx_action_ack_race", "tx_ack_once", "prove", "rtl/fabric_tx/qtm_tx_action.sv",
+     "assign c1_ack_ahead = (ack_ahead_i & c1_select_q) != '0;", "assign c1_ack_ahead = 1'b0;"),
     ("accept_no_w_bypass", "rx_accept", None, "rtl/rx_accept/qtm_rx_accept.sv",
      "if (w_valid_q && same_w_q) begin", "if (1'b0) begin"),
     ("voter_single_copy", "voter_decide", None, "rtl/pio_voter/qtm_pio_vote_decide.sv",

@@ -409,7 +409,7 @@ module qtm_tx_ack_once_harness
   end
 
   // Show an entry retired by an ACK OK after its timeout ran out and then freed by its action,
-  // and an ACK OK applied in the cycle the action stage loads the entry for a resend
+  // and the action stage waiting while an ACK OK is applied to the entry it holds
   logic [TxEntries-1:0] retried;
   logic [TxEntries-1:0] retired_retry_q;
 
@@ -430,8 +430,7 @@ module qtm_tx_ack_once_harness
   always_comb begin
     if (started_q && rst_ni) begin
       cover (action_go && action_free && ((action_select & retired_retry_q) != '0));
-      cover (action_go && action_retry_load && ack_ok &&
-             ((action_select & applied & retried) != '0));
+      cover (!action_go && ack_ok && ((action_select & applied & retried) != '0));
     end
   end
 
@@ -439,6 +438,7 @@ module qtm_tx_ack_once_harness
   always_comb begin
     if (started_q && rst_ni) begin
       if (ack_apply) assert (!retired_q[ack_entry]);
+      if (action_go) assert ((action_select & applied) == '0);
       for (int unsigned i = 0; i < TxEntries; i++) begin
         if (retired_q[i] && held[i]) assert (ent_acked[i] || ent_fail[i]);
       end
