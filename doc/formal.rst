@@ -86,15 +86,16 @@ Properties
        allocator), ``qtm_tx_entries`` and ``qtm_tx_action`` with all 32
        entries: no ACK is applied to an entry twice between two loads, a
        held entry that an ACK was applied to carries its acked or fail
-       flag, and the action stage frees such an entry and does not send it
-       again (see *ACK retirement*).
+       flag, the action stage frees such an entry and does not send it
+       again, and it never acts on an entry in the cycle an ACK is applied
+       to it (see *ACK retirement*).
      - As ``tx_entries``, and a load takes a free entry. ACKs on both
        receivers, with every field, and the action stage's queue heads are
        free.
      - complete (k-induction, depth 1). The cover task shows an entry
-       retired after its timeout ran out and freed by its action, and an
-       ACK applied in the cycle the action stage loads the entry for a
-       resend.
+       retired after its timeout ran out and freed by its action, and the
+       action stage waiting while an ``ACK OK`` is applied to the entry it
+       holds.
    * - ``voter_decide``
      - The decision logic (``qtm_pio_vote_decide``) executes an op only when
        every slice that stays live after the decision's vote-outs presented
@@ -286,7 +287,9 @@ set in the cycle after an ACK is applied to the entry (``apply_o`` of
 * when the action stage acts on an entry whose shadow bit is set, the
   action is ``ActFree`` or ``ActFail`` and frees the entry, and the stage
   does not move the entry to the other port, hand it over, load it into
-  the retry register or fetch a replay.
+  the retry register or fetch a replay;
+* the action stage never acts on an entry in the cycle in which an ACK is
+  applied to it, so the action sees the flags that the ACK leaves.
 
 The ACKs of both receivers are free in every field and every cycle, and
 so are the report room, the sends, drops, timeouts, relays and moves, the
@@ -306,22 +309,19 @@ and the 320 bits of the queue's memory. The proof is a complete
 k-induction of depth 1 with Bitwuzla. Two helper invariants keep it to one
 step: in the ACK stage and in the action stage, the one-hot copy of the
 entry index names the same entry as the index. In the ``make formal`` run
-under *Results*, the proof took 11.7 s of CPU time and its cover task
-9.9 s.
+under *Results*, the proof took 9.1 s of CPU time and its cover task
+8.9 s.
 
 ``qtm_tx_ack_once_proof_checker``, bound into ``qtm_tx_table``, keeps the
-same shadow bits and makes the same three checks as concurrent assertions,
-so every transmitter and top-level test checks them. At the table it sees
-the action, the free, the move to the other port and the replay. The
+same shadow bits and makes the first three checks as concurrent assertions,
+and ``a_c1_after_ack`` of ``qtm_tx_table_checker`` makes the fourth, so
+every transmitter and top-level test checks them. At the table the checker
+sees the action, the free, the move to the other port and the replay. The
 handoff and the retry register load are decided inside the scheduler from
-the action. The 89 ``fabric_tx`` tests pass with it, and so do 90
-top-level tests, those whose names contain ``ack``, ``dest``,
-``failover``, ``link_stall``, ``lossy``, ``rebind``, ``resend``,
-``retry``, ``stall``, ``backpressure`` or ``back_to_back``, and
-``top_random_short``. The four runs of ``top_failover_pio_latency_stall``
-in that set fail as their known issue says, and this checker does not
-fire in them. With the acked flag left out of ACK matching,
-``fabric_tx_retry_double_ack`` makes ``a_ack_once`` fire.
+the action. Every ``fabric_tx`` and top-level test of ``make test`` runs
+with both checkers. With the acked flag left out of ACK matching,
+``fabric_tx_retry_double_ack`` makes ``a_ack_once`` fire, and with the
+action stage's wait removed it makes ``a_c1_after_ack`` fire.
 
 Planted faults
 --------------
@@ -377,20 +377,24 @@ cycles with Yices, and the two table proofs are run as bounded checks of
      - ``tx_ack_once``
      - ``qtm_tx_action``: an acked entry whose read response was fetched
        again is resent instead of freed.
+   * - ``tx_action_ack_race``
+     - ``tx_ack_once``
+     - ``qtm_tx_action``: the stage does not wait for an ACK being applied
+       to its entry, so it can retry, fail over or fail a packet that the
+       ACK frees.
 
 Results
 -------
 
 The figures are from one run of ``make formal``, with the default of two
-runs at a time, on a machine shared with other jobs (a load average of 4
-when read before the run and 3.5 after it). All 22 runs passed, and every
-planted fault made its proof fail. The whole run took 131 s of wall time
-and 286 s of CPU time (276 s user and 10 s system, as ``/usr/bin/time``
-reports). The CPU time of a run counts every tool that it starts, and the
-base case and induction step of a proof run side by side, so a run's CPU
-time can exceed its wall time.
-``.ci/run`` runs the target with four at a time (``QTM_FORMAL_JOBS=4``),
-and has not been run with these proofs.
+runs at a time, on a machine shared with other jobs. All 23 runs passed,
+and every planted fault made its proof fail. The whole run took 134 s of
+wall time and 296 s of CPU time (287 s user and 9 s system, as
+``/usr/bin/time`` reports). The CPU time of a run counts every tool that it
+starts, and the base case and induction step of a proof run side by side,
+so a run's CPU time can exceed its wall time.
+``.ci/run`` runs the target with a job for each core
+(``QTM_FORMAL_JOBS=$(nproc)``).
 
 .. list-table::
    :header-rows: 1
@@ -404,113 +408,118 @@ and has not been run with these proofs.
    * - ``replicator`` (bmc)
      - abc bmc3
      - bounded, 9
-     - 50.6 s
-     - 60.7 s
+     - 48.4 s
+     - 57.7 s
    * - ``replicator`` (cover)
      - smtbmc yices
      - cover, 9
-     - 6.3 s
-     - 6.5 s
+     - 3.9 s
+     - 4.1 s
    * - ``tx_entries`` (prove)
      - smtbmc bitwuzla
      - k-induction, 1
-     - 47.9 s
-     - 49.2 s
+     - 52.3 s
+     - 53.3 s
    * - ``tx_entries`` (cover)
      - smtbmc yices
      - cover, 6
-     - 4.6 s
-     - 5.0 s
+     - 4.9 s
+     - 5.3 s
    * - ``voter`` (bmc)
      - abc bmc3
      - bounded, 7
-     - 26.1 s
-     - 30.8 s
+     - 24.3 s
+     - 28.9 s
    * - ``voter`` (cover)
      - smtbmc yices
      - cover, 7
-     - 15.0 s
-     - 16.6 s
+     - 12.3 s
+     - 13.9 s
    * - ``tx_ack_once`` (prove)
      - smtbmc bitwuzla
      - k-induction, 1
-     - 9.2 s
-     - 11.7 s
+     - 6.8 s
+     - 9.1 s
    * - ``tx_ack_once`` (cover)
      - smtbmc yices
      - cover, 6
-     - 8.7 s
-     - 9.9 s
+     - 7.7 s
+     - 8.9 s
    * - ``rx_accept``
      - smtbmc bitwuzla
      - bounded, 13
-     - 31.9 s
-     - 32.4 s
+     - 29.5 s
+     - 29.9 s
    * - ``voter_decide``
      - smtbmc yices
      - complete (no state)
-     - 0.9 s
-     - 1.1 s
+     - 0.6 s
+     - 0.8 s
    * - ``fifo_flip`` (depth 4)
      - abc pdr
      - unbounded
-     - 1.1 s
-     - 1.1 s
+     - 0.9 s
+     - 0.9 s
    * - ``fifo_flip`` (depth 3)
      - abc pdr
      - unbounded
-     - 1.0 s
-     - 1.0 s
+     - 0.8 s
+     - 0.8 s
    * - ``evq_flip``
      - abc pdr
      - unbounded
-     - 1.6 s
-     - 1.6 s
+     - 1.3 s
+     - 1.3 s
    * - fault ``replicator_value_passed_over``
      - smtbmc yices
      - bounded, 9
-     - 9.5 s, fails
-     - 9.8 s
+     - 8.9 s, fails
+     - 9.2 s
    * - fault ``tx_alloc_offer_loaded``
      - smtbmc bitwuzla
      - bounded, 20
-     - 5.4 s, fails
-     - 6.0 s
+     - 5.1 s, fails
+     - 5.6 s
    * - fault ``tx_alloc_count_reset_short``
      - smtbmc bitwuzla
      - bounded, 20
-     - 4.1 s, fails
-     - 4.5 s
+     - 4.5 s, fails
+     - 5.0 s
    * - fault ``tx_entries_ack_unmarked``
      - smtbmc bitwuzla
      - bounded, 20
-     - 13.7 s, fails
-     - 15.2 s
+     - 17.2 s, fails
+     - 19.0 s
    * - fault ``tx_action_resend_acked``
      - smtbmc bitwuzla
      - bounded, 20
-     - 13.9 s, fails
-     - 15.4 s
+     - 17.9 s, fails
+     - 19.8 s
+   * - fault ``tx_action_ack_race``
+     - smtbmc bitwuzla
+     - bounded, 20
+     - 11.7 s, fails
+     - 13.2 s
    * - fault ``accept_no_w_bypass``
      - smtbmc bitwuzla
      - bounded, 13
-     - 5.0 s, fails
-     - 5.3 s
+     - 7.2 s, fails
+     - 7.5 s
    * - fault ``voter_single_copy``
      - smtbmc yices
      - complete (no state)
-     - 0.6 s, fails
-     - 0.6 s
+     - 0.8 s, fails
+     - 0.8 s
    * - fault ``fifo_no_state_check``
      - smtbmc yices
      - bounded, 20
-     - 0.5 s, fails
-     - 0.5 s
+     - 0.6 s, fails
+     - 0.6 s
    * - fault ``evq_no_state_parity``
      - smtbmc yices
      - bounded, 20
-     - 0.5 s, fails
-     - 0.5 s
+     - 0.6 s, fails
+     - 0.6 s
 
 What is not proved
 ------------------

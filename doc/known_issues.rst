@@ -83,7 +83,7 @@ Targets
        before the clock tree and no routing, so there is no routed hub
        figure. ``make gate`` and ``make gate-reset`` pass on the
        synthesized hub netlist of this release from unknown values
-       (``top_pio_out`` in 3,402 cycles, and 0 of 24,889 registers with a
+       (``top_pio_out`` in 3,402 cycles, and 0 of 24,886 registers with a
        reset unknown after configuration). ``make gate-unit`` passed the
        ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` unit
        tests on the routed netlists of this release's layouts of those

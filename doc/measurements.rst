@@ -67,11 +67,11 @@ figure, and the known issues give the reasons for every missed target.
      - ``make gate-unit``
    * - synthesized hub netlist in a top-level test
      - passes from unknown values
-     - ``top_pio_out`` passed (3,402 cycles) on the netlist of commit ``eb84d92``
+     - ``top_pio_out`` passed (3,402 cycles) on the netlist of commit ``e8b52e8``
      - ``make gate``
    * - control outputs after reset from unknown values
      - every control output known
-     - all known from the second reset cycle on, and 24,889 register bits with a reset known after reset and after configuration (281 payload bits left out with reasons), on the netlist of commit ``eb84d92``
+     - all known from the second reset cycle on, and 24,886 register bits with a reset known after reset and after configuration (281 payload bits left out with reasons), on the netlist of commit ``e8b52e8``
      - ``make gate-reset``
    * - stuck-at fault coverage of the voter and its checkers
      - at least 99% masked or flagged
@@ -107,7 +107,7 @@ itself went through synthesis and placement only (``make pnr PNR_TOP=qtm_top
 PNR_TARGET=place PNR_CORES=2``, 29 minutes, on an earlier design), and missed
 setup by 13.9 ps at the slow corner before the clock tree
 (``tools/logs/pnr_qtm_top.txt``). ``make gate`` and ``make gate-reset`` ran
-on the flat netlist of ``make synth`` on commit ``eb84d92``. ``make
+on the flat netlist of ``make synth`` on commit ``e8b52e8``. ``make
 gate-check``, run on an earlier netlist, confirmed that the reset check fails
 on each of its two deliberate test bugs.
 
