@@ -97,11 +97,10 @@ Targets
        proves the voter's majority rule, the replicator's op sequence,
        acceptance's sequence advance, the queue checkers and, at all 32
        entries, that the transmitters' outstanding table never loses or
-       duplicates an entry (*Formal proofs*), several of them only to a
-       small bound. It runs in CI. Its 18 runs passed in 347 s of wall time
-       and 398 s of CPU time on two jobs of a loaded machine (``make
-       formal``). In ``.ci/run`` on commit ``daed51a`` its 18 runs passed in
-       64 s on eight jobs
+       duplicates an entry and applies an ACK to an entry at most once per
+       load (*Formal proofs*), several of them only to a small bound. It
+       runs in CI. Its 23 runs passed in 134 s of wall time and 296 s of
+       CPU time on two jobs of a shared machine (``make formal``)
 
 Area by unit
 ------------
