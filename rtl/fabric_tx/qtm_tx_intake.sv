@@ -57,9 +57,9 @@ module qtm_tx_intake
     output logic held_fails_o
 );
 
-  // Answer the destination table's look-up. An entry counts until it is acknowledged or failed.
-  // A down port answers no, because the hold on the peer already keeps the peer's new packets
-  // behind the ones handed over.
+  // Answer the destination table's look-up. An entry counts until it is freed or failed, so an
+  // acknowledged entry still counts while it waits for the action stage. A down port answers no,
+  // because the hold on the peer already keeps the peer's new packets behind the ones handed over.
   logic [TxEntries-1:0] look_hits;
   logic look_hit_q;
 
