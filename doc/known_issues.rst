@@ -1097,6 +1097,14 @@ Transmitters
 * The new-packet registers do not look at the acknowledged flag. Only an
   ACK for a packet that has never been sent could set it there, which a
   far end that keeps the protocol does not send.
+* A ``READ_RSP`` of the other port's table that waits in this port's
+  response register is dropped when the other table acknowledges it, but
+  not when the other table fails it, so it may still be sent after its
+  destination went down (found by reading, not run).
+* A transmitter answers the destination table's look-up for an
+  acknowledged entry until the entry is freed, so a new packet to that
+  destination can wait in the destination table for the few cycles the
+  action stage takes to free it (found by reading, not measured).
 * The destination table logs one ``EVT_PARITY_FATAL`` at the first rise of
   its fatal flag after reset. A second, different fatal cause in the table
   is not logged until reset, by which time the hub has halted. Its cause
@@ -1299,7 +1307,7 @@ Layout
   out on is that of this release. The two transmitters were laid out again
   on commit ``e8b52e8``, each alone with ``PNR_CORES=3``, after the change
   of the retired entries (*Design review*, rows 151 to 154), and their RTL
-  there is that of this release. No commit after ``4b96b17`` changes the
+  there differs from this release's in one comment only. No commit after ``4b96b17`` changes the
   layout's scripts, settings or constraints. Every run printed ``pnr-all:
   PASS``, and each of the 21 layouts is in the table below, which
   ``python3 syn/pnr/pnr_table.py`` prints for each run. Slack is in ps at the 2,222 ps clock. Cells
