@@ -39,7 +39,7 @@ figure, and the known issues give the reasons for every missed target.
      - ``make synth``
    * - layouts of the hub's units
      - every unit that ``qtm_top`` instantiates, 21 layouts with the parameter values of their instances
-     - met: all 21 passed the five layout checks below, laid out on commits ``4b96b17`` to ``eb84d92`` and, for the two transmitters, ``e8b52e8``, where each unit's RTL is that of this release; the hub itself went through placement only, on an earlier design
+     - met: all 21 passed the five layout checks below, laid out on commits ``4b96b17`` to ``eb84d92`` and, for the two transmitters, ``e8b52e8``, where each unit's RTL is that of this release (the transmitters' but for one comment); the hub itself went through placement only, on an earlier design
      - ``make pnr-all PNR_CORES=2``, and ``PNR_CORES=3`` for the transmitters
    * - setup after layout, slow and fast corner
      - no negative slack at 2,222 ps
