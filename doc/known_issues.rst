@@ -481,9 +481,11 @@ period, meets setup on every path from ``rst_ni`` at the slow corner, by
 In the run of commit ``eb84d92``, the layout estimate's latest path ran in
 transmitter 1, from the action select of its scheduler
 (``u_table.u_sched.u_action.c1_select_q``) to the parity of its failure
-report (``u_table.u_notify.u_report.fail_parity_q``). ``make synth-unit`` of
-the transmitter on this release names the same path as the estimate's
-latest, met by 14 ps. The flat run of this release does not name it.
+report (``u_table.u_notify.u_report.fail_parity_q``). In the run of this
+release it runs from ``rst_ni`` to the state parity of the rendezvous unit
+(``u_rdv_irq.state_parity_q``), and ``make synth-unit`` of the transmitter
+alone still names the transmitter path as its latest, met by 14 ps
+(``tools/logs/gate_qtm_top.txt``).
 
 In the run of commit ``a0b5e33``, the ten worst paths with ideal clocks all
 run from the read pointer of the slice 1 fetch's word queue
