@@ -90,9 +90,9 @@ Targets
        units. No other routed netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
-     - coverage met: ``make coverage`` in ``.ci/run`` on commit ``daed51a``
+     - coverage met: ``make coverage`` in ``.ci/run`` on commit ``99a5ad0``
        had every RTL folder at 93.0% of lines and 96.6% of branches or more
-       over the 363 tests that passed in Verilator, with 76 of 76 cover
+       over the 367 tests that passed in Verilator, with 76 of 76 cover
        points hit. ``make formal``
        proves the voter's majority rule, the replicator's op sequence,
        acceptance's sequence advance, the queue checkers and, at all 32
@@ -1821,15 +1821,17 @@ Verification
   case with a response in the response register and one whose slot read
   has begun, fails on the earlier design and passes in both simulators at
   four seeds.
-* In ``.ci/run`` on commit ``daed51a`` (the RTL and tests of this release),
+* In ``.ci/run`` on commit ``99a5ad0`` (the RTL and tests of this release),
   Verilator ran every test of ``dv/tests.list`` that is not a soak test,
-  367 in all, and 363 passed. The four seeds of
+  371 in all, and 367 passed. The four seeds of
   ``top_failover_pio_latency_stall`` failed as expected (*Failing tests*).
-  The six seeds moved to ``dv/soak.list`` just before passed in both
-  simulators in ``.ci/run`` on commit ``aef68d0``, which has the same RTL.
-  The fifteen seeds moved there before them passed in Verilator in
-  ``.ci/run`` on commit ``7c24840`` and have not been run on the RTL of
-  this release in either simulator.
+  Seeds 2 and 3 of ``top_stale_ack_states``, which went to
+  ``dv/soak.list`` when they were added, passed in the simulator on the RTL
+  of this release, run by name, and in Verilator on the change before the
+  fixes of rows 153 and 154 of *Design review*. The six seeds moved there before them
+  passed in both simulators in ``.ci/run`` on commit ``aef68d0``, and the
+  fifteen before those in Verilator in ``.ci/run`` on commit ``7c24840``.
+  Neither group has been run on the RTL of this release.
 * In an earlier build, 194 top-level tests of ``dv/tests.list`` (all but the
   soak tests and those expected to fail) were run in Verilator. 190 passed.
   ``top_voter_fault_read_select`` and ``_op_number`` failed because the new

@@ -79,7 +79,7 @@ figure, and the known issues give the reasons for every missed target.
      - ``make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=6``
    * - line and branch coverage
      - at least 90% of lines and branches in every RTL folder
-     - met: every RTL folder at 93.0% of lines and 96.6% of branches or more (98.8% and 98.8% over the whole design), over the 363 tests that passed in the Verilator part of ``make test`` on commit ``daed51a``
+     - met: every RTL folder at 93.0% of lines and 96.6% of branches or more (98.8% and 98.9% over the whole design), over the 367 tests that passed in the Verilator part of ``make test`` on commit ``99a5ad0``
      - ``make coverage``
    * - functional cover points
      - every cover point of the test plan
@@ -133,28 +133,45 @@ states, the fault tests of the voter's new checks, the replicator's beat
 queue tests and the transmitter's relay test. The two-core run has not been
 repeated after these changes.
 
-On commit ``daed51a``, whose RTL and tests are those of this release,
+On commit ``daed51a``, with the RTL of the release before this one,
 ``.ci/run`` passed on a clean clone with an empty HOME in 1,662 s (28
-minutes) and 9,998 s of CPU time on eight cores. ``make formal`` passed its
-18 runs (64 s), ``make mutants`` killed 137 of its 138 faults, which are
-deliberate test bugs, and waived one with its reason in the table. In
-``make test`` the simulator passed all 202 tests that it runs there, and
-Verilator passed 363 of the 367 tests of the list that are not soak tests.
-The other four, ``top_failover_pio_latency_stall`` at four seeds, fail as
-expected (*Known issues*). Its builds took 4,411 s and its tests 2,935 s of
-CPU time, 1,194 s in all. ``make coverage`` counted the 363 tests that
-passed. The six seeds that moved to ``dv/soak.list`` just before (seeds 2 to
-4 of ``top_both_links_stall_lose_sync``, seeds 2 and 3 of
+minutes) and 9,998 s of CPU time on eight cores, with builds of 4,411 s and
+tests of 2,935 s of CPU time in its Verilator part. The six seeds that
+moved to ``dv/soak.list`` just before (seeds 2 to 4 of
+``top_both_links_stall_lose_sync``, seeds 2 and 3 of
 ``top_reset_one_cycle`` and seed 2 of ``top_reset_valids``, 223 s of CPU
-time) passed in both simulators in ``.ci/run`` on commit ``aef68d0``, which
-has the same RTL. From the CPU times of the two-core run above and of this
-one, ``.ci/run`` is estimated at about 95 minutes on two cores. That run has
-not been repeated.
+time) passed in both simulators in ``.ci/run`` on commit ``aef68d0``. From
+the CPU times of the two-core run above and of that one, ``.ci/run`` was
+estimated at about 95 minutes on two cores.
+
+On commit ``99a5ad0``, whose RTL and tests are those of this release,
+``.ci/run`` passed on a clean clone with an empty HOME in 1,724 s (29
+minutes) on six cores (``taskset -c 0-5``), while the other two cores ran
+the two-core run below. ``make formal`` passed its 23 runs (65 s), ``make
+mutants`` killed 137 of its 138 faults, which are deliberate test bugs, and
+waived one with its reason in the table. In ``make test`` the simulator
+passed all 203 tests that it runs there, and Verilator passed 367 of the
+371 tests of the list that are not soak tests. The other four,
+``top_failover_pio_latency_stall`` at four seeds, fail as expected (*Known
+issues*). Its builds took 3,830 s and its tests 2,718 s of CPU time, 1,204 s
+in all. ``make coverage`` counted the 367 tests that passed.
+
+The two-core run was repeated on a clean clone of commit ``0538a0d``, which
+has the tests of ``daed51a``, on cores 6 and 7 (``taskset -c 6,7``) of this
+machine while other work ran on all eight cores at a load average of 25 to
+48. It passed in 6,244 s (104 minutes), over the goal of 100 and under the
+limit of 120. ``make formal`` took 81 s, the simulator's part of ``make
+test`` 294 s, and its Verilator part 5,287 s, in which the builds took
+4,053 s and the tests 2,754 s of CPU time. That part had the use of 1.3 of
+its two cores, so the run measures the load as much as the suite.
 
 ``make test-sim-long`` passed 74 of its tests and failed the three later seeds
 of ``top_failover_pio_latency_stall`` (now expected to fail), in 4,062 s of CPU
 time, when the list held 77 tests. The other top-level tests that the list
-now holds passed in the simulator in the run of ``.ci/run`` above. The soak
+now holds passed in the simulator in ``.ci/run`` on commit ``daed51a``, or,
+for the three added with this release (``top_stale_ack_resend``,
+``top_stale_ack_resend4`` and ``top_stale_ack_states``), by
+``dv/run_tests.py`` with their names on the RTL of this release. The soak
 run is given below.
 Every test that is expected to fail has its reason in *Known issues*.
 
