@@ -1924,17 +1924,14 @@ Verification
 * The simulator's run of all but 21 top-level tests is left to ``make
   test-sim-long`` (``dv/sim_long.list``), outside CI. Verilator still runs
   every test of the list but the soak tests in ``make test``.
-* ``.ci/run`` passed in 99.0 minutes on two cores (``taskset -c 0,1``) on
-  commit ``7c24840``, against a goal of 100 minutes and the 120 minute
-  limit of CI, with the other six cores loaded (*Measured results*). Since
-  then 21 seeds moved to ``dv/soak.list`` (about 770 s of CPU time) and
-  tests were added. From the CPU times of that run and of ``.ci/run`` on
-  eight cores on commit ``daed51a``, the run is estimated at about 95
-  minutes on two cores, which leaves little margin. It has not been
-  repeated on two cores. The Verilator
-  coverage builds take about 4,065 s of CPU time, 1,705 s of it for
-  ``tb_top``, and on two cores the build of ``tb_top`` alone runs for about
-  half an hour.
+* ``.ci/run`` passed in 68 minutes on two cores (``taskset -c 6,7``) on
+  commit ``99a5ad0``, the release commit, against a goal of 100 minutes
+  and the 120 minute limit of CI, with a six-core run on the other cores
+  for its first 29 minutes (*Measured results*). On the commit before the
+  change, with the whole machine loaded by other work, it took 104
+  minutes, so a loaded two-core machine can miss the goal. The Verilator
+  coverage builds take about 2,900 to 4,100 s of CPU time, most of it for
+  ``tb_top``.
 
 Other units
 ~~~~~~~~~~~

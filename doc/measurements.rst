@@ -156,6 +156,14 @@ passed all 203 tests that it runs there, and Verilator passed 367 of the
 issues*). Its builds took 3,830 s and its tests 2,718 s of CPU time, 1,204 s
 in all. ``make coverage`` counted the 367 tests that passed.
 
+At the same time, ``.ci/run`` ran on another clean clone of ``99a5ad0``
+with an empty HOME on the other two cores (``taskset -c 6,7``). It passed
+in 4,061 s (68 minutes), against the goal of 100 and the limit of 120, with
+the same results. ``make formal`` took 165 s, the simulator's part of
+``make test`` 358 s, and its Verilator part 2,822 s, in which the builds
+took 2,869 s and the tests 2,387 s of CPU time. The six-core run shared the
+machine for its first 29 minutes, and nothing else ran on it.
+
 The two-core run was repeated on a clean clone of commit ``0538a0d``, which
 has the tests of ``daed51a``, on cores 6 and 7 (``taskset -c 6,7``) of this
 machine while other work ran on all eight cores at a load average of 25 to
