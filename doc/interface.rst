@@ -787,6 +787,16 @@ beat is valid. It is failed and counted like the other packets, it can still
 be delivered once, and the ``ACK`` that answers it is stale. No copy of a
 failed packet starts after the failure.
 
+A transmitter takes a down in the cycle in which the destination table takes
+it, and a reset when it takes the reset's notice, which reaches it behind the
+request, if any, in its queue register of the destination table. It schedules
+no packet to the destination after that cycle, wherever the packet waits, and
+a read response whose slot read has begun is discarded there and its slot
+freed. A packet that it scheduled by that cycle is dropped too if its first
+beat is not yet valid. A packet of one port's table that waits in the
+other port's transmitter is also not scheduled after the cycle in which its
+own table fails it.
+
 Link stall
 ~~~~~~~~~~
 
@@ -2021,6 +2031,11 @@ Where requests meet
        destination table, are failed as at a destination down, then the new
        incarnation starts. ACKs for the failed packets are stale. A software
        reset fails them without a hub event entry
+   * - reset or down of a destination while a packet of one port's table to it
+       waits in the other port's transmitter
+     - the packet is failed by the first of the two transmitters to take the
+       failure and is not scheduled afterwards. A read response whose slot
+       read has begun is discarded and its slot freed
    * - software rebind of a destination with packets outstanding
      - packets first sent after the rebind use the new port. Sent packets
        follow their own retry rule
