@@ -19,8 +19,9 @@ interface qtm_tx_handoff_if;
   logic done_valid;
   logic [TxEntryWidth-1:0] done_entry;
 
-  // Entries of the sender's table that an ACK has retired
+  // Entries of the sender's table that an ACK has retired, and those whose destination failed
   logic [TxEntries-1:0] acked;
+  logic [TxEntries-1:0] failed;
 
   // Destination updates the sender has issued, and its port state
   logic upd_valid;
@@ -37,12 +38,12 @@ interface qtm_tx_handoff_if;
   logic [NewPackets-1:0] hold;
 
   modport src(
-      output valid, pkt, par, acked, upd_valid, upd_op, upd_node, upd_port, port_down, hold,
+      output valid, pkt, par, acked, failed, upd_valid, upd_op, upd_node, upd_port, port_down, hold,
       input ready, sent_valid, sent_entry, sent_drop, done_valid, done_entry, np_load,
       np_load_index, np_load_dst
   );
   modport dst(
-      input valid, pkt, par, acked, upd_valid, upd_op, upd_node, upd_port, port_down, hold,
+      input valid, pkt, par, acked, failed, upd_valid, upd_op, upd_node, upd_port, port_down, hold,
       output ready, sent_valid, sent_entry, sent_drop, done_valid, done_entry, np_load,
       np_load_index, np_load_dst
   );

@@ -28,6 +28,7 @@ module qtm_tx_link
     input logic cp_orphan_i,
     input logic [TxEntryWidth-1:0] cp_entry_i,
     input logic cp_take_i,
+    input logic cp_fail_i,
     output logic cp_cancel_o,
     output logic cp_cancel_free_o,
 
@@ -127,7 +128,8 @@ module qtm_tx_link
   // Take back the committed response of a down port before it starts, together with its slot
   // read, and relay it behind the packets of the pipe, so that it reaches the peer port ahead of
   // the later responses with the slot it holds. A response left by the peer on this port is taken
-  // back too, and its slot freed, because the peer's timer replays it.
+  // back too, and its slot freed, because the peer's timer replays it. So is one whose destination
+  // failed, which the response register no longer shows as own or orphan.
   logic cp_relay_q;
   logic [TxEntryWidth-1:0] cp_relay_entry_q;
   logic cp_relay_go;
@@ -138,7 +140,8 @@ module qtm_tx_link
   // port is not relayed, so it goes to the action stage at once, which holds it while a moved
   // packet is still on this link.
   assign cp_move = cp_own_i && ent_move_i[cp_entry_i] && !own_down && !cp_relay_q;
-  assign cp_cancel_o = ((own_down && cp_own_i) || cp_move || cp_orphan_i) && !cp_take_i;
+  assign cp_cancel_o = ((own_down && cp_own_i) || cp_move || cp_orphan_i || cp_fail_i) &&
+      !cp_take_i;
   assign cp_cancel_free_o = !cp_own_i;
   assign cp_relay_go = cp_relay_q && !pipe_valid;
   assign cp_move_go = cp_move && !cp_take_i;

@@ -32,20 +32,22 @@ module qtm_tx_peer
 );
 
   // Packet of the peer table, sent here. It is dropped while this port is down, so that its own
-  // timer retries it, when its destination fails, so that its own table fails it, and when an ACK
-  // retires its entry, so that its own table frees it.
+  // timer retries it, when its destination fails, here or in its own table, so that its own table
+  // fails it, and when an ACK retires its entry, so that its own table frees it.
   logic fr_valid_q;
   logic fr_doom_q;
   logic fr_par_q;
   link_pkt_t fr_pkt_q;
   logic fr_drop;
-  logic fr_acked;
+  logic fr_retired;
+  logic [TxEntries-1:0] peer_retired;
 
-  assign fr_acked = handoff_in.acked[fr_pkt_q.entry];
+  assign peer_retired = handoff_in.acked | handoff_in.failed;
+  assign fr_retired = peer_retired[fr_pkt_q.entry];
 
   // A drop waits one cycle behind a peer response scheduled from the response register, which
   // takes the one report back to the peer table in that cycle.
-  assign fr_drop = fr_valid_q && (own_down_i || link_dead_i || fr_doom_q || fr_acked) &&
+  assign fr_drop = fr_valid_q && (own_down_i || link_dead_i || fr_doom_q || fr_retired) &&
       !back_push_i;
   assign handoff_in.ready = rst_ni && (!fr_valid_q || fr_take_i || fr_drop || fr_to_nr_i);
 
@@ -69,9 +71,9 @@ module qtm_tx_peer
   end
 
   // A response with a payload leaves through the response register
-  assign fr_valid_o = fr_valid_q && !own_down_i && !link_dead_i && !fr_doom_q && !fr_acked &&
+  assign fr_valid_o = fr_valid_q && !own_down_i && !link_dead_i && !fr_doom_q && !fr_retired &&
       !fr_pkt_q.has_slot && !fr_behind_i;
-  assign fr_ok_o = !link_dead_i && !fr_doom_q && !fr_acked;
+  assign fr_ok_o = !link_dead_i && !fr_doom_q && !fr_retired;
   assign fr_par_o = fr_par_q;
   assign fr_drop_o = fr_drop;
   assign fr_pkt_o = fr_pkt_q;

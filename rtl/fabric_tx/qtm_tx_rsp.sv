@@ -18,6 +18,9 @@ module qtm_tx_rsp
     input logic ent_fail_i[TxEntries],
     input logic ent_acked_i[TxEntries],
     input logic [TxEntries-1:0] peer_acked_i,
+    input logic [TxEntries-1:0] peer_failed_i,
+    input logic [DestFails-1:0] dest_fail_i,
+    input logic [DestFails-1:0][NodeWidth-1:0] dest_fail_node_i,
     input logic ent_move_i[TxEntries],
     input logic [TxEntries-1:0] own_sent_i,
     input logic [TxEntries-1:0] peer_sent_i,
@@ -108,6 +111,9 @@ module qtm_tx_rsp
     output logic [TxEntries-1:0] ent_rsp_o,
     output logic [TxEntryWidth-1:0] nr_entry_o,
     input logic nr_take_i,
+    input logic cp_cancel_i,
+    input logic fr_take_i,
+    output logic cp_fail_o,
     output logic job_valid_o,
     output logic [SlotWidth-1:0] job_slot_o,
     output logic [LenWidth-1:0] job_len_o,
@@ -143,14 +149,17 @@ module qtm_tx_rsp
   logic cp_orphan_q;
   link_pkt_t cp_pkt_q;
 
-  // Mark the entries failed or retired by an ACK
+  // Mark the entries failed or retired by an ACK, in both tables
   logic [TxEntries-1:0] ent_retired;
+  logic [TxEntries-1:0] peer_retired;
 
   always_comb begin
     for (int unsigned i = 0; i < TxEntries; i++) begin
       ent_retired[i] = ent_fail_i[i] || ent_acked_i[i];
     end
   end
+
+  assign peer_retired = peer_acked_i | peer_failed_i;
 
   // Read the entry in the action stage
   always_comb begin
@@ -256,13 +265,19 @@ module qtm_tx_rsp
   logic fr_want_nr;
   logic load_to_nr;
   logic nr_drop;
-  logic nr_peer_acked;
+  logic nr_peer_retired;
   logic nr_redirect;
   logic nr_fr_drop;
   logic nr_leaving;
   logic nr_park;
   logic nr_sent_back;
   logic cp_abandon;
+  logic cp_leaving;
+  logic cp_failed;
+  logic cp_fail_go;
+  logic cp_fail_back;
+
+  assign cp_leaving = nr_take_i || cp_cancel_i;
 
   assign nr_free = !nr_valid_q || job_take_i;
   assign rt_want_nr = rt_valid_i && rt_pkt_i.has_slot && !own_down_i && !dead_both_i &&
@@ -305,7 +320,7 @@ module qtm_tx_rsp
   // Hold the committed response while its slot is read and it waits for the link. One left on
   // a stalled link is given up, so that its entry times out and is replayed on the other port.
   // It still leaves if the link resumes, and is then not reported.
-  assign cp_abandon = own_down_i && cp_valid_q && !cp_orphan_q && !nr_take_i && !fr_drop_i &&
+  assign cp_abandon = own_down_i && cp_valid_q && !cp_orphan_q && !cp_leaving && !fr_drop_i &&
       !nr_fr_drop;
 
   always_ff @(posedge clk_i) begin
@@ -321,7 +336,7 @@ module qtm_tx_rsp
       cp_resend_q <= nr_resend_q;
       cp_orphan_q <= 1'b0;
       cp_pkt_q    <= nr_pkt_q;
-    end else if (nr_take_i) begin
+    end else if (cp_leaving) begin
       cp_valid_q <= 1'b0;
     end else if (cp_abandon) begin
       cp_orphan_q <= 1'b1;
@@ -354,8 +369,8 @@ module qtm_tx_rsp
         if (job_take_i) begin
           np_after_cp_q[i] <= np_after_nr_q[i] || np_load[i];
         end else if (np_load[i]) begin
-          np_after_cp_q[i] <= cp_valid_q && !nr_take_i;
-        end else if (nr_take_i) begin
+          np_after_cp_q[i] <= cp_valid_q && !cp_leaving;
+        end else if (cp_leaving) begin
           np_after_cp_q[i] <= 1'b0;
         end
       end
@@ -364,6 +379,36 @@ module qtm_tx_rsp
     assign np_behind_o[i] = np_valid_i[i] &&
         ((np_after_nr_q[i] && nr_valid_q && (nr_pkt_q.hdr.dst == np_dst_i[i])) ||
         (np_after_cp_q[i] && cp_valid_q && (cp_pkt_q.hdr.dst == np_dst_i[i])));
+  end
+
+  // Note a destination that fails here while its response waits in either register. The peer
+  // table's own failures come through its fail flags, a cycle later than this port's notice.
+  logic nr_doom_q;
+  logic cp_doom_q;
+  logic nr_fail_now;
+  logic cp_fail_now;
+  logic fr_fail_now;
+
+  assign nr_fail_now = dest_failed(dest_fail_i, dest_fail_node_i, nr_pkt_q.hdr.dst);
+  assign cp_fail_now = dest_failed(dest_fail_i, dest_fail_node_i, cp_pkt_q.hdr.dst);
+  assign fr_fail_now = dest_failed(dest_fail_i, dest_fail_node_i, fr_pkt_i.hdr.dst);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      nr_doom_q <= 1'b0;
+      cp_doom_q <= 1'b0;
+    end else begin
+      if (nr_fill) begin
+        nr_doom_q <= fr_to_nr_o && fr_fail_now;
+      end else begin
+        nr_doom_q <= nr_valid_q && (nr_doom_q || nr_fail_now);
+      end
+      if (job_take_i) begin
+        cp_doom_q <= nr_doom_q || nr_fail_now;
+      end else begin
+        cp_doom_q <= cp_valid_q && (cp_doom_q || cp_fail_now);
+      end
+    end
   end
 
   // Keep a peer packet behind an older peer response to its node that waits here for its slot
@@ -409,23 +454,34 @@ module qtm_tx_rsp
 
   // While this port is down, move an own response whose slot is not being read to the peer
   // port, and drop a peer response so that the peer's timer replays it. Drop a peer response
-  // whose entry an ACK retired too, so that it is not sent again and the peer's action stage
-  // frees its entry once it is reported back.
-  assign nr_peer_acked = nr_valid_q && !nr_own_q && peer_acked_i[nr_pkt_q.entry];
+  // whose entry an ACK retired or whose destination failed too, so that it is not sent again
+  // and the peer table frees its entry once it is reported back.
+  assign nr_peer_retired = nr_valid_q && !nr_own_q && (peer_retired[nr_pkt_q.entry] || nr_doom_q);
   assign nr_redirect = own_down_i && nr_valid_q && nr_own_q && !ent_retired[nr_pkt_q.entry] &&
       !ho_busy_i && !action_handoff_i && !rd_go_i && !relay_busy_i;
-  assign nr_fr_drop = (own_down_i || nr_peer_acked) && nr_valid_q && !nr_own_q && !fr_drop_i &&
-      !nr_sent_back;
+  assign nr_fr_drop = (own_down_i || nr_peer_retired) && nr_valid_q && !nr_own_q && !fr_drop_i &&
+      !fr_take_i && !nr_sent_back;
   assign redirect_o = nr_redirect;
   assign redirect_pkt_o = nr_pkt_q;
   assign redirect_par_o = nr_par_q;
 
-  assign nr_valid_o = cp_valid_q;
+  // Hide a committed response whose destination failed from the link, and take it back with its
+  // slot read. An own one counts as sent, so that the reaper frees and counts its entry, and a
+  // peer one is reported back as dropped, when the report is free. No new slot read starts in
+  // the cycle of a take-back.
+  assign cp_failed = cp_valid_q && (cp_doom_q || (cp_own_q ? ent_fail_i[cp_pkt_q.entry] :
+      peer_failed_i[cp_pkt_q.entry]));
+  assign cp_fail_go = cp_failed && (cp_own_q || cp_orphan_q || (!fr_drop_i && !nr_fr_drop &&
+      !fr_take_i));
+  assign cp_fail_back = cp_fail_go && !cp_own_q && !cp_orphan_q;
+  assign cp_fail_o = cp_fail_go;
+
+  assign nr_valid_o = cp_valid_q && !cp_failed;
   assign nr_own_o = cp_own_q && !cp_orphan_q;
   assign nr_peer_o = !cp_own_q && !cp_orphan_q;
   assign nr_pkt_o = cp_pkt_q;
   assign job_valid_o = nr_valid_q && !(nr_own_q && ent_retired[nr_pkt_q.entry]) &&
-      !nr_peer_acked && !own_down_i && !nr_park && (!cp_valid_q || nr_take_i);
+      !nr_peer_retired && !own_down_i && !nr_park && (!cp_valid_q || nr_take_i);
   assign job_slot_o = nr_pkt_q.slot;
   assign job_len_o = nr_pkt_q.hdr.len;
   assign rsp_room_o = rst_ni && !nr_valid_q && !rt_want_nr && !fr_want_nr;
@@ -433,16 +489,18 @@ module qtm_tx_rsp
   // Report peer responses back: sent when the first beat is scheduled, dropped when left on a
   // stalled link
   assign nr_sent_back = nr_take_i && !cp_own_q && !cp_orphan_q;
-  assign back_valid_o = nr_sent_back || (cp_abandon && !cp_own_q) || nr_fr_drop;
+  assign back_valid_o = nr_sent_back || (cp_abandon && !cp_own_q) || nr_fr_drop || cp_fail_back;
   assign back_drop_o = !nr_sent_back;
   assign back_push_o = nr_sent_back;
-  assign back_entry_o = (nr_sent_back || cp_abandon) ? cp_pkt_q.entry : nr_pkt_q.entry;
+  assign back_entry_o = (nr_sent_back || cp_abandon || cp_fail_back) ? cp_pkt_q.entry :
+      nr_pkt_q.entry;
 
   // Count own responses dropped or given up as sent
   always_comb begin
     for (int unsigned i = 0; i < TxEntries; i++) begin
       drop_o[i] = (nr_drop && (nr_pkt_q.entry == TxEntryWidth'(i))) ||
-          (cp_abandon && cp_own_q && (cp_pkt_q.entry == TxEntryWidth'(i)));
+          ((cp_abandon || cp_fail_go) && cp_own_q && !cp_orphan_q &&
+          (cp_pkt_q.entry == TxEntryWidth'(i)));
     end
   end
 

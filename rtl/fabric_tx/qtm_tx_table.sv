@@ -148,6 +148,7 @@ module qtm_tx_table
   action_e c1_action;
   logic c1_go;
   logic c1_replay;
+  logic cp_fail;
 
   qtm_tx_link u_link (
       .clk_i(clk_i),
@@ -179,6 +180,7 @@ module qtm_tx_table
       .cp_orphan_i(nr_valid_o && !nr_own_o && !nr_peer_o),
       .cp_entry_i(nr_pkt_o.entry),
       .cp_take_i(nr_take_i),
+      .cp_fail_i(cp_fail),
       .cp_cancel_o(drain_cancel_o),
       .cp_cancel_free_o(drain_cancel_free_o),
       .action_go_i(c1_go),
@@ -255,10 +257,11 @@ module qtm_tx_table
 
   assign handoff_out.port_down = port_down_i;
 
-  // Show the peer which entries an ACK has retired
+  // Show the peer which entries an ACK has retired and which have failed
   always_comb begin
     for (int unsigned i = 0; i < TxEntries; i++) begin
-      handoff_out.acked[i] = ent_acked_q[i];
+      handoff_out.acked[i]  = ent_acked_q[i];
+      handoff_out.failed[i] = ent_fail_q[i];
     end
   end
 
@@ -628,7 +631,11 @@ module qtm_tx_table
       .fr_drop_i(fr_drop),
       .reap_go_i(reap_go),
       .reap_entry_i(reap_entry),
-      .nr_take_i(nr_take_i || drain_cancel_o),
+      .nr_take_i(nr_take_i),
+      .cp_cancel_i(drain_cancel_o),
+      .fr_take_i(fr_take_i),
+      .dest_fail_i(dest_fail_o),
+      .dest_fail_node_i(dest_fail_node_o),
       .job_take_i(job_take_i),
       .drain_free_i(drain_free_i),
       .drain_free_slot_i(drain_free_slot_i),
@@ -695,6 +702,7 @@ module qtm_tx_table
       .nr_park_o(nr_park),
       .ent_rsp_o(ent_rsp),
       .nr_entry_o(nr_entry),
+      .cp_fail_o(cp_fail),
       .job_valid_o(job_valid_o),
       .job_slot_o(job_slot_o),
       .job_len_o(job_len_o),
