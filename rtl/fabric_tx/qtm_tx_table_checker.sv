@@ -40,6 +40,9 @@ module qtm_tx_table_checker
     input logic sent_valid_i,
     input logic sent_committed,
     input logic [TxEntryWidth-1:0] sent_entry_i,
+    input logic peer_sent_valid,
+    input logic peer_sent_drop,
+    input logic [TxEntryWidth-1:0] peer_sent_entry,
     input logic np_valid_q,
     input logic [TxEntryWidth-1:0] np_entry,
     input ent_state_e ent_state_d[TxEntries],
@@ -227,5 +230,35 @@ module qtm_tx_table_checker
 
   a_np_entry_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni) np_valid_q |-> waiting_now[np_entry]);
+
+  // No packet of this table is scheduled on either port after its destination failed. The peer
+  // reports its schedule a cycle later, so its report is checked against the flags of the cycle
+  // before.
+  logic [TxEntries-1:0] fail_now;
+  logic [TxEntries-1:0] fail_before_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TxEntries; i++) begin
+      fail_now[i] = ent_fail_q[i];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fail_before_q <= '0;
+    end else begin
+      fail_before_q <= fail_now;
+    end
+  end
+
+  a_sent_not_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_valid_i |-> !fail_now[sent_entry_i])
+  else $error("%m: entry %0d scheduled after its destination failed", $sampled(sent_entry_i));
+
+  a_peer_sent_not_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rst_ni && (peer_sent_valid && !peer_sent_drop) |-> !fail_before_q[peer_sent_entry])
+  else $error("%m: entry %0d scheduled on the peer port after its destination failed",
+              $sampled(peer_sent_entry));
 
 endmodule
