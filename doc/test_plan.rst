@@ -1455,6 +1455,14 @@ write to 2a must not arrive ahead of it. In ``fabric_tx_hold_reset`` a write
 to 2a waits in the destination table after a rebind while the old port's
 ACKs are held, and software resets 2a. The waiting write must be failed and
 counted, and must not leave in the new incarnation. In
+``fabric_tx_read_reset_waiting`` a write to 7c has its first beat valid on
+a stalled port 0, two 512-byte responses to 7a of port 0's table wait
+behind it, one with its slot read begun and one in the response register,
+and software resets 7a. Then 7b is rebound to port 0, a response of port
+1's table to 7b waits in port 0's response register behind a response to
+7e, and software resets 7b. Once the link resumes, no packet of either
+node's old incarnation may arrive, the two and the one responses must be
+counted as failed, and every slot must be freed. In
 ``fabric_tx_read_past_held`` (four seeds) every ACK from node 2d is lost, so
 its second write waits in the destination table for the sync ACK. A PIO read
 to 2c, bound to the other port, must then start within 200 cycles while

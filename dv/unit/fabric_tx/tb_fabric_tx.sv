@@ -2442,6 +2442,11 @@ module tb_fabric_tx;
         ack_delay_max = 10;
         test_read_down();
       end
+      "read_reset_waiting": begin
+        reset_hub(300, 0);
+        ack_delay_max = 10;
+        test_read_reset_waiting();
+      end
       "read_handoff": begin
         reset_hub(300, 0);
         ack_delay_max = 10;

@@ -775,6 +775,86 @@ task automatic test_read_down(); /*verilator no_inline_task*/
   check_read_idle("read_down");
 endtask
 
+// Responses that wait behind a write at a stalled link when their destination is reset. The
+// first form has two responses of port 0's table, one with its slot read begun and one in the
+// response register. In the second, port 1's table holds the response of a destination rebound
+// to port 0, where it waits in the response register behind another node's response. Only the
+// write, whose first beat is valid, and the other node's response may leave.
+task automatic test_read_reset_waiting(); /*verilator no_inline_task*/
+  int down_before;
+  int failed;
+  int waited;
+
+  $display("read_reset_waiting: own responses wait behind a write when their node is reset");
+  sync_nodes(8'h7a, 5);
+  down_before = events(EVT_DEST_DOWN);
+  ready_forced_low[0] = 1'b1;
+  issue(1'b1, PKT_WRITE, 8'h7c, 8);
+  waited = 0;
+  while (!tvalid[0] && waited < 200) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!tvalid[0]) fail_check("write not valid on port 0");
+  issue_rsp(8'h7a, 512, 0, 1'b0);
+  issue_rsp(8'h7a, 512, 0, 1'b0);
+  repeat (100) @(posedge clk);
+  if (!u_tx0.u_table.u_sched.u_rsp.cp_valid_q || !u_tx0.u_table.u_sched.u_rsp.nr_valid_q) begin
+    fail_check("responses not waiting in the copy and response registers");
+  end
+  node_command(NodeReset, 8'h7a, 1'b0);
+  forbid_node  = 8'h7a;
+  forbid_inc   = IncBase;
+  forbid_after = cycle + 10;
+  repeat (30) @(posedge clk);
+  $display("read_reset_waiting: port 0 resumes");
+  ready_forced_low[0] = 1'b0;
+  drain();
+  failed = events(EVT_DEST_DOWN) - down_before;
+  $display("read_reset_waiting: %0d responses failed", failed);
+  if (failed != 2) fail_check($sformatf("%0d responses failed at the reset, expected 2", failed));
+  check_read_idle("read_reset_waiting");
+  forbid_node = -1;
+
+  $display("read_reset_waiting: a response of port 1 waits on port 0 when its node is reset");
+  sync_nodes(8'h7b, 1);
+  node_command(NodeRebind, 8'h7b, 1'b0);
+  repeat (10) @(posedge clk);
+  down_before = events(EVT_DEST_DOWN);
+  ready_forced_low[0] = 1'b1;
+  issue(1'b1, PKT_WRITE, 8'h7c, 8);
+  waited = 0;
+  while (!tvalid[0] && waited < 200) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!tvalid[0]) fail_check("write not valid on port 0");
+  issue_rsp(8'h7e, 512, 0);
+  issue_rsp(8'h7b, 512, 1, 1'b0);
+  waited = 0;
+  while (!(u_tx0.u_table.u_sched.u_rsp.nr_valid_q && !u_tx0.u_table.u_sched.u_rsp.nr_own_q) &&
+         waited < 500) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!(u_tx0.u_table.u_sched.u_rsp.nr_valid_q && !u_tx0.u_table.u_sched.u_rsp.nr_own_q)) begin
+    fail_check("port 1's response not waiting in port 0's response register");
+  end
+  node_command(NodeReset, 8'h7b, 1'b0);
+  forbid_node  = 8'h7b;
+  forbid_inc   = IncBase;
+  forbid_after = cycle + 10;
+  repeat (30) @(posedge clk);
+  $display("read_reset_waiting: port 0 resumes");
+  ready_forced_low[0] = 1'b0;
+  drain();
+  failed = events(EVT_DEST_DOWN) - down_before;
+  $display("read_reset_waiting: %0d responses failed", failed);
+  if (failed != 1) fail_check($sformatf("%0d responses failed at the reset, expected 1", failed));
+  check_read_idle("read_reset_waiting");
+  forbid_node = -1;
+endtask
+
 task automatic test_read_reset(); /*verilator no_inline_task*/
   bit in_reset_busy;
   $display("read_reset: hub reset with responses in flight on both ports");
