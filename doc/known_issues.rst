@@ -1099,10 +1099,20 @@ Transmitters
 * The new-packet registers do not look at the acknowledged flag. Only an
   ACK for a packet that has never been sent could set it there, which a
   far end that keeps the protocol does not send.
-* A ``READ_RSP`` of the other port's table that waits in this port's
-  response register is dropped when the other table acknowledges it, but
-  not when the other table fails it, so it may still be sent after its
-  destination went down (found by reading, not run).
+* A scheduled packet is dropped before its first beat only for a failure
+  that the sending transmitter takes itself, a down or its own reset notice.
+  It still starts when only its table has failed it by then, that is when
+  the other port's table takes a reset's notice before the sending
+  transmitter does, or when an ``ACK DENIED`` or ``ACK RESYNC`` for it is
+  applied in or after its schedule cycle and the destination goes down
+  after its first beat is valid. Giving the gate and the output register
+  the table's own failures would add to the output path. The two notices
+  are taken in the same cycle unless a request waits in one port's queue
+  register of the destination table. Found by reading, no test reaches it.
+* A response given up on a down port is taken back in the cycle after, but
+  the link can still take it in that cycle if it resumes then. Its beats are
+  not tracked as a table packet, so a failure of its destination in that
+  cycle does not drop it. Found by reading, no test reaches it.
 * A transmitter answers the destination table's look-up for an
   acknowledged entry until the entry is freed, so a new packet to that
   destination can wait in the destination table for the few cycles the
