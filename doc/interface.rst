@@ -789,13 +789,13 @@ failed packet starts after the failure.
 
 A transmitter takes a down in the cycle in which the destination table takes
 it, and a reset when it takes the reset's notice, which reaches it behind the
-request, if any, in its queue register of the destination table. It schedules
-no packet to the destination after that cycle, wherever the packet waits, and
-a read response whose slot read has begun is discarded there and its slot
-freed. A packet that it scheduled by that cycle is dropped too if its first
-beat is not yet valid. A packet of one port's table that waits in the
-other port's transmitter is also not scheduled after the cycle in which its
-own table fails it.
+request, if any, in its queue register of the destination table. No packet to
+the destination that it holds unscheduled in that cycle is scheduled
+afterwards, wherever the packet waits, and a read response whose slot read
+has begun is discarded there and its slot freed. A packet that it scheduled
+by that cycle is dropped too if its first beat is not yet valid. A packet of
+one port's table that waits in the other port's transmitter is also not
+scheduled after the cycle in which its own table fails it.
 
 Link stall
 ~~~~~~~~~~
