@@ -1106,9 +1106,12 @@ Transmitters
   transmitter does, or when an ``ACK DENIED`` or ``ACK RESYNC`` for it is
   applied in or after its schedule cycle and the destination goes down
   after its first beat is valid. Giving the gate and the output register
-  the table's own failures would add to the output path. The two notices
-  are taken in the same cycle unless a request waits in one port's queue
-  register of the destination table. Found by reading, no test reaches it.
+  the table's own failures would add to the output path. Until a table
+  takes its own notice it also goes on handing the other port packets of
+  the old incarnation, which that port sends even when it has taken the
+  reset already. The two notices are taken in the same cycle unless a
+  request waits in one port's queue register of the destination table.
+  Found by reading, no test reaches it.
 * A response given up on a down port is taken back in the cycle after, but
   the link can still take it in that cycle if it resumes then. Its beats are
   not tracked as a table packet, so a failure of its destination in that
