@@ -1410,6 +1410,30 @@ presented nothing from the handshake until the packet could have started, and
        an ACK presented, so the retries wait behind it, and software resets
        the destination. No packet of the old incarnation may start after the
        command has been taken
+   * - ``top_dest_reset_rsp_rebound``, ``top_dest_reset_rsp_rebound2``
+     - Every slice memory answers 300 to 310 cycles after the AR handshake,
+       and the registers keep their reset values but ``LINK_STALL_LIMIT``
+       (0x20000). Peer 0 sends one 512-byte read (``2``: two) 60 cycles
+       after a read from peer 1, and software rebinds peer 0 to port 1 as
+       soon as its reads are acknowledged. Port 1's link then holds
+       ``tready`` low, so peer 1's response waits there with its first beat
+       valid and peer 0's responses wait in the hub behind it. After 1,500
+       cycles software resets peer 0, and the link moves again 20 cycles
+       after ``BUSY`` of ``DEST_CMD`` clears. The test fails if that case is
+       not reached, if a packet to peer 0 of the old incarnation starts on
+       either port after ``BUSY`` cleared, or if peer 1's response does not
+       arrive once. ``EVT_DEST_DOWN`` must count one per read of peer 0, with
+       no ``EVT_STALE_ACK``, ``EVT_RETRY`` or ``EVT_LINK_STALL``. A new read
+       from peer 0 must then be answered on port 1 by the sync packet of the
+       next incarnation. The tests are in
+       ``dv/top/tb_top_dest_fail_peer_tests.svh``
+   * - ``top_dest_down_rsp_rebound``, ``_resync``
+     - The same case, with a PIO write to peer 0 sent ahead of the reads and
+       its ACK held by the peer. Instead of the software reset, peer 0
+       answers the write ``ACK DENIED`` (``_resync``: ``ACK RESYNC``), and
+       the failure is taken at the first read of ``EVT_DEST_DOWN`` that is
+       not zero. ``EVT_DEST_DOWN`` must count the write and the read.
+       Software resets peer 0 once the link has moved, before the new read
    * - ``top_random_lossy_seed3`` to ``_seed10``
      - ``top_random`` at eight more seeds with its default faults (1% drop,
        corruption, duplication and delay of the peers' packets on both ports,
@@ -2197,7 +2221,14 @@ The following are not covered by these tests:
   *Global reset and duplicate ACK tests* reset only while no PIO op is
   open, so a reset during a PIO write is not tested either;
 * the power-up interval ahead of the first clock edge, outside
-  ``top_reset_power_up``.
+  ``top_reset_power_up``;
+* a copy of a failed packet that starts in the few cycles between the
+  failure and the register read that shows it. ``top_dest_reset_rsp_rebound``
+  and ``top_dest_down_rsp_rebound`` take the failure at the ``DEST_CMD`` read
+  that shows ``BUSY`` clear, or at the first read of ``EVT_DEST_DOWN`` that
+  is not zero, because the ports show nothing earlier. In
+  ``top_dest_down_rsp_rebound`` the ports also do not show whether peer 0's
+  response waits behind peer 1's response or for the ACK of the held write.
 
 A soft reset is checked as soon as software sees it complete, which is a few
 cycles after the port completes it, not in the exact first cycle.
