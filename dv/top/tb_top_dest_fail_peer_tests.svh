@@ -15,23 +15,25 @@ bit rebound_presenting[NumPorts];
 bit [FabDataWidth-1:0] rebound_head[NumPorts];
 longint rebound_head_cycle[NumPorts];
 
+// Read the channel through the sink on every access. In Verilator the two forked calls shared a
+// local interface handle, so that both watched port 1.
 task automatic watch_rebound_port(int port);
-  virtual qtm_tb_stream_if vif = env.fabric.sinks[port].vif;
   forever begin
     @(posedge clk_i);
     if (!rst_n) begin
       rebound_presenting[port] = 0;
       continue;
     end
-    if (vif.tvalid && !rebound_presenting[port]) begin
+    if (env.fabric.sinks[port].vif.tvalid && !rebound_presenting[port]) begin
       rebound_presenting[port] = 1;
-      rebound_head[port] = vif.tdata;
+      rebound_head[port] = env.fabric.sinks[port].vif.tdata;
       rebound_head_cycle[port] = cycle;
       rebound_starts.push_back(cycle);
       rebound_start_ports.push_back(port);
-      rebound_start_beats.push_back(vif.tdata);
+      rebound_start_beats.push_back(env.fabric.sinks[port].vif.tdata);
     end
-    if (vif.tvalid && vif.tready && vif.tlast) rebound_presenting[port] = 0;
+    if (env.fabric.sinks[port].vif.tvalid && env.fabric.sinks[port].vif.tready && env.fabric.sinks[port].vif.tlast)
+      rebound_presenting[port] = 0;
   end
 endtask
 
