@@ -2218,6 +2218,7 @@ module tb_fabric_tx;
   `include "tb_fabric_tx_read.svh"
   `include "tb_fabric_tx_round.svh"
   `include "tb_fabric_tx_retired.svh"
+  `include "tb_fabric_tx_fail.svh"
 
   string test_name;
 
@@ -2505,6 +2506,21 @@ module tb_fabric_tx;
       "freeze": begin
         reset_hub(300, 0);
         test_freeze();
+      end
+      "fail_held_rsp": begin
+        reset_hub(3000, 0);
+        ack_delay_max = 10;
+        test_fail_held_rsp();
+      end
+      "fail_rebound_rsp": begin
+        reset_hub(3000, 0);
+        ack_delay_max = 10;
+        test_fail_rebound_rsp();
+      end
+      "fail_retry_rsp": begin
+        reset_hub(600, 0);
+        ack_delay_max = 10;
+        test_fail_retry_rsp();
       end
       "fault_stream": begin
         reset_hub(300, 0);
