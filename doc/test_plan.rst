@@ -1487,6 +1487,39 @@ that fail the second and the sixth write. The destination table must log
 eight ``EVT_DEST_DOWN`` and one ``EVT_PARITY_FATAL``, with bit 16 and
 node 35 in its information word.
 
+Three tests fail node 2c while a ``READ_RSP`` to it waits in a transmitter
+behind another packet whose first beat is held on a link with ``tready``
+low. The link stall limit is 0, so the port is never marked down. In
+``fabric_tx_fail_held_rsp`` port 0's link holds the first beat of a write
+to 2e, 2c has a ``READ_REQ`` whose copy the peer lost, and a response to 2c
+from port 0's own table is released behind the write. Node 2c then fails by
+a software reset, or by an ``ACK DENIED`` or ``ACK RESYNC`` for the lost
+read. Each cause is applied at twelve cycles relative to the response's
+slot read: before the read begins (also with port 0's slot reads held for
+2, 5 and 10 cycles past the failure), in the cycle it begins, while it runs
+(512-byte responses) and after it has ended. In
+``fabric_tx_fail_rebound_rsp`` the response is reserved in port 0's table,
+and software rebinds 2c to port 1 before it is fetched. In one arrangement
+the response waits in port 0's response register behind a 512-byte
+response to 2e held on port 0, and 2c fails by a software reset or by an
+``ACK DENIED`` for its lost read. In the other the response is released
+only after the rebind, and 2c is reset. Port 1 fetches the response behind
+a write to 2d held on its link. In ``fabric_tx_fail_retry_rsp`` every copy
+to 2c is lost and the retry limits are 1 on each port. The link that
+carried the lost read's last send is then held on a write to another node,
+so the response's replay for that round is fetched and waits there when the
+read's timeout takes 2c down.
+
+In every case the links stay held for 100 cycles after the failure. In that
+time the response's slot must be returned exactly once. No first beat of a
+packet of 2c's failed incarnation may become valid after the failure.
+``EVT_DEST_DOWN`` must count every failed packet, and a failed
+``READ_REQ`` must be reported once with its sequence number and tag. A
+write to 2c after the failure must then leave with the next incarnation,
+``sync`` set and sequence 0. Each test prints where the slot read stood at
+each failure, and it fails if a place was never reached with the response
+fetched and not yet started. The tests run at two seeds each.
+
 Interrupt, rendezvous, join, reset and self-check tests
 --------------------------------------------------------
 
