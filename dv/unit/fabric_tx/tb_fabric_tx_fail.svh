@@ -35,13 +35,14 @@ int slot_free_count[NumSlots];
 int slot_free_cycle[NumSlots];
 
 // Last response taken by the destination table and its allocation result
-int rsp_taken_at;
-int rsp_done_at;
+int rsp_taken_at = -1;
+int rsp_done_at = -1;
+int rsp_done_count = 0;
 logic [SeqWidth-1:0] rsp_done_seq;
 logic [TagWidth-1:0] rsp_done_tag;
 
 // Last good replay handed back
-int replay_done_at;
+int replay_done_at = -1;
 logic [SlotWidth-1:0] replay_done_slot;
 
 // Failures of the watched node as the unit sees them
@@ -134,6 +135,7 @@ always @(posedge clk) begin
       replay_done_slot = replay0.done_slot;
     end
     if (rsp_req.done_valid) begin
+      rsp_done_count++;
       rsp_done_at  = cycle;
       rsp_done_seq = rsp_req.done_seq;
       rsp_done_tag = rsp_req.done_tag;
@@ -332,7 +334,8 @@ typedef struct {
 task automatic settle_case(input fail_case_t failure, output read_place_e place);
   int started;
 
-  // Time the case from the cycle in which the unit took the failure
+  // Time the case from the cycle in which the unit took the failure, once the monitor has seen it
+  repeat (2) @(posedge clk);
   if (failure.cause != FailRetries && failure_seen_at != failure.failed_at) begin
     $display("%s: failure taken at cycle %0d, planned for %0d", failure.what, failure_seen_at,
              failure.failed_at);
@@ -413,6 +416,7 @@ task automatic held_rsp_case(input fail_cause_e cause, input int len, input int 
   int since;
   int downs;
   int fails;
+  int dones;
   int at;
 
   what = $sformatf("fail_held_rsp %s %0d bytes +%0d", cause.name(), len, delay);
@@ -426,6 +430,7 @@ task automatic held_rsp_case(input fail_cause_e cause, input int len, input int 
   fails = fail_reports;
   take_credit(0);
   drain0_held = (hold > 0);
+  dones = rsp_done_count;
   at = -1;
   fork
     issue_rsp(Node, len, 0, 1'b0, 1'b0);
@@ -443,6 +448,7 @@ task automatic held_rsp_case(input fail_cause_e cause, input int len, input int 
       join
     end
   join
+  while (rsp_done_count == dones) @(posedge clk);
   if (rsp_done_at > at) fail_check({what, ": response allocated after the failure"});
 
   failure = new_case(what, cause, Node, len, since, downs, fails);
@@ -507,6 +513,7 @@ task automatic rebound_register_case(input fail_cause_e cause, input int len, in
   int since;
   int downs;
   int fails;
+  int dones;
   int found;
   int rebind_at;
 
@@ -522,9 +529,11 @@ task automatic rebound_register_case(input fail_cause_e cause, input int len, in
   // Leave the response in port 0's response register
   downs = events(EVT_DEST_DOWN);
   fails = fail_reports;
+  dones = rsp_done_count;
   issue_rsp(Node, len, 0, 1'b0);
   failure = new_case(what, cause, Node, len, since, downs, fails);
   failure.slot = rsp_req.req.slot;
+  while (rsp_done_count == dones) @(posedge clk);
   repeat (20) @(posedge clk);
   failure.seq = rsp_done_seq;
   failure.tag = rsp_done_tag;
@@ -555,6 +564,7 @@ task automatic rebound_input_case(input int len, input int delay);
   int since;
   int downs;
   int fails;
+  int dones;
   int at;
 
   what = $sformatf("fail_rebound_rsp input FailReset %0d bytes +%0d", len, delay);
@@ -566,6 +576,7 @@ task automatic rebound_input_case(input int len, input int delay);
   // Release the response and reset its node at the chosen cycle
   downs = events(EVT_DEST_DOWN);
   fails = fail_reports;
+  dones = rsp_done_count;
   at = -1;
   fork
     issue_rsp(Node, len, 0, 1'b0, 1'b0);
@@ -577,6 +588,7 @@ task automatic rebound_input_case(input int len, input int delay);
       fail_node_at(FailReset, Node, 1'b1, '0, at);
     end
   join
+  while (rsp_done_count == dones) @(posedge clk);
   if (rsp_done_at > at) fail_check({what, ": response allocated after the failure"});
   failure = new_case(what, FailReset, Node, len, since, downs, fails);
   failure.seq = rsp_done_seq;
