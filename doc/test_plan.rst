@@ -446,7 +446,8 @@ per PIO op. Payloads are drawn with ``$urandom``.
        sync rules, ACK echo fields and port)
    * - ``qtm_apb_agent``, ``qtm_configurator``
      - APB4 transfers and the register set-up with the names of
-       ``qtm_reg_pkg``
+       ``qtm_reg_pkg``. The agent also notes each ``DEST_CMD`` and the cycle
+       in which the hub takes it
    * - ``qtm_ref_model``
      - The logical processor's view: the outcome of every op under the
        voting rules, the packets that must leave, the read values and the
@@ -491,6 +492,64 @@ must appear in slice memory once. A packet that must not be accepted (a
 corrupted copy, an out-of-window probe, a denied write) must never appear.
 Only across a global reset may an acknowledged packet be lost or written
 again, because the hub holds no state across it.
+
+No copy of a failed packet starts after the failure. Each peer model keeps
+the failure points of the hub's stream to its node, each with the
+incarnation that fails there, as in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Failure
+     - Failure point
+     - Failed incarnation
+   * - ``DEST_CMD`` reset
+     - the first cycle in which ``BUSY`` is clear after the write that the
+       APB agent saw
+     - the one in use before the reset
+   * - ``ACK DENIED`` or ``ACK RESYNC`` applied
+     - 50 cycles after the ACK's last beat on the receive channel
+     - the ACK's
+   * - retries run out
+     - not derived
+     -
+
+The testbench top feeds ``BUSY`` of ``DEST_CMD`` to the APB agent every
+cycle, as the register holds it. A test that reads ``BUSY`` itself sees it
+clear a few cycles later. The specification gives no time from an ACK to
+the destination going down, so the allowance in the table is the one that
+the ``top_stale_ack_*`` tests give the hub to act on any ACK. The
+incarnation in use is
+the last one seen on the wire, advanced by one for every reset taken since.
+
+An ACK is applied, and so can take the destination down, only when it is
+the first ACK to reach the hub for a packet that the hub started before it,
+with that packet's tag. A later ACK of the packet is stale, and so is one of
+an incarnation that has already failed. When an ``ACK OK`` of the same
+packet reaches the hub in the same cycle on the other port, the failure is
+withdrawn, because the hub may apply the two in either order.
+
+The peer model then reports every packet to its node whose first beat
+becomes valid after a failure point and whose incarnation is the failed one
+or older. A packet whose first beat was already valid at the failure point
+may still complete. Packets of the new incarnation, resends among them, are
+not flagged, and neither are the hub's ACKs, which have no sequence of their
+own. A ``READ_RSP`` that had started and was not yet acknowledged ``OK``
+when the destination failed is itself failed, so a later copy that answers
+the same request (by its sequence number, tag and request in the read
+scoreboard) is reported under any incarnation. A
+``READ_RSP`` that the model delivers after starting past a failure point is
+reported once more, as a failed response delivered as a good one. A
+``DEST_CMD`` that is never taken fails the test.
+
+The point at which a destination's retries run out is not derived. The
+hub's count of resend rounds is not visible at the ports, because a round
+that its ACK withdraws before it leaves still counts, a copy dropped on a
+down port never starts, and a rebind moves the count from one limit to the
+other, and the timeout itself is only known to within one tick. A stream
+whose retries ran out is therefore checked only from the next ``DEST_CMD``
+reset of its destination on.
 
 The responses of every slice are checked as well: ``OKAY`` or ``SLVERR`` as
 the specification gives it, the echoed ID, B and R in issue order, one R

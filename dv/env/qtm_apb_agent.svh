@@ -5,8 +5,52 @@ class qtm_apb_agent;
   int errors;
   int timeout = 1000;
 
+  // DEST_CMD written and not yet taken, and the fabric that learns of each reset taken. The testbench
+  // top feeds the BUSY flop in dest_busy, for the exact cycle; without it a read of BUSY clear stands in.
+  qtm_fabric fabric;
+  bit dest_waiting;
+  bit [ApbDataWidth-1:0] dest_value;
+  longint dest_written;
+  bit dest_busy_fed;
+  bit dest_busy_last;
+  int dest_resets;
+
   function new(virtual qtm_tb_apb_if vif);
     this.vif = vif;
+  endfunction
+
+  // A command taken at the given cycle; a reset fails the node's stream there
+  function void dest_taken(bit [ApbDataWidth-1:0] value, longint at);
+    dest_waiting = 0;
+    if (!value[qtm_reg_pkg::DestCmdResetLsb]) return;
+    dest_resets++;
+    if (fabric != null) fabric.dest_reset(value[qtm_reg_pkg::DestCmdNodeLsb+:8], at);
+  endfunction
+
+  // BUSY of DEST_CMD in this cycle, and whether the hub is out of reset
+  function void dest_busy(bit running, bit busy);
+    dest_busy_fed = 1;
+    if (!running) begin
+      dest_waiting = 0;
+      dest_busy_last = 0;
+      return;
+    end
+    if (dest_busy_last && !busy && dest_waiting) dest_taken(dest_value, cycle);
+    dest_busy_last = busy;
+  endfunction
+
+  // A write while BUSY is set is ignored, so only the first write of a command is kept
+  function void dest_write(bit [ApbDataWidth-1:0] value);
+    if (dest_waiting) return;
+    dest_waiting = 1;
+    dest_value = value;
+    dest_written = cycle;
+  endfunction
+
+  function void check_dest_taken();
+    if (!dest_waiting) return;
+    $error("APB: DEST_CMD %08h written at %0d was never taken", dest_value, dest_written);
+    errors++;
   endfunction
 
   function void idle();
@@ -59,6 +103,8 @@ class qtm_apb_agent;
     if (slverr) begin
       $error("APB: write of %08h to %04h answered PSLVERR", data, addr);
       errors++;
+    end else if (addr == qtm_reg_pkg::RegDestCmd) begin
+      dest_write(data);
     end
   endtask
 
@@ -68,6 +114,9 @@ class qtm_apb_agent;
     if (slverr) begin
       $error("APB: read of %04h answered PSLVERR", addr);
       errors++;
+    end else if (addr == qtm_reg_pkg::RegDestCmd && dest_waiting && !dest_busy_fed &&
+                 !data[qtm_reg_pkg::DestCmdBusyLsb]) begin
+      dest_taken(data, cycle);
     end
   endtask
 

@@ -37,6 +37,7 @@ class qtm_env;
       fabric.peers[p].sb = sb;
     end
     apb = new(apb_vif);
+    apb.fabric = fabric;
     regs = new(apb, cfg);
   endfunction
 
@@ -239,6 +240,8 @@ class qtm_env;
       qtm_peer peer = fabric.peers[p];
       $display("peer %02h: %0d of ours acknowledged, %0d delivered from the hub, %0d duplicates, %0d out of window",
                peer.node, peer.acked_ok, peer.delivered, peer.duplicates, peer.out_of_window);
+      peer.failure_summary();
     end
+    apb.check_dest_taken();
   endfunction
 endclass

@@ -2,6 +2,11 @@
 
 typedef class qtm_scoreboard;
 
+// Cycles the hub may take to act on an ACK DENIED or ACK RESYNC it has taken. The specification gives
+// no figure, so a packet of the failed incarnation that starts within this many cycles of the ACK's
+// last beat counts as scheduled before the failure.
+localparam int unsigned DownAllowance = 50;
+
 // A packet of ours waiting for its ACK
 class qtm_peer_entry;
   qtm_packet pkt;
@@ -125,6 +130,23 @@ class qtm_peer;
   int gave_up_spoiled[$];
   int gave_up_sends[$];
   qtm_peer_entry doomed[$];
+
+  // Failure points of the hub's stream to us. No packet of incarnation fail_inc or older may start
+  // after fail_at, and no copy of a READ_RSP still unacknowledged at fail_from may start after fail_at.
+  longint fail_at[$];
+  longint fail_from[$];
+  bit [IncWidth-1:0] fail_inc[$];
+  bit fail_by_ack[$];
+  bit [IncWidth+SeqWidth-1:0] fail_key[$];
+  string fail_cause[$];
+  int resets_taken;
+  int late_starts;
+
+  // First start of each hub packet to us, the request each READ_RSP answers, and the cycle the hub
+  // took the first ACK of each packet
+  qtm_packet first_hdr[bit [IncWidth+SeqWidth-1:0]];
+  qtm_read_req rsp_req[bit [IncWidth+SeqWidth-1:0]];
+  longint ack_taken[bit [IncWidth+SeqWidth-1:0]];
 
   function new(int index, bit [NodeWidth-1:0] node, qtm_env_cfg cfg, qtm_fabric fabric, qtm_coverage cov);
     this.index = index;
@@ -660,6 +682,7 @@ class qtm_peer;
         report($sformatf("first incarnation %0d, expected the base %0d", hdr.inc, cfg.inc_base));
       wire_seen = 1;
       wire_inc = hdr.inc;
+      resets_taken = 0;
       wire_max = hdr.seq;
       wire_sync_acked = 0;
       wire_sync_seq = hdr.seq;
@@ -679,8 +702,18 @@ class qtm_peer;
   // is still unacknowledged and was last sent before this packet's previous copy.
   function void note_copy_start(qtm_packet hdr);
     bit [IncWidth+SeqWidth-1:0] key = {hdr.inc, hdr.seq};
+    string why;
     if (hdr.first_cycle == 0) hdr.first_cycle = cycle;
     starts.push_back(hdr);
+    if (!first_hdr.exists(key)) begin
+      first_hdr[key] = hdr;
+      if (hdr.ptype == PKT_READ_RSP && sb != null) rsp_req[key] = sb.reads.answered(index, hdr);
+    end
+    why = after_failure(hdr);
+    if (why != "") begin
+      late_starts++;
+      report($sformatf("%s started on port %0d at %0d, after %s", hdr.describe(), hdr.port, hdr.first_cycle, why));
+    end
     if (last_start.exists(key) && check_resend_order) begin
       foreach (last_start[older]) begin
         if (older[SeqWidth+:IncWidth] != hdr.inc || older[SeqWidth-1:0] >= hdr.seq) continue;
@@ -713,6 +746,16 @@ class qtm_peer;
   // Forget what was seen on the wire, as after a reset of the hub
   function void restart_wire();
     wire_seen = 0;
+    resets_taken = 0;
+    fail_at.delete();
+    fail_from.delete();
+    fail_inc.delete();
+    fail_by_ack.delete();
+    fail_key.delete();
+    fail_cause.delete();
+    first_hdr.delete();
+    rsp_req.delete();
+    ack_taken.delete();
     wire_ordinal.delete();
     wire_first.delete();
     next_ordinal = 0;
@@ -786,7 +829,11 @@ class qtm_peer;
           pending.push_back(rsp);
         end
       end
-      PKT_INTERRUPT, PKT_READ_RSP: ;
+      PKT_READ_RSP: begin
+        string why = after_failure(pkt);
+        if (why != "") report($sformatf("failed %s delivered as a good response, after %s", pkt.describe(), why));
+      end
+      PKT_INTERRUPT: ;
       default: report($sformatf("delivered %s", pkt.describe()));
     endcase
   endfunction
@@ -867,9 +914,97 @@ class qtm_peer;
 
   // Our ACK reached the hub
   function void ack_delivered(qtm_packet ack);
+    note_ack_taken(ack);
     if (ack.addr[1:0] == ACK_OK && !ack_reached.exists({ack.inc, ack.seq})) ack_reached[{ack.inc, ack.seq}] = cycle;
     if (wire_seen && ack.inc == wire_inc && ack.seq == wire_sync_seq && ack.addr[1:0] == ACK_OK)
       wire_sync_acked = 1;
+  endfunction
+
+  // Failure points ------------------------------------------------------------
+
+  // Incarnation of the hub's stream to us, counting the resets taken since its first packet
+  function bit [IncWidth-1:0] current_inc();
+    return (wire_seen ? wire_inc : cfg.inc_base) + IncWidth'(resets_taken);
+  endfunction
+
+  function void add_failure(longint at, longint from, bit [IncWidth-1:0] inc, bit by_ack,
+                            bit [IncWidth+SeqWidth-1:0] key, string cause);
+    fail_at.push_back(at);
+    fail_from.push_back(from);
+    fail_inc.push_back(inc);
+    fail_by_ack.push_back(by_ack);
+    fail_key.push_back(key);
+    fail_cause.push_back(cause);
+    $display("[%0d] peer %02h: incarnation %0d of the hub's stream fails at %0d (%s)", cycle, node, inc, at, cause);
+  endfunction
+
+  // Software reset of our destination, taken by the hub at the given cycle
+  function void dest_reset(longint at);
+    add_failure(at, at, current_inc(), 0, '0, "DEST_CMD reset");
+    resets_taken++;
+  endfunction
+
+  // An ACK of ours that the hub took. The first ACK that matches a packet the hub sent before it is
+  // applied, and DENIED or RESYNC then takes the destination down. Every later ACK of the packet is
+  // stale, and so is one for an incarnation that has already failed.
+  function void note_ack_taken(qtm_packet ack);
+    bit [IncWidth+SeqWidth-1:0] key = {ack.inc, ack.seq};
+    ack_status_e status = ack_status_e'(ack.addr[1:0]);
+    if (ack.src != node || ack.dst != cfg.hub_node || !first_hdr.exists(key)) return;
+    if (first_hdr[key].first_cycle >= cycle || first_hdr[key].tag != ack.tag) return;
+    if (ack_taken.exists(key)) begin
+      // Two ACKs of one packet in one cycle are applied in either order, so an ACK OK may come first
+      if (ack_taken[key] == cycle && status == ACK_OK) begin
+        for (int i = fail_at.size() - 1; i >= 0; i--) begin
+          if (!fail_by_ack[i] || fail_key[i] != key || fail_from[i] != cycle) continue;
+          $display("[%0d] peer %02h: failure of incarnation %0d withdrawn, an ACK OK came in the same cycle", cycle,
+                   node, fail_inc[i]);
+          fail_at.delete(i);
+          fail_from.delete(i);
+          fail_inc.delete(i);
+          fail_by_ack.delete(i);
+          fail_key.delete(i);
+          fail_cause.delete(i);
+        end
+      end
+      return;
+    end
+    ack_taken[key] = cycle;
+    if (status inside {ACK_DENIED, ACK_RESYNC} && ack.inc == current_inc())
+      add_failure(cycle + DownAllowance, cycle, ack.inc, 1, key, $sformatf("%s of seq %0d taken at %0d",
+                                                                          status.name(), ack.seq, cycle));
+  endfunction
+
+  // Why a packet of the hub's that started at hdr.first_cycle should not have: it belongs to an
+  // incarnation that had failed by then, or it is a copy of a READ_RSP that failed. Empty if it may start.
+  function string after_failure(qtm_packet hdr);
+    qtm_read_req req;
+    bit [IncWidth+SeqWidth-1:0] own = {hdr.inc, hdr.seq};
+    foreach (fail_at[i])
+      if (hdr.first_cycle > fail_at[i] && !newer(hdr.inc, fail_inc[i]))
+        return $sformatf("incarnation %0d failed at %0d (%s)", fail_inc[i], fail_at[i], fail_cause[i]);
+    if (hdr.ptype != PKT_READ_RSP || sb == null || fail_at.size() == 0) return "";
+    req = sb.reads.answered(index, hdr);
+    if (req == null) return "";
+
+    // Another copy of the response, under a newer incarnation
+    foreach (rsp_req[key]) begin
+      qtm_packet old = first_hdr[key];
+      if (key == own || rsp_req[key] != req || old.addr[RspTagLsb+TagWidth-1:0] != hdr.addr[RspTagLsb+TagWidth-1:0])
+        continue;
+      foreach (fail_at[i]) begin
+        if (hdr.first_cycle <= fail_at[i] || newer(old.inc, fail_inc[i]) || old.first_cycle > fail_from[i]) continue;
+        if (ack_reached.exists(key) && ack_reached[key] <= fail_from[i]) continue;
+        return $sformatf("%s failed at %0d (%s)", old.describe(), fail_at[i], fail_cause[i]);
+      end
+    end
+    return "";
+  endfunction
+
+  function void failure_summary();
+    if (fail_at.size() != 0 || late_starts != 0)
+      $display("peer %02h: %0d failure points of the hub's stream, %0d packets started after one", node, fail_at.size(),
+               late_starts);
   endfunction
 
   function bit idle();
@@ -906,6 +1041,11 @@ class qtm_fabric;
     beats.port = port;
     if (urgent) sources[port].push_front(beats);
     else sources[port].push(beats);
+  endfunction
+
+  // DEST_CMD reset of a node, taken by the hub at the given cycle
+  function void dest_reset(bit [NodeWidth-1:0] node, longint at);
+    foreach (peers[i]) if (peers[i].node == node) peers[i].dest_reset(at);
   endfunction
 
   function void sent_to_hub(int port, qtm_beats beats);

@@ -308,4 +308,7 @@ module tb_top;
   else $error("transmit still valid two cycles after halt");
 
   `include "tb_top_tests.svh"
+
+  // Feed BUSY of DEST_CMD to the APB agent, which then knows the cycle the hub takes each command
+  always @(posedge clk_i) if (env != null) env.apb.dest_busy(rst_ni, dut.u_csr.cmd_i.dest_busy_q);
 endmodule
