@@ -360,6 +360,27 @@ Failing tests
        of PIO writes to the voter, and the miss stays listed with these
        figures: a worst wait of 320 to 437 cycles on the live port against
        the 46 cycles of *Limits*, while the link stall limit runs
+   * - ``top_dest_fail_check``
+     - A ``READ_RSP`` of a reset destination starts after the reset with
+       the old incarnation, against *Destination down*, which fails it. In
+       the simulator at seed 1 (``python3 dv/run_tests.py
+       top_dest_fail_check``) peer 0x20 sends two reads, and port 0 holds
+       ``tready`` low after the first beat of the first response (seq 3,
+       incarnation 64, 256 bytes, first beat at cycle 1889). The second
+       response is fetched and waits behind it. ``BUSY`` of a ``DEST_CMD``
+       reset of node 0x20 clears at cycle 2495, and port 0 lets go at 2596.
+       The first response may complete, and does. The second (seq 4, tag 1,
+       incarnation 64, 64 bytes) must never start, but its first beat is
+       valid on port 0 at cycle 2613, and the peer takes it as a good
+       response in sequence, so the peer model's failure-point check and the
+       read scoreboard both report it
+   * - ``top_dest_fail_check_resync``
+     - The same fault when an ``ACK RESYNC`` takes the destination down. In
+       the simulator at seed 1 the peer answers the held first response
+       (seq 3, incarnation 64) ``ACK RESYNC``, whose last beat the hub takes
+       at cycle 2491, and ``EVT_DEST_DOWN`` counts 2. Port 0 lets go at
+       2642. The waiting response (seq 4, tag 1, incarnation 64) starts on
+       port 0 at cycle 2659, 168 cycles after the ACK, and is delivered
 
 Weaknesses
 ----------

@@ -728,6 +728,15 @@ Tests
        destination while it is unacknowledged. The packet must be failed and
        never sent again, and the next packet must be the sync packet of the
        next incarnation
+   * - ``top_dest_fail_check``, ``_resync``
+     - Peer 0 sends two reads, and port 0 holds ``tready`` low after the
+       first beat of the first response, so the second response waits
+       behind it. Software then resets node 0x20 and port 0 lets go 100
+       cycles later. With ``+resync`` the peer answers the held response
+       ``ACK RESYNC`` instead, and port 0 lets go 150 cycles after the ACK
+       was taken. The first response may complete, and the second must
+       never start. The failure-point check of *Checks* catches it if it
+       does
    * - ``top_failover_late``
      - Peer 0 holds every copy that arrives on the bound port for 6,000
        cycles. The hub retries on that port up to its limit, fails over,
