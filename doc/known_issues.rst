@@ -1711,6 +1711,18 @@ Layout
 Verification
 ~~~~~~~~~~~~
 
+* The peer models' check that no packet of a failed stream starts after
+  its failure point (*Checks* in *Top-level test plan*) places no failure
+  point where a destination's retries run out, because the hub's count of
+  resend rounds cannot be seen at the ports. Such a stream is checked only
+  from the next ``DEST_CMD`` reset of its destination on. A failure by
+  ``ACK DENIED`` or ``ACK RESYNC`` is placed after an allowance that the
+  specification does not give, so a copy that starts within it is not
+  caught. The cycle of a ``DEST_CMD`` reset comes from the ``BUSY``
+  register inside the hub, which the testbench top reads by its
+  hierarchical name. A ``READ_RSP`` that is still being fetched when its
+  destination fails and later starts under the new incarnation is not
+  caught, because the testbench cannot tell whether it was queued yet.
 * On the destination table's hold queue, ``top_failover_pio_latency_stall``
   and ``top_rebind_wait`` with their seeds, ``top_link_stall``,
   ``top_link_stall_queued``, ``top_stall_partial_order`` and ``_down``,
