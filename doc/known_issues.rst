@@ -360,6 +360,27 @@ Failing tests
        of PIO writes to the voter, and the miss stays listed with these
        figures: a worst wait of 320 to 437 cycles on the live port against
        the 46 cycles of *Limits*, while the link stall limit runs
+   * - ``top_dest_fail_check``
+     - A ``READ_RSP`` of a reset destination starts after the reset with
+       the old incarnation, against *Destination down*, which fails it. In
+       the simulator at seed 1 (``python3 dv/run_tests.py
+       top_dest_fail_check``) peer 0x20 sends two reads, and port 0 holds
+       ``tready`` low after the first beat of the first response (seq 3,
+       incarnation 64, 256 bytes, first beat at cycle 1889). The second
+       response is fetched and waits behind it. ``BUSY`` of a ``DEST_CMD``
+       reset of node 0x20 clears at cycle 2495, and port 0 lets go at 2596.
+       The first response may complete, and does. The second (seq 4, tag 1,
+       incarnation 64, 64 bytes) must never start, but its first beat is
+       valid on port 0 at cycle 2613, and the peer takes it as a good
+       response in sequence, so the peer model's failure-point check and the
+       read scoreboard both report it
+   * - ``top_dest_fail_check_resync``
+     - The same fault when an ``ACK RESYNC`` takes the destination down. In
+       the simulator at seed 1 the peer answers the held first response
+       (seq 3, incarnation 64) ``ACK RESYNC``, whose last beat the hub takes
+       at cycle 2491, and ``EVT_DEST_DOWN`` counts 2. Port 0 lets go at
+       2642. The waiting response (seq 4, tag 1, incarnation 64) starts on
+       port 0 at cycle 2659, 168 cycles after the ACK, and is delivered
 
 Weaknesses
 ----------
@@ -1703,6 +1724,18 @@ Layout
 Verification
 ~~~~~~~~~~~~
 
+* The peer models' check that no packet of a failed stream starts after
+  its failure point (*Checks* in *Top-level test plan*) places no failure
+  point where a destination's retries run out, because the hub's count of
+  resend rounds cannot be seen at the ports. Such a stream is checked only
+  from the next ``DEST_CMD`` reset of its destination on. A failure by
+  ``ACK DENIED`` or ``ACK RESYNC`` is placed after an allowance that the
+  specification does not give, so a copy that starts within it is not
+  caught. The cycle of a ``DEST_CMD`` reset comes from the ``BUSY``
+  register inside the hub, which the testbench top reads by its
+  hierarchical name. A ``READ_RSP`` that is still being fetched when its
+  destination fails and later starts under the new incarnation is not
+  caught, because the testbench cannot tell whether it was queued yet.
 * On the destination table's hold queue, ``top_failover_pio_latency_stall``
   and ``top_rebind_wait`` with their seeds, ``top_link_stall``,
   ``top_link_stall_queued``, ``top_stall_partial_order`` and ``_down``,
