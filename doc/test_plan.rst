@@ -1410,6 +1410,32 @@ presented nothing from the handshake until the packet could have started, and
        an ACK presented, so the retries wait behind it, and software resets
        the destination. No packet of the old incarnation may start after the
        command has been taken
+   * - ``top_dest_reset_rsp_held``, ``_held2``, ``top_dest_down_rsp_held``
+     - Peer 0 and the spare node are both bound to port 0. Every slice memory
+       answers 300 to 310 cycles after the AR handshake, and the limits keep
+       their reset values but for a link stall limit of 0x20000. Peer 0 reads
+       16 bytes, the spare node takes a PIO write, and peer 0 then sends a
+       512-byte ``READ_REQ`` on port 1. From the cycle after its ``ACK OK``,
+       port 0 holds ``tready`` low with the next PIO write to the spare node
+       presented, so the response waits behind it. 1,500 cycles later
+       software resets peer 0 with ``DEST_CMD``, and port 0 is released 20
+       cycles after ``BUSY`` reads clear. In ``_held2`` a second 512-byte
+       read from peer 0 is in its fetch at the reset. In
+       ``top_dest_down_rsp_held`` peer 0 instead answers ``DENIED`` to a PIO
+       write that it took before the stall and has not acknowledged, and
+       port 0 is released 50 cycles after the hub took that ACK. The test
+       fails unless the response was fetched by every slice and not started
+       when the destination failed, with the held write on port 0. No packet
+       to peer 0 of the old incarnation may start after the failure, the
+       held write must arrive, and a new read from peer 0 must be answered
+       once, with a sync packet of sequence 0 in the next incarnation on
+       port 0. ``EVT_DEST_DOWN`` must rise by one for every response that
+       peer 0 never got and, after the ``DENIED``, for the write, and
+       ``EVT_STALE_ACK`` must stay at zero. The specification does not say
+       whether a response still in its fetch at the reset is failed or sent
+       in the new incarnation, so ``_held2`` accepts either and prints which.
+       The tests are in ``dv/top/tb_top_dest_fail_tests.svh`` and check the
+       transmit channels themselves, apart from the scoreboard
    * - ``top_random_lossy_seed3`` to ``_seed10``
      - ``top_random`` at eight more seeds with its default faults (1% drop,
        corruption, duplication and delay of the peers' packets on both ports,
@@ -2197,7 +2223,10 @@ The following are not covered by these tests:
   *Global reset and duplicate ACK tests* reset only while no PIO op is
   open, so a reset during a PIO write is not tested either;
 * the power-up interval ahead of the first clock edge, outside
-  ``top_reset_power_up``.
+  ``top_reset_power_up``;
+* that a destination failure frees the buffer slot of a failed response,
+  and the hub event entry of a destination that a ``DENIED`` takes down.
+  ``top_dest_reset_rsp_held`` and its variants read neither.
 
 A soft reset is checked as soon as software sees it complete, which is a few
 cycles after the port completes it, not in the exact first cycle.
