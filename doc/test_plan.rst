@@ -253,6 +253,18 @@ in both.
    * - Verilator reads a comment that begins with the word Verilator as a
        directive and stops on an unknown one
      - comments are worded so that they do not begin with it
+   * - A local virtual interface variable of a task is shared by every call
+       that runs at the same time in Verilator, whether it is set in its
+       declaration or apart from it. Local integers are not shared
+     - ``top_dest_reset_rsp_held``: two watchers forked from one loop, one
+       for each transmit channel, both followed port 1, so the test saw no
+       packet on port 0. One process now watches both channels. The
+       watchers ``watch_port_use`` (``top_rebind_wait``,
+       ``top_link_stall_pio_reads``, ``top_failover_pio_latency`` and
+       ``top_ack_burst_pio_latency``) and ``watch_old_incarnation``
+       (``top_handoff_dest_reset``) have the same pattern. They are not
+       changed and were not run with a check of this, and in Verilator both
+       of their processes can be expected to watch port 1
 
 ``replicator_four_state`` runs in Verilator, but it checks nothing more than
 ``replicator`` there, because Verilator has no unknown values.

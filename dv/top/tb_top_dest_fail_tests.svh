@@ -18,36 +18,41 @@ qtm_packet held_starts[$];
 longint held_ends[$];
 int held_open[NumPorts] = '{-1, -1};
 
-// Record each packet from its first valid beat, as the link sees it
-task automatic watch_held_port(int port);
-  virtual qtm_tb_stream_if vif = env.fabric.sinks[port].vif;
+// Record each packet from its first valid beat, as the link sees it. One process watches both
+// ports, because Verilator shares a task's local virtual interface between two forked calls.
+task automatic watch_held_ports();
   forever begin
     @(posedge clk_i);
-    if (!rst_n) begin
-      held_open[port] = -1;
-      continue;
-    end
-    if (vif.tvalid && held_open[port] < 0) begin
-      qtm_packet hdr = new();
-      bit [15:0] len_tag = vif.tdata[63:48];
-      hdr.dst = vif.tdata[7:0];
-      hdr.src = vif.tdata[15:8];
-      hdr.ptype = pkt_type_e'(vif.tdata[18:16]);
-      hdr.sync = vif.tdata[19];
-      hdr.inc = vif.tdata[31:24];
-      hdr.seq = vif.tdata[47:32];
-      hdr.len = len_tag[15:6];
-      hdr.tag = len_tag[5:0];
-      hdr.addr = vif.tdata[95:64];
-      hdr.port = port;
-      hdr.first_cycle = cycle;
-      held_open[port] = held_starts.size();
-      held_starts.push_back(hdr);
-      held_ends.push_back(-1);
-    end
-    if (vif.tvalid && vif.tready && vif.tlast && held_open[port] >= 0) begin
-      held_ends[held_open[port]] = cycle;
-      held_open[port] = -1;
+    for (int port = 0; port < NumPorts; port++) begin
+      bit [FabDataWidth-1:0] beat;
+      if (!rst_n) begin
+        held_open[port] = -1;
+        continue;
+      end
+      beat = env.fabric.sinks[port].vif.tdata;
+      if (env.fabric.sinks[port].vif.tvalid && held_open[port] < 0) begin
+        qtm_packet hdr;
+        hdr = new();
+        hdr.dst = beat[7:0];
+        hdr.src = beat[15:8];
+        hdr.ptype = pkt_type_e'(beat[18:16]);
+        hdr.sync = beat[19];
+        hdr.inc = beat[31:24];
+        hdr.seq = beat[47:32];
+        hdr.tag = beat[53:48];
+        hdr.len = beat[63:54];
+        hdr.addr = beat[95:64];
+        hdr.port = port;
+        hdr.first_cycle = cycle;
+        held_open[port] = held_starts.size();
+        held_starts.push_back(hdr);
+        held_ends.push_back(-1);
+      end
+      if (env.fabric.sinks[port].vif.tvalid && env.fabric.sinks[port].vif.tready && env.fabric.sinks[port].vif.tlast &&
+          held_open[port] >= 0) begin
+        held_ends[held_open[port]] = cycle;
+        held_open[port] = -1;
+      end
     end
   end
 endtask
@@ -201,12 +206,9 @@ task automatic test_dest_rsp_held(); /*verilator no_inline_task*/
   end
   env.fabric.log_acks = 1;
   bring_up();
-  for (int p = 0; p < NumPorts; p++) begin
-    automatic int watched = p;
-    fork
-      watch_held_port(watched);
-    join_none
-  end
+  fork
+    watch_held_ports();
+  join_none
   read_event(EVT_DEST_DOWN, down_before);
 
   fork
@@ -367,7 +369,8 @@ task automatic test_dest_rsp_held(); /*verilator no_inline_task*/
   if (held_write >= 0)
     $display("[%0d] %s: held %s left at %0d", cycle, test_name, held_starts[held_write].describe(),
              held_ends[held_write]);
-  if (held_write >= 0 && held_ends[held_write] < 0) fail($sformatf("the held write to %02h never completed on the link", writer.node));
+  if (held_write >= 0 && held_ends[held_write] < 0)
+    fail($sformatf("the held write to %02h never completed on the link", writer.node));
 
   // Reads answered in the new incarnation, and the sync packet that starts it
   if (second_read != null && second_read.delivered != 0) begin
