@@ -253,6 +253,18 @@ in both.
    * - Verilator reads a comment that begins with the word Verilator as a
        directive and stops on an unknown one
      - comments are worded so that they do not begin with it
+   * - A local virtual interface variable of a task is shared by every call
+       that runs at the same time in Verilator, whether it is set in its
+       declaration or apart from it. Local integers are not shared
+     - ``top_dest_reset_rsp_held``: two watchers forked from one loop, one
+       for each transmit channel, both followed port 1, so the test saw no
+       packet on port 0. One process now watches both channels. The
+       watchers ``watch_port_use`` (``top_rebind_wait``,
+       ``top_link_stall_pio_reads``, ``top_failover_pio_latency`` and
+       ``top_ack_burst_pio_latency``) and ``watch_old_incarnation``
+       (``top_handoff_dest_reset``) have the same pattern. They are not
+       changed and were not run with a check of this, and in Verilator both
+       of their processes can be expected to watch port 1
 
 ``replicator_four_state`` runs in Verilator, but it checks nothing more than
 ``replicator`` there, because Verilator has no unknown values.
@@ -1502,6 +1514,32 @@ presented nothing from the handshake until the packet could have started, and
        the failure is taken at the first read of ``EVT_DEST_DOWN`` that is
        not zero. ``EVT_DEST_DOWN`` must count the write and the read.
        Software resets peer 0 once the link has moved, before the new read
+   * - ``top_dest_reset_rsp_held``, ``_held2``, ``top_dest_down_rsp_held``
+     - Peer 0 and the spare node are both bound to port 0. Every slice memory
+       answers 300 to 310 cycles after the AR handshake, and the limits keep
+       their reset values but for a link stall limit of 0x20000. Peer 0 reads
+       16 bytes, the spare node takes a PIO write, and peer 0 then sends a
+       512-byte ``READ_REQ`` on port 1. From the cycle after its ``ACK OK``,
+       port 0 holds ``tready`` low with the next PIO write to the spare node
+       presented, so the response waits behind it. 1,500 cycles later
+       software resets peer 0 with ``DEST_CMD``, and port 0 is released 20
+       cycles after ``BUSY`` reads clear. In ``_held2`` a second 512-byte
+       read from peer 0 is in its fetch at the reset. In
+       ``top_dest_down_rsp_held`` peer 0 instead answers ``DENIED`` to a PIO
+       write that it took before the stall and has not acknowledged, and
+       port 0 is released 50 cycles after the hub took that ACK. The test
+       fails unless the response was fetched by every slice and not started
+       when the destination failed, with the held write on port 0. No packet
+       to peer 0 of the old incarnation may start after the failure, the
+       held write must arrive, and a new read from peer 0 must be answered
+       once, with a sync packet of sequence 0 in the next incarnation on
+       port 0. ``EVT_DEST_DOWN`` must rise by one for every response that
+       peer 0 never got and, after the ``DENIED``, for the write, and
+       ``EVT_STALE_ACK`` must stay at zero. The specification does not say
+       whether a response still in its fetch at the reset is failed or sent
+       in the new incarnation, so ``_held2`` accepts either and prints which.
+       The tests are in ``dv/top/tb_top_dest_fail_tests.svh`` and check the
+       transmit channels themselves, apart from the scoreboard
    * - ``top_random_lossy_seed3`` to ``_seed10``
      - ``top_random`` at eight more seeds with its default faults (1% drop,
        corruption, duplication and delay of the peers' packets on both ports,
@@ -2338,6 +2376,9 @@ The following are not covered by these tests:
   is not zero, because the ports show nothing earlier. In
   ``top_dest_down_rsp_rebound`` the ports also do not show whether peer 0's
   response waits behind peer 1's response or for the ACK of the held write.
+* that a destination failure frees the buffer slot of a failed response,
+  and the hub event entry of a destination that a ``DENIED`` takes down.
+  ``top_dest_reset_rsp_held`` and its variants read neither.
 
 A soft reset is checked as soon as software sees it complete, which is a few
 cycles after the port completes it, not in the exact first cycle.
