@@ -1269,6 +1269,7 @@ endtask
 `include "tb_top_error_tests.svh"
 `include "tb_top_reset_tests.svh"
 `include "tb_top_stale_tests.svh"
+`include "tb_top_dest_fail_sweep_tests.svh"
 
 initial begin : main
   virtual qtm_tb_pio_if pio_v[NumSlices];
@@ -1345,6 +1346,7 @@ initial begin : main
       if (!found) run_error_test(test_name, found);
       if (!found) run_reset_test(test_name, found);
       if (!found) run_stale_test(test_name, found);
+      if (!found) run_dest_fail_sweep_test(test_name, found);
       if (!found) begin
         $error("unknown test %s", test_name);
         $display("TEST FAILED tb_top (unknown test)");
