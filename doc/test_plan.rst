@@ -1410,6 +1410,36 @@ presented nothing from the handshake until the packet could have started, and
        an ACK presented, so the retries wait behind it, and software resets
        the destination. No packet of the old incarnation may start after the
        command has been taken
+   * - ``top_dest_fail_states`` (seeds 1 to 3, the last two in the soak)
+     - Fifteen phases in random order, each on peer 0 or 1. In each phase
+       the node's port is held with ``tready`` low from a packet boundary
+       until a packet waits on it (an ``ACK``, or a ``READ_RSP`` to the node),
+       and packets to the node are queued behind it: up to four fetched
+       ``READ_RSP`` packets, one more still being fetched with every slice's
+       R channel held, a PIO ``WRITE``, ``INTERRUPT`` and ``READ_REQ``, the
+       resend of a ``WRITE`` or of a ``READ_RSP`` whose ACK the peer held, or
+       packets that moved to the other port, held as well, when software
+       rebound the node. The node then fails by a ``DEST_CMD`` reset, by an
+       ``ACK DENIED`` or ``ACK RESYNC`` for a packet whose ACK the peer held,
+       or by its retries (``ACK_TIMEOUT`` 2,000 and both retry limits 1,
+       with every packet lost, the held port being the one it failed over
+       to). The failure is taken as the cycle in which an APB read sees
+       ``BUSY`` of ``DEST_CMD`` clear, 50 cycles after the hub took the ACK
+       (the specification gives no latency for it), or 50 cycles after the
+       latest run-out of the last copy's timeout. The ports are let go 150
+       cycles later. No packet to the node may start after the failure with
+       the old incarnation, none may start while the node is down, and no
+       response to a failed read may start at all. ``EVT_DEST_DOWN`` must
+       rise by the number of packets the phase put in the hub,
+       ``EVT_PIO_READ_FAIL`` by one for the PIO read, which every slice must
+       get as ``SLVERR``, and the interrupt ring must gain one
+       destination-down entry unless software reset the node. Every packet
+       that waits on a held port when it is let go must end there. After the
+       reset the next PIO write and ``READ_REQ`` must complete in the new
+       incarnation. At the end 32 reads must be open at once with every R
+       channel held. ``+sweep_phase=NAME`` runs only the phases whose names
+       begin with NAME. The test is in
+       ``dv/top/tb_top_dest_fail_sweep_tests.svh``
    * - ``top_random_lossy_seed3`` to ``_seed10``
      - ``top_random`` at eight more seeds with its default faults (1% drop,
        corruption, duplication and delay of the peers' packets on both ports,
