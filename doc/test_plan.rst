@@ -1411,7 +1411,7 @@ presented nothing from the handshake until the packet could have started, and
        the destination. No packet of the old incarnation may start after the
        command has been taken
    * - ``top_dest_fail_states`` (seeds 1 to 3, the last two in the soak)
-     - Fifteen phases in random order, each on peer 0 or 1. In each phase
+     - Sixteen phases in random order, each on peer 0 or 1. In each phase
        the node's port is held with ``tready`` low from a packet boundary
        until a packet waits on it (an ``ACK``, or a ``READ_RSP`` to the node),
        and packets to the node are queued behind it: up to four fetched
@@ -1422,8 +1422,13 @@ presented nothing from the handshake until the packet could have started, and
        rebound the node. The node then fails by a ``DEST_CMD`` reset, by an
        ``ACK DENIED`` or ``ACK RESYNC`` for a packet whose ACK the peer held,
        or by its retries (``ACK_TIMEOUT`` 2,000 and both retry limits 1,
-       with every packet lost, the held port being the one it failed over
-       to). The failure is taken as the cycle in which an APB read sees
+       with every packet lost). Once the node has failed over, a new
+       packet to it waits in the destination table while the old port's
+       transmitter holds the lost write, so in two retry phases the
+       responses and PIO packets wait there. In the third, three lost
+       packets are resent on the new port, which is held from the last beat
+       of the first, so that the third resend waits behind the second. The
+       failure is taken as the cycle in which an APB read sees
        ``BUSY`` of ``DEST_CMD`` clear, 50 cycles after the hub took the ACK
        (the specification gives no latency for it), or 50 cycles after the
        latest run-out of the last copy's timeout. The ports are let go 150

@@ -326,6 +326,9 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
   if (phase.state == SWEEP_RESEND_RSP) begin
     void'(sweep_send(phase.peer, other, PKT_READ_REQ, $urandom_range(MaxPayloadBytes, 64)));
     sweep_wait_copy(peer, copy_mark, PKT_READ_RSP, 4000, victim);
+  end else if (phase.state == SWEEP_RESEND_WRITE && phase.cause == SWEEP_RETRY) begin
+    sweep_run_to(phase.irq_op + 1, 0);
+    sweep_wait_copy(peer, copy_mark, PKT_WRITE, 4000, victim);
   end else if (phase.victim_op >= 0) begin
     sweep_run_to(phase.victim_op + 1, 0);
     sweep_wait_copy(peer, copy_mark, PKT_WRITE, 4000, victim);
@@ -353,6 +356,16 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
         break;
       end
       last_copy = next;
+
+      // Hold the other port from the last beat of the first packet's copy there, so that the copies
+      // of the later packets wait behind it
+      if (copy == 2 && phase.state == SWEEP_RESEND_WRITE) begin
+        env.fabric.sinks[other].hold_after_node = node;
+        env.fabric.sinks[other].hold_after_seq = peer.copies[victim].seq;
+        env.fabric.sinks[other].hold_after_cycles = 32'h3fff_ffff;
+        hold_mark[other] = sweep_first[other].size();
+        held[other] = 1;
+      end
       $display("[%0d] %s: copy %0d of seq %0d left on port %0d", cycle, test_name, copy, peer.copies[next].seq,
                peer.copies[next].port);
     end
@@ -363,12 +376,14 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
 
   // Hold the bound port. A resend must be decided behind the held packet, so hold it before the
   // earliest run-out of the first copy's timeout.
-  if (phase.state inside {SWEEP_RESEND_WRITE, SWEEP_RESEND_RSP})
+  if (phase.state inside {SWEEP_RESEND_WRITE, SWEEP_RESEND_RSP} && phase.cause != SWEEP_RETRY)
     while (cycle < victim_done + SweepAckTimeout - 300) @(posedge clk_i);
-  sweep_hold(bound, hold_mark[bound]);
-  held[bound] = 1;
-  if (phase.rsp_head) void'(sweep_send(phase.peer, 1 - bound, PKT_READ_REQ, $urandom_range(MaxPayloadBytes, 64)));
-  else void'(sweep_send(phase.peer, bound, PKT_WRITE, $urandom_range(8, 1)));
+  if (!held[bound]) begin
+    sweep_hold(bound, hold_mark[bound]);
+    held[bound] = 1;
+    if (phase.rsp_head) void'(sweep_send(phase.peer, 1 - bound, PKT_READ_REQ, $urandom_range(MaxPayloadBytes, 64)));
+    else void'(sweep_send(phase.peer, bound, PKT_WRITE, $urandom_range(8, 1)));
+  end
   sweep_wait_head(bound, hold_mark[bound], head);
   if (head < 0) fail($sformatf("%s: nothing waits at port %0d", phase.name, bound));
 
@@ -407,7 +422,7 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
   else if (phase.write_op >= 0) sweep_run_to(phase.write_op + 1, 200);
 
   // Let the timeout decide the resend behind the head; a response is fetched again meanwhile
-  if (phase.state inside {SWEEP_RESEND_WRITE, SWEEP_RESEND_RSP}) begin
+  if (phase.state inside {SWEEP_RESEND_WRITE, SWEEP_RESEND_RSP} && phase.cause != SWEEP_RETRY) begin
     while (cycle < victim_done + sweep_run_out(SweepAckTimeout) + 400) @(posedge clk_i);
     if (victim >= 0)
       $display("[%0d] %s: the resend of seq %0d waits behind the head", cycle, test_name, peer.copies[victim].seq);
@@ -465,7 +480,10 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
   // Let the ports go
   repeat (3 * SweepAllowance) @(posedge clk_i);
   foreach (env.mems[s]) env.mems[s].hold_r = 0;
-  foreach (held[p]) if (held[p]) env.fabric.sinks[p].stall_burst = 0;
+  foreach (held[p]) begin
+    env.fabric.sinks[p].hold_after_seq = -1;
+    if (held[p]) env.fabric.sinks[p].stall_burst = 0;
+  end
   released = cycle;
   $display("[%0d] %s: ports let go", cycle, test_name);
 
@@ -607,8 +625,11 @@ function automatic void sweep_plan(ref qtm_sweep_phase phases[$]);
   phases.push_back(sweep_phase("rebind_reset", SWEEP_REBIND, SWEEP_RESET));
   phases.push_back(sweep_phase("rebind_ack", SWEEP_REBIND, acks[pick]));
   phase = sweep_phase("retry_rsp", SWEEP_RSP, SWEEP_RETRY);
-  phase.rsps = 2;
   phase.rsp_head = 0;
+  phases.push_back(phase);
+  phase = sweep_phase("retry_resend", SWEEP_RESEND_WRITE, SWEEP_RETRY);
+  phase.rsps = 0;
+  phase.pio_irq = 1;
   phases.push_back(phase);
   phase = sweep_phase("retry_pio", SWEEP_PIO, SWEEP_RETRY);
   phase.rsps = 1;
