@@ -721,12 +721,12 @@ task automatic test_dest_fail_states(); /*verilator no_inline_task*/
   $display("%s: %0d phases in this order:", test_name, phases.size());
   foreach (phases[i]) $display("%s:   %s", test_name, phases[i].describe());
   bring_up();
-  for (int p = 0; p < NumPorts; p++) begin
-    automatic int port = p;
-    fork
-      sweep_watch(port);
-    join_none
-  end
+
+  // Fork the watchers without a loop, because Verilator gave both forks of a loop the last port
+  fork
+    sweep_watch(0);
+    sweep_watch(1);
+  join_none
 
   fork
     env.run_slices();
