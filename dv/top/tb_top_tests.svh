@@ -1272,6 +1272,7 @@ endtask
 `include "tb_top_dest_fail_peer_tests.svh"
 `include "tb_top_dest_fail_check_tests.svh"
 `include "tb_top_dest_fail_tests.svh"
+`include "tb_top_dest_fail_sweep_tests.svh"
 
 initial begin : main
   virtual qtm_tb_pio_if pio_v[NumSlices];
@@ -1351,6 +1352,7 @@ initial begin : main
       if (!found) run_dest_fail_peer_test(test_name, found);
       if (!found) run_dest_fail_check_test(test_name, found);
       if (!found) run_dest_fail_test(test_name, found);
+      if (!found) run_dest_fail_sweep_test(test_name, found);
       if (!found) begin
         $error("unknown test %s", test_name);
         $display("TEST FAILED tb_top (unknown test)");
