@@ -210,11 +210,14 @@ module qtm_tx_drain
         free_old_q <= 1'b0;
       end
 
-      free_release_q <= (free_release_q || (cancel_i && cancel_free_i)) && !free_wait_go;
+      // Clear the release with the free it releases. A job take moves that free to the old job's
+      // register, and a release left set would free the next job's deferred slot before it starts.
       if (cancel_i) begin
+        free_release_q <= cancel_free_i;
         free_wait_q <= cancel_free_i;
         free_wait_slot_q <= rd_slot_q;
       end else if (job_take_o || free_wait_go) begin
+        free_release_q <= 1'b0;
         free_wait_q <= 1'b0;
       end else if (free_defer) begin
         free_wait_q <= 1'b1;
