@@ -20,7 +20,9 @@ module qtm_tx_drain_checker
     input logic job_take,
     input logic rd_active,
     input logic cancel,
-    input logic newest_started
+    input logic newest_started,
+    input logic free_release,
+    input logic free_wait
 );
 
   // A check that spans an edge also takes the sampled reset of that edge, because the disable
@@ -55,5 +57,9 @@ module qtm_tx_drain_checker
   a_cancel_unstarted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cancel |-> !newest_started && !start && !job_take);
+
+  // Release only a free that waits, so that a moved free is never given out twice
+  a_release_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_release |-> free_wait);
 
 endmodule

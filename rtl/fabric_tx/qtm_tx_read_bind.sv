@@ -18,7 +18,9 @@ bind qtm_tx_drain qtm_tx_drain_checker #(
     .job_take(job_take_o),
     .cancel(cancel_i),
     .newest_started(newest_started_q),
-    .rd_active(rd_active_q)
+    .rd_active(rd_active_q),
+    .free_release(free_release_q),
+    .free_wait(free_wait_q)
 );
 
 bind qtm_tx_credit qtm_tx_credit_checker u_checker (
