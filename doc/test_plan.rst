@@ -1495,6 +1495,18 @@ that fail the second and the sixth write. The destination table must log
 eight ``EVT_DEST_DOWN`` and one ``EVT_PARITY_FATAL``, with bit 16 and
 node 35 in its information word.
 
+``fabric_tx_drain`` runs the response drain on its own
+(``dv/unit/fabric_tx/tb_tx_drain.sv``), with a buffer model that answers
+each read four cycles after it is granted. It first takes back a response
+whose slot read is done, with its slot freed, while the response before it
+streams and that response's last word arrives in the cycle in which the next
+job is taken. The third job must keep its slot until it starts or is taken
+back. Then 3,000 random responses of 1 to 512 bytes are started or taken
+back, with or without their slots, under random buffer grants and link
+stalls. Every slot must be freed exactly once, only after its packet started
+and all its words were read, or after a take-back that frees it, and every
+started packet must end.
+
 Interrupt, rendezvous, join, reset and self-check tests
 --------------------------------------------------------
 
