@@ -787,15 +787,21 @@ beat is valid. It is failed and counted like the other packets, it can still
 be delivered once, and the ``ACK`` that answers it is stale. No copy of a
 failed packet starts after the failure.
 
-A transmitter takes a down in the cycle in which the destination table takes
-it, and a reset when it takes the reset's notice, which reaches it behind the
-request, if any, in its queue register of the destination table. No packet to
-the destination that it holds unscheduled in that cycle is scheduled
-afterwards, wherever the packet waits, and a read response whose slot read
-has begun is discarded there and its slot freed. A packet that it scheduled
-by that cycle is dropped too if its first beat is not yet valid. A packet of
-one port's table that waits in the other port's transmitter is also not
-scheduled after the cycle in which its own table fails it.
+Both transmitters take a down in the cycle in which the destination table
+takes it. They take a software reset in the cycle after the table takes the
+``DEST_CMD`` command, which is the first cycle in which its ``BUSY`` bit
+reads 0. No packet of the old incarnation to the destination has its first
+beat become valid on either transmit channel after the cycle in which the
+transmitters take the failure, whichever port's table the packet belongs to.
+A packet whose first beat is valid in that cycle or earlier is sent as
+described above. A read response to the destination is discarded and its
+slot freed also when its slot read has already begun. Packets that the
+destination table decides after a reset belong to the new incarnation and
+are not affected by it.
+
+A down that follows an ``ACK DENIED`` or ``ACK RESYNC`` is taken some cycles
+after the ``ACK`` arrives, when the destination table takes the transmitter's
+update. Other packets to the destination can start in between.
 
 Link stall
 ~~~~~~~~~~
@@ -2033,9 +2039,10 @@ Where requests meet
        reset fails them without a hub event entry
    * - reset or down of a destination while a packet of one port's table to it
        waits in the other port's transmitter
-     - the packet is failed by the first of the two transmitters to take the
-       failure and is not scheduled afterwards. A read response whose slot
-       read has begun is discarded and its slot freed
+     - both transmitters take the failure in the same cycle, for a reset the
+       first cycle in which ``BUSY`` reads 0. The packet's first beat does not
+       become valid after that cycle. A read response whose slot read has
+       begun is discarded and its slot freed
    * - software rebind of a destination with packets outstanding
      - packets first sent after the rebind use the new port. Sent packets
        follow their own retry rule
