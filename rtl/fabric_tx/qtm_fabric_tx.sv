@@ -67,6 +67,8 @@ module qtm_fabric_tx
   assign txq_checked.inc = txq.inc;
   assign txq_checked.sync = txq.sync;
   assign txq_checked.look_node = txq.look_node;
+  assign txq_checked.reset_valid = txq.reset_valid;
+  assign txq_checked.reset_node = txq.reset_node;
   assign txq.ready = txq_checked.ready && txq_code_good;
   assign txq.look_hit = txq_checked.look_hit;
 

@@ -95,22 +95,21 @@ module qtm_tx_intake
   assign txq_bound_own = (txq.req.data[RspBoundBit] == PortIndex);
 
   // Find destinations that go down or are reset now, as the owner of a handed-over packet sees
-  // them
-  logic notice_fail;
+  // them. A request that waits here was decided before the reset or down, so it fails too.
   logic own_down_upd;
   logic peer_down_upd;
   logic queued_fails;
 
-  assign notice_fail = txq.valid && txq.ready && txq_flush && !txq.req.addr[NoticeRebindBit];
   assign own_down_upd = own_upd_i && (own_upd_op_i == NodeDown);
   assign peer_down_upd = peer_upd_i && (peer_upd_op_i == NodeDown);
-  assign offered_fails_o = (notice_fail && (txq.req.dst == offered_dst_i)) ||
+  assign offered_fails_o = (txq.reset_valid && (txq.reset_node == offered_dst_i)) ||
       (own_down_upd && (own_upd_node_i == offered_dst_i)) ||
       (peer_down_upd && (peer_upd_node_i == offered_dst_i));
-  assign held_fails_o = (notice_fail && (txq.req.dst == held_dst_i)) ||
+  assign held_fails_o = (txq.reset_valid && (txq.reset_node == held_dst_i)) ||
       (own_down_upd && (own_upd_node_i == held_dst_i)) ||
       (peer_down_upd && (peer_upd_node_i == held_dst_i));
-  assign queued_fails = (own_down_upd && (own_upd_node_i == txq.req.dst)) ||
+  assign queued_fails = (txq.reset_valid && (txq.reset_node == txq.req.dst)) ||
+      (own_down_upd && (own_upd_node_i == txq.req.dst)) ||
       (peer_down_upd && (peer_upd_node_i == txq.req.dst));
 
   // Find a rebind of the waiting packet's destination to the peer port
@@ -209,8 +208,8 @@ module qtm_tx_intake
   assign load_rsp_o = txq_rsp;
   assign load_own_o = rsp_own;
 
-  // A packet that waits at the queue input while its destination goes down was decided before
-  // the destination table saw the change, so it fails when it is loaded
+  // A packet that waits at the queue input while its destination goes down or is reset was
+  // decided before the destination table saw the change, so it fails when it is loaded
   logic load_fail_q;
 
   always_ff @(posedge clk_i) begin

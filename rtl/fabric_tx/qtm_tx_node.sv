@@ -112,6 +112,12 @@ module qtm_tx_node
       (!rsp_req.req.has_slot || (!rsp_inflight_q && rsp_room_i[rsp_req.port]));
   assign enabled = rst_ni && cfg_i.enable;
 
+  // Take a software command once the last one has left the decision stage and its notice, if
+  // any, is taken, so that a reset pulse never meets a rebind notice
+  logic b_sw;
+
+  assign b_sw = b_valid_q && b_op_q.from_sw;
+
   // Check the voter's request before it is written, and drop it on a bad code
   qtm_code_check #(
       .Width($bits(tx_req_t))
@@ -167,7 +173,7 @@ module qtm_tx_node
       a_op.upd_op = upd1.op;
       a_op.upd_port = upd1.port;
       a_op.node = upd1.node;
-    end else if (rst_ni && sw_upd.valid && (flush_q == '0)) begin
+    end else if (rst_ni && sw_upd.valid && (flush_q == '0) && !b_sw) begin
       sw_upd.ready = 1'b1;
       a_op.from_sw = 1'b1;
       a_valid = 1'b1;
@@ -566,23 +572,33 @@ module qtm_tx_node
     end
   end
 
-  // A software command for a destination goes to both transmitters as a notice (type PKT_NONE),
-  // behind every request already queued to them, so that they fail its outstanding packets after
-  // a reset or down, or retry them on the new port after a rebind. Requests dispatched later wait
-  // until the notice is taken.
+  // Give a software reset of a destination to both transmitters in the cycle in which it is
+  // decided, whatever waits in the queue registers. A request that waits there was decided
+  // before the reset, so its transmitter loads it failed. Requests decided later see the new
+  // incarnation and reach the transmitters after the pulse.
+  logic b_reset;
+
+  assign b_reset = b_update && b_op_q.from_sw &&
+      ((b_op_q.upd_op == NodeReset) || (b_op_q.upd_op == NodeDown));
+  assign txq0.reset_valid = b_reset;
+  assign txq0.reset_node = b_op_q.node;
+  assign txq1.reset_valid = b_reset;
+  assign txq1.reset_node = b_op_q.node;
+
+  // A software rebind goes to both transmitters as a notice (type PKT_NONE), behind every request
+  // already queued to them, so that they retry its outstanding packets on the new port. Requests
+  // dispatched later wait until the notice is taken.
   logic b_flush;
   logic [NodeWidth-1:0] flush_node_q;
-  logic flush_rebind_q;
   logic flush_port_q;
   txq_entry_t flush_entry;
 
-  assign b_flush = b_update && b_op_q.from_sw && (b_op_q.upd_op != NodeSynced);
+  assign b_flush = b_update && b_op_q.from_sw && (b_op_q.upd_op == NodeRebind);
 
   always_comb begin
     flush_entry = '0;
     flush_entry.req.ptype = PKT_NONE;
     flush_entry.req.dst = flush_node_q;
-    flush_entry.req.addr[NoticeRebindBit] = flush_rebind_q;
     flush_entry.req.addr[NoticePortBit] = flush_port_q;
     flush_entry.parity = ^flush_entry.req;
   end
@@ -591,13 +607,11 @@ module qtm_tx_node
     if (!rst_ni) begin
       flush_q <= '0;
       flush_node_q <= '0;
-      flush_rebind_q <= 1'b0;
       flush_port_q <= 1'b0;
     end else begin
       if (b_flush) begin
-        flush_node_q   <= b_op_q.node;
-        flush_rebind_q <= (b_op_q.upd_op == NodeRebind);
-        flush_port_q   <= b_op_q.upd_port;
+        flush_node_q <= b_op_q.node;
+        flush_port_q <= b_op_q.upd_port;
       end
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (b_flush) begin

@@ -31,8 +31,7 @@ package qtm_tx_pkg;
     logic [SeqWidth-1:0] seq;
   } node_state_t;
 
-  // Destination notice on a transmit queue (type PKT_NONE): address bits
-  localparam int unsigned NoticeRebindBit = 0;  // 1: rebind to the port below, 0: fail
+  // Rebind notice on a transmit queue (type PKT_NONE): address bit of the new port
   localparam int unsigned NoticePortBit = 1;
 
   // READ_RSP request on a transmit queue: data bits above the slice address

@@ -283,8 +283,8 @@ module qtm_tx_table
   assign peer_upd_seen = handoff_in.upd_valid;
 
   // Report the destinations that fail now to the beat pipeline
-  assign dest_fail_o[0] = flush_seen && !txq.req.addr[NoticeRebindBit];
-  assign dest_fail_node_o[0] = txq.req.dst;
+  assign dest_fail_o[0] = txq.reset_valid;
+  assign dest_fail_node_o[0] = txq.reset_node;
   assign dest_fail_o[1] = own_upd_seen && (own_upd_op == NodeDown);
   assign dest_fail_node_o[1] = upd.node;
   assign dest_fail_o[2] = peer_upd_seen && (handoff_in.upd_op == NodeDown);
@@ -542,9 +542,9 @@ module qtm_tx_table
       .load_fails_i(load_fails),
       .load_relay_i(load_relay),
       .load_move_i(load_move),
-      .notice_i(flush_seen),
-      .notice_node_i(txq.req.dst),
-      .notice_rebind_i(txq.req.addr[NoticeRebindBit]),
+      .notice_i(flush_seen || txq.reset_valid),
+      .notice_node_i(txq.reset_valid ? txq.reset_node : txq.req.dst),
+      .notice_rebind_i(!txq.reset_valid),
       .notice_port_i(txq.req.addr[NoticePortBit]),
       .own_upd_i(own_upd_seen),
       .own_upd_op_i(own_upd_op),

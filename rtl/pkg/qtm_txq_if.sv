@@ -16,7 +16,20 @@ interface qtm_txq_if;
   logic [NodeWidth-1:0] look_node;
   logic look_hit;
 
-  modport src(output valid, req, parity, pio, seq, inc, sync, look_node, input ready, look_hit);
-  modport dst(input valid, req, parity, pio, seq, inc, sync, look_node, output ready, look_hit);
-  modport mon(input valid, ready, req, parity, pio, seq, inc, sync, look_node, look_hit);
+  // Reset of a destination, given to both transmitters in the same cycle
+  logic reset_valid;
+  logic [NodeWidth-1:0] reset_node;
+
+  modport src(
+      output valid, req, parity, pio, seq, inc, sync, look_node, reset_valid, reset_node,
+      input ready, look_hit
+  );
+  modport dst(
+      input valid, req, parity, pio, seq, inc, sync, look_node, reset_valid, reset_node,
+      output ready, look_hit
+  );
+  modport mon(
+      input valid, ready, req, parity, pio, seq, inc, sync, look_node, look_hit, reset_valid,
+      reset_node
+  );
 endinterface
