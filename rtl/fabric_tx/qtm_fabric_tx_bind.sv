@@ -133,7 +133,10 @@ bind qtm_tx_node qtm_tx_node_checker #(
     .wr_node_q(wr_node_q),
     .b_node(b_op_q.node),
     .bypass_hit_q(bypass_hit_q),
-    .old_hit_q(old_hit_q)
+    .old_hit_q(old_hit_q),
+    .flush_q(flush_q),
+    .reset_valid({txq1.reset_valid, txq0.reset_valid}),
+    .reset_node({txq1.reset_node, txq0.reset_node})
 );
 
 bind qtm_tx_queue qtm_tx_queue_checker u_checker (

@@ -50,7 +50,10 @@ module qtm_tx_node_checker
     input logic [NodeWidth-1:0] wr_node_q,
     input logic [NodeWidth-1:0] b_node,
     input logic bypass_hit_q,
-    input logic old_hit_q
+    input logic old_hit_q,
+    input logic [1:0] flush_q,
+    input logic [1:0] reset_valid,
+    input logic [1:0][NodeWidth-1:0] reset_node
 );
 
   a_hold_depth :
@@ -90,6 +93,20 @@ module qtm_tx_node_checker
   a_doomed_fails :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (b_req && b_replay && hold_doom[b_index]) |-> !b_dispatch);
+
+  // Both transmitters take a reset in the same cycle, never with a rebind notice, and a request
+  // to the node offered with it waits in a queue register, so it was decided before the reset
+  a_reset_both :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (reset_valid[0] == reset_valid[1]) && (!reset_valid[0] || (reset_node[0] == reset_node[1])));
+
+  a_reset_no_notice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reset_valid[0] |-> (flush_q == '0));
+
+  a_reset_old_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_valid[0] |-> (!txq0_valid || (txq0_req.dst != reset_node[0]) || txq_reg_valid_q[0]) &&
+      (!txq1_valid || (txq1_req.dst != reset_node[0]) || txq_reg_valid_q[1]));
 
   // Read responses leave places for the voter and wait in the comparator behind a held request
   // to their node
