@@ -1463,6 +1463,21 @@ and software resets 7a. Then 7b is rebound to port 0, a response of port
 7e, and software resets 7b. Once the link resumes, no packet of either
 node's old incarnation may arrive, the two and the one responses must be
 counted as failed, and every slot must be freed. In
+``fabric_tx_read_reset_stalled`` port 0 stalls once a 64-byte response of
+port 1's table to 7b is in its CRC stages behind a 512-byte response, two
+responses to 7a of port 0's table wait with their slot read begun and in the
+response register, and writes to 7e fill port 0 until one waits in its queue
+register of the destination table. Software then resets 7b and 7a, and the
+second command must be taken within 20 cycles while the write still waits.
+Then a response of port 1's table to 7b waits with its slot read begun on
+port 0 when 7b is reset again. Last, 74 is reset 40 times at a random point
+of a stream of six responses to it on a running link. No first beat of a
+node's old incarnation may become valid on either port after the first
+cycle in which ``BUSY`` would read 0, the cycle after the destination table
+takes the command. Every response must be delivered or counted as failed,
+and every slot must be freed. The test prints how many cycles after that
+cycle the latest old first beat of 74 became valid, and in how many rounds
+it was exactly that cycle. In
 ``fabric_tx_read_past_held`` (four seeds) every ACK from node 2d is lost, so
 its second write waits in the destination table for the sync ACK. A PIO read
 to 2c, bound to the other port, must then start within 200 cycles while

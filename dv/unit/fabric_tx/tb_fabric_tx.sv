@@ -2447,6 +2447,11 @@ module tb_fabric_tx;
         ack_delay_max = 10;
         test_read_reset_waiting();
       end
+      "read_reset_stalled": begin
+        reset_hub(300, 0);
+        ack_delay_max = 10;
+        test_read_reset_stalled();
+      end
       "read_handoff": begin
         reset_hub(300, 0);
         ack_delay_max = 10;
