@@ -1099,19 +1099,22 @@ Transmitters
 * The new-packet registers do not look at the acknowledged flag. Only an
   ACK for a packet that has never been sent could set it there, which a
   far end that keeps the protocol does not send.
-* A scheduled packet is dropped before its first beat only for a failure
-  that the sending transmitter takes itself, a down or its own reset notice.
-  It still starts when only its table has failed it by then, that is when
-  the other port's table takes a reset's notice before the sending
-  transmitter does, or when an ``ACK DENIED`` or ``ACK RESYNC`` for it is
-  applied in or after its schedule cycle and the destination goes down
-  after its first beat is valid. Giving the gate and the output register
-  the table's own failures would add to the output path. Until a table
-  takes its own notice it also goes on handing the other port packets of
-  the old incarnation, which that port sends even when it has taken the
-  reset already. The two notices are taken in the same cycle unless a
-  request waits in one port's queue register of the destination table.
-  Found by reading, no test reaches it.
+* An ``ACK DENIED`` or ``ACK RESYNC`` fails the entry it names in the next
+  cycle, but the destination goes down only when the destination table
+  takes the transmitter's update. The update waits in the transmitter's
+  report queue behind earlier updates, and in the destination table behind
+  the voter's requests, which the table takes first, so the delay has no
+  fixed bound. Until then the other packets to the destination are
+  scheduled and can start. A scheduled packet whose entry the ``ACK`` has
+  failed also starts if its first beat becomes valid before the down is
+  taken, because the gate and the output register drop a packet only for a
+  failure that the sending transmitter takes. Giving them each table's
+  entry failures would add to the output path. Found by reading, no test
+  reaches it.
+* A destination reset reaches the transmitters as a pulse with the node
+  that carries no parity, unlike the queue entries and the rebind notice,
+  which the transmitter checks before it takes them. A fault on the node
+  bits fails the packets of another destination.
 * A response given up on a down port is taken back in the cycle after, but
   the link can still take it in that cycle if it resumes then. Its beats are
   not tracked as a table packet, so a failure of its destination in that
