@@ -169,8 +169,9 @@ module qtm_tx_drain
   end
 
   // Free the slot with its last word once its packet has started. A cancelled job keeps its slot
-  // when its packet goes to the other port with it, and frees it otherwise. The free of a job
-  // that started as the next job was taken waits in a register of its own.
+  // when its packet goes to the other port with it, and frees it otherwise, once the read it still
+  // had offered has been granted, so that no read reaches a slot that a new owner may be writing.
+  // The free of a job that started as the next job was taken waits in a register of its own.
   logic newest_started_q;
   logic free_release_q;
   logic free_wait_q;
@@ -185,8 +186,8 @@ module qtm_tx_drain
   assign free_now = arrive_keep && arriving.last && (!arriving.newest || newest_started_q);
   assign free_defer = arrive_keep && arriving.last && arriving.newest && !newest_started_q;
   assign free_old_go = free_old_q && !free_now;
-  assign free_wait_go = free_wait_q && (newest_started_q || free_release_q) && !free_now &&
-      !free_old_q;
+  assign free_wait_go = free_wait_q && (newest_started_q || (free_release_q && !rd_active_q)) &&
+      !free_now && !free_old_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
