@@ -797,7 +797,13 @@ A packet whose first beat is valid in that cycle or earlier is sent as
 described above. A read response to the destination is discarded and its
 slot freed also when its slot read has already begun. Packets that the
 destination table decides after a reset belong to the new incarnation and
-are not affected by it.
+are not affected by it. This includes the response to a read accepted before
+the reset that has not reached the destination table when the reset is
+taken, because it is still being fetched or compared or waits in the read
+comparator. It is not failed, and it is sent in the new incarnation, as its
+sync packet if it is the first. Seen from the ports, the response to each
+read accepted before a reset is therefore either failed and counted in
+``EVT_DEST_DOWN`` or sent once in the new incarnation.
 
 A down that follows an ``ACK DENIED`` or ``ACK RESYNC`` is taken some cycles
 after the ``ACK`` arrives, when the destination table takes the transmitter's
@@ -2036,7 +2042,8 @@ Where requests meet
      - its unacknowledged and queued packets, and its requests waiting in the
        destination table, are failed as at a destination down, then the new
        incarnation starts. ACKs for the failed packets are stale. A software
-       reset fails them without a hub event entry
+       reset fails them without a hub event entry. A response that has not
+       reached the destination table by then is sent in the new incarnation
    * - reset or down of a destination while a packet of one port's table to it
        waits in the other port's transmitter
      - both transmitters take the failure in the same cycle, for a reset the
