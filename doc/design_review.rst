@@ -73,6 +73,12 @@ directed tests then reproduced it, row 152 was found by reading the
 transmitters while it was fixed, and rows 153 and 154 were found by working
 every state of an acknowledged entry that is not yet free through the fix
 of rows 151 and 152 with the RTL. Each was then reproduced by a unit test.
+Rows 155 and 156 are transmitter faults that directed tests reproduced at
+the top level and in the transmitter testbench. Rows 157 to 160 come from a
+review of their fix, worked cycle by cycle through the RTL, in which row 157
+was also run in a testbench of the drain alone. Row 161 was found by a unit
+test of the fix, and row 162 by a sweep of destination failures over the
+places where a packet can wait.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1749,6 +1755,124 @@ issues*. The model runs are those reported in *Protocol models*.
        acknowledged is dropped before its slot read and reported back,
        and the other table frees the entry once.
      - ``fabric_tx_retry_double_ack``
+   * - 155
+     - ``LINK_STALL_LIMIT`` 0x20000, slice memory latency 300 cycles. Node R
+       is bound to port q, whose link holds ``tready`` low with the first
+       beat of a PIO write valid. R's 512-byte ``READ_RSP`` is fetched and
+       its slot read begins behind the write. Software resets R. Once the
+       link moved, the response started with the old incarnation about 25
+       cycles after ``BUSY`` cleared and R took it, although
+       ``EVT_DEST_DOWN`` had counted it. The same held for an ``ACK
+       DENIED`` or ``ACK RESYNC`` and for a replayed response. The
+       transmitter holds a response whose slot read has begun in its copy
+       register until the link takes it, and nothing there looked at the
+       entry's fail flag.
+     - major
+     - A response whose destination fails while it waits in the copy
+       register is no longer offered to the link. It is taken back with its
+       slot read, its slot is freed, and its entry is counted as failed
+       once (*Destination down*). Bound assertions check that no table
+       entry is scheduled while it is failed.
+     - ``top_dest_reset_rsp_held``, ``_held2``, ``top_dest_down_rsp_held``,
+       ``top_dest_fail_check``, ``_resync``, ``top_dest_fail_states``
+       (three seeds), ``fabric_tx_read_reset_waiting``,
+       ``fabric_tx_fail_held_rsp``, ``fabric_tx_fail_retry_rsp`` (two seeds
+       each)
+   * - 156
+     - As row 155, but R is bound to port p when its reads are accepted and
+       is rebound to q before their responses are fetched, so that a
+       response of p's table waits in q's response register behind a
+       response to another node. The response started after the reset with
+       the old incarnation. A response of the other table was dropped from
+       the response register only when that table acknowledged it, because
+       only the acknowledged flags crossed between the tables. The other
+       port's packet register likewise dropped a packet only for its own
+       port's failures.
+     - major
+     - Each table shows the other its fail flags as well as its
+       acknowledged flags. A packet of the other table that fails while it
+       waits in the packet, response or copy register is dropped, its slot
+       freed, and reported back, so that its own table frees and counts it
+       once.
+     - ``top_dest_reset_rsp_rebound``, ``_rebound2``,
+       ``top_dest_down_rsp_rebound``, ``_resync``,
+       ``fabric_tx_fail_rebound_rsp`` (two seeds),
+       ``fabric_tx_read_reset_waiting``
+   * - 157
+     - The fix of row 155 takes a response back with its slot freed on a
+       live port. In cycle J the link takes response P and the drain takes
+       job C. C's destination fails and C is taken back with its slot. P's
+       last word arrives in the cycle in which job D is taken, which moves
+       C's free to the register of the older job and left the release flag
+       set. D's deferred free then went out before D started, and D's slot
+       was freed a second time when D was taken back too. On a port marked
+       down, D's relay kept a slot that was already free.
+     - critical
+     - The release flag is set and cleared with the free that it releases.
+       A bound assertion checks that it is set only while a free waits.
+     - ``fabric_tx_drain``
+   * - 158
+     - R is rebound to port 1, and port 1's link is held with a request
+       waiting in its queue register of the destination table. A packet of
+       port 0's table to R is scheduled on port 1. Software resets R. The
+       reset reached each transmitter as a notice behind the request in
+       its queue register, so port 0 took it at once and port 1 only once
+       its link moved. The packet started with the old incarnation, and so
+       could any packet that port 1 held, until the link stall limit. The
+       specification did not say when after ``BUSY`` clears a reset takes
+       effect.
+     - major
+     - The destination table gives a reset to both transmitters in the same
+       cycle, as a pulse from its decision stage, in the first cycle in
+       which ``BUSY`` reads 0. A request that waits in a queue register is
+       loaded failed. Rebinds still travel as notices. No packet of the old
+       incarnation has its first beat become valid after that cycle
+       (*Destination down*). Bound assertions check that both transmitters
+       take the pulse together and that it fails only requests decided
+       before it.
+     - ``fabric_tx_read_reset_stalled``, ``top_dest_fail_states``
+   * - 159
+     - Port 0 is down, so R's packets leave on port 1. Port 0's table took
+       the reset notice first and handed its new sync packet to R to port
+       1, whose later notice then dropped it. It was sent again only after
+       the ACK timeout, with one retry counted.
+     - minor
+     - Both transmitters take a reset in the same cycle (row 158), so no
+       packet of the new incarnation exists when either takes it.
+     - not yet written
+   * - 160
+     - An acknowledged response of the other table is dropped from the
+       response register in the cycle in which a packet of that table is
+       taken from the packet register. Both report to the other table on
+       one channel, and the report of the take was lost, so its entry stayed
+       queued there.
+     - minor
+     - A drop from the response register waits while the packet register
+       is taken.
+     - not yet written
+   * - 161
+     - Port 0's slot reads are held by the buffer for 10 cycles. A response
+       whose slot read has an offered read held is taken back when its
+       destination fails. Its slot went back to the free set in the next
+       cycle, before the held read was granted, so the read reached a slot
+       that a new owner could be writing. The word was dropped.
+     - minor
+     - The slot of a response taken back is freed only once its offered read
+       has been granted. No new job is taken meanwhile.
+     - ``fabric_tx_fail_held_rsp`` (two seeds)
+   * - 162
+     - After a software reset, the response to a read accepted before the
+       reset that was still being fetched, or waited in the read
+       comparator, left as the sync packet of the new incarnation and was
+       not counted in ``EVT_DEST_DOWN``. The specification did not say
+       whether such a response is failed, and the tests read it either
+       way.
+     - minor
+     - The specification states that such a response is sent in the new
+       incarnation, so each response to a read accepted before a reset is
+       either failed and counted or sent once in the new incarnation
+       (*Destination down*).
+     - ``top_dest_fail_states`` (three seeds), ``top_dest_reset_rsp_held2``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
