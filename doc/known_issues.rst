@@ -360,27 +360,6 @@ Failing tests
        of PIO writes to the voter, and the miss stays listed with these
        figures: a worst wait of 320 to 437 cycles on the live port against
        the 46 cycles of *Limits*, while the link stall limit runs
-   * - ``top_dest_fail_check``
-     - A ``READ_RSP`` of a reset destination starts after the reset with
-       the old incarnation, against *Destination down*, which fails it. In
-       the simulator at seed 1 (``python3 dv/run_tests.py
-       top_dest_fail_check``) peer 0x20 sends two reads, and port 0 holds
-       ``tready`` low after the first beat of the first response (seq 3,
-       incarnation 64, 256 bytes, first beat at cycle 1889). The second
-       response is fetched and waits behind it. ``BUSY`` of a ``DEST_CMD``
-       reset of node 0x20 clears at cycle 2495, and port 0 lets go at 2596.
-       The first response may complete, and does. The second (seq 4, tag 1,
-       incarnation 64, 64 bytes) must never start, but its first beat is
-       valid on port 0 at cycle 2613, and the peer takes it as a good
-       response in sequence, so the peer model's failure-point check and the
-       read scoreboard both report it
-   * - ``top_dest_fail_check_resync``
-     - The same fault when an ``ACK RESYNC`` takes the destination down. In
-       the simulator at seed 1 the peer answers the held first response
-       (seq 3, incarnation 64) ``ACK RESYNC``, whose last beat the hub takes
-       at cycle 2491, and ``EVT_DEST_DOWN`` counts 2. Port 0 lets go at
-       2642. The waiting response (seq 4, tag 1, incarnation 64) starts on
-       port 0 at cycle 2659, 168 cycles after the ACK, and is delivered
 
 Weaknesses
 ----------
@@ -1736,9 +1715,20 @@ Verification
   specification does not give, so a copy that starts within it is not
   caught. The cycle of a ``DEST_CMD`` reset comes from the ``BUSY``
   register inside the hub, which the testbench top reads by its
-  hierarchical name. A ``READ_RSP`` that is still being fetched when its
-  destination fails and later starts under the new incarnation is not
-  caught, because the testbench cannot tell whether it was queued yet.
+  hierarchical name. A ``READ_RSP`` that starts in the new incarnation is
+  not flagged, because a response that reaches the destination table after
+  a reset is sent that way (*Destination down*), and the testbench cannot
+  tell from the ports where a response was when the reset was taken.
+* Verilator shares a task's local virtual interface variable between calls
+  that run at the same time. The port watchers ``watch_port_use`` (in
+  ``top_rebind_wait``, ``top_link_stall_pio_reads``,
+  ``top_failover_pio_latency`` and ``top_ack_burst_pio_latency``) and
+  ``watch_old_incarnation`` (in ``top_handoff_dest_reset``) fork one call
+  for each transmit channel, so in Verilator both calls can be expected to
+  watch port 1, and those tests check port 0 only in the simulator. This
+  was found when the destination failure tests showed it in their own
+  watchers, which now watch both channels from one process. The older
+  watchers have not been changed or run with a check of it.
 * On the destination table's hold queue, ``top_failover_pio_latency_stall``
   and ``top_rebind_wait`` with their seeds, ``top_link_stall``,
   ``top_link_stall_queued``, ``top_stall_partial_order`` and ``_down``,
