@@ -807,7 +807,10 @@ read accepted before a reset is therefore either failed and counted in
 
 A down that follows an ``ACK DENIED`` or ``ACK RESYNC`` is taken some cycles
 after the ``ACK`` arrives, when the destination table takes the transmitter's
-update. Other packets to the destination can start in between.
+update. Other packets to the destination can start in between. Because of
+that delay, a down for a packet of the old incarnation whose ``ACK`` arrived
+one or two cycles before the table took a software reset is taken after the
+reset, and it then takes the new incarnation down (see *Known issues*).
 
 Link stall
 ~~~~~~~~~~

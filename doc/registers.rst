@@ -660,7 +660,7 @@ A write to ``JOINING`` starts a join when ``MASK`` has exactly one bit set, for 
 Destination commands
 ~~~~~~~~~~~~~~~~~~~~
 
-A write to ``DEST_CMD`` while ``BUSY`` is clear stores ``NODE``, ``PORT`` and ``RESET``, sets ``BUSY`` and passes the command to the destination table. ``BUSY`` clears when the table takes the command. A write while ``BUSY`` is set is ignored. A reset starts a new incarnation for the destination, marks it up and makes its next packet a sync packet. A rebind moves the destination to ``PORT`` for its later packets. Both fabric transmitters take a reset in the first cycle in which ``BUSY`` reads 0, and no packet of the old incarnation starts on a fabric port after that cycle (see *Destination down* in the interface specification).
+A write to ``DEST_CMD`` while ``BUSY`` is clear stores ``NODE``, ``PORT`` and ``RESET``, sets ``BUSY`` and passes the command to the destination table. ``BUSY`` clears when the table takes the command. A write while ``BUSY`` is set is ignored. A reset starts a new incarnation for the destination, marks it up and makes its next packet a sync packet. A rebind moves the destination to ``PORT`` for its later packets. Both fabric transmitters take a reset in the first cycle in which ``BUSY`` reads 0, and no packet of the old incarnation starts on a fabric port after that cycle (see *Destination down* in the interface specification). A command that follows a rebind is taken only once both transmitters have taken the rebind's notice, which waits behind a request in a transmitter's queue register, for example while that port's link holds ``tready`` low, so ``BUSY`` of the later command can stay set until that link moves or the link stall limit marks the port down.
 
 Fabric port commands
 ~~~~~~~~~~~~~~~~~~~~
