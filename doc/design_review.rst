@@ -78,7 +78,9 @@ the top level and in the transmitter testbench. Rows 157 to 160 come from a
 review of their fix, worked cycle by cycle through the RTL, in which row 157
 was also run in a testbench of the drain alone. Row 161 was found by a unit
 test of the fix, and row 162 by a sweep of destination failures over the
-places where a packet can wait.
+places where a packet can wait. Rows 163 to 165 come from a review of the reset
+pulse of row 158, worked through the RTL, in which row 163 was also run in
+a scratch copy of the transmitter testbench.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1873,6 +1875,40 @@ issues*. The model runs are those reported in *Protocol models*.
        either failed and counted or sent once in the new incarnation
        (*Destination down*).
      - ``top_dest_fail_states`` (three seeds), ``top_dest_reset_rsp_held2``
+   * - 163
+     - Node 2a is synced on port 0 with a PIO read lost on the link. An
+       ``ACK DENIED`` for the read arrives in cycle X, and the destination
+       table takes a ``DEST_CMD`` reset of 2a in cycle X+1 or X+2. The ACK
+       is applied while the entry is still live, so the transmitter reports
+       a down, which the table takes one or two cycles after the reset and
+       applies to the new incarnation. The node is down again although
+       ``BUSY`` has read 0, and a write to it 40 cycles later is failed.
+       Before the reset pulse of row 158 the window was X to X+2.
+     - major
+     - None in this release. The update does not carry the incarnation it
+       was reported for, so the table cannot tell a late down from a new
+       one. The specification states the case (*Destination down*), and
+       it is listed in *Known issues*.
+     - ``fabric_tx_reset_after_denied`` (expected to fail)
+   * - 164
+     - A rebind of a node is taken while port 0's link holds ``tready``
+       low with a request waiting in port 0's queue register. A reset of
+       any node written next is not taken until the rebind's notice is, so
+       its ``BUSY`` stays set until the link moves or the link stall limit
+       marks the port down. The register map did not say so.
+     - minor
+     - The register map states the wait under ``DEST_CMD``.
+     - not yet written
+   * - 165
+     - No test held a request to the reset node itself in a queue
+       register of the destination table, which is the only case in which
+       the transmitter fails a request by the reset pulse when it loads it.
+     - minor
+     - Tests with a PIO write and a PIO read to the reset node waiting in
+       the queue register, which must be failed once, answered with
+       ``SLVERR`` for the read, and followed by a new-incarnation write
+       that is not failed.
+     - ``fabric_tx_reset_register``
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use
