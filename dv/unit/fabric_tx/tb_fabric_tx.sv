@@ -2219,6 +2219,7 @@ module tb_fabric_tx;
   `include "tb_fabric_tx_round.svh"
   `include "tb_fabric_tx_retired.svh"
   `include "tb_fabric_tx_fail.svh"
+  `include "tb_fabric_tx_reset.svh"
 
   string test_name;
 
@@ -2308,6 +2309,16 @@ module tb_fabric_tx;
         reset_hub(600, 60);
         ack_delay_max = 10;
         test_rebind_register();
+      end
+      "reset_register": begin
+        reset_hub(600, 60);
+        ack_delay_max = 10;
+        test_reset_register();
+      end
+      "reset_after_denied": begin
+        reset_hub(600, 0);
+        ack_delay_max = 10;
+        test_reset_after_denied();
       end
       "relay_order": begin
         reset_hub(600, 0);
