@@ -1642,8 +1642,30 @@ cycle in which ``BUSY`` would read 0, the cycle after the destination table
 takes the command. Every response must be delivered or counted as failed,
 and every slot must be freed. The test prints how many cycles after that
 cycle the latest old first beat of 74 became valid, and in how many rounds
-it was exactly that cycle. In
-``fabric_tx_read_past_held`` (four seeds) every ACK from node 2d is lost, so
+it was exactly that cycle.
+
+In ``fabric_tx_reset_register`` writes to 2e fill port 0 behind a held link
+until a write to 2a waits in port 0's queue register of the destination
+table, and software resets 2a. In ``fabric_tx_reset_register_read``
+(``+read``) the waiting request is a PIO read. The transmitters must take
+the reset in the cycle after the table takes the command, while the request
+still waits. A write to 2a follows, and the link is released 200 cycles
+later. Port 0 must take the waiting request failed and the write live.
+``EVT_DEST_DOWN`` must count one failure, a read must be reported failed
+once and a write not at all, and every entry must be freed. The write must
+leave with the next incarnation, ``sync`` set and sequence 0, and no first
+beat of 2a's old incarnation may become valid after the cycle in which the
+transmitters take the reset. In ``fabric_tx_reset_after_denied`` node 2a has
+a PIO read whose copy the peer lost. An ``ACK DENIED`` for it arrives, and a
+software reset of 2a is presented 0, 1, 2 or 3 cycles later. At +3 the
+destination table takes the transmitter's down first and the reset one
+cycle later. The read must be counted and reported failed once, and a write
+to 2a issued 40 cycles after the reset must leave in the new incarnation
+with no further ``EVT_DEST_DOWN``. The test prints when the table takes the
+down from the transmitter. It is listed as ``xfail``, because the design
+fails it at +1 and +2 (see *Known issues*).
+
+In ``fabric_tx_read_past_held`` (four seeds) every ACK from node 2d is lost, so
 its second write waits in the destination table for the sync ACK. A PIO read
 to 2c, bound to the other port, must then start within 200 cycles while
 that write is still held, and the third report to the voter must name the
