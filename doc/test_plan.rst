@@ -1433,9 +1433,17 @@ presented nothing from the handshake until the packet could have started, and
        (the specification gives no latency for it), or 50 cycles after the
        latest run-out of the last copy's timeout. The ports are let go 150
        cycles later. No packet to the node may start after the failure with
-       the old incarnation, none may start while the node is down, and no
-       response to a failed read may start at all. ``EVT_DEST_DOWN`` must
-       rise by the number of packets the phase put in the hub,
+       the old incarnation, and none may start while the node is down. A
+       response that had started by the failure must not start again in the
+       next incarnation. A read whose response had not started by the failure
+       is accepted either way: failed, so that its response never starts, or
+       answered exactly once in the next incarnation after ``BUSY`` of the
+       reset clears, with the sync flag if it is the first packet there.
+       The test prints for each phase how many such reads went each way, and
+       tells the read scoreboard which of them failed only once the phase has
+       settled, so that a later delivery of one is an error.
+       ``EVT_DEST_DOWN`` must rise by the number of packets the phase put in
+       the hub less the reads answered in the next incarnation,
        ``EVT_PIO_READ_FAIL`` by one for the PIO read, which every slice must
        get as ``SLVERR``, and the interrupt ring must gain one
        destination-down entry unless software reset the node. Every packet

@@ -233,9 +233,11 @@ function automatic void sweep_fault(qtm_sweep_phase phase, qtm_packet hdr, longi
   fail(text);
 endfunction
 
-// Fail the phase's packets in the scoreboards: a packet that never started leaves the voted list, one
-// that started may still arrive once, and a read whose response never started must not be answered
-function automatic void sweep_book_failed(qtm_sweep_phase phase, int req_mark, longint failed_at);
+// Fail the phase's packets in the scoreboards: a packet that never started leaves the voted list and
+// one that started may still arrive once. A read whose response never started is returned in waiting,
+// because it can still be answered in the next incarnation.
+function automatic void sweep_book_failed(qtm_sweep_phase phase, int req_mark, longint failed_at,
+                                          ref int waiting[$]);
   int ops[$];
   int drop[$];
   if (phase.victim_op >= 0) ops.push_back(phase.victim_op);
@@ -266,7 +268,7 @@ function automatic void sweep_book_failed(qtm_sweep_phase phase, int req_mark, l
       if (peer.starts[c].ptype == PKT_READ_RSP && peer.starts[c].addr[SeqWidth-1:0] == req.pkt.seq &&
           peer.starts[c].addr[RspTagLsb+:TagWidth] == req.pkt.tag && peer.starts[c].first_cycle <= failed_at)
         started = 1;
-    if (!started) req.failed = 1;
+    if (!started) waiting.push_back(i);
     req.optional = 1;
     env.sb.reads.close(req);
   end
@@ -276,6 +278,46 @@ endfunction
 function automatic int sweep_packets(qtm_sweep_phase phase, int req_mark);
   return (phase.victim_op >= 0) + phase.pio_write + phase.pio_irq + phase.pio_read +
       env.sb.reads.reqs[phase.peer].size() - req_mark;
+endfunction
+
+// Sort the reads that waited at the failure once traffic has settled. A read whose response started in
+// a newer incarnation was answered there and must have arrived once. Every other one failed, and only
+// now is the read scoreboard told so.
+function automatic void sweep_sort_waiting(qtm_sweep_phase phase, const ref int waiting[$], input int start_mark,
+                                           input bit [IncWidth-1:0] old_inc, output int failed,
+                                           output int answered);
+  qtm_peer peer = env.fabric.peers[phase.peer];
+  failed = 0;
+  answered = 0;
+  foreach (waiting[k]) begin
+    qtm_read_req req = env.sb.reads.reqs[phase.peer][waiting[k]];
+    qtm_packet first = null;
+    int sends = 0;
+    for (int i = start_mark; i < peer.starts.size(); i++) begin
+      qtm_packet hdr = peer.starts[i];
+      if (hdr.ptype != PKT_READ_RSP || !peer.newer(hdr.inc, old_inc)) continue;
+      if (env.sb.reads.answered(phase.peer, hdr) != req) continue;
+      if (first == null) begin
+        first = hdr;
+        sends = 1;
+      end else if (hdr.inc != first.inc || hdr.seq != first.seq) begin
+        sends++;
+      end
+    end
+    if (first == null) begin
+      req.failed = 1;
+      failed++;
+      continue;
+    end
+    answered++;
+    $display("[%0d] %s: %s: %s answered by %s from %0d", cycle, test_name, phase.name, req.describe(),
+             first.describe(), first.first_cycle);
+    if (sends > 1)
+      fail($sformatf("%s: %s answered %0d times in newer incarnations", phase.name, req.describe(), sends));
+    if (req.delivered != 1)
+      fail($sformatf("%s: %s answered in incarnation %0d and delivered %0d times", phase.name, req.describe(),
+                     first.inc, req.delivered));
+  end
 endfunction
 
 // Build one waiting state at a held port, fail the destination, let the port go and check
@@ -307,6 +349,9 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
   longint released;
   longint taken;
   int expected;
+  int waiting[$];
+  int reads_failed;
+  int reads_answered;
   int delivered;
   int found;
   qtm_packet request;
@@ -472,7 +517,7 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
   endcase
   while (cycle < failed_at) @(posedge clk_i);
   expected = sweep_packets(phase, req_mark);
-  sweep_book_failed(phase, req_mark, failed_at);
+  sweep_book_failed(phase, req_mark, failed_at, waiting);
   peer.hold_acks = 0;
   peer.held_acks.delete();
   peer.held_ack_status.delete();
@@ -511,10 +556,17 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
     else if (hdr.first_cycle < recovered) sweep_fault(phase, hdr, failed_at, "while the destination was down");
     else if (hdr.ptype == PKT_READ_RSP) begin
       qtm_read_req req = env.sb.reads.answered(phase.peer, hdr);
-      if (req != null && req.number < env.sb.reads.reqs[phase.peer].size() && req.failed)
-        sweep_fault(phase, hdr, failed_at, "answering a failed read");
+      bit was_waiting = 0;
+      foreach (waiting[k]) if (req != null && waiting[k] == req.number) was_waiting = 1;
+      if (req != null && (req.failed || (req.number >= req_mark && !was_waiting)))
+        sweep_fault(phase, hdr, failed_at, "answering a read that failed in the old incarnation");
     end
   end
+
+  // Sort the reads that waited at the failure into failed and answered
+  sweep_sort_waiting(phase, waiting, start_mark, old_inc, reads_failed, reads_answered);
+  $display("[%0d] %s: %s: %0d reads waited at the failure, %0d failed, %0d answered in the new incarnation", cycle,
+           test_name, phase.name, waiting.size(), reads_failed, reads_answered);
 
   // Every packet waiting at a held port when it let go must end there
   foreach (held[p]) begin
@@ -533,6 +585,7 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
   read_event(EVT_DEST_DOWN, downs_after);
   read_event(EVT_PIO_READ_FAIL, reads_failed_after);
   entries_after = sweep_down_entries(node);
+  expected -= reads_answered;
   $display("[%0d] %s: %s: EVT_DEST_DOWN rose by %0d for %0d failed packets, EVT_PIO_READ_FAIL by %0d, %0d ring entries",
            cycle, test_name, phase.name, downs_after - downs_before, expected, reads_failed_after - reads_failed_before,
            entries_after - entries_before);
