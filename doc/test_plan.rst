@@ -1449,9 +1449,13 @@ presented nothing from the handshake until the packet could have started, and
        destination-down entry unless software reset the node. Every packet
        that waits on a held port when it is let go must end there. After the
        reset the next PIO write and ``READ_REQ`` must complete in the new
-       incarnation. At the end 32 reads must be open at once with every R
-       channel held. ``+sweep_phase=NAME`` runs only the phases whose names
-       begin with NAME. The test is in
+       incarnation. From a rebind or failover until the node is bound home
+       again and its traffic has settled, the read scoreboard checks neither
+       the port nor the order of read responses, because a response sent in
+       the next incarnation before the rebind home leaves on the port the
+       node is bound to then. At the end 32 reads must be open at once with
+       every R channel held. ``+sweep_phase=NAME`` runs only the phases whose
+       names begin with NAME. The test is in
        ``dv/top/tb_top_dest_fail_sweep_tests.svh``
    * - ``top_random_lossy_seed3`` to ``_seed10``
      - ``top_random`` at eight more seeds with its default faults (1% drop,

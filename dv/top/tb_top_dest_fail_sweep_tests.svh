@@ -416,6 +416,7 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
     end
     bound = peer.copies[last_copy].port;
     victim_done = peer.copy_done[last_copy];
+    env.sb.reads.check_port = 0;
     if (bound != other) fail($sformatf("%s: the last copy left on port %0d, not the other port", phase.name, bound));
   end
 
@@ -483,6 +484,7 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
     if (other_head < 0) fail($sformatf("%s: nothing waits at port %0d", phase.name, other));
     send_dest_cmd(node, other, 0, taken);
     bound = other;
+    env.sb.reads.check_port = 0;
     $display("[%0d] %s: %02h rebound to port %0d, BUSY clear at %0d", cycle, test_name, node, other, taken);
     repeat (200) @(posedge clk_i);
   end
@@ -539,13 +541,21 @@ task automatic run_sweep_phase(qtm_sweep_phase phase); /*verilator no_inline_tas
     send_dest_cmd(node, bound, 1, recovered);
     $display("[%0d] %s: %02h reset after going down, BUSY clear at %0d", cycle, test_name, node, recovered);
   end
-  if (bound != home) send_dest_cmd(node, home, 0, taken);
+  if (bound != home) begin
+    send_dest_cmd(node, home, 0, taken);
+    $display("[%0d] %s: %02h bound to port %0d again, BUSY clear at %0d", cycle, test_name, node, home, taken);
+  end
   if (phase.cause == SWEEP_RETRY) begin
     sweep_retry_settings(SweepAckTimeout, cfg.same_port_retries, cfg.other_port_retries);
     peer.blackhole = 0;
   end
   sweep_inc[phase.peer] = old_inc + 8'd1;
   sweep_settle(peer, sweep_run_out(SweepAckTimeout) + 500);
+
+  // Check the port of read responses again once the destination is home and quiet. The read
+  // scoreboard expects them on the home port, and a response of the new incarnation that is sent
+  // before the rebind home leaves on the port the destination was bound to then.
+  env.sb.reads.check_port = 1;
 
   // No packet of the old incarnation, and none at all while the destination is down, may start after
   // the failure
