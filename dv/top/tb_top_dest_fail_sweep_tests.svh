@@ -307,6 +307,8 @@ function automatic void sweep_sort_waiting(qtm_sweep_phase phase, const ref int 
     if (first == null) begin
       req.failed = 1;
       failed++;
+      if (req.delivered != 0)
+        fail($sformatf("%s: %s failed and was still delivered %0d times", phase.name, req.describe(), req.delivered));
       continue;
     end
     answered++;
