@@ -331,6 +331,22 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``fabric_tx_reset_after_denied``
+     - A down that a transmitter reports for a packet of the old
+       incarnation is taken after a software reset and takes the new
+       incarnation down (*Destination down*). In the simulator at seed 78
+       (``python3 dv/run_tests.py fabric_tx_reset_after_denied``) node 2a
+       has a PIO ``READ_REQ`` whose copy the peer lost. An ``ACK DENIED``
+       for it arrives on port 0 at cycle 1659 and the table takes a reset
+       of 2a at 1660. The table takes port 0's down of 2a at 1662 and
+       applies it to the new incarnation, so a write to 2a 40 cycles later
+       is failed and counted in ``EVT_DEST_DOWN``, and nothing leaves. The
+       same holds with the reset two cycles after the ``ACK`` (2856 and
+       2858). With the reset in the same cycle as the ``ACK``, or after the
+       down is taken, the write leaves in the new incarnation. The update
+       does not carry the incarnation it was reported for, so the table
+       cannot tell a late down from a new one. Verilator shows the same a
+       cycle later
    * - ``top_failover_pio_latency_stall`` and ``_seed2`` to ``_seed4``
      - PIO writes to peer 1 on the live port 1 wait up to 433 cycles (seed
        1) and 389 cycles (seed 2) in the simulator, against the 46 cycles
@@ -1091,6 +1107,12 @@ hub instead of executing. This needs two faults.
 Transmitters
 ~~~~~~~~~~~~
 
+* A ``DEST_CMD`` written after a rebind is taken only once both
+  transmitters have taken the rebind's notice, which waits behind a request
+  in a queue register of the destination table. While that port's link
+  holds ``tready`` low, the later command's ``BUSY`` stays set until the
+  link moves or the link stall limit marks the port down, as the register
+  map states. Found by reading, no test reaches it.
 * A copy of a packet already handed to its port's output, or a
   ``READ_RSP`` whose payload is already being read from the buffer, still
   leaves after the packet's ``ACK OK``, and the ACK of that copy counts as

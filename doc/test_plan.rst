@@ -1535,9 +1535,10 @@ presented nothing from the handshake until the packet could have started, and
        once, with a sync packet of sequence 0 in the next incarnation on
        port 0. ``EVT_DEST_DOWN`` must rise by one for every response that
        peer 0 never got and, after the ``DENIED``, for the write, and
-       ``EVT_STALE_ACK`` must stay at zero. The specification does not say
-       whether a response still in its fetch at the reset is failed or sent
-       in the new incarnation, so ``_held2`` accepts either and prints which.
+       ``EVT_STALE_ACK`` must stay at zero. A response still in its fetch at
+       the reset reaches the destination table after it, so *Destination down*
+       sends it in the new incarnation, and ``_held2`` accepts it failed or sent
+       that way, prints which, and requires the count to match.
        The tests are in ``dv/top/tb_top_dest_fail_tests.svh`` and check the
        transmit channels themselves, apart from the scoreboard
    * - ``top_dest_fail_states`` (seeds 1 to 3, the last two in the soak)
