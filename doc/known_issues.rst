@@ -25,12 +25,13 @@ Targets
    * - standard-cell area
      - at most 0.05 mm²
      - missed after two rounds of changes to the design where the area
-       lies: 0.0540 mm² (53,984 µm², 413,043 cells, 85,870 of them
-       registers) by ``make synth`` on commit ``e8b52e8``, whose RTL is that
+       lies: 0.0540 mm² (53,976 µm², 413,120 cells, 85,879 of them
+       registers) by ``make synth`` on commit ``220e95a``, whose RTL is that
        of this release, and SRAM macros at 28,312 of 28,672 bytes in 35
-       macros. The layout estimate of that run meets the clock by 45 ps,
-       and its worst path with ideal clocks and before repair is -598 ps,
-       from ``rst_ni`` into the read comparator (see *Clock*). The
+       macros. The layout estimate of that run meets the clock by 12 ps,
+       and its worst path with ideal clocks and before repair is -984 ps,
+       from ``rst_ni`` into the read comparator's state parity (see
+       *Clock*). The
        first round (the transmitters' ACK timers in shared ticks, the ACK
        stage's one-hot entry and the flat allocation pick) was measured in
        part: ``make synth`` gave 53,954 µm² on commit ``94070e5``, before
@@ -83,8 +84,13 @@ Targets
        before the clock tree and no routing, so there is no routed hub
        figure. ``make gate`` and ``make gate-reset`` pass on the
        synthesized hub netlist of this release from unknown values
-       (``top_pio_out`` in 3,402 cycles, and 0 of 24,886 registers with a
-       reset unknown after configuration). ``make gate-unit`` passed the
+       (``top_pio_out``, and 0 of 24,887 registers with a reset unknown
+       after configuration). The two transmitters and the destination table
+       were laid out again on commit ``220e95a`` with ``make pnr-all
+       PNR_CORES=3``: setup +80.6 ps (``u_fabric_tx0``), +65.6 ps
+       (``u_fabric_tx1``) and +116.4 ps (``u_tx_node``) at the slow corner,
+       hold +10.3, +15.1 and +15.0 ps at the fast corner, no DRC violation,
+       no unrouted net, and each routed netlist equal to its RTL. ``make gate-unit`` passed the
        ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` unit
        tests on the routed netlists of this release's layouts of those
        units. No other routed netlist has been simulated
@@ -107,7 +113,7 @@ Area by unit
 
 ``make synth`` also synthesizes the design with every module kept and logic
 optimised across the borders, and prints the standard-cell area of each unit
-and of its larger parts. On commit ``e8b52e8`` (the RTL of this release) that
+and of its larger parts. On commit ``e8b52e8`` (the RTL before the fix of destination failures) that
 run gives 54,085 µm², of which registers take 25,072 µm². The last column
 of figures is from the run before the second round of area changes, on
 commit ``94070e5``.
@@ -464,13 +470,19 @@ an eighth on this release:
      - -620
      - ``rst_ni`` through the read comparator's verdict logic to the slot
        state parity
-   * - this release (commit ``e8b52e8``), with the retired entries of the
+   * - commit ``e8b52e8``, with the retired entries of the
        transmitters (*Design review*, rows 151 to 154)
      - 53,984
      - met by 45 ps
      - -598
      - ``rst_ni`` through the read comparator's verdict logic to the slot
        state parity
+   * - this release (commit ``220e95a``), with the fix of destination
+       failures (*Design review*, rows 155 to 165)
+     - 53,976
+     - met by 12 ps
+     - -984
+     - ``rst_ni`` into the read comparator's state parity
 
 The second and third designs differ by one comparison, yet synthesis built
 them with 418,344 and 411,448 cells, and the figures moved by hundreds of
@@ -1344,10 +1356,11 @@ Layout
   synthesis. The units of the first four runs were laid out on commits
   ``4b96b17`` and ``9bd4d40``, the others on ``6d0c253``, ``aef68d0`` and
   ``eb84d92``, with ``PNR_CORES=2``. Their RTL on the commit each was laid
-  out on is that of this release. The two transmitters were laid out again
-  on commit ``e8b52e8``, each alone with ``PNR_CORES=3``, after the change
-  of the retired entries (*Design review*, rows 151 to 154), and their RTL
-  there differs from this release's in one comment only. No commit after ``4b96b17`` changes the
+  out on is that of this release. The two transmitters and the destination
+  table were laid out again on commit ``220e95a``, whose RTL is that of this
+  release, with ``PNR_CORES=3``, after the fix of destination failures
+  (*Design review*, rows 155 to 165). The table below still gives their
+  figures from commit ``e8b52e8``, and the layout row of *Targets* gives the new ones. No commit after ``4b96b17`` changes the
   layout's scripts, settings or constraints. Every run printed ``pnr-all:
   PASS``, and each of the 21 layouts is in the table below, which
   ``python3 syn/pnr/pnr_table.py`` prints for each run. Slack is in ps at the 2,222 ps clock. Cells

@@ -27,19 +27,19 @@ figure, and the known issues give the reasons for every missed target.
      - ``make test`` (``top_read_throughput_deep``, ``top_read_slots_full``)
    * - standard-cell area
      - at most 0.05 mm²
-     - 0.0540 mm² (53,984 µm², 413,043 cells), missed, on commit ``e8b52e8`` (the RTL of this release); by unit in *Known issues*
+     - 0.0540 mm² (53,976 µm², 413,120 cells), missed, on commit ``220e95a`` (the RTL of this release); by unit in *Known issues*
      - ``make synth``
    * - SRAM macros
      - at most 28 KB (28,672 bytes)
-     - 28,312 bytes in 35 macros (16,276 µm²), on commit ``e8b52e8``
+     - 28,312 bytes in 35 macros (16,276 µm²), on commit ``220e95a``
      - ``make synth``
    * - clock
      - 450 MHz (2,222 ps) at the slow corner
-     - met with 45 ps to spare by the layout estimate of synthesis, in the same flat run on commit ``e8b52e8`` (-598 ps at worst with ideal clocks, before repair, from ``rst_ni``)
+     - met with 12 ps to spare by the layout estimate of synthesis, in the same flat run on commit ``220e95a`` (-984 ps at worst with ideal clocks, before repair, from ``rst_ni`` into the read comparator's state parity)
      - ``make synth``
    * - layouts of the hub's units
      - every unit that ``qtm_top`` instantiates, 21 layouts with the parameter values of their instances
-     - met: all 21 passed the five layout checks below, laid out on commits ``4b96b17`` to ``eb84d92`` and, for the two transmitters, ``e8b52e8``, where each unit's RTL is that of this release (the transmitters' but for one comment); the hub itself went through placement only, on an earlier design
+     - met: all 21 passed the five layout checks below, laid out on commits ``4b96b17`` to ``eb84d92`` and, for the two transmitters and the destination table, ``220e95a``, where each unit's RTL is that of this release; the hub itself went through placement only, on an earlier design
      - ``make pnr-all PNR_CORES=2``, and ``PNR_CORES=3`` for the transmitters
    * - setup after layout, slow and fast corner
      - no negative slack at 2,222 ps
@@ -67,11 +67,11 @@ figure, and the known issues give the reasons for every missed target.
      - ``make gate-unit``
    * - synthesized hub netlist in a top-level test
      - passes from unknown values
-     - ``top_pio_out`` passed (3,402 cycles) on the netlist of commit ``e8b52e8``
+     - ``top_pio_out`` passed on the netlist of commit ``220e95a``
      - ``make gate``
    * - control outputs after reset from unknown values
      - every control output known
-     - all known from the second reset cycle on, and 24,886 register bits with a reset known after reset and after configuration (281 payload bits left out with reasons), on the netlist of commit ``e8b52e8``
+     - all known from the second reset cycle on, and 24,887 register bits with a reset known after reset and after configuration (289 payload bits left out with reasons), on the netlist of commit ``220e95a``
      - ``make gate-reset``
    * - stuck-at fault coverage of the voter and its checkers
      - at least 99% masked or flagged
@@ -89,9 +89,9 @@ figure, and the known issues give the reasons for every missed target.
 
 The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
-(``build/syn/paths.txt``) shows -598 ps at worst, on paths from ``rst_ni``
+(``build/syn/paths.txt``) shows -984 ps at worst, on paths from ``rst_ni``
 into the read comparator. The area and clock figures are from ``make synth``
-on commit ``e8b52e8``, whose RTL is that of this release. The run took 5
+on commit ``220e95a``, whose RTL is that of this release. The run took 5
 minutes, with the run that keeps the hierarchy, on a loaded machine. *Known
 issues* gives the area of each unit and the units that would
 have to change.
@@ -107,7 +107,7 @@ itself went through synthesis and placement only (``make pnr PNR_TOP=qtm_top
 PNR_TARGET=place PNR_CORES=2``, 29 minutes, on an earlier design), and missed
 setup by 13.9 ps at the slow corner before the clock tree
 (``tools/logs/pnr_qtm_top.txt``). ``make gate`` and ``make gate-reset`` ran
-on the flat netlist of ``make synth`` on commit ``e8b52e8``. ``make
+on the flat netlist of ``make synth`` on commit ``220e95a``. ``make
 gate-check``, run on an earlier netlist, confirmed that the reset check fails
 on each of its two deliberate test bugs.
 

@@ -137,9 +137,9 @@ commit each figure was measured on and what was not run, is in
 | PIO write to first flit, idle port | at most 12 cycles | 12 cycles | `make test` (`top_pio_latency`) |
 | read throughput, 512-byte reads, both ports, 200-cycle memory | at least 14.4 payload bytes a cycle per port | 15.06 per port | `make test` (`top_read_throughput`) |
 | remote reads open at once | 32 | 32, none refused | `make test` (`top_read_throughput_deep`) |
-| standard-cell area | at most 0.05 mm² | missed: 0.0540 mm² (53,984 µm²) | `make synth` |
+| standard-cell area | at most 0.05 mm² | missed: 0.0540 mm² (53,976 µm²) | `make synth` |
 | SRAM macros | at most 28,672 bytes | 28,312 bytes in 35 macros | `make synth` |
-| clock | 2,222 ps at the slow corner | met by 45 ps by the layout estimate, -598 ps with ideal clocks | `make synth` |
+| clock | 2,222 ps at the slow corner | met by 12 ps by the layout estimate, -984 ps with ideal clocks | `make synth` |
 | layout of every unit | every net routed, no DRC violation, setup and hold met at both corners, routed netlist equal to the RTL | met: all 21 layouts, worst setup +32.3 ps and hold +2.8 ps | `make pnr-all` |
 | stuck-at fault coverage of the voter | at least 99% masked or flagged | missed: 93.7% (±1.0%) on a sample of 2,062 faults | `make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=6` |
 | line and branch coverage | 90% in every RTL folder | met: 93.0% of lines and 96.6% of branches or more | `make coverage` |
