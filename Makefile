@@ -10,7 +10,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test test-sim-long verilator soak elab model formal mutants synth synth-unit faultsim faultsim-check macros pnr pnr-report pnr-eq pnr-all gate-unit gate gate-reset gate-check regs clean
+.PHONY: all lint test test-sim-long verilator soak elab model formal mutants synth synth-unit faultsim faultsim-check macros pnr pnr-unit pnr-unit-flow pnr-gate-checks pnr-report pnr-eq gate-unit gate gate-reset gate-check regs clean
 
 all: lint test elab
 
@@ -108,48 +108,72 @@ $(FAULTSIM_VENV)/installed: faultsim/requirements.txt
 macros:
 	$(PYTHON) syn/pnr/check_macros.py
 
-# Layout in ASAP7 by the stock flow, one design unit at a time (PNR_TOP=qtm_top for the hub)
-PNR_TOP ?= qtm_read_cmp_desc
-PNR_CORES ?= 4
+# Layout in ASAP7 by the stock flow: every unit of the hub (or PNR_UNITS), each with the
+# parameter values of its instance in the top and proved equal to its RTL, PNR_JOBS units
+# at once on PNR_CORES threads each; then the gate-level test and reset check of the
+# synthesized hub netlist, and one table of every figure
+PNR_UNITS ?= $(shell $(PYTHON) syn/pnr/pnr_units.py)
+PNR_CORES ?= 2
+PNR_JOBS ?= $(shell $(PYTHON) syn/pnr/pnr_jobs.py $(PNR_CORES))
+PNR_STATUS = $(BUILD)/pnr-status
+GATE_NETLIST ?= $(BUILD)/syn/qtm_top.v
+GATE_TEST ?= top_pio_out
+
+pnr: macros
+	@test -n "$(strip $(PNR_UNITS))" || { echo "pnr: FAIL: no unit to lay out"; exit 1; }
+	@test -n "$(strip $(PNR_JOBS))" || { echo "pnr: FAIL: no job count"; exit 1; }
+	@mkdir -p $(PNR_STATUS)
+	@rm -f $(PNR_STATUS)/*.status
+	@echo "pnr: $(words $(PNR_UNITS)) layouts, $(PNR_JOBS) at once on $(PNR_CORES) threads each, then the gate-level checks"
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-layout-,$(PNR_UNITS)) pnr-gate-checks
+	$(PYTHON) syn/pnr/pnr_table.py $(BUILD) $(PNR_UNITS)
+
+# Layout and equivalence of one unit inside make pnr; the exit codes go to its status
+# file, so that the other units go on, and the table at the end fails on them
+pnr-layout-%:
+	@rm -f $(BUILD)/eq/$*/report.json
+	@echo "pnr: $*: layout, log in $(PNR_STATUS)/$*.log"
+	@start=$$(date +%s); \
+	$(MAKE) -S -j1 --no-print-directory pnr-unit-flow PNR_TOP=$* PNR_TARGET=finish > $(PNR_STATUS)/$*.log 2>&1; \
+	echo "layout $$?" > $(PNR_STATUS)/$*.part; \
+	echo "layout_seconds $$(( $$(date +%s) - start ))" >> $(PNR_STATUS)/$*.part; \
+	grep '^pnr: FAIL' $(PNR_STATUS)/$*.log | tail -n 1; \
+	start=$$(date +%s); \
+	$(MAKE) -S -j1 --no-print-directory pnr-eq PNR_TOP=$* >> $(PNR_STATUS)/$*.log 2>&1; \
+	echo "equivalence $$?" >> $(PNR_STATUS)/$*.part; \
+	echo "equivalence_seconds $$(( $$(date +%s) - start ))" >> $(PNR_STATUS)/$*.part; \
+	mv $(PNR_STATUS)/$*.part $(PNR_STATUS)/$*.status; \
+	echo "pnr: $*: done, $$(tr '\n' ' ' < $(PNR_STATUS)/$*.status)"
+
+# The gate-level test and reset check of the synthesized hub netlist, one after the other
+pnr-gate-checks: $(GATE_NETLIST)
+	@echo "pnr: gate-level test and reset check, log in $(PNR_STATUS)/gate.log"
+	@$(MAKE) -S -j1 --no-print-directory gate > $(PNR_STATUS)/gate.log 2>&1; \
+	echo "gate $$?" > $(PNR_STATUS)/gate.part; \
+	$(MAKE) -S -j1 --no-print-directory gate-reset >> $(PNR_STATUS)/gate.log 2>&1; \
+	echo "gate_reset $$?" >> $(PNR_STATUS)/gate.part; \
+	mv $(PNR_STATUS)/gate.part $(PNR_STATUS)/gate.status; \
+	echo "pnr: gate-level checks: done, $$(tr '\n' ' ' < $(PNR_STATUS)/gate.status)"
+
+# Layout of one unit named by PNR_TOP, or of the hub with PNR_TOP=qtm_top, and its summary
+PNR_TOP ?=
 PNR_TARGET ?= finish
 PNR_WORK = $(BUILD)/pnr/$(PNR_TOP)
 
-pnr: macros
+pnr-unit: macros pnr-unit-flow
+
+pnr-unit-flow:
+	@test -n "$(strip $(PNR_TOP))" || { echo "pnr: FAIL: name the layout with PNR_TOP (python3 syn/pnr/pnr_units.py lists them)"; exit 1; }
 	$(PNR_CMD)
 	$(PYTHON) syn/pnr/pnr_summary.py $(PNR_WORK) $(PNR_TOP)
 
-# Layout figures of the last run, without running the flow
+# Layout figures of the last run of PNR_TOP, without running the flow
 pnr-report:
 	$(PYTHON) syn/pnr/pnr_summary.py $(PNR_WORK) $(PNR_TOP)
 
-# Equivalence of the last routed netlist against the RTL
+# Equivalence of the last routed netlist of PNR_TOP against the RTL
 pnr-eq:
 	$(PNR_EQ_CMD)
-
-# Layout and equivalence of every unit of the hub in turn, or of PNR_UNITS, each unit
-# with the parameter values of its instance in the top
-PNR_UNITS ?= $(shell $(PYTHON) syn/pnr/pnr_units.py)
-PNR_ALL_DIR = $(BUILD)/pnr-all
-
-pnr-all: macros
-	@test -n "$(strip $(PNR_UNITS))" || { echo "pnr-all: FAIL: no unit to lay out"; exit 1; }
-	@mkdir -p $(PNR_ALL_DIR)
-	@for unit in $(PNR_UNITS); do \
-	  rm -f $(PNR_ALL_DIR)/$$unit.status $(BUILD)/eq/$$unit/report.json; \
-	  echo "pnr-all: $$unit: layout, log in $(PNR_ALL_DIR)/$$unit.log"; \
-	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit > $(PNR_ALL_DIR)/$$unit.log 2>&1; \
-	  echo "layout $$?" > $(PNR_ALL_DIR)/$$unit.status; \
-	  echo "layout_seconds $$(( $$(date +%s) - start ))" >> $(PNR_ALL_DIR)/$$unit.status; \
-	  grep '^pnr:' $(PNR_ALL_DIR)/$$unit.log | tail -n 4; \
-	  echo "pnr-all: $$unit: equivalence of the routed netlist"; \
-	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory pnr-eq PNR_TOP=$$unit >> $(PNR_ALL_DIR)/$$unit.log 2>&1; \
-	  echo "equivalence $$?" >> $(PNR_ALL_DIR)/$$unit.status; \
-	  echo "equivalence_seconds $$(( $$(date +%s) - start ))" >> $(PNR_ALL_DIR)/$$unit.status; \
-	  grep '^pnr-eq: exit' $(PNR_ALL_DIR)/$$unit.log | tail -n 1; \
-	done
-	$(PYTHON) syn/pnr/pnr_table.py $(BUILD) $(PNR_UNITS)
 
 # A unit test on the routed netlist of PNR_TOP, from unknown values
 GATE_UNIT_TEST ?= access_table
@@ -159,8 +183,6 @@ gate-unit:
 	  $(PNR_WORK)/results/asap7/$(PNR_TOP)/base/6_final.v $(PNR_TOP) $(GATE_UNIT_TEST)
 
 # A top-level test and the reset check on the synthesized hub netlist, from unknown values
-GATE_NETLIST ?= $(BUILD)/syn/qtm_top.v
-GATE_TEST ?= top_pio_out
 
 $(BUILD)/syn/qtm_top.v: rtl/qtm.f $(wildcard rtl/*/*.sv rtl/*/*.f) syn/constraints.sdc syn/macros.txt
 	$(GATE_SYNTH_CMD)

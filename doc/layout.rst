@@ -10,56 +10,54 @@ in *Known issues*, section *Layout*.
 Layout flow
 -----------
 
-``make pnr`` runs the stock OpenROAD flow scripts for ASAP7 (``FLOW_HOME``,
+``make pnr`` lays out every unit that ``qtm_top`` instantiates, proves each
+routed netlist equal to its RTL, and then runs the gate-level test and the
+reset check on the synthesized netlist of the whole hub (*Gate-level test and
+reset check* below). It passes only when all of them pass. Run ``make synth``
+first, because the gate-level checks take its flat netlist
+(``build/syn/qtm_top.v``), and synthesize it themselves when it is missing or
+older than the RTL.
+
+.. code-block:: text
+
+   make synth
+   make pnr
+
+Each layout runs the stock OpenROAD flow scripts for ASAP7 (``FLOW_HOME``,
 ``/opt/orfs/flow`` by default) from one configuration, ``syn/pnr/config.mk``,
 and one set of constraints, ``syn/pnr/constraints.sdc``. The flow's own
 synthesis is replaced by the project's, and the router runs every flow
 stage from floorplan to the final report. The hub synthesizes to about
 400,000 cells, so it is laid out unit by unit, as the requirements allow
-for a block past 40,000 cells. You choose the unit with ``PNR_TOP``, which is
-the module name of the unit, and every unit uses the same configuration and
-constraints. ``PNR_TOP=qtm_top`` lays out the whole hub.
+for a block past 40,000 cells, and every unit uses the same configuration
+and constraints. The units are read from the instances of the top file
+(``syn/pnr/pnr_units.py``), so a new unit is taken without a change to the
+Makefile. Each unit is laid out with the parameter values of its instance,
+and a unit with instances that differ in their values is laid out once for
+each set (21 layouts in all). ``python3 syn/pnr/pnr_units.py --list``
+prints them.
+
+``PNR_CORES`` is the number of threads of each layout (2 by default), and
+``PNR_JOBS`` the number of layouts that run at once. By default
+``syn/pnr/pnr_jobs.py`` takes the cores that the run may use divided by
+``PNR_CORES``, and at most one layout for every 4 GB of free memory. The gate-level
+checks run as one more job beside the layouts. ``PNR_UNITS`` runs a
+subset of the layouts, and may also name a module further down, such as
+``qtm_read_cmp_desc``, which then keeps its default parameter values. The
+final line then names the layouts that were left out. Each layout's output
+goes to ``build/pnr-status/UNIT.log``, and that of the gate-level checks to
+``build/pnr-status/gate.log``.
 
 .. code-block:: text
 
-   make pnr PNR_CORES=2                         # qtm_read_cmp_desc, to GDS
-   make pnr PNR_TOP=qtm_fabric_tx PNR_CORES=2   # one fabric transmitter
-   make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2
-   make pnr-eq PNR_TOP=qtm_fabric_tx
+   make pnr PNR_CORES=2 PNR_JOBS=3
+   make pnr PNR_UNITS="qtm_read_cmp_desc qtm_access_table"
 
-
-``PNR_TARGET`` is the flow's make target (``finish`` by default) and ``PNR_CORES``
-the number of threads. The flow's logs, reports and results are written to
-``build/pnr/UNIT/``. Each run starts from an empty folder. ``make pnr`` first runs
-``make macros``, and at the end prints the worst setup and hold slack at both
-corners, the DRC count after routing, the utilization, the core and die area
-and the standard-cell area without fill. A missing report or section fails
-it, and so does negative setup or hold slack at either corner or a DRC
-violation, after the whole summary has been printed.
-``make pnr-eq`` writes a reference from the unit's RTL and proves the routed
-netlist of the last run equal to it, with the macros compared at their
-pins. Only exit 0 of the equivalence checker passes.
-
-Right after detailed routing, ``syn/pnr/route_check.tcl`` counts the signal
-nets of two or more pins that carry no wire, and asks the router whether
-every pin is joined, which also finds an open inside a wire. It writes both
-to ``reports/.../5_route_nets.rpt``, and ``make pnr`` fails when a net is
-unrouted, when the router says the design is not routed, or when the report
-or one of its lines is missing.
-
-``make pnr-all`` runs ``make pnr`` and then ``make pnr-eq`` for each unit that
-``qtm_top`` instantiates, one unit after the other. The units are read from the
-instances of the top file (``syn/pnr/pnr_units.py``), so a new unit is taken
-without a change to the Makefile. ``PNR_UNITS`` runs a subset, and may also
-name a unit further down, such as ``qtm_read_cmp_desc``. Each unit's output
-goes to ``build/pnr-all/UNIT.log``, and at the end one table gives a row per
-unit.
-
-.. code-block:: text
-
-   make pnr-all PNR_CORES=2
-   make pnr-all PNR_CORES=2 PNR_UNITS="qtm_read_cmp_desc qtm_access_table"
-
+``make pnr`` fails when the layout or equivalence run of any unit fails,
+when a slack is negative, a DRC violation or an unrouted net remains, when
+any figure of its table is missing, or when the gate-level test or the reset
+check fails. Each layout goes on to the end when another fails, and the
+table at the end gives a row for each layout with these columns.
 
 .. list-table::
    :header-rows: 1
@@ -77,14 +75,38 @@ unit.
    * - cells um2, macros um2
      - standard-cell area without fill and macro area, from the final report
    * - equivalence
-     - ``equal`` for exit 0 of ``make pnr-eq``, otherwise its exit code
+     - ``equal`` for exit 0 of the equivalence run, otherwise its exit code
 
+One layout can also be run alone, for example to try a change. ``make
+pnr-unit`` lays out the layout that ``PNR_TOP`` names (a name from
+``pnr_units.py``, a module further down, or ``qtm_top`` for the whole hub),
+``make pnr-eq`` proves its routed netlist equal to the RTL, and ``make
+pnr-report`` prints the summary of its last run again.
 
-``make pnr-all`` fails when the layout or equivalence run of any unit fails,
-when a slack is negative, a DRC violation or an unrouted net remains, or
-when any figure of the table is missing. Each unit of the top is laid out
-with the parameter values of its instance, and a unit further down keeps its
-defaults (see *Layout* in *Known issues*).
+.. code-block:: text
+
+   make pnr-unit PNR_TOP=qtm_fabric_tx-u_fabric_tx0 PNR_CORES=2
+   make pnr-eq PNR_TOP=qtm_fabric_tx-u_fabric_tx0
+   make pnr-unit PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2
+
+``PNR_TARGET`` is the flow's make target (``finish`` by default). The flow's
+logs, reports and results are written to ``build/pnr/UNIT/``, and each run
+starts from an empty folder. ``make pnr-unit`` first runs ``make macros``,
+and at the end prints the worst setup and hold slack at both corners, the
+DRC count after routing, the utilization, the core and die area and the
+standard-cell area without fill. A missing report or section fails it, and
+so does negative setup or hold slack at either corner or a DRC violation,
+after the whole summary has been printed. ``make pnr-eq`` writes a
+reference from the unit's RTL and proves the routed netlist of the last run
+equal to it, with the macros compared at their pins. Only exit 0 of the
+equivalence checker passes.
+
+Right after detailed routing, ``syn/pnr/route_check.tcl`` counts the signal
+nets of two or more pins that carry no wire, and asks the router whether
+every pin is joined, which also finds an open inside a wire. It writes both
+to ``reports/.../5_route_nets.rpt``, and the layout fails when a net is
+unrouted, when the router says the design is not routed, or when the report
+or one of its lines is missing.
 
 The configuration and the constraints hold these settings.
 
@@ -174,7 +196,7 @@ other bit. Registers without a reset (the data of queues, tables and
 pipelines) are not checked.
 
 ``make gate-unit`` runs one test of ``dv/tests.list`` on the routed netlist of
-the last ``make pnr`` of a unit (``6_final.v``), from unknown values, with the
+the last layout of a unit (``6_final.v``), from unknown values, with the
 same cell and macro models. The unit's RTL file and every assertion file
 list of the test are left out, because the assertions bind to signals inside
 the unit that the netlist no longer has. The routed module is renamed and
@@ -187,5 +209,5 @@ is missing.
 
 .. code-block:: text
 
-   make pnr PNR_TOP=qtm_access_table PNR_CORES=2
+   make pnr-unit PNR_TOP=qtm_access_table PNR_CORES=2
    make gate-unit PNR_TOP=qtm_access_table GATE_UNIT_TEST=access_table

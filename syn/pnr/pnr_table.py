@@ -6,6 +6,8 @@ import os
 import re
 import sys
 
+import pnr_units
+
 STAGES = [
     ("1_synth", "netlist"),
     ("2_4_floorplan_pdn", "floorplan"),
@@ -125,7 +127,7 @@ def unit_row(build, unit):
     row["instance"] = take("instance", instance, f"{work}/netlist/unit.txt") or "missing"
 
     # Exit codes written by the make loop
-    codes = take("stage", statuses, f"{build}/pnr-all/{unit}.status") or {}
+    codes = take("stage", statuses, f"{build}/pnr-status/{unit}.status") or {}
     for step in ("layout", "equivalence"):
         if step not in codes:
             problems.append(f"no exit code of the {step} run")
@@ -177,7 +179,7 @@ def unit_row(build, unit):
             row[column] = f"{area:.1f}"
 
     # Wall time, of which the layout log gives synthesis and flow alone
-    seconds = take("minutes", run_seconds, f"{build}/pnr-all/{unit}.log", codes)
+    seconds = take("minutes", run_seconds, f"{build}/pnr-status/{unit}.log", codes)
     if seconds is not None:
         whole = "layout_seconds" in codes and "equivalence_seconds" in codes
         row["minutes"] = f"{seconds / 60:.1f}" + ("" if whole else " flow")
@@ -195,6 +197,23 @@ def unit_row(build, unit):
     return row, problems
 
 
+def gate_checks(build):
+    """Problems of the gate-level test and reset check, from their exit codes."""
+    try:
+        codes = statuses(f"{build}/pnr-status/gate.status")
+    except Missing as error:
+        return [str(error)]
+    problems = []
+    for step, name in (("gate", "gate-level test"), ("gate_reset", "reset check")):
+        if step not in codes:
+            problems.append(f"no exit code of the {name}")
+        elif codes[step] != 0:
+            problems.append(f"the {name} exited {codes[step]}")
+        else:
+            print(f"pnr: {name} on the synthesized hub netlist: passed")
+    return problems
+
+
 def main():
     if len(sys.argv) < 3:
         sys.exit("usage: pnr_table.py BUILD_DIR UNIT...")
@@ -205,7 +224,7 @@ def main():
         row, problems = unit_row(build, unit)
         rows.append(row)
         for problem in problems:
-            print(f"pnr-all: {unit}: {problem}")
+            print(f"pnr: {unit}: {problem}")
         failures += bool(problems)
 
     # Print the table, slack in ps at the 2222 ps clock
@@ -216,9 +235,23 @@ def main():
     for row in rows:
         print("  ".join(row[column].ljust(width) for column, width in zip(COLUMNS, widths)))
     print()
-    if failures:
-        sys.exit(f"pnr-all: FAIL: {failures} of {len(units)} units failed or lack a figure")
-    print(f"pnr-all: PASS: {len(units)} of {len(units)} units")
+
+    # Gate-level checks of the synthesized hub
+    gate_problems = gate_checks(build)
+    for problem in gate_problems:
+        print(f"pnr: gate-level checks: {problem}")
+
+    # Say which layouts of the hub were left out of this run
+    every = [name for name, *_ in pnr_units.layouts(pnr_units.instances(pnr_units.elaborate()))]
+    left_out = [name for name in every if name not in units]
+    if left_out:
+        print(f"pnr: {len(left_out)} of the {len(every)} layouts of the hub were not run: {' '.join(left_out)}")
+
+    if failures or gate_problems:
+        sys.exit(f"pnr: FAIL: {failures} of {len(units)} layouts failed or lack a figure"
+                 f"{', and the gate-level checks failed' if gate_problems else ''}")
+    scope = "every unit of the hub" if not left_out else f"{len(units)} of the {len(every)} layouts of the hub"
+    print(f"pnr: PASS: {len(units)} layouts ({scope}) and the gate-level checks")
     return 0
 
 

@@ -115,16 +115,29 @@ run outside CI.
 | `make faultsim` | stuck-at fault simulation of the voter and its checkers in kyupy, described in `faultsim/README.rst` (outside CI, it takes hours) |
 | `make faultsim-check` | the fault simulation flow against its deliberate test bugs (outside CI) |
 | `make macros` | the macro models and RAM tiles against the macros' LEF and Liberty views |
-| `make pnr` | synthesis of one unit and layout by the stock OpenROAD flow, then the layout summary (outside CI) |
-| `make pnr-report` | the layout summary of the last `make pnr` run |
-| `make pnr-eq` | equivalence of the last routed netlist against its RTL (outside CI) |
-| `make pnr-all` | `make pnr` and `make pnr-eq` for every unit of the hub in turn, and one table of their figures (outside CI) |
-| `make gate-unit` | a unit test on the routed netlist of the last `make pnr` of its unit, from unknown values (outside CI) |
+| `make pnr` | layout of every unit of the hub by the stock OpenROAD flow, several at once, each routed netlist proved equal to its RTL, then `make gate` and `make gate-reset`, and one table of every figure (outside CI, after `make synth`) |
+| `make pnr-unit` | synthesis and layout of the one unit that `PNR_TOP` names, then its layout summary (outside CI) |
+| `make pnr-report` | the layout summary of the last `make pnr-unit` run of `PNR_TOP` |
+| `make pnr-eq` | equivalence of the last routed netlist of `PNR_TOP` against its RTL (outside CI) |
+| `make gate-unit` | a unit test on the routed netlist of the last layout of its unit, from unknown values (outside CI) |
 | `make gate` | `top_pio_out` on the synthesized hub netlist from unknown values (outside CI) |
 | `make gate-reset` | the reset check on the synthesized hub netlist from unknown values (outside CI) |
 | `make gate-check` | the reset check against its deliberate test bugs in `dv/gate/planted.tsv` (outside CI) |
 
 The tools each target uses are listed in `tools/README.rst`.
+
+### Layout
+
+The hub synthesizes to about 410,000 cells, past the 40,000 at which the
+requirements allow a layout unit by unit, so it is laid out unit by unit.
+Every unit that `qtm_top` instantiates is laid out from the same
+configuration and constraints (`syn/pnr/`), with the parameter values of its
+instance, 21 layouts in all. Run `make synth`, then `make pnr`, which runs
+the layouts several at once (two threads each by default), proves every
+routed netlist equal to its RTL, runs `make gate` and `make gate-reset` on
+the synthesized hub netlist, and fails if any of them misses. The hub as a
+whole is not laid out (`make pnr-unit PNR_TOP=qtm_top` would do it).
+`doc/layout.rst` gives the settings and the options.
 
 ## Measured results
 
