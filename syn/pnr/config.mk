@@ -30,6 +30,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Size the core from the utilization, lowered in steps of 1% where the macro rows of
+# macro_place.tcl would not fit, and stop below 20%
+export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)core_size.tcl
+export MACRO_FIT_UTILIZATION_STEP = 1
+export MACRO_FIT_UTILIZATION_MIN = 20
+
 # Hold repair aims 10 ps past zero, so that routing does not push an end back
 # below it, and may add buffers up to 60% of the instance count after the
 # clock tree
