@@ -1645,6 +1645,75 @@ Layout
   neighbour across the 4 µm gap. A wider channel on the pin side, or
   mirrored neighbours that share one channel, would relieve it. Neither
   has been tried.
+* The core used to be sized from the utilization alone, and a unit whose
+  macros are large next to its logic got a core that its rows did not fit.
+  The four 6.08 x 16.8 µm macros of ``qtm_read_cmp_desc`` fitted its
+  37.6 µm core neither in one row nor in two, and macro placement stopped
+  with a macro outside the core. The floorplan now lowers the utilization
+  where the rows need it, as *Layout flow* in the layout guide describes.
+  On commit ``a9333c1``, ``make pnr-unit PNR_TOP=qtm_read_cmp_desc
+  PNR_CORES=2`` (named ``make pnr`` on that commit) lowered it from 40% to
+  35%, which gave a 40.3 x 40.0 µm core, and passed. ``make pnr-eq
+  PNR_TOP=qtm_read_cmp_desc`` passed on its routed netlist. The figures
+  below are those that the layout run printed.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Unit
+       - Setup WC, BC
+       - Hold WC, BC
+       - DRC
+       - Unrouted nets
+       - Cells
+       - Macros
+       - Core, die
+       - Utilization after layout
+     * - ``qtm_read_cmp_desc``
+       - 399.7, 737.6
+       - 52.5, 20.1
+       - 0
+       - 0 of 2,757
+       - 2,843, 271.6 µm²
+       - 4, 408.6 µm²
+       - 1,609.8 µm², 1,966.0 µm²
+       - 42.3%
+
+* A unit whose rows fit at 40% keeps its floorplan. The floorplan target of
+  the flow was run on commit ``a9333c1`` and on ``c3ab9cf``, the commit
+  before the change, for ``qtm_access_table``, ``qtm_buf``,
+  ``qtm_read_cmp`` and ``qtm_selfcheck`` (no macros), each in its own
+  build folder. Die, core and every macro's location and orientation are
+  the same in each pair, and so are the bytes of every floorplan database
+  from ``1_synth.odb`` to ``2_floorplan.odb``. The floorplans of the other
+  17 layouts were not compared, and none of the 21 was laid out again.
+* The following faults were planted in copies of the tree on commit
+  ``a9333c1`` to see that the sizing fails loudly. They are deliberate
+  test faults, and neither is in the product.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Fault in the copy
+       - Result of the floorplan of ``qtm_read_cmp_desc``
+     * - macro halo of 30 µm instead of 2 µm, so no utilization step fits
+       - the floorplan step stopped before the core was made, saying that
+         the rows fit no core from 40% down to 20%, with the memory that
+         reaches past the top of the core at 40% and at 20% (53.3 µm core)
+     * - the predicted core 20% larger on each side than the one the floorplan makes
+       - the prediction kept 40%, and macro placement stopped at the first
+         macro outside the 37.6 µm core
+
+* In ``qtm_read_cmp_desc`` the two columns of the release memory stand in
+  two rows, 14.6 µm apart, with both macros of the refetch memory inside
+  their bounding box. The rows keep together the memories of one parent,
+  taken as the instance above the RAM wrapper, and a RAM wrapper at the
+  top of the unit has none, so each of its macros is packed as a memory of
+  its own. Any unit whose RAM wrappers of more than one macro sit at its
+  top is packed the same way. In ``qtm_access_table``, ``qtm_buf`` and
+  ``qtm_read_cmp`` every wrapper has a parent, and the other units were not
+  checked. Grouping by the wrapper in that case has not been tried, because
+  it could change the floorplans of the layouts above.
 * Hold is met in every layout, at a cost in buffers. With the hold
   uncertainty at 20 ps and the port minimum delays of a neighbouring
   register, the flow's own repair after the clock tree stopped at its cap

@@ -40,6 +40,20 @@ violation, after the whole summary has been printed.
 netlist of the last run equal to it, with the macros compared at their
 pins. Only exit 0 of the equivalence checker passes.
 
+The floorplan makes a square core from the cell and macro area at 40%
+utilization, and ``syn/pnr/macro_place.tcl`` places the macros in rows from
+its lower left corner, one memory after the other, 4 µm apart, and locks
+them. Before the core is made, ``syn/pnr/core_size.tcl`` works out the core
+that this utilization gives and packs the rows on it. Where a row would
+leave the core, it lowers the utilization in steps of 1% until the rows fit,
+and it stops the floorplan when no step down to 20% fits. A unit whose rows
+fit at 40%, or that has no macros, keeps exactly the core of 40%. The line
+of the floorplan log (``2_1_floorplan.log``) that begins with ``core size:``
+gives the utilization asked for, the one used and the reason.
+``macro_place.tcl`` still stops on a row that leaves the core, because the
+flow removes dead logic after the area has been read, which can only make
+the core smaller.
+
 Right after detailed routing, ``syn/pnr/route_check.tcl`` counts the signal
 nets of two or more pins that carry no wire, and asks the router whether
 every pin is joined, which also finds an open inside a wire. It writes both
@@ -106,7 +120,7 @@ The configuration and the constraints hold these settings.
    * - macros
      - every macro of ``syn/macros.txt``, 2 µm halo
    * - floorplan
-     - 40% core utilization, aspect ratio 1, 2 µm core margin, placement density 0.60
+     - 40% core utilization, lowered in steps of 1% down to 20% where the macro rows need a larger core, aspect ratio 1, 2 µm core margin, placement density 0.60
    * - hold repair
      - 10 ps margin, and a second pass after the clock tree that may add buffers up to 60% of the instance count (``syn/pnr/hold_repair.tcl``)
 
