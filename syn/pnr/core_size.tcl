@@ -35,9 +35,9 @@ proc utilization_core {block site utilization aspect_ratio margins} {
   return [list $x0 $y0 $x1 $y1]
 }
 
-# Stand in for place_macro, which may move a corner up to one track of the macros' pin
-# layers. Each corner is moved up and right by that much, so that a packing that fits
-# here also fits after the snap.
+# Stand in for place_macro, which snaps each corner to the tracks of the macros' pin
+# layers. Move it up and right by a whole pitch, so that a packing that fits here also
+# fits after the snap. A larger snap would still be stopped by macro_place.tcl.
 proc shifted_corner {shift inst x y} {
   return [list [expr {$x + $shift}] [expr {$y + $shift}]]
 }
