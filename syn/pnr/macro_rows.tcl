@@ -1,7 +1,8 @@
 # Macro rows by memory
 
 # Group the macros by the parent of their RAM wrapper, in the order of their names, so
-# that the columns and words of one memory stand side by side
+# that the columns and words of one memory stand side by side. A wrapper at the top of
+# the layout has no parent, so its macros form a group of their own.
 proc macro_row_groups {block} {
   set macros {}
   foreach inst [$block getInsts] {
@@ -11,7 +12,9 @@ proc macro_row_groups {block} {
   }
   set groups [dict create]
   foreach name [lsort -dictionary $macros] {
-    regsub {\.[^.]+\.g_macros\..*$} $name {} memory
+    if {![regsub {\.[^.]+\.g_macros\..*$} $name {} memory]} {
+      regsub {\.g_macros\..*$} $name {} memory
+    }
     dict lappend groups $memory $name
   }
   return $groups
