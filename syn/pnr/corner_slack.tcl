@@ -9,7 +9,7 @@ foreach corner $::env(CORNERS) {
     set handle [open $report a]
     puts $handle "corner $corner path_delay $delay"
     close $handle
-    report_checks -path_delay $delay -corner $corner -format slack_only -digits 1 >> $report
+    report_checks -path_delay $delay -corner $corner -format slack_only -digits 3 >> $report
   }
 }
 

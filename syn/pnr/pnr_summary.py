@@ -2,6 +2,7 @@
 """Layout figures from the reports of one flow run."""
 
 import json
+import math
 import os
 import re
 import sys
@@ -43,20 +44,58 @@ def metrics(path, keys):
     return {key: float(data[key]) for key in keys}
 
 
-def corner_slacks(path):
-    """Worst slack per corner and delay from the corner report, as {(corner, delay): ps}."""
-    text = read(path)
+def slack_rows(body):
+    """Slack of each path group in one slack_only table, or the reason it cannot be read."""
+    lines = [line.strip() for line in body.splitlines() if line.strip()]
+    if len(lines) < 2 or not re.fullmatch(r"Group\s+Slack", lines[0]) or not re.fullmatch(r"-+", lines[1]):
+        return None, "no table of group slacks"
+    rows = []
+    for line in lines[2:]:
+        row = re.fullmatch(r"(\S+)\s+(-?[0-9]+(?:\.[0-9]+)?)", line)
+        if not row:
+            return None, f"unread line '{line}'"
+        rows.append(float(row.group(2)))
+    if not rows:
+        return None, "no path group"
+    return rows, None
+
+
+def worst(values):
+    """Least value, taking -0.0 (a small negative slack after rounding) below 0.0."""
+    return min(values, key=lambda value: (value, math.copysign(1.0, value)))
+
+
+def negative(value):
+    return value < 0 or math.copysign(1.0, value) < 0
+
+
+def parse_corner_slacks(text):
+    """Worst slack per corner and delay, as {(corner, delay): ps}, and the sections that cannot be read."""
     slacks = {}
+    problems = []
     sections = re.split(r"^corner (\w+) path_delay (max|min)\s*$", text, flags=re.M)
+    if sections[0].strip():
+        problems.append("text before the first section")
     for corner, delay, body in zip(sections[1::3], sections[2::3], sections[3::3]):
-        rows = re.findall(r"^(\S+)\s+(-?[0-9.]+)\s*$", body, re.M)
-        if not rows:
-            fail(f"report {path} has no slack for corner {corner} {delay}")
-        slacks[(corner, delay)] = min(float(slack) for _, slack in rows)
+        if (corner, delay) in slacks:
+            problems.append(f"corner {corner} {delay} twice")
+        rows, problem = slack_rows(body)
+        if problem:
+            problems.append(f"corner {corner} {delay}: {problem}")
+        else:
+            slacks[(corner, delay)] = worst(rows)
     for corner in CORNERS:
         for delay in ("max", "min"):
-            if (corner, delay) not in slacks:
-                fail(f"report {path} has no section for corner {corner} {delay}")
+            if (corner, delay) not in slacks and not any(p.startswith(f"corner {corner} {delay}") for p in problems):
+                problems.append(f"no section for corner {corner} {delay}")
+    return slacks, problems
+
+
+def corner_slacks(path):
+    """Worst slack per corner and delay from the corner report, as {(corner, delay): ps}."""
+    slacks, problems = parse_corner_slacks(read(path))
+    if problems:
+        fail(f"report {path}: {'; '.join(problems)}")
     return slacks
 
 
@@ -87,7 +126,7 @@ def main():
     missed = []
     for corner, name in (("WC", "slow"), ("BC", "fast")):
         for delay, check in (("max", "setup"), ("min", "hold")):
-            met = slacks[(corner, delay)] >= 0
+            met = not negative(slacks[(corner, delay)])
             print(f"pnr: {check} at the {name} corner (2222 ps clock): {verdict(met)}")
             if not met:
                 missed.append(f"{check} at the {name} corner")

@@ -6,6 +6,8 @@ import os
 import re
 import sys
 
+from pnr_summary import negative, parse_corner_slacks
+
 STAGES = [
     ("1_synth", "netlist"),
     ("2_4_floorplan_pdn", "floorplan"),
@@ -43,13 +45,9 @@ def metric(path, key):
 
 def corner_slacks(path):
     """Worst slack per corner and delay, as {(corner, delay): ps}."""
-    text = read(path)
-    slacks = {}
-    sections = re.split(r"^corner (\w+) path_delay (max|min)\s*$", text, flags=re.M)
-    for corner, delay, body in zip(sections[1::3], sections[2::3], sections[3::3]):
-        rows = re.findall(r"^(\S+)\s+(-?[0-9.]+)\s*$", body, re.M)
-        if rows:
-            slacks[(corner, delay)] = min(float(slack) for _, slack in rows)
+    slacks, problems = parse_corner_slacks(read(path))
+    if problems:
+        raise Missing(f"{path}: {'; '.join(problems)}")
     return slacks
 
 
@@ -148,7 +146,7 @@ def unit_row(build, unit):
                 problems.append(f"no {check} slack at corner {corner}")
             else:
                 row[column] = f"{slacks[(corner, delay)]:.1f}"
-                if slacks[(corner, delay)] < 0:
+                if negative(slacks[(corner, delay)]):
                     problems.append(f"{check} missed at corner {corner}")
 
     # Design rules and routed nets after detailed routing
