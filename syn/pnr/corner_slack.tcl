@@ -16,3 +16,7 @@ foreach corner $::env(CORNERS) {
 # Report where the macros of each memory stand
 source [file join [file dirname [info script]] macro_report.tcl]
 report_macro_rows $::env(REPORTS_DIR)/6_macro_rows.rpt
+
+# Report the clocks, port delays and end points that the timer holds
+source [file join [file dirname [info script]] constraint_report.tcl]
+report_constraints $::env(REPORTS_DIR)/6_constraints.rpt $::env(REPORTS_DIR)/6_constraints.sdc

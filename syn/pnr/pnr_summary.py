@@ -9,6 +9,8 @@ import sys
 
 CORNERS = ("WC", "BC")
 HUB = "qtm_top"
+SPEC_CLOCK_PERIOD_PS = 2222.0
+NAMES_SHOWN = 10
 CELL_AREA_TARGET_UM2 = 50000.0
 STAGES = [
     ("1_synth", "netlist read"),
@@ -99,6 +101,61 @@ def corner_slacks(path):
     return slacks
 
 
+def constraints(path):
+    """Clock periods, ports without a delay and end points without a check, from the timer's report."""
+    text = read(path)
+
+    def count(key):
+        found = re.findall(rf"^{key} (\d+)$", text, re.M)
+        if len(found) != 1:
+            fail(f"report {path} has {len(found)} lines '{key}', not one")
+        return int(found[0])
+
+    def names(key):
+        return re.findall(rf"^{key} (\S+)$", text, re.M)
+
+    clocks = [(name, float(period)) for name, period in
+              re.findall(r"^clock (\S+) period_ps ([0-9]+\.[0-9]+) sources \S+$", text, re.M)]
+    if not clocks or count("clocks") != len(clocks):
+        fail(f"report {path} lists {len(clocks)} clocks against its clock count")
+    found = {"clocks": clocks}
+    for direction in ("input", "output"):
+        found[f"{direction}_ports"] = count(f"{direction}_ports")
+        if found[f"{direction}_ports"] == 0:
+            fail(f"report {path} counts no {direction} port")
+        for delay in ("max", "min"):
+            ports = names(f"{direction}_lacks_{delay}")
+            if count(f"{direction}_without_{delay}") != len(ports):
+                fail(f"report {path} names {len(ports)} {direction} ports without a {delay} delay against its count")
+            found[f"{direction} {delay}"] = ports
+    found["endpoints"] = count("endpoints")
+    if found["endpoints"] == 0:
+        fail(f"report {path} counts no end point")
+    for check in ("setup", "hold"):
+        pins = names(f"endpoint_lacks_{check}")
+        if count(f"endpoints_without_{check}") != len(pins):
+            fail(f"report {path} names {len(pins)} end points without a {check} check against its count")
+        found[f"endpoints {check}"] = pins
+    timer = re.findall(r"^timer_check_setup (pass|fail)$", text, re.M)
+    if len(timer) != 1:
+        fail(f"report {path} has no verdict of the timer's own constraint check")
+    found["timer"] = timer[0] == "pass"
+    return found
+
+
+def plural(count, noun):
+    return f"{count} {noun}" if count == 1 else f"{count} {noun}s"
+
+
+def listed(names):
+    shown = " ".join(names[:NAMES_SHOWN])
+    return shown + (f" and {len(names) - NAMES_SHOWN} more" if len(names) > NAMES_SHOWN else "")
+
+
+def period_text(value):
+    return f"{value:g} ps"
+
+
 def verdict(met):
     return "met" if met else "MISSED"
 
@@ -118,16 +175,47 @@ def main():
     print(f"pnr: {top}: stages finished up to {reached[-1]}, "
           f"GDS {'written' if os.path.exists(f'{results}/6_final.gds') else 'not written'}")
 
+    # Check the clocks, port delays and end points that the routed design's timer holds
+    held = constraints(f"{reports}/6_constraints.rpt")
+    missed = []
+    for name, period in held["clocks"]:
+        met = abs(period - SPEC_CLOCK_PERIOD_PS) < 0.001
+        print(f"pnr: clock {name} period {period_text(period)} "
+              f"(specification {period_text(SPEC_CLOCK_PERIOD_PS)}), {verdict(met)}")
+        if not met:
+            missed.append(f"clock {name} period {period_text(period)}")
+    for direction in ("input", "output"):
+        lacking = [port for delay in ("max", "min") for port in held[f"{direction} {delay}"]]
+        print(f"pnr: {direction} ports {held[f'{direction}_ports']}, "
+              f"without a max {direction} delay {len(held[f'{direction} max'])}, "
+              f"without a min {direction} delay {len(held[f'{direction} min'])}, {verdict(not lacking)}")
+        for delay in ("max", "min"):
+            ports = held[f"{direction} {delay}"]
+            if ports:
+                print(f"pnr: no {delay} {direction} delay on {listed(ports)}")
+                missed.append(f"{delay} {direction} delay on {plural(len(ports), 'port')} ({listed(ports)})")
+    untimed = held["endpoints setup"] + held["endpoints hold"]
+    print(f"pnr: timing end points {held['endpoints']}, without a setup check {len(held['endpoints setup'])}, "
+          f"without a hold check {len(held['endpoints hold'])}, {verdict(not untimed)}")
+    for check in ("setup", "hold"):
+        pins = held[f"endpoints {check}"]
+        if pins:
+            print(f"pnr: no {check} check at {listed(pins)}")
+            missed.append(f"{check} check at {plural(len(pins), 'end point')} ({listed(pins)})")
+    print(f"pnr: the timer's own check of port delays and end points: {verdict(held['timer'])}")
+    if not held["timer"]:
+        missed.append("the timer's check of port delays and end points")
+
     # Timing at both corners
+    clock_text = ", ".join(period_text(period) for _, period in held["clocks"])
     slacks = corner_slacks(f"{reports}/6_corner_slack.rpt")
     for corner in CORNERS:
         print(f"pnr: corner {corner}: setup worst slack {slacks[(corner, 'max')]:.1f} ps, "
               f"hold worst slack {slacks[(corner, 'min')]:.1f} ps")
-    missed = []
     for corner, name in (("WC", "slow"), ("BC", "fast")):
         for delay, check in (("max", "setup"), ("min", "hold")):
             met = not negative(slacks[(corner, delay)])
-            print(f"pnr: {check} at the {name} corner (2222 ps clock): {verdict(met)}")
+            print(f"pnr: {check} at the {name} corner ({clock_text} clock): {verdict(met)}")
             if not met:
                 missed.append(f"{check} at the {name} corner")
 
