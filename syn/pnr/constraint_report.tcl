@@ -54,6 +54,7 @@ proc read_port_delays {sdc_file} {
 # Write the clock periods, the ports that lack a delay, and the end points
 # that the timer has no setup or hold check for
 proc report_constraints {path sdc_file} {
+  set start [clock milliseconds]
   file delete $path
   set to_ps [expr {[sta::unit_scale time] * 1e12}]
   set lines {}
@@ -140,4 +141,7 @@ proc report_constraints {path sdc_file} {
   set handle [open $path w]
   puts $handle [join $lines \n]
   close $handle
+  puts [format "constraint report: %d clocks, %d ports, %d end points, %.2f s" [llength [all_clocks]] \
+    [expr {[llength [all_inputs]] + [llength [all_outputs]]}] $endpoints \
+    [expr {([clock milliseconds] - $start) / 1000.0}]]
 }
