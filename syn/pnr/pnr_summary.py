@@ -115,7 +115,7 @@ def constraints(path):
         return re.findall(rf"^{key} (\S+)$", text, re.M)
 
     clocks = [(name, float(period)) for name, period in
-              re.findall(r"^clock (\S+) period_ps ([0-9]+\.[0-9]+) sources \S+$", text, re.M)]
+              re.findall(r"^clock (\S+) period_ps ([0-9]+\.[0-9]+) sources ?\S*$", text, re.M)]
     if not clocks or count("clocks") != len(clocks):
         fail(f"report {path} lists {len(clocks)} clocks against its clock count")
     found = {"clocks": clocks}
