@@ -1361,7 +1361,11 @@ Layout
   release, with ``PNR_CORES=3``, after the fix of destination failures
   (*Design review*, rows 155 to 165). The table below still gives their
   figures from commit ``e8b52e8``, and the layout row of *Targets* gives the new ones. No commit after ``4b96b17`` changes the
-  layout's scripts, settings or constraints. Every run printed ``pnr-all:
+  layout's settings or constraints, or a script that places, routes or times
+  it. The layout summary's check of clock periods, port delays and end points
+  and its strict reading of the slack tables (*Layout and gate-level checks*,
+  *Layout flow*) came after these runs, so the layouts below were not put
+  through them. Every run printed ``pnr-all:
   PASS``, and each of the 21 layouts is in the table below, which
   ``python3 syn/pnr/pnr_table.py`` prints for each run. Slack is in ps at the 2,222 ps clock. Cells
   counts the standard-cell instances with taps but without fill, and the

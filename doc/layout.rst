@@ -31,11 +31,13 @@ constraints. ``PNR_TOP=qtm_top`` lays out the whole hub.
 ``PNR_TARGET`` is the flow's make target (``finish`` by default) and ``PNR_CORES``
 the number of threads. The flow's logs, reports and results are written to
 ``build/pnr/UNIT/``. Each run starts from an empty folder. ``make pnr`` first runs
-``make macros``, and at the end prints the worst setup and hold slack at both
-corners, the DRC count after routing, the utilization, the core and die area
-and the standard-cell area without fill. A missing report or section fails
-it, and so does negative setup or hold slack at either corner or a DRC
-violation, after the whole summary has been printed.
+``make macros``, and at the end prints the unit's layout summary: the clock
+period and the port and end point constraints that the timer holds, the worst
+setup and hold slack at both corners, the DRC count after routing, the
+utilization, the core and die area and the standard-cell area without fill. A
+missing report or section fails it, and so does a constraint miss (described
+below), negative setup or hold slack at either corner or a DRC violation,
+after the whole summary has been printed.
 ``make pnr-eq`` writes a reference from the unit's RTL and proves the routed
 netlist of the last run equal to it, with the macros compared at their
 pins. Only exit 0 of the equivalence checker passes.
@@ -46,6 +48,84 @@ every pin is joined, which also finds an open inside a wire. It writes both
 to ``reports/.../5_route_nets.rpt``, and ``make pnr`` fails when a net is
 unrouted, when the router says the design is not routed, or when the report
 or one of its lines is missing.
+
+The final report writes the constraints as the routed design's timer holds
+them to ``reports/.../6_constraints.rpt`` (``syn/pnr/constraint_report.tcl``),
+one figure a line as in the table below. The port delays are read from a
+dump of the timer's constraints, written beside the report as
+``6_constraints.sdc``. Both edges of each port are checked at both delay
+types, so a port with only a rising minimum delay is listed as lacking a
+minimum delay, and the clock ports are left out of the inputs. A path query
+from each port cannot take the place of this, because a port that drives no
+timed path (an unused configuration bit, for example) has no path at either
+delay type even with both delays set. An end point lacks a setup or a hold
+check when its worst slack of that type is unbounded. The timer's own check
+for missing port delays and unconstrained end points, which leaves constant
+ports out, is run as well and gives the last line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``clock NAME period_ps P sources PORTS``
+     - period of each clock in ps, and the ports it is defined on
+   * - ``clocks N``
+     - number of clocks
+   * - ``input_ports N``, ``output_ports N``
+     - ports checked, the inputs without the clock ports
+   * - ``input_without_max N`` and the same for ``min`` and for outputs
+     - ports that lack that delay on at least one edge
+   * - ``input_lacks_max PORT`` and the same for ``min`` and for outputs
+     - one line for each such port
+   * - ``endpoints N``
+     - timing end points
+   * - ``endpoints_without_setup N``, ``endpoints_without_hold N``
+     - end points whose setup or hold slack is unbounded
+   * - ``endpoint_lacks_setup PIN``, ``endpoint_lacks_hold PIN``
+     - one line for each such end point
+   * - ``timer_check_setup pass`` (or ``fail``)
+     - the timer's own check for missing port delays and unconstrained end points
+
+
+The layout summary prints the period it read for each clock, and gives it
+with the setup and hold verdicts. It fails when the period of a clock differs
+from that of ``clk_i`` in the table of settings below, when a port lacks a
+maximum or a minimum delay, when an end point has no setup or no hold check,
+or when the timer's own check fails, and it names the first ten ports or end
+points of each miss. A missing report, or a line that is missing or does not
+agree with its count, fails it at once.
+
+The worst slack at each corner is read from the timer's slack table for each
+corner and delay type, which the final report prints with three decimals.
+Every line of a table must hold a path group and a number, so a slack printed
+as ``INF`` or a table without a path fails the summary instead of being passed
+by, and a slack printed as ``-0.000`` counts as negative. The timer prints no
+row for a path group that has no path at a delay type. The end point check
+above is what finds the end points that no group times.
+
+The constraint checks were tried with three deliberate test bugs. Each was
+applied to a copy of the tree in a temporary folder, never to the product,
+and the unit's layout was run in that copy to the final report. Every slack,
+DRC and routing verdict of the three runs was met, and the summary as it was
+before these checks passed all three on the same reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug in ``syn/pnr/constraints.sdc``
+     - Unit
+     - Last line of the summary
+   * - minimum input delay left off the first data input (``[lrange $data_inputs 1 end]``)
+     - ``qtm_selfcheck``
+     - ``pnr: FAIL: missed: min input delay on 1 port (fatal_i[0]), the timer's check of port delays and end points``
+   * - maximum output delay left off the first output (``[lrange [all_outputs] 1 end]``)
+     - ``qtm_tx_replay_arb``
+     - ``pnr: FAIL: missed: max output delay on 1 port (cmp.req_addr[0]), setup check at 1 end point (cmp.req_addr[0]), the timer's check of port delays and end points``
+   * - ``clock_period`` set to 2400
+     - ``qtm_selfcheck``
+     - ``pnr: FAIL: missed: clock clk period 2400 ps``
+
 
 ``make pnr-all`` runs ``make pnr`` and then ``make pnr-eq`` for each unit that
 ``qtm_top`` instantiates, one unit after the other. The units are read from the
