@@ -51,6 +51,26 @@ proc read_port_delays {sdc_file} {
   return $delays
 }
 
+# Tell a cell or macro output that drives nothing, which the timer lists as an
+# end point without a check although no path ends there (an unused sum output
+# of a full adder, or an unused bit of a macro's read data)
+proc drives_nothing {pin} {
+  if {[get_property $pin is_port] || [get_property $pin direction] ne "output"} {
+    return 0
+  }
+  foreach net [get_nets -quiet -of_objects $pin] {
+    if {[llength [get_ports -quiet -of_objects $net]] > 0} {
+      return 0
+    }
+    foreach other [get_pins -quiet -of_objects $net] {
+      if {[get_full_name $other] ne [get_full_name $pin]} {
+        return 0
+      }
+    }
+  }
+  return 1
+}
+
 # Write the clock periods, the ports that lack a delay, and the end points
 # that the timer has no setup or hold check for
 proc report_constraints {path sdc_file} {
@@ -117,16 +137,27 @@ proc report_constraints {path sdc_file} {
   # Count the end points whose worst setup or hold slack is unbounded
   set endpoints 0
   set untimed {setup {} hold {}}
+  set unloaded {}
   foreach pin [sta::endpoints] {
     incr endpoints
-    if {[string toupper [get_property $pin slack_max]] in {INF -INF}} {
+    set no_setup [expr {[string toupper [get_property $pin slack_max]] in {INF -INF}}]
+    set no_hold [expr {[string toupper [get_property $pin slack_min]] in {INF -INF}}]
+    if {($no_setup || $no_hold) && [drives_nothing $pin]} {
+      lappend unloaded [get_full_name $pin]
+      continue
+    }
+    if {$no_setup} {
       dict lappend untimed setup [get_full_name $pin]
     }
-    if {[string toupper [get_property $pin slack_min]] in {INF -INF}} {
+    if {$no_hold} {
       dict lappend untimed hold [get_full_name $pin]
     }
   }
   lappend lines "endpoints $endpoints"
+  lappend lines "endpoints_unloaded [llength $unloaded]"
+  foreach name $unloaded {
+    lappend lines "endpoint_unloaded $name"
+  }
   foreach check {setup hold} {
     lappend lines "endpoints_without_${check} [llength [dict get $untimed $check]]"
     foreach name [dict get $untimed $check] {

@@ -136,6 +136,9 @@ def constraints(path):
         if count(f"endpoints_without_{check}") != len(pins):
             fail(f"report {path} names {len(pins)} end points without a {check} check against its count")
         found[f"endpoints {check}"] = pins
+    found["endpoints unloaded"] = names("endpoint_unloaded")
+    if count("endpoints_unloaded") != len(found["endpoints unloaded"]):
+        fail(f"report {path} names {len(found['endpoints unloaded'])} outputs that drive nothing against its count")
     timer = re.findall(r"^timer_check_setup (pass|fail)$", text, re.M)
     if len(timer) != 1:
         fail(f"report {path} has no verdict of the timer's own constraint check")
@@ -195,7 +198,9 @@ def main():
                 print(f"pnr: no {delay} {direction} delay on {listed(ports)}")
                 missed.append(f"{delay} {direction} delay on {plural(len(ports), 'port')} ({listed(ports)})")
     untimed = held["endpoints setup"] + held["endpoints hold"]
-    print(f"pnr: timing end points {held['endpoints']}, without a setup check {len(held['endpoints setup'])}, "
+    unloaded = held["endpoints unloaded"]
+    print(f"pnr: timing end points {held['endpoints']}, of them {len(unloaded)} cell or macro outputs that drive "
+          f"nothing, left out; without a setup check {len(held['endpoints setup'])}, "
           f"without a hold check {len(held['endpoints hold'])}, {verdict(not untimed)}")
     for check in ("setup", "hold"):
         pins = held[f"endpoints {check}"]
