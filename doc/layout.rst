@@ -106,8 +106,9 @@ equivalence checker passes.
 
 The floorplan makes a square core from the cell and macro area at 40%
 utilization, and ``syn/pnr/macro_place.tcl`` places the macros in rows from
-its lower left corner, one memory after the other, 4 µm apart, and locks
-them. Before the core is made, ``syn/pnr/core_size.tcl`` works out the core
+its lower left corner, 4 µm apart, and locks them. The macros of the RAM
+wrappers under one parent instance stay together in one row, and so do the
+macros of a RAM wrapper at the top of the layout, which has no parent. Before the core is made, ``syn/pnr/core_size.tcl`` works out the core
 that this utilization gives and packs the rows on it. Where a row would
 leave the core, it lowers the utilization in steps of 1% until the rows fit,
 and it stops the floorplan when no step down to 20% fits. A unit whose rows
@@ -135,7 +136,11 @@ minimum delay, and the clock ports are left out of the inputs. A path query
 from each port cannot take the place of this, because a port that drives no
 timed path (an unused configuration bit, for example) has no path at either
 delay type even with both delays set. An end point lacks a setup or a hold
-check when its worst slack of that type is unbounded. The timer's own check
+check when its worst slack of that type is unbounded. The timer also lists
+every cell or macro output that drives nothing as such an end point (the
+unused sum output of a full adder, or an unused read data bit of a
+register-file macro), although no path ends there, so these are listed
+apart and counted, and do not fail the layout. The timer's own check
 for missing port delays and unconstrained end points, which leaves constant
 ports out, is run as well and gives the last line.
 
@@ -156,6 +161,8 @@ ports out, is run as well and gives the last line.
      - one line for each such port
    * - ``endpoints N``
      - timing end points
+   * - ``endpoints_unloaded N``, ``endpoint_unloaded PIN``
+     - end points with an unbounded slack that are cell or macro outputs driving nothing, left out of the two counts below
    * - ``endpoints_without_setup N``, ``endpoints_without_hold N``
      - end points whose setup or hold slack is unbounded
    * - ``endpoint_lacks_setup PIN``, ``endpoint_lacks_hold PIN``
