@@ -53,8 +53,8 @@ issue and that a directed test then measured. Rows 132 to 134a come from a revie
 change of row 131, made from the specification without the RTL. Row 109 is a testbench fault that a failing test showed.
 Rows 90 and 91 were found while the voter's checked inputs were
 built and the escaped faults of the leader FIFO were traced.
-Rows 140 to 142 are layout faults that ``make pnr-all`` and a floorplan
-of ``qtm_buf`` showed. Row 135 was
+Rows 140 to 142 are layout faults that the layouts of every unit and a
+floorplan of ``qtm_buf`` showed. Row 135 was
 found by running the hub in four states, and row 136 by comparing the
 interface specification with the register map. Row 120 is an escape
 of the leader FIFO that ``make faultsim`` had counted, and row 121 a latent
@@ -81,6 +81,11 @@ test of the fix, and row 162 by a sweep of destination failures over the
 places where a packet can wait. Rows 163 to 165 come from a review of the reset
 pulse of row 158, worked through the RTL, in which row 163 was also run in
 a scratch copy of the transmitter testbench.
+Rows 166 to 171 are faults of the layout flow. Row 166 was found when plain
+``make pnr`` was run from a clean clone, row 167 by its failure, rows 168
+to 170 by reading the floorplan and the layout summary while row 167 was
+fixed, and row 171 by the first run of the check of row 169 over all 21
+layouts.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1560,7 +1565,7 @@ issues*. The model runs are those reported in *Protocol models*.
        instance from an elaboration of the top, with one layout for each
        set of values, named by its first instance.
      - ``python3 syn/pnr/pnr_units.py --list`` (21 layouts), ``make
-       pnr-all``
+       pnr``
    * - 141
      - The macro placer split memories. In a floorplan of ``qtm_buf`` the
        two macros of bank 1 stood 62.3 µm apart with two macros of other
@@ -1570,7 +1575,7 @@ issues*. The model runs are those reported in *Protocol models*.
      - The macros are packed in rows in the order of their names before
        the placer runs and locked, so that the macros of one memory stand
        4 µm apart. The final report gives the widest gap of each memory.
-     - ``make pnr PNR_TOP=qtm_buf`` (``6_macro_rows.rpt``)
+     - ``make pnr-unit PNR_TOP=qtm_buf`` (``6_macro_rows.rpt``)
    * - 142
      - With the rows of row 141, global routing of ``qtm_buf`` ended
        6,654 tracks over capacity, nearly all of it in the macro rows.
@@ -1586,7 +1591,7 @@ issues*. The model runs are those reported in *Protocol models*.
        corner, +2.8 ps of hold at the fast one). The rows stay crowded
        (*Known issues*). A wider channel on the pin side or mirrored
        neighbours sharing one channel would relieve them.
-     - ``make pnr-all PNR_UNITS=qtm_buf``
+     - ``make pnr PNR_UNITS=qtm_buf``
    * - 143
      - ``rst_ni`` falls in a cycle in which a slice memory holds ``wready``
        or ``arready`` low, or a link holds ``tready`` low. In that first
@@ -1666,7 +1671,7 @@ issues*. The model runs are those reported in *Protocol models*.
        replicator port's ``req_ready`` output, and +11.1 ps of hold in
        ``qtm_tx_replay_arb``. In nine layouts the unit's worst setup path
        at the slow corner starts at ``rst_ni``.
-     - ``make pnr-all``, and ``report_checks -from rst_ni`` on each final
+     - ``make pnr``, and ``report_checks -from rst_ni`` on each final
        database
    * - 149
      - TMR, ``PROBATION`` on slice 1, allow-simplex set. Slices 0 and 1
@@ -1909,6 +1914,71 @@ issues*. The model runs are those reported in *Protocol models*.
        ``SLVERR`` for the read, and followed by a new-incarnation write
        that is not failed.
      - ``fabric_tx_reset_register``
+
+   * - 166
+     - Plain ``make pnr`` laid out ``qtm_read_cmp_desc``, a module below
+       the read comparator, with its default parameter values. It covered
+       one block, and the layout of every unit needed another target run
+       by hand. The gate-level checks of the hub netlist were separate
+       targets as well.
+     - major
+     - ``make pnr`` lays out all 21 layouts of the top's units several at
+       once, proves each routed netlist equal to its RTL, runs the
+       gate-level test and the reset check, and fails when any of them
+       misses. One layout alone is ``make pnr-unit``.
+     - ``make pnr``
+   * - 167
+     - ``qtm_read_cmp_desc`` laid out alone: the core made at 40%
+       utilization is 37.6 µm square, and its four 6.08 by 16.8 µm macros
+       with their 4 µm gaps fit it neither in one row nor in two. Macro
+       placement stopped with the release memory's second column outside
+       the core.
+     - major
+     - Before the core is made, the floorplan packs the macro rows on the
+       core that the utilization would give, and lowers the utilization in
+       steps of 1% until they fit, down to 20%. A layout whose rows fit
+       keeps its core.
+     - ``make pnr-unit PNR_TOP=qtm_read_cmp_desc`` (35% used), and the
+       floorplans of ``qtm_access_table``, ``qtm_buf``, ``qtm_read_cmp``
+       and ``qtm_selfcheck`` compared with those before the change
+   * - 168
+     - In the same layout, the rows took each macro of a RAM wrapper at the
+       top of the layout for a memory of its own, because the wrapper has no
+       parent instance, so the two columns of one memory could stand in two
+       rows with other macros between them.
+     - minor
+     - The macros of a wrapper with no parent are kept together as one
+       memory.
+     - ``6_macro_rows.rpt`` of ``make pnr-unit PNR_TOP=qtm_read_cmp_desc``
+   * - 169
+     - A constraint file that lost one port's minimum or maximum delay, or
+       a clock period other than 2,222 ps, passed the layout summary, which
+       printed the clock as a fixed 2,222 ps.
+     - major
+     - The final report writes the clock periods, the ports without a
+       delay of either type and the end points without a setup or hold
+       check as the timer holds them, and the summary fails on any of them.
+     - three deliberate test bugs in copies (*Layout flow* in the layout
+       guide), and ``make pnr``
+   * - 170
+     - A slack between -0.05 and 0 ps was printed as ``-0.0`` and read as
+       met, and a slack line that did not parse (``INF``, an exponent) was
+       passed over.
+     - minor
+     - The slack tables are printed with three decimals, a leading minus
+       counts as negative, and a line that does not parse fails the
+       summary.
+     - tables made by hand, read by the summary
+   * - 171
+     - The new end point check failed ``qtm_read_cmp`` on 128 end points
+       with unbounded slack, all of them cell or macro outputs that drive
+       nothing (unused sums of full adders, unused read data bits of
+       register-file macros), where no path ends.
+     - minor
+     - Such outputs are listed and counted apart and do not fail the
+       layout. Every other end point with unbounded slack still does.
+     - ``make pnr`` (128 in ``qtm_read_cmp``, 88 in ``qtm_buf``, 9 in
+       each transmitter and 6 in ``qtm_tx_node``)
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

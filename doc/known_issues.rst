@@ -26,8 +26,8 @@ Targets
      - at most 0.05 mm²
      - missed after two rounds of changes to the design where the area
        lies: 0.0540 mm² (53,976 µm², 413,120 cells, 85,879 of them
-       registers) by ``make synth`` on commit ``220e95a``, whose RTL is that
-       of this release, and SRAM macros at 28,312 of 28,672 bytes in 35
+       registers) by ``make synth`` on commit ``220e95a`` and again on commit
+       ``0dfb70b``, whose RTL is that of this release, and SRAM macros at 28,312 of 28,672 bytes in 35
        macros. The layout estimate of that run meets the clock by 12 ps,
        and its worst path with ideal clocks and before repair is -984 ps,
        from ``rst_ni`` into the read comparator's state parity (see
@@ -70,30 +70,26 @@ Targets
        has not been made. See *Voter and self-check*
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
-     - met for every unit. The hub is laid out unit by unit. ``make pnr-all
-       PNR_CORES=2`` took all 21 layouts of the top's units, each with the
-       parameter values of its instance, to GDS with no DRC violation, no
-       unrouted net, setup and hold met at both corners with ``rst_ni``
-       timed, and the routed netlist proved equal to its RTL, on the RTL of
-       this release (see *Layout*). The worst slacks are +32.3 ps of setup
-       at the slow corner and +2.8 ps of hold at the fast corner, both in
-       ``qtm_buf``, whose macro rows leave global routing over the adjusted
-       capacity. The hub itself went through placement only
-       (``make pnr PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``, on an
-       earlier design), with setup short by 13.9 ps at the slow corner
-       before the clock tree and no routing, so there is no routed hub
-       figure. ``make gate`` and ``make gate-reset`` pass on the
-       synthesized hub netlist of this release from unknown values
-       (``top_pio_out``, and 0 of 24,887 registers with a reset unknown
-       after configuration). The two transmitters and the destination table
-       were laid out again on commit ``220e95a`` with ``make pnr-all
-       PNR_CORES=3``: setup +80.6 ps (``u_fabric_tx0``), +65.6 ps
-       (``u_fabric_tx1``) and +116.4 ps (``u_tx_node``) at the slow corner,
-       hold +10.3, +15.1 and +15.0 ps at the fast corner, no DRC violation,
-       no unrouted net, and each routed netlist equal to its RTL. ``make gate-unit`` passed the
+     - met for every unit. The hub is laid out unit by unit. ``make synth``
+       and then ``make pnr``, on a clean clone of commit ``0dfb70b``, whose
+       RTL is that of this release, took all 21 layouts of the top's units,
+       each with the parameter values of its instance, to GDS with no DRC
+       violation, no unrouted net, setup and hold met at both corners with
+       ``rst_ni`` timed, the stated clock and both delays on every port,
+       and every routed netlist proved equal to its RTL. In the same run
+       the gate-level test (``top_pio_out``) and the reset check (0 of
+       24,887 registers with a reset unknown after configuration) passed on
+       the synthesized hub netlist (see *Layout*). The worst slacks are
+       +32.3 ps of setup at the slow corner and +2.8 ps of hold at the fast
+       corner, both in ``qtm_buf``, whose macro rows leave global routing
+       over the adjusted capacity. The hub itself went through placement
+       only (``make pnr-unit PNR_TOP=qtm_top PNR_TARGET=place
+       PNR_CORES=2``, on an earlier design), with setup short by 13.9 ps at
+       the slow corner before the clock tree and no routing, so there is no
+       routed hub figure. ``make gate-unit`` passed the
        ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` unit
-       tests on the routed netlists of this release's layouts of those
-       units. No other routed netlist has been simulated
+       tests on the routed netlists of those units from the same run. No
+       other routed netlist has been simulated
    * - coverage and formal
      - 90% line and branch coverage, proofs of ordering and progress
      - coverage met: ``make coverage`` in ``.ci/run`` on commit ``99a5ad0``
@@ -1336,42 +1332,36 @@ Transmitters
 Layout
 ~~~~~~
 
-* ``make pnr`` and ``make pnr-all`` synthesize each unit with the
-  parameter values of its instance in ``qtm_top``, which
-  ``syn/pnr/pnr_units.py`` reads from an elaboration of the top. A unit
-  whose instances all take the same values is laid out once, under its
-  module name. A unit whose instances differ is laid out once per set of
-  values, under the module name and the first instance that takes them
-  (``qtm_fabric_rx-u_fabric_rx1``). The top sets ``NumEvents`` and
-  ``VoterEvent`` on ``u_csr``, ``NumFatal``, ``NumRails`` and
-  ``ReportedFatal`` on ``u_selfcheck``, ``SliceIndex`` on the three slice
-  ports and ``PortIndex`` on both transmitters and both receivers, so
-  ``make pnr-all`` without ``PNR_UNITS`` has 21 layouts. ``python3
-  syn/pnr/pnr_units.py --list`` prints them with their values. A module
-  that the top does not instantiate, such as ``qtm_read_cmp_desc``, keeps
-  its defaults.
-* The 21 layouts of this release were made by eleven runs of ``make
-  pnr-all`` with one to four units each, up to three runs at once, each
-  unit in its own build folder, on an 8-core machine shared with tests and
-  synthesis. The units of the first four runs were laid out on commits
-  ``4b96b17`` and ``9bd4d40``, the others on ``6d0c253``, ``aef68d0`` and
-  ``eb84d92``, with ``PNR_CORES=2``. Their RTL on the commit each was laid
-  out on is that of this release. The two transmitters and the destination
-  table were laid out again on commit ``220e95a``, whose RTL is that of this
-  release, with ``PNR_CORES=3``, after the fix of destination failures
-  (*Design review*, rows 155 to 165). The table below still gives their
-  figures from commit ``e8b52e8``, and the layout row of *Targets* gives the new ones. No commit after ``4b96b17`` changes the
-  layout's settings or constraints, or a script that places, routes or times
-  it. The layout summary's check of clock periods, port delays and end points
-  and its strict reading of the slack tables (*Layout and gate-level checks*,
-  *Layout flow*) came after these runs, so the layouts below were not put
-  through them. Every run printed ``pnr-all:
-  PASS``, and each of the 21 layouts is in the table below, which
-  ``python3 syn/pnr/pnr_table.py`` prints for each run. Slack is in ps at the 2,222 ps clock. Cells
-  counts the standard-cell instances with taps but without fill, and the
-  areas are in µm² of standard cells without fill and of macros. Minutes
-  is the wall time of ``make pnr`` and ``make pnr-eq`` together, on the
-  shared machine.
+* ``make pnr`` synthesizes each unit with the parameter values of its
+  instance in ``qtm_top``, which ``syn/pnr/pnr_units.py`` reads from an
+  elaboration of the top. A unit whose instances all take the same values
+  is laid out once, under its module name. A unit whose instances differ is
+  laid out once per set of values, under the module name and the first
+  instance that takes them (``qtm_fabric_rx-u_fabric_rx1``). The top sets
+  ``NumEvents`` and ``VoterEvent`` on ``u_csr``, ``NumFatal``, ``NumRails``
+  and ``ReportedFatal`` on ``u_selfcheck``, ``SliceIndex`` on the three
+  slice ports and ``PortIndex`` on both transmitters and both receivers, so
+  ``make pnr`` has 21 layouts. ``python3 syn/pnr/pnr_units.py --list``
+  prints them with their values. A module that the top does not
+  instantiate, such as ``qtm_read_cmp_desc``, keeps its defaults when
+  ``PNR_UNITS`` or ``PNR_TOP`` names it.
+* The 21 layouts below were made by one run of ``make synth`` and then
+  ``make pnr`` with its defaults (two threads a layout, four layouts at
+  once), on a clean clone of commit ``0dfb70b``, on an 8-core machine that
+  was also running a few small layouts of other work. The RTL of that commit
+  is that of this release. ``make synth`` took 4.0 minutes and ``make pnr``
+  26.7 minutes, of which ``qtm_buf`` alone took 13.1. ``make pnr`` printed
+  ``pnr: PASS: 21 layouts (every unit of the hub) and the gate-level
+  checks``. Every layout met every check of *Layout flow* in the layout
+  guide, including the checks of clock period, port delays and end points,
+  and no floorplan needed a core larger than that of 40% utilization.
+  Slack is in ps at the 2,222 ps clock. Cells counts the standard-cell
+  instances with taps but without fill, and the areas are in µm² of
+  standard cells without fill and of macros. Minutes is the wall time of
+  the layout and the equivalence run together. The figures agree with those
+  of the earlier runs of each unit on the same RTL to 0.1 ps. A ``make pnr``
+  on two cores has not been timed. With one layout at a time it would take
+  about as long as the sum of the column, plus the gate-level checks.
 
   .. list-table::
      :header-rows: 1
@@ -1386,14 +1376,14 @@ Layout
        - Equivalence
        - Minutes
      * - ``qtm_read_cmp``
-       - 58.8, 442.2
+       - 58.8, 442.1
        - 24.8, 8.2
        - 0
        - 0 of 75,664
        - 75,586, 8,767.0 µm²
        - 7, 715.0 µm²
        - equal
-       - 16.7
+       - 7.0
      * - ``qtm_tx_replay_arb``
        - 757.4, 906.6
        - 5.0, 5.0
@@ -1402,7 +1392,7 @@ Layout
        - 311, 24.4 µm²
        - none
        - equal
-       - 4.0
+       - 2.0
      * - ``qtm_csr`` (``NumEvents`` 17, ``VoterEvent`` 3)
        - 130.8, 600.6
        - 46.2, 9.7
@@ -1411,7 +1401,7 @@ Layout
        - 12,457, 1,430.9 µm²
        - none
        - equal
-       - 7.8
+       - 2.5
      * - ``qtm_membership``
        - 428.6, 614.3
        - 16.7, 13.3
@@ -1420,7 +1410,7 @@ Layout
        - 668, 60.4 µm²
        - none
        - equal
-       - 5.4
+       - 2.0
      * - ``qtm_slice_port-u_slice_port0``
        - 105.2, 428.9
        - 55.0, 13.7
@@ -1429,7 +1419,7 @@ Layout
        - 26,443, 3,147.1 µm²
        - none
        - equal
-       - 7.8
+       - 2.7
      * - ``qtm_slice_port-u_slice_port1``
        - 236.1, 492.4
        - 54.5, 13.8
@@ -1438,7 +1428,7 @@ Layout
        - 25,965, 3,113.8 µm²
        - none
        - equal
-       - 10.7
+       - 2.7
      * - ``qtm_slice_port-u_slice_port2``
        - 186.8, 457.4
        - 54.6, 13.7
@@ -1447,7 +1437,7 @@ Layout
        - 26,927, 3,215.2 µm²
        - none
        - equal
-       - 6.2
+       - 2.8
      * - ``qtm_pio_voter``
        - 69.2, 410.1
        - 55.8, 14.1
@@ -1456,7 +1446,7 @@ Layout
        - 47,269, 5,938.8 µm²
        - none
        - equal
-       - 15.0
+       - 4.2
      * - ``qtm_pio_join``
        - 322.4, 698.9
        - 13.5, 12.7
@@ -1465,34 +1455,34 @@ Layout
        - 501, 51.7 µm²
        - none
        - equal
-       - 4.4
+       - 1.9
      * - ``qtm_tx_node``
-       - 141.8, 437.7
-       - 58.0, 15.5
+       - 116.3, 422.7
+       - 56.8, 15.0
        - 0
-       - 0 of 21,248
-       - 21,857, 2,756.7 µm²
+       - 0 of 21,036
+       - 21,648, 2,736.8 µm²
        - 1, 280.9 µm²
        - equal
-       - 4.8
+       - 3.2
      * - ``qtm_fabric_tx-u_fabric_tx0``
-       - 82.3, 408.7
-       - 33.0, 11.3
+       - 80.6, 431.5
+       - 38.9, 10.3
        - 0
-       - 0 of 83,216
-       - 84,540, 10,207.7 µm²
+       - 0 of 85,597
+       - 86,874, 10,427.3 µm²
        - 3, 306.4 µm²
        - equal
-       - 9.6
+       - 6.5
      * - ``qtm_fabric_tx-u_fabric_tx1``
-       - 87.8, 413.8
-       - 31.7, 10.0
+       - 65.6, 418.5
+       - 25.3, 15.1
        - 0
-       - 0 of 85,283
-       - 86,624, 10,395.0 µm²
+       - 0 of 90,739
+       - 92,049, 10,864.0 µm²
        - 3, 306.4 µm²
        - equal
-       - 8.9
+       - 8.1
      * - ``qtm_fabric_rx-u_fabric_rx0``
        - 467.1, 630.6
        - 51.2, 11.2
@@ -1501,7 +1491,7 @@ Layout
        - 18,484, 2,568.4 µm²
        - none
        - equal
-       - 9.4
+       - 2.6
      * - ``qtm_fabric_rx-u_fabric_rx1``
        - 498.4, 614.6
        - 48.8, 10.9
@@ -1510,7 +1500,7 @@ Layout
        - 18,529, 2,575.7 µm²
        - none
        - equal
-       - 9.3
+       - 2.6
      * - ``qtm_rx_stage``
        - 480.4, 604.8
        - 58.8, 15.8
@@ -1519,7 +1509,7 @@ Layout
        - 12,859, 1,627.5 µm²
        - none
        - equal
-       - 5.9
+       - 2.4
      * - ``qtm_rx_accept``
        - 729.3, 899.0
        - 52.4, 10.1
@@ -1528,7 +1518,7 @@ Layout
        - 8,409, 986.3 µm²
        - 1, 280.9 µm²
        - equal
-       - 6.4
+       - 2.5
      * - ``qtm_access_table``
        - 712.4, 1,186.8
        - 59.5, 16.8
@@ -1537,7 +1527,7 @@ Layout
        - 4,426, 437.3 µm²
        - 4, 2,106.7 µm²
        - equal
-       - 4.4
+       - 1.9
      * - ``qtm_buf``
        - 32.3, 388.7
        - 32.6, 2.8
@@ -1546,7 +1536,7 @@ Layout
        - 81,468, 9,741.2 µm²
        - 16, 12,942.5 µm²
        - equal
-       - 20.3
+       - 13.1
      * - ``qtm_rdv_irq``
        - 185.4, 500.8
        - 59.3, 16.5
@@ -1555,7 +1545,7 @@ Layout
        - 18,366, 2,263.4 µm²
        - none
        - equal
-       - 4.3
+       - 2.5
      * - ``qtm_replicator``
        - 59.9, 465.4
        - 52.8, 13.5
@@ -1564,7 +1554,7 @@ Layout
        - 83,053, 10,557.6 µm²
        - none
        - equal
-       - 20.0
+       - 6.2
      * - ``qtm_selfcheck`` (``NumFatal`` 17, ``NumRails`` 21)
        - 541.2, 634.4
        - 26.8, 15.2
@@ -1573,7 +1563,7 @@ Layout
        - 528, 58.0 µm²
        - none
        - equal
-       - 3.7
+       - 2.1
 
 * The three macros of each transmitter's store stand in one row, at most
   14.1 µm apart, with no macro of another memory between them. In
@@ -1582,14 +1572,13 @@ Layout
   between them.
 * ``rst_ni`` is timed as a data input, with the window of *Layout flow* in
   the layout guide. The paths from it were read from the final database
-  that ``make pnr-all`` left of each layout, with ``report_checks -from
-  rst_ni`` at both corners, outside the make targets. They meet setup and
-  hold in all 21 layouts. The worst
+  that ``make pnr`` left of each of the 21 layouts above, with
+  ``find_timing_paths -from rst_ni`` at both corners, in a script outside
+  the make targets. They meet setup and hold in all 21 layouts. The worst
   setup slack is +32.3 ps at the slow corner in ``qtm_buf``, to the
-  replicator port's ``req_ready`` output, and +38.1 ps in
-  ``qtm_fabric_tx-u_fabric_tx0``, to the ready of its queue port
-  (``txq.ready``). The worst hold slack is +11.1 ps, in
-  ``qtm_tx_replay_arb``. In nine layouts the unit's worst setup path at
+  replicator port's ``req_ready`` output, and the next +63.8 ps in
+  ``qtm_replicator``. The worst hold slack is +11.1 ps, in
+  ``qtm_tx_replay_arb``. In eight layouts the unit's worst setup path at
   the slow corner starts at ``rst_ni``, so the reset sets the margin of
   those units.
 * The routed-net check counts the signal nets of two or more pins that have
@@ -1616,11 +1605,11 @@ Layout
   With one NAND cell changed to an AND in a copy, it failed with 3,710
   errors, also in a probe run once. The target takes a layout named by its
   module alone, because the wrapper refuses a unit with parameters. The
-  three passes are on the layouts of this release. The probes with a
-  changed cell were made on earlier layouts.
+  three passes are on the routed netlists of the ``make pnr`` run above.
+  The probes with a changed cell were made on earlier layouts.
 * The flow's macro placer scatters the macros of one memory, because the
   netlist handed to it is flat. On the current ``qtm_buf``, a floorplan
-  with the placer alone (``make pnr PNR_TOP=qtm_buf PNR_TARGET=floorplan``
+  with the placer alone (``make pnr-unit PNR_TOP=qtm_buf PNR_TARGET=floorplan``
   with ``MACRO_PLACEMENT_TCL`` empty, in a separate ``PNR_WORK``, read by
   ``syn/pnr/macro_report.tcl``) put the
   64x256 and 64x21 macros of bank 1 62.3 µm apart with two macros of other
@@ -1635,7 +1624,7 @@ Layout
   4 µm apart, never splitting the memories of one parent across rows, and
   locks them so that the macro placer finds nothing to place. The final
   report writes ``6_macro_rows.rpt`` with the widest gap between the
-  macros of each memory (one RAM wrapper), and ``make pnr`` prints it.
+  macros of each memory (one RAM wrapper), and each layout's summary prints it.
   In ``qtm_buf`` each bank's two macros stand 4 µm apart, in two rows of
   four banks along the bottom of a 226 µm die. Global routing there is
   crowded: 227,263 tracks over capacity on the first routes, and after the
@@ -1649,83 +1638,20 @@ Layout
   neighbour across the 4 µm gap. A wider channel on the pin side, or
   mirrored neighbours that share one channel, would relieve it. Neither
   has been tried.
-* The core used to be sized from the utilization alone, and a unit whose
-  macros are large next to its logic got a core that its rows did not fit.
-  The four 6.08 x 16.8 µm macros of ``qtm_read_cmp_desc`` fitted its
-  37.6 µm core neither in one row nor in two, and macro placement stopped
-  with a macro outside the core. The floorplan now lowers the utilization
-  where the rows need it, as *Layout flow* in the layout guide describes.
-  On commit ``a9333c1``, ``make pnr-unit PNR_TOP=qtm_read_cmp_desc
-  PNR_CORES=2`` (named ``make pnr`` on that commit) lowered it from 40% to
-  35%, which gave a 40.3 x 40.0 µm core, and passed. ``make pnr-eq
-  PNR_TOP=qtm_read_cmp_desc`` passed on its routed netlist. The figures
-  below are those that the layout run printed.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Unit
-       - Setup WC, BC
-       - Hold WC, BC
-       - DRC
-       - Unrouted nets
-       - Cells
-       - Macros
-       - Core, die
-       - Utilization after layout
-     * - ``qtm_read_cmp_desc``
-       - 399.7, 737.6
-       - 52.5, 20.1
-       - 0
-       - 0 of 2,757
-       - 2,843, 271.6 µm²
-       - 4, 408.6 µm²
-       - 1,609.8 µm², 1,966.0 µm²
-       - 42.3%
-
-* A unit whose rows fit at 40% keeps its floorplan. The floorplan target of
-  the flow was run on commit ``a9333c1`` and on ``c3ab9cf``, the commit
-  before the change, for ``qtm_access_table``, ``qtm_buf``,
-  ``qtm_read_cmp`` and ``qtm_selfcheck`` (no macros), each in its own
-  build folder. Die, core and every macro's location and orientation are
-  the same in each pair, and so are the bytes of every floorplan database
-  from ``1_synth.odb`` to ``2_floorplan.odb``. The floorplans of the other
-  17 layouts were not compared, and none of the 21 was laid out again.
-* The following faults were planted in copies of the tree on commit
-  ``a9333c1`` to see that the sizing fails loudly. They are deliberate
-  test faults, and neither is in the product.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Fault in the copy
-       - Result of the floorplan of ``qtm_read_cmp_desc``
-     * - macro halo of 30 µm instead of 2 µm, so no utilization step fits
-       - the floorplan step stopped before the core was made, saying that
-         the rows fit no core from 40% down to 20%, with the memory that
-         reaches past the top of the core at 40% and at 20% (53.3 µm core)
-     * - the predicted core 20% larger on each side than the one the floorplan makes
-       - the prediction kept 40%, and macro placement stopped at the first
-         macro outside the 37.6 µm core
-
-* In ``qtm_read_cmp_desc`` the two columns of the release memory stand in
-  two rows, 14.6 µm apart, with both macros of the refetch memory inside
-  their bounding box. The rows keep together the memories of one parent,
-  taken as the instance above the RAM wrapper, and a RAM wrapper at the
-  top of the unit has none, so each of its macros is packed as a memory of
-  its own. Any unit whose RAM wrappers of more than one macro sit at its
-  top is packed the same way. In ``qtm_access_table``, ``qtm_buf`` and
-  ``qtm_read_cmp`` every wrapper has a parent, and the other units were not
-  checked. Grouping by the wrapper in that case has not been tried, because
-  it could change the floorplans of the layouts above.
+* The floorplan lowers the utilization only where the macro rows need it
+  (*Layout flow* in the layout guide). None of the 21 layouts needs it.
+  It has been seen to act only on ``qtm_read_cmp_desc`` laid out alone with
+  its defaults, a module that ``make pnr`` lays out only inside
+  ``qtm_read_cmp``. The floorplan takes no account of routing room between
+  the rows beyond the 4 µm gap, which is what crowds ``qtm_buf`` (below).
 * Hold is met in every layout, at a cost in buffers. With the hold
   uncertainty at 20 ps and the port minimum delays of a neighbouring
   register, the flow's own repair after the clock tree stopped at its cap
-  of 20% of the instance count in 9 of the 21 layouts, among them
-  ``qtm_fabric_tx-u_fabric_tx0`` (6,869 ends short of hold, 13,823
+  of 20% of the instance count in several layouts, among them
+  ``qtm_fabric_tx-u_fabric_tx0`` (6,733 ends short of hold, 13,867
   buffers) and ``qtm_buf`` (2,952 ends, 12,223 buffers). The second pass
-  then added 1,869 and 6,326 buffers, and the repair after global routing
-  found 647 and 1,465 ends short again and added 298 and 1,221. In
+  then added 2,831 and 6,326 buffers, and the repair after global routing
+  found 635 and 1,465 ends short again and added 1,174 and 1,221. In
   ``qtm_pio_voter`` the flow's own repair added 5,466 buffers, under its
   cap, and 1,731 more were added after global routing. In ``qtm_buf`` the
   repair after global routing reached its 10 ps margin, although it
@@ -1739,17 +1665,17 @@ Layout
   probably in part an artefact of laying out units alone. Their count in
   the hub has not been measured.
 * Standard-cell area grows in layout. ``qtm_fabric_tx-u_fabric_tx0`` has
-  8,254 µm² of standard cells at floorplan and 10,266 µm² without fill
-  after layout, of which 1,709 µm² are timing repair buffers and 163 µm²
+  8,211 µm² of standard cells at floorplan and 10,427 µm² without fill
+  after layout, of which 1,889 µm² are timing repair buffers and 163 µm²
   timing repair inverters. ``qtm_pio_voter`` has 4,924 µm² at floorplan
   and 5,939 µm² after layout, 852 µm² of it timing repair buffers. The hub
   already misses its area target in synthesis, so the layout figure of the
   hub will miss it by more.
 * ``qtm_fabric_tx`` is itself past 40,000 cells (60,752 after the
-  synthesis inside ``make pnr`` for ``PortIndex`` 0). It is still laid out
+  synthesis of its layout for ``PortIndex`` 0). It is still laid out
   whole, as one unit, in about 10 minutes on two threads with its
   synthesis.
-* The synthesis inside ``make pnr`` avoids the platform's don't-use cells
+* The synthesis of each layout avoids the platform's don't-use cells
   (drive strengths below 1, scan flip-flops and clock gates), which
   ``make synth`` does not. For ``qtm_fabric_tx`` this raised the synthesis
   area with macros from 6,066 µm² (a run outside the make targets) to
@@ -1766,7 +1692,7 @@ Layout
   placement of the latest run (35 macros) has not been examined, and a
   fixed placement through the flow's ``MACRO_PLACEMENT_TCL`` has not been
   tried.
-* The hub synthesized inside ``make pnr`` has 405,899 cells and
+* The hub synthesized for its own layout (``make pnr-unit PNR_TOP=qtm_top``) has 405,899 cells and
   59,169 µm² of standard cells at floorplan (420,662 cells and
   60,943 µm² in the earlier run), against 52,835 µm² from ``make synth``,
   because of the don't-use cells above. After placement it has 459,633

@@ -27,52 +27,52 @@ figure, and the known issues give the reasons for every missed target.
      - ``make test`` (``top_read_throughput_deep``, ``top_read_slots_full``)
    * - standard-cell area
      - at most 0.05 mm²
-     - 0.0540 mm² (53,976 µm², 413,120 cells), missed, on commit ``220e95a`` (the RTL of this release); by unit in *Known issues*
+     - 0.0540 mm² (53,976 µm², 413,120 cells), missed, on commit ``0dfb70b`` (the RTL of this release); by unit in *Known issues*
      - ``make synth``
    * - SRAM macros
      - at most 28 KB (28,672 bytes)
-     - 28,312 bytes in 35 macros (16,276 µm²), on commit ``220e95a``
+     - 28,312 bytes in 35 macros (16,276 µm²), on commit ``0dfb70b``
      - ``make synth``
    * - clock
      - 450 MHz (2,222 ps) at the slow corner
-     - met with 12 ps to spare by the layout estimate of synthesis, in the same flat run on commit ``220e95a`` (-984 ps at worst with ideal clocks, before repair, from ``rst_ni`` into the read comparator's state parity)
+     - met with 12 ps to spare by the layout estimate of synthesis, in the same flat run on commit ``0dfb70b`` (-984 ps at worst with ideal clocks, before repair, from ``rst_ni`` into the read comparator's state parity)
      - ``make synth``
    * - layouts of the hub's units
      - every unit that ``qtm_top`` instantiates, 21 layouts with the parameter values of their instances
-     - met: all 21 passed the five layout checks below, laid out on commits ``4b96b17`` to ``eb84d92`` and, for the two transmitters and the destination table, ``220e95a``, where each unit's RTL is that of this release; the hub itself went through placement only, on an earlier design
-     - ``make pnr-all PNR_CORES=2``, and ``PNR_CORES=3`` for the transmitters
+     - met: all 21 passed the layout checks below in one run on a clean clone of commit ``0dfb70b`` (the RTL of this release), with the stated clock and both delays on every port; the hub itself went through placement only, on an earlier design
+     - ``make pnr``
    * - setup after layout, slow and fast corner
      - no negative slack at 2,222 ps
      - met in the 21 layouts, at least +32.3 ps (WC) and +388.7 ps (BC), both in ``qtm_buf``
-     - ``make pnr-all PNR_CORES=2``
+     - ``make pnr``
    * - hold after layout, slow and fast corner
      - no negative slack
      - met in the 21 layouts, at least +5.0 ps (WC, ``qtm_tx_replay_arb``) and +2.8 ps (BC, ``qtm_buf``)
-     - ``make pnr-all PNR_CORES=2``
+     - ``make pnr``
    * - DRC violations after routing
      - none
      - 0 in the 21 layouts
-     - ``make pnr-all PNR_CORES=2``
+     - ``make pnr``
    * - every net routed
      - no signal net without a wire, and the router's check passes
-     - 0 unrouted in the 21 layouts (85,283 signal nets in ``qtm_fabric_tx-u_fabric_tx1``, the largest), router's check passed in each
-     - ``make pnr-all PNR_CORES=2``
+     - 0 unrouted in the 21 layouts (90,739 signal nets in ``qtm_fabric_tx-u_fabric_tx1``, the largest), router's check passed in each
+     - ``make pnr``
    * - routed netlist equal to the RTL
      - equivalence passes (exit 0)
      - passed for the 21 layouts
-     - ``make pnr-all PNR_CORES=2``
+     - ``make pnr``
    * - routed unit netlist in its unit test
      - passes from unknown values
-     - passed for ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` on the routed netlists of this release's layouts of their units
+     - passed for ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` on the routed netlists of their units from the ``make pnr`` run on commit ``0dfb70b``
      - ``make gate-unit``
    * - synthesized hub netlist in a top-level test
      - passes from unknown values
-     - ``top_pio_out`` passed on the netlist of commit ``220e95a``
-     - ``make gate``
+     - ``top_pio_out`` passed on the netlist of commit ``0dfb70b`` (the RTL of this release)
+     - ``make gate``, inside ``make pnr``
    * - control outputs after reset from unknown values
      - every control output known
-     - all known from the second reset cycle on, and 24,887 register bits with a reset known after reset and after configuration (289 payload bits left out with reasons), on the netlist of commit ``220e95a``
-     - ``make gate-reset``
+     - all known from the second reset cycle on, and 24,887 register bits with a reset known after reset and after configuration (289 payload bits left out with reasons), on the netlist of commit ``0dfb70b``
+     - ``make gate-reset``, inside ``make pnr``
    * - stuck-at fault coverage of the voter and its checkers
      - at least 99% masked or flagged
      - missed: 93.7% (±1.0%) of an evenly spaced sample of 2,062 of the 282,756 collapsed faults, on commit ``5af299a`` (the RTL of this release); the run of every fault has not been made
@@ -91,23 +91,26 @@ The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
 (``build/syn/paths.txt``) shows -984 ps at worst, on paths from ``rst_ni``
 into the read comparator. The area and clock figures are from ``make synth``
-on commit ``220e95a``, whose RTL is that of this release. The run took 5
-minutes, with the run that keeps the hierarchy, on a loaded machine. *Known
+on a clean clone of commit ``0dfb70b``, whose RTL is that of this release,
+and equal those of the earlier run on commit ``220e95a`` with the same RTL.
+The run took 4.0 minutes, with the run that keeps the hierarchy. *Known
 issues* gives the area of each unit and the units that would
 have to change.
 
-The layout figures come from ``make pnr-all`` runs on this release's RTL,
-with ``PNR_CORES=2`` and, for the two transmitters, ``PNR_CORES=3``, each
-unit with the parameter values of its instance, on a
-machine shared with other work. Each unit took 3.7 to 20.3 minutes for
-layout and equivalence together. *Known issues*, section *Layout*, gives the
-table of every layout with its figures, the commits the runs used, and what
-the runs showed about the reset paths, hold, area and macro placement. The hub
-itself went through synthesis and placement only (``make pnr PNR_TOP=qtm_top
-PNR_TARGET=place PNR_CORES=2``, 29 minutes, on an earlier design), and missed
-setup by 13.9 ps at the slow corner before the clock tree
-(``tools/logs/pnr_qtm_top.txt``). ``make gate`` and ``make gate-reset`` ran
-on the flat netlist of ``make synth`` on commit ``220e95a``. ``make
+The layout figures come from one run of ``make synth`` and then ``make pnr``
+with its defaults (two threads a layout, four layouts at once) on a clean
+clone of commit ``0dfb70b``, whose RTL is that of this release, on the
+8-core machine. ``make synth`` took 4.0 minutes and ``make pnr`` 26.7
+minutes, and each unit took 1.9 to 13.1 minutes for layout and equivalence
+together (``tools/logs/pnr_units.txt``). The gate-level test and the reset
+check ran inside ``make pnr`` on the flat netlist of that ``make synth``.
+*Known issues*, section *Layout*, gives the table of every layout with its
+figures and what the run showed about the reset paths, hold, area and macro
+placement. ``make pnr`` on a two-core machine has not been timed. The hub
+itself went through synthesis and placement only (``make pnr-unit
+PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``, 29 minutes, on an earlier
+design), and missed setup by 13.9 ps at the slow corner before the clock tree
+(``tools/logs/pnr_qtm_top.txt``). ``make
 gate-check``, run on an earlier netlist, confirmed that the reset check fails
 on each of its two deliberate test bugs.
 

@@ -153,7 +153,7 @@ commit each figure was measured on and what was not run, is in
 | standard-cell area | at most 0.05 mm² | missed: 0.0540 mm² (53,976 µm²) | `make synth` |
 | SRAM macros | at most 28,672 bytes | 28,312 bytes in 35 macros | `make synth` |
 | clock | 2,222 ps at the slow corner | met by 12 ps by the layout estimate, -984 ps with ideal clocks | `make synth` |
-| layout of every unit | every net routed, no DRC violation, setup and hold met at both corners, routed netlist equal to the RTL | met: all 21 layouts, worst setup +32.3 ps and hold +2.8 ps | `make pnr-all` |
+| layout of every unit | every net routed, no DRC violation, setup and hold met at both corners at the stated clock with both delays on every port, routed netlist equal to the RTL, gate-level test and reset check of the hub netlist | met: all 21 layouts, worst setup +32.3 ps and hold +2.8 ps | `make synth`, then `make pnr` |
 | stuck-at fault coverage of the voter | at least 99% masked or flagged | missed: 93.7% (±1.0%) on a sample of 2,062 faults | `make faultsim FAULTSIM_ARGS="--limit 2047" FAULTSIM_JOBS=6` |
 | line and branch coverage | 90% in every RTL folder | met: 93.0% of lines and 96.6% of branches or more | `make coverage` |
 | functional cover points | all | 76 of 76 | `make coverage` |
