@@ -119,6 +119,30 @@ gives the utilization asked for, the one used and the reason.
 flow removes dead logic after the area has been read, which can only make
 the core smaller.
 
+No layout of ``make pnr`` needs a larger core. ``qtm_read_cmp_desc`` laid
+out alone with its defaults does: at 40% its two memories of two
+6.08 by 16.8 µm macros each fit a 37.6 µm core neither in one row nor in
+two. ``make pnr-unit PNR_TOP=qtm_read_cmp_desc PNR_CORES=2`` on commit
+``594bcca`` used 35% (a 40.3 by 40.0 µm core), placed each memory's two
+macros 4 µm apart in a row of its own, and met every check (setup +384.1
+and +727.6 ps, hold +58.9 and +22.7 ps at the slow and fast corners, no DRC
+violation, none of 2,697 signal nets unrouted), and ``make pnr-eq`` proved
+its routed netlist equal to the RTL. These deliberate test bugs, each
+applied to a copy of the tree and never to the product, showed that the
+sizing fails loudly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug in the copy
+     - Result of the floorplan of ``qtm_read_cmp_desc``
+   * - a macro halo of 30 µm instead of 2 µm, so that no utilization step fits
+     - the floorplan stopped before the core was made, naming the memory
+       that reaches past the top of the core at 40% and at 20%
+   * - the predicted core 20% larger on each side than the one the floorplan makes
+     - the sizing kept 40%, and macro placement stopped at the first macro
+       outside the 37.6 µm core
+
 Right after detailed routing, ``syn/pnr/route_check.tcl`` counts the signal
 nets of two or more pins that carry no wire, and asks the router whether
 every pin is joined, which also finds an open inside a wire. It writes both
