@@ -1633,7 +1633,7 @@ Layout
   can fill is asked for near (144.8, 29.6) µm, at the pin edge of bank 3's
   64x256 macro, and 9.1% of the die is above 100%. Detailed routing had
   20,784 violations after its first iteration and none after iteration 7,
-  and took 8.6 minutes. Every pin of these macros lies on the left edge
+  and took 5.3 minutes. Every pin of these macros lies on the left edge
   (523 on M4 for a 64x256), so each macro's pins face the back of its
   neighbour across the 4 µm gap. A wider channel on the pin side, or
   mirrored neighbours that share one channel, would relieve it. Neither
