@@ -27,7 +27,7 @@ Targets
      - missed after two rounds of changes to the design where the area
        lies: 0.0540 mm² (53,976 µm², 413,120 cells, 85,879 of them
        registers) by ``make synth`` on commit ``220e95a`` and again on commit
-       ``0dfb70b``, whose RTL is that of this release, and SRAM macros at 28,312 of 28,672 bytes in 35
+       ``b4520ac``, whose RTL is that of this release, and SRAM macros at 28,312 of 28,672 bytes in 35
        macros. The layout estimate of that run meets the clock by 12 ps,
        and its worst path with ideal clocks and before repair is -984 ps,
        from ``rst_ni`` into the read comparator's state parity (see
@@ -71,7 +71,7 @@ Targets
    * - layout
      - ``make pnr`` at both corners, equivalence of the routed netlist
      - met for every unit. The hub is laid out unit by unit. ``make synth``
-       and then ``make pnr``, on a clean clone of commit ``0dfb70b``, whose
+       and then ``make pnr``, on a clean clone of commit ``b4520ac``, whose
        RTL is that of this release, took all 21 layouts of the top's units,
        each with the parameter values of its instance, to GDS with no DRC
        violation, no unrouted net, setup and hold met at both corners with
@@ -1347,7 +1347,7 @@ Layout
   ``PNR_UNITS`` or ``PNR_TOP`` names it.
 * The 21 layouts below were made by one run of ``make synth`` and then
   ``make pnr`` with its defaults (two threads a layout, four layouts at
-  once), on a clean clone of commit ``0dfb70b``, on an 8-core machine that
+  once), on a clean clone of commit ``b4520ac``, on an 8-core machine that
   was also running a few small layouts of other work. The RTL of that commit
   is that of this release. ``make synth`` took 4.0 minutes and ``make pnr``
   26.7 minutes, of which ``qtm_buf`` alone took 13.1. ``make pnr`` printed

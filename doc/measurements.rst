@@ -27,19 +27,19 @@ figure, and the known issues give the reasons for every missed target.
      - ``make test`` (``top_read_throughput_deep``, ``top_read_slots_full``)
    * - standard-cell area
      - at most 0.05 mm²
-     - 0.0540 mm² (53,976 µm², 413,120 cells), missed, on commit ``0dfb70b`` (the RTL of this release); by unit in *Known issues*
+     - 0.0540 mm² (53,976 µm², 413,120 cells), missed, on commit ``b4520ac`` (the RTL of this release); by unit in *Known issues*
      - ``make synth``
    * - SRAM macros
      - at most 28 KB (28,672 bytes)
-     - 28,312 bytes in 35 macros (16,276 µm²), on commit ``0dfb70b``
+     - 28,312 bytes in 35 macros (16,276 µm²), on commit ``b4520ac``
      - ``make synth``
    * - clock
      - 450 MHz (2,222 ps) at the slow corner
-     - met with 12 ps to spare by the layout estimate of synthesis, in the same flat run on commit ``0dfb70b`` (-984 ps at worst with ideal clocks, before repair, from ``rst_ni`` into the read comparator's state parity)
+     - met with 12 ps to spare by the layout estimate of synthesis, in the same flat run on commit ``b4520ac`` (-984 ps at worst with ideal clocks, before repair, from ``rst_ni`` into the read comparator's state parity)
      - ``make synth``
    * - layouts of the hub's units
      - every unit that ``qtm_top`` instantiates, 21 layouts with the parameter values of their instances
-     - met: all 21 passed the layout checks below in one run on a clean clone of commit ``0dfb70b`` (the RTL of this release), with the stated clock and both delays on every port; the hub itself went through placement only, on an earlier design
+     - met: all 21 passed the layout checks below in one run on a clean clone of commit ``b4520ac`` (the RTL of this release), with the stated clock and both delays on every port; the hub itself went through placement only, on an earlier design
      - ``make pnr``
    * - setup after layout, slow and fast corner
      - no negative slack at 2,222 ps
@@ -63,15 +63,15 @@ figure, and the known issues give the reasons for every missed target.
      - ``make pnr``
    * - routed unit netlist in its unit test
      - passes from unknown values
-     - passed for ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` on the routed netlists of their units from the ``make pnr`` run on commit ``0dfb70b``
+     - passed for ``access_table``, ``fabric_tx_replay_arb`` and ``rx_accept`` on the routed netlists of their units from the ``make pnr`` run on commit ``b4520ac``
      - ``make gate-unit``
    * - synthesized hub netlist in a top-level test
      - passes from unknown values
-     - ``top_pio_out`` passed on the netlist of commit ``0dfb70b`` (the RTL of this release)
+     - ``top_pio_out`` passed on the netlist of commit ``b4520ac`` (the RTL of this release)
      - ``make gate``, inside ``make pnr``
    * - control outputs after reset from unknown values
      - every control output known
-     - all known from the second reset cycle on, and 24,887 register bits with a reset known after reset and after configuration (289 payload bits left out with reasons), on the netlist of commit ``0dfb70b``
+     - all known from the second reset cycle on, and 24,887 register bits with a reset known after reset and after configuration (289 payload bits left out with reasons), on the netlist of commit ``b4520ac``
      - ``make gate-reset``, inside ``make pnr``
    * - stuck-at fault coverage of the voter and its checkers
      - at least 99% masked or flagged
@@ -91,7 +91,7 @@ The clock figure is the estimate that synthesis makes with wires, clock tree
 and port buffers. Its report with ideal clocks and no buffering
 (``build/syn/paths.txt``) shows -984 ps at worst, on paths from ``rst_ni``
 into the read comparator. The area and clock figures are from ``make synth``
-on a clean clone of commit ``0dfb70b``, whose RTL is that of this release,
+on a clean clone of commit ``b4520ac``, whose RTL is that of this release,
 and equal those of the earlier run on commit ``220e95a`` with the same RTL.
 The run took 4.0 minutes, with the run that keeps the hierarchy. *Known
 issues* gives the area of each unit and the units that would
@@ -99,7 +99,7 @@ have to change.
 
 The layout figures come from one run of ``make synth`` and then ``make pnr``
 with its defaults (two threads a layout, four layouts at once) on a clean
-clone of commit ``0dfb70b``, whose RTL is that of this release, on the
+clone of commit ``b4520ac``, whose RTL is that of this release, on the
 8-core machine. ``make synth`` took 4.0 minutes and ``make pnr`` 26.7
 minutes, and each unit took 1.9 to 13.1 minutes for layout and equivalence
 together (``tools/logs/pnr_units.txt``). The gate-level test and the reset
