@@ -121,7 +121,10 @@ GATE_TEST ?= top_pio_out
 
 pnr: macros
 	@test -n "$(strip $(PNR_UNITS))" || { echo "pnr: FAIL: no unit to lay out"; exit 1; }
-	@test -n "$(strip $(PNR_JOBS))" || { echo "pnr: FAIL: no job count"; exit 1; }
+	@for setting in "PNR_CORES $(strip $(PNR_CORES))" "PNR_JOBS $(strip $(PNR_JOBS))"; do \
+	  case "$${setting#* }" in ''|*[!0-9]*|0*) echo "pnr: FAIL: $${setting%% *} is '$${setting#* }', not a whole number from 1"; exit 1;; esac; \
+	done
+	@$(PYTHON) syn/pnr/pnr_units.py --check $(PNR_UNITS)
 	@mkdir -p $(PNR_STATUS)
 	@rm -f $(PNR_STATUS)/*.status
 	@echo "pnr: $(words $(PNR_UNITS)) layouts, $(PNR_JOBS) at once on $(PNR_CORES) threads each, then the gate-level checks"

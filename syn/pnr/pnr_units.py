@@ -122,8 +122,21 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--layout", help="print the module and parameter values of this layout")
     parser.add_argument("--list", action="store_true", help="print every layout with its instance and values")
+    parser.add_argument("--check", nargs="+", metavar="LAYOUT", help="fail unless each name can be laid out")
     arguments = parser.parse_args()
     named = layouts(instances(elaborate()))
+
+    # Accept a layout, the top, or a module below the units, as --layout does
+    if arguments.check:
+        laid_out = {module for _, module, *_ in named}
+        names = {name for name, *_ in named}
+        known = modules()
+        unknown = [name for name in arguments.check
+                   if name not in names and (name in laid_out or name not in known)]
+        if unknown:
+            fail(f"{' '.join(unknown)} {'is' if len(unknown) == 1 else 'are'} no layout of {TOP}; "
+                 f"the layouts are {' '.join(n for n, *_ in named)}")
+        return 0
 
     # Print the module and values of one layout, a line each
     if arguments.layout:
