@@ -10,7 +10,7 @@ SVA_F := rtl/qtm_sva.f
 MODELS_F := rtl/common/macro_models.f
 BUILD := build
 
-.PHONY: all lint test test-sim-long verilator soak elab model formal mutants synth synth-unit faultsim faultsim-check macros pnr pnr-unit pnr-unit-flow pnr-gate-checks pnr-report pnr-eq gate-unit gate gate-reset gate-check regs clean
+.PHONY: all lint test test-sim-long verilator soak elab model formal mutants synth synth-unit faultsim faultsim-check macros pnr pnr-locked pnr-unit pnr-unit-flow pnr-gate-checks pnr-report pnr-eq gate-unit gate gate-reset gate-check regs clean
 
 all: lint test elab
 
@@ -126,6 +126,14 @@ pnr: macros
 	done
 	@$(PYTHON) syn/pnr/pnr_units.py --check $(PNR_UNITS)
 	@mkdir -p $(PNR_STATUS)
+	@flock -n -E 75 $(PNR_STATUS)/lock $(MAKE) --no-print-directory pnr-locked PNR_UNITS="$(strip $(PNR_UNITS))" \
+	  PNR_JOBS=$(strip $(PNR_JOBS)); status=$$?; \
+	test $$status -ne 75 || echo "pnr: FAIL: $(PNR_STATUS)/lock is held by another make pnr in this tree, or by a layout left running by one"; \
+	exit $$status
+
+# The runs and the table of make pnr, one make pnr at a time in a tree. The lock
+# is inherited by every job, so a layout left running by an interrupted run keeps it.
+pnr-locked:
 	@rm -f $(PNR_STATUS)/*.status
 	@echo "pnr: $(words $(PNR_UNITS)) layouts, $(PNR_JOBS) at once on $(PNR_CORES) threads each, then the gate-level checks"
 	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-layout-,$(PNR_UNITS)) pnr-gate-checks
