@@ -140,9 +140,10 @@ pnr-locked:
 	$(PYTHON) syn/pnr/pnr_table.py $(BUILD) $(PNR_UNITS)
 
 # Layout and equivalence of one unit inside make pnr; the exit codes go to its status
-# file, so that the other units go on, and the table at the end fails on them
+# file, so that the other units go on, and the table at the end fails on them. Clear
+# the unit's last run first, because a layout that stops early leaves it in place.
 pnr-layout-%:
-	@rm -f $(BUILD)/eq/$*/report.json
+	@rm -rf $(BUILD)/pnr/$* $(BUILD)/eq/$*
 	@echo "pnr: $*: layout, log in $(PNR_STATUS)/$*.log"
 	@start=$$(date +%s); \
 	$(MAKE) -S -j1 --no-print-directory pnr-unit-flow PNR_TOP=$* PNR_TARGET=finish > $(PNR_STATUS)/$*.log 2>&1; \
