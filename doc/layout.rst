@@ -78,6 +78,61 @@ table at the end gives a row for each layout with these columns.
    * - equivalence
      - ``equal`` for exit 0 of the equivalence run, otherwise its exit code
 
+Before any layout starts, ``make pnr`` fails when ``PNR_JOBS`` or
+``PNR_CORES`` is not a whole number from 1, or when a name in ``PNR_UNITS``
+cannot be laid out. Each layout first deletes its unit's folders in
+``build/pnr/`` and ``build/eq/``, so that no report of an earlier run can
+enter the table. Only one ``make pnr`` can run in a tree at a time, because
+the runs share the status files and the unit folders. It holds
+``build/pnr-status/lock`` from the first layout to the end of the table, and a
+second run fails at once. Every job inherits the lock, so a layout that an
+interrupted run left running keeps it until it ends. Note that no layout or
+equivalence run has a time limit, so a step that never returns holds
+``make pnr`` until you stop it.
+
+The failure paths of ``make pnr`` were tried with the deliberate test bugs
+below. Each was applied to a copy of the tree in a temporary folder, never
+to the product, and ``make pnr`` was run in that copy with ``PNR_CORES=1``
+on some of ``qtm_tx_replay_arb``, ``qtm_selfcheck``, ``qtm_pio_join`` and
+``qtm_membership``, with a different bug in each unit of a run. The four in a
+copy without a bug passed. Every run with a bug exited 2 with the line
+given, and the other units of the run went on to their end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Line of ``make pnr`` that names the miss
+   * - the route check raises an error for ``qtm_tx_replay_arb``
+     - ``pnr: qtm_tx_replay_arb: the layout run exited 2``
+   * - the layout of ``qtm_selfcheck`` runs at a 150 ps clock
+     - ``pnr: qtm_selfcheck: setup missed at corner WC`` (-252.5 ps), and at BC
+   * - the layout of ``qtm_selfcheck`` runs at a 600 ps clock
+     - ``pnr: FAIL: missed: clock clk period 600 ps`` (setup met, 35.2 ps)
+   * - 2,500 ps of setup uncertainty in the final timer of ``qtm_tx_replay_arb``
+     - ``pnr: qtm_tx_replay_arb: setup missed at corner WC`` (-1682.6 ps), and at BC
+   * - 400 ps of hold uncertainty in the final timer of ``qtm_pio_join``
+     - ``pnr: qtm_pio_join: hold missed at corner WC`` (-366.5 ps), and at BC
+   * - the equivalence run of ``qtm_membership`` exits 2
+     - ``pnr: qtm_membership: the equivalence run exited 2``
+   * - the equivalence run of ``qtm_pio_join`` exits 0 without a proof
+     - ``pnr: qtm_pio_join: build/eq/qtm_pio_join/report.json is missing``
+   * - one NAND2 of the routed netlist of ``qtm_tx_replay_arb`` made an AND2 after the flow
+     - ``pnr: qtm_tx_replay_arb: equivalence verdict NOT-EQUIVALENT``
+   * - the cell that drives ``halt_o`` in the hub netlist drives a new net
+     - ``pnr: gate-level checks: the gate-level test exited 2``, and the same for the reset check
+   * - the layout job of ``qtm_membership`` is killed before it writes a status, with the files of a passing earlier run in place
+     - ``pnr: qtm_membership: build/pnr-status/qtm_membership.status is missing``, and every figure of its row ``missing`` (the earlier run's figures before the unit folders were cleared)
+   * - a second ``make pnr`` in the same tree
+     - ``pnr: FAIL: build/pnr-status/lock is held by another make pnr in this tree, or by a layout left running by one``
+   * - ``PNR_JOBS`` set to ``0``, ``abc``, ``-1`` or ``1 2``, ``PNR_CORES`` to ``0``
+     - ``pnr: FAIL: PNR_JOBS is '0', not a whole number from 1`` and the like
+   * - ``PNR_UNITS`` naming ``qtm_nosuch``
+     - ``pnr-units: FAIL: qtm_nosuch is no layout of qtm_top`` and the list of layouts
+
+The route check of ``qtm_tx_replay_arb`` made to wait forever held
+``make pnr`` for 10 minutes without a line, until it was stopped.
+
 One layout can also be run alone, for example to try a change. ``make
 pnr-unit`` lays out the layout that ``PNR_TOP`` names (a name from
 ``pnr_units.py``, a module further down, or ``qtm_top`` for the whole hub),
