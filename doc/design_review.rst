@@ -86,6 +86,8 @@ Rows 166 to 171 are faults of the layout flow. Row 166 was found when plain
 to 170 by reading the floorplan and the layout summary while row 167 was
 fixed, and row 171 by the first run of the check of row 169 over all 21
 layouts.
+Rows 172 to 174 come from an attempt to make ``make pnr`` pass where it
+should fail, with deliberate test bugs in copies of the tree.
 
 "Not yet written" means that no test or run covers the case yet. The named
 tests are entries of the test list, and each passed when this table was last
@@ -1979,6 +1981,33 @@ issues*. The model runs are those reported in *Protocol models*.
        layout. Every other end point with unbounded slack still does.
      - ``make pnr`` (128 in ``qtm_read_cmp``, 88 in ``qtm_buf``, 9 in
        each transmitter and 6 in ``qtm_tx_node``)
+
+   * - 172
+     - ``make pnr PNR_JOBS="1 2"`` took the ``2`` for a target that make
+       passed over, laid out the units and printed ``pnr: PASS`` with exit
+       0. ``PNR_JOBS=-1`` ran every job at once.
+     - major
+     - ``PNR_JOBS`` and ``PNR_CORES`` must each be a whole number from 1,
+       and every name of ``PNR_UNITS`` a layout of the top, before any
+       layout starts.
+     - deliberate test bugs of *Layout flow* in the layout guide
+   * - 173
+     - A layout job that died before it wrote its status left the reports of
+       the unit's earlier run in place, and its row of the table showed
+       their figures as this run's. A layout that stopped early had the
+       earlier routed netlist proved equal again.
+     - major
+     - Each layout of ``make pnr`` deletes its unit's layout and equivalence
+       folders before it starts.
+     - the same deliberate test bugs
+   * - 174
+     - A second ``make pnr`` started in the same tree 45 s after the first
+       deleted the first run's layout in mid-flow. The first failed and the
+       second passed.
+     - minor
+     - ``make pnr`` holds a lock in its status folder from the first layout
+       to the table, and a second run fails at once.
+     - the same deliberate test bugs
 
 The budgets were recomputed and confirmed: 27,392 of 28,672 bytes of SRAM
 macros, a link efficiency of 512 of 544 bytes (94.1%), about 15 slots in use

@@ -1565,6 +1565,17 @@ Layout
        - equal
        - 2.1
 
+* No layout, equivalence run or gate-level check of ``make pnr`` has a
+  time limit, so a step that never returns holds ``make pnr`` until you
+  stop it. A route check made to wait forever, in a copy of the tree, held
+  it for 10 minutes without a line until it was stopped.
+* ``PNR_UNITS`` set in the environment makes plain ``make pnr`` lay out
+  that subset and pass. Its last line then says how many of the 21 layouts
+  it ran and names those it left out.
+* The gate-level test and the reset check share ``build/gate``. They run
+  one after the other inside ``make pnr``, which one tree runs once at a
+  time, but ``make gate`` run by hand beside ``make pnr`` could take the
+  other's file list. This was found by reading and has not been run.
 * The three macros of each transmitter's store stand in one row, at most
   14.1 µm apart, with no macro of another memory between them. In
   ``qtm_read_cmp`` the two columns of the release memory and of the
