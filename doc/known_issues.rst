@@ -1362,6 +1362,12 @@ Layout
   of the earlier runs of each unit on the same RTL to 0.1 ps. A ``make pnr``
   on two cores has not been timed. With one layout at a time it would take
   about as long as the sum of the column, plus the gate-level checks.
+  After the checks of ``PNR_JOBS``, ``PNR_CORES`` and ``PNR_UNITS``, the
+  lock and the clearing of each unit's folders were added, ``make synth``
+  and ``make pnr`` were run again on a clean clone of commit ``c4bd547``,
+  on four cores (two layouts at once) while ``.ci/run`` used the other
+  four. ``make pnr`` passed again in 45.2 minutes, with every figure of the
+  table below but the minutes the same.
 
   .. list-table::
      :header-rows: 1

@@ -106,7 +106,10 @@ together (``tools/logs/pnr_units.txt``). The gate-level test and the reset
 check ran inside ``make pnr`` on the flat netlist of that ``make synth``.
 *Known issues*, section *Layout*, gives the table of every layout with its
 figures and what the run showed about the reset paths, hold, area and macro
-placement. ``make pnr`` on a two-core machine has not been timed. The hub
+placement. On commit ``c4bd547``, with the checks of its settings and its
+lock added, ``make pnr`` passed again with the same figures in 45.2 minutes
+on four cores, two layouts at once. ``make pnr`` on a two-core machine has
+not been timed. The hub
 itself went through synthesis and placement only (``make pnr-unit
 PNR_TOP=qtm_top PNR_TARGET=place PNR_CORES=2``, 29 minutes, on an earlier
 design), and missed setup by 13.9 ps at the slow corner before the clock tree
