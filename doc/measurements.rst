@@ -117,6 +117,11 @@ design), and missed setup by 13.9 ps at the slow corner before the clock tree
 gate-check``, run on an earlier netlist, confirmed that the reset check fails
 on each of its two deliberate test bugs.
 
+``.ci/run`` passed on a clean clone of commit ``c4bd547`` with an empty HOME
+in 2,232 s (37 minutes) on four cores (``taskset -c 0-3``), while ``make pnr``
+ran on the other four. It has not been timed on two cores since the
+measurement below.
+
 ``.ci/run`` was measured on two cores (``taskset -c 0,1``) of this eight-core
 machine, on a clean clone of commit ``7c24840`` with an empty HOME, while the
 other six cores ran other work at a load average of 20 to 55. It passed in
